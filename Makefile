@@ -1,0 +1,44 @@
+# Menorca-UWB
+
+TOP := mnr_top
+RTL_LIST := rtl/mnr_top.f
+BUILD ?= build
+PYTHON ?= python3
+
+.PHONY: all ci lint elab test mutants mutants-draw synth pnr clean
+
+all: lint elab test
+
+# What CI runs
+ci: lint elab test mutants
+
+lint:
+	@echo "[lint] verilator -Wall on $(TOP)"
+	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_LIST) --top-module $(TOP)
+	@echo "[lint] slang on $(TOP)"
+	slang -Weverything -Wno-unused-def -Werror -f $(RTL_LIST) --top $(TOP)
+	@echo "[lint] clean"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "[elab] yosys reads the whole design"
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@echo "[elab] no latch, loop, undriven or multiply driven net"
+
+test:
+	scripts/run_tests.sh
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw $(UNIT) --test $(TEST)
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

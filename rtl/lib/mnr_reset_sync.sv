@@ -1,0 +1,24 @@
+// Reset synchronizer
+
+module mnr_reset_sync #(
+    parameter int STAGES = 3
+) (
+    input  logic clk,
+    input  logic rst_n_async,
+    output logic rst_n_sync
+);
+
+  logic [STAGES-1:0] chain_q;
+
+  // Assert at once, release after STAGES clocks
+  always_ff @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      chain_q <= '0;
+    end else begin
+      chain_q <= {chain_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n_sync = chain_q[STAGES-1];
+
+endmodule

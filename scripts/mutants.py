@@ -1,0 +1,241 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw UNIT   draws the unit's share of lines with shuf and appends rows
+run         applies each row of an active unit to a copy and runs its test
+"""
+
+import argparse
+import csv
+import glob
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+ACTIVE = os.path.join(ROOT, "dv", "mutants", "active_units.txt")
+FIELDS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
+TEST_TIMEOUT = 600
+
+# Units, their files and their share of the 30 rows (control, data)
+UNITS = {
+    "transmitter": (["rtl/tx/*.sv"], 2, 1),
+    "host": (["rtl/host/mnr_regs*.sv", "rtl/host/mnr_counters*.sv", "rtl/host/mnr_key*.sv",
+              "rtl/host/mnr_irq*.sv", "rtl/host/mnr_dma*.sv"], 2, 1),
+    "sequencer": (["rtl/seq/*.sv"], 1, 1),
+    "conditioning": (["rtl/rx/mnr_rx_cond*.sv"], 1, 1),
+    "tracking": (["rtl/rx/mnr_rx_derot*.sv", "rtl/rx/mnr_rx_label*.sv"], 1, 2),
+    "acquisition": (["rtl/rx/mnr_rx_corr*.sv", "rtl/rx/mnr_rx_acq*.sv", "rtl/rx/mnr_rx_cordic*.sv"], 1, 2),
+    "estimator": (["rtl/rx/mnr_rx_engine*.sv", "rtl/rx/mnr_rx_ctrl*.sv"], 2, 1),
+    "delimiter": (["rtl/rx/mnr_rx_delim*.sv", "rtl/rx/mnr_rx_header*.sv"], 2, 1),
+    "first_path": (["rtl/rx/mnr_rx_fp*.sv"], 1, 1),
+    "sequence": (["rtl/rx/mnr_sts*.sv", "rtl/lib/mnr_aes*.sv"], 1, 1),
+    "payload": (["rtl/rx/mnr_rx_viterbi*.sv", "rtl/rx/mnr_rx_payload*.sv"], 1, 1),
+    "agc": (["rtl/rx/mnr_rx_agc*.sv", "rtl/rx/mnr_rx_notch*.sv"], 1, 1),
+}
+
+# Fixed operator list: name, pattern, replacement
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("ge_to_gt", r">=", ">"),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("add_to_sub", r"(?<![+])\+(?![+:])", "-"),
+    ("sub_to_add", r"(?<![-:\[])-(?![-:>])", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?!=)", ""),
+    ("bitand_to_or", r"(?<!&)&(?!&)", "|"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|state|valid|ready|enable|start|done|busy|abort|late|error|timeout|"
+    r"skip|repeat|write|arm|count|last|full|empty|pending|_en\b")
+
+
+def say(message):
+    print(f"[mutants] {message}", flush=True)
+
+
+def unit_files(unit):
+    files = []
+    for pattern in UNITS[unit][0]:
+        files.extend(sorted(glob.glob(os.path.join(ROOT, pattern))))
+    return [os.path.relpath(path, ROOT) for path in files]
+
+
+def statement_lines(path):
+    """Lines that hold logic, outside comments and declarations."""
+    lines = []
+    in_block = False
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            code = text.split("//")[0]
+            if "/*" in code:
+                in_block = True
+            if in_block:
+                if "*/" in code:
+                    in_block = False
+                continue
+            stripped = code.strip()
+            if not stripped or stripped.startswith(("module", "import", "localparam", "parameter",
+                                                    "input", "output", "logic", "typedef", "`")):
+                continue
+            if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                lines.append((number, text.rstrip("\n")))
+    return lines
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(unit, test):
+    rows = read_table()
+    if any(row["unit"] == unit for row in rows):
+        sys.exit(f"unit {unit} already has rows; later draws only add rows for new units")
+    files = unit_files(unit)
+    if not files:
+        sys.exit(f"unit {unit} has no RTL files yet")
+    candidates = {"control": [], "data": []}
+    for path in files:
+        for number, text in statement_lines(path):
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            candidates[kind].append(f"{path}:{number}")
+    _, control_share, data_share = UNITS[unit]
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    for kind, share in (("control", control_share), ("data", data_share)):
+        pool = "\n".join(candidates[kind]) + "\n"
+        picked = subprocess.run(["shuf", "-n", str(share)], input=pool, text=True,
+                                capture_output=True, check=True).stdout.split()
+        for place in picked:
+            path, number = place.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as handle:
+                old = handle.read().splitlines()[int(number) - 1]
+            usable = [op for op in OPERATORS if re.search(op[1], old.split("//")[0])]
+            name, pattern, replacement = random.choice(usable)
+            code, _, comment = old.partition("//")
+            new = re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "")
+            rows.append({"id": str(next_id), "unit": unit, "class": kind, "file": path,
+                         "line": number, "operator": name, "old": old, "new": new,
+                         "test": test, "waiver": ""})
+            say(f"row {next_id}: {path}:{number} {name}")
+            next_id += 1
+    write_table(rows)
+
+
+def locate(path, row):
+    """Line number of the row's old text, or None when it is gone."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number, lines
+    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    if len(matches) == 1:
+        return matches[0], lines
+    return None, lines
+
+
+def run_row(row, build):
+    work = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for part in ("rtl", "dv", "scripts"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part))
+    target = os.path.join(work, row["file"])
+    number, lines = locate(target, row)
+    if number is None:
+        return "line-gone"
+    lines[number - 1] = row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    env = dict(os.environ, BUILD_DIR=os.path.join(work, "build"), SIM_JOBS="1")
+    try:
+        result = subprocess.run(["scripts/sim.sh", row["test"]], cwd=work, env=env,
+                                capture_output=True, text=True, timeout=TEST_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "survived-timeout"
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    if "[sim] build failed" in log:
+        return "no-build"
+    if result.returncode != 0 or "TEST FAILED" in log:
+        return "killed"
+    return "survived"
+
+
+def run(build):
+    rows = read_table()
+    if not rows:
+        say("no mutant table")
+        return 1
+    active = set()
+    if os.path.exists(ACTIVE):
+        with open(ACTIVE) as handle:
+            active = {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+    chosen = [row for row in rows if row["unit"] in active]
+    say(f"{len(chosen)} of {len(rows)} rows belong to active units: {', '.join(sorted(active))}")
+    if not chosen:
+        say("no active unit has rows")
+        return 1
+    build = os.path.abspath(build)
+    os.makedirs(build, exist_ok=True)
+    jobs = max(1, (os.cpu_count() or 2))
+    from concurrent.futures import ThreadPoolExecutor
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, build), chosen))
+    bad = 0
+    for row, outcome in zip(chosen, outcomes):
+        waived = row["waiver"].strip()
+        if outcome == "killed":
+            verdict = "killed"
+        elif outcome.startswith("survived") and waived:
+            verdict = f"waived ({waived})"
+        else:
+            verdict = outcome
+            bad += 1
+        say(f"row {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {verdict}")
+    waivers = sum(1 for row in rows if row["waiver"].strip())
+    if waivers > 2:
+        say(f"{waivers} waivers, at most two are allowed")
+        bad += 1
+    say(f"{len(chosen) - bad} of {len(chosen)} rows killed or waived")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit", choices=sorted(UNITS))
+    draw_parser.add_argument("--test", required=True, help="unit test folder that must catch the rows")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.unit, args.test)
+        return 0
+    return run(args.build)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,140 @@
+/* Menorca-UWB registers */
+
+#ifndef MNR_REGS_H
+#define MNR_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets */
+#define MNR_ID                  0x000u
+#define MNR_CMD                 0x004u
+#define MNR_STATUS              0x008u
+#define MNR_IRQ_STATUS          0x00Cu
+#define MNR_IRQ_ENABLE          0x010u
+#define MNR_TIME_LO             0x014u
+#define MNR_TIME_HI             0x018u
+#define MNR_OP_CTRL             0x01Cu
+#define MNR_CODE_LEN            0x020u
+#define MNR_PRE_SYMBOLS         0x024u
+#define MNR_STS_PULSES          0x028u
+#define MNR_TX_HEADER           0x02Cu
+#define MNR_TX_TIME_LO          0x030u
+#define MNR_TX_TIME_HI          0x034u
+#define MNR_RX_TIME_LO          0x038u
+#define MNR_RX_TIME_HI          0x03Cu
+#define MNR_TX_ANT_DELAY        0x040u
+#define MNR_RX_ANT_DELAY        0x044u
+#define MNR_RX_WINDOW           0x048u
+#define MNR_RX_DELIM_LIMIT      0x04Cu
+#define MNR_RX_BUF_LEN          0x050u
+#define MNR_RF_GAIN             0x060u
+#define MNR_RF_SETTLE           0x064u
+#define MNR_DC_SHIFT            0x068u
+#define MNR_BLANK               0x06Cu
+#define MNR_ACQ_CONFIG          0x070u
+#define MNR_ACQ_THRESHOLD       0x074u
+#define MNR_ACQ_ALPHA           0x078u
+#define MNR_CARRIER_RATE        0x07Cu
+#define MNR_CLOCK_RATIO         0x080u
+#define MNR_CLOCK_RATE          0x084u
+#define MNR_P_REF               0x088u
+#define MNR_STS_OFFSET          0x08Cu
+#define MNR_DELIM_CONFIG        0x090u
+#define MNR_RAKE_SHIFT          0x094u
+#define MNR_FP_CONFIG           0x098u
+#define MNR_FP_NOISE_OFFSET     0x09Cu
+#define MNR_FP_THRESHOLD        0x0A0u
+#define MNR_ANGLE_OFFSET        0x0A4u
+#define MNR_TAMPER_CONFIG       0x0A8u
+#define MNR_AGC_CONFIG          0x0ACu
+#define MNR_DUMP_ADDR_LO        0x0C0u
+#define MNR_DUMP_ADDR_HI        0x0C4u
+#define MNR_RX_BUF_ADDR_LO      0x0C8u
+#define MNR_RX_BUF_ADDR_HI      0x0CCu
+#define MNR_TX_BUF_ADDR_LO      0x0D0u
+#define MNR_TX_BUF_ADDR_HI      0x0D4u
+#define MNR_BUS_TIMEOUT         0x0D8u
+#define MNR_KEY(n)              (0x100u + 4u * (n))
+#define MNR_NONCE(n)            (0x110u + 4u * (n))
+#define MNR_COUNTER_BASE        0x11Cu
+#define MNR_COUNTER             0x120u
+#define MNR_CODE(n)             (0x140u + 4u * (n))
+#define MNR_RX_STATUS           0x180u
+#define MNR_RX_TS_LO            0x184u
+#define MNR_RX_TS_HI            0x188u
+#define MNR_RX_HEADER           0x18Cu
+#define MNR_RX_FIRST_PATH       0x190u
+#define MNR_RX_PEAK_POWER       0x194u
+#define MNR_RX_NOISE_POWER      0x198u
+#define MNR_RX_FRAMES           0x19Cu
+#define MNR_RX_ANGLE            0x1A0u
+#define MNR_RX_CARRIER_RATE     0x1A4u
+#define MNR_TX_TS_LO            0x1C0u
+#define MNR_TX_TS_HI            0x1C4u
+#define MNR_COUNTER_REG(n)      (0x300u + 4u * (n))
+
+#define MNR_ID_VALUE            0x4D4E5255u
+
+/* CMD bits */
+#define MNR_CMD_TX_START        (1u << 0)
+#define MNR_CMD_RX_START        (1u << 1)
+#define MNR_CMD_ABORT           (1u << 3)
+#define MNR_CMD_COUNTER_CLEAR   (1u << 4)
+#define MNR_CMD_KEY_COMMIT      (1u << 5)
+
+/* STATUS fields */
+#define MNR_STATUS_STATE_MASK   0x0000000Fu
+#define MNR_STATUS_BUSY         (1u << 4)
+#define MNR_STATUS_DMA_TIMEOUT_PENDING (1u << 5)
+#define MNR_STATUS_TX_ACTIVE    (1u << 6)
+#define MNR_STATUS_RX_ACTIVE    (1u << 7)
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define MNR_IRQ_TX_DONE         (1u << 0)
+#define MNR_IRQ_RX_DONE         (1u << 1)
+#define MNR_IRQ_ERROR           (1u << 3)
+#define MNR_IRQ_DUMP_DONE       (1u << 4)
+#define MNR_IRQ_ABORT_DONE      (1u << 5)
+
+/* OP_CTRL bits */
+#define MNR_OP_TX_DELAYED       (1u << 0)
+#define MNR_OP_RX_DELAYED       (1u << 1)
+#define MNR_OP_DUMP_ENABLE      (1u << 2)
+#define MNR_OP_TAMPER_POLICY    (1u << 3)
+#define MNR_OP_DC_ENABLE        (1u << 4)
+#define MNR_OP_CFAR_ENABLE      (1u << 5)
+#define MNR_OP_AGC_ENABLE       (1u << 6)
+
+/* RX_STATUS bits */
+#define MNR_RX_VALID            (1u << 0)
+#define MNR_RX_HEADER_OK        (1u << 1)
+#define MNR_RX_PAYLOAD_OK       (1u << 2)
+#define MNR_RX_STS_CHECKED      (1u << 3)
+#define MNR_RX_TAMPER           (1u << 4)
+#define MNR_RX_UNVERIFIED       (1u << 5)
+
+/* Event counter indices */
+enum mnr_counter {
+  MNR_CNT_RX_TIMEOUT = 0,
+  MNR_CNT_DELIM_TIMEOUT,
+  MNR_CNT_HEADER_ERROR,
+  MNR_CNT_PAYLOAD_ERROR,
+  MNR_CNT_TAMPER,
+  MNR_CNT_UNVERIFIED,
+  MNR_CNT_LATE_TX,
+  MNR_CNT_TX_UNDERRUN,
+  MNR_CNT_RX_OVERRUN,
+  MNR_CNT_DMA_ERROR,
+  MNR_CNT_DMA_TIMEOUT,
+  MNR_CNT_AGC_RESTART,
+  MNR_CNT_ABORT,
+  MNR_CNT_CONFIG_ERROR,
+  MNR_NUM_COUNTERS
+};
+
+/* Time base */
+#define MNR_UNITS_PER_SAMPLE    64u
+#define MNR_UNITS_PER_CLOCK     192u
+#define MNR_TIME_MASK           0xFFFFFFFFFFull
+
+#endif

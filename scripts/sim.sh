@@ -35,4 +35,13 @@ fi
 
 echo "[sim] running $name $*"
 cd "$build"
-"./sim_$name" +verilator+rand+reset+2 "$@"
+set +e
+"./sim_$name" +verilator+rand+reset+2 "$@" 2>&1 | tee "$build/run.log"
+status=${PIPESTATUS[0]}
+set -e
+
+# Report a run that stopped without a verdict, for example on an assertion
+if [ "$status" -ne 0 ] && ! grep -q "^TEST FAILED" "$build/run.log"; then
+  echo "TEST FAILED $name: simulation exited with status $status"
+fi
+exit "$status"

@@ -1,0 +1,13 @@
+rtl/pkg/mnr_pkg.sv
+rtl/tx/mnr_tx_pkg.sv
+rtl/tx/mnr_crc16.sv
+rtl/tx/mnr_tx_conv_enc.sv
+rtl/tx/mnr_tx_launch.sv
+rtl/tx/mnr_tx_builder.sv
+rtl/tx/mnr_tx_shaper.sv
+rtl/tx/mnr_tx.sv
+rtl/checkers/mnr_tx_chk.sv
+rtl/checkers/mnr_tx_builder_chk.sv
+rtl/checkers/mnr_tx_shaper_chk.sv
+dv/unit/tx_frame/mnr_tx_frame_model_pkg.sv
+dv/unit/tx_frame/mnr_tx_frame_tb.sv

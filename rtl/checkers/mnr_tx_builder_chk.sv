@@ -1,0 +1,63 @@
+// Frame builder checks
+
+module mnr_tx_builder_chk
+  import mnr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic state_legal,
+    input logic header_active,
+    input logic payload_active,
+    input logic header_feed,
+    input logic byte_ready,
+    input logic slot_take,
+    input logic stop_p1
+);
+
+  logic checking_q;
+
+  // Gate the checks with a flop so that reset is only used asynchronously
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else begin
+      checking_q <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!checking_q);
+
+  // Builder state
+  builder_state_legal :
+  assert property (state_legal)
+  else $error("mnr_tx_builder_chk: illegal builder state");
+
+  // The header check runs during the preamble and must be done first
+  header_check_ready :
+  assert property (header_active |-> !header_feed)
+  else $error("mnr_tx_builder_chk: header reached before its check was done");
+
+  byte_in_payload :
+  assert property (byte_ready |-> payload_active && slot_take)
+  else $error("mnr_tx_builder_chk: byte requested outside the payload");
+
+  stop_once :
+  assert property (stop_p1 |=> !stop_p1)
+  else $error("mnr_tx_builder_chk: two stop slots in a row");
+
+endmodule
+
+bind mnr_tx_builder mnr_tx_builder_chk u_mnr_tx_builder_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .state_legal   (state_q != build_state_t'('1)),
+    .header_active (state_q == BUILD_HEADER),
+    .payload_active(state_q == BUILD_PAYLOAD),
+    .header_feed   (header_feed_q),
+    .byte_ready    (tx_dma_byte_ready),
+    .slot_take     (slot_take),
+    .stop_p1       (builder_launch_stop_p1)
+);

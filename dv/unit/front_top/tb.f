@@ -1,0 +1,11 @@
+rtl/pkg/mnr_pkg.sv
+rtl/rx/mnr_rx_derot_table_pkg.sv
+rtl/rx/mnr_rx_cond.sv
+rtl/rx/mnr_rx_derot.sv
+rtl/rx/mnr_rx_label.sv
+rtl/rx/mnr_rx_front.sv
+rtl/checkers/mnr_rx_cond_chk.sv
+rtl/checkers/mnr_rx_derot_chk.sv
+rtl/checkers/mnr_rx_label_chk.sv
+rtl/checkers/mnr_rx_front_chk.sv
+dv/unit/front_top/tb_front_top.sv

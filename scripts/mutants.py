@@ -107,7 +107,22 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def draw(unit, test):
+def test_for(path, tests):
+    """The test folder for a file: the first NAME=TEST whose NAME starts the file name."""
+    default = None
+    for entry in tests:
+        if "=" in entry:
+            name, folder = entry.split("=", 1)
+            if os.path.basename(path).startswith(name):
+                return folder
+        else:
+            default = entry
+    if default is None:
+        sys.exit(f"no test given for {path}")
+    return default
+
+
+def draw(unit, tests):
     rows = read_table()
     if any(row["unit"] == unit for row in rows):
         sys.exit(f"unit {unit} already has rows; later draws only add rows for new units")
@@ -135,7 +150,7 @@ def draw(unit, test):
             new = re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "")
             rows.append({"id": str(next_id), "unit": unit, "class": kind, "file": path,
                          "line": number, "operator": name, "old": old, "new": new,
-                         "test": test, "waiver": ""})
+                         "test": test_for(path, tests), "waiver": ""})
             say(f"row {next_id}: {path}:{number} {name}")
             next_id += 1
     write_table(rows)
@@ -227,7 +242,8 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("unit", choices=sorted(UNITS))
-    draw_parser.add_argument("--test", required=True, help="unit test folder that must catch the rows")
+    draw_parser.add_argument("--test", required=True, action="append",
+                             help="TEST or FILE_PREFIX=TEST: the unit test folder that must catch a row")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     args = parser.parse_args()

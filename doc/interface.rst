@@ -234,7 +234,7 @@ command).
    * - 0x080
      - CLOCK_RATIO
      - RW
-     - Chip rate over carrier frequency in 2^-16 (15:0), 8179
+     - Sample rate over carrier frequency in 2^-16 (15:0), 8179 (8 GHz)
    * - 0x084
      - CLOCK_RATE
      - RW
@@ -250,7 +250,7 @@ command).
    * - 0x090
      - DELIM_CONFIG
      - RW
-     - DELIM_SHIFT (4:0), 12, and DELIM_BETA (15:8), 64
+     - DELIM_SHIFT (4:0), 12, and DELIM_BETA in 1/256 (15:8), 160
    * - 0x094
      - RAKE_SHIFT
      - RW
@@ -266,7 +266,7 @@ command).
    * - 0x0A0
      - FP_THRESHOLD
      - RW
-     - FP_NOISE_FACTOR in 1/16 (7:0), 64, and FP_PEAK_FRACTION in 1/256 (15:8), 32
+     - FP_NOISE_FACTOR in 1/16 (7:0), 64, and FP_PEAK_FRACTION in 1/256 (15:8), 128
    * - 0x0A4
      - ANGLE_OFFSET
      - RW

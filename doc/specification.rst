@@ -486,9 +486,13 @@ D_A[t] + D_B[t] to the detector, with mag(x) = max(abs(I), abs(Q)) +
 - with CFAR enabled, 16 (8L) M >= ACQ_ALPHA Z.
 
 On detection the carrier offset per symbol is the angle of D_A + D_B at t_max,
-a 16-bit value in units of 2^-16 turn from a CORDIC. The carrier rate becomes
-R = (angle RECIP[L]) >>> 8 with RECIP[L] = round(2^24 / (8L)) from a constant
-table, and the clock rate becomes rho = (R CLOCK_RATIO) >>> 16. The frame
+a 16-bit value in units of 2^-16 turn from a CORDIC. It measures what is left
+after derotation at the current rate, so the carrier rate becomes
+R' = R + ((angle RECIP[L]) >>> 8), where R is the rate in use (CARRIER_RATE
+until the first detection) and RECIP[L] = round(2^24 / (8L)) comes from a
+constant table. The clock rate becomes rho = (R' CLOCK_RATIO) >>> 16, where
+CLOCK_RATIO is the sample rate over the carrier frequency in units of 2^-16.
+The frame
 counter is re-phased so that t_max becomes tap P_REF. This is done by adding
 (P_REF - t_max) mod 8L to the tap of the next label, without changing the frame
 number, and the frame that contains the jump counts as invalid for every
@@ -502,7 +506,7 @@ lies after the rate update, that is the second whole frame labelled after it.
 It accumulates H over whole frames and counts them (the accumulated frame
 count F) until the delimiter unit stops it at the end of a frame. A forced gain
 step during accumulation restarts it with a writing frame and restarts the
-delimiter reference. A forced gain step after it has stopped leaves H alone and
+delimiter's decision count. A forced gain step after it has stopped leaves H alone and
 marks the frame unverified.
 
 Delimiter
@@ -514,14 +518,23 @@ decision of the frame is
 
 z = sum over the six taps of (y_I h_I + y_Q h_Q).
 
-The metric of the latest frame s is M_s = sum over i < 8 of d[i] z[s - 7 + i].
-The preamble reference A is a running average of the decisions of frames that
-are not delimiter candidates, A' = A + ((z - A) >>> 3), starting at the first
-decision. A frame is a candidate when 16 M_s >= DELIM_BETA A and A > 0. The
-candidate is confirmed when the metric of the next frame is below M_s. If it is
-not, the next frame is examined as a new candidate. When a candidate is
-confirmed, the frame it names is the last delimiter symbol, and RMARKER is the
-boundary time of the frame after it.
+The metric of the latest frame s is M_s = sum over i < 8 of d[i] z[s - 7 + i],
+and its reference is the magnitude of the same window,
+Q_s = sum over i < 8 of abs(z[s - 7 + i]). Frame s is a candidate when
+
+- at least 8 decisions have been made since the estimator started or
+  restarted,
+- M_s > 0, and
+- 256 M_s >= DELIM_BETA Q_s.
+
+A delimiter that lines up with the window gives M_s = Q_s, while the pattern's
+sidelobes against the preamble and the guard stay at or below a quarter of Q_s.
+Because the reference comes from the window itself, it follows the growth of
+H and needs no history. The candidate is confirmed when the metric of the next
+frame is below M_s. If it is not, and the next frame is a candidate itself, it
+replaces the first one. Otherwise the candidate is rejected and the estimator
+resumes. When a candidate is confirmed, the frame it names is the last
+delimiter symbol, and RMARKER is the boundary time of the frame after it.
 
 The delimiter timeout and the receive window are compared with the frame label
 of the decision being made, and a candidate that is pending when the limit is

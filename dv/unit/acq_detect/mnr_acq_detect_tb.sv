@@ -1,0 +1,563 @@
+// Acquisition detector and CORDIC testbench
+
+module mnr_acq_detect_tb;
+  import mnr_pkg::*;
+
+  localparam int WATCHDOG_CLOCKS = 3_000_000;
+  localparam int ANGLE_RANDOM_CASES = 20000;
+  localparam int FRAME_CASES = 80;
+  localparam int SUM_WIDTH = ACQ_D_WIDTH + 1;
+  localparam int ANGLE_TAG_WIDTH = 32;
+  localparam int MAX_SLOTS = 3 * TAPS_MAX;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real ACCURACY_TURN = 1.0 / 4096.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int errors = 0;
+  string failure = "";
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CLOCKS) begin
+      $display("TEST FAILED acq_detect: watchdog after %0d clocks", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Detector under test
+  mnr_cfg_t                                                             cfg;
+  logic            [NUM_ANTENNAS-1:0][NUM_LANES-1:0]                    eng_acq_valid;
+  logic            [NUM_ANTENNAS-1:0][NUM_LANES-1:0][    TAP_WIDTH-1:0] eng_acq_tap;
+  logic            [NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] eng_acq_d;
+  logic                                                                 ctl_acq_enable;
+  logic                                                                 ctl_acq_accept;
+  logic            [ FRAME_WIDTH-1:0]                                   ctl_acq_frame;
+  logic                                                                 acq_ctl_done;
+  mnr_acq_result_t                                                      acq_ctl_result;
+  logic                                                                 acq_front_rate_load;
+  logic            [            31:0]                                   acq_front_carrier_rate;
+  logic            [            31:0]                                   acq_front_clock_rate;
+  logic                                                                 acq_front_jump;
+  logic            [   TAP_WIDTH-1:0]                                   acq_front_jump_offset;
+
+  mnr_rx_acq u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .eng_acq_valid         (eng_acq_valid),
+      .eng_acq_tap           (eng_acq_tap),
+      .eng_acq_d             (eng_acq_d),
+      .ctl_acq_enable        (ctl_acq_enable),
+      .ctl_acq_accept        (ctl_acq_accept),
+      .ctl_acq_frame         (ctl_acq_frame),
+      .acq_ctl_done          (acq_ctl_done),
+      .acq_ctl_result        (acq_ctl_result),
+      .acq_front_rate_load   (acq_front_rate_load),
+      .acq_front_carrier_rate(acq_front_carrier_rate),
+      .acq_front_clock_rate  (acq_front_clock_rate),
+      .acq_front_jump        (acq_front_jump),
+      .acq_front_jump_offset (acq_front_jump_offset)
+  );
+
+  // Stand-alone CORDIC for the angle sweep
+  logic                              sweep_valid;
+  logic signed [      SUM_WIDTH-1:0] sweep_i;
+  logic signed [      SUM_WIDTH-1:0] sweep_q;
+  logic        [ANGLE_TAG_WIDTH-1:0] sweep_tag;
+  logic                              sweep_out_valid;
+  logic        [               15:0] sweep_angle;
+  logic        [ANGLE_TAG_WIDTH-1:0] sweep_out_tag;
+
+  mnr_rx_cordic #(
+      .IN_WIDTH (SUM_WIDTH),
+      .TAG_WIDTH(ANGLE_TAG_WIDTH)
+  ) u_cordic (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .acq_cordic_flush(1'b0),
+      .acq_cordic_valid(sweep_valid),
+      .acq_cordic_i    (sweep_i),
+      .acq_cordic_q    (sweep_q),
+      .acq_cordic_tag  (sweep_tag),
+      .cordic_acq_valid(sweep_out_valid),
+      .cordic_acq_angle(sweep_angle),
+      .cordic_acq_tag  (sweep_out_tag)
+  );
+
+  // Reference CORDIC, written from the unit document
+  longint atan_table[16];
+
+  function automatic void init_atan();
+    for (int k = 0; k < 16; k++) begin
+      atan_table[k] = longint'($floor(($atan(2.0 ** (-k)) / TWO_PI) * 1048576.0 + 0.5));
+    end
+  endfunction
+
+  function automatic longint abs64(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic int unsigned model_angle(longint in_i, longint in_q);
+    longint magnitude_or;
+    int shift;
+    longint x, y, x_shifted, y_shifted, phase;
+    if (in_i == 0 && in_q == 0) return 0;
+    magnitude_or = abs64(in_i) | abs64(in_q);
+    shift = 0;
+    while ((magnitude_or << shift) < (64'sd1 << (SUM_WIDTH - 1))) shift++;
+    x = in_i * (64'sd1 << shift);
+    y = in_q * (64'sd1 << shift);
+    phase = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      phase = 64'sd1 << 19;
+    end
+    for (int k = 0; k < 16; k++) begin
+      x_shifted = x >>> k;
+      y_shifted = y >>> k;
+      if (y >= 0) begin
+        x = x + y_shifted;
+        y = y - x_shifted;
+        phase = phase + atan_table[k];
+      end else begin
+        x = x - y_shifted;
+        y = y + x_shifted;
+        phase = phase - atan_table[k];
+      end
+    end
+    phase = phase & 64'hFFFFF;
+    return 32'(((phase + 8) >> 4) & 64'hFFFF);
+  endfunction
+
+  function automatic real angle_error_turn(longint in_i, longint in_q, int unsigned angle);
+    real truth, measured, difference;
+    truth = $atan2(real'(in_q), real'(in_i)) / TWO_PI;
+    measured = real'(angle) / 65536.0;
+    difference = measured - truth;
+    difference = difference - $floor(difference + 0.5);
+    return difference < 0 ? -difference : difference;
+  endfunction
+
+  // Angle sweep over the whole circle
+  longint sweep_case_i[$];
+  longint sweep_case_q[$];
+  int sweep_received = 0;
+  real sweep_worst = 0.0;
+
+  function automatic longint random_component(int magnitude_bits);
+    longint value;
+    value = longint'($urandom) & ((64'sd1 << magnitude_bits) - 1);
+    return ($urandom_range(0, 1) == 1) ? -value : value;
+  endfunction
+
+  task automatic add_sweep_case(longint in_i, longint in_q);
+    sweep_case_i.push_back(in_i);
+    sweep_case_q.push_back(in_q);
+  endtask
+
+  always @(posedge clk) begin
+    longint in_i;
+    longint in_q;
+    int unsigned expected;
+    real error_turn;
+    if (rst_n && sweep_out_valid) begin
+      in_i = sweep_case_i[sweep_out_tag];
+      in_q = sweep_case_q[sweep_out_tag];
+      expected = model_angle(in_i, in_q);
+      if (sweep_angle != 16'(expected)) begin
+        errors++;
+        if (errors < 10) begin
+          $display("[acq_detect] angle mismatch for (%0d, %0d): got %0d, model %0d", in_i, in_q,
+                   sweep_angle, expected);
+        end
+        failure = "CORDIC differs from the documented rule";
+      end
+      if (in_i != 0 || in_q != 0) begin
+        error_turn = angle_error_turn(in_i, in_q, sweep_angle);
+        if (error_turn > sweep_worst) sweep_worst = error_turn;
+        if (error_turn > ACCURACY_TURN) begin
+          errors++;
+          $display("[acq_detect] angle of (%0d, %0d) is %0d, off by %f turn", in_i, in_q,
+                   sweep_angle, error_turn);
+          failure = "CORDIC outside 2^-12 turn";
+        end
+      end
+      sweep_received++;
+    end
+  end
+
+  task automatic run_angle_sweep();
+    longint full_scale = (64'sd1 << (SUM_WIDTH - 1));
+    $display("[acq_detect] angle sweep: corners, a ring and %0d random vectors",
+             ANGLE_RANDOM_CASES);
+    add_sweep_case(0, 0);
+    add_sweep_case(1, 0);
+    add_sweep_case(0, 1);
+    add_sweep_case(-1, 0);
+    add_sweep_case(0, -1);
+    add_sweep_case(1, 1);
+    add_sweep_case(-1, -1);
+    add_sweep_case(-full_scale, 0);
+    add_sweep_case(0, -full_scale);
+    add_sweep_case(-full_scale, -full_scale);
+    add_sweep_case(full_scale - 1, full_scale - 1);
+    add_sweep_case(-full_scale, full_scale - 1);
+    add_sweep_case(full_scale - 1, -full_scale);
+    add_sweep_case(-full_scale, 1);
+    add_sweep_case(-full_scale, -1);
+    add_sweep_case(-3, 1);
+    add_sweep_case(-3, -1);
+    for (int step = 0; step < 4096; step++) begin
+      real theta = TWO_PI * real'(step) / 4096.0;
+      real radius = (step % 3 == 0) ? 8000000.0 : ((step % 3 == 1) ? 3000.0 : 40.0);
+      add_sweep_case(longint'($rtoi(radius * $cos(theta))), longint'($rtoi(radius * $sin(theta))));
+    end
+    for (int index = 0; index < ANGLE_RANDOM_CASES; index++) begin
+      int bits = $urandom_range(1, SUM_WIDTH - 1);
+      add_sweep_case(random_component(bits), random_component(bits));
+    end
+
+    for (int index = 0; index < sweep_case_i.size(); index++) begin
+      @(negedge clk);
+      sweep_valid = 1'b1;
+      sweep_i = SUM_WIDTH'(sweep_case_i[index]);
+      sweep_q = SUM_WIDTH'(sweep_case_q[index]);
+      sweep_tag = ANGLE_TAG_WIDTH'(index);
+    end
+    @(negedge clk);
+    sweep_valid = 1'b0;
+    repeat (40) @(negedge clk);
+    if (sweep_received != sweep_case_i.size()) begin
+      errors++;
+      failure = "CORDIC lost results";
+    end
+    $display("[acq_detect] angle sweep: %0d vectors, worst error %f of 2^-12 turn", sweep_received,
+             sweep_worst / ACCURACY_TURN);
+  endtask
+
+  // Detector model
+  typedef struct {
+    longint d_i[NUM_ANTENNAS];
+    longint d_q[NUM_ANTENNAS];
+  } tap_word_t;
+
+  function automatic longint magnitude_model(longint sum_i, longint sum_q);
+    longint a = abs64(sum_i);
+    longint b = abs64(sum_q);
+    return (a >= b) ? a + (b >> 1) : b + (a >> 1);
+  endfunction
+
+  longint recip_model[int];
+
+  function automatic void init_recip();
+    for (int code_len = CODE_LEN_MIN; code_len <= CODE_LEN_MAX; code_len++) begin
+      recip_model[code_len] = longint'($floor(16777216.0 / real'(8 * code_len) + 0.5));
+    end
+  endfunction
+
+  // One streamed frame
+  int slot_tap[MAX_SLOTS];
+  bit slot_valid[MAX_SLOTS];
+  int slot_count;
+  tap_word_t words[TAPS_MAX];
+  bit tap_streamed[TAPS_MAX];
+
+  int frames_checked = 0;
+  int detections_seen = 0;
+  int ties_seen = 0;
+  int skips_at_end = 0;
+
+  task automatic build_slots(int taps, int lead_slots, bit skip_last);
+    int tap = 0;
+    int lane;
+    slot_count = 0;
+    for (int index = 0; index < lead_slots; index++) begin
+      slot_valid[slot_count] = 1'b0;
+      slot_tap[slot_count]   = taps - 1 - lead_slots + index;
+      slot_count++;
+    end
+    for (int index = 0; index < taps; index++) tap_streamed[index] = 1'b0;
+    while (tap < taps) begin
+      lane = slot_count % NUM_LANES;
+      if (lane == 0 && skip_last && tap == taps - 1) begin
+        tap++;
+        continue;
+      end
+      if (lane == 0 && tap > 0 && $urandom_range(0, 99) < 3) begin
+        // Repeat slot, ignored by the engine
+        slot_valid[slot_count] = 1'b0;
+        slot_tap[slot_count]   = tap - 1;
+        slot_count++;
+        continue;
+      end
+      if (lane == 0 && tap > 0 && tap < taps - 1 && $urandom_range(0, 99) < 3) begin
+        tap++;
+      end
+      slot_valid[slot_count] = 1'b1;
+      slot_tap[slot_count] = tap;
+      tap_streamed[tap] = 1'b1;
+      slot_count++;
+      tap++;
+    end
+  endtask
+
+  task automatic drive_slots();
+    for (int base = 0; base < slot_count; base += NUM_LANES) begin
+      @(negedge clk);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int index = base + lane;
+        bit valid = (index < slot_count) && slot_valid[index];
+        int tap = (index < slot_count) ? slot_tap[index] : 0;
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          eng_acq_valid[antenna][lane] = valid;
+          eng_acq_tap[antenna][lane]   = TAP_WIDTH'(tap);
+          if (valid) begin
+            eng_acq_d[antenna][lane] = {
+              ACQ_D_WIDTH'(words[tap].d_i[antenna]), ACQ_D_WIDTH'(words[tap].d_q[antenna])
+            };
+          end else begin
+            eng_acq_d[antenna][lane] = {$urandom, $urandom};
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    eng_acq_valid = '0;
+  endtask
+
+  task automatic run_frame(int frame_index);
+    int code_len;
+    int taps;
+    int magnitude_bits;
+    int peak_count;
+    bit skip_last;
+    longint best, best_tap, total, magnitude, sum_i, sum_q, peak_i, peak_q;
+    longint left, right;
+    bit expect_detect;
+    bit expect_accept;
+    int unsigned expected_angle;
+    longint expected_rate, expected_clock_rate, expected_jump;
+    int mode;
+    int timeout;
+
+    // Pick the frame shape
+    case (frame_index % 4)
+      0: code_len = CODE_LEN_MIN;
+      1: code_len = CODE_LEN_MAX;
+      default: code_len = $urandom_range(CODE_LEN_MIN, CODE_LEN_MAX);
+    endcase
+    taps = 8 * code_len;
+    magnitude_bits = (frame_index % 5 == 0) ? ACQ_D_WIDTH - 1 : $urandom_range(4, 18);
+    skip_last = (frame_index % 7 == 3);
+    if (skip_last) skips_at_end++;
+
+    // Fill noise and plant peaks, sometimes two of equal size
+    for (int tap = 0; tap < taps; tap++) begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        words[tap].d_i[antenna] = random_component(magnitude_bits);
+        words[tap].d_q[antenna] = random_component(magnitude_bits);
+      end
+    end
+    peak_count = $urandom_range(0, 2);
+    for (int peak = 0; peak < peak_count; peak++) begin
+      int tap = $urandom_range(0, taps - 2);
+      longint peak_size = (64'sd1 << (ACQ_D_WIDTH - 2)) - 1 - longint'($urandom_range(0, 1000));
+      words[tap].d_i[0] = peak_size;
+      words[tap].d_q[0] = -peak_size / 3;
+      words[tap].d_i[1] = peak_size / 2;
+      words[tap].d_q[1] = peak_size / 5;
+      if (peak == 1) begin
+        int other = $urandom_range(0, taps - 2);
+        words[other] = words[tap];
+      end
+    end
+
+    build_slots(taps, $urandom_range(0, 2), skip_last);
+
+    // Model of the detector
+    best = -1;
+    best_tap = 0;
+    total = 0;
+    peak_i = 0;
+    peak_q = 0;
+    for (int tap = 0; tap < taps; tap++) begin
+      if (!tap_streamed[tap]) continue;
+      sum_i = words[tap].d_i[0] + words[tap].d_i[1];
+      sum_q = words[tap].d_q[0] + words[tap].d_q[1];
+      magnitude = magnitude_model(sum_i, sum_q);
+      total += magnitude;
+      if (magnitude == best) ties_seen++;
+      if (magnitude > best) begin
+        best = magnitude;
+        best_tap = tap;
+        peak_i = sum_i;
+        peak_q = sum_q;
+      end
+    end
+
+    // Configure thresholds around the CFAR boundary
+    cfg.code_len = CODE_LEN_WIDTH'(code_len);
+    cfg.cfar_enable = (frame_index % 6 != 5);
+    mode = $urandom_range(0, 3);
+    left = 128 * longint'(code_len) * best;
+    if (total == 0) begin
+      cfg.acq_alpha = 16'($urandom);
+    end else if (mode == 0) begin
+      cfg.acq_alpha = 16'((left / total > 65535) ? 65535 : left / total);
+    end else if (mode == 1) begin
+      cfg.acq_alpha = 16'((left / total + 1 > 65535) ? 65535 : left / total + 1);
+    end else begin
+      cfg.acq_alpha = 16'($urandom_range(0, 65535));
+    end
+    cfg.acq_threshold = (frame_index % 9 == 4) ? 25'(best + 1) : 25'($urandom_range(0, 4096));
+    cfg.p_ref = TAP_WIDTH'($urandom_range(0, taps - 1));
+    cfg.clock_ratio = 16'($urandom);
+    expect_accept = (frame_index % 8 != 7);
+    ctl_acq_accept = expect_accept;
+    ctl_acq_frame = FRAME_WIDTH'(frame_index);
+
+    right = longint'(cfg.acq_alpha) * total;
+    expect_detect = (best >= longint'(cfg.acq_threshold)) && (!cfg.cfar_enable || left >= right);
+    expected_angle = model_angle(peak_i, peak_q);
+    expected_rate = (longint'(signed'(16'(expected_angle))) * recip_model[code_len]) >>> 8;
+    expected_clock_rate = (expected_rate * longint'(cfg.clock_ratio)) >>> 16;
+    expected_jump = (longint'(cfg.p_ref) - best_tap + taps) % taps;
+
+    repeat (4) @(negedge clk);
+    fork
+      drive_slots();
+      begin
+        timeout = 0;
+        while (!acq_ctl_done && timeout < 20000) begin
+          @(posedge clk);
+          #0.1;
+          timeout++;
+        end
+      end
+    join
+
+    // Compare the decision
+    if (!acq_ctl_done) begin
+      errors++;
+      failure = "no decision after a streamed frame";
+      $display("[acq_detect] frame %0d: no decision", frame_index);
+      return;
+    end
+    if (acq_ctl_result.detect !== (expect_detect && expect_accept) ||
+        acq_front_rate_load !== (expect_detect && expect_accept) ||
+        acq_front_jump !== (expect_detect && expect_accept)) begin
+      errors++;
+      failure = "detect differs from the model";
+      $display("[acq_detect] frame %0d: detect %0b load %0b, model %0b (M %0d Z %0d alpha %0d)",
+               frame_index, acq_ctl_result.detect, acq_front_rate_load, expect_detect, best, total,
+               cfg.acq_alpha);
+    end
+    if (acq_ctl_result.peak_magnitude != 25'(best) || acq_ctl_result.peak_tap != TAP_WIDTH'(best_tap)
+        || acq_ctl_result.frame != FRAME_WIDTH'(frame_index)) begin
+      errors++;
+      failure = "peak differs from the model";
+      $display("[acq_detect] frame %0d: peak %0d at %0d, model %0d at %0d", frame_index,
+               acq_ctl_result.peak_magnitude, acq_ctl_result.peak_tap, best, best_tap);
+    end
+    if (acq_ctl_result.angle != 16'(expected_angle) ||
+        acq_front_carrier_rate != 32'(expected_rate) ||
+        acq_front_clock_rate != 32'(expected_clock_rate) ||
+        acq_front_jump_offset != TAP_WIDTH'(expected_jump)) begin
+      errors++;
+      failure = "angle, rates or jump differ from the model";
+      $display(
+          "[acq_detect] frame %0d: angle %0d rate %0d clock %0d jump %0d, model %0d %0d %0d %0d",
+          frame_index, acq_ctl_result.angle, $signed(acq_front_carrier_rate),
+          $signed(acq_front_clock_rate), acq_front_jump_offset, expected_angle, expected_rate,
+          expected_clock_rate, expected_jump);
+    end
+    if (expect_detect) detections_seen++;
+    frames_checked++;
+    @(negedge clk);
+    if (acq_ctl_done) begin
+      errors++;
+      failure = "decision repeated";
+    end
+  endtask
+
+  // Count decisions, each frame must give exactly one
+  int decisions = 0;
+  always @(posedge clk) begin
+    if (rst_n && acq_ctl_done) begin
+      decisions++;
+    end
+  end
+
+  initial begin
+    init_atan();
+    init_recip();
+    cfg = '0;
+    cfg.code_len = 7'd127;
+    cfg.acq_threshold = 25'h400;
+    cfg.acq_alpha = 16'h0400;
+    cfg.cfar_enable = 1'b1;
+    cfg.clock_ratio = 16'd8179;
+    cfg.p_ref = 10'd64;
+    eng_acq_valid = '0;
+    eng_acq_tap = '0;
+    eng_acq_d = '0;
+    ctl_acq_enable = 1'b0;
+    ctl_acq_accept = 1'b1;
+    ctl_acq_frame = '0;
+    sweep_valid = 1'b0;
+    sweep_i = '0;
+    sweep_q = '0;
+    sweep_tag = '0;
+
+    $display("[acq_detect] reset");
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    run_angle_sweep();
+
+    $display("[acq_detect] detector: %0d streamed frames", FRAME_CASES);
+    ctl_acq_enable = 1'b1;
+    for (int frame_index = 0; frame_index < FRAME_CASES; frame_index++) begin
+      run_frame(frame_index);
+      if (frame_index % 20 == 19) begin
+        $display("[acq_detect] %0d frames checked, %0d errors", frame_index + 1, errors);
+      end
+    end
+
+    // A disable mid-stream drops the frame
+    $display("[acq_detect] disable in the middle of a stream");
+    build_slots(8 * 127, 0, 1'b0);
+    cfg.code_len = 7'd127;
+    fork
+      drive_slots();
+      begin
+        repeat (100) @(negedge clk);
+        ctl_acq_enable = 1'b0;
+        @(negedge clk);
+        ctl_acq_enable = 1'b1;
+      end
+    join
+    repeat (60) @(negedge clk);
+    $display("[acq_detect] %0d decisions for %0d frames, %0d detections, %0d ties, %0d end skips",
+             decisions, FRAME_CASES, detections_seen, ties_seen, skips_at_end);
+    if (decisions != FRAME_CASES) begin
+      errors++;
+      failure = "decision count differs from the frame count";
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED acq_detect");
+      $finish;
+    end else begin
+      $display("TEST FAILED acq_detect: %s (%0d errors)", failure, errors);
+      $fatal(1, "acq_detect failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/pkg/mnr_pkg.sv
+rtl/rx/mnr_rx_cordic.sv
+rtl/rx/mnr_rx_acq_recip.sv
+rtl/rx/mnr_rx_acq.sv
+rtl/checkers/mnr_rx_acq_chk.sv
+dv/unit/acq_detect/mnr_acq_detect_tb.sv

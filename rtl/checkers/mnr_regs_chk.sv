@@ -1,0 +1,168 @@
+// Register file checker
+
+module mnr_regs_chk
+  import mnr_pkg::*;
+(
+    input logic                                                 clk,
+    // The reset only disables the properties and is checked in reset.
+    // verilator lint_off SYNCASYNCNET
+    input logic                                                 rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic                                                 s_axil_awready,
+    input logic                                                 s_axil_wready,
+    input logic                                                 s_axil_bvalid,
+    input logic                                                 s_axil_bready,
+    input logic        [                1:0]                    s_axil_bresp,
+    input logic                                                 s_axil_arvalid,
+    input logic                                                 s_axil_arready,
+    input logic                                                 s_axil_rvalid,
+    input logic                                                 s_axil_rready,
+    input logic        [AXIL_DATA_WIDTH-1:0]                    s_axil_rdata,
+    input logic        [                1:0]                    s_axil_rresp,
+    input logic                                                 write_fire_p0,
+    input logic                                                 counter_clear_p0,
+    input logic                                                 key_commit_p0,
+    // Bit 2 has no source, so its set is never checked.
+    // verilator lint_off UNUSEDSIGNAL
+    input logic        [       NUM_IRQS-1:0]                    irq_set_p0,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        [       NUM_IRQS-1:0]                    irq_status,
+    input logic        [       NUM_IRQS-1:0]                    irq_enable,
+    input logic                                                 mnr_host_irq,
+    input mnr_events_t                                          seq_regs_events,
+    input logic        [   NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_value,
+    input logic                                                 seq_regs_counter_advance,
+    input logic        [  COUNTER_WIDTH-1:0]                    seq_regs_counter_amount,
+    input logic        [  COUNTER_WIDTH-1:0]                    counter_base,
+    input logic        [  COUNTER_WIDTH-1:0]                    regs_sts_counter
+);
+
+  localparam logic [NUM_IRQS-1:0] IrqImplemented = NUM_IRQS'((1 << IRQ_TX_DONE) |
+                                                             (1 << IRQ_RX_DONE) |
+                                                             (1 << IRQ_ERROR) |
+                                                             (1 << IRQ_DUMP_DONE) |
+                                                             (1 << IRQ_ABORT_DONE));
+
+  // No transfer while in reset
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("regs: ready while in reset");
+
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid && !mnr_host_irq)
+  else $error("regs: response or interrupt while in reset");
+
+  // Responses held until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("regs: B response dropped or changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_rvalid && !s_axil_rready |=>
+                   s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("regs: R response dropped or changed");
+
+  // One write and one read at a time
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid |-> !s_axil_awready && !s_axil_wready)
+  else $error("regs: write accepted while a response is open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
+  else $error("regs: read accepted while a response is open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire_p0 |=> s_axil_bvalid)
+  else $error("regs: write without a response");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_arvalid && s_axil_arready |=> s_axil_rvalid)
+  else $error("regs: read without a response");
+
+  // Interrupt level and status
+  assert property (@(posedge clk) disable iff (!rst_n) mnr_host_irq == |(irq_status & irq_enable))
+  else $error("regs: interrupt level does not match status and enable");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((irq_status | irq_enable) & ~IrqImplemented) == '0)
+  else $error("regs: unimplemented interrupt bit set");
+
+  for (genvar bit_index = 0; bit_index < NUM_IRQS; bit_index++) begin : g_irq
+    if (IrqImplemented[bit_index]) begin : g_set
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       irq_set_p0[bit_index] |=> irq_status[bit_index])
+      else $error("regs: interrupt set lost against a clear");
+    end
+  end
+
+  // Counters count, saturate and clear
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     counter_clear_p0 |=> counter_value[index] == '0)
+    else $error("regs: counter %0d not cleared", index);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !counter_clear_p0 |=>
+                     counter_value[index] == ($past(
+        seq_regs_events[index]
+    ) && !(&$past(
+        counter_value[index]
+    )) ? $past(
+        counter_value[index]
+    ) + 1'b1 : $past(
+        counter_value[index]
+    )))
+    else $error("regs: counter %0d stepped wrongly", index);
+  end
+
+  // Stored counter, commit before advance
+  assert property (@(posedge clk) disable iff (!rst_n) key_commit_p0 |=> regs_sts_counter == $past(
+      counter_base
+  ))
+  else $error("regs: commit did not load the counter base");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !key_commit_p0 |=>
+                   regs_sts_counter == ($past(
+      seq_regs_counter_advance
+  ) ? $past(
+      regs_sts_counter
+  ) + $past(
+      seq_regs_counter_amount
+  ) : $past(
+      regs_sts_counter
+  )))
+  else $error("regs: stored counter changed without a commit or an advance");
+
+endmodule
+
+bind mnr_regs mnr_regs_chk u_regs_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .s_axil_awready          (s_axil_awready),
+    .s_axil_wready           (s_axil_wready),
+    .s_axil_bvalid           (s_axil_bvalid),
+    .s_axil_bready           (s_axil_bready),
+    .s_axil_bresp            (s_axil_bresp),
+    .s_axil_arvalid          (s_axil_arvalid),
+    .s_axil_arready          (s_axil_arready),
+    .s_axil_rvalid           (s_axil_rvalid),
+    .s_axil_rready           (s_axil_rready),
+    .s_axil_rdata            (s_axil_rdata),
+    .s_axil_rresp            (s_axil_rresp),
+    .write_fire_p0           (write_fire_p0),
+    .counter_clear_p0        (counter_clear_p0),
+    .key_commit_p0           (key_commit_p0),
+    .irq_set_p0              (irq_set_p0),
+    .irq_status              (irq_status),
+    .irq_enable              (irq_enable),
+    .mnr_host_irq            (mnr_host_irq),
+    .seq_regs_events         (seq_regs_events),
+    .counter_value           (counter_value),
+    .seq_regs_counter_advance(seq_regs_counter_advance),
+    .seq_regs_counter_amount (seq_regs_counter_amount),
+    .counter_base            (counter_base),
+    .regs_sts_counter        (regs_sts_counter)
+);

@@ -1,0 +1,244 @@
+// Sequencer checker
+
+module mnr_sequencer_chk
+  import mnr_pkg::*;
+(
+    input logic                            clk,
+    // The reset only disables the properties and is checked in reset.
+    // verilator lint_off SYNCASYNCNET
+    input logic                            rst_n,
+    // verilator lint_on SYNCASYNCNET
+    // Only the fields behind the bounds are read, and only ABORT of the commands.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_cfg_t                        cfg,
+    input mnr_cmd_t                        regs_seq_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic           [TIME_WIDTH-1:0] time_now,
+    input mnr_seq_state_t                  state_q,
+    input logic                            accept_tx_p0,
+    input mnr_events_t                     reason_p0,
+    // Only the ABORT event is read.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_events_t                     events_p0,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                            seq_regs_busy,
+    input mnr_tx_arm_t                     seq_tx_arm,
+    input logic                            seq_rx_enable,
+    input logic                            seq_dma_tx_start,
+    input logic                            seq_dma_rx_start,
+    input logic                            seq_dma_dump_start,
+    input logic           [  NUM_IRQS-1:0] seq_regs_irq_set
+);
+
+  localparam int EntryClocks = 3;
+  localparam int TxSlackClocks = 64;
+  localparam int FirstPathClocks = 6656;
+  localparam int AbortStateClocks = 32;
+  localparam int AbortClocks = 64;
+  localparam longint SymbolUnits = 512;
+  localparam int ArmLeadClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
+  localparam int LateWatchClocks = TX_ARM_CLOCKS + TxSlackClocks;
+
+  mnr_seq_state_t previous_state_q;
+  logic [31:0] clocks_q;
+  logic [TIME_WIDTH-1:0] entry_time_q;
+  logic [TIME_WIDTH-1:0] enable_time_q;
+  logic [TIME_WIDTH-1:0] command_time_q;
+  logic [TIME_WIDTH-1:0] launch_q;
+  logic late_q;
+  logic [7:0] abort_clocks_q;
+  logic abort_open_q;
+  logic rx_enable_q;
+
+  logic entered;
+  logic [31:0] clocks;
+  logic [TIME_WIDTH-1:0] entry_time;
+  logic [TIME_WIDTH-1:0] decision_time;
+  longint length_l;
+  longint slack_units;
+  logic [TIME_WIDTH-1:0] limit;
+
+  // Time and clocks since the state was entered
+  assign entered = state_q != previous_state_q;
+  assign clocks = entered ? '0 : clocks_q;
+  assign entry_time = entered ? time_now : entry_time_q;
+  assign decision_time = entry_time - TIME_WIDTH'(UNITS_PER_CLOCK);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_state_q <= SEQ_IDLE;
+      clocks_q <= '0;
+      entry_time_q <= '0;
+    end else begin
+      previous_state_q <= state_q;
+      clocks_q <= clocks + 1'b1;
+      entry_time_q <= entry_time;
+    end
+  end
+
+  // Launch time and late rule from the command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_time_q <= '0;
+      launch_q <= '0;
+      late_q <= 1'b0;
+    end else if (accept_tx_p0) begin
+      command_time_q <= time_now;
+      launch_q <= cfg.tx_delayed ? {cfg.tx_time[TIME_WIDTH-1:6], 6'd0} :
+          time_now + TIME_WIDTH'(UNITS_PER_CLOCK * ArmLeadClocks);
+      late_q <= cfg.tx_delayed && time_diff(
+          {cfg.tx_time[TIME_WIDTH-1:6], 6'd0}, time_now
+      ) < TIME_WIDTH'(UNITS_PER_CLOCK * ArmLeadClocks);
+    end
+  end
+
+  // Time of the receiver enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_enable_q   <= 1'b0;
+      enable_time_q <= '0;
+    end else begin
+      rx_enable_q <= seq_rx_enable;
+      if (seq_rx_enable && !rx_enable_q) begin
+        enable_time_q <= time_now;
+      end
+    end
+  end
+
+  // Exit bound of each timed state
+  always_comb begin
+    length_l = longint'(cfg.code_len);
+    slack_units = 4 * (longint'(cfg.acq_block) + 2) * SymbolUnits * length_l;
+    limit = '0;
+    unique case (state_q)
+      SEQ_TX_WAIT: begin
+        limit = late_q ? command_time_q +
+            TIME_WIDTH'(UNITS_PER_CLOCK * LateWatchClocks) :
+            launch_q + TIME_WIDTH'(UNITS_PER_CLOCK * TxSlackClocks);
+      end
+      SEQ_TX_RUN: begin
+        limit = launch_q + TIME_WIDTH'(64 * (8 * length_l * (longint'(cfg.pre_symbols) + 12) +
+            128 * longint'(cfg.sts_pulses) + 32768 +
+            256 * (8 * longint'(cfg.tx_header[9:0]) + 22) + 7) +
+            UNITS_PER_CLOCK * TxSlackClocks);
+      end
+      SEQ_RX_WAIT: limit = cfg.rx_time;
+      SEQ_RX_PREAMBLE: begin
+        limit = enable_time_q + TIME_WIDTH'(SymbolUnits * length_l * longint'(cfg.rx_window) +
+            slack_units);
+      end
+      SEQ_RX_DELIMITER: begin
+        limit = decision_time + TIME_WIDTH'(SymbolUnits * length_l *
+            longint'(cfg.rx_delim_limit) + slack_units);
+      end
+      SEQ_RX_HEADER: begin
+        limit = decision_time + TIME_WIDTH'(64 * (32 * length_l + 128 * longint'(cfg.sts_pulses) +
+            32768) + slack_units);
+      end
+      SEQ_RX_PAYLOAD: begin
+        limit = decision_time + TIME_WIDTH'(16384 * (8 * longint'(cfg.rx_buf_len) + 22) +
+            slack_units + UNITS_PER_CLOCK * longint'(cfg.bus_timeout));
+      end
+      SEQ_RX_FIRST_PATH: limit = decision_time + TIME_WIDTH'(UNITS_PER_CLOCK * FirstPathClocks);
+      SEQ_DUMP: begin
+        limit = decision_time + TIME_WIDTH'(UNITS_PER_CLOCK * (4 * (16 * length_l + 256) +
+            longint'(cfg.bus_timeout)));
+      end
+      default: ;
+    endcase
+  end
+
+  // Every timed state leaves by the clock that reaches its bound
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q inside {SEQ_TX_WAIT, SEQ_TX_RUN, SEQ_RX_WAIT, SEQ_RX_PREAMBLE,
+                                   SEQ_RX_DELIMITER, SEQ_RX_HEADER, SEQ_RX_PAYLOAD,
+                                   SEQ_RX_FIRST_PATH, SEQ_DUMP} && clocks >= EntryClocks |->
+                   time_diff(
+      time_now, limit
+  ) < 0)
+  else $error("seq: state %0d past its exit bound", state_q);
+
+  // Abort ends within its bounds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_open_q   <= 1'b0;
+      abort_clocks_q <= '0;
+    end else if (regs_seq_cmd.abort && state_q != SEQ_IDLE && !abort_open_q) begin
+      abort_open_q   <= 1'b1;
+      abort_clocks_q <= '0;
+    end else if (abort_open_q) begin
+      abort_open_q   <= state_q != SEQ_IDLE;
+      abort_clocks_q <= abort_clocks_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_ABORT |-> clocks < AbortStateClocks)
+  else $error("seq: abort state too long");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_open_q |-> abort_clocks_q < 8'(AbortClocks))
+  else $error("seq: abort did not reach idle within 64 clocks");
+
+  // Arming exactly TX_ARM_CLOCKS after the command clock
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept_tx_p0 |-> ##TX_ARM_CLOCKS (seq_tx_arm.arm || state_q != SEQ_TX_WAIT))
+  else $error("seq: transmitter not armed two clocks after the command");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_tx_arm.arm |-> state_q == SEQ_TX_WAIT && seq_tx_arm.launch_time == launch_q &&
+                   seq_tx_arm.launch_time[5:0] == '0 && seq_dma_tx_start)
+  else $error("seq: arm with a wrong launch time or outside the wait state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) seq_tx_arm.arm |=> !seq_tx_arm.arm)
+  else $error("seq: arm longer than one clock");
+
+  // One reason per frame, and none with an abort
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reason_p0))
+  else $error("seq: more than one reason for one frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) events_p0.abort |-> reason_p0 == '0)
+  else $error("seq: abort counted with another reason");
+
+  // Status and enables follow the state
+  assert property (@(posedge clk) disable iff (!rst_n) seq_regs_busy == (state_q != SEQ_IDLE))
+  else $error("seq: BUSY does not match the state");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_rx_enable |-> state_q inside {SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER,
+                                                     SEQ_RX_HEADER, SEQ_RX_PAYLOAD,
+                                                     SEQ_RX_FIRST_PATH})
+  else $error("seq: receiver enabled outside a receive state");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_dma_rx_start |-> state_q == SEQ_RX_PAYLOAD)
+  else $error("seq: receive DMA outside the payload state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) seq_dma_dump_start |-> state_q == SEQ_DUMP)
+  else $error("seq: dump outside the dump state");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(seq_regs_irq_set[IRQ_ABORT_DONE] &&
+                     (seq_regs_irq_set[IRQ_TX_DONE] || seq_regs_irq_set[IRQ_RX_DONE])))
+  else $error("seq: abort and completion raised together");
+
+endmodule
+
+bind mnr_sequencer mnr_sequencer_chk u_sequencer_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cfg               (cfg),
+    .regs_seq_cmd      (regs_seq_cmd),
+    .time_now          (time_now),
+    .state_q           (state_q),
+    .accept_tx_p0      (accept_tx_p0),
+    .reason_p0         (reason_p0),
+    .events_p0         (events_p0),
+    .seq_regs_busy     (seq_regs_busy),
+    .seq_tx_arm        (seq_tx_arm),
+    .seq_rx_enable     (seq_rx_enable),
+    .seq_dma_tx_start  (seq_dma_tx_start),
+    .seq_dma_rx_start  (seq_dma_rx_start),
+    .seq_dma_dump_start(seq_dma_dump_start),
+    .seq_regs_irq_set  (seq_regs_irq_set)
+);

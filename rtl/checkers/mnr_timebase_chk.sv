@@ -1,0 +1,30 @@
+// Time base checker
+
+module mnr_timebase_chk
+  import mnr_pkg::*;
+(
+    input logic                  clk,
+    // The reset only disables the properties and is checked in reset.
+    // verilator lint_off SYNCASYNCNET
+    input logic                  rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic [TIME_WIDTH-1:0] time_now
+);
+
+  assert property (@(posedge clk) !rst_n |-> time_now == '0)
+  else $error("timebase: not zero in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> time_now == $past(
+      time_now
+  ) + TIME_WIDTH'(UNITS_PER_CLOCK))
+  else $error("timebase: step other than 192");
+
+endmodule
+
+bind mnr_timebase mnr_timebase_chk u_timebase_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .time_now(timebase_all_now)
+);

@@ -1,0 +1,709 @@
+// Ranging sequencer, single operations
+
+module mnr_sequencer
+  import mnr_pkg::*;
+#(
+    localparam int ModeWidth = 2,
+    localparam int DumpWordsWidth = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the operation, timing and length fields are read here.
+    input mnr_cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
+    // COUNTER_CLEAR and KEY_COMMIT act inside the register file.
+    input mnr_cmd_t regs_seq_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [TIME_WIDTH-1:0] time_now,
+
+    // Register file
+    output mnr_seq_state_t                     seq_regs_state,
+    output logic                               seq_regs_busy,
+    output logic                               seq_regs_tx_active,
+    output logic                               seq_regs_rx_active,
+    output mnr_events_t                        seq_regs_events,
+    output logic           [     NUM_IRQS-1:0] seq_regs_irq_set,
+    output logic                               seq_regs_rx_start,
+    output logic                               seq_regs_counter_advance,
+    output logic           [COUNTER_WIDTH-1:0] seq_regs_counter_amount,
+
+    // Transmitter
+    output mnr_tx_arm_t    seq_tx_arm,
+    output logic           seq_tx_abort,
+    // verilator lint_off UNUSEDSIGNAL
+    // The timestamp goes straight to the register file.
+    input  mnr_tx_status_t tx_seq_status,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           tx_seq_config_error,
+    input  logic           tx_seq_busy,
+
+    // Receive controller
+    output logic           seq_rx_enable,
+    output logic           seq_rx_reacquire,
+    output logic           seq_rx_dump_start,
+    input  mnr_rx_event_t  rx_seq_event,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the flags and the header LENGTH are read here.
+    input  mnr_rx_result_t rx_seq_result,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           rx_seq_dump_done,
+
+    // DMA
+    output logic                            seq_dma_tx_start,
+    output logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length,
+    output logic                            seq_dma_dump_start,
+    output logic [      DumpWordsWidth-1:0] seq_dma_dump_words,
+    output logic                            seq_dma_rx_start,
+    output logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
+    output logic                            seq_dma_abort,
+    input  logic                            dma_seq_dump_done,
+    input  logic                            dma_seq_dump_failed,
+    input  logic                            dma_seq_rx_done,
+    input  logic                            dma_seq_rx_failed,
+    input  logic                            dma_seq_error,
+    input  logic                            dma_seq_timeout,
+    input  logic                            dma_seq_rx_overrun,
+
+    // RF control
+    output logic                 seq_rf_request,
+    output logic [ModeWidth-1:0] seq_rf_mode,
+    input  logic                 rf_seq_timeout
+);
+
+  localparam logic [ModeWidth-1:0] RfOff = 2'd0;
+  localparam logic [ModeWidth-1:0] RfReceive = 2'd1;
+  localparam logic [ModeWidth-1:0] RfTransmit = 2'd2;
+
+  localparam int SymbolShift = 9;
+  localparam int SlackShift = 11;
+  localparam int SampleShift = 6;
+  localparam int PayloadPeriodShift = 14;
+  localparam int HeaderSamples = HEADER_BITS * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
+  localparam int PayloadCrcBits = 16;
+  localparam int PayloadExtraBits = PayloadCrcBits + TAIL_BITS;
+  localparam int TailPeriods = 2 * PayloadExtraBits;
+  localparam int FramePadSymbols = DELIM_SYMBOLS + GUARD_SYMBOLS;
+  localparam int TxFixedSamples = HeaderSamples + TailPeriods * DATA_PERIOD_SAMPLES + PULSE_TAPS;
+  localparam int TxSlackClocks = 64;
+  localparam int TxLateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS - 1;
+  localparam int FirstPathClocks = 6656;
+  localparam int DumpClocksPerWord = 4;
+  localparam int DumpSequenceWords = NUM_ANTENNAS * STS_PULSES_PER_BLOCK;
+  localparam int AbortMinClocks = 4;
+  localparam int AbortMaxClocks = 32;
+  localparam int AbortCountWidth = 6;
+  localparam int LookaheadClocks = 2;
+
+  localparam int ImmediateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
+  localparam int TxLateWatchClocks = TxSlackClocks + 1;
+
+  localparam logic [TIME_WIDTH-1:0] ClockUnits = TIME_WIDTH'(UNITS_PER_CLOCK);
+  localparam logic [TIME_WIDTH-1:0] ImmediateUnits = TIME_WIDTH'(UNITS_PER_CLOCK * ImmediateClocks);
+  localparam logic [TIME_WIDTH-1:0] TxSlackUnits = TIME_WIDTH'(UNITS_PER_CLOCK * TxSlackClocks);
+  localparam logic [TIME_WIDTH-1:0] TxLateWatchUnits =
+      TIME_WIDTH'(UNITS_PER_CLOCK * TxLateWatchClocks);
+  localparam logic signed [TIME_WIDTH-1:0] TxLateUnits =
+      TIME_WIDTH'(UNITS_PER_CLOCK * TxLateClocks);
+  localparam logic [TIME_WIDTH-1:0] FirstPathUnits = TIME_WIDTH'(UNITS_PER_CLOCK * FirstPathClocks);
+  localparam logic signed [TIME_WIDTH-1:0] LookaheadUnits =
+      TIME_WIDTH'(UNITS_PER_CLOCK * LookaheadClocks);
+
+  // Spans of the operation, registered in two stages from the configuration
+  logic           [                 2*CODE_LEN_WIDTH-1:0] slack_product_p1;
+  logic           [                16+CODE_LEN_WIDTH-1:0] window_product_p1;
+  logic           [SYMBOL_COUNT_WIDTH+CODE_LEN_WIDTH-1:0] delim_product_p1;
+  logic           [                       TIME_WIDTH-1:0] header_samples_p1;
+  logic           [                       TIME_WIDTH-1:0] payload_periods_p1;
+  logic           [                       TIME_WIDTH-1:0] bus_units_p1;
+  logic           [                       TIME_WIDTH-1:0] tx_preamble_product_p1;
+  logic           [                       TIME_WIDTH-1:0] tx_rest_samples_p1;
+  logic           [                       TIME_WIDTH-1:0] dump_clocks_p1;
+  logic           [                   DumpWordsWidth-1:0] dump_words_p1;
+
+  logic           [                       TIME_WIDTH-1:0] slack_span_q;
+  logic           [                       TIME_WIDTH-1:0] window_span_q;
+  logic           [                       TIME_WIDTH-1:0] preamble_span_q;
+  logic           [                       TIME_WIDTH-1:0] delim_span_q;
+  logic           [                       TIME_WIDTH-1:0] header_span_q;
+  logic           [                       TIME_WIDTH-1:0] payload_span_q;
+  logic           [                       TIME_WIDTH-1:0] tx_frame_span_q;
+  logic           [                       TIME_WIDTH-1:0] dump_span_q;
+
+  // Operation state
+  mnr_seq_state_t                                         state_q;
+  mnr_seq_state_t                                         state_d;
+  logic           [                       TIME_WIDTH-1:0] launch_q;
+  logic           [                       TIME_WIDTH-1:0] deadline_q;
+  logic           [                       TIME_WIDTH-1:0] window_end_q;
+  logic                                                   deadline_loaded_q;
+  logic                                                   deadline_near_q;
+  logic                                                   window_open_q;
+  logic                                                   window_closed_q;
+  logic                                                   arm_pending_q;
+  logic                                                   frame_started_q;
+  logic                                                   sequence_frame_q;
+  logic                                                   fp_seen_q;
+  logic                                                   payload_ok_q;
+  logic                                                   tamper_q;
+  logic                                                   unverified_q;
+  logic                                                   dump_stream_done_q;
+  logic                                                   dump_write_done_q;
+  logic           [                  AbortCountWidth-1:0] abort_count_q;
+  logic           [             PAYLOAD_LENGTH_WIDTH-1:0] tx_length_q;
+  logic           [             PAYLOAD_LENGTH_WIDTH-1:0] rx_length_q;
+
+  // Registered outputs
+  mnr_tx_arm_t                                            tx_arm_q;
+  logic                                                   tx_abort_q;
+  logic                                                   rx_enable_q;
+  logic                                                   rx_reacquire_q;
+  logic                                                   rx_dump_start_q;
+  logic                                                   dma_tx_start_q;
+  logic                                                   dma_dump_start_q;
+  logic                                                   dma_rx_start_q;
+  logic                                                   dma_abort_q;
+  logic                                                   rf_request_q;
+  logic           [                        ModeWidth-1:0] rf_mode_q;
+  mnr_events_t                                            events_q;
+  logic           [                         NUM_IRQS-1:0] irq_set_q;
+  logic                                                   rx_start_q;
+  logic                                                   advance_q;
+
+  // Decisions of the current clock
+  logic                                                   deadline_hit_p0;
+  logic                                                   tx_late_p0;
+  logic                                                   tx_op_p0;
+  logic                                                   rx_op_p0;
+  logic                                                   running_p0;
+  logic                                                   fp_done_p0;
+  logic                                                   dump_stream_done_p0;
+  logic                                                   dump_write_done_p0;
+  logic                                                   accept_tx_p0;
+  logic                                                   accept_rx_p0;
+  logic                                                   enable_rx_p0;
+  logic                                                   arm_p0;
+  logic                                                   end_p0;
+  logic                                                   fail_p0;
+  logic                                                   abort_p0;
+  logic                                                   abort_done_p0;
+  logic                                                   reacquire_p0;
+  logic                                                   dump_p0;
+  logic                                                   rx_payload_p0;
+  logic                                                   load_p0;
+  logic           [                       TIME_WIDTH-1:0] load_base_p0;
+  logic           [                       TIME_WIDTH-1:0] load_span_p0;
+  mnr_events_t                                            reason_p0;
+  mnr_events_t                                            events_p0;
+
+  // Products and sums of the configuration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slack_product_p1       <= '0;
+      window_product_p1      <= '0;
+      delim_product_p1       <= '0;
+      header_samples_p1      <= '0;
+      payload_periods_p1     <= '0;
+      bus_units_p1           <= '0;
+      tx_preamble_product_p1 <= '0;
+      tx_rest_samples_p1     <= '0;
+      dump_clocks_p1         <= '0;
+      dump_words_p1          <= '0;
+    end else begin
+      slack_product_p1 <= ((2 * CODE_LEN_WIDTH)'(cfg.acq_block) + (2 * CODE_LEN_WIDTH)'(2)) *
+          (2 * CODE_LEN_WIDTH)'(cfg.code_len);
+      window_product_p1 <= cfg.rx_window * cfg.code_len;
+      delim_product_p1 <= cfg.rx_delim_limit * cfg.code_len;
+      header_samples_p1 <= (TIME_WIDTH'(cfg.code_len) << 5) + (TIME_WIDTH'(cfg.sts_pulses) << 7) +
+          TIME_WIDTH'(HeaderSamples);
+      payload_periods_p1 <= (TIME_WIDTH'(cfg.rx_buf_len) << 3) + TIME_WIDTH'(PayloadExtraBits);
+      bus_units_p1 <= (TIME_WIDTH'(cfg.bus_timeout) << 7) + (TIME_WIDTH'(cfg.bus_timeout) << 6);
+      tx_preamble_product_p1 <= TIME_WIDTH'(cfg.code_len) *
+          (TIME_WIDTH'(cfg.pre_symbols) + TIME_WIDTH'(FramePadSymbols));
+      tx_rest_samples_p1 <= (TIME_WIDTH'(cfg.sts_pulses) << 7) +
+          (TIME_WIDTH'(cfg.tx_header[PAYLOAD_LENGTH_WIDTH-1:0]) << 11) + TIME_WIDTH'(TxFixedSamples);
+      dump_clocks_p1 <= (TIME_WIDTH'(cfg.code_len) << 6) +
+          TIME_WIDTH'(DumpClocksPerWord * DumpSequenceWords) + TIME_WIDTH'(cfg.bus_timeout);
+      dump_words_p1 <= (DumpWordsWidth'(cfg.code_len) << 4) + DumpWordsWidth'(DumpSequenceWords);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slack_span_q    <= '0;
+      window_span_q   <= '0;
+      preamble_span_q <= '0;
+      delim_span_q    <= '0;
+      header_span_q   <= '0;
+      payload_span_q  <= '0;
+      tx_frame_span_q <= '0;
+      dump_span_q     <= '0;
+    end else begin
+      slack_span_q <= TIME_WIDTH'(slack_product_p1) << SlackShift;
+      window_span_q <= (TIME_WIDTH'(window_product_p1) << SymbolShift) + ClockUnits;
+      preamble_span_q <= (TIME_WIDTH'(window_product_p1) << SymbolShift) +
+          (TIME_WIDTH'(slack_product_p1) << SlackShift) + ClockUnits;
+      delim_span_q <= (TIME_WIDTH'(delim_product_p1) << SymbolShift) +
+          (TIME_WIDTH'(slack_product_p1) << SlackShift);
+      header_span_q <= (header_samples_p1 << SampleShift) +
+          (TIME_WIDTH'(slack_product_p1) << SlackShift);
+      payload_span_q <= (payload_periods_p1 << PayloadPeriodShift) +
+          (TIME_WIDTH'(slack_product_p1) << SlackShift) + bus_units_p1;
+      tx_frame_span_q <= (tx_preamble_product_p1 << SymbolShift) +
+          (tx_rest_samples_p1 << SampleShift) + TxSlackUnits;
+      dump_span_q <= (dump_clocks_p1 << 7) + (dump_clocks_p1 << 6);
+    end
+  end
+
+  // Deadline seen two clocks ahead, so the exit lands on the clock that reaches it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_near_q <= 1'b0;
+    end else begin
+      deadline_near_q <= time_diff(time_now, deadline_q) >= -LookaheadUnits;
+    end
+  end
+
+  // The first compare after a load still saw the old deadline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_loaded_q <= 1'b0;
+    end else if (load_p0 || deadline_loaded_q) begin
+      deadline_loaded_q <= load_p0;
+    end
+  end
+
+  assign deadline_hit_p0 = deadline_near_q && !deadline_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open_q <= 1'b0;
+    end else begin
+      window_open_q <= !window_closed_q && time_diff(time_now, window_end_q) < 0;
+    end
+  end
+
+  // Operation class
+  assign tx_op_p0 = state_q == SEQ_TX_WAIT || state_q == SEQ_TX_RUN;
+  assign rx_op_p0 = state_q inside {SEQ_RX_WAIT, SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER, SEQ_RX_HEADER,
+                                    SEQ_RX_PAYLOAD, SEQ_RX_FIRST_PATH, SEQ_DUMP};
+  assign running_p0 = tx_op_p0 || rx_op_p0;
+
+  // Late rule of the launch, one clock before arming
+  assign tx_late_p0 = time_diff(launch_q, time_now) < TxLateUnits;
+
+  // Completions that may arrive before their state
+  assign fp_done_p0 = rx_seq_event.fp_done || fp_seen_q;
+  assign dump_stream_done_p0 = rx_seq_dump_done || dump_stream_done_q;
+  assign dump_write_done_p0 = (dma_seq_dump_done && !dma_seq_dump_failed) || dump_write_done_q;
+
+  // Next state and actions
+  always_comb begin
+    state_d = state_q;
+    accept_tx_p0 = 1'b0;
+    accept_rx_p0 = 1'b0;
+    enable_rx_p0 = 1'b0;
+    arm_p0 = 1'b0;
+    end_p0 = 1'b0;
+    fail_p0 = 1'b0;
+    abort_p0 = 1'b0;
+    abort_done_p0 = 1'b0;
+    reacquire_p0 = 1'b0;
+    dump_p0 = 1'b0;
+    rx_payload_p0 = 1'b0;
+    load_p0 = 1'b0;
+    load_base_p0 = time_now;
+    load_span_p0 = '0;
+    reason_p0 = '0;
+    events_p0 = '0;
+
+    // Commands while idle, refusals while busy
+    if (regs_seq_cmd.tx_start || regs_seq_cmd.rx_start) begin
+      if (state_q != SEQ_IDLE || (regs_seq_cmd.tx_start && regs_seq_cmd.rx_start) ||
+          regs_seq_cmd.abort || cfg.sts_pulses != '0) begin
+        events_p0.config_error = 1'b1;
+      end else if (regs_seq_cmd.tx_start) begin
+        accept_tx_p0 = 1'b1;
+        state_d = SEQ_TX_WAIT;
+      end else begin
+        accept_rx_p0 = 1'b1;
+        if (cfg.rx_delayed) begin
+          state_d = SEQ_RX_WAIT;
+          load_p0 = 1'b1;
+          load_base_p0 = cfg.rx_time;
+        end else begin
+          enable_rx_p0 = 1'b1;
+        end
+      end
+    end
+
+    // Abort first, then faults that end any operation
+    if (running_p0 && regs_seq_cmd.abort) begin
+      abort_p0 = 1'b1;
+    end else if (running_p0 && dma_seq_error) begin
+      reason_p0.dma_error = 1'b1;
+    end else if (running_p0 && (dma_seq_timeout || rf_seq_timeout)) begin
+      reason_p0.dma_timeout = 1'b1;
+    end else if (rx_op_p0 && dma_seq_rx_overrun) begin
+      reason_p0.rx_overrun = 1'b1;
+    end else begin
+      unique case (state_q)
+        SEQ_TX_WAIT: begin
+          if (arm_pending_q) begin
+            arm_p0 = 1'b1;
+            load_p0 = 1'b1;
+            load_base_p0 = tx_late_p0 ? time_now : launch_q;
+            load_span_p0 = tx_late_p0 ? TxLateWatchUnits : TxSlackUnits;
+          end else if (tx_seq_config_error) begin
+            reason_p0.config_error = 1'b1;
+          end else if (tx_seq_status.late || deadline_hit_p0) begin
+            reason_p0.late_tx = 1'b1;
+          end else if (tx_seq_status.started) begin
+            state_d = SEQ_TX_RUN;
+            load_p0 = 1'b1;
+            load_base_p0 = launch_q;
+            load_span_p0 = tx_frame_span_q;
+          end
+        end
+        SEQ_TX_RUN: begin
+          if (tx_seq_status.underrun || deadline_hit_p0) begin
+            reason_p0.tx_underrun = 1'b1;
+          end else if (tx_seq_status.done) begin
+            end_p0 = 1'b1;
+          end
+        end
+        SEQ_RX_WAIT: begin
+          if (deadline_hit_p0) begin
+            enable_rx_p0 = 1'b1;
+          end
+        end
+        SEQ_RX_PREAMBLE: begin
+          if (rx_seq_event.detect) begin
+            state_d = SEQ_RX_DELIMITER;
+            load_p0 = 1'b1;
+            load_span_p0 = delim_span_q;
+          end else if (rx_seq_event.window_closed || window_closed_q || deadline_hit_p0) begin
+            reason_p0.rx_timeout = 1'b1;
+          end
+        end
+        SEQ_RX_DELIMITER: begin
+          if (rx_seq_event.delim_confirm) begin
+            state_d = SEQ_RX_HEADER;
+            load_p0 = 1'b1;
+            load_span_p0 = header_span_q;
+          end else if (rx_seq_event.delim_timeout || deadline_hit_p0) begin
+            if (window_open_q && !rx_seq_event.window_closed) begin
+              events_p0.delim_timeout = 1'b1;
+              reacquire_p0 = 1'b1;
+              state_d = SEQ_RX_PREAMBLE;
+              load_p0 = 1'b1;
+              load_base_p0 = window_end_q;
+              load_span_p0 = slack_span_q;
+            end else begin
+              reason_p0.delim_timeout = 1'b1;
+            end
+          end
+        end
+        SEQ_RX_HEADER: begin
+          if (rx_seq_event.header_done && rx_seq_event.header_ok) begin
+            rx_payload_p0 = 1'b1;
+            state_d = SEQ_RX_PAYLOAD;
+            load_p0 = 1'b1;
+            load_span_p0 = payload_span_q;
+          end else if (rx_seq_event.header_done || deadline_hit_p0) begin
+            reason_p0.header_error = 1'b1;
+          end
+        end
+        SEQ_RX_PAYLOAD: begin
+          if (dma_seq_rx_done && !dma_seq_rx_failed) begin
+            state_d = SEQ_RX_FIRST_PATH;
+            load_p0 = 1'b1;
+            load_span_p0 = FirstPathUnits;
+          end else if (deadline_hit_p0) begin
+            reason_p0.payload_error = 1'b1;
+          end
+        end
+        SEQ_RX_FIRST_PATH: begin
+          if (fp_done_p0) begin
+            events_p0.payload_error = rx_seq_event.fp_done ? !rx_seq_result.payload_ok :
+                !payload_ok_q;
+            events_p0.tamper = rx_seq_event.fp_done ? rx_seq_result.tamper : tamper_q;
+            events_p0.unverified = rx_seq_event.fp_done ? rx_seq_result.unverified : unverified_q;
+            if (cfg.dump_enable) begin
+              dump_p0 = 1'b1;
+              state_d = SEQ_DUMP;
+              load_p0 = 1'b1;
+              load_span_p0 = dump_span_q;
+            end else begin
+              end_p0 = 1'b1;
+            end
+          end else if (deadline_hit_p0) begin
+            reason_p0.rx_timeout = 1'b1;
+          end
+        end
+        SEQ_DUMP: begin
+          if (dump_stream_done_p0 && dump_write_done_p0) begin
+            end_p0 = 1'b1;
+          end else if (deadline_hit_p0) begin
+            reason_p0.dma_timeout = 1'b1;
+          end
+        end
+        SEQ_ABORT: begin
+          if ((abort_count_q >= AbortCountWidth'(AbortMinClocks) && !tx_seq_busy) ||
+              abort_count_q >= AbortCountWidth'(AbortMaxClocks - 1)) begin
+            abort_done_p0 = 1'b1;
+            state_d = SEQ_IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Receiver enable opens the window
+    if (enable_rx_p0) begin
+      state_d = SEQ_RX_PREAMBLE;
+      load_p0 = 1'b1;
+      load_base_p0 = time_now;
+      load_span_p0 = preamble_span_q;
+    end
+
+    // Close the operation
+    if (|reason_p0) begin
+      fail_p0 = 1'b1;
+      end_p0  = 1'b1;
+    end
+    if (end_p0) begin
+      state_d = SEQ_IDLE;
+    end
+    if (abort_p0) begin
+      state_d = SEQ_ABORT;
+      events_p0.abort = 1'b1;
+    end
+
+    // Receive events counted on their own
+    if (rx_op_p0 && state_q != SEQ_RX_WAIT && rx_seq_event.agc_restart) begin
+      events_p0.agc_restart = 1'b1;
+    end
+    if (!running_p0 && rf_seq_timeout) begin
+      events_p0.dma_timeout = 1'b1;
+    end
+    events_p0 = events_p0 | reason_p0;
+  end
+
+  // State
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_IDLE;
+    end else if (state_d != state_q) begin
+      state_q <= state_d;
+    end
+  end
+
+  // Launch time, sample aligned
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_q <= '0;
+    end else if (accept_tx_p0) begin
+      launch_q <= cfg.tx_delayed ?
+          {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)} :
+          time_now + ImmediateUnits;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_pending_q <= 1'b0;
+    end else if (accept_tx_p0 || arm_pending_q) begin
+      arm_pending_q <= accept_tx_p0;
+    end
+  end
+
+  // Deadline of the current state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_q <= '0;
+    end else if (load_p0) begin
+      deadline_q <= load_base_p0 + load_span_p0;
+    end
+  end
+
+  // Receive window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_end_q <= '0;
+    end else if (enable_rx_p0) begin
+      window_end_q <= time_now + window_span_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_closed_q <= 1'b0;
+    end else if (enable_rx_p0 || rx_seq_event.window_closed) begin
+      window_closed_q <= !enable_rx_p0 && rx_op_p0;
+    end
+  end
+
+  // Frame bookkeeping for the counter advance
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_started_q <= 1'b0;
+    end else if (arm_p0 || enable_rx_p0 || end_p0 || abort_p0) begin
+      frame_started_q <= arm_p0 || enable_rx_p0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sequence_frame_q <= 1'b0;
+    end else if (accept_tx_p0 || accept_rx_p0) begin
+      sequence_frame_q <= cfg.sts_pulses != '0;
+    end
+  end
+
+  // Latch receive completions that come early
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_seen_q    <= 1'b0;
+      payload_ok_q <= 1'b0;
+      tamper_q     <= 1'b0;
+      unverified_q <= 1'b0;
+    end else if (enable_rx_p0 || (rx_op_p0 && rx_seq_event.fp_done)) begin
+      fp_seen_q    <= !enable_rx_p0;
+      payload_ok_q <= !enable_rx_p0 && rx_seq_result.payload_ok;
+      tamper_q     <= !enable_rx_p0 && rx_seq_result.tamper;
+      unverified_q <= !enable_rx_p0 && rx_seq_result.unverified;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_stream_done_q <= 1'b0;
+      dump_write_done_q  <= 1'b0;
+    end else if (dump_p0 || state_q == SEQ_DUMP) begin
+      dump_stream_done_q <= !dump_p0 && dump_stream_done_p0;
+      dump_write_done_q  <= !dump_p0 && dump_write_done_p0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_count_q <= '0;
+    end else if (abort_p0 || state_q == SEQ_ABORT) begin
+      abort_count_q <= abort_p0 ? '0 : abort_count_q + 1'b1;
+    end
+  end
+
+  // Payload lengths for the DMA
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_length_q <= '0;
+    end else if (accept_tx_p0) begin
+      tx_length_q <= cfg.tx_header[PAYLOAD_LENGTH_WIDTH-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_length_q <= '0;
+    end else if (rx_payload_p0) begin
+      rx_length_q <= rx_seq_result.header[PAYLOAD_LENGTH_WIDTH-1:0];
+    end
+  end
+
+  // Transmitter and DMA requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_arm_q.arm <= 1'b0;
+      tx_abort_q <= 1'b0;
+      dma_tx_start_q <= 1'b0;
+      dma_rx_start_q <= 1'b0;
+      dma_dump_start_q <= 1'b0;
+      rx_dump_start_q <= 1'b0;
+      dma_abort_q <= 1'b0;
+      rx_reacquire_q <= 1'b0;
+    end else begin
+      tx_arm_q.arm <= arm_p0;
+      tx_abort_q <= abort_p0 || (fail_p0 && tx_op_p0);
+      dma_tx_start_q <= arm_p0;
+      dma_rx_start_q <= rx_payload_p0;
+      dma_dump_start_q <= dump_p0;
+      rx_dump_start_q <= dump_p0;
+      dma_abort_q <= abort_p0 || fail_p0;
+      rx_reacquire_q <= reacquire_p0;
+    end
+  end
+
+  assign tx_arm_q.launch_time = launch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_enable_q <= 1'b0;
+    end else if (enable_rx_p0 || end_p0 || abort_p0 || dump_p0) begin
+      rx_enable_q <= enable_rx_p0;
+    end
+  end
+
+  // Radio mode follows the operation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rf_request_q <= 1'b0;
+      rf_mode_q    <= RfOff;
+    end else begin
+      rf_request_q <= arm_p0 || enable_rx_p0 || end_p0 || abort_p0 || dump_p0;
+      if (arm_p0 || enable_rx_p0 || end_p0 || abort_p0 || dump_p0) begin
+        rf_mode_q <= arm_p0 ? RfTransmit : enable_rx_p0 ? RfReceive : RfOff;
+      end
+    end
+  end
+
+  // Events, interrupts and register updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q   <= '0;
+      irq_set_q  <= '0;
+      rx_start_q <= 1'b0;
+      advance_q  <= 1'b0;
+    end else begin
+      events_q <= events_p0;
+      irq_set_q <= '0;
+      irq_set_q[IRQ_TX_DONE] <= end_p0 && tx_op_p0;
+      irq_set_q[IRQ_RX_DONE] <= end_p0 && rx_op_p0;
+      irq_set_q[IRQ_DUMP_DONE] <= end_p0 && !fail_p0 && state_q == SEQ_DUMP;
+      irq_set_q[IRQ_ABORT_DONE] <= abort_done_p0;
+      rx_start_q <= accept_rx_p0;
+      advance_q <= (end_p0 || abort_p0) && frame_started_q && sequence_frame_q;
+    end
+  end
+
+  // Outputs
+  assign seq_regs_state = state_q;
+  assign seq_regs_busy = state_q != SEQ_IDLE;
+  assign seq_regs_tx_active = state_q == SEQ_TX_RUN;
+  assign seq_regs_rx_active = rx_enable_q;
+  assign seq_regs_events = events_q;
+  assign seq_regs_irq_set = irq_set_q;
+  assign seq_regs_rx_start = rx_start_q;
+  assign seq_regs_counter_advance = advance_q;
+  assign seq_regs_counter_amount = COUNTER_WIDTH'(STS_BLOCKS_PER_MESSAGE);
+
+  assign seq_tx_arm = tx_arm_q;
+  assign seq_tx_abort = tx_abort_q;
+
+  assign seq_rx_enable = rx_enable_q;
+  assign seq_rx_reacquire = rx_reacquire_q;
+  assign seq_rx_dump_start = rx_dump_start_q;
+
+  assign seq_dma_tx_start = dma_tx_start_q;
+  assign seq_dma_tx_length = tx_length_q;
+  assign seq_dma_dump_start = dma_dump_start_q;
+  assign seq_dma_dump_words = dump_words_p1;
+  assign seq_dma_rx_start = dma_rx_start_q;
+  assign seq_dma_rx_length = rx_length_q;
+  assign seq_dma_abort = dma_abort_q;
+
+  assign seq_rf_request = rf_request_q;
+  assign seq_rf_mode = rf_mode_q;
+
+endmodule

@@ -65,9 +65,9 @@ if [ -s dv/tests/top_tests.txt ]; then
 fi
 
 # Python model self-tests
-if [ -f dv/py/selftest.py ]; then
+if [ -f dv/py/mnr_model_selftest.py ]; then
   echo "[test] python model self-test"
-  if python3 dv/py/selftest.py --build "$build/py" >"$results/py_selftest.log" 2>&1; then
+  if python3 dv/py/mnr_model_selftest.py >"$results/py_selftest.log" 2>&1; then
     echo "pass py_selftest" >"$results/py_selftest.result"
   else
     echo "fail py_selftest" >"$results/py_selftest.result"

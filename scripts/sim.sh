@@ -4,7 +4,9 @@
 # usage: scripts/sim.sh TEST_DIR [plusargs...]
 # TEST_DIR holds tb.f (its file list, paths from the repository root) and
 # top.txt (the top module name). BUILD_DIR picks the build folder, and
-# SIM_BUILD_ONLY=1 stops after the build.
+# SIM_BUILD_ONLY=1 stops after the build. A test folder may hold prepare.sh,
+# which writes generated inputs into the folder it is given and prints the
+# plusargs that point the test at them.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -33,10 +35,17 @@ if [ -n "${SIM_BUILD_ONLY:-}" ]; then
   exit 0
 fi
 
-echo "[sim] running $name $*"
+# Generate the test's inputs
+extra=()
+if [ -f "$root/$test_dir/prepare.sh" ]; then
+  echo "[sim] preparing inputs of $name"
+  read -r -a extra < <(cd "$root" && bash "$test_dir/prepare.sh" "$build/inputs")
+fi
+
+echo "[sim] running $name ${extra[*]} $*"
 cd "$build"
 set +e
-"./sim_$name" +verilator+rand+reset+2 "$@" 2>&1 | tee "$build/run.log"
+"./sim_$name" +verilator+rand+reset+2 "${extra[@]}" "$@" 2>&1 | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 set -e
 

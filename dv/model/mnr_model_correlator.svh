@@ -1,0 +1,40 @@
+// Ternary correlator of both antennas
+//
+// API
+//   new(code)               code elements -1, 0, +1
+//   push(sample, out)       returns 1 when out holds y of the oldest waiting sample
+
+class mnr_model_correlator;
+
+  int code[$];
+  int span;
+  mnr_model_sample_t window[$];
+
+  function new(int code[$]);
+    this.code = code;
+    span = SAMPLES_PER_ELEMENT * (code.size() - 1) + 1;
+  endfunction
+
+  function bit push(mnr_model_sample_t sample, int clock, ref mnr_model_corr_t out);
+    window.push_back(sample);
+    if (window.size() < span) return 0;
+    out = '0;
+    out.label = window[0].label;
+    out.ready_clock = clock;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      int sum_i = 0;
+      int sum_q = 0;
+      foreach (code[k]) begin
+        if (code[k] != 0) begin
+          sum_i += code[k] * int'(window[SAMPLES_PER_ELEMENT*k].x[a].i);
+          sum_q += code[k] * int'(window[SAMPLES_PER_ELEMENT*k].x[a].q);
+        end
+      end
+      out.y[a].i = CORR_WIDTH'(sum_i);
+      out.y[a].q = CORR_WIDTH'(sum_q);
+    end
+    void'(window.pop_front());
+    return 1;
+  endfunction
+
+endclass

@@ -1,0 +1,18 @@
+// Convolutional encoder
+//
+// API
+//   encode(bits, coded)     K = 7 (171,133), zero start, 171 output first
+
+class mnr_model_encoder;
+
+  static function void encode(bit bits[$], ref bit coded[$]);
+    logic [6:0] history = '0;
+    coded.delete();
+    foreach (bits[n]) begin
+      history = {bits[n], history[6:1]};
+      coded.push_back(^(history & 7'o171));
+      coded.push_back(^(history & 7'o133));
+    end
+  endfunction
+
+endclass

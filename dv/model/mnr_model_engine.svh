@@ -1,0 +1,98 @@
+// Accumulation engine of one antenna
+//
+// API
+//   new(code_len)                   8L words, all zero
+//   word[t]                         64-bit RAM word of tap t
+//   acquire(t, y, shift, mode)      acquisition update of one lane
+//   estimate(t, y, write)           estimator update of one lane
+//   clear(t)                        zero write of a skipped or invalid tap
+//   d(t), previous(t), h(t)         fields of a word
+
+typedef enum int {
+  ACQ_WRITE_ZERO,
+  ACQ_WRITE_FIRST,
+  ACQ_ADD
+} mnr_model_acq_mode_e;
+
+class mnr_model_engine;
+
+  localparam int Y_LIMIT = 255;
+  localparam int D_LSB = 0;
+  localparam int PREVIOUS_LSB = 2 * ACQ_D_WIDTH;
+  localparam int H_LSB = 0;
+
+  int taps;
+  logic [63:0] word[];
+
+  function new(int code_len);
+    taps = SAMPLES_PER_ELEMENT * code_len;
+    word = new[taps];
+    foreach (word[t]) word[t] = '0;
+  endfunction
+
+  // Field views of a word
+  function mnr_model_complex_t d(int t);
+    d.i = mnr_model_math::wrap(longint'(word[t][2*ACQ_D_WIDTH-1:ACQ_D_WIDTH]), ACQ_D_WIDTH);
+    d.q = mnr_model_math::wrap(longint'(word[t][ACQ_D_WIDTH-1:0]), ACQ_D_WIDTH);
+  endfunction
+
+  function mnr_model_complex_t previous(int t);
+    previous.i = mnr_model_math::wrap(longint'(word[t][63:63-ACQ_Y_WIDTH+1]), ACQ_Y_WIDTH);
+    previous.q = mnr_model_math::wrap(longint'(word[t][63-ACQ_Y_WIDTH:PREVIOUS_LSB]), ACQ_Y_WIDTH);
+  endfunction
+
+  function mnr_model_complex_t h(int t);
+    h.i = mnr_model_math::wrap(longint'(word[t][2*EST_WIDTH-1:EST_WIDTH]), EST_WIDTH);
+    h.q = mnr_model_math::wrap(longint'(word[t][EST_WIDTH-1:0]), EST_WIDTH);
+  endfunction
+
+  function void put_acquisition(int t, mnr_model_complex_t previous_value,
+                                mnr_model_complex_t d_value);
+    word[t] = {
+      ACQ_Y_WIDTH'(previous_value.i),
+      ACQ_Y_WIDTH'(previous_value.q),
+      ACQ_D_WIDTH'(d_value.i),
+      ACQ_D_WIDTH'(d_value.q)
+    };
+  endfunction
+
+  function void put_estimate(int t, mnr_model_complex_t value);
+    word[t] = {10'b0, EST_WIDTH'(value.i), EST_WIDTH'(value.q)};
+  endfunction
+
+  function void acquire(int t, mnr_iq15_t y, int shift, mnr_model_acq_mode_e mode);
+    mnr_model_complex_t v;
+    mnr_model_complex_t old = previous(t);
+    mnr_model_complex_t sum = d(t);
+    mnr_model_complex_t product;
+
+    // Round and limit y
+    v.i = mnr_model_math::saturate(mnr_model_math::round_shift(longint'(y.i), shift), Y_LIMIT);
+    v.q = mnr_model_math::saturate(mnr_model_math::round_shift(longint'(y.q), shift), Y_LIMIT);
+
+    // Multiply by the conjugate of the previous symbol
+    product.i = v.i * old.i + v.q * old.q;
+    product.q = v.q * old.i - v.i * old.q;
+    case (mode)
+      ACQ_WRITE_ZERO:  sum = '0;
+      ACQ_WRITE_FIRST: sum = product;
+      default: begin
+        sum.i += product.i;
+        sum.q += product.q;
+      end
+    endcase
+    put_acquisition(t, v, sum);
+  endfunction
+
+  function void estimate(int t, mnr_iq15_t y, bit write);
+    mnr_model_complex_t value = write ? '0 : h(t);
+    value.i += y.i;
+    value.q += y.q;
+    put_estimate(t, value);
+  endfunction
+
+  function void clear(int t);
+    word[t] = '0;
+  endfunction
+
+endclass

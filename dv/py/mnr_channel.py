@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+"""Floating-point channel model and ADC stimulus writer."""
+
+import argparse
+import math
+import sys
+
+import numpy as np
+from scipy import signal as sps
+
+import mnr_air
+from mnr_keystream import keystream_bits, polarities
+
+SAMPLE_RATE = 998.4e6
+ANTENNAS = 2
+LANES = 3
+FILE_VERSION = 1
+
+
+class Path:
+    """One multipath component: delay in samples after the first path, power in dB, phase in turns."""
+
+    def __init__(self, delay, power_db=0.0, phase=0.0):
+        self.delay = float(delay)
+        self.power_db = float(power_db)
+        self.phase = float(phase)
+
+    @property
+    def gain(self):
+        return 10.0 ** (self.power_db / 20.0) * np.exp(2j * np.pi * self.phase)
+
+
+class Channel:
+    """Channel and radio settings of one stimulus."""
+
+    def __init__(self, seed=1):
+        self.seed = seed
+        self.ppm = 0.0
+        self.carrier_hz = 8e9
+        self.carrier_phase = 0.0
+        self.paths = [Path(0.0)]
+        self.snr_db = None
+        self.angle_deg = 0.0
+        self.cw_db = None
+        self.cw_offset_hz = 50e6
+        self.cw_start = 0
+        self.gain = 1.0
+
+    @property
+    def turns_per_sample(self):
+        """Carrier rotation per receive sample from the common offset."""
+        return self.ppm * 1e-6 * self.carrier_hz / SAMPLE_RATE
+
+    @property
+    def antenna_delay(self):
+        """Extra delay of antenna B in samples for half-wavelength spacing."""
+        return math.sin(math.radians(self.angle_deg)) / (2.0 * self.carrier_hz) * SAMPLE_RATE
+
+
+def waveform(frame, launches, length, channel, extra_delay):
+    """Noiseless complex baseband at one antenna, in receive samples."""
+    out = np.zeros(length, dtype=complex)
+    positions, polarities_ = frame.impulses()
+    stretch = 1.0 + channel.ppm * 1e-6
+    for launch in launches:
+        for path in channel.paths:
+            centre = launch + extra_delay + path.delay + (positions + mnr_air.PULSE_PEAK) / stretch
+            base = np.floor(centre).astype(np.int64)
+            for offset in range(-4, 5):
+                index = base + offset
+                keep = (index >= 0) & (index < length)
+                u = (index[keep] - centre[keep]) * stretch
+                np.add.at(out, index[keep], path.gain * polarities_[keep] * mnr_air.pulse(u))
+    rotation = np.exp(2j * np.pi * (channel.turns_per_sample * np.arange(length) + channel.carrier_phase))
+    carrier = np.exp(-2j * np.pi * channel.carrier_hz * extra_delay / SAMPLE_RATE)
+    return out * rotation * carrier
+
+
+def signal_power(frame, channel):
+    """Mean power per sample over the preamble of one clean copy."""
+    length = frame.symbol * frame.pre_symbols + 16
+    clean = waveform(frame, [8.0], length, channel, 0.0)
+    return float(np.mean(np.abs(clean[8:8 + frame.symbol * frame.pre_symbols]) ** 2))
+
+
+def quantize(samples, gain):
+    """8-bit ADC with rounding and clipping."""
+    scaled = samples * gain
+    i = np.clip(np.round(scaled.real), -128, 127).astype(np.int64)
+    q = np.clip(np.round(scaled.imag), -128, 127).astype(np.int64)
+    return i, q
+
+
+def simulate(frame, channel, launches, length):
+    """ADC samples of both antennas and the true RMARKER time per frame and antenna in samples."""
+    rng = np.random.default_rng(channel.seed)
+    power = signal_power(frame, channel)
+    stretch = 1.0 + channel.ppm * 1e-6
+    result = {"power": power, "i": [], "q": [], "truth": []}
+    first = min(path.delay for path in channel.paths)
+    for antenna in range(ANTENNAS):
+        extra = channel.antenna_delay if antenna == 1 else 0.0
+        samples = waveform(frame, launches, length, channel, extra)
+        if channel.snr_db is not None:
+            sigma = math.sqrt(power / 10.0 ** (channel.snr_db / 10.0) / 2.0)
+            samples = samples + sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
+        if channel.cw_db is not None:
+            amplitude = math.sqrt(power * 10.0 ** (channel.cw_db / 10.0))
+            n = np.arange(length)
+            tone = amplitude * np.exp(2j * np.pi * (channel.cw_offset_hz / SAMPLE_RATE * n + 0.1 * antenna))
+            samples = samples + np.where(n >= channel.cw_start, tone, 0.0)
+        i, q = quantize(samples, channel.gain)
+        result["i"].append(i)
+        result["q"].append(q)
+        result["truth"].append([launch + extra + first + (frame.rmarker + mnr_air.PULSE_PEAK) / stretch
+                                for launch in launches])
+    return result
+
+
+def lowpass_check(samples):
+    """Fraction of power inside the 499.2 MHz channel, used by the self-test."""
+    frequencies, density = sps.welch(samples, fs=SAMPLE_RATE, nperseg=256, return_onesided=False)
+    inside = np.abs(frequencies) <= 249.6e6
+    return float(np.sum(density[inside]) / np.sum(density))
+
+
+def write_adc(path, result, time0, fields):
+    """Write the stimulus: one header line, then one line of 24 hex digits per clock."""
+    length = len(result["i"][0])
+    clocks = (length + LANES - 1) // LANES
+    words = []
+    for clock in range(clocks):
+        digits = []
+        for antenna in reversed(range(ANTENNAS)):
+            for lane in reversed(range(LANES)):
+                n = LANES * clock + lane
+                i = int(result["i"][antenna][n]) if n < length else 0
+                q = int(result["q"][antenna][n]) if n < length else 0
+                digits.append(f"{i & 0xFF:02x}{q & 0xFF:02x}")
+        words.append("".join(digits))
+    header = dict(fields)
+    header["version"] = FILE_VERSION
+    header["clocks"] = clocks
+    header["time0"] = f"0x{time0 % mnr_air.TIME_MODULUS:010x}"
+    for antenna, name in enumerate(("rmarker_a", "rmarker_b")):
+        units = [(time0 + mnr_air.UNITS_PER_SAMPLE * t) % mnr_air.TIME_MODULUS for t in result["truth"][antenna]]
+        header[name] = ",".join(f"{u:.3f}" for u in units)
+    with open(path, "w", encoding="ascii") as out:
+        out.write("# mnr_adc " + " ".join(f"{key}={value}" for key, value in header.items()) + "\n")
+        out.write("\n".join(words) + "\n")
+    return clocks
+
+
+def read_adc(path):
+    """Read a stimulus back: header fields and int arrays indexed [antenna][sample]."""
+    with open(path, encoding="ascii") as source:
+        header_line = source.readline().split()
+        if header_line[:2] != ["#", "mnr_adc"]:
+            raise ValueError(f"{path}: missing '# mnr_adc' header")
+        fields = dict(item.split("=", 1) for item in header_line[2:])
+        lines = [line.strip() for line in source if line.strip()]
+    raw = np.array([[int(line[k:k + 2], 16) for k in range(0, 24, 2)] for line in lines], dtype=np.int64)
+    raw = np.where(raw > 127, raw - 256, raw)
+    i = np.zeros((ANTENNAS, LANES * len(lines)), dtype=np.int64)
+    q = np.zeros_like(i)
+    column = 0
+    for antenna in reversed(range(ANTENNAS)):
+        for lane in reversed(range(LANES)):
+            i[antenna, lane::LANES] = raw[:, column]
+            q[antenna, lane::LANES] = raw[:, column + 1]
+            column += 2
+    return fields, i, q
+
+
+def parse_paths(text):
+    paths = []
+    for item in text.split(","):
+        parts = [float(v) for v in item.split(":")]
+        paths.append(Path(*parts))
+    return paths
+
+
+def build_frame(args):
+    code = mnr_air.parse_code(args.code) if args.code else mnr_air.m_sequence(args.code_len)
+    sts = None
+    if args.sts_pulses:
+        bits = keystream_bits(bytes.fromhex(args.key), bytes.fromhex(args.nonce), args.counter, args.sts_pulses)
+        sts = polarities(bits)
+    payload = bytes((17 * n + 3) & 0xFF for n in range(args.payload))
+    return mnr_air.Frame(code, args.pre_symbols, header=args.payload, payload=payload, sts=sts)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, help="ADC stimulus file to write")
+    parser.add_argument("--code-len", type=int, default=31, choices=(31, 127))
+    parser.add_argument("--code", help="code as + - 0 characters, overrides --code-len")
+    parser.add_argument("--pre-symbols", type=int, default=32)
+    parser.add_argument("--sts-pulses", type=int, default=0)
+    parser.add_argument("--key", default="000102030405060708090a0b0c0d0e0f")
+    parser.add_argument("--nonce", default="000000000000000000000000")
+    parser.add_argument("--counter", type=int, default=0)
+    parser.add_argument("--payload", type=int, default=0, help="payload bytes")
+    parser.add_argument("--launch", type=float, default=300.0, help="launch in samples after the first sample")
+    parser.add_argument("--frames", type=int, default=1)
+    parser.add_argument("--frame-gap", type=float, default=0.0, help="samples between frame starts")
+    parser.add_argument("--samples", type=int, help="samples to write, default the whole frame")
+    parser.add_argument("--time0", type=lambda v: int(v, 0), default=0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--snr-db", type=float)
+    parser.add_argument("--ppm", type=float, default=0.0)
+    parser.add_argument("--carrier-hz", type=float, default=8e9)
+    parser.add_argument("--carrier-phase", type=float, default=0.0, help="turns")
+    parser.add_argument("--paths", default="0:0:0", help="delay:dB:turns,... after the first path")
+    parser.add_argument("--angle-deg", type=float, default=0.0)
+    parser.add_argument("--cw-db", type=float)
+    parser.add_argument("--cw-offset-hz", type=float, default=50e6)
+    parser.add_argument("--cw-start", type=int, default=0)
+    parser.add_argument("--gain", type=float, default=1.0)
+    args = parser.parse_args()
+
+    frame = build_frame(args)
+    channel = Channel(args.seed)
+    channel.ppm = args.ppm
+    channel.carrier_hz = args.carrier_hz
+    channel.carrier_phase = args.carrier_phase
+    channel.paths = parse_paths(args.paths)
+    channel.snr_db = args.snr_db
+    channel.angle_deg = args.angle_deg
+    channel.cw_db = args.cw_db
+    channel.cw_offset_hz = args.cw_offset_hz
+    channel.cw_start = args.cw_start
+    channel.gain = args.gain
+
+    gap = args.frame_gap or frame.length + 1000
+    launches = [args.launch + n * gap for n in range(args.frames)]
+    length = args.samples or int(math.ceil(launches[-1] + frame.length * 1.001 + 64))
+    print(f"[channel] L={len(frame.code)} N={frame.pre_symbols} P={len(frame.sts)} "
+          f"frames={args.frames} samples={length} seed={args.seed}")
+    result = simulate(frame, channel, launches, length)
+    fields = {
+        "code_len": len(frame.code),
+        "code": mnr_air.code_text(frame.code),
+        "pre_symbols": frame.pre_symbols,
+        "sts_pulses": len(frame.sts),
+        "payload": len(frame.payload),
+        "frames": args.frames,
+        "launch": ",".join(f"{value:.4f}" for value in launches),
+        "seed": args.seed,
+        "snr_db": "none" if args.snr_db is None else args.snr_db,
+        "ppm": args.ppm,
+        "carrier_hz": args.carrier_hz,
+        "paths": args.paths,
+        "angle_deg": args.angle_deg,
+        "angle_turns": f"{0.5 * math.sin(math.radians(args.angle_deg)):.6f}",
+        "cw_db": "none" if args.cw_db is None else args.cw_db,
+        "gain": args.gain,
+    }
+    clocks = write_adc(args.out, result, args.time0, fields)
+    print(f"[channel] wrote {clocks} clocks to {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

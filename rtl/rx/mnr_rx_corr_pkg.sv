@@ -1,0 +1,24 @@
+// Correlator delay line shape
+
+package mnr_rx_corr_pkg;
+
+  import mnr_pkg::*;
+
+  // Clocks a sample waits in the delay line before its window is complete
+  function automatic int group_of_length(int length);
+    return (SAMPLES_PER_ELEMENT * (length - 1) + NUM_LANES - 1) / NUM_LANES;
+  endfunction
+
+  localparam int CORR_GROUPS = group_of_length(CODE_LEN_MAX) + 1;
+  localparam int CORR_SLOTS = NUM_LANES * CORR_GROUPS;
+  localparam int CORR_TREE_STAGES = 4;
+
+  // True where some legal code length inserts new samples
+  function automatic bit is_insertion_group(int group);
+    for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
+      if (group_of_length(length) == group) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+endpackage

@@ -1,0 +1,137 @@
+// First-path assertions
+
+module mnr_rx_fp_chk
+  import mnr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic in_idle,
+    input logic in_peak,
+    input logic in_place,
+    input logic in_search,
+    input logic in_edge,
+    input logic in_fit,
+    input logic ctl_fp_start,
+    input logic ctl_fp_abort,
+    input logic fp_eng_read_start,
+    input logic [NUM_ANTENNAS-1:0] eng_fp_read_valid,
+    input logic [NUM_ANTENNAS-1:0][TAP_WIDTH-1:0] eng_fp_read_tap,
+    input logic fp_eng_read_ready,
+    input logic receiving_q,
+    input logic [TAP_WIDTH-1:0] taps_q,
+    input logic [TAP_WIDTH-1:0] peak_tap_q,
+    input logic signed [TAP_WIDTH+1:0] noise_start_q,
+    input logic signed [TAP_WIDTH+1:0] window_start_q,
+    input logic [TAP_WIDTH-1:0] window_taps_q,
+    input logic pass_end,
+    input logic found_q,
+    input logic fp_hdr_weight_load,
+    input logic fit_done,
+    input logic fp_ctl_busy,
+    input logic fp_ctl_done
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // The reset only disables the properties and drives no flop here.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  localparam int PLACE_LIMIT = 10;
+
+  logic [TAP_WIDTH-1:0] next_tap_q;
+  int place_clocks_q;
+
+  // Expected tap of the next accepted word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tap_q <= '0;
+      place_clocks_q <= 0;
+    end else begin
+      if (fp_eng_read_start || ctl_fp_abort) begin
+        next_tap_q <= '0;
+      end else if (fp_eng_read_ready) begin
+        next_tap_q <= next_tap_q + 1'b1;
+      end
+      place_clocks_q <= in_place ? place_clocks_q + 1 : 0;
+    end
+  end
+
+  // Read streams
+  a_ready_needs_both_valid :
+  assert property (fp_eng_read_ready |-> (&eng_fp_read_valid) && receiving_q);
+
+  a_engines_in_lockstep :
+  assert property ((&eng_fp_read_valid) |-> (eng_fp_read_tap[0] == eng_fp_read_tap[NUM_ANTENNAS-1]));
+
+  a_taps_in_order :
+  assert property (fp_eng_read_ready |-> (eng_fp_read_tap[0] == next_tap_q));
+
+  a_stream_whole_before_next :
+  assert property (fp_eng_read_start |-> !$past(receiving_q) || $past(ctl_fp_abort));
+
+  a_start_only_when_idle :
+  assert property (ctl_fp_start |-> in_idle);
+
+  // Pass results stay in range
+  a_peak_below_taps :
+  assert property ((!in_idle && !in_peak) |-> (peak_tap_q < taps_q));
+
+  a_spans_reduced :
+  assert property (in_search |-> (noise_start_q >= 0) && (noise_start_q < $signed(
+      {2'b00, taps_q}
+  )) && (window_start_q >= 0) && (window_start_q < $signed(
+      {2'b00, taps_q}
+  )) && (window_taps_q <= taps_q));
+
+  a_place_bounded :
+  assert property (place_clocks_q <= PLACE_LIMIT);
+
+  a_edge_finds_candidate :
+  assert property ((in_edge && pass_end) |=> found_q || $past(ctl_fp_abort));
+
+  // Outputs
+  a_weights_after_peak_pass :
+  assert property (fp_hdr_weight_load |-> in_place && $past(in_peak));
+
+  a_done_after_fit :
+  assert property (fp_ctl_done |-> $past(fit_done && in_fit) && !fp_ctl_busy);
+
+  a_done_one_clock :
+  assert property (fp_ctl_done |=> !fp_ctl_done);
+
+  a_busy_from_start :
+  assert property (ctl_fp_start && !ctl_fp_abort && in_idle |=> fp_ctl_busy);
+
+endmodule
+
+bind mnr_rx_fp mnr_rx_fp_chk u_mnr_rx_fp_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .in_idle           (state_q == FP_IDLE),
+    .in_peak           (state_q == FP_PEAK),
+    .in_place          (state_q == FP_PLACE),
+    .in_search         (state_q == FP_NOISE || state_q == FP_EDGE),
+    .in_edge           (state_q == FP_EDGE),
+    .in_fit            (state_q == FP_FIT),
+    .ctl_fp_start      (ctl_fp_start),
+    .ctl_fp_abort      (ctl_fp_abort),
+    .fp_eng_read_start (fp_eng_read_start),
+    .eng_fp_read_valid (eng_fp_read_valid),
+    .eng_fp_read_tap   (eng_fp_read_tap),
+    .fp_eng_read_ready (fp_eng_read_ready),
+    .receiving_q       (receiving_q),
+    .taps_q            (taps_q),
+    .peak_tap_q        (peak_tap_q),
+    .noise_start_q     (noise_start_q),
+    .window_start_q    (window_start_q),
+    .window_taps_q     (window_taps_q),
+    .pass_end          (pass_end),
+    .found_q           (found_q),
+    .fp_hdr_weight_load(fp_hdr_weight_load),
+    .fit_done          (fit_done),
+    .fp_ctl_busy       (fp_ctl_busy),
+    .fp_ctl_done       (fp_ctl_result.done)
+);

@@ -1,0 +1,503 @@
+// First-path search
+
+module mnr_rx_fp
+  import mnr_pkg::*;
+  import mnr_rx_engine_pkg::*;
+  import mnr_rx_header_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // The unit reads only its own fields of the configuration
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                  ctl_fp_start,
+    input logic                  ctl_fp_abort,
+    input logic [TIME_WIDTH-1:0] ctl_fp_rmarker,
+
+    // Engine read ports of both antennas, one ready for both
+    output logic                                           fp_eng_read_start,
+    input  logic [NUM_ANTENNAS-1:0]                        eng_fp_read_valid,
+    // Antenna 0 carries the tap, the lockstep checker compares the other
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [NUM_ANTENNAS-1:0][        TAP_WIDTH-1:0] eng_fp_read_tap,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [NUM_ANTENNAS-1:0][ENGINE_WORD_WIDTH-1:0] eng_fp_read_word,
+    output logic                                           fp_eng_read_ready,
+
+    output logic                             fp_hdr_weight_load,
+    output rake_weights_t [NUM_ANTENNAS-1:0] fp_hdr_weight,
+
+    output logic           fp_ctl_busy,
+    output mnr_fp_result_t fp_ctl_result
+);
+
+  localparam int POWER_WIDTH = $bits(fp_ctl_result.peak_power);
+  localparam int SUM_WIDTH = POWER_WIDTH + 7;
+  localparam int LEVEL_WIDTH = POWER_WIDTH + 8;
+  localparam int HALF_WIDTH = POWER_WIDTH / 2;
+  localparam int PARTIAL_WIDTH = HALF_WIDTH + 8;
+  localparam int PLACE_WIDTH = TAP_WIDTH + 2;
+  localparam int COUNT_WIDTH = 8;
+
+  typedef enum logic [2:0] {
+    FP_IDLE,
+    FP_PEAK,
+    FP_PLACE,
+    FP_NOISE,
+    FP_LEVEL,
+    FP_EDGE,
+    FP_FIT
+  } fp_state_t;
+
+  typedef struct packed {
+    logic last;
+    logic [TAP_WIDTH-1:0] tap;
+    logic [POWER_WIDTH-1:0] power;
+    mnr_iq27_t [NUM_ANTENNAS-1:0] h;
+    logic member;
+    logic [TAP_WIDTH-1:0] key;
+    logic in_window;
+    logic is_peak;
+  } tap_record_t;
+
+  typedef struct packed {
+    logic last;
+    logic [TAP_WIDTH-1:0] tap;
+    logic [POWER_WIDTH-1:0] power;
+    mnr_iq27_t [NUM_ANTENNAS-1:0] h;
+    logic [TAP_WIDTH-1:0] key;
+    logic in_window;
+    logic is_peak;
+  } edge_record_t;
+
+  fp_state_t state_q;
+  logic [CODE_LEN_WIDTH-1:0] length;
+  logic [TAP_WIDTH-1:0] taps_q;
+  logic [TAP_WIDTH-1:0] weight_base_q;
+  logic [TIME_WIDTH-1:0] rmarker_q;
+  logic launch_q;
+  logic receiving_q;
+  logic accept_p0;
+  logic last_p0;
+  mnr_iq27_t [NUM_ANTENNAS-1:0] h_p0;
+  logic flush;
+  logic pass_end;
+  logic start;
+
+  logic power_valid_p2;
+  logic [TAP_WIDTH-1:0] power_tap_p2;
+  mnr_iq8_t [NUM_ANTENNAS-1:0] weight_p2;
+  logic signed [PLACE_WIDTH-1:0] weight_offset_p2;
+  logic power_valid_p5;
+  logic power_last_p5;
+  logic [TAP_WIDTH-1:0] power_tap_p5;
+  mnr_iq27_t [NUM_ANTENNAS-1:0] power_h_p5;
+  logic [POWER_WIDTH-1:0] power_p5;
+
+  logic signed [PLACE_WIDTH-1:0] noise_distance_p5;
+  logic signed [PLACE_WIDTH-1:0] window_distance_p5;
+  tap_record_t record_p5;
+  logic valid_p6;
+  tap_record_t record_p6;
+  logic valid_p7;
+  edge_record_t record_p7;
+  logic above_p7;
+
+  rake_weights_t [NUM_ANTENNAS-1:0] weight_q;
+  logic [POWER_WIDTH-1:0] peak_q;
+  logic [TAP_WIDTH-1:0] peak_tap_q;
+  logic signed [PLACE_WIDTH-1:0] noise_start_q;
+  logic signed [PLACE_WIDTH-1:0] window_start_q;
+  logic [TAP_WIDTH-1:0] window_taps_q;
+  logic [COUNT_WIDTH-1:0] noise_count_q;
+  logic [SUM_WIDTH-1:0] sum_q;
+  logic [POWER_WIDTH-1:0] floor_q;
+  logic [1:0] level_step_q;
+  logic [PARTIAL_WIDTH-1:0] noise_low_q;
+  logic [PARTIAL_WIDTH-1:0] noise_high_q;
+  logic [PARTIAL_WIDTH-1:0] peak_low_q;
+  logic [PARTIAL_WIDTH-1:0] peak_high_q;
+  logic [LEVEL_WIDTH-1:0] noise_level_q;
+  logic [LEVEL_WIDTH-1:0] peak_level_q;
+
+  logic found_q;
+  logic need_next_q;
+  logic [TAP_WIDTH-1:0] best_key_q;
+  logic [TAP_WIDTH-1:0] best_tap_q;
+  logic [POWER_WIDTH-1:0] best_power_q;
+  logic [POWER_WIDTH-1:0] best_prev_q;
+  logic [POWER_WIDTH-1:0] best_next_q;
+  mnr_iq27_t [NUM_ANTENNAS-1:0] best_h_q;
+  logic [POWER_WIDTH-1:0] prev_power_q;
+  logic [POWER_WIDTH-1:0] first_power_q;
+  logic candidate_p7;
+
+  logic fit_start_q;
+  logic fit_done;
+  logic [UNIT_FRACTION_WIDTH-1:0] fit_fraction;
+  logic [15:0] fit_angle;
+  logic [TIME_WIDTH-1:0] fit_timestamp;
+  logic [POWER_WIDTH-1:0] fit_prev;
+  logic [POWER_WIDTH-1:0] fit_next;
+
+  // Derive the estimate length
+  assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
+      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+
+  assign start = ctl_fp_start && (state_q == FP_IDLE);
+  assign flush = ctl_fp_abort || start;
+
+  // Accept a word only when both antennas offer it
+  assign accept_p0 = receiving_q && (&eng_fp_read_valid);
+  assign fp_eng_read_ready = accept_p0;
+  assign last_p0 = (eng_fp_read_tap[0] == taps_q - 1'b1);
+  assign fp_eng_read_start = launch_q;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      h_p0[a] = eng_fp_read_word[a][2*EST_WIDTH-1:0];
+    end
+  end
+
+  mnr_rx_fp_power #(
+      .POWER_WIDTH(POWER_WIDTH)
+  ) u_power (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_power_shift     (cfg.fp_shift),
+      .cfg_power_rake_shift(cfg.rake_shift),
+      .fp_power_flush      (flush),
+      .fp_power_valid_p0   (accept_p0),
+      .fp_power_last_p0    (last_p0),
+      .fp_power_tap_p0     (eng_fp_read_tap[0]),
+      .fp_power_h_p0       (h_p0),
+      .power_fp_valid_p2   (power_valid_p2),
+      .power_fp_tap_p2     (power_tap_p2),
+      .power_fp_weight_p2  (weight_p2),
+      .power_fp_valid_p5   (power_valid_p5),
+      .power_fp_last_p5    (power_last_p5),
+      .power_fp_tap_p5     (power_tap_p5),
+      .power_fp_h_p5       (power_h_p5),
+      .power_fp_power_p5   (power_p5)
+  );
+
+  // Capture the RAKE weights in the peak pass
+  always_comb begin
+    weight_offset_p2 = PLACE_WIDTH'(power_tap_p2) - PLACE_WIDTH'(weight_base_q);
+    if (weight_offset_p2 < 0) begin
+      weight_offset_p2 = weight_offset_p2 + PLACE_WIDTH'(taps_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid_p2 && (state_q == FP_PEAK) && (weight_offset_p2 < PLACE_WIDTH'(RAKE_TAPS))) begin
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        weight_q[a][weight_offset_p2[RAKE_INDEX_WIDTH-1:0]] <= weight_p2[a];
+      end
+    end
+  end
+
+  assign fp_hdr_weight = weight_q;
+
+  // Place each tap against the noise span and the search window
+  always_comb begin
+    noise_distance_p5 = PLACE_WIDTH'(power_tap_p5) - noise_start_q;
+    if (noise_distance_p5 < 0) begin
+      noise_distance_p5 = noise_distance_p5 + PLACE_WIDTH'(taps_q);
+    end
+    window_distance_p5 = PLACE_WIDTH'(power_tap_p5) - window_start_q;
+    if (window_distance_p5 < 0) begin
+      window_distance_p5 = window_distance_p5 + PLACE_WIDTH'(taps_q);
+    end
+    record_p5.last = power_last_p5;
+    record_p5.tap = power_tap_p5;
+    record_p5.power = power_p5;
+    record_p5.h = power_h_p5;
+    record_p5.member = noise_distance_p5 < PLACE_WIDTH'(noise_count_q);
+    record_p5.key = window_distance_p5[TAP_WIDTH-1:0];
+    record_p5.in_window = window_distance_p5 < PLACE_WIDTH'(window_taps_q);
+    record_p5.is_peak = (power_tap_p5 == peak_tap_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p6 <= 1'b0;
+      valid_p7 <= 1'b0;
+    end else if (flush) begin
+      valid_p6 <= 1'b0;
+      valid_p7 <= 1'b0;
+    end else begin
+      valid_p6 <= power_valid_p5;
+      valid_p7 <= valid_p6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid_p5) begin
+      record_p6 <= record_p5;
+    end
+  end
+
+  // Compare against both levels
+  always_ff @(posedge clk) begin
+    if (valid_p6) begin
+      record_p7.last <= record_p6.last;
+      record_p7.tap <= record_p6.tap;
+      record_p7.power <= record_p6.power;
+      record_p7.h <= record_p6.h;
+      record_p7.key <= record_p6.key;
+      record_p7.in_window <= record_p6.in_window;
+      record_p7.is_peak <= record_p6.is_peak;
+      above_p7 <= (LEVEL_WIDTH'({record_p6.power, 4'b0}) > noise_level_q)
+          && ({record_p6.power, 8'b0} > peak_level_q);
+    end
+  end
+
+  assign pass_end = valid_p7 && record_p7.last;
+
+  // Keep the peak, earliest on a tie
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_q <= '0;
+      peak_tap_q <= '0;
+    end else if (valid_p6 && (state_q == FP_PEAK)
+                 && ((record_p6.tap == '0) || (record_p6.power > peak_q))) begin
+      peak_q <= record_p6.power;
+      peak_tap_q <= record_p6.tap;
+    end
+  end
+
+  // Sum the noise span
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q <= '0;
+    end else if (state_q == FP_PLACE) begin
+      sum_q <= '0;
+    end else if (valid_p6 && (state_q == FP_NOISE) && record_p6.member) begin
+      sum_q <= sum_q + SUM_WIDTH'(record_p6.power);
+    end
+  end
+
+  // Track the earliest candidate and its neighbours
+  // The peak tap is always a candidate and is the last tap of the window, so
+  // any tap above both levels inside the window wins over it.
+  assign candidate_p7 = (record_p7.in_window && above_p7) || record_p7.is_peak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_q <= 1'b0;
+      need_next_q <= 1'b0;
+    end else if (flush || (state_q == FP_LEVEL)) begin
+      found_q <= 1'b0;
+      need_next_q <= 1'b0;
+    end else if (valid_p7 && (state_q == FP_EDGE)) begin
+      if (candidate_p7 && (!found_q || (record_p7.key < best_key_q))) begin
+        found_q <= 1'b1;
+        need_next_q <= 1'b1;
+      end else begin
+        need_next_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p7 && (state_q == FP_EDGE)) begin
+      prev_power_q <= record_p7.power;
+      if (record_p7.tap == '0) begin
+        first_power_q <= record_p7.power;
+      end
+      if (candidate_p7 && (!found_q || (record_p7.key < best_key_q))) begin
+        best_key_q <= record_p7.key;
+        best_tap_q <= record_p7.tap;
+        best_power_q <= record_p7.power;
+        best_prev_q <= prev_power_q;
+        best_h_q <= record_p7.h;
+      end else if (need_next_q) begin
+        best_next_q <= record_p7.power;
+      end
+    end
+  end
+
+  // Pass sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= FP_IDLE;
+      launch_q <= 1'b0;
+      receiving_q <= 1'b0;
+      fit_start_q <= 1'b0;
+      fp_hdr_weight_load <= 1'b0;
+      level_step_q <= '0;
+    end else if (ctl_fp_abort) begin
+      state_q <= FP_IDLE;
+      launch_q <= 1'b0;
+      receiving_q <= 1'b0;
+      fit_start_q <= 1'b0;
+      fp_hdr_weight_load <= 1'b0;
+      level_step_q <= '0;
+    end else begin
+      launch_q <= 1'b0;
+      fit_start_q <= 1'b0;
+      fp_hdr_weight_load <= 1'b0;
+      if (accept_p0 && last_p0) begin
+        receiving_q <= 1'b0;
+      end
+      case (state_q)
+        FP_IDLE: begin
+          if (start) begin
+            state_q <= FP_PEAK;
+            launch_q <= 1'b1;
+            receiving_q <= 1'b1;
+          end
+        end
+        FP_PEAK: begin
+          if (pass_end) begin
+            state_q <= FP_PLACE;
+            fp_hdr_weight_load <= 1'b1;
+          end
+        end
+        FP_PLACE: begin
+          if ((noise_start_q < PLACE_WIDTH'(taps_q)) && (window_start_q >= 0)
+              && (window_start_q < PLACE_WIDTH'(taps_q))) begin
+            state_q <= FP_NOISE;
+            launch_q <= 1'b1;
+            receiving_q <= 1'b1;
+          end
+        end
+        FP_NOISE: begin
+          if (pass_end) begin
+            state_q <= FP_LEVEL;
+            level_step_q <= '0;
+          end
+        end
+        FP_LEVEL: begin
+          level_step_q <= level_step_q + 1'b1;
+          if (level_step_q == 2'd2) begin
+            state_q <= FP_EDGE;
+            launch_q <= 1'b1;
+            receiving_q <= 1'b1;
+          end
+        end
+        FP_EDGE: begin
+          if (pass_end) begin
+            state_q <= FP_FIT;
+            fit_start_q <= 1'b1;
+          end
+        end
+        FP_FIT: begin
+          if (fit_done) begin
+            state_q <= FP_IDLE;
+          end
+        end
+        default: state_q <= FP_IDLE;
+      endcase
+    end
+  end
+
+  // Capture the frame constants at the start
+  always_ff @(posedge clk) begin
+    if (start) begin
+      taps_q <= TAP_WIDTH'({length, 3'b000});
+      rmarker_q <= ctl_fp_rmarker;
+      if (cfg.p_ref < TAP_WIDTH'(RAKE_LEAD)) begin
+        weight_base_q <= cfg.p_ref + TAP_WIDTH'({length, 3'b000}) - TAP_WIDTH'(RAKE_LEAD);
+      end else begin
+        weight_base_q <= cfg.p_ref - TAP_WIDTH'(RAKE_LEAD);
+      end
+    end
+  end
+
+  // Reduce the noise start and the window start below 8L
+  // The noise offset can exceed several estimates, so the start is reduced by
+  // one subtraction a clock, at most nine clocks for L = 31.
+  always_ff @(posedge clk) begin
+    if ((state_q == FP_PEAK) && pass_end) begin
+      noise_start_q <= PLACE_WIDTH'(peak_tap_q) + PLACE_WIDTH'(cfg.fp_noise_offset);
+      noise_count_q <= COUNT_WIDTH'(1) << cfg.fp_noise_log2;
+      if (cfg.fp_window > taps_q) begin
+        window_taps_q  <= taps_q;
+        window_start_q <= PLACE_WIDTH'(peak_tap_q) + PLACE_WIDTH'(1) - PLACE_WIDTH'(taps_q);
+      end else begin
+        window_taps_q  <= cfg.fp_window;
+        window_start_q <= PLACE_WIDTH'(peak_tap_q) + PLACE_WIDTH'(1) - PLACE_WIDTH'(cfg.fp_window);
+      end
+    end else if (state_q == FP_PLACE) begin
+      if (noise_start_q >= PLACE_WIDTH'(taps_q)) begin
+        noise_start_q <= noise_start_q - PLACE_WIDTH'(taps_q);
+      end
+      if (window_start_q < 0) begin
+        window_start_q <= window_start_q + PLACE_WIDTH'(taps_q);
+      end else if (window_start_q >= PLACE_WIDTH'(taps_q)) begin
+        window_start_q <= window_start_q - PLACE_WIDTH'(taps_q);
+      end
+    end
+  end
+
+  // Form the floor and both levels
+  always_ff @(posedge clk) begin
+    if (state_q == FP_LEVEL) begin
+      case (level_step_q)
+        2'd0: floor_q <= POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
+        2'd1: begin
+          noise_low_q  <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
+          noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[POWER_WIDTH-1:HALF_WIDTH]);
+          peak_low_q   <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
+          peak_high_q  <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
+        end
+        2'd2: begin
+          noise_level_q <= {noise_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(noise_low_q);
+          peak_level_q  <= {peak_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(peak_low_q);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Interpolate, take the angle and stamp the first path
+  assign fit_prev = (best_tap_q == '0) ? prev_power_q : best_prev_q;
+  assign fit_next = (best_tap_q == taps_q - 1'b1) ? first_power_q : best_next_q;
+
+  mnr_rx_fp_fit #(
+      .POWER_WIDTH(POWER_WIDTH)
+  ) u_fit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fp_fit_flush       (flush),
+      .fp_fit_start       (fit_start_q),
+      .fp_fit_tap         (best_tap_q),
+      .fp_fit_power_prev  (fit_prev),
+      .fp_fit_power       (best_power_q),
+      .fp_fit_power_next  (fit_next),
+      .fp_fit_h           (best_h_q),
+      .fp_fit_rmarker     (rmarker_q),
+      .fp_fit_ant_delay   (cfg.rx_ant_delay),
+      .fp_fit_angle_offset(cfg.angle_offset),
+      .fit_fp_done        (fit_done),
+      .fit_fp_fraction    (fit_fraction),
+      .fit_fp_angle       (fit_angle),
+      .fit_fp_timestamp   (fit_timestamp)
+  );
+
+  // Publish the result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_ctl_result <= '0;
+    end else begin
+      fp_ctl_result.done <= fit_done && (state_q == FP_FIT) && !ctl_fp_abort;
+      if (fit_done && (state_q == FP_FIT) && !ctl_fp_abort) begin
+        fp_ctl_result.tap <= best_tap_q;
+        fp_ctl_result.fraction <= fit_fraction;
+        fp_ctl_result.peak_tap <= peak_tap_q;
+        fp_ctl_result.peak_power <= peak_q;
+        fp_ctl_result.noise_power <= floor_q;
+        fp_ctl_result.angle <= fit_angle;
+        fp_ctl_result.timestamp <= fit_timestamp;
+      end
+    end
+  end
+
+  assign fp_ctl_busy = (state_q != FP_IDLE);
+
+endmodule

@@ -1,0 +1,400 @@
+// Header RAKE demodulator
+
+module mnr_rx_header
+  import mnr_pkg::*;
+  import mnr_rx_header_pkg::*;
+#(
+    parameter int FIFO_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // The unit reads only its own fields of the configuration
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                   ctl_hdr_start,
+    input logic [FRAME_WIDTH-1:0] ctl_hdr_last_frame,
+    input logic                   ctl_hdr_abort,
+
+    input mnr_lanes_t        [NUM_ANTENNAS-1:0] front_hdr_lanes_p0,
+    // Skip and jump reports carry nothing the header needs
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_label_bundle_t                    front_hdr_label_p0,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                             fp_hdr_weight_load,
+    input rake_weights_t [NUM_ANTENNAS-1:0] fp_hdr_weight,
+
+    output logic                                hdr_ctl_busy,
+    output mnr_header_result_t                  hdr_ctl_result,
+    output logic                                hdr_ctl_fault,
+    output logic                                hdr_ctl_soft_valid,
+    output logic signed        [SOFT_WIDTH-1:0] hdr_ctl_soft
+);
+
+  localparam int POSITION_WIDTH = 18;
+  localparam int POINTER_WIDTH = $clog2(FIFO_DEPTH);
+  localparam int FILL_WIDTH = $clog2(FIFO_DEPTH + 1);
+  localparam int LAST_BIT = HEADER_BITS - 1;
+
+  typedef enum logic [1:0] {
+    HDR_IDLE,
+    HDR_COLLECT,
+    HDR_DRAIN
+  } hdr_state_t;
+
+  // One lane after placement
+  typedef struct packed {
+    logic counted;
+    logic signed [POSITION_WIDTH-1:0] position;
+    logic [NUM_ANTENNAS-1:0] usable;
+    mnr_iq8_t [NUM_ANTENNAS-1:0] sample;
+  } placed_t;
+
+  hdr_state_t state_q;
+  logic [CODE_LEN_WIDTH-1:0] length;
+  logic start;
+  logic collecting;
+  logic idle;
+
+  logic valid_p1;
+  mnr_lanes_t [NUM_ANTENNAS-1:0] lanes_p1;
+  mnr_label_t [NUM_LANES-1:0] label_p1;
+
+  logic [TAP_WIDTH-1:0] taps_q;
+  logic signed [POSITION_WIDTH-1:0] origin_q;
+  logic [FRAME_WIDTH-1:0] frame_q;
+  logic signed [POSITION_WIDTH-1:0] base_q;
+  logic [NUM_LANES-1:0] in_frame;
+  logic [NUM_LANES-1:0] in_next;
+  logic [NUM_LANES-1:0] ahead;
+  logic [FRAME_WIDTH-1:0] frame_distance[NUM_LANES];
+  placed_t [NUM_LANES-1:0] placed;
+
+  logic valid_p2;
+  logic ahead_p2;
+  placed_t [NUM_LANES-1:0] placed_p2;
+  decoded_t [NUM_LANES-1:0] decoded;
+  logic [NUM_LANES-1:0][PERIOD_PULSE_BITS-1:0] pulse;
+  logic [NUM_LANES-1:0] negative;
+
+  logic valid_p3;
+  decoded_t [NUM_LANES-1:0] decoded_p3;
+
+  logic [BIT_INDEX_WIDTH-1:0] bit_q;
+  logic [NUM_LANES-1:0] lane_new;
+  logic boundary;
+  bit_sums_t sums_q;
+  bit_sums_t closing;
+  bit_sums_t opening;
+
+  bit_sums_t fifo_q[FIFO_DEPTH];
+  logic [POINTER_WIDTH-1:0] write_pointer_q;
+  logic [POINTER_WIDTH-1:0] read_pointer_q;
+  logic [FILL_WIDTH-1:0] fill_q;
+  logic push;
+  logic pop;
+  logic overrun;
+
+  logic weights_ready_q;
+  rake_weights_t [NUM_ANTENNAS-1:0] weights_q;
+
+  logic decision_valid;
+  logic decision;
+  logic [BIT_INDEX_WIDTH-1:0] decided_q;
+  logic [HEADER_FIELD_BITS-1:0] fields_q;
+  logic [15:0] crc;
+  logic finish_q;
+  logic fault;
+
+  assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
+      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+
+  assign start = ctl_hdr_start && (state_q == HDR_IDLE);
+  assign collecting = (state_q == HDR_COLLECT);
+  assign idle = (state_q == HDR_IDLE);
+
+  // Register the samples and labels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p1 <= 1'b0;
+      valid_p2 <= 1'b0;
+      valid_p3 <= 1'b0;
+    end else if (!collecting) begin
+      valid_p1 <= 1'b0;
+      valid_p2 <= 1'b0;
+      valid_p3 <= 1'b0;
+    end else begin
+      valid_p1 <= 1'b1;
+      valid_p2 <= valid_p1;
+      valid_p3 <= valid_p2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (collecting) begin
+      lanes_p1 <= front_hdr_lanes_p0;
+      label_p1 <= front_hdr_label_p0.lane;
+    end
+  end
+
+  // Place each lane in the header from its label
+  // Frames are followed one at a time from the frame before the header, so a
+  // position needs no multiply. A repeat lane takes no position.
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      frame_distance[l] = label_p1[l].frame - frame_q;
+      in_frame[l] = (frame_distance[l] == '0);
+      in_next[l] = (frame_distance[l] == FRAME_WIDTH'(1));
+      ahead[l] = !label_p1[l].repeat_tap && !frame_distance[l][FRAME_WIDTH-1]
+          && (frame_distance[l] > FRAME_WIDTH'(1));
+      placed[l].position = (in_next[l] ? base_q + POSITION_WIDTH'(taps_q) : base_q)
+          + POSITION_WIDTH'(label_p1[l].tap) - origin_q;
+      placed[l].counted = (in_frame[l] || in_next[l]) && !label_p1[l].repeat_tap
+          && (placed[l].position >= 0);
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        placed[l].usable[a] = label_p1[l].valid && lanes_p1[a].valid[l];
+        placed[l].sample[a] = lanes_p1[a].sample[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      taps_q   <= TAP_WIDTH'({length, 3'b000});
+      origin_q <= POSITION_WIDTH'(cfg.p_ref) - POSITION_WIDTH'(RAKE_LEAD);
+      frame_q  <= ctl_hdr_last_frame + FRAME_WIDTH'(GUARD_SYMBOLS);
+      base_q   <= -POSITION_WIDTH'({length, 3'b000});
+    end else if (valid_p1 && (|in_next)) begin
+      frame_q <= frame_q + 1'b1;
+      base_q  <= base_q + POSITION_WIDTH'(taps_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p1) begin
+      placed_p2 <= placed;
+      ahead_p2  <= |ahead;
+    end
+  end
+
+  // Decode bit, pulse and weight from the position
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      decoded[l].counted = placed_p2[l].counted;
+      decoded[l].in_header = placed_p2[l].position < POSITION_WIDTH'(HEADER_SAMPLES);
+      decoded[l].bit_index = decoded[l].in_header ?
+          BIT_INDEX_WIDTH'(placed_p2[l].position >>> BIT_SAMPLE_BITS) : BIT_INDEX_WIDTH'(HEADER_BITS);
+      decoded[l].weight_index = placed_p2[l].position[RAKE_INDEX_WIDTH-1:0];
+      pulse[l] = placed_p2[l].position[PULSE_BITS+:PERIOD_PULSE_BITS];
+      negative[l] = SPREAD_NEGATIVE[pulse[l]];
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        decoded[l].value[a] = '0;
+        if (placed_p2[l].counted && decoded[l].in_header && placed_p2[l].usable[a]) begin
+          decoded[l].value[a].i = negative[l] ? -CONTRIBUTION_WIDTH'(placed_p2[l].sample[a].i)
+                                           : CONTRIBUTION_WIDTH'(placed_p2[l].sample[a].i);
+          decoded[l].value[a].q = negative[l] ? -CONTRIBUTION_WIDTH'(placed_p2[l].sample[a].q)
+                                           : CONTRIBUTION_WIDTH'(placed_p2[l].sample[a].q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p2) begin
+      decoded_p3 <= decoded;
+    end
+  end
+
+  // Close a bit when a lane of the next one arrives
+  // The lanes of one clock have distinct weight indices, so each tap sum
+  // takes at most one lane, either into the closing bit or the opening one.
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_new[l] = decoded_p3[l].counted && (decoded_p3[l].bit_index != bit_q);
+    end
+    boundary = valid_p3 && (|lane_new);
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int w = 0; w < RAKE_TAPS; w++) begin
+        closing[a][w] = sums_q[a][w];
+        opening[a][w] = '0;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (valid_p3 && decoded_p3[l].counted && (decoded_p3[l].weight_index == RAKE_INDEX_WIDTH'(w))) begin
+            if (lane_new[l]) begin
+              opening[a][w].i = TAP_SUM_WIDTH'(decoded_p3[l].value[a].i);
+              opening[a][w].q = TAP_SUM_WIDTH'(decoded_p3[l].value[a].q);
+            end else begin
+              closing[a][w].i = sums_q[a][w].i + TAP_SUM_WIDTH'(decoded_p3[l].value[a].i);
+              closing[a][w].q = sums_q[a][w].q + TAP_SUM_WIDTH'(decoded_p3[l].value[a].q);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bit_q <= '0;
+    end else if (start) begin
+      bit_q <= '0;
+    end else if (collecting && boundary) begin
+      bit_q <= bit_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      sums_q <= '0;
+    end else if (collecting && valid_p3) begin
+      sums_q <= boundary ? opening : closing;
+    end
+  end
+
+  // Bit FIFO, emptied whenever the unit is idle so that a fault leaves nothing behind
+  assign push = collecting && boundary;
+  assign overrun = push && !pop && (fill_q == FILL_WIDTH'(FIFO_DEPTH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
+      fill_q <= '0;
+    end else if (idle || ctl_hdr_abort) begin
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
+      fill_q <= '0;
+    end else begin
+      if (push && !overrun) begin
+        write_pointer_q <= write_pointer_q + 1'b1;
+      end
+      if (pop) begin
+        read_pointer_q <= read_pointer_q + 1'b1;
+      end
+      fill_q <= fill_q + FILL_WIDTH'(push && !overrun) - FILL_WIDTH'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && !overrun) begin
+      fifo_q[write_pointer_q] <= closing;
+    end
+  end
+
+  // Hold the weights from the first-path unit until the header ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weights_ready_q <= 1'b0;
+    end else if (ctl_hdr_abort || finish_q) begin
+      weights_ready_q <= 1'b0;
+    end else if (fp_hdr_weight_load) begin
+      weights_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fp_hdr_weight_load) begin
+      weights_q <= fp_hdr_weight;
+    end
+  end
+
+  mnr_rx_header_rake u_rake (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .hdr_rake_flush        (idle || ctl_hdr_abort),
+      .hdr_rake_weights_ready(weights_ready_q),
+      .hdr_rake_weights      (weights_q),
+      .hdr_rake_sums_valid   (fill_q != '0),
+      .hdr_rake_sums         (fifo_q[read_pointer_q]),
+      .rake_hdr_pop          (pop),
+      .rake_hdr_soft_valid   (decision_valid),
+      .rake_hdr_soft         (hdr_ctl_soft)
+  );
+
+  assign hdr_ctl_soft_valid = decision_valid;
+  assign decision = hdr_ctl_soft[SOFT_WIDTH-1];
+
+  // Collect the decisions and check the CRC over all 32 bits
+  // Shifting the received CRC bits through the register leaves zero exactly
+  // when they match the CRC of the field bits.
+  mnr_crc16 u_crc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load_p0 (start),
+      .init_p0 (HEADER_CRC_INIT),
+      .shift_p0(decision_valid),
+      .bit_p0  (decision),
+      .crc_q   (crc)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_q <= '0;
+      fields_q  <= '0;
+    end else if (start) begin
+      decided_q <= '0;
+      fields_q  <= '0;
+    end else if (decision_valid) begin
+      decided_q <= decided_q + 1'b1;
+      if (decided_q < BIT_INDEX_WIDTH'(HEADER_FIELD_BITS)) begin
+        fields_q <= {decision, fields_q[HEADER_FIELD_BITS-1:1]};
+      end
+    end
+  end
+
+  // Finish after the last decision, or at once on a fault
+  // A fault is a label past the header frame at the start, or a bit that
+  // finds the FIFO full because the weights came too late.
+  assign fault = collecting && ((valid_p2 && ahead_p2) || overrun);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= HDR_IDLE;
+      finish_q <= 1'b0;
+      hdr_ctl_result <= '0;
+      hdr_ctl_fault <= 1'b0;
+    end else begin
+      finish_q <= 1'b0;
+      hdr_ctl_result.done <= 1'b0;
+      hdr_ctl_fault <= 1'b0;
+      if (ctl_hdr_abort) begin
+        state_q <= HDR_IDLE;
+      end else begin
+        case (state_q)
+          HDR_IDLE: begin
+            if (start) begin
+              state_q <= HDR_COLLECT;
+            end
+          end
+          HDR_COLLECT: begin
+            if (fault) begin
+              state_q <= HDR_IDLE;
+              finish_q <= 1'b1;
+              hdr_ctl_fault <= 1'b1;
+              hdr_ctl_result.done <= 1'b1;
+              hdr_ctl_result.crc_ok <= 1'b0;
+              hdr_ctl_result.fields <= '0;
+            end else if (boundary && (bit_q == BIT_INDEX_WIDTH'(LAST_BIT))) begin
+              state_q <= HDR_DRAIN;
+            end
+          end
+          HDR_DRAIN: begin
+            if (decided_q == BIT_INDEX_WIDTH'(HEADER_BITS)) begin
+              state_q <= HDR_IDLE;
+              finish_q <= 1'b1;
+              hdr_ctl_result.done <= 1'b1;
+              hdr_ctl_result.crc_ok <= (crc == '0);
+              hdr_ctl_result.fields <= fields_q;
+            end
+          end
+          default: state_q <= HDR_IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign hdr_ctl_busy = (state_q != HDR_IDLE);
+
+endmodule

@@ -17,18 +17,12 @@ Frame policy
 ------------
 
 The controller keeps the policy of the next frame in registers (ctl_eng_mode,
-ctl_eng_write, ctl_eng_stream). An engine samples them on the clock in which
-eng_ctl_frame_start pulses for frame f and applies them to frame f. The
-controller recomputes the policy on every clock from its state, so a state
-change reaches the engine if it happens at least two clocks before the frame
-start. The controller counts the frames it has handed out and expects
-eng_ctl_frame to follow them.
-
-The controller learns about disturbed frames from the labels at the front-end
-output, which run about one symbol ahead of the engines. A frame is disturbed
-when any of its labelled lanes has its sample-valid bit low, when it contains
-the jump, or when agc_ctl_step pulses while lane 0 carries its label. The
-flags of the last eight frames are kept by frame number.
+ctl_eng_write, ctl_eng_block_start, ctl_eng_stream). An engine samples them in
+the clock in which eng_ctl_frame_start pulses for frame f and applies them to
+frame f. The controller recomputes the policy on every clock from its state,
+so a state change reaches the engine if it happens at least two clocks before
+the frame start. The controller counts the frames it has handed out and
+expects eng_ctl_frame to follow them.
 
 .. list-table::
    :header-rows: 1
@@ -36,36 +30,70 @@ flags of the last eight frames are kept by frame number.
    * - State
      - Policy of frame g
    * - Acquisition
-     - ENGINE_ACQUIRE. The block phase is 0 (writing) after enable, after
-       seq_rx_reacquire, when frame g - 1 is disturbed, or after phase S.
-       Otherwise it is the previous phase plus one. Phase S is streamed if
-       g < RX_WINDOW.
+     - ENGINE_ACQUIRE with a block phase. Phase 0 (write, store-only) follows
+       receive enable, seq_rx_reacquire and every dead frame g - 1. Phase S
+       is followed by phase 1, any other phase by the next one. Phase 1 sets
+       block_start, and phase S is streamed if g < RX_WINDOW.
    * - Settle
      - ENGINE_IDLE until the estimator start, which is ENGINE_ESTIMATE with
        write set
    * - Estimate
-     - ENGINE_ESTIMATE, with write set when frame g - 1 is disturbed.
+     - ENGINE_ESTIMATE, with write set when frame g - 1 is dead.
        ENGINE_IDLE while a delimiter candidate is pending.
    * - Finished
      - ENGINE_READ
    * - Stopped, idle
      - ENGINE_IDLE
 
-A block is therefore one writing frame followed by S adding frames, and the
-last adding frame is streamed. Blocks follow each other without a gap, so each
-block costs S + 1 frames. ACQ_BLOCK = 0 acts as S = 1.
+A store-only frame is therefore needed only after enable, after a
+reacquisition and after a dead frame. Blocks of S frames then follow each other
+without a gap, and the first frame of each block writes D := v conj(previous).
+ACQ_BLOCK = 0 acts as S = 1.
+
+Dead frames
+-----------
+
+A frame of the correlator output is dead when one of its outputs is invalid,
+when it holds the label jump, or when a gain step spoils it. The controller
+does not read validity from the correlator stream. It reads the sample-valid
+bits and labels at the correlator input (front_ctl_label and
+front_ctl_sample_valid must be the correlator's input of the same clock) and
+applies the correlator's window rule to them.
+
+A bad sample spoils the outputs of itself and of the 8(L - 1) samples before it.
+The controller counts, per lane, the samples that carry the label frame of the
+sample since the first sample of that frame, repeat lanes included. A bad
+sample marks its own frame dead, and the frame before it as well when fewer than
+8(L - 1) samples of its own frame came before it. A gain step (agc_ctl_step) is
+treated as a bad sample on lane 0 of its clock, because the outputs whose
+windows straddle it mix two gains. The jump marks the frame of lane 0 in the
+jump clock. The flags of the last eight frames are kept by frame number.
+
+The two views agree exactly, with one exception. The correlator output of
+frame g - 1 can only be judged when its last samples reach the engine, which
+is the clock in which frame g starts, too late for the policy register. The
+front-end view sees the same bad sample K(L) + 5 clocks before its outputs
+leave the correlator, and the worst case (a bad sample 8L - 9 samples into
+frame g) still reaches the policy register three clocks before the engine
+starts frame g. The exception is a frame shorter than 8(L - 1) samples, where
+the window would reach two frames back. Only the jump can make such a frame,
+and that frame and the ones before it no longer matter because acquisition has
+ended. The controller reads the valid bits of antenna 0, so the AGC must mark
+both antennas alike.
 
 Acquisition
 -----------
 
-A decision is pending from the start of a streamed frame b until acq_ctl_done.
-The detection counts when frame b is not disturbed (ctl_acq_accept). An
-accepted detection pulses acq_front_rate_load and acq_front_jump together and
-raises the detect event. A negative decision leaves the blocks running.
+A decision is open from the start of a streamed frame b until acq_ctl_done.
+With S = 1 every frame is streamed, so the controller keeps up to two open
+decisions in order. The detection counts when frame b is not dead
+(ctl_acq_accept). An accepted detection pulses acq_front_rate_load and
+acq_front_jump together and raises the detect event. A negative decision
+leaves the blocks running.
 
 The receive window covers frames 0 to RX_WINDOW - 1. The window closes, with
 the window_closed event, as soon as the next frame to hand out is at least
-RX_WINDOW and no decision is pending. A decision pending at that point is
+RX_WINDOW and no decision is open. A decision still open at that point is
 completed first, so a detection in the last block of the window is received.
 
 The detector streams lanes from both engines and takes valid and tap from
@@ -87,11 +115,17 @@ D the sum of both antennas at t_max:
    * - Angle
      - CORDIC of D below, 16 bits, read as signed for the rate
    * - Carrier rate
-     - R = (angle RECIP[L]) >>> 8, sign-extended to 32 bits
+     - R' = R + ((angle RECIP[L]) >>> 8), modulo 2^32
    * - Clock rate
-     - rho = (R CLOCK_RATIO) >>> 16, sign-extended to 32 bits
+     - rho = (R' CLOCK_RATIO) >>> 16, with R' signed and CLOCK_RATIO unsigned
    * - Jump
      - P_REF - t_max, plus 8L when negative
+
+R is the carrier rate in use. The controller pulses ctl_acq_start one clock
+after receive enable, which loads R from CARRIER_RATE, and every accepted
+detection replaces R with its R'. A detection after a reacquisition therefore
+adds to the rate of the previous detection. The detector does not see rate
+changes made by the tracking loops.
 
 RECIP[L] = round(2^24 / (8L)) for L = 31 to 127 and 0 for other L. The table
 is written by scripts/gen_acq_recip.py.
@@ -111,7 +145,7 @@ steps exactly to match the angle bit for bit.
 
 A[i] = round(2^20 atan(2^-i) / (2 pi)). All shifts are arithmetic. The
 result is within 2^-12 turn of the true angle of (I, Q) for every input other
-than zero. The worst error seen in the unit test was 0.064 of that bound.
+than zero.
 
 Estimator start, stop and resume
 --------------------------------
@@ -121,16 +155,16 @@ labels. If lane 0 of the jump clock belongs to frame f_j, the estimator starts
 with a writing frame at f_j + 2 (or at the next frame handed out, if that is
 later). Every writing frame of the estimator sets the accumulated frame count
 F (ctl_seq_frames) to 1 and restarts the delimiter unit at that frame. Each
-adding frame adds one to F, which saturates at 8191. A restart after a
-disturbed frame raises the agc_restart event once for each run of consecutive
-restarts.
+adding frame adds one to F, which saturates at 8191. A restart after a dead
+frame raises the agc_restart event once for each run of consecutive restarts.
 
 A candidate that names frame s stops the estimator after frame s, so frame
-s + 1 is not accumulated. A rejection without a new candidate resumes the
-estimator at the next frame handed out, adding, or writing if the frame before
-it is disturbed. A confirmation ends the estimate, and the policy changes to
-ENGINE_READ. A read request (seq_ctl_read_request) is held until the engines
-have applied ENGINE_READ, and then ctl_eng_read_start pulses once.
+s + 1 is not accumulated. When the decision of frame s + 1 replaces the
+candidate, frame s + 2 is not accumulated either. When it rejects the candidate
+without a new one, the estimator resumes at frame s + 2, adding, or writing if
+frame s + 1 is dead. A confirmation ends the estimate, and the policy changes
+to ENGINE_READ. A read request (seq_ctl_read_request) is held until the
+engines have applied ENGINE_READ, and then ctl_eng_read_start pulses once.
 
 The delimiter limit is measured from the detection frame b (the streamed frame
 of the detecting block). A candidate is accepted if it names a frame s with
@@ -145,30 +179,35 @@ Delimiter decisions
 -------------------
 
 The unit takes the records from frame ctl_delim_start_frame on and drops older
-ones. The weights are h = sat16(H >>> DELIM_SHIFT) from the record, except
-while a candidate is pending. Then the weights of the record that became the
-candidate are used, because the estimator holds H and the engine record of a
-stopped frame need not carry it. The decision z and the metric M follow the
-specification. The rules it leaves open are these:
+ones. The decision z, the metric M and the reference Q follow the
+specification, and Q is the sum of abs(z) over the same eight decisions as M.
+The rules it leaves open are these:
 
-* A takes the value of the first decision after a start and is averaged from
-  then on.
-* No frame is a candidate until eight decisions have been made since the start.
-* A rejected candidate and a new candidate can come from one decision. The
-  event then has reject and candidate set and last_frame names the new
-  candidate. Otherwise last_frame names the candidate that is confirmed or
-  rejected.
+* The decision count restarts at every ctl_delim_start, so no frame is a
+  candidate until eight decisions have been made since the last writing frame
+  of the estimator.
+* While a candidate is pending, the weights h of the record that became the
+  candidate are used, also when a later frame replaces it. The engine holds H
+  then, so these are the weights the record would carry anyway.
+* A replacement is reported with candidate and reject both set, and last_frame
+  names the new candidate. A rejection without a new candidate has reject
+  alone, and last_frame names the rejected candidate. A confirmation has
+  confirm alone.
 * After a confirmation the unit takes no records until the next start.
 
 RMARKER is the boundary time of last_frame + 1, read from the front-end
 history. The frame number is presented on delim_front_lookup_frame and the
 time is taken from front_delim_boundary_time one clock later. The events come
-11 clocks after the record.
+13 clocks after the record.
 
-Note that, as specified, a rejection always comes with a new candidate. The
-reference A does not change during a candidate and the new metric is at least
-the old one, so it passes the threshold again. The resume path is tested with
-a stand-in delimiter.
+Requirements on the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine must send its reference-tap record for every frame from the
+estimator start on, including the frames it does not accumulate (ENGINE_IDLE
+while a candidate is pending). Such a record carries y of that frame, zero for
+an invalid lane or a skipped tap, and H as it stands. Without the record of
+frame s + 1 the candidate is never confirmed or rejected.
 
 Ports
 -----
@@ -196,20 +235,22 @@ Ports
    * - mnr_rx_ctrl
      - front_ctl_label, front_ctl_sample_valid, agc_ctl_step
      - in
-     - Front-end labels and sample-valid bits, AGC gain-step pulse
+     - Correlator input labels and sample-valid bits of the same clock, AGC
+       gain-step pulse
    * - mnr_rx_ctrl
      - eng_ctl_frame_start, eng_ctl_frame
      - in
      - Engine frame start
    * - mnr_rx_ctrl
-     - ctl_eng_mode, ctl_eng_write, ctl_eng_stream, ctl_eng_read_start
+     - ctl_eng_mode, ctl_eng_write, ctl_eng_block_start, ctl_eng_stream,
+       ctl_eng_read_start
      - out
-     - Frame policy and read start
+     - Frame policy of both engines and read start
    * - mnr_rx_ctrl, mnr_rx_acq
-     - ctl_acq_enable, ctl_acq_accept, ctl_acq_frame, acq_ctl_done,
-       acq_ctl_result
+     - ctl_acq_start, ctl_acq_enable, ctl_acq_accept, ctl_acq_frame,
+       acq_ctl_done, acq_ctl_result
      - both
-     - Decision handshake
+     - Receive start, decision handshake
    * - mnr_rx_ctrl, mnr_rx_delim
      - ctl_delim_enable, ctl_delim_start, ctl_delim_start_frame,
        delim_ctl_decision, delim_ctl_decision_frame, delim_ctl_event
@@ -240,16 +281,18 @@ You must keep these, and the bound checkers flag a violation:
 
 * Records reach the delimiter unit at least 12 clocks apart.
 * A candidate for frame s must reach the controller before the engines start
-  frame s + 1 (a_stop_in_time). With the 11-clock delimiter latency and the
-  two clocks of the controller, P_REF must stay about 40 taps plus three times
-  the engine record latency below 8L.
+  frame s + 1 (a_stop_in_time). The record leaves the engine five clocks after
+  tap P_REF + 1 enters it, the delimiter adds 13 clocks and the controller two,
+  so P_REF must not exceed 8L - 62.
 * Both engines stream and report in lockstep.
+* At most two detector decisions are open (a_decisions_bounded).
 
 Tests
 -----
 
 The tests run with scripts/sim.sh from random initial state, with the bound
-checkers.
+checkers. Expected values come from models in the testbenches, written from
+the specification and this guide.
 
 .. list-table::
    :header-rows: 1
@@ -259,26 +302,51 @@ checkers.
      - Result
    * - dv/unit/acq_detect
      - 24,113 CORDIC inputs over the whole circle, bit for bit against the
-       rule above and within 2^-12 turn. 80 streamed frames with random D,
-       L = 31, 127 and random, skips, repeats, a skipped last tap, ties and
-       CFAR thresholds on both sides of the boundary, against a model of M,
-       t_max, detection, angle, both rates and the jump. A disable in the
-       middle of a stream.
+       rule above and within 2^-12 turn (worst error 0.064 of the bound).
+       80 streamed frames with random D, L = 31, 127 and random, skips,
+       repeats, a skipped last tap, ties and CFAR thresholds on both sides
+       of the boundary, against a model of M, t_max, detection, angle, both
+       rates and the jump. Eight receive starts with CARRIER_RATE near zero,
+       near +2^31 and near -2^31, and chains of detections within one
+       receive (27 rate loads, 5 of them wrapping). A disable in the middle
+       of a stream.
      - Passed
    * - dv/unit/delim_detect
-     - 40 scenarios of preamble, delimiter and silence with noise, saturating
-       weights, random DELIM_BETA, restarts, frame numbers across the wrap,
-       garbage H in stopped frames and a rejected candidate, against a model
-       of the decision rule and RMARKER
-     - Passed
+     - 68 channel scenarios (preamble decisions positive and growing, the
+       delimiter signed by the pattern, silent guard, noise of 5 to 120% of
+       the strongest tap): 16-symbol preambles with L = 127, L = 31 with
+       DELIM_SHIFT 12, restarts 3 to 12 frames before the delimiter, random
+       L, shifts and DELIM_BETA, frame numbers across the wrap, and garbage
+       H in stopped frames. Directed decisions for a rejection without a new
+       candidate and resumption, a replacement, M on the threshold and one
+       step below it, a pattern within eight decisions of a restart, silence,
+       an inverted pattern and DELIM_BETA 0 and 255. Every decision, event
+       and RMARKER is compared with a model of the rule.
+     - Passed. 66 of the 68 channel scenarios confirm on the true last
+       delimiter symbol, among them all 64 whose decisions carry the signal
    * - dv/unit/rxctrl_policy
-     - Stand-in front end and engine. Policy of every frame and every event
-       against a model, for a clean frame, invalid samples in a block and in
-       the streamed frame, gain steps during estimation, reject and resume,
-       a candidate on the last allowed frame and one after it with
-       reacquisition, a closing window, detection in the last block of the
-       window and S = 1
+     - Stand-in front end and engine with the correlator and engine latency
+       for L = 31. Policy of every frame and every event against a model
+       that finds dead frames by the correlator window rule, for invalid
+       samples in a block and in the streamed frame, bad samples 8L - 9 and
+       8L - 8 samples into a frame, and at taps that a skip or a repeat
+       earlier in the frame moves across that boundary, gain
+       steps during estimation, reject and resume, a candidate on the last
+       allowed frame and one after it with reacquisition, a closing window,
+       detection in the last block of the window and S = 1. Four scenarios
+       run with the real delimiter unit, whose decisions are checked against
+       the rule: a clean delimiter, a rejection without a new candidate and
+       resumption, a replacement, and a gain-step restart
      - Passed
 
-Units have not yet been run together with the real front end and engines, and
-no synthesis or timing run has been made.
+The two channel scenarios that missed the delimiter had L = 37 and L = 40 with
+DELIM_SHIFT 12, one restarted ten frames before the delimiter and one with
+DELIM_BETA 103. Both confirmed a false delimiter early, while the weights still
+rounded to zero or one and most decisions were zero or noise. A window of a few
+positive decisions on the +1 positions of the pattern and zeros elsewhere
+passes the threshold, because zeros add nothing to Q. The specification's rule
+is met, so this is a weakness of the rule and not a fault of the unit.
+
+The units have not yet been run with the real front end and engines, because
+the engine does not yet send records in frames it does not accumulate. No
+synthesis or timing run has been made.

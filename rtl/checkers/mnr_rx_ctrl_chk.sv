@@ -10,6 +10,7 @@ module mnr_rx_ctrl_chk
     input logic             [FRAME_WIDTH-1:0] target_frame_q,
     input mnr_engine_mode_t                   ctl_eng_mode,
     input logic                               ctl_eng_write,
+    input logic                               ctl_eng_block_start,
     input logic                               ctl_eng_stream,
     input mnr_rx_event_t                      ctl_seq_event,
     input logic                               candidate_allowed,
@@ -17,7 +18,10 @@ module mnr_rx_ctrl_chk
     input logic                               ctl_delim_enable,
     input logic             [FRAME_WIDTH-1:0] delim_ctl_last_frame,
     input logic                               ctl_acq_accept,
-    input logic                               decision_pending_q
+    input logic                               decision_pending,
+    input logic                               decision_push,
+    input logic                               decision_pop,
+    input logic             [            1:0] decision_count_q
 );
 
   // Engine and controller agree on the frame numbers
@@ -29,6 +33,10 @@ module mnr_rx_ctrl_chk
   a_stream_in_acquire :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_eng_stream |-> ctl_eng_mode == ENGINE_ACQUIRE && !ctl_eng_write);
+
+  a_block_start_in_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_eng_block_start |-> ctl_eng_mode == ENGINE_ACQUIRE && !ctl_eng_write);
 
   a_write_needs_accumulation :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -42,9 +50,12 @@ module mnr_rx_ctrl_chk
 
   // Accept only a pending decision
   a_accept_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_acq_accept |-> $past(
-      decision_pending_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_acq_accept |-> $past(decision_pending));
+
+  // At most two detector decisions are open
+  a_decisions_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_push && !decision_pop |-> decision_count_q < 2'd2);
 
   // At most one event a clock
   a_event_onehot :
@@ -60,6 +71,7 @@ bind mnr_rx_ctrl mnr_rx_ctrl_chk u_ctrl_chk (
     .target_frame_q      (target_frame_q),
     .ctl_eng_mode        (ctl_eng_mode),
     .ctl_eng_write       (ctl_eng_write),
+    .ctl_eng_block_start (ctl_eng_block_start),
     .ctl_eng_stream      (ctl_eng_stream),
     .ctl_seq_event       (ctl_seq_event),
     .candidate_allowed   (candidate_allowed),
@@ -67,5 +79,8 @@ bind mnr_rx_ctrl mnr_rx_ctrl_chk u_ctrl_chk (
     .ctl_delim_enable    (ctl_delim_enable),
     .delim_ctl_last_frame(delim_ctl_event.last_frame),
     .ctl_acq_accept      (ctl_acq_accept),
-    .decision_pending_q  (decision_pending_q)
+    .decision_pending    (decision_pending),
+    .decision_push       (decision_push),
+    .decision_pop        (decision_pop),
+    .decision_count_q    (decision_count_q)
 );

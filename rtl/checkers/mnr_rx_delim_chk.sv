@@ -3,15 +3,16 @@
 module mnr_rx_delim_chk
   import mnr_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input mnr_ref_taps_t [NUM_ANTENNAS-1:0] eng_delim_ref,
-    input logic                             record_accept,
-    input logic                             delim_ctl_decision,
-    input logic                             delim_ctl_candidate,
-    input logic                             delim_ctl_confirm,
-    input logic                             delim_ctl_reject,
-    input logic                             pending_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input mnr_ref_taps_t [           NUM_ANTENNAS-1:0] eng_delim_ref,
+    input logic                                        record_accept,
+    input logic                                        delim_ctl_decision,
+    input logic                                        delim_ctl_candidate,
+    input logic                                        delim_ctl_confirm,
+    input logic                                        delim_ctl_reject,
+    input logic                                        pending_q,
+    input logic          [$clog2(DELIM_SYMBOLS+1)-1:0] count_q
 );
 
   // Records must be further apart than the decision pipeline
@@ -51,6 +52,12 @@ module mnr_rx_delim_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       delim_ctl_confirm |-> !delim_ctl_candidate && !delim_ctl_reject);
 
+  // A candidate needs a full window
+  a_pending_full_window :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> count_q == ($clog2(
+      DELIM_SYMBOLS + 1
+  ))'(DELIM_SYMBOLS));
+
   // A candidate holds until its next decision
   a_confirm_needs_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -69,5 +76,6 @@ bind mnr_rx_delim mnr_rx_delim_chk u_delim_chk (
     .delim_ctl_candidate(delim_ctl_event.candidate),
     .delim_ctl_confirm  (delim_ctl_event.confirm),
     .delim_ctl_reject   (delim_ctl_event.reject),
-    .pending_q          (pending_q)
+    .pending_q          (pending_q),
+    .count_q            (count_q)
 );

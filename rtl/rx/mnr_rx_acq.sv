@@ -17,6 +17,7 @@ module mnr_rx_acq
     input logic [NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] eng_acq_d,
 
     // Receive controller
+    input  logic                              ctl_acq_start,
     input  logic                              ctl_acq_enable,
     input  logic                              ctl_acq_accept,
     input  logic            [FRAME_WIDTH-1:0] ctl_acq_frame,
@@ -46,12 +47,11 @@ module mnr_rx_acq
   localparam int RECIP_PRODUCT_WIDTH = ANGLE_WIDTH + RECIP_WIDTH + 1;
   localparam int RATE_SHIFT = 8;
   localparam int RATE_WIDTH = 32;
-  localparam int RATE_SIGNIFICANT = 25;
-  localparam int RATE_LOW_WIDTH = 12;
-  localparam int RATE_HIGH_WIDTH = RATE_SIGNIFICANT - RATE_LOW_WIDTH;
+  localparam int RATE_LOW_WIDTH = 16;
+  localparam int RATE_HIGH_WIDTH = RATE_WIDTH - RATE_LOW_WIDTH;
   localparam int RATIO_WIDTH = 16;
   localparam int RATIO_SHIFT = 16;
-  localparam int CLOCK_PRODUCT_WIDTH = RATE_SIGNIFICANT + RATIO_WIDTH + 1;
+  localparam int CLOCK_PRODUCT_WIDTH = RATE_WIDTH + RATIO_WIDTH + 1;
 
   typedef logic signed [ACQ_D_WIDTH-1:0] d_component_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_component_t;
@@ -167,6 +167,8 @@ module mnr_rx_acq
   logic signed [TAP_WIDTH+1:0] jump_difference_r1;
   logic [ANGLE_WIDTH-1:0] angle_r1;
   cordic_tag_t tag_r1;
+  logic signed [RATE_WIDTH-1:0] rate_in_use_q;
+  logic rate_load;
   logic rate_valid_r2;
   logic signed [RATE_WIDTH-1:0] carrier_rate_r2;
   logic [TAP_WIDTH-1:0] jump_offset_r2;
@@ -497,7 +499,8 @@ module mnr_rx_acq
     end
   end
 
-  // Shift the carrier rate and wrap the jump
+  // Add the correction to the rate in use and wrap the jump
+  // The sum wraps modulo 2^32 like the NCO rate register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rate_valid_r2 <= 1'b0;
@@ -508,7 +511,7 @@ module mnr_rx_acq
 
   always_ff @(posedge clk) begin
     if (rate_valid_r1) begin
-      carrier_rate_r2 <= RATE_WIDTH'(recip_product_r1 >>> RATE_SHIFT);
+      carrier_rate_r2 <= rate_in_use_q + RATE_WIDTH'(recip_product_r1 >>> RATE_SHIFT);
       if (jump_difference_r1 < 0) begin
         jump_offset_r2 <= TAP_WIDTH'(jump_difference_r1 + $signed({1'b0, taps_per_symbol}));
       end else begin
@@ -531,7 +534,7 @@ module mnr_rx_acq
   always_ff @(posedge clk) begin
     if (rate_valid_r2) begin
       clock_high_r3 <= $signed(
-          carrier_rate_r2[RATE_SIGNIFICANT-1:RATE_LOW_WIDTH]
+          carrier_rate_r2[RATE_WIDTH-1:RATE_LOW_WIDTH]
       ) * $signed(
           {1'b0, cfg.clock_ratio}
       );
@@ -548,6 +551,8 @@ module mnr_rx_acq
   );
 
   // Report and load the front end
+  assign rate_load = ctl_acq_enable && rate_valid_r3 && tag_r3.detect && ctl_acq_accept;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_ctl_done        <= 1'b0;
@@ -555,8 +560,19 @@ module mnr_rx_acq
       acq_front_jump      <= 1'b0;
     end else begin
       acq_ctl_done        <= ctl_acq_enable && rate_valid_r3;
-      acq_front_rate_load <= ctl_acq_enable && rate_valid_r3 && tag_r3.detect && ctl_acq_accept;
-      acq_front_jump      <= ctl_acq_enable && rate_valid_r3 && tag_r3.detect && ctl_acq_accept;
+      acq_front_rate_load <= rate_load;
+      acq_front_jump      <= rate_load;
+    end
+  end
+
+  // Keep the carrier rate in use
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_in_use_q <= '0;
+    end else if (ctl_acq_start) begin
+      rate_in_use_q <= cfg.carrier_rate;
+    end else if (rate_load) begin
+      rate_in_use_q <= carrier_rate_r3;
     end
   end
 

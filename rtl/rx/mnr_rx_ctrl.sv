@@ -29,10 +29,12 @@ module mnr_rx_ctrl
     input  logic             [FRAME_WIDTH-1:0] eng_ctl_frame,
     output mnr_engine_mode_t                   ctl_eng_mode,
     output logic                               ctl_eng_write,
+    output logic                               ctl_eng_block_start,
     output logic                               ctl_eng_stream,
     output logic                               ctl_eng_read_start,
 
     // Acquisition detector
+    output logic                              ctl_acq_start,
     output logic                              ctl_acq_enable,
     output logic                              ctl_acq_accept,
     output logic            [FRAME_WIDTH-1:0] ctl_acq_frame,
@@ -58,6 +60,9 @@ module mnr_rx_ctrl
   localparam int PHASE_WIDTH = 6;
   localparam int WINDOW_COUNT_WIDTH = FRAME_WIDTH + 1;
   localparam int ESTIMATE_LEAD_FRAMES = 2;
+  localparam int POSITION_WIDTH = TAP_WIDTH;
+  localparam int DECISIONS_OPEN = 2;
+  localparam int DECISION_COUNT_WIDTH = $clog2(DECISIONS_OPEN + 1);
 
   typedef enum logic [2:0] {
     CTL_IDLE,
@@ -79,58 +84,71 @@ module mnr_rx_ctrl
   typedef struct packed {
     mnr_engine_mode_t mode;
     logic write;
+    logic block_start;
     logic stream;
     logic [PHASE_WIDTH-1:0] phase;
   } policy_t;
 
-  ctl_state_t                                 state_q;
-  logic                                       enable_q;
-  logic                                       enable_rise;
-  logic                                       enable_fall;
+  ctl_state_t                                                   state_q;
+  logic                                                         enable_q;
+  logic                                                         enable_rise;
+  logic                                                         enable_fall;
 
   // Frame bookkeeping
-  logic             [        FRAME_WIDTH-1:0] target_frame_q;
-  logic             [ WINDOW_COUNT_WIDTH-1:0] target_count_q;
-  logic                                       window_passed;
-  mnr_engine_mode_t                           applied_mode_q;
-  logic                                       frame_start;
+  logic             [         FRAME_WIDTH-1:0]                  target_frame_q;
+  logic             [  WINDOW_COUNT_WIDTH-1:0]                  target_count_q;
+  logic                                                         window_passed;
+  mnr_engine_mode_t                                             applied_mode_q;
+  logic                                                         frame_start;
 
   // Disturbed frames seen at the front end
-  front_view_t                                front_p1;
-  logic             [     HISTORY_FRAMES-1:0] disturbed_q;
-  logic             [     HISTORY_FRAMES-1:0] disturbed_set;
-  logic             [     HISTORY_FRAMES-1:0] disturbed_clear;
-  logic             [HISTORY_INDEX_WIDTH-1:0] previous_index;
-  logic                                       previous_disturbed;
+  front_view_t                                                  front_p1;
+  logic             [      CODE_LEN_WIDTH-1:0]                  code_length;
+  logic             [      POSITION_WIDTH-1:0]                  window_span;
+  logic                                                         position_valid_q;
+  logic             [         FRAME_WIDTH-1:0]                  position_frame_q;
+  logic             [      POSITION_WIDTH-1:0]                  position_q;
+  logic                                                         position_valid_next;
+  logic             [         FRAME_WIDTH-1:0]                  position_frame_next;
+  logic             [      POSITION_WIDTH-1:0]                  position_next;
+  logic             [           NUM_LANES-1:0]                  reaches_back;
+  logic             [      HISTORY_FRAMES-1:0]                  disturbed_q;
+  logic             [      HISTORY_FRAMES-1:0]                  disturbed_set;
+  logic             [      HISTORY_FRAMES-1:0]                  disturbed_clear;
+  logic             [ HISTORY_INDEX_WIDTH-1:0]                  previous_index;
+  logic                                                         previous_disturbed;
 
   // Acquisition blocks
-  logic             [        PHASE_WIDTH-1:0] block_length;
-  logic             [        PHASE_WIDTH-1:0] phase_q;
-  logic                                       restart_block_q;
-  logic                                       decision_pending_q;
-  logic             [        FRAME_WIDTH-1:0] decision_frame_q;
-  logic                                       detected;
+  logic             [         PHASE_WIDTH-1:0]                  block_length;
+  logic             [         PHASE_WIDTH-1:0]                  phase_q;
+  logic                                                         restart_block_q;
+  logic             [DECISION_COUNT_WIDTH-1:0]                  decision_count_q;
+  logic             [      DECISIONS_OPEN-1:0][FRAME_WIDTH-1:0] decision_frame_q;
+  logic                                                         decision_pending;
+  logic                                                         decision_push;
+  logic                                                         decision_pop;
+  logic                                                         detected;
 
   // Rate update and estimator
-  logic                                       jump_seen_q;
-  logic             [        FRAME_WIDTH-1:0] estimate_first_q;
-  logic             [        FRAME_WIDTH-1:0] estimate_offset;
-  logic             [        FRAME_WIDTH-1:0] detect_frame_q;
-  logic                                       stopped_q;
-  logic                                       restart_run_q;
-  logic             [ SYMBOL_COUNT_WIDTH-1:0] frames_q;
-  logic                                       read_pending_q;
+  logic                                                         jump_seen_q;
+  logic             [         FRAME_WIDTH-1:0]                  estimate_first_q;
+  logic             [         FRAME_WIDTH-1:0]                  estimate_offset;
+  logic             [         FRAME_WIDTH-1:0]                  detect_frame_q;
+  logic                                                         stopped_q;
+  logic                                                         restart_run_q;
+  logic             [  SYMBOL_COUNT_WIDTH-1:0]                  frames_q;
+  logic                                                         read_pending_q;
 
   // Delimiter limit
-  logic             [        FRAME_WIDTH-1:0] decision_distance;
-  logic             [        FRAME_WIDTH-1:0] candidate_distance;
-  logic                                       candidate_allowed;
-  logic                                       limit_reached;
-  logic                                       delim_timeout;
+  logic             [         FRAME_WIDTH-1:0]                  decision_distance;
+  logic             [         FRAME_WIDTH-1:0]                  candidate_distance;
+  logic                                                         candidate_allowed;
+  logic                                                         limit_reached;
+  logic                                                         delim_timeout;
 
-  policy_t                                    policy;
-  policy_t                                    policy_q;
-  mnr_rx_event_t                              event_next;
+  policy_t                                                      policy;
+  policy_t                                                      policy_q;
+  mnr_rx_event_t                                                event_next;
 
   assign enable_rise = seq_rx_enable && !enable_q;
   assign enable_fall = !seq_rx_enable && enable_q;
@@ -141,9 +159,11 @@ module mnr_rx_ctrl
     if (!rst_n) begin
       enable_q <= 1'b0;
       ctl_front_enable <= 1'b0;
+      ctl_acq_start <= 1'b0;
     end else begin
       enable_q <= seq_rx_enable;
       ctl_front_enable <= seq_rx_enable;
+      ctl_acq_start <= enable_rise;
     end
   end
 
@@ -162,20 +182,64 @@ module mnr_rx_ctrl
     end
   end
 
+  // Count samples since the first sample of each frame
+  // A bad sample spoils the correlator outputs of the 8L - 7 samples up to it,
+  // which reach into the previous frame when fewer than 8(L - 1) samples of its
+  // own frame came before it. Samples are counted instead of taps, so that a
+  // slip does not move that boundary.
+  assign code_length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
+      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+  assign window_span = {code_length, 3'b000} - POSITION_WIDTH'(SAMPLES_PER_ELEMENT);
+
+  always_comb begin
+    position_valid_next = position_valid_q;
+    position_frame_next = position_frame_q;
+    position_next = position_q;
+    reaches_back = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (front_p1.valid[lane]) begin
+        if (!position_valid_next || front_p1.frame[lane] != position_frame_next) begin
+          position_next = '0;
+        end else if (position_next < window_span) begin
+          position_next = position_next + 1'b1;
+        end
+        position_valid_next = 1'b1;
+        position_frame_next = front_p1.frame[lane];
+        reaches_back[lane]  = position_next < window_span;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_valid_q <= 1'b0;
+      position_frame_q <= '0;
+      position_q <= '0;
+    end else if (enable_rise) begin
+      position_valid_q <= 1'b0;
+    end else begin
+      position_valid_q <= position_valid_next;
+      position_frame_q <= position_frame_next;
+      position_q <= position_next;
+    end
+  end
+
   // Mark disturbed frames and clear the entries four frames ahead
+  // A gain step counts as a bad sample on lane 0.
   always_comb begin
     disturbed_set   = '0;
     disturbed_clear = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (front_p1.valid[lane]) begin
         disturbed_clear[HISTORY_INDEX_WIDTH'(front_p1.frame[lane]+CLEAR_DISTANCE)] = 1'b1;
-        if (!front_p1.sample_valid[lane] || front_p1.jump) begin
+        if (!front_p1.sample_valid[lane] || (lane == 0 && (front_p1.jump || front_p1.step))) begin
           disturbed_set[HISTORY_INDEX_WIDTH'(front_p1.frame[lane])] = 1'b1;
         end
+        if ((!front_p1.sample_valid[lane] || (lane == 0 && front_p1.step)) && reaches_back[lane])
+        begin
+          disturbed_set[HISTORY_INDEX_WIDTH'(front_p1.frame[lane]-1'b1)] = 1'b1;
+        end
       end
-    end
-    if (front_p1.step) begin
-      disturbed_set[HISTORY_INDEX_WIDTH'(front_p1.frame[0])] = 1'b1;
     end
   end
 
@@ -198,19 +262,23 @@ module mnr_rx_ctrl
   assign estimate_offset = target_frame_q - estimate_first_q;
 
   always_comb begin
-    policy.mode   = ENGINE_IDLE;
-    policy.write  = 1'b0;
-    policy.stream = 1'b0;
-    policy.phase  = '0;
+    policy.mode        = ENGINE_IDLE;
+    policy.write       = 1'b0;
+    policy.block_start = 1'b0;
+    policy.stream      = 1'b0;
+    policy.phase       = '0;
     unique case (state_q)
       CTL_ACQUIRE: begin
         policy.mode = ENGINE_ACQUIRE;
-        if (restart_block_q || previous_disturbed || phase_q == block_length) begin
+        if (restart_block_q || previous_disturbed) begin
           policy.phase = '0;
+        end else if (phase_q == block_length) begin
+          policy.phase = PHASE_WIDTH'(1);
         end else begin
           policy.phase = phase_q + 1'b1;
         end
-        policy.write  = policy.phase == '0;
+        policy.write = policy.phase == '0;
+        policy.block_start = policy.phase == PHASE_WIDTH'(1);
         policy.stream = policy.phase == block_length && !window_passed;
       end
       CTL_SETTLE: begin
@@ -245,6 +313,7 @@ module mnr_rx_ctrl
 
   assign ctl_eng_mode = policy_q.mode;
   assign ctl_eng_write = policy_q.write;
+  assign ctl_eng_block_start = policy_q.block_start;
   assign ctl_eng_stream = policy_q.stream;
 
   // Compare decisions with the delimiter limit
@@ -256,14 +325,14 @@ module mnr_rx_ctrl
   assign delim_timeout = state_q == CTL_ESTIMATE && delim_ctl_decision &&
       !delim_ctl_event.confirm && !candidate_allowed && limit_reached;
 
-  assign detected = state_q == CTL_ACQUIRE && acq_ctl_done && decision_pending_q &&
+  assign detected = state_q == CTL_ACQUIRE && acq_ctl_done && decision_pending &&
       acq_ctl_result.detect;
 
   // Events to the sequencer
   always_comb begin
     event_next = '0;
     event_next.detect = detected;
-    event_next.window_closed = state_q == CTL_ACQUIRE && window_passed && !decision_pending_q;
+    event_next.window_closed = state_q == CTL_ACQUIRE && window_passed && !decision_pending;
     event_next.delim_confirm = state_q == CTL_ESTIMATE && delim_ctl_decision &&
         delim_ctl_event.confirm;
     event_next.delim_timeout = delim_timeout;
@@ -349,28 +418,36 @@ module mnr_rx_ctrl
     end
   end
 
-  // Track the decision of the streamed frame
+  // Queue the decisions of streamed frames
+  // With ACQ_BLOCK = 1 every frame is streamed, so the next frame starts before
+  // the detector answers and two decisions can be open.
+  assign decision_pending = decision_count_q != '0;
+  assign decision_push = frame_start && policy_q.stream;
+  assign decision_pop = acq_ctl_done && decision_pending;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decision_pending_q <= 1'b0;
+      decision_count_q <= '0;
       decision_frame_q <= '0;
-      ctl_acq_accept <= 1'b0;
+      ctl_acq_accept   <= 1'b0;
     end else if (enable_rise || seq_rx_reacquire || state_q != CTL_ACQUIRE) begin
-      decision_pending_q <= 1'b0;
-      ctl_acq_accept <= 1'b0;
+      decision_count_q <= '0;
+      ctl_acq_accept   <= 1'b0;
     end else begin
-      if (frame_start && policy_q.stream) begin
-        decision_pending_q <= 1'b1;
-        decision_frame_q   <= eng_ctl_frame;
-      end else if (acq_ctl_done) begin
-        decision_pending_q <= 1'b0;
+      if (decision_pop) begin
+        decision_frame_q[0] <= decision_frame_q[1];
       end
-      ctl_acq_accept <= decision_pending_q && !disturbed_q[HISTORY_INDEX_WIDTH'(decision_frame_q)];
+      if (decision_push) begin
+        decision_frame_q[decision_count_q-DECISION_COUNT_WIDTH'(decision_pop)] <= eng_ctl_frame;
+      end
+      decision_count_q <= decision_count_q + DECISION_COUNT_WIDTH'(decision_push) -
+          DECISION_COUNT_WIDTH'(decision_pop);
+      ctl_acq_accept <= decision_pending && !disturbed_q[HISTORY_INDEX_WIDTH'(decision_frame_q[0])];
     end
   end
 
   assign ctl_acq_enable = state_q == CTL_ACQUIRE;
-  assign ctl_acq_frame  = decision_frame_q;
+  assign ctl_acq_frame  = decision_frame_q[0];
 
   // Find the estimator start from the jump
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,7 +457,7 @@ module mnr_rx_ctrl
       detect_frame_q <= '0;
     end else if (detected) begin
       jump_seen_q <= 1'b0;
-      detect_frame_q <= decision_frame_q;
+      detect_frame_q <= decision_frame_q[0];
     end else if (state_q == CTL_SETTLE && front_p1.jump && !jump_seen_q) begin
       jump_seen_q <= 1'b1;
       estimate_first_q <= front_p1.frame[0] + FRAME_WIDTH'(ESTIMATE_LEAD_FRAMES);

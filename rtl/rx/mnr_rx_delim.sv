@@ -36,13 +36,13 @@ module mnr_rx_delim
   localparam int DECISION_WIDTH = TAP_SUM_WIDTH + $clog2(TERMS) + 1;
   localparam int HALF_METRIC_WIDTH = DECISION_WIDTH + 2;
   localparam int METRIC_WIDTH = DECISION_WIDTH + 3;
-  localparam int REFERENCE_WIDTH = DECISION_WIDTH + 1;
+  localparam int REFERENCE_WIDTH = DECISION_WIDTH + 3;
   localparam int REFERENCE_LOW_WIDTH = REFERENCE_WIDTH / 2;
   localparam int REFERENCE_HIGH_WIDTH = REFERENCE_WIDTH - REFERENCE_LOW_WIDTH;
   localparam int BETA_WIDTH = 8;
-  localparam int BETA_FRACTION_BITS = 4;
-  localparam int COMPARE_WIDTH = REFERENCE_WIDTH + BETA_WIDTH + 2;
-  localparam int AVERAGE_SHIFT = 3;
+  localparam int BETA_FRACTION_BITS = 8;
+  localparam int SCALED_WIDTH = REFERENCE_WIDTH + BETA_WIDTH;
+  localparam int COMPARE_WIDTH = SCALED_WIDTH + 1;
   localparam int COUNT_WIDTH = $clog2(DELIM_SYMBOLS + 1);
   localparam logic signed [WEIGHT_WIDTH-1:0] WEIGHT_MAX = {1'b0, {(WEIGHT_WIDTH - 1) {1'b1}}};
   localparam logic signed [WEIGHT_WIDTH-1:0] WEIGHT_MIN = {1'b1, {(WEIGHT_WIDTH - 1) {1'b0}}};
@@ -53,8 +53,10 @@ module mnr_rx_delim
   typedef logic signed [PAIR_SUM_WIDTH-1:0] pair_sum_t;
   typedef logic signed [DECISION_WIDTH:0] metric_pair_t;
   typedef logic signed [DECISION_WIDTH-1:0] decision_t;
+  typedef logic [DECISION_WIDTH-1:0] magnitude_t;
+  typedef logic [DECISION_WIDTH:0] magnitude_pair_t;
   typedef logic signed [METRIC_WIDTH-1:0] metric_t;
-  typedef logic signed [REFERENCE_WIDTH-1:0] reference_t;
+  typedef logic [REFERENCE_WIDTH-1:0] reference_t;
 
   typedef struct packed {
     weight_t i;
@@ -62,73 +64,82 @@ module mnr_rx_delim
   } weight_iq_t;
 
   // Record intake
-  logic         [                   FRAME_WIDTH-1:0]               record_offset;
-  logic                                                            record_accept;
-  logic                                                            valid_p1;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p1;
-  mnr_iq15_t    [                  NUM_ANTENNAS-1:0][REF_TAPS-1:0] y_p1;
-  weight_iq_t   [                  NUM_ANTENNAS-1:0][REF_TAPS-1:0] fresh_weight_p1;
-  logic                                                            valid_p2;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p2;
-  mnr_iq15_t    [                  NUM_ANTENNAS-1:0][REF_TAPS-1:0] y_p2;
-  weight_iq_t   [                  NUM_ANTENNAS-1:0][REF_TAPS-1:0] weight_p2;
-  weight_iq_t   [                  NUM_ANTENNAS-1:0][REF_TAPS-1:0] held_weight_q;
+  logic                                                                record_accept;
+  logic            [                    FRAME_WIDTH-1:0]               record_offset;
+  logic                                                                valid_p1;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p1;
+  mnr_iq15_t       [                   NUM_ANTENNAS-1:0][REF_TAPS-1:0] y_p1;
+  weight_iq_t      [                   NUM_ANTENNAS-1:0][REF_TAPS-1:0] fresh_weight_p1;
+  logic                                                                valid_p2;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p2;
+  mnr_iq15_t       [                   NUM_ANTENNAS-1:0][REF_TAPS-1:0] y_p2;
+  weight_iq_t      [                   NUM_ANTENNAS-1:0][REF_TAPS-1:0] weight_p2;
+  weight_iq_t      [                   NUM_ANTENNAS-1:0][REF_TAPS-1:0] held_weight_q;
 
   // Decision sum
-  logic                                                            valid_p3;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p3;
-  product_t     [                         TERMS-1:0][         1:0] product_p3;
-  logic                                                            valid_p4;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p4;
-  tap_sum_t     [                         TERMS-1:0]               tap_sum_p4;
-  logic                                                            valid_p5;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p5;
-  pair_sum_t    [                       TERMS/2-1:0]               pair_sum_p5;
-  logic                                                            valid_p6;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p6;
-  decision_t                                                       decision_p6;
+  logic                                                                valid_p3;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p3;
+  product_t        [                          TERMS-1:0][         1:0] product_p3;
+  logic                                                                valid_p4;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p4;
+  tap_sum_t        [                          TERMS-1:0]               tap_sum_p4;
+  logic                                                                valid_p5;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p5;
+  pair_sum_t       [                        TERMS/2-1:0]               pair_sum_p5;
+  logic                                                                valid_p6;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p6;
+  decision_t                                                           decision_p6;
+  magnitude_t                                                          magnitude_p6;
 
-  // Metric and reference
-  decision_t    [                 DELIM_SYMBOLS-1:0]               history_q;
-  logic         [                   COUNT_WIDTH-1:0]               count_q;
-  logic                                                            valid_p7;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p7;
-  decision_t                                                       decision_p7;
-  metric_pair_t [               DELIM_SYMBOLS/2-1:0]               metric_pair_p7;
-  logic signed  [ BETA_WIDTH+REFERENCE_HIGH_WIDTH:0]               beta_high_p7;
-  logic         [BETA_WIDTH+REFERENCE_LOW_WIDTH-1:0]               beta_low_p7;
-  logic                                                            valid_p8;
-  logic         [                   FRAME_WIDTH-1:0]               frame_p8;
-  decision_t                                                       decision_p8;
-  metric_t                                                         metric_p8;
-  logic signed  [                 COMPARE_WIDTH-1:0]               scaled_reference_p8;
-  logic signed  [             HALF_METRIC_WIDTH-1:0]               metric_low_half;
-  logic signed  [             HALF_METRIC_WIDTH-1:0]               metric_high_half;
+  // Window of the last eight decisions
+  decision_t       [                  DELIM_SYMBOLS-1:0]               history_q;
+  magnitude_t      [                  DELIM_SYMBOLS-1:0]               magnitude_history_q;
+  logic            [                    COUNT_WIDTH-1:0]               count_q;
+  logic                                                                valid_p7;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p7;
+  metric_pair_t    [                DELIM_SYMBOLS/2-1:0]               metric_pair_p7;
+  magnitude_pair_t [                DELIM_SYMBOLS/2-1:0]               magnitude_pair_p7;
+  logic signed     [              HALF_METRIC_WIDTH-1:0]               metric_low_half;
+  logic signed     [              HALF_METRIC_WIDTH-1:0]               metric_high_half;
+  logic            [              HALF_METRIC_WIDTH-1:0]               reference_low_half;
+  logic            [              HALF_METRIC_WIDTH-1:0]               reference_high_half;
+  logic                                                                valid_p8;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p8;
+  metric_t                                                             metric_p8;
+  reference_t                                                          reference_p8;
+
+  // Threshold scaled by DELIM_BETA
+  logic                                                                valid_p9;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p9;
+  metric_t                                                             metric_p9;
+  logic            [BETA_WIDTH+REFERENCE_HIGH_WIDTH-1:0]               beta_high_p9;
+  logic            [ BETA_WIDTH+REFERENCE_LOW_WIDTH-1:0]               beta_low_p9;
+  logic                                                                valid_p10;
+  logic            [                    FRAME_WIDTH-1:0]               frame_p10;
+  metric_t                                                             metric_p10;
+  logic            [                   SCALED_WIDTH-1:0]               scaled_reference_p10;
 
   // Candidate state
-  reference_t                                                      reference_q;
-  logic                                                            reference_started_q;
-  logic                                                            pending_q;
-  logic         [                   FRAME_WIDTH-1:0]               candidate_frame_q;
-  metric_t                                                         candidate_metric_q;
-  logic                                                            finished_q;
-  logic                                                            is_candidate;
-  logic                                                            confirms;
-  reference_t                                                      reference_step;
+  logic                                                                pending_q;
+  logic            [                    FRAME_WIDTH-1:0]               candidate_frame_q;
+  metric_t                                                             candidate_metric_q;
+  logic                                                                finished_q;
+  logic                                                                is_candidate;
+  logic                                                                confirms;
 
   // Report stage
-  logic                                                            report_valid_q;
-  logic                                                            lookup_valid_q;
-  logic         [                   FRAME_WIDTH-1:0]               report_frame_q;
-  logic                                                            report_candidate_q;
-  logic                                                            report_confirm_q;
-  logic                                                            report_reject_q;
-  logic         [                   FRAME_WIDTH-1:0]               report_last_frame_q;
-  logic                                                            event_candidate_q;
-  logic                                                            event_confirm_q;
-  logic                                                            event_reject_q;
-  logic         [                   FRAME_WIDTH-1:0]               event_last_frame_q;
-  logic         [                    TIME_WIDTH-1:0]               event_rmarker_q;
+  logic                                                                report_valid_q;
+  logic                                                                lookup_valid_q;
+  logic            [                    FRAME_WIDTH-1:0]               report_frame_q;
+  logic                                                                report_candidate_q;
+  logic                                                                report_confirm_q;
+  logic                                                                report_reject_q;
+  logic            [                    FRAME_WIDTH-1:0]               report_last_frame_q;
+  logic                                                                event_candidate_q;
+  logic                                                                event_confirm_q;
+  logic                                                                event_reject_q;
+  logic            [                    FRAME_WIDTH-1:0]               event_last_frame_q;
+  logic            [                     TIME_WIDTH-1:0]               event_rmarker_q;
 
   // Take records of this accumulation only
   assign record_offset = eng_delim_ref[0].frame - ctl_delim_start_frame;
@@ -248,22 +259,29 @@ module mnr_rx_delim
     end
   end
 
-  // Shift the decision into the history and weigh it by the pattern
+  assign magnitude_p6 = decision_p6[DECISION_WIDTH-1] ? magnitude_t'(-decision_p6) :
+      magnitude_t'(decision_p6);
+
+  // Shift the decision and its magnitude into the window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q <= '0;
-      count_q   <= '0;
+      magnitude_history_q <= '0;
+      count_q <= '0;
     end else if (ctl_delim_start) begin
       history_q <= '0;
-      count_q   <= '0;
+      magnitude_history_q <= '0;
+      count_q <= '0;
     end else if (valid_p6) begin
       history_q <= {decision_p6, history_q[DELIM_SYMBOLS-1:1]};
+      magnitude_history_q <= {magnitude_p6, magnitude_history_q[DELIM_SYMBOLS-1:1]};
       if (count_q != COUNT_WIDTH'(DELIM_SYMBOLS)) begin
         count_q <= count_q + 1'b1;
       end
     end
   end
 
+  // Weigh the window by the pattern and sum its magnitudes in pairs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p7 <= 1'b0;
@@ -275,24 +293,30 @@ module mnr_rx_delim
   always_ff @(posedge clk) begin
     if (valid_p6) begin
       frame_p7 <= frame_p6;
-      decision_p7 <= decision_p6;
       for (int pair = 0; pair < DELIM_SYMBOLS / 2; pair++) begin
-        metric_pair_p7[pair] <=
-            signed_term(pair_entry(history_q, decision_p6, 2 * pair), DELIM_NEGATIVE[2*pair]) +
-            signed_term(pair_entry(history_q, decision_p6, 2 * pair + 1), DELIM_NEGATIVE[2*pair+1]);
+        metric_pair_p7[pair] <= signed_term(
+            window_entry(history_q, decision_p6, 2 * pair), DELIM_NEGATIVE[2*pair]
+        ) + signed_term(
+            window_entry(history_q, decision_p6, 2 * pair + 1), DELIM_NEGATIVE[2*pair+1]
+        );
+        magnitude_pair_p7[pair] <= magnitude_pair_t'(magnitude_entry(
+            magnitude_history_q, magnitude_p6, 2 * pair
+        )) + magnitude_pair_t'(magnitude_entry(
+            magnitude_history_q, magnitude_p6, 2 * pair + 1
+        ));
       end
-      beta_high_p7 <= $signed(
-          {1'b0, cfg.delim_beta}
-      ) * $signed(
-          reference_q[REFERENCE_WIDTH-1:REFERENCE_LOW_WIDTH]
-      );
-      beta_low_p7 <= cfg.delim_beta * reference_q[REFERENCE_LOW_WIDTH-1:0];
     end
   end
 
   // Entry i of the window ending with the new decision, i = 7 being the newest
-  function automatic decision_t pair_entry(input decision_t [DELIM_SYMBOLS-1:0] history,
-                                           input decision_t newest, input int index);
+  function automatic decision_t window_entry(input decision_t [DELIM_SYMBOLS-1:0] history,
+                                             input decision_t newest, input int index);
+    if (index == DELIM_SYMBOLS - 1) return newest;
+    return history[index+1];
+  endfunction
+
+  function automatic magnitude_t magnitude_entry(input magnitude_t [DELIM_SYMBOLS-1:0] history,
+                                                 input magnitude_t newest, input int index);
     if (index == DELIM_SYMBOLS - 1) return newest;
     return history[index+1];
   endfunction
@@ -301,10 +325,15 @@ module mnr_rx_delim
     return negative ? -(DECISION_WIDTH + 1)'(value) : (DECISION_WIDTH + 1)'(value);
   endfunction
 
+  // Finish the metric M and the reference Q
   assign metric_low_half = HALF_METRIC_WIDTH'(metric_pair_p7[0]) +
       HALF_METRIC_WIDTH'(metric_pair_p7[1]);
   assign metric_high_half = HALF_METRIC_WIDTH'(metric_pair_p7[2]) +
       HALF_METRIC_WIDTH'(metric_pair_p7[3]);
+  assign reference_low_half = HALF_METRIC_WIDTH'(magnitude_pair_p7[0]) +
+      HALF_METRIC_WIDTH'(magnitude_pair_p7[1]);
+  assign reference_high_half = HALF_METRIC_WIDTH'(magnitude_pair_p7[2]) +
+      HALF_METRIC_WIDTH'(magnitude_pair_p7[3]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,51 +346,65 @@ module mnr_rx_delim
   always_ff @(posedge clk) begin
     if (valid_p7) begin
       frame_p8 <= frame_p7;
-      decision_p8 <= decision_p7;
       metric_p8 <= METRIC_WIDTH'(metric_low_half) + METRIC_WIDTH'(metric_high_half);
-      scaled_reference_p8 <= (COMPARE_WIDTH'(beta_high_p7) <<< REFERENCE_LOW_WIDTH) + $signed(
-          COMPARE_WIDTH'(beta_low_p7)
-      );
+      reference_p8 <= REFERENCE_WIDTH'(reference_low_half) + REFERENCE_WIDTH'(reference_high_half);
     end
   end
 
-  // Test the candidate and the confirmation
-  assign is_candidate = count_q == COUNT_WIDTH'(DELIM_SYMBOLS) && reference_started_q &&
-      reference_q > 0 &&
-      (COMPARE_WIDTH'(metric_p8) <<< BETA_FRACTION_BITS) >= scaled_reference_p8;
-  assign confirms = pending_q && metric_p8 < candidate_metric_q;
-  assign reference_step = REFERENCE_WIDTH'(decision_p8) - reference_q;
-
+  // Scale Q by DELIM_BETA in two halves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reference_q         <= '0;
-      reference_started_q <= 1'b0;
-      pending_q           <= 1'b0;
-      finished_q          <= 1'b0;
-    end else if (ctl_delim_start) begin
-      reference_q         <= '0;
-      reference_started_q <= 1'b0;
-      pending_q           <= 1'b0;
-      finished_q          <= 1'b0;
-    end else if (valid_p8) begin
-      if (confirms) begin
-        pending_q  <= 1'b0;
-        finished_q <= 1'b1;
-      end else if (is_candidate) begin
-        pending_q <= 1'b1;
-      end else begin
-        pending_q <= 1'b0;
-        reference_started_q <= 1'b1;
-        reference_q <= reference_started_q ? reference_q + (reference_step >>> AVERAGE_SHIFT) :
-            REFERENCE_WIDTH'(decision_p8);
-      end
+      valid_p9  <= 1'b0;
+      valid_p10 <= 1'b0;
+    end else begin
+      valid_p9  <= valid_p8 && !ctl_delim_start;
+      valid_p10 <= valid_p9 && !ctl_delim_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p8 && !confirms && is_candidate) begin
-      candidate_frame_q  <= frame_p8;
-      candidate_metric_q <= metric_p8;
+    if (valid_p8) begin
+      frame_p9 <= frame_p8;
+      metric_p9 <= metric_p8;
+      beta_high_p9 <= cfg.delim_beta * reference_p8[REFERENCE_WIDTH-1:REFERENCE_LOW_WIDTH];
+      beta_low_p9 <= cfg.delim_beta * reference_p8[REFERENCE_LOW_WIDTH-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p9) begin
+      frame_p10 <= frame_p9;
+      metric_p10 <= metric_p9;
+      scaled_reference_p10 <= (SCALED_WIDTH'(beta_high_p9) << REFERENCE_LOW_WIDTH) +
+          SCALED_WIDTH'(beta_low_p9);
+    end
+  end
+
+  // Test the candidate and the confirmation
+  assign is_candidate = count_q == COUNT_WIDTH'(DELIM_SYMBOLS) && metric_p10 > 0 &&
+      (COMPARE_WIDTH'(metric_p10) <<< BETA_FRACTION_BITS) >=
+      $signed(
+      {1'b0, scaled_reference_p10}
+  );
+  assign confirms = pending_q && metric_p10 < candidate_metric_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q  <= 1'b0;
+      finished_q <= 1'b0;
+    end else if (ctl_delim_start) begin
+      pending_q  <= 1'b0;
+      finished_q <= 1'b0;
+    end else if (valid_p10) begin
+      pending_q  <= !confirms && is_candidate;
+      finished_q <= confirms;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p10 && !confirms && is_candidate) begin
+      candidate_frame_q  <= frame_p10;
+      candidate_metric_q <= metric_p10;
     end
   end
 
@@ -372,18 +415,18 @@ module mnr_rx_delim
       report_valid_q <= 1'b0;
       lookup_valid_q <= 1'b0;
     end else begin
-      report_valid_q <= valid_p8 && !ctl_delim_start;
+      report_valid_q <= valid_p10 && !ctl_delim_start;
       lookup_valid_q <= report_valid_q && !ctl_delim_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p8) begin
-      report_frame_q <= frame_p8;
+    if (valid_p10) begin
+      report_frame_q <= frame_p10;
       report_confirm_q <= confirms;
       report_reject_q <= pending_q && !confirms;
       report_candidate_q <= !confirms && is_candidate;
-      report_last_frame_q <= (confirms || !is_candidate) ? candidate_frame_q : frame_p8;
+      report_last_frame_q <= (confirms || !is_candidate) ? candidate_frame_q : frame_p10;
       delim_front_lookup_frame <= candidate_frame_q + 1'b1;
     end
   end

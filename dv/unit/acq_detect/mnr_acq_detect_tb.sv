@@ -33,6 +33,7 @@ module mnr_acq_detect_tb;
   logic            [NUM_ANTENNAS-1:0][NUM_LANES-1:0]                    eng_acq_valid;
   logic            [NUM_ANTENNAS-1:0][NUM_LANES-1:0][    TAP_WIDTH-1:0] eng_acq_tap;
   logic            [NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] eng_acq_d;
+  logic                                                                 ctl_acq_start;
   logic                                                                 ctl_acq_enable;
   logic                                                                 ctl_acq_accept;
   logic            [ FRAME_WIDTH-1:0]                                   ctl_acq_frame;
@@ -51,6 +52,7 @@ module mnr_acq_detect_tb;
       .eng_acq_valid         (eng_acq_valid),
       .eng_acq_tap           (eng_acq_tap),
       .eng_acq_d             (eng_acq_d),
+      .ctl_acq_start         (ctl_acq_start),
       .ctl_acq_enable        (ctl_acq_enable),
       .ctl_acq_accept        (ctl_acq_accept),
       .ctl_acq_frame         (ctl_acq_frame),
@@ -269,6 +271,25 @@ module mnr_acq_detect_tb;
 
   int frames_checked = 0;
   int detections_seen = 0;
+  int rate_loads_seen = 0;
+  int rate_wraps_seen = 0;
+  int receive_starts = 0;
+  longint model_rate_in_use = 0;
+
+  function automatic longint wrap32(longint value);
+    return longint'(signed'(32'(value)));
+  endfunction
+
+  // Start a receive, which makes CARRIER_RATE the rate in use
+  task automatic start_receive(longint carrier_rate);
+    @(negedge clk);
+    cfg.carrier_rate = 32'(carrier_rate);
+    ctl_acq_start = 1'b1;
+    @(negedge clk);
+    ctl_acq_start = 1'b0;
+    model_rate_in_use = wrap32(carrier_rate);
+    receive_starts++;
+  endtask
   int ties_seen = 0;
   int skips_at_end = 0;
 
@@ -340,6 +361,7 @@ module mnr_acq_detect_tb;
     longint left, right;
     bit expect_detect;
     bit expect_accept;
+    bit rate_wrapped;
     int unsigned expected_angle;
     longint expected_rate, expected_clock_rate, expected_jump;
     int mode;
@@ -424,7 +446,10 @@ module mnr_acq_detect_tb;
     right = longint'(cfg.acq_alpha) * total;
     expect_detect = (best >= longint'(cfg.acq_threshold)) && (!cfg.cfar_enable || left >= right);
     expected_angle = model_angle(peak_i, peak_q);
-    expected_rate = (longint'(signed'(16'(expected_angle))) * recip_model[code_len]) >>> 8;
+    expected_rate = model_rate_in_use +
+        ((longint'(signed'(16'(expected_angle))) * recip_model[code_len]) >>> 8);
+    rate_wrapped = expected_rate != wrap32(expected_rate);
+    expected_rate = wrap32(expected_rate);
     expected_clock_rate = (expected_rate * longint'(cfg.clock_ratio)) >>> 16;
     expected_jump = (longint'(cfg.p_ref) - best_tap + taps) % taps;
 
@@ -477,6 +502,11 @@ module mnr_acq_detect_tb;
           expected_clock_rate, expected_jump);
     end
     if (expect_detect) detections_seen++;
+    if (expect_detect && expect_accept) begin
+      model_rate_in_use = expected_rate;
+      rate_loads_seen++;
+      if (rate_wrapped) rate_wraps_seen++;
+    end
     frames_checked++;
     @(negedge clk);
     if (acq_ctl_done) begin
@@ -506,6 +536,7 @@ module mnr_acq_detect_tb;
     eng_acq_valid = '0;
     eng_acq_tap = '0;
     eng_acq_d = '0;
+    ctl_acq_start = 1'b0;
     ctl_acq_enable = 1'b0;
     ctl_acq_accept = 1'b1;
     ctl_acq_frame = '0;
@@ -524,6 +555,14 @@ module mnr_acq_detect_tb;
     $display("[acq_detect] detector: %0d streamed frames", FRAME_CASES);
     ctl_acq_enable = 1'b1;
     for (int frame_index = 0; frame_index < FRAME_CASES; frame_index++) begin
+      if (frame_index % 10 == 0) begin
+        case (frame_index / 10 % 4)
+          0: start_receive(longint'($urandom_range(0, 2000000)) - 1000000);
+          1: start_receive(64'sd2147483647 - longint'($urandom_range(0, 3000)));
+          2: start_receive(-64'sd2147483648 + longint'($urandom_range(0, 3000)));
+          default: start_receive(longint'(signed'($urandom)));
+        endcase
+      end
       run_frame(frame_index);
       if (frame_index % 20 == 19) begin
         $display("[acq_detect] %0d frames checked, %0d errors", frame_index + 1, errors);
@@ -546,6 +585,12 @@ module mnr_acq_detect_tb;
     repeat (60) @(negedge clk);
     $display("[acq_detect] %0d decisions for %0d frames, %0d detections, %0d ties, %0d end skips",
              decisions, FRAME_CASES, detections_seen, ties_seen, skips_at_end);
+    $display("[acq_detect] %0d receive starts, %0d rate loads, %0d of them wrapped",
+             receive_starts, rate_loads_seen, rate_wraps_seen);
+    if (rate_wraps_seen == 0 || rate_loads_seen < receive_starts) begin
+      errors++;
+      failure = "rate loads did not cover a wrap and a chain within one receive";
+    end
     if (decisions != FRAME_CASES) begin
       errors++;
       failure = "decision count differs from the frame count";

@@ -6,18 +6,23 @@ module mnr_rxctrl_policy_tb;
   localparam int WATCHDOG_CLOCKS = 4_000_000;
   localparam int CODE_LEN = 31;
   localparam int TAPS = 8 * CODE_LEN;
-  localparam int ENGINE_LAG = 87;
+  localparam int WINDOW_SPAN = 8 * (CODE_LEN - 1);
+  localparam int CORR_CLOCKS = (WINDOW_SPAN + NUM_LANES - 1) / NUM_LANES + 5;
+  localparam int ENGINE_LAG = CORR_CLOCKS + 1;
   localparam int ACQ_DECISION_DELAY = 25;
   localparam int DELIM_DECISION_DELAY = 35;
   localparam int JUMP_DELAY = 6;
   localparam int P_REF = 64;
+  localparam int RECORD_DELAY = (P_REF + 2 + NUM_LANES - 1) / NUM_LANES + 5;
+  localparam int DELIM_SHIFT = 4;
+  localparam int DELIM_WEIGHT = 4;
+  localparam int DELIM_BETA = 160;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
   int errors = 0;
   string failure = "";
-  string scenario_name = "";
 
   always #1 clk = ~clk;
 
@@ -44,8 +49,10 @@ module mnr_rxctrl_policy_tb;
   logic              [       FRAME_WIDTH-1:0] eng_ctl_frame;
   mnr_engine_mode_t                           ctl_eng_mode;
   logic                                       ctl_eng_write;
+  logic                                       ctl_eng_block_start;
   logic                                       ctl_eng_stream;
   logic                                       ctl_eng_read_start;
+  logic                                       ctl_acq_start;
   logic                                       ctl_acq_enable;
   logic                                       ctl_acq_accept;
   logic              [       FRAME_WIDTH-1:0] ctl_acq_frame;
@@ -75,8 +82,10 @@ module mnr_rxctrl_policy_tb;
       .eng_ctl_frame           (eng_ctl_frame),
       .ctl_eng_mode            (ctl_eng_mode),
       .ctl_eng_write           (ctl_eng_write),
+      .ctl_eng_block_start     (ctl_eng_block_start),
       .ctl_eng_stream          (ctl_eng_stream),
       .ctl_eng_read_start      (ctl_eng_read_start),
+      .ctl_acq_start           (ctl_acq_start),
       .ctl_acq_enable          (ctl_acq_enable),
       .ctl_acq_accept          (ctl_acq_accept),
       .ctl_acq_frame           (ctl_acq_frame),
@@ -90,18 +99,62 @@ module mnr_rxctrl_policy_tb;
       .delim_ctl_event         (delim_ctl_event)
   );
 
+  // Real delimiter unit, fed by the stand-in engine's records
+  mnr_ref_taps_t    [NUM_ANTENNAS-1:0] eng_delim_ref;
+  logic                                real_decision;
+  logic             [ FRAME_WIDTH-1:0] real_decision_frame;
+  mnr_delim_event_t                    real_event;
+  logic             [ FRAME_WIDTH-1:0] lookup_frame;
+  logic             [  TIME_WIDTH-1:0] boundary_time;
+
+  mnr_rx_delim u_delim (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg                      (cfg),
+      .eng_delim_ref            (eng_delim_ref),
+      .ctl_delim_enable         (ctl_delim_enable),
+      .ctl_delim_start          (ctl_delim_start),
+      .ctl_delim_start_frame    (ctl_delim_start_frame),
+      .delim_ctl_decision       (real_decision),
+      .delim_ctl_decision_frame (real_decision_frame),
+      .delim_ctl_event          (real_event),
+      .delim_front_lookup_frame (lookup_frame),
+      .front_delim_boundary_time(boundary_time)
+  );
+
+  always @(posedge clk) boundary_time <= TIME_WIDTH'(lookup_frame) * TIME_WIDTH'(8 * TAPS * 64);
+
+  // Pick the stand-in or the real delimiter
+  logic                               stub_decision;
+  logic             [FRAME_WIDTH-1:0] stub_decision_frame;
+  mnr_delim_event_t                   stub_event;
+  bit                                 use_real_delimiter;
+
+  assign delim_ctl_decision = use_real_delimiter ? real_decision : stub_decision;
+  assign delim_ctl_decision_frame = use_real_delimiter ? real_decision_frame : stub_decision_frame;
+  assign delim_ctl_event = use_real_delimiter ? real_event : stub_event;
+
   // Scenario settings
+  typedef struct {
+    int frame;
+    int tap;
+  } spot_t;
+
   typedef struct {
     string name;
     int block;
     int window;
     int detect_from_stream;
-    int invalid_frames[$];
+    spot_t invalid_spots[$];
+    spot_t skip_spots[$];
+    spot_t repeat_spots[$];
     int step_frames[$];
     int candidate_index;
     int delim_mode;
     int limit_mode;
     bit reacquire_after_timeout;
+    bit real_delimiter;
+    int decisions[$];
     int frames;
   } scenario_t;
 
@@ -121,6 +174,7 @@ module mnr_rxctrl_policy_tb;
     int frame;
     mnr_engine_mode_t mode;
     bit write;
+    bit block_start;
     bit stream;
     bit detect;
     bit candidate;
@@ -142,6 +196,7 @@ module mnr_rxctrl_policy_tb;
     entry.frame = frame;
     entry.mode = ENGINE_IDLE;
     entry.write = 0;
+    entry.block_start = 0;
     entry.stream = 0;
     entry.detect = 0;
     entry.candidate = 0;
@@ -150,58 +205,109 @@ module mnr_rxctrl_policy_tb;
     entry.last_frame = 0;
     return entry;
   endfunction
+
   event_t observed_events[$];
-  bit disturbed[int];
   int engine_frame = -1;
 
-  // Front end stand-in
+  // Front-end stand-in, every labelled sample is logged in arrival order
+  typedef struct {
+    int frame;
+    bit bad;
+  } sample_t;
+
+  sample_t samples[$];
+  int jump_frames[$];
   int front_tap;
   int front_frame;
   bit front_running;
   int jump_countdown;
   int jump_offset;
+  int last_label_frame;
+  int last_label_tap;
+  bit skip_done[$];
+  bit repeat_done[$];
   mnr_label_bundle_t delay_line[ENGINE_LAG];
+
+  function automatic bit spot_hit(spot_t spots[$], int frame, int tap);
+    foreach (spots[index]) if (spots[index].frame == frame && spots[index].tap == tap) return 1;
+    return 0;
+  endfunction
+
+  task automatic advance_tap();
+    front_tap++;
+    if (front_tap == TAPS) begin
+      front_tap = 0;
+      front_frame++;
+    end
+  endtask
 
   task automatic front_clock();
     mnr_label_bundle_t bundle;
-    bit invalid_lane;
+    bit step_now;
     bundle = '0;
     front_ctl_sample_valid = '1;
+    agc_ctl_step = 1'b0;
     if (front_running) begin
+      step_now = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane == 0 && jump_countdown == 1) begin
-          bundle.jump = 1'b1;
-          front_tap   = (front_tap + jump_offset) % TAPS;
-          stimulus.push_back(log_entry(LOG_JUMP, front_frame));
-          disturbed[front_frame] = 1'b1;
-        end
-        bundle.lane[lane].valid = 1'b1;
-        bundle.lane[lane].frame = FRAME_WIDTH'(front_frame);
-        bundle.lane[lane].tap = TAP_WIDTH'(front_tap);
-        invalid_lane = 1'b0;
-        foreach (scenario.invalid_frames[index]) begin
-          if (scenario.invalid_frames[index] == front_frame && front_tap == 100) begin
-            invalid_lane = 1'b1;
+        bit repeat_lane = 1'b0;
+
+        // Slips and the jump act on lane 0
+        if (lane == 0) begin
+          if (jump_countdown == 1) begin
+            bundle.jump = 1'b1;
+            front_tap   = (front_tap + jump_offset) % TAPS;
+            stimulus.push_back(log_entry(LOG_JUMP, front_frame));
+            jump_frames.push_back(front_frame);
+          end
+          foreach (scenario.skip_spots[index]) begin
+            if (!skip_done[index] && scenario.skip_spots[index].frame == front_frame &&
+                front_tap >= scenario.skip_spots[index].tap && front_tap < TAPS - 1) begin
+              skip_done[index] = 1'b1;
+              bundle.skip = 1'b1;
+              bundle.skip_frame = FRAME_WIDTH'(front_frame);
+              bundle.skip_tap = TAP_WIDTH'(front_tap);
+              advance_tap();
+            end
+          end
+          foreach (scenario.repeat_spots[index]) begin
+            if (!repeat_done[index] && scenario.repeat_spots[index].frame == front_frame &&
+                front_tap >= scenario.repeat_spots[index].tap) begin
+              repeat_done[index] = 1'b1;
+              repeat_lane = 1'b1;
+            end
           end
         end
-        if (invalid_lane) begin
-          front_ctl_sample_valid[lane] = 1'b0;
-          disturbed[front_frame] = 1'b1;
+
+        // Label the lane
+        bundle.lane[lane].valid = 1'b1;
+        if (repeat_lane) begin
+          bundle.lane[lane].repeat_tap = 1'b1;
+          bundle.lane[lane].frame = FRAME_WIDTH'(last_label_frame);
+          bundle.lane[lane].tap = TAP_WIDTH'(last_label_tap);
+        end else begin
+          bundle.lane[lane].frame = FRAME_WIDTH'(front_frame);
+          bundle.lane[lane].tap   = TAP_WIDTH'(front_tap);
+          if (spot_hit(scenario.invalid_spots, front_frame, front_tap)) begin
+            front_ctl_sample_valid[lane] = 1'b0;
+          end
         end
-        if (jump_countdown == 1) disturbed[front_frame] = 1'b1;
-        front_tap++;
-        if (front_tap == TAPS) begin
-          front_tap = 0;
-          front_frame++;
-        end
+        last_label_frame = int'(bundle.lane[lane].frame);
+        last_label_tap   = int'(bundle.lane[lane].tap);
+        if (!repeat_lane) advance_tap();
       end
-      agc_ctl_step = 1'b0;
+
+      // Gain steps land on lane 0 of one clock
       foreach (scenario.step_frames[index]) begin
         if (scenario.step_frames[index] == int'(bundle.lane[0].frame) &&
             bundle.lane[0].tap >= 10 && bundle.lane[0].tap < 13) begin
-          agc_ctl_step = 1'b1;
-          disturbed[int'(bundle.lane[0].frame)] = 1'b1;
+          step_now = 1'b1;
         end
+      end
+      agc_ctl_step = step_now;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        samples.push_back('{int'(bundle.lane[lane].frame),
+                          !front_ctl_sample_valid[lane] || (lane == 0 && step_now)});
       end
       if (jump_countdown > 0) jump_countdown--;
     end
@@ -215,13 +321,8 @@ module mnr_rxctrl_policy_tb;
   int acq_frame_due[$];
   int delim_due[$];
   int delim_frame_due[$];
-
-  // Delimiter stand-in
-  int delim_first_frame;
-  bit delim_pending;
-  int delim_candidate_frame;
-  int delim_reject_seen;
-  int detect_frame;
+  int record_due[$];
+  int record_frame_due[$];
 
   task automatic engine_clock();
     mnr_label_bundle_t bundle = delay_line[ENGINE_LAG-1];
@@ -229,7 +330,8 @@ module mnr_rxctrl_policy_tb;
     delay_line[0] = front_ctl_label;
     eng_ctl_frame_start = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (bundle.lane[lane].valid && int'(bundle.lane[lane].frame) != last_engine_label_frame) begin
+      if (bundle.lane[lane].valid && !bundle.lane[lane].repeat_tap &&
+          int'(bundle.lane[lane].frame) != last_engine_label_frame) begin
         last_engine_label_frame = int'(bundle.lane[lane].frame);
         eng_ctl_frame_start = 1'b1;
         eng_ctl_frame = bundle.lane[lane].frame;
@@ -247,6 +349,7 @@ module mnr_rxctrl_policy_tb;
       engine_frame = frame;
       entry.mode = ctl_eng_mode;
       entry.write = ctl_eng_write;
+      entry.block_start = ctl_eng_block_start;
       entry.stream = ctl_eng_stream;
       stimulus.push_back(entry);
       if (ctl_eng_stream) begin
@@ -256,6 +359,8 @@ module mnr_rxctrl_policy_tb;
       end
       delim_due.push_back(int'(cycle) + DELIM_DECISION_DELAY);
       delim_frame_due.push_back(frame);
+      record_due.push_back(int'(cycle) + RECORD_DELAY);
+      record_frame_due.push_back(frame);
     end
   end
 
@@ -270,11 +375,52 @@ module mnr_rxctrl_policy_tb;
     end
   end
 
-  // Acquisition and delimiter decisions
+  // Reference-tap records for the real delimiter, sent for every frame
+  // Only tap P_REF of antenna 0 carries y, and its weight is always DELIM_WEIGHT,
+  // so the decision of frame f is the scenario's value for f.
+  function automatic int decision_value(int frame);
+    int index = frame - int'(ctl_delim_start_frame);
+    if (index < 0 || index >= scenario.decisions.size()) return 0;
+    return scenario.decisions[index];
+  endfunction
+
+  task automatic record_clock();
+    eng_delim_ref = '0;
+    if (record_due.size() > 0 && record_due[0] <= int'(cycle)) begin
+      int frame = record_frame_due.pop_front();
+      void'(record_due.pop_front());
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        eng_delim_ref[antenna].valid = 1'b1;
+        eng_delim_ref[antenna].frame = FRAME_WIDTH'(frame);
+      end
+      eng_delim_ref[0].y[1].i = CORR_WIDTH'(decision_value(frame) / DELIM_WEIGHT);
+      eng_delim_ref[0].h[1].i = EST_WIDTH'(DELIM_WEIGHT << DELIM_SHIFT);
+    end
+  endtask
+
+  // Log the real delimiter's decisions for the replay
+  always @(posedge clk) begin
+    log_t entry;
+    if (rst_n && use_real_delimiter && real_decision) begin
+      entry = log_entry(LOG_DELIM, int'(real_decision_frame));
+      entry.candidate = real_event.candidate;
+      entry.confirm = real_event.confirm;
+      entry.reject = real_event.reject;
+      entry.last_frame = int'(real_event.last_frame);
+      stimulus.push_back(entry);
+    end
+  end
+
+  // Delimiter stand-in
+  bit delim_pending;
+  int delim_candidate_frame;
+  int delim_reject_seen;
+  int detect_frame;
+
   task automatic decision_clock();
     acq_ctl_done = 1'b0;
-    delim_ctl_decision = 1'b0;
-    delim_ctl_event = '0;
+    stub_decision = 1'b0;
+    stub_event = '0;
     seq_rx_reacquire = 1'b0;
     if (acq_due.size() > 0 && acq_due[0] <= int'(cycle)) begin
       int   frame = acq_frame_due.pop_front();
@@ -296,7 +442,7 @@ module mnr_rxctrl_policy_tb;
     if (delim_due.size() > 0 && delim_due[0] <= int'(cycle)) begin
       int frame = delim_frame_due.pop_front();
       void'(delim_due.pop_front());
-      if (ctl_delim_enable && frame >= int'(ctl_delim_start_frame)) begin
+      if (!use_real_delimiter && ctl_delim_enable && frame >= int'(ctl_delim_start_frame)) begin
         delim_decide(frame);
       end
     end
@@ -315,34 +461,34 @@ module mnr_rxctrl_policy_tb;
             scenario.candidate_index - detect_frame + (scenario.limit_mode == 2 ? -1 : 0));
       end
     end
-    delim_ctl_decision = 1'b1;
-    delim_ctl_decision_frame = FRAME_WIDTH'(frame);
+    stub_decision = 1'b1;
+    stub_decision_frame = FRAME_WIDTH'(frame);
     if (delim_pending) begin
       bit confirm = scenario.delim_mode == 0 ||
           (scenario.delim_mode == 1 && delim_reject_seen > 0) ||
           (scenario.delim_mode == 2 && delim_reject_seen > 0);
       if (confirm) begin
-        delim_ctl_event.confirm = 1'b1;
-        delim_ctl_event.last_frame = FRAME_WIDTH'(delim_candidate_frame);
+        stub_event.confirm = 1'b1;
+        stub_event.last_frame = FRAME_WIDTH'(delim_candidate_frame);
         delim_pending = 1'b0;
       end else begin
-        delim_ctl_event.reject = 1'b1;
-        delim_ctl_event.last_frame = FRAME_WIDTH'(delim_candidate_frame);
+        stub_event.reject = 1'b1;
+        stub_event.last_frame = FRAME_WIDTH'(delim_candidate_frame);
         delim_reject_seen++;
         delim_pending = 1'b0;
       end
     end
-    if (!delim_ctl_event.confirm && candidate) begin
-      delim_ctl_event.candidate = 1'b1;
-      delim_ctl_event.last_frame = FRAME_WIDTH'(frame);
+    if (!stub_event.confirm && candidate) begin
+      stub_event.candidate = 1'b1;
+      stub_event.last_frame = FRAME_WIDTH'(frame);
       delim_pending = 1'b1;
       delim_candidate_frame = frame;
     end
     entry = log_entry(LOG_DELIM, frame);
-    entry.candidate = delim_ctl_event.candidate;
-    entry.confirm = delim_ctl_event.confirm;
-    entry.reject = delim_ctl_event.reject;
-    entry.last_frame = int'(delim_ctl_event.last_frame);
+    entry.candidate = stub_event.candidate;
+    entry.confirm = stub_event.confirm;
+    entry.reject = stub_event.reject;
+    entry.last_frame = int'(stub_event.last_frame);
     stimulus.push_back(entry);
   endtask
 
@@ -352,6 +498,7 @@ module mnr_rxctrl_policy_tb;
     front_clock();
     engine_clock();
     decision_clock();
+    record_clock();
     if (reacquire_request) begin
       seq_rx_reacquire  = 1'b1;
       reacquire_request = 1'b0;
@@ -365,7 +512,23 @@ module mnr_rxctrl_policy_tb;
     end
   end
 
-  // Reference model, replays the log with the controller rules
+  // Dead frames by the correlator rule: an output is invalid when any sample
+  // from its own to 8(L - 1) samples later is bad
+  bit dead[int];
+
+  task automatic find_dead_frames();
+    dead.delete();
+    foreach (samples[m]) begin
+      if (samples[m].bad) begin
+        for (int n = (m > WINDOW_SPAN) ? m - WINDOW_SPAN : 0; n <= m; n++) begin
+          dead[samples[n].frame] = 1'b1;
+        end
+      end
+    end
+    foreach (jump_frames[index]) dead[jump_frames[index]] = 1'b1;
+  endtask
+
+  // Controller model, replays the log
   event_t expected_events[$];
   int model_frames;
   int policies_checked;
@@ -382,8 +545,7 @@ module mnr_rxctrl_policy_tb;
     int block = scenario.block == 0 ? 1 : scenario.block;
     int phase = 0;
     bit restart = 1;
-    bit pending = 0;
-    int pending_frame = 0;
+    int pending[$];
     int det_frame = 0;
     bit jump_seen = 0;
     int estimate_first = 0;
@@ -392,8 +554,9 @@ module mnr_rxctrl_policy_tb;
     int current = -1;
     int limit;
     mnr_engine_mode_t mode;
-    bit write, stream;
+    bit write, block_start, stream;
 
+    find_dead_frames();
     expected_events.delete();
     model_frames = 0;
     foreach (stimulus[index]) begin
@@ -405,18 +568,19 @@ module mnr_rxctrl_policy_tb;
           current = g;
           mode = ENGINE_IDLE;
           write = 0;
+          block_start = 0;
           stream = 0;
           case (state)
             M_ACQUIRE: begin
               mode = ENGINE_ACQUIRE;
-              phase = (restart || disturbed.exists(g - 1) || phase == block) ? 0 : phase + 1;
+              if (restart || dead.exists(g - 1)) phase = 0;
+              else if (phase == block) phase = 1;
+              else phase++;
               restart = 0;
               write = phase == 0;
+              block_start = phase == 1;
               stream = phase == block && g < scenario.window;
-              if (stream) begin
-                pending = 1;
-                pending_frame = g;
-              end
+              if (stream) pending.push_back(g);
             end
             M_SETTLE: begin
               if (jump_seen && g >= estimate_first) begin
@@ -430,7 +594,7 @@ module mnr_rxctrl_policy_tb;
             M_ESTIMATE: begin
               if (!stopped) begin
                 mode  = ENGINE_ESTIMATE;
-                write = disturbed.exists(g - 1);
+                write = dead.exists(g - 1);
                 if (write) begin
                   model_frames = 1;
                   if (!restart_run) expected_events.push_back('{"agc_restart", g});
@@ -444,28 +608,31 @@ module mnr_rxctrl_policy_tb;
             M_FINISHED: mode = ENGINE_READ;
             default: mode = ENGINE_IDLE;
           endcase
-          if (entry.mode != mode || entry.write != write || entry.stream != stream) begin
+          if (entry.mode != mode || entry.write != write || entry.block_start != block_start ||
+              entry.stream != stream) begin
             errors++;
             failure = "policy differs from the model";
             $display(
-                "[rxctrl_policy] %s frame %0d: mode %0d write %0b stream %0b, model %0d %0b %0b",
-                scenario.name, g, entry.mode, entry.write, entry.stream, mode, write, stream);
+                "[rxctrl_policy] %s frame %0d: mode %0d write %0b block %0b stream %0b, model %0d %0b %0b %0b",
+                scenario.name, g, entry.mode, entry.write, entry.block_start, entry.stream, mode,
+                write, block_start, stream);
           end
           policies_checked++;
-          if (state == M_ACQUIRE && !pending && g + 1 >= scenario.window) begin
+          if (state == M_ACQUIRE && pending.size() == 0 && g + 1 >= scenario.window) begin
             expected_events.push_back('{"window_closed", g});
             state = M_STOPPED;
           end
         end
         LOG_ACQ: begin
-          if (state == M_ACQUIRE && pending && entry.frame == pending_frame) begin
-            pending = 0;
-            if (entry.detect && !disturbed.exists(entry.frame)) begin
+          if (state == M_ACQUIRE && pending.size() > 0 && entry.frame == pending[0]) begin
+            void'(pending.pop_front());
+            if (entry.detect && !dead.exists(entry.frame)) begin
               state = M_SETTLE;
+              pending.delete();
               det_frame = entry.frame;
               jump_seen = 0;
               expected_events.push_back('{"detect", current});
-            end else if (current + 1 >= scenario.window) begin
+            end else if (pending.size() == 0 && current + 1 >= scenario.window) begin
               expected_events.push_back('{"window_closed", current});
               state = M_STOPPED;
             end
@@ -495,7 +662,7 @@ module mnr_rxctrl_policy_tb;
         LOG_REACQUIRE: begin
           state   = M_ACQUIRE;
           restart = 1;
-          pending = 0;
+          pending.delete();
           stopped = 0;
           if (current + 1 >= scenario.window) begin
             expected_events.push_back('{"window_closed", current});
@@ -507,27 +674,149 @@ module mnr_rxctrl_policy_tb;
     end
   endtask
 
+  // Delimiter rule on the designed decisions, for the real unit
+  typedef struct {
+    int index;
+    bit candidate;
+    bit confirm;
+    bit reject;
+    int last_index;
+  } delim_report_t;
+
+  int pattern[DELIM_SYMBOLS] = '{-1, 1, -1, -1, 1, 1, 1, -1};
+
+  function automatic void delimiter_rule(int values[$], ref delim_report_t reports[$]);
+    bit pending = 0;
+    longint candidate_metric = 0;
+    int candidate_index = 0;
+    reports.delete();
+    for (int s = 0; s < values.size(); s++) begin
+      longint metric = 0;
+      longint reference = 0;
+      bit candidate;
+      delim_report_t report;
+      if (s >= DELIM_SYMBOLS - 1) begin
+        for (int i = 0; i < DELIM_SYMBOLS; i++) begin
+          longint z = longint'(values[s-DELIM_SYMBOLS+1+i]);
+          metric += pattern[i] * z;
+          reference += (z < 0) ? -z : z;
+        end
+      end
+      candidate = s >= DELIM_SYMBOLS - 1 && metric > 0 &&
+          256 * metric >= longint'(DELIM_BETA) * reference;
+      report = '{s, 0, 0, 0, candidate_index};
+      if (pending && metric < candidate_metric) begin
+        report.confirm = 1;
+        reports.push_back(report);
+        return;
+      end
+      report.reject = pending;
+      pending = candidate;
+      if (candidate) begin
+        report.candidate  = 1;
+        report.last_index = s;
+        candidate_index   = s;
+        candidate_metric  = metric;
+      end
+      reports.push_back(report);
+    end
+  endfunction
+
+  // Compare the real unit's decisions with the rule, from each delimiter start
+  int plain_rejects_real = 0;
+  int replacements_real = 0;
+  int delim_starts[$];
+
+  always @(posedge clk) begin
+    if (rst_n && use_real_delimiter && ctl_delim_start) begin
+      delim_starts.push_back(int'(ctl_delim_start_frame));
+    end
+  end
+
+  task automatic check_real_delimiter();
+    delim_report_t reports[$];
+    int segment = -1;
+    int start = 0;
+    int position = 0;
+    delimiter_rule(scenario.decisions, reports);
+    foreach (stimulus[index]) begin
+      log_t entry = stimulus[index];
+      if (entry.kind != LOG_DELIM) continue;
+
+      // Follow restarts of the delimiter
+      while (segment + 1 < delim_starts.size() && delim_starts[segment+1] <= entry.frame) begin
+        segment++;
+        start = delim_starts[segment];
+        position = 0;
+      end
+      if (position >= reports.size()) begin
+        errors++;
+        failure = "real delimiter decided more frames than the rule";
+        break;
+      end
+      if (entry.frame - start != reports[position].index ||
+          entry.candidate != reports[position].candidate ||
+          entry.confirm != reports[position].confirm || entry.reject != reports[position].reject ||
+          ((entry.candidate || entry.confirm || entry.reject) &&
+           entry.last_frame - start != reports[position].last_index)) begin
+        errors++;
+        failure = "real delimiter differs from the rule";
+        $display(
+            "[rxctrl_policy] %s decision %0d: cand %0b conf %0b rej %0b last %0d, rule %0b %0b %0b %0d",
+            scenario.name, entry.frame - start, entry.candidate, entry.confirm, entry.reject,
+            entry.last_frame - start, reports[position].candidate, reports[position].confirm,
+            reports[position].reject, reports[position].last_index);
+      end
+      if (entry.reject && !entry.candidate) plain_rejects_real++;
+      if (entry.reject && entry.candidate) replacements_real++;
+      position++;
+    end
+
+    // The last accumulation runs to its confirmation
+    if (position != reports.size()) begin
+      errors++;
+      failure = "real delimiter decision count differs from the rule";
+      $display("[rxctrl_policy] %s: %0d decisions after the last start, rule %0d", scenario.name,
+               position, reports.size());
+    end
+    $display("[rxctrl_policy] %s: %0d delimiter starts, last delimiter symbol at index %0d",
+             scenario.name, delim_starts.size(), reports[$].last_index);
+  endtask
+
   // Run one scenario from enable to disable
   int read_starts;
-  always @(posedge clk) if (rst_n && ctl_eng_read_start) read_starts++;
+  int acq_starts;
+  always @(posedge clk) begin
+    if (rst_n && ctl_eng_read_start) read_starts++;
+    if (rst_n && ctl_acq_start) acq_starts++;
+  end
 
   task automatic run_scenario(scenario_t setting);
     scenario = setting;
-    scenario_name = setting.name;
     $display("[rxctrl_policy] scenario %s", setting.name);
     stimulus.delete();
     observed_events.delete();
-    disturbed.delete();
+    samples.delete();
+    jump_frames.delete();
+    skip_done.delete();
+    repeat_done.delete();
+    foreach (setting.skip_spots[index]) skip_done.push_back(1'b0);
+    foreach (setting.repeat_spots[index]) repeat_done.push_back(1'b0);
     acq_due.delete();
     acq_frame_due.delete();
     delim_due.delete();
     delim_frame_due.delete();
+    record_due.delete();
+    record_frame_due.delete();
     streamed_count = 0;
     delim_reject_seen = 0;
     delim_pending = 0;
     engine_frame = -1;
     last_engine_label_frame = -1;
     read_starts = 0;
+    acq_starts = 0;
+    use_real_delimiter = setting.real_delimiter;
+    delim_starts.delete();
     cfg.acq_block = 6'(setting.block);
     cfg.rx_window = 16'(setting.window);
     cfg.rx_delim_limit = 13'd4112;
@@ -559,6 +848,10 @@ module mnr_rxctrl_policy_tb;
     repeat (ENGINE_LAG + 60) @(negedge clk);
 
     run_model();
+    if (acq_starts != 1) begin
+      errors++;
+      failure = "detector start not pulsed once per enable";
+    end
     if (observed_events.size() != expected_events.size()) begin
       errors++;
       failure = "event count differs from the model";
@@ -583,8 +876,10 @@ module mnr_rxctrl_policy_tb;
       failure = "accumulated frame count differs from the model";
       $display("[rxctrl_policy] %s: F %0d, model %0d", setting.name, ctl_seq_frames, model_frames);
     end
-    $display("[rxctrl_policy] %s: %0d policies, %0d events, F %0d, %0d errors so far",
-             setting.name, policies_checked, expected_events.size(), model_frames, errors);
+    if (setting.real_delimiter) check_real_delimiter();
+    $display(
+        "[rxctrl_policy] %s: %0d policies, %0d events, %0d dead frames, F %0d, %0d errors so far",
+        setting.name, policies_checked, expected_events.size(), dead.size(), model_frames, errors);
   endtask
 
   function automatic scenario_t base_scenario(string name);
@@ -597,15 +892,37 @@ module mnr_rxctrl_policy_tb;
     setting.delim_mode = 0;
     setting.limit_mode = 0;
     setting.reacquire_after_timeout = 0;
+    setting.real_delimiter = 0;
     setting.frames = 45;
+    return setting;
+  endfunction
+
+  // Designed decisions for the real delimiter, in units of 2000
+  function automatic void add_values(ref int values[$], input int steps[$]);
+    foreach (steps[index]) values.push_back(steps[index] * 2000);
+  endfunction
+
+  function automatic scenario_t real_scenario(string name, int lead[$], int extra[$]);
+    scenario_t setting = base_scenario(name);
+    setting.real_delimiter = 1;
+    setting.frames = 70;
+    for (int index = 0; index < 10; index++) setting.decisions.push_back(2000);
+    add_values(setting.decisions, lead);
+    for (int index = 0; index < extra.size(); index++) setting.decisions.push_back(2000);
+    foreach (pattern[index]) setting.decisions.push_back(pattern[index] * 2000);
+    add_values(setting.decisions, '{0, 0, 0, 0, 0, 0});
     return setting;
   endfunction
 
   initial begin
     scenario_t setting;
+    int ten[$];
+    int none[$];
     cfg = '0;
     cfg.code_len = 7'(CODE_LEN);
     cfg.p_ref = 10'(P_REF);
+    cfg.delim_shift = 5'(DELIM_SHIFT);
+    cfg.delim_beta = 8'(DELIM_BETA);
     seq_rx_enable = 1'b0;
     seq_rx_reacquire = 1'b0;
     seq_ctl_read_request = 1'b0;
@@ -616,12 +933,15 @@ module mnr_rxctrl_policy_tb;
     eng_ctl_frame = '0;
     acq_ctl_done = 1'b0;
     acq_ctl_result = '0;
-    delim_ctl_decision = 1'b0;
-    delim_ctl_decision_frame = '0;
-    delim_ctl_event = '0;
+    stub_decision = 1'b0;
+    stub_decision_frame = '0;
+    stub_event = '0;
+    eng_delim_ref = '0;
+    use_real_delimiter = 0;
     front_running = 1'b0;
     reacquire_request = 1'b0;
     for (int index = 0; index < ENGINE_LAG; index++) delay_line[index] = '0;
+    for (int index = 0; index < 10; index++) ten.push_back(1);
 
     $display("[rxctrl_policy] reset");
     repeat (5) @(negedge clk);
@@ -631,15 +951,33 @@ module mnr_rxctrl_policy_tb;
     setting = base_scenario("clean");
     run_scenario(setting);
 
+    // Bad samples early in a frame spoil the end of the frame before it
     setting = base_scenario("invalid_in_block");
-    setting.invalid_frames = '{2, 9, 10};
+    setting.invalid_spots = '{'{2, 100}, '{9, 100}, '{10, 100}};
     setting.detect_from_stream = 1;
     run_scenario(setting);
 
     setting = base_scenario("invalid_streamed_frame");
     setting.block = 3;
-    setting.invalid_frames = '{3};
+    setting.invalid_spots = '{'{3, 100}};
     setting.detect_from_stream = 1;
+    run_scenario(setting);
+
+    // Window boundary at 8(L - 1) samples, moved by a slip earlier in the frame
+    setting = base_scenario("window_boundary");
+    setting.block = 2;
+    setting.detect_from_stream = 0;
+    setting.frames = 30;
+    setting.invalid_spots = '{
+        '{3, WINDOW_SPAN - 1},
+        '{7, WINDOW_SPAN},
+        '{11, WINDOW_SPAN},
+        '{15, WINDOW_SPAN - 1},
+        '{19, WINDOW_SPAN + 1},
+        '{23, TAPS - 1}
+    };
+    setting.skip_spots = '{'{11, 50}, '{19, 60}, '{19, 80}};
+    setting.repeat_spots = '{'{15, 40}};
     run_scenario(setting);
 
     setting = base_scenario("gain_step_in_estimate");
@@ -681,9 +1019,30 @@ module mnr_rxctrl_policy_tb;
     setting = base_scenario("block_of_one");
     setting.block = 1;
     setting.detect_from_stream = 5;
-    setting.invalid_frames = '{4};
+    setting.invalid_spots = '{'{4, 100}};
     run_scenario(setting);
 
+    // The real delimiter unit decides
+    setting = real_scenario("real_delimiter_clean", none, '{1, 1});
+    run_scenario(setting);
+
+    setting = real_scenario("real_delimiter_reject_and_resume", '{4, 6, -2, -6}, ten);
+    run_scenario(setting);
+
+    setting = real_scenario("real_delimiter_replace", '{0, 0, -6}, ten);
+    run_scenario(setting);
+
+    setting = real_scenario("real_delimiter_gain_step", '{4, 6, -2, -6}, ten);
+    setting.step_frames = '{24};
+    setting.frames = 80;
+    run_scenario(setting);
+
+    $display("[rxctrl_policy] %0d plain rejects and %0d replacements from the real delimiter",
+             plain_rejects_real, replacements_real);
+    if (plain_rejects_real == 0 || replacements_real == 0) begin
+      errors++;
+      failure = "the real delimiter gave no plain reject or no replacement";
+    end
     if (errors == 0) begin
       $display("TEST PASSED rxctrl_policy");
       $finish;

@@ -63,8 +63,8 @@ Ports
      - 1
      - Level interrupt
 
-The top module is mnr_top with the parameters NUM_ANTENNAS (2) and
-AXI_ADDR_WIDTH (40).
+The top module is mnr_top with the parameter AXI_ADDR_WIDTH (40). The antenna
+count is NUM_ANTENNAS in the package mnr_pkg (2).
 
 The ADC ports have no valid signal, because the converters deliver three
 samples on every clock. An RF control request holds mnr_rf_gain and

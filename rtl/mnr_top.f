@@ -1,4 +1,52 @@
 rtl/pkg/mnr_pkg.sv
 rtl/lib/mnr_reset_sync.sv
 rtl/lib/mnr_ram_1r1w.sv
+rtl/tx/mnr_tx_pkg.sv
+rtl/tx/mnr_crc16.sv
+rtl/tx/mnr_tx_conv_enc.sv
+rtl/tx/mnr_tx_launch.sv
+rtl/tx/mnr_tx_builder.sv
+rtl/tx/mnr_tx_shaper.sv
+rtl/tx/mnr_tx.sv
+rtl/host/mnr_irq.sv
+rtl/host/mnr_counters.sv
+rtl/host/mnr_key.sv
+rtl/host/mnr_regs.sv
+rtl/host/mnr_dma_fifo.sv
+rtl/host/mnr_dma_tags.sv
+rtl/host/mnr_dma_watchdog.sv
+rtl/host/mnr_dma_pack.sv
+rtl/host/mnr_dma_read.sv
+rtl/host/mnr_dma_write_client.sv
+rtl/host/mnr_dma_write.sv
+rtl/host/mnr_dma.sv
+rtl/seq/mnr_timebase.sv
+rtl/seq/mnr_rf_ctrl.sv
+rtl/seq/mnr_sequencer.sv
+rtl/rx/mnr_rx_derot_table_pkg.sv
+rtl/rx/mnr_rx_cond.sv
+rtl/rx/mnr_rx_derot.sv
+rtl/rx/mnr_rx_label.sv
+rtl/rx/mnr_rx_front.sv
+rtl/rx/mnr_rx_corr_pkg.sv
+rtl/rx/mnr_rx_corr_lane.sv
+rtl/rx/mnr_rx_corr_label.sv
+rtl/rx/mnr_rx_corr.sv
+rtl/rx/mnr_rx_engine_pkg.sv
+rtl/rx/mnr_rx_engine_update.sv
+rtl/rx/mnr_rx_engine_read.sv
+rtl/rx/mnr_rx_engine.sv
+rtl/rx/mnr_rx_acq_recip.sv
+rtl/rx/mnr_rx_cordic.sv
+rtl/rx/mnr_rx_acq.sv
+rtl/rx/mnr_rx_delim.sv
+rtl/rx/mnr_rx_ctrl.sv
+rtl/rx/mnr_rx_header_pkg.sv
+rtl/rx/mnr_rx_header_rake.sv
+rtl/rx/mnr_rx_header.sv
+rtl/rx/mnr_rx_fp_power.sv
+rtl/rx/mnr_rx_fp_fit.sv
+rtl/rx/mnr_rx_fp.sv
+rtl/rx/mnr_rx_dump.sv
+rtl/rx/mnr_rx.sv
 rtl/top/mnr_top.sv

@@ -31,6 +31,12 @@ run_unit() {
 export -f run_unit
 export results
 
+# One result name for each line of the top-level list
+top_key() {
+  echo "$1" | sed 's/[+=]//g; s/ *$//; s/ \+/_/g'
+}
+export -f top_key
+
 # Unit tests
 units=$(find dv/unit -mindepth 2 -maxdepth 2 -name tb.f -printf '%h\n' 2>/dev/null | sort)
 echo "[test] unit tests: $(echo "$units" | grep -c . ) on $jobs jobs"
@@ -43,11 +49,13 @@ if [ -s dv/tests/top_tests.txt ]; then
   echo "[test] building the top-level testbench"
   if SIM_BUILD_ONLY=1 SIM_JOBS=$jobs scripts/sim.sh dv/tb >"$results/tb_build.log" 2>&1; then
     run_top() {
-      local line=$1 name args
+      local line=$1 name args test
       args=${line%%#*}
-      name=$(echo "$args" | sed -n 's/.*+test=\([^ ]*\).*/\1/p')
-      [ -n "$name" ] || { echo "fail unparsed-line" >"$results/top_unparsed.result"; return; }
-      (cd "$BUILD_DIR/tb" && timeout 900 ./sim_tb +verilator+rand+reset+2 $args) >"$results/top_$name.log" 2>&1
+      read -r test rest <<<"$args"
+      [ -n "$test" ] || { echo "fail unparsed-line" >"$results/top_unparsed.result"; return; }
+      name=$(top_key "$args")
+      (cd "$BUILD_DIR/tb" && timeout 900 ./sim_tb +verilator+rand+reset+2 "+test=$test" $rest) \
+        >"$results/top_$name.log" 2>&1
       if grep -q "^TEST PASSED" "$results/top_$name.log" && ! grep -q "^TEST FAILED" "$results/top_$name.log"; then
         echo "pass top_$name" >"$results/top_$name.result"
       else
@@ -84,7 +92,11 @@ for result in "$results"/*.result; do
   read -r verdict name <"$result"
   expected=""
   case $name in
-    top_*) expected=$(grep -E "\+test=${name#top_}( |$)" dv/tests/top_tests.txt | grep -o 'expected-fail:.*' || true) ;;
+    top_*)
+      expected=$(while read -r line; do
+        [ "top_$(top_key "${line%%#*}")" = "$name" ] && echo "$line" | grep -o 'expected-fail:.*'
+      done <dv/tests/top_tests.txt | head -1)
+      ;;
     *) [ -f "dv/unit/$name/expected_fail" ] && expected="expected-fail: $(head -1 "dv/unit/$name/expected_fail")" ;;
   esac
   if [ "$verdict" = pass ]; then

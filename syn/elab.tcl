@@ -1,5 +1,5 @@
 # Elaboration checks
-yosys read_slang -f rtl/mnr_top.f --top mnr_top
+yosys read_slang --unroll-limit 100000 -f rtl/mnr_top.f --top mnr_top
 yosys hierarchy -check -top mnr_top
 yosys proc
 yosys flatten

@@ -3,7 +3,6 @@
 module mnr_top
   import mnr_pkg::*;
 #(
-    parameter int NUM_ANTENNAS = mnr_pkg::NUM_ANTENNAS,
     parameter int AXI_ADDR_WIDTH = 40
 ) (
     input logic clk,
@@ -81,5 +80,305 @@ module mnr_top
     // Interrupt
     output logic mnr_host_irq
 );
+
+  localparam int ModeWidth = 2;
+  localparam int DumpWordsWidth = 16;
+
+  // Reset release
+  logic rst_n_sync;
+
+  mnr_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_n_sync)
+  );
+
+  // Time base
+  logic [TIME_WIDTH-1:0] timebase_all_now;
+
+  mnr_timebase u_timebase (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .timebase_all_now(timebase_all_now)
+  );
+
+  // Register file
+  mnr_cfg_t regs_all_cfg;
+  mnr_cmd_t regs_seq_cmd;
+  logic [2*CODE_LEN_MAX-1:0] regs_acq_code;
+  // The committed key, nonce and counter wait for the sequence unit.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [127:0] regs_sts_key;
+  logic [95:0] regs_sts_nonce;
+  logic [COUNTER_WIDTH-1:0] regs_sts_counter;
+  // verilator lint_on UNUSEDSIGNAL
+  mnr_seq_state_t seq_regs_state;
+  logic seq_regs_busy;
+  logic seq_regs_tx_active;
+  logic seq_regs_rx_active;
+  mnr_events_t seq_regs_events;
+  logic [NUM_IRQS-1:0] seq_regs_irq_set;
+  logic seq_regs_rx_start;
+  logic seq_regs_counter_advance;
+  logic [COUNTER_WIDTH-1:0] seq_regs_counter_amount;
+  logic dma_seq_timeout_pending;
+  mnr_rx_result_t rx_seq_result;
+  mnr_tx_status_t tx_seq_status;
+
+  mnr_regs u_regs (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .s_axil_awvalid          (s_axil_awvalid),
+      .s_axil_awready          (s_axil_awready),
+      .s_axil_awaddr           (s_axil_awaddr),
+      .s_axil_awprot           (s_axil_awprot),
+      .s_axil_wvalid           (s_axil_wvalid),
+      .s_axil_wready           (s_axil_wready),
+      .s_axil_wdata            (s_axil_wdata),
+      .s_axil_wstrb            (s_axil_wstrb),
+      .s_axil_bvalid           (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_bresp            (s_axil_bresp),
+      .s_axil_arvalid          (s_axil_arvalid),
+      .s_axil_arready          (s_axil_arready),
+      .s_axil_araddr           (s_axil_araddr),
+      .s_axil_arprot           (s_axil_arprot),
+      .s_axil_rvalid           (s_axil_rvalid),
+      .s_axil_rready           (s_axil_rready),
+      .s_axil_rdata            (s_axil_rdata),
+      .s_axil_rresp            (s_axil_rresp),
+      .timebase_regs_now       (timebase_all_now),
+      .regs_all_cfg            (regs_all_cfg),
+      .regs_seq_cmd            (regs_seq_cmd),
+      .regs_acq_code           (regs_acq_code),
+      .regs_sts_key            (regs_sts_key),
+      .regs_sts_nonce          (regs_sts_nonce),
+      .regs_sts_counter        (regs_sts_counter),
+      .seq_regs_state          (seq_regs_state),
+      .seq_regs_busy           (seq_regs_busy),
+      .seq_regs_tx_active      (seq_regs_tx_active),
+      .seq_regs_rx_active      (seq_regs_rx_active),
+      .seq_regs_events         (seq_regs_events),
+      .seq_regs_irq_set        (seq_regs_irq_set),
+      .seq_regs_rx_start       (seq_regs_rx_start),
+      .seq_regs_counter_advance(seq_regs_counter_advance),
+      .seq_regs_counter_amount (seq_regs_counter_amount),
+      .dma_regs_timeout_pending(dma_seq_timeout_pending),
+      .rx_regs_result          (rx_seq_result),
+      .tx_regs_status          (tx_seq_status),
+      .mnr_host_irq            (mnr_host_irq)
+  );
+
+  // Sequencer
+  mnr_tx_arm_t seq_tx_arm;
+  logic seq_tx_abort;
+  logic tx_seq_config_error;
+  logic tx_seq_busy;
+  logic seq_rx_enable;
+  logic seq_rx_reacquire;
+  logic seq_rx_dump_start;
+  mnr_rx_event_t rx_seq_event;
+  logic rx_seq_dump_done;
+  logic seq_dma_tx_start;
+  logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length;
+  logic seq_dma_dump_start;
+  logic [DumpWordsWidth-1:0] seq_dma_dump_words;
+  logic seq_dma_rx_start;
+  logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length;
+  logic seq_dma_abort;
+  logic dma_seq_dump_done;
+  logic dma_seq_dump_failed;
+  logic dma_seq_rx_done;
+  logic dma_seq_rx_failed;
+  logic dma_seq_error;
+  logic dma_seq_timeout;
+  logic dma_seq_rx_overrun;
+  logic seq_rf_request;
+  logic [ModeWidth-1:0] seq_rf_mode;
+  logic rf_seq_timeout;
+
+  mnr_sequencer u_sequencer (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .cfg                     (regs_all_cfg),
+      .regs_seq_cmd            (regs_seq_cmd),
+      .time_now                (timebase_all_now),
+      .seq_regs_state          (seq_regs_state),
+      .seq_regs_busy           (seq_regs_busy),
+      .seq_regs_tx_active      (seq_regs_tx_active),
+      .seq_regs_rx_active      (seq_regs_rx_active),
+      .seq_regs_events         (seq_regs_events),
+      .seq_regs_irq_set        (seq_regs_irq_set),
+      .seq_regs_rx_start       (seq_regs_rx_start),
+      .seq_regs_counter_advance(seq_regs_counter_advance),
+      .seq_regs_counter_amount (seq_regs_counter_amount),
+      .seq_tx_arm              (seq_tx_arm),
+      .seq_tx_abort            (seq_tx_abort),
+      .tx_seq_status           (tx_seq_status),
+      .tx_seq_config_error     (tx_seq_config_error),
+      .tx_seq_busy             (tx_seq_busy),
+      .seq_rx_enable           (seq_rx_enable),
+      .seq_rx_reacquire        (seq_rx_reacquire),
+      .seq_rx_dump_start       (seq_rx_dump_start),
+      .rx_seq_event            (rx_seq_event),
+      .rx_seq_result           (rx_seq_result),
+      .rx_seq_dump_done        (rx_seq_dump_done),
+      .seq_dma_tx_start        (seq_dma_tx_start),
+      .seq_dma_tx_length       (seq_dma_tx_length),
+      .seq_dma_dump_start      (seq_dma_dump_start),
+      .seq_dma_dump_words      (seq_dma_dump_words),
+      .seq_dma_rx_start        (seq_dma_rx_start),
+      .seq_dma_rx_length       (seq_dma_rx_length),
+      .seq_dma_abort           (seq_dma_abort),
+      .dma_seq_dump_done       (dma_seq_dump_done),
+      .dma_seq_dump_failed     (dma_seq_dump_failed),
+      .dma_seq_rx_done         (dma_seq_rx_done),
+      .dma_seq_rx_failed       (dma_seq_rx_failed),
+      .dma_seq_error           (dma_seq_error),
+      .dma_seq_timeout         (dma_seq_timeout),
+      .dma_seq_rx_overrun      (dma_seq_rx_overrun),
+      .seq_rf_request          (seq_rf_request),
+      .seq_rf_mode             (seq_rf_mode),
+      .rf_seq_timeout          (rf_seq_timeout)
+  );
+
+  // RF control port
+  logic rf_all_settle;
+
+  mnr_rf_ctrl u_rf_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .cfg           (regs_all_cfg),
+      .seq_rf_request(seq_rf_request),
+      .seq_rf_mode   (seq_rf_mode),
+      .agc_rf_request(1'b0),
+      .agc_rf_gain   (regs_all_cfg.rf_gain),
+      .mnr_rf_valid  (mnr_rf_valid),
+      .rf_mnr_ready  (rf_mnr_ready),
+      .mnr_rf_gain   (mnr_rf_gain),
+      .mnr_rf_mode   (mnr_rf_mode),
+      .rf_all_settle (rf_all_settle),
+      .rf_all_accept (),
+      .rf_all_pending(),
+      .rf_seq_timeout(rf_seq_timeout)
+  );
+
+  // Transmitter
+  logic dma_tx_byte_valid;
+  logic [7:0] dma_tx_byte;
+  logic tx_dma_byte_ready;
+
+  mnr_tx u_tx (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .cfg                (regs_all_cfg),
+      .reg_tx_code        (regs_acq_code),
+      .time_now           (timebase_all_now),
+      .seq_tx_arm         (seq_tx_arm),
+      .seq_tx_abort       (seq_tx_abort),
+      .dma_tx_byte_valid  (dma_tx_byte_valid),
+      .dma_tx_byte        (dma_tx_byte),
+      .tx_dma_byte_ready  (tx_dma_byte_ready),
+      .mnr_dac_sample     (mnr_dac_sample),
+      .mnr_dac_enable     (mnr_dac_enable),
+      .tx_seq_status      (tx_seq_status),
+      .tx_seq_config_error(tx_seq_config_error),
+      .tx_seq_busy        (tx_seq_busy)
+  );
+
+  // Receive path
+  logic rx_dma_dump_valid;
+  logic [AXI_DATA_WIDTH-1:0] rx_dma_dump_word;
+  logic dma_rx_dump_ready;
+  logic rx_dma_byte_valid;
+  logic [7:0] rx_dma_byte;
+
+  mnr_rx u_rx (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .cfg              (regs_all_cfg),
+      .regs_rx_code     (regs_acq_code),
+      .time_now         (timebase_all_now),
+      .adc_rx_sample    (adc_mnr_sample),
+      .rf_rx_settle     (rf_all_settle),
+      .seq_rx_enable    (seq_rx_enable),
+      .seq_rx_reacquire (seq_rx_reacquire),
+      .seq_rx_dump_start(seq_rx_dump_start),
+      .rx_seq_event     (rx_seq_event),
+      .rx_seq_result    (rx_seq_result),
+      .rx_seq_dump_done (rx_seq_dump_done),
+      .rx_dma_dump_valid(rx_dma_dump_valid),
+      .rx_dma_dump_word (rx_dma_dump_word),
+      .dma_rx_dump_ready(dma_rx_dump_ready),
+      .rx_dma_byte_valid(rx_dma_byte_valid),
+      .rx_dma_byte      (rx_dma_byte)
+  );
+
+  // DMA master
+  mnr_dma #(
+      .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH)
+  ) u_dma (
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .cfg                    (regs_all_cfg),
+      .seq_dma_tx_start       (seq_dma_tx_start),
+      .seq_dma_tx_length      (seq_dma_tx_length),
+      .seq_dma_dump_start     (seq_dma_dump_start),
+      .seq_dma_dump_words     (seq_dma_dump_words),
+      .seq_dma_rx_start       (seq_dma_rx_start),
+      .seq_dma_rx_length      (seq_dma_rx_length),
+      .seq_dma_abort          (seq_dma_abort),
+      .dma_seq_tx_done        (),
+      .dma_seq_tx_failed      (),
+      .dma_seq_dump_done      (dma_seq_dump_done),
+      .dma_seq_dump_failed    (dma_seq_dump_failed),
+      .dma_seq_rx_done        (dma_seq_rx_done),
+      .dma_seq_rx_failed      (dma_seq_rx_failed),
+      .dma_seq_error          (dma_seq_error),
+      .dma_seq_timeout        (dma_seq_timeout),
+      .dma_seq_rx_overrun     (dma_seq_rx_overrun),
+      .dma_seq_timeout_pending(dma_seq_timeout_pending),
+      .dma_tx_byte_valid      (dma_tx_byte_valid),
+      .dma_tx_byte            (dma_tx_byte),
+      .tx_dma_byte_ready      (tx_dma_byte_ready),
+      .rx_dma_dump_valid      (rx_dma_dump_valid),
+      .rx_dma_dump_word       (rx_dma_dump_word),
+      .dma_rx_dump_ready      (dma_rx_dump_ready),
+      .rx_dma_byte_valid      (rx_dma_byte_valid),
+      .rx_dma_byte            (rx_dma_byte),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (m_axi_awready),
+      .m_axi_awid             (m_axi_awid),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_awsize           (m_axi_awsize),
+      .m_axi_awburst          (m_axi_awburst),
+      .m_axi_awcache          (m_axi_awcache),
+      .m_axi_awprot           (m_axi_awprot),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (m_axi_wready),
+      .m_axi_wdata            (m_axi_wdata),
+      .m_axi_wstrb            (m_axi_wstrb),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bid              (m_axi_bid),
+      .m_axi_bresp            (m_axi_bresp),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (m_axi_arready),
+      .m_axi_arid             (m_axi_arid),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
+      .m_axi_arsize           (m_axi_arsize),
+      .m_axi_arburst          (m_axi_arburst),
+      .m_axi_arcache          (m_axi_arcache),
+      .m_axi_arprot           (m_axi_arprot),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
+      .m_axi_rid              (m_axi_rid),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (m_axi_rresp),
+      .m_axi_rlast            (m_axi_rlast)
+  );
 
 endmodule

@@ -330,7 +330,7 @@ command).
    * - 0x190
      - RX_FIRST_PATH
      - RO
-     - Tap (9:0) and fraction in 1/64 sample (21:16), 0
+     - Tap (9:0) and signed fraction in 1/64 sample (21:16), 0
    * - 0x194
      - RX_PEAK_POWER
      - RO

@@ -544,11 +544,14 @@ Header and payload demodulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The header demodulator is a RAKE over 8 taps with weights w = conj(H) at taps
-P_REF - 2 to P_REF + 5, each weight sat8(H >>> RAKE_SHIFT) per component. Each
-sample of a data period belongs to exactly one pulse (the nearest pulse start
-at or before it, less 2) and one weight. The soft value of a bit is the real
-part of the sum of w times the sample times s[k] over all pulses of its data
-periods. The bit is 1 when the soft value is negative.
+P_REF - 2 to P_REF + 5, each weight sat8(H >>> RAKE_SHIFT) per component,
+summed over both antennas. Every sample of a data period belongs to exactly one
+pulse and one weight: the sample at header position u (counted in samples from
+tap P_REF - 2 of the first header frame, with repeats ignored and skips
+counted) belongs to bit u div 1024, pulse (u div 8) mod 16 and weight u mod 8.
+The soft value of a bit is the real part of the sum of w times the sample
+times s[k] over all its samples. The bit is 1 when the soft value is negative.
+The first-path unit guide gives the clock-level rules.
 
 First path and timestamp
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -560,7 +563,9 @@ as the mean of p over 2^FP_NOISE_LOG2 taps starting FP_NOISE_OFFSET taps after
 the peak (modulo 8L). The first path is the earliest tap t in the window of
 FP_WINDOW taps that ends at t_peak with p[t] above both FP_NOISE_FACTOR times
 the floor / 16 and FP_PEAK_FRACTION times p_max / 256. The sub-sample fraction
-(in 1/64 sample) comes from the interpolation of the release.
+is a signed number of 1/64 samples (-32 to +31), the vertex of the parabola
+through p at t_fp - 1, t_fp and t_fp + 1. The first-path unit guide gives its
+exact divider steps and the capping of p.
 
 The receive timestamp is
 

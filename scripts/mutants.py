@@ -87,6 +87,8 @@ def statement_lines(path):
             if not stripped or stripped.startswith(("module", "import", "localparam", "parameter",
                                                     "input", "output", "logic", "typedef", "`")):
                 continue
+            if re.match(r"\w+_t\b", stripped):
+                continue
             if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 lines.append((number, text.rstrip("\n")))
     return lines

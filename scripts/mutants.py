@@ -3,6 +3,7 @@
 
 draw UNIT   draws the unit's share of lines with shuf and appends rows
 run         applies each row of an active unit to a copy and runs its test
+equiv ID    proves a surviving row equivalent to the original with eqy
 """
 
 import argparse
@@ -225,18 +226,70 @@ def run(build):
         waived = row["waiver"].strip()
         if outcome == "killed":
             verdict = "killed"
+        elif outcome.startswith("survived") and waived.startswith("equivalent"):
+            proved = equiv(row["id"], build) == 0
+            verdict = "equivalent, proved by eqy" if proved else "survived, equivalence not proved"
+            bad += 0 if proved else 1
         elif outcome.startswith("survived") and waived:
             verdict = f"waived ({waived})"
         else:
             verdict = outcome
             bad += 1
         say(f"row {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {verdict}")
-    waivers = sum(1 for row in rows if row["waiver"].strip())
+    waivers = sum(1 for row in rows
+                  if row["waiver"].strip() and not row["waiver"].startswith("equivalent"))
     if waivers > 2:
         say(f"{waivers} waivers, at most two are allowed")
         bad += 1
     say(f"{len(chosen) - bad} of {len(chosen)} rows killed or waived")
     return 1 if bad else 0
+
+
+def equiv(row_id, build):
+    """Run eqy on the row's module, original against mutant."""
+    rows = {row["id"]: row for row in read_table()}
+    row = rows.get(row_id)
+    if row is None:
+        sys.exit(f"no row {row_id}")
+    work = os.path.abspath(os.path.join(build, f"equiv{row_id}"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    with open(os.path.join(ROOT, "rtl", "mnr_top.f")) as handle:
+        files = [line.strip() for line in handle if line.strip()]
+    mutant_root = os.path.join(work, "mutant")
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(mutant_root, "rtl"))
+    target = os.path.join(mutant_root, row["file"])
+    number, lines = locate(target, row)
+    if number is None:
+        sys.exit(f"row {row_id}: line gone")
+    lines[number - 1] = row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+    gold = " ".join(os.path.join(ROOT, name) for name in files)
+    gate = " ".join(os.path.join(mutant_root, name) for name in files)
+    config = f"""[gold]
+read_slang --unroll-limit 100000 {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang --unroll-limit 100000 {gate} --top {top}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 10
+"""
+    with open(os.path.join(work, "equiv.eqy"), "w") as handle:
+        handle.write(config)
+    say(f"row {row_id}: eqy on {top}")
+    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True)
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    say(f"row {row_id}: {'equivalent' if proved else 'not proved equivalent'} (log {work}/eqy.log)")
+    return 0 if proved else 1
 
 
 def main():
@@ -248,10 +301,15 @@ def main():
                              help="TEST or FILE_PREFIX=TEST: the unit test folder that must catch a row")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("id")
+    equiv_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.test)
         return 0
+    if args.command == "equiv":
+        return equiv(args.id, args.build)
     return run(args.build)
 
 

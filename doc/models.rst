@@ -3,12 +3,12 @@ Menorca-UWB reference models
 
 Two models judge the design. The transaction-level model in SystemVerilog
 classes (package mnr_model_pkg in dv/model) repeats the fixed-point rules of the
-Menorca-UWB specification bit for bit and predicts DAC samples, timestamps,
-channel estimates and register values. The floating-point channel model in
-Python (dv/py) builds the transmitted waveform independently, passes it through
-a radio channel and writes ADC stimulus files together with the true arrival
-times. Both are written from the specification and the interface guide, never
-from the RTL.
+Menorca-UWB specification and of the unit guides bit for bit. It predicts DAC
+samples, timestamps, channel estimates, the header and register values. The
+floating-point channel model in Python (dv/py) builds the transmitted waveform
+independently, passes it through a radio channel and writes ADC stimulus files
+together with the true arrival times. Both are written from the documents,
+never from the RTL.
 
 Using the SystemVerilog model
 -----------------------------
@@ -36,15 +36,22 @@ with a short list of its entry points, and that list is kept stable.
      - predict_tx_samples(frame, now, clocks), is_late(now, launch),
        tx_timestamp(frame, launch)
    * - mnr_model_rx
-     - Conditioning, derotation, labels with slips, correlation, both engine
-       modes, detection, delimiter, first path and receive timestamp
-     - push_clock(adc), finished(), result, predict_estimate(stream, frame)
+     - Conditioning, derotation, labels with slips, correlation, the frame
+       policy of the receive controller, detection, delimiter, first path and
+       header
+     - push_clock(adc, valid), finished(), result, predict_estimate(stream,
+       frame)
    * - mnr_model_rx_result
      - Everything the receive model predicts
-     - estimate[a][t], frames, timestamp, registers(), dump_words(words)
+     - estimate[a][t], frames, timestamp, header_fields, registers(),
+       dump_words(words)
+   * - mnr_model_loopback
+     - Noiseless loopback of a transmitted frame into the receive model
+     - predict(frame, tx_now, delay, gain_64, rx_first, clocks),
+       rx_first_time(command_time, cfg)
    * - mnr_model_regs
      - Register map, reset values, access types and side effects
-     - write, read, clock_edge, cfg(), code(), capture(), irq()
+     - write, read, clock_edge, cfg(), code(), capture(), irq(), irq_pin
    * - mnr_model_crc, mnr_model_encoder
      - Header CRC, frame check and the K = 7 encoder
      - header(fields), payload(bytes), encode(bits, coded)
@@ -55,10 +62,15 @@ with a short list of its entry points, and that list is kept stable.
      - Reader of the ADC stimulus files below
      - load(path), clocks, number(key), real_value(key, index), code(q)
 
-The smaller classes (mnr_model_conditioner, mnr_model_derotator,
-mnr_model_labeller, mnr_model_correlator, mnr_model_engine,
-mnr_model_detector, mnr_model_delimiter, mnr_model_first_path) hold one step
-each and can be driven alone by a unit testbench.
+The smaller classes hold one step each and can be driven alone by a unit
+testbench: mnr_model_conditioner, mnr_model_derotator, mnr_model_labeller,
+mnr_model_correlator, mnr_model_engine, mnr_model_detector (stream, CORDIC and
+rates), mnr_model_delimiter, mnr_model_first_path (search, fraction, angle
+and RAKE weights) and mnr_model_header. The exact CORDIC of the receive
+control guide is mnr_model_math::cordic_angle(i, q, width).
+
+Transmit prediction
+~~~~~~~~~~~~~~~~~~~
 
 A transmit prediction needs the time base value of the clock in which TX_START
 takes effect, because 2^40 is not a multiple of 192 and the lane of a launch
@@ -69,18 +81,65 @@ holds one of the S frame samples, where S runs from the launch sample to the
 end of the last data period and already contains the filter tail of the last
 pulse.
 
-A receive prediction starts at receive enable. Give push_clock the ADC clocks
-in order, starting with the clock whose lane 0 is tap 0 of frame 0, and stop
-when finished() is true. The result holds the detection, the rates, the
-accumulated frame count F, both preamble estimates, the decisions and metrics
-of every frame, RMARKER, the first path, the angle and the timestamp.
+Receive prediction
+~~~~~~~~~~~~~~~~~~
 
-Receive model settings
-~~~~~~~~~~~~~~~~~~~~~~
+A receive prediction starts at receive enable. You give push_clock the ADC
+clocks in order, starting with the clock whose lane 0 becomes tap 0 of frame
+0, and stop when finished() is true. A clock pushed with valid low stands for
+samples marked invalid by the settle time. finished() becomes true when the
+header has been decided, or when the receive ends with a timeout. The
+detection, rates, F, both estimates, the decision, metric and reference of
+every frame, RMARKER, the first path and the timestamp are set at the
+delimiter confirmation, so they are usable even when the stream ends before
+the header does.
 
-The specification does not fix the clock at which the acquired rates and the
-re-phase take effect, so the model takes it as a setting. Set it to the
-design's value before you compare estimates bit for bit.
+The model runs the frame policy of the receive control guide on the
+correlator output frames. A store-only frame follows receive enable, a
+reacquisition and every dead frame, blocks of S frames follow each other, and
+the first frame of each block writes D := v conj(previous). A frame is dead
+when one of its correlator outputs is invalid by the window rule or when it
+holds the label jump. result.acq_phases and result.dead_frames record the
+block phase and the dead flag of every acquisition frame.
+
+The acquired rates and the jump take effect at the ADC clock
+
+  k_close + K(L) + 15 + detect_latency_clocks,
+
+where k_close is the ADC clock of the sample that closes the detecting
+frame's stream and K(L) = ceil(8(L - 1) / 3). The constant 15 is the sum of the
+latencies below, less the front latency that the load travels back through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+     - Source
+   * - ADC port to the correlator input
+     - 9
+     - Receive front end, Timing
+   * - Correlator
+     - K(L) + 5
+     - Correlator and accumulation engine, Latency
+   * - Engine input to the acquisition stream
+     - 5
+     - Correlator and accumulation engine, Pipeline
+   * - Last stream entry to acq_front_rate_load
+     - detect_latency_clocks
+     - Not given by the documents
+   * - Load to the first output that uses it
+     - 5, acting on the output of ADC clock n - 4
+     - Receive front end, Timing
+
+The estimator starts at the jump frame plus 2. Every writing frame sets F to
+1 and restarts the delimiter, and a restart after a dead frame counts one
+agc_restart for each run of restarts. While a candidate is pending the
+engines hold, the frame still gives a decision, and a rejection resumes the
+estimator in the next frame.
+
+Receive model setting
+~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -88,58 +147,85 @@ design's value before you compare estimates bit for bit.
    * - Setting
      - Default
      - Meaning
-   * - update_delay_clocks
-     - 32
-     - The rates and the tap jump take effect at lane 0 of the ADC clock this
-       many clocks after the clock in which the correlator window of the
-       detecting block's last sample completes. It must be at least 2.
-   * - acq_zero_each_block
-     - 0
-     - With 1, every acquisition block is preceded by a D := 0 frame instead
-       of only the first one after enable.
+   * - detect_latency_clocks
+     - 28
+     - Clocks from the clock in which the closing stream entry of the
+       detecting frame leaves the engine to the clock of acq_front_rate_load.
+       The default is a placeholder and no document fixes the value. You must
+       set it to the design's value before you compare estimates, F or the
+       timestamp bit for bit, because the frame in which the jump lands
+       decides where the estimator starts.
+
+Loopback prediction
+~~~~~~~~~~~~~~~~~~~
+
+mnr_model_loopback predicts a noiseless loopback with an integer delay of D
+samples. The ADC sample with port time t on both antennas is the DAC sample
+with port time t - 64D, times gain_64 / 64, rounded half up and saturated to
+8 bits, with Q zero. This is the rule of the testbench's loopback driver.
+
+#. Call rx_first_time(command_time, cfg) with the time base of the command
+   clock of RX_START. It returns the time base of the first ADC clock, which
+   is two clocks after the command for an immediate receive. With
+   RX_DELAYED set it is one clock after the first clock at or past RX_TIME,
+   and never before the command clock plus 4.
+#. Call predict(frame, tx_now, D, gain_64, rx_first, clocks), where tx_now is
+   the time base of the command clock of TX_START and clocks covers the frame
+   up to the end of its header.
+#. Read RX_TS_LO and RX_TS_HI from registers().timestamp, RX_FRAMES from
+   frames and the dump from dump_words(words). expected_gap(frame, D) is the
+   receive minus transmit timestamp, 64D less both antenna delays.
+
+With gain_64 above 64, the -1 symbols round one step weaker than the +1
+symbols, so the eight delimiter frames leave a small residue in H. The model
+repeats this, and the loopback test expects it.
 
 Rules the model adds
 ~~~~~~~~~~~~~~~~~~~~
 
-Where the specification is silent the model uses the rules below. They are
-the most natural reading and may change when the specification decides.
+Where the documents are silent or can be read two ways, the model uses the
+readings below. They may change when the documents decide.
 
-- The first clock after enable labels taps 0 to 2 of frame 0 with tau zero and
-  no slip. tau advances from the second clock on, and rho starts at
-  CLOCK_RATE.
-- The DC estimate saturates to its 24-bit range and the boundary entry of a
+- The first clock after enable labels taps 0 to 2 of frame 0 with tau zero
+  and no slip. Both rates start from CARRIER_RATE and CLOCK_RATE.
+- Repeat lanes give no acquisition stream entry. An invalid repeat lane
+  still makes its frame dead.
+- After an accepted detection the later decisions of the same receive are
+  ignored, which matters only with S = 1, where two decisions can be open.
+- sat16 of the delimiter weights limits to -32,768 and +32,767. The
+  specification gives the symmetric ranges of sat8 and sat9 but not this one.
+- A pending candidate holds the engines even when the frame before is dead,
+  and the resumption after a rejection writes when the rejecting frame is
+  dead.
+- After a delimiter timeout the store-only frame is the frame after the
+  timed-out decision. The window counts as open when the decision reaches the
+  sequencer before the receiver enable time plus RX_WINDOW symbol periods,
+  taken to within a clock or two.
+- The first-path angle runs the CORDIC steps on the 33-bit product with the
+  leading zeros counted over 33 bits and no truncation inside the steps. The
+  first-path guide allows the design 3 units of difference, so compare
+  result.angle with that tolerance. result.exact_angle holds the rounded
+  exact angle of the unscaled estimates.
+- The header is demodulated with the acquired carrier rate held, because no
+  tracking loop is defined. header_ok is the CRC result, with LENGTH at most
+  RX_BUF_LEN and the header start made in time. Late weights are not modeled.
+- RX_STATUS.VALID is predicted as the delimiter confirmation. PAYLOAD_OK,
+  STS_CHECKED, TAMPER and UNVERIFIED are not predicted and read zero in
+  registers().
+- A CODE_LEN below 31 is not modeled. The correlator guide uses it as 31.
+- The boundary history keeps every frame. The design keeps 16, which gives
+  the same RMARKER because the lookup is always recent.
+- The DC estimate saturates to its 24-bit range, and the boundary entry of a
   frame takes the latest tap 0 of that frame, as in the receive front guide.
-- Acquisition blocks follow each other without a gap. The first frame of a
-  later block writes D := v conj(previous), and a tap skipped in it is written
-  as zero.
-- The detector scans the stored D of all 8L taps after the block's last
-  frame, and the earliest tap wins a tie. The acquisition angle is signed.
-- The CORDIC is replaced by the exact angle rounded to the nearest 2^-16 turn.
-  A design CORDIC can differ in the last bits, and then R, rho and every later
-  value differ too.
-- The estimator's first frame is the jump frame plus 2.
-- A frame decision uses H after that frame's update, or the stored H when the
-  frame is not accumulated. y of a reference tap that was skipped or invalid
-  in that frame counts as zero. Decisions before the estimator's first frame
-  count as zero in the metric.
-- A starts at the first decision. The candidate test uses A from before the
-  frame, and only frames that are not candidates update A. When a pending
-  candidate is neither confirmed nor replaced, accumulation resumes with the
-  next frame.
-- The delimiter times out after the decision of frame s when no candidate is
-  pending and s minus the detecting frame is at least RX_DELIM_LIMIT. A block
-  whose last frame label is at least RX_WINDOW ends with a receive timeout.
-- sat16 limits to +/-32,767. The first-path comparisons are strict and exact
-  (16 p > FP_NOISE_FACTOR x floor and 256 p > FP_PEAK_FRACTION x p_max). When
-  no tap of the window passes, the peak tap is the first path.
-- RX_PEAK_POWER and RX_NOISE_POWER saturate at 2^32 - 1.
 - The transmitter sends the reserved header bits as zero and takes the
   payload length from the LENGTH field of TX_HEADER.
-- RW registers keep only their defined field bits, a misaligned address gets
-  SLVERR and CMD reads as zero.
+- The register model ignores address bits 1:0, reads CODE7 bits 31:30 as
+  zero, sets mnr_host_irq one clock after IRQ_STATUS AND IRQ_ENABLE changes,
+  and serves a read before a write accepted at the same edge, so you call
+  read() before clock_edge() for that edge.
 
-Python channel model
---------------------
+Python models
+-------------
 
 The channel model needs NumPy, SciPy and the cryptography package. It builds
 the pulse positions and polarities of a frame from the air format
@@ -171,6 +257,9 @@ Run it as::
        --launch 300.37 --snr-db -15 --ppm 40 --carrier-hz 8e9 \
        --paths 0:-6:0,0.5:0:0.25 --angle-deg 20 --cw-db 25 --gain 0.3
 
+CLOCK_RATIO is the sample rate over the carrier frequency in units of 2^-16,
+so a receive of a channel file programs round(65,536 x 998.4 MHz / carrier).
+
 ADC stimulus file
 ~~~~~~~~~~~~~~~~~
 
@@ -194,7 +283,8 @@ after the header is the first clock after receive enable.
    * - code_len, code
      - L and the code as + - 0 characters
    * - pre_symbols, sts_pulses, payload
-     - N, P and the payload length of the frames
+     - N, P and the payload length of the frames, which is also the header
+       field value (MESSAGE is zero)
    * - frames, launch
      - Frame count and the launch sample of each frame
    * - rmarker_a, rmarker_b
@@ -203,29 +293,36 @@ after the header is the first clock after receive enable.
    * - seed, snr_db, ppm, carrier_hz, paths, angle_deg, angle_turns, cw_db, gain
      - Channel settings (angle_turns is the expected angle of A conj(B))
 
-Sequence keystream check
-~~~~~~~~~~~~~~~~~~~~~~~~
+Keystream and rule tables
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 mnr_keystream.py computes the keystream bits of a key, nonce and starting
 counter with the cryptography package, in pulse order. It forms each counter
 block itself, because the specification's counter is 32 bits wide and wraps
-without a carry into the nonce. It writes an expected-bits file (a "#" line with
-key, nonce, counter and pulse count, then 128 bits per line as 0 and 1) and,
-with --include, the same bits as a SystemVerilog include. The committed pair in
+without a carry into the nonce. It writes an expected-bits file and, with
+--include, the same bits as a SystemVerilog include. The committed pair in
 dv/tests/cases uses a starting counter of 0xFFFFFFFE, so the wrap is covered.
+
+mnr_rules.py is a second implementation of the CORDIC steps, RECIP[L], the
+rate update and the parabola fraction, written in Python from the same
+guides. It writes dv/tests/cases/model_rules_expected.svh, which the
+model_rules test compares with the SystemVerilog model. You regenerate it
+with::
+
+   python3 dv/py/mnr_rules.py --include dv/tests/cases/model_rules_expected.svh
 
 Self-tests
 ----------
 
-Run the tests from the repository root. The channel test reads files that
-mnr_cases.py writes, and it fails when +cases is missing.
+Run the tests from the repository root. model_channel writes its inputs
+through its prepare.sh, and it fails when they are missing.
 
 ::
 
    BUILD_DIR=build/model scripts/sim.sh dv/unit/model_kat
+   BUILD_DIR=build/model scripts/sim.sh dv/unit/model_rules
    BUILD_DIR=build/model scripts/sim.sh dv/unit/model_loopback
-   python3 dv/py/mnr_cases.py build/model/cases
-   BUILD_DIR=build/model scripts/sim.sh dv/unit/model_channel +cases=$PWD/build/model/cases
+   BUILD_DIR=build/model scripts/sim.sh dv/unit/model_channel
    python3 dv/py/mnr_model_selftest.py
 
 .. list-table::
@@ -237,25 +334,47 @@ mnr_cases.py writes, and it fails when +cases is missing.
    * - model_kat
      - Package constants against the specification tables, CRC values from
        polynomial division, the encoder's impulse response, the FIR of one
-       impulse, the delimiter metric peak of 8 and sidelobes of at most 2, the
-       AES-128 known answer, 512 keystream bits from the cryptography package,
-       DC removal, blanking, requantization, derotation, launch and lateness
-       at 2,687 and 2,688 units and across the wrap, the transmit timestamp,
-       header placement, every register side effect, the engine's write rules
-       and slip counts (114 checks)
+       impulse, the delimiter pattern's peak of 8 and sidelobes of at most 2,
+       the AES-128 known answer, 512 keystream bits from the cryptography
+       package, DC removal, blanking, requantization, derotation, launch and
+       lateness at 2,687 and 2,688 units and across the wrap, the transmit
+       timestamp, header placement, register side effects, the engine's write
+       rules and slip counts (114 checks)
+     - Passed
+   * - model_rules
+     - 204 CORDIC known answers for 24-bit and 33-bit inputs and 20,000
+       random inputs within 2^-12 turn (worst 1 unit), RECIP[L], R' and rho
+       for 20 cases including wraps and L outside 31 to 127, the detector's
+       peak, tie, sum and jump offset, the CFAR boundary, 42 fraction cases,
+       the delimiter's eighth-decision rule, threshold boundary, confirmation,
+       replacement, rejection, held weights, limit and sat16, the first-path
+       peak tie, wrapped noise span and window, power limit and RAKE weights,
+       header positions, despreading, soft value and CRC, and the register
+       rules above (85 checks)
      - Passed
    * - model_loopback
      - Transmit model into receive model without noise for L = 31 and 127,
-       several delays, P_REF values and a time base wrap. The timestamps
-       differ by exactly the delay less both antenna delays, the first path is
-       P_REF and H at P_REF is (F - 8) times the correlation peak.
+       S = 1, 4 and 8, several delays and P_REF values and a time base wrap.
+       Per case the block phases, the load clock from the latency table, the
+       jump frame, the estimator start, F, the timestamp difference of exactly
+       the delay less both antenna delays, a fraction of 0 on P_REF, H at
+       P_REF of (F - 8) times the correlation peak and the header fields and
+       CRC. Invalid samples in acquisition (dead frames and store-only
+       frames against the window rule) and in estimation (one restart),
+       a delimiter on the last allowed frame and one frame past it, with the
+       window open and closed, an inverted header field bit and CRC bit, and
+       the loopback entry point at a gain of 1.5 across the time base wrap,
+       and a 16-symbol preamble with every other setting at its reset value
+       for L = 31 and 127 (183 checks)
      - Passed
    * - model_channel
      - The transmit model against the Python frame builder over a whole frame
        with header and payload, and the receive model on four channel files.
        The timestamp is within 64 units of the truth without noise and within
        128 units at 0 dB and -10 dB SNR per sample and at +40 ppm with three
-       skips, R at +40 ppm is within 1 %, and the angle is within 400 units.
+       skips. At +40 ppm R is within 1 % and rho within 2 % of the offset, the
+       angle is within 400 units, and the header of the 0 dB file decodes
+       with a good CRC (18 checks)
      - Passed
    * - mnr_model_selftest.py
      - The Python tables, CRC and encoder, the AES known answer and counter
@@ -268,25 +387,18 @@ mnr_cases.py writes, and it fails when +cases is missing.
 Known limits of the models
 --------------------------
 
+- detect_latency_clocks is not fixed by any document, so a bit-for-bit
+  comparison of F, the estimates and the timestamp holds only once it is set
+  to the design's value.
 - The tracking loops are not modeled, because the specification does not
   define them. R and rho keep their acquired values, so estimates match the
-  design bit for bit only while its loops make no correction.
-- Sub-sample interpolation is not defined, so the fraction is 0. With the reset
-  FP_PEAK_FRACTION of 32 the tap one sample before the peak of a clean pulse
-  already passes (38^2 / 63^2 of the peak), and the timestamp is one sample
-  early. The loopback test uses 128.
-- With the specified delimiter reference, early decisions are small against
-  later ones. With the reset DELIM_SHIFT of 12 and L = 31, h is quantized to
-  zero in the first frames, A starts at zero and a false delimiter is
-  confirmed after six frames. With fewer than about 16 accumulated frames
-  before the delimiter, the first delimiter symbol is confirmed instead of the
-  last. The model repeats this behaviour, and the tests use DELIM_SHIFT 4
-  (L = 31) or 6 (L = 127) and at least 24 preamble symbols.
-- CLOCK_RATIO is described as chip rate over carrier frequency, but
-  rho = (R CLOCK_RATIO) >>> 16 needs sample rate over carrier frequency. The
-  channel test programs 65,536 x 998.4 MHz / carrier.
-- The AGC, the notches, the sequence estimate, the tamper check, header and
-  payload demodulation, the Viterbi decoder, the sequencer, DMA and transmit
+  design bit for bit only while its loops make no correction, and the
+  fractional-timing correction of the timestamp is not applied.
+- The AGC and its gain steps are not modeled. A clock pushed with valid low
+  stands for settle time, but agc_ctl_step and the unverified flag are not.
+- The notches, the sequence estimate, the tamper check, payload
+  demodulation, the Viterbi decoder, the sequencer, the DMA and transmit
   underrun are not modeled yet.
-- The fractional-timing correction of the timestamp is not in the
-  specification's formula and is not modeled.
+- The loopback cases run DELIM_SHIFT 4 (L = 31) and 6 (L = 127), and only the
+  two reset-value cases run 12. The delimiter at DELIM_SHIFT 12 has not been
+  run with noise.

@@ -1,25 +1,31 @@
 // Ternary correlator of both antennas
 //
 // API
-//   new(code)               code elements -1, 0, +1
-//   push(sample, out)       returns 1 when out holds y of the oldest waiting sample
+//   new(code)                        code elements -1, 0, +1
+//   push(sample, clock, out)         returns 1 when out holds y of the oldest waiting sample
+//   out.valid                        every sample of the window was valid
 
 class mnr_model_correlator;
 
   int code[$];
   int span;
+  int invalid;
   mnr_model_sample_t window[$];
 
   function new(int code[$]);
     this.code = code;
     span = SAMPLES_PER_ELEMENT * (code.size() - 1) + 1;
+    invalid = 0;
   endfunction
 
   function bit push(mnr_model_sample_t sample, int clock, ref mnr_model_corr_t out);
     window.push_back(sample);
+    if (!sample.label.valid) invalid++;
     if (window.size() < span) return 0;
     out = '0;
     out.label = window[0].label;
+    out.valid = (invalid == 0);
+    out.input_clock = window[0].input_clock;
     out.ready_clock = clock;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       int sum_i = 0;
@@ -33,6 +39,7 @@ class mnr_model_correlator;
       out.y[a].i = CORR_WIDTH'(sum_i);
       out.y[a].q = CORR_WIDTH'(sum_q);
     end
+    if (!window[0].label.valid) invalid--;
     void'(window.pop_front());
     return 1;
   endfunction

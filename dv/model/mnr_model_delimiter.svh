@@ -2,87 +2,123 @@
 //
 // API
 //   new(cfg)
-//   decision(y, h)          z of one frame from the reference taps of both antennas
-//   step(frame, z)          returns DELIM_IDLE, DELIM_CANDIDATE or DELIM_CONFIRM
-//   reference, metric       A and M_s after the last step
-//   last_frame              frame named by a confirmed candidate
-//   decisions[frame], metrics[frame]
+//   restart(frame)                      decision count from zero at a writing frame
+//   decision(y, h)                      z of one frame, with the candidate's weights while one is pending
+//   step(frame, z, allowed)             DELIM_NONE, DELIM_CANDIDATE, DELIM_CONFIRM, DELIM_REPLACE or DELIM_REJECT
+//   pending, candidate_frame, last_frame
+//   metric, reference                   M_s and Q_s of the last step
+//   decisions[frame], metrics[frame], references[frame]
 
 typedef enum int {
-  DELIM_IDLE,
+  DELIM_NONE,
   DELIM_CANDIDATE,
-  DELIM_CONFIRM
+  DELIM_CONFIRM,
+  DELIM_REPLACE,
+  DELIM_REJECT
 } mnr_model_delim_e;
 
-class mnr_model_delimiter;
+localparam int MODEL_DELIM_WEIGHT_BITS = 16;
+localparam int MODEL_DELIM_BETA_SCALE = 256;
 
-  localparam longint H_LIMIT = 32767;
+class mnr_model_delimiter;
 
   mnr_cfg_t cfg;
   longint decisions[int];
   longint metrics[int];
-  longint reference;
-  bit started;
+  longint references[int];
+  longint window[$];
+  int count;
   bit pending;
   int candidate_frame;
   longint candidate_metric;
+  mnr_model_complex_t candidate_h[NUM_ANTENNAS][3];
   longint metric;
+  longint reference;
+  int start_frame;
   int last_frame;
 
   function new(mnr_cfg_t cfg);
     this.cfg = cfg;
-    reference = 0;
-    started = 0;
+    count = 0;
     pending = 0;
+    metric = 0;
+    reference = 0;
+    start_frame = 0;
     last_frame = -1;
+  endfunction
+
+  function void restart(int frame);
+    start_frame = frame;
+    window.delete();
+    count   = 0;
+    pending = 0;
+  endfunction
+
+  function longint weight(longint h);
+    return mnr_model_math::saturate_signed(h >>> cfg.delim_shift, MODEL_DELIM_WEIGHT_BITS);
   endfunction
 
   function longint decision(mnr_iq15_t y[NUM_ANTENNAS][3], mnr_model_complex_t h[NUM_ANTENNAS][3]);
     longint z = 0;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int n = 0; n < 3; n++) begin
-        longint h_i = mnr_model_math::saturate(h[a][n].i >>> cfg.delim_shift, H_LIMIT);
-        longint h_q = mnr_model_math::saturate(h[a][n].q >>> cfg.delim_shift, H_LIMIT);
-        z += longint'(y[a][n].i) * h_i + longint'(y[a][n].q) * h_q;
+        mnr_model_complex_t taps = pending ? candidate_h[a][n] : h[a][n];
+        z += longint'(y[a][n].i) * weight(taps.i) + longint'(y[a][n].q) * weight(taps.q);
       end
     end
     return z;
   endfunction
 
-  function mnr_model_delim_e step(int frame, longint z);
+  // Candidate rule of the latest window
+  function bit is_candidate();
+    return count >= DELIM_SYMBOLS && metric > 0 &&
+        MODEL_DELIM_BETA_SCALE * metric >= longint'(cfg.delim_beta) * reference;
+  endfunction
+
+  function mnr_model_delim_e step(int frame, longint z, mnr_model_complex_t h[NUM_ANTENNAS][3],
+                                  bit allowed);
     bit candidate;
-    decisions[frame] = z;
+
+    // Slide the window of the last eight decisions
+    window.push_back(z);
+    if (window.size() > DELIM_SYMBOLS) void'(window.pop_front());
+    count++;
     metric = 0;
-    for (int i = 0; i < DELIM_SYMBOLS; i++) begin
-      int index = frame - (DELIM_SYMBOLS - 1) + i;
-      if (decisions.exists(index)) metric += MODEL_DELIM[i] * decisions[index];
+    reference = 0;
+    foreach (window[n]) begin
+      int index = DELIM_SYMBOLS - window.size() + n;
+      metric += MODEL_DELIM[index] * window[n];
+      reference += (window[n] < 0) ? -window[n] : window[n];
     end
+    decisions[frame] = z;
     metrics[frame] = metric;
+    references[frame] = reference;
+    candidate = allowed && is_candidate();
 
-    // Start the reference at the first decision
-    if (!started) begin
-      started   = 1;
-      reference = z;
-      return DELIM_IDLE;
-    end
-
-    // Confirm a pending candidate
-    if (pending && metric < candidate_metric) begin
+    // Settle a pending candidate
+    if (pending) begin
+      if (metric < candidate_metric) begin
+        pending = 0;
+        last_frame = candidate_frame;
+        return DELIM_CONFIRM;
+      end
+      if (candidate) begin
+        candidate_frame  = frame;
+        candidate_metric = metric;
+        return DELIM_REPLACE;
+      end
       pending = 0;
-      last_frame = candidate_frame;
-      return DELIM_CONFIRM;
+      return DELIM_REJECT;
     end
 
-    candidate = (16 * metric >= longint'(cfg.delim_beta) * reference) && (reference > 0);
     if (candidate) begin
       pending = 1;
       candidate_frame = frame;
       candidate_metric = metric;
+      candidate_h = h;
       return DELIM_CANDIDATE;
     end
-    pending = 0;
-    reference += (z - reference) >>> 3;
-    return DELIM_IDLE;
+    return DELIM_NONE;
   endfunction
 
 endclass

@@ -1,9 +1,15 @@
 // Acquisition detector and rate computation
 //
 // API
-//   evaluate(engines, cfg)  scan D_A + D_B of all taps, set the fields below
-//   detect, peak, peak_tap, total, sum
-//   angle, carrier_rate, clock_rate   from the sum at the peak tap
+//   open()                          start the stream of a frame
+//   add(tap, d)                     one stream entry, D_A + D_B of a valid lane
+//   decide(cfg, rate)               detection and rates from the entries, rate is R in use
+//   detect, peak, peak_tap, total, sum, entries
+//   angle, carrier_rate, clock_rate, jump_offset
+//   reciprocal(L)                   RECIP[L]
+//   rates(L, rate, angle, ratio, carrier_rate, clock_rate)   R' and rho of a detection
+
+localparam int MODEL_ACQ_CORDIC_WIDTH = ACQ_D_WIDTH + 1;
 
 class mnr_model_detector;
 
@@ -11,44 +17,62 @@ class mnr_model_detector;
   longint peak;
   int peak_tap;
   longint total;
+  int entries;
   mnr_model_complex_t sum;
   int angle;
   logic signed [31:0] carrier_rate;
   logic signed [31:0] clock_rate;
+  int jump_offset;
 
-  // Constant table entry for 1 / (8L)
+  // Constant table entry round(2^24 / (8L)), zero outside the code lengths
   static function longint reciprocal(int code_len);
-    return longint'(real'(1 << 24) / real'(SAMPLES_PER_ELEMENT * code_len) + 0.5);
+    longint numerator = longint'(1) << 24;
+    longint divisor = longint'(SAMPLES_PER_ELEMENT) * code_len;
+    if (code_len < CODE_LEN_MIN || code_len > CODE_LEN_MAX) return 0;
+    return (2 * numerator + divisor) / (2 * divisor);
   endfunction
 
-  function void evaluate(mnr_model_engine engines[NUM_ANTENNAS], mnr_cfg_t cfg);
-    int taps = engines[0].taps;
+  static function void rates(int code_len, logic signed [31:0] rate, int angle, logic [15:0] ratio,
+                             ref logic signed [31:0] carrier_rate,
+                             ref logic signed [31:0] clock_rate);
+    longint step = (mnr_model_math::wrap(longint'(angle), 16) * reciprocal(code_len)) >>> 8;
+    carrier_rate = 32'(longint'(rate) + step);
+    clock_rate   = 32'((longint'(carrier_rate) * longint'(ratio)) >>> 16);
+  endfunction
+
+  function void open();
     peak = -1;
     peak_tap = 0;
     total = 0;
+    entries = 0;
+    sum = '0;
+  endfunction
 
-    // Scan all taps
-    for (int t = 0; t < taps; t++) begin
-      mnr_model_complex_t a = engines[0].d(t);
-      mnr_model_complex_t b = engines[1].d(t);
-      longint magnitude = mnr_model_math::magnitude(a.i + b.i, a.q + b.q);
-      total += magnitude;
-      if (magnitude > peak) begin
-        peak = magnitude;
-        peak_tap = t;
-        sum.i = a.i + b.i;
-        sum.q = a.q + b.q;
-      end
+  // The first entry in arrival order keeps a tie
+  function void add(int tap, mnr_model_complex_t d);
+    longint magnitude = mnr_model_math::magnitude(d.i, d.q);
+    total += magnitude;
+    entries++;
+    if (magnitude > peak) begin
+      peak = magnitude;
+      peak_tap = tap;
+      sum = d;
     end
+  endfunction
+
+  function void decide(mnr_cfg_t cfg, logic signed [31:0] rate);
+    int code_len = int'(cfg.code_len);
+    int taps = SAMPLES_PER_ELEMENT * code_len;
 
     // Compare against both thresholds
-    detect = (peak >= longint'(cfg.acq_threshold));
-    if (cfg.cfar_enable && 16 * longint'(taps) * peak < longint'(cfg.acq_alpha) * total) detect = 0;
+    detect = (entries > 0) && (peak >= longint'(cfg.acq_threshold));
+    if (cfg.cfar_enable && 128 * longint'(code_len) * peak < longint'(cfg.acq_alpha) * total)
+      detect = 0;
 
     // Convert the peak angle into rates
-    angle = mnr_model_math::angle16(sum.i, sum.q);
-    carrier_rate = 32'((longint'(angle) * reciprocal(taps / SAMPLES_PER_ELEMENT)) >>> 8);
-    clock_rate = 32'((longint'(carrier_rate) * longint'(cfg.clock_ratio)) >>> 16);
+    angle = mnr_model_math::cordic_angle(sum.i, sum.q, MODEL_ACQ_CORDIC_WIDTH);
+    rates(code_len, rate, angle, cfg.clock_ratio, carrier_rate, clock_rate);
+    jump_offset = ((int'(cfg.p_ref) - peak_tap) % taps + taps) % taps;
   endfunction
 
 endclass

@@ -1,11 +1,22 @@
 // Fixed-point helpers
 
+localparam int MODEL_CORDIC_STEPS = 16;
+localparam int MODEL_CORDIC_PHASE_BITS = 20;
+
 class mnr_model_math;
 
   // Limit to a symmetric range
   static function longint saturate(longint value, longint limit);
     if (value > limit) return limit;
     if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  // Limit to the two's complement range of a width
+  static function longint saturate_signed(longint value, int bits);
+    longint high = (longint'(1) << (bits - 1)) - 1;
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
     return value;
   endfunction
 
@@ -30,14 +41,63 @@ class mnr_model_math;
     return (a > b) ? a + (b >>> 1) : b + (a >>> 1);
   endfunction
 
-  // Angle in 2^-16 turn, rounded to nearest
-  // The exact angle stands in for the CORDIC, so a design CORDIC can differ
-  // in the last bits.
+  // Exact angle in 2^-16 turn, rounded to nearest, for tolerance checks
   static function int angle16(longint i, longint q);
     real turns;
     if (i == 0 && q == 0) return 0;
     turns = $atan2(real'(q), real'(i)) / (2.0 * 3.14159265358979323846);
-    return int'(wrap(longint'(turns * 65536.0), 16));
+    return int'(wrap(longint'($floor(turns * 65536.0 + 0.5)), 16));
+  endfunction
+
+  // Step angle of the vectoring CORDIC in 2^-20 turn
+  static function longint cordic_step(int step);
+    real turns = $atan(1.0 / real'(longint'(1) << step)) / (2.0 * 3.14159265358979323846);
+    return longint'($floor(turns * real'(longint'(1) << MODEL_CORDIC_PHASE_BITS) + 0.5));
+  endfunction
+
+  // Vectoring CORDIC on a signed input of the given width
+  // Keep every step exact, because the design's 16-bit angle differs from
+  // angle16 by a unit or two and the rates inherit that difference.
+  static function int cordic_angle(longint i, longint q, int width);
+    longint phase_mask = (longint'(1) << MODEL_CORDIC_PHASE_BITS) - 1;
+    longint magnitude_i = (i < 0) ? -i : i;
+    longint magnitude_q = (q < 0) ? -q : q;
+    longint combined = magnitude_i | magnitude_q;
+    longint x;
+    longint y;
+    longint phase = 0;
+    int shift = 0;
+
+    if (i == 0 && q == 0) return 0;
+
+    // Normalize by the leading zeros of the input width
+    while (shift < width && combined[width-1-shift] == 1'b0) shift++;
+    x = i <<< shift;
+    y = q <<< shift;
+
+    // Fold the left half-plane
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      phase = longint'(1) << (MODEL_CORDIC_PHASE_BITS - 1);
+    end
+
+    // Rotate towards the x axis
+    for (int step = 0; step < MODEL_CORDIC_STEPS; step++) begin
+      longint x_shifted = x >>> step;
+      longint y_shifted = y >>> step;
+      if (y >= 0) begin
+        x += y_shifted;
+        y -= x_shifted;
+        phase += cordic_step(step);
+      end else begin
+        x -= y_shifted;
+        y += x_shifted;
+        phase -= cordic_step(step);
+      end
+      phase &= phase_mask;
+    end
+    return int'(((phase + 8) >> 4) & 16'hFFFF);
   endfunction
 
   // Add a signed offset to a time

@@ -21,8 +21,10 @@ package mnr_model_pkg;
   `include "mnr_model_detector.svh"
   `include "mnr_model_delimiter.svh"
   `include "mnr_model_first_path.svh"
+  `include "mnr_model_header.svh"
   `include "mnr_model_rx_result.svh"
   `include "mnr_model_rx.svh"
+  `include "mnr_model_loopback.svh"
   `include "mnr_model_adc_file.svh"
   `include "mnr_model_regs.svh"
 

@@ -11,7 +11,11 @@
 //   set_status(value)                       STATUS as the hardware drives it
 //   receive_start(), set_rx_result(result, header_ok, header), set_tx_timestamp(ts)
 //   capture(key, nonce, counter)            working values taken at a frame start
-//   cfg(), code(q), irq()
+//   cfg(), code(q), irq()                   irq() is the level of this clock
+//   irq_pin                                 mnr_host_irq, one clock behind irq()
+//
+// A read and a write accepted at the same edge are served read first, so call
+// read() before clock_edge() for that edge.
 
 localparam logic [1:0] RESP_OKAY = 2'b00;
 localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -29,6 +33,8 @@ class mnr_model_regs;
   localparam logic [31:0] ID_VALUE = 32'h4D4E_5255;
   localparam logic [31:0] IRQ_MASK = 32'h0000_003B;
   localparam logic [31:0] COUNTER_MAX = 32'hFFFF_FFFF;
+  localparam logic [31:0] CODE7_MASK = 32'h3FFF_FFFF;
+  localparam logic [AXIL_ADDR_WIDTH-1:0] WORD_MASK = ~AXIL_ADDR_WIDTH'(3);
 
   mnr_model_access_e access[int];
   logic [31:0] mask[int];
@@ -40,6 +46,7 @@ class mnr_model_regs;
   logic [31:0] stored_counter;
   logic [TIME_WIDTH-1:0] time_base;
   mnr_cmd_t command;
+  bit irq_pin;
 
   function new();
     build_map();
@@ -88,11 +95,11 @@ class mnr_model_regs;
     define(REG_CLOCK_RATE, ACCESS_RW, '1, 0);
     define(REG_P_REF, ACCESS_RW, 32'h3FF, 64);
     define(REG_STS_OFFSET, ACCESS_RW, 32'h3FF, 96);
-    define(REG_DELIM_CONFIG, ACCESS_RW, 32'hFF1F, 32'h400C);
+    define(REG_DELIM_CONFIG, ACCESS_RW, 32'hFF1F, 32'hA00C);
     define(REG_RAKE_SHIFT, ACCESS_RW, 32'h1F, 12);
     define(REG_FP_CONFIG, ACCESS_RW, 32'h03FF_071F, 32'h0040_0508);
     define(REG_FP_NOISE_OFFSET, ACCESS_RW, 32'h3FF, 256);
-    define(REG_FP_THRESHOLD, ACCESS_RW, 32'hFFFF, 32'h2040);
+    define(REG_FP_THRESHOLD, ACCESS_RW, 32'hFFFF, 32'h8040);
     define(REG_ANGLE_OFFSET, ACCESS_RW, 32'hFFFF, 0);
     define(REG_TAMPER_CONFIG, ACCESS_RW, 32'hFF_FFFF, 32'h40_0404);
     define(REG_AGC_CONFIG, ACCESS_RW, 32'hF, 8);
@@ -107,7 +114,8 @@ class mnr_model_regs;
     for (int n = 0; n < 3; n++) define(REG_NONCE0 + 4 * n, ACCESS_WO, '1, 0);
     define(REG_COUNTER_BASE, ACCESS_RW, '1, 0);
     define(REG_COUNTER, ACCESS_RO, '1, 0);
-    for (int n = 0; n < 8; n++) define(REG_CODE0 + 4 * n, ACCESS_RW, '1, 0);
+    for (int n = 0; n < 7; n++) define(REG_CODE0 + 4 * n, ACCESS_RW, '1, 0);
+    define(REG_CODE0 + 28, ACCESS_RW, CODE7_MASK, 0);
     define(REG_RX_STATUS, ACCESS_RO, 32'h3F, 0);
     define(REG_RX_TS_LO, ACCESS_RO, '1, 0);
     define(REG_RX_TS_HI, ACCESS_RO, 32'hFF, 0);
@@ -131,10 +139,12 @@ class mnr_model_regs;
     stored_counter = '0;
     time_base = '0;
     command = '0;
+    irq_pin = 0;
   endfunction
 
+  // Address bits 1:0 are ignored
   function bit mapped(logic [AXIL_ADDR_WIDTH-1:0] addr);
-    return addr[1:0] == 2'b00 && access.exists(int'(addr));
+    return access.exists(int'(addr & WORD_MASK));
   endfunction
 
   // Merge the enabled bytes
@@ -149,9 +159,10 @@ class mnr_model_regs;
     logic [31:0] clear_bits = '0;
     logic [31:0] written;
     logic [1:0] resp = RESP_OKAY;
-    int a = int'(addr);
+    int a = int'(addr & WORD_MASK);
 
     command = '0;
+    irq_pin = irq();
 
     // Apply the host write
     if (write && !mapped(addr)) resp = RESP_SLVERR;
@@ -201,7 +212,7 @@ class mnr_model_regs;
   endfunction
 
   function logic [1:0] read(logic [AXIL_ADDR_WIDTH-1:0] addr, ref logic [31:0] data);
-    int a = int'(addr);
+    int a = int'(addr & WORD_MASK);
     data = '0;
     if (!mapped(addr)) return RESP_SLVERR;
     case (access[a])

@@ -2,17 +2,17 @@
 //
 // API
 //   new(frame)                          receive enable with the frame's configuration and code
-//   update_delay_clocks                 clocks from the detecting window to the rate load
-//   acq_zero_each_block                 every block starts with a D := 0 frame
+//   detect_latency_clocks               clocks from the closing stream entry to the rate load
 //   push_clock(adc, valid)              one ADC clock, the first call is the first clock after enable
-//   finished()                          delimiter confirmed or a timeout seen
+//   finished()                          header decided, or a timeout seen
 //   result                              mnr_model_rx_result, complete once finished
 //   predict_estimate(stream, frame)     run a whole stream and return the result
 
 typedef enum int {
   RX_ACQUIRE,
-  RX_WAIT,
+  RX_SETTLE,
   RX_ESTIMATE,
+  RX_HEADER,
   RX_DONE
 } mnr_model_rx_phase_e;
 
@@ -23,14 +23,29 @@ typedef enum int {
   TAP_INVALID
 } mnr_model_tap_kind_e;
 
+typedef enum int {
+  EST_IDLE,
+  EST_WRITE,
+  EST_ADD
+} mnr_model_est_mode_e;
+
+// Pipeline latencies in clocks
+localparam int MODEL_FRONT_LATENCY = 9;
+localparam int MODEL_LOAD_CLOCKS = 5;
+localparam int MODEL_CORR_EXTRA = 5;
+localparam int MODEL_STREAM_STAGE = 5;
+localparam int MODEL_RECORD_CLOCKS = 5 + 13 + 2;
+localparam int MODEL_FRAMES_MAX = 8191;
+localparam int MODEL_DETECT_LATENCY = 28;
+
 class mnr_model_rx;
 
-  int update_delay_clocks;
-  bit acq_zero_each_block;
+  int detect_latency_clocks;
 
   mnr_model_frame frame;
   mnr_cfg_t cfg;
   int taps;
+  int insert_group;
   mnr_model_conditioner conditioners[NUM_ANTENNAS];
   mnr_model_derotator derotator;
   mnr_model_labeller labeller;
@@ -39,35 +54,44 @@ class mnr_model_rx;
   mnr_model_detector detector;
   mnr_model_delimiter delimiter;
   mnr_model_first_path first_path;
+  mnr_model_header header;
   mnr_model_rx_result result;
 
   mnr_model_rx_phase_e phase;
   int clock_index;
+  int newest_frame;
   bit frame_open;
   int current_frame;
-  int current_ready;
+  bit current_dead;
+  bit previous_dead;
 
   // Acquisition state
-  int acq_write_frame;
-  int acq_block_start;
-  bit acq_block_writes;
+  int block_size;
+  int acq_phase;
+  bit store_next;
   mnr_model_acq_mode_e acq_mode;
+  bit streamed;
+  bit stream_open;
+  int close_clock;
+  logic signed [31:0] rate_in_use;
 
-  // Scheduled rate load
+  // Scheduled rate load and jump
   bit update_pending;
   int update_clock;
 
   // Estimator state
-  bit est_accumulate;
-  bit est_write;
+  mnr_model_est_mode_e est_mode;
+  bit last_frame_restarted;
   mnr_iq15_t ref_y[NUM_ANTENNAS][3];
+  bit ref_seen[3];
+  int ref_clock;
 
   function new(mnr_model_frame frame);
     this.frame = frame;
     cfg = frame.cfg;
     taps = frame.symbol_samples();
-    update_delay_clocks = 32;
-    acq_zero_each_block = 0;
+    insert_group = (SAMPLES_PER_ELEMENT * (frame.code_len() - 1) + NUM_LANES - 1) / NUM_LANES;
+    detect_latency_clocks = MODEL_DETECT_LATENCY;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       conditioners[a] = new(cfg);
       engines[a] = new(frame.code_len());
@@ -78,14 +102,22 @@ class mnr_model_rx;
     detector = new();
     delimiter = new(cfg);
     first_path = new();
+    header = new();
     result = new();
     phase = RX_ACQUIRE;
     clock_index = 0;
+    newest_frame = 0;
     frame_open = 0;
-    acq_write_frame = 0;
-    acq_block_start = 1;
-    acq_block_writes = 0;
+    current_dead = 0;
+    previous_dead = 0;
+    block_size = (cfg.acq_block == 0) ? 1 : int'(cfg.acq_block);
+    acq_phase = 0;
+    store_next = 1;
+    streamed = 0;
+    rate_in_use = cfg.carrier_rate;
     update_pending = 0;
+    est_mode = EST_IDLE;
+    last_frame_restarted = 0;
   endfunction
 
   function bit finished();
@@ -97,11 +129,11 @@ class mnr_model_rx;
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] derotated;
     mnr_model_label_t labels[NUM_LANES];
 
-    // Load the acquired rates
+    // Load the acquired rates and the jump
     if (update_pending && clock_index == update_clock) begin
       derotator.rate = result.carrier_rate;
       labeller.rate  = result.clock_rate;
-      labeller.request_jump(((int'(cfg.p_ref) - result.acq_peak_tap) % taps + taps) % taps);
+      labeller.request_jump(result.jump_offset);
       update_pending = 0;
     end
 
@@ -109,9 +141,20 @@ class mnr_model_rx;
     for (int a = 0; a < NUM_ANTENNAS; a++) conditioned[a] = conditioners[a].run(adc.sample[a]);
     derotated = derotator.run(conditioned);
     labeller.run(adc.time_base, labels);
+    newest_frame = labels[NUM_LANES-1].frame;
     if (labels[0].jump) begin
       result.jump_frame = labels[0].frame;
       result.estimate_first = labels[0].frame + 2;
+    end
+
+    // Demodulate the header from the front samples
+    if (phase == RX_HEADER) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        mnr_iq8_t x[NUM_ANTENNAS];
+        for (int a = 0; a < NUM_ANTENNAS; a++) x[a] = derotated[a][l];
+        header.push(labels[l], x, valid);
+      end
+      if (header.complete) finish_header();
     end
 
     // Correlate and accumulate
@@ -122,7 +165,7 @@ class mnr_model_rx;
       sample.label.valid = valid;
       sample.input_clock = clock_index;
       for (int a = 0; a < NUM_ANTENNAS; a++) sample.x[a] = derotated[a][l];
-      if (correlator.push(sample, clock_index, out) && phase != RX_DONE) process(out);
+      if (correlator.push(sample, clock_index, out) && phase < RX_HEADER) process(out);
     end
 
     result.skips   = labeller.skips;
@@ -133,64 +176,116 @@ class mnr_model_rx;
   function void process(mnr_model_corr_t out);
     mnr_iq15_t none[NUM_ANTENNAS];
     mnr_iq15_t y[NUM_ANTENNAS];
+    mnr_model_tap_kind_e kind;
     foreach (none[a]) none[a] = '0;
     foreach (y[a]) y[a] = out.y[a];
     if (out.label.skip)
-      tap_event(out.label.skip_frame, out.label.skip_tap, TAP_SKIP, none, out.ready_clock);
-    if (out.label.repeat_tap)
-      tap_event(out.label.frame, out.label.tap, TAP_REPEAT, y, out.ready_clock);
-    else if (!out.label.valid)
-      tap_event(out.label.frame, out.label.tap, TAP_INVALID, y, out.ready_clock);
-    else tap_event(out.label.frame, out.label.tap, TAP_SAMPLE, y, out.ready_clock);
+      position(out.label.skip_frame, out.label.skip_tap, TAP_SKIP, none, out.input_clock);
+    if (out.label.repeat_tap) kind = TAP_REPEAT;
+    else if (!out.valid) kind = TAP_INVALID;
+    else kind = TAP_SAMPLE;
+    position(out.label.frame, out.label.tap, kind, y, out.input_clock);
+
+    // Mark the frame dead
+    if (phase < RX_HEADER && (!out.valid || out.label.jump)) current_dead = 1;
   endfunction
 
-  function void tap_event(int frame_number, int tap, mnr_model_tap_kind_e kind,
-                          mnr_iq15_t y[NUM_ANTENNAS], int ready);
+  // One engine position in arrival order
+  function void position(int frame_number, int tap, mnr_model_tap_kind_e kind,
+                         mnr_iq15_t y[NUM_ANTENNAS], int input_clock);
     if (frame_open && frame_number != current_frame) end_frame(current_frame);
-    if (phase == RX_DONE) return;
+    if (phase >= RX_HEADER) return;
     if (!frame_open || frame_number != current_frame) start_frame(frame_number);
-    current_ready = ready;
-    if (phase == RX_ACQUIRE) acquire(tap, kind, y);
-    else if (phase == RX_ESTIMATE) estimate(tap, kind, y);
+    if (phase == RX_ACQUIRE) acquire(tap, kind, y, input_clock);
+    else if (phase == RX_ESTIMATE) estimate(tap, kind, y, input_clock);
   endfunction
 
   function void start_frame(int frame_number);
+    previous_dead = frame_open && current_dead;
+    if (frame_open) result.dead_frames[current_frame] = current_dead;
     frame_open = 1;
     current_frame = frame_number;
-    if (phase == RX_ACQUIRE) begin
-      if (frame_number == acq_write_frame) acq_mode = ACQ_WRITE_ZERO;
-      else if (frame_number == acq_block_start && acq_block_writes) acq_mode = ACQ_WRITE_FIRST;
-      else acq_mode = ACQ_ADD;
+    current_dead = 0;
+
+    // Close the window once no decision is open
+    if (phase == RX_ACQUIRE && frame_number >= int'(cfg.rx_window)) begin
+      result.receive_timeout = 1;
+      phase = RX_DONE;
+      return;
     end
-    if (phase == RX_WAIT && result.estimate_first >= 0 && frame_number >= result.estimate_first)
+
+    // Pick the block phase
+    if (phase == RX_ACQUIRE) begin
+      if (store_next || previous_dead) acq_phase = 0;
+      else if (acq_phase == block_size) acq_phase = 1;
+      else acq_phase++;
+      store_next = 0;
+      acq_mode = (acq_phase == 0) ? ACQ_WRITE_ZERO : (acq_phase == 1) ? ACQ_WRITE_FIRST : ACQ_ADD;
+      streamed = (acq_phase == block_size);
+      result.acq_phases[frame_number] = acq_phase;
+      stream_open = 0;
+      if (streamed) detector.open();
+    end
+
+    if (phase == RX_SETTLE && result.estimate_first >= 0 && frame_number >= result.estimate_first)
       phase = RX_ESTIMATE;
+
+    // Pick the estimator mode and count F
     if (phase == RX_ESTIMATE) begin
-      est_write = (frame_number == result.estimate_first);
-      est_accumulate = est_write || !delimiter.pending;
-      if (est_accumulate) result.frames++;
+      if (delimiter.pending) est_mode = EST_IDLE;
+      else if (frame_number == result.estimate_first || previous_dead) est_mode = EST_WRITE;
+      else est_mode = EST_ADD;
+      if (est_mode == EST_WRITE) begin
+        if (frame_number != result.estimate_first && !last_frame_restarted) result.agc_restarts++;
+        last_frame_restarted = (frame_number != result.estimate_first);
+        result.frames = 1;
+        delimiter.restart(frame_number);
+      end else if (est_mode == EST_ADD) begin
+        last_frame_restarted = 0;
+        if (result.frames < MODEL_FRAMES_MAX) result.frames++;
+      end
       foreach (ref_y[a, n]) ref_y[a][n] = '0;
+      foreach (ref_seen[n]) ref_seen[n] = 0;
     end
   endfunction
 
-  function void acquire(int tap, mnr_model_tap_kind_e kind, mnr_iq15_t y[NUM_ANTENNAS]);
+  function void acquire(int tap, mnr_model_tap_kind_e kind, mnr_iq15_t y[NUM_ANTENNAS],
+                        int input_clock);
     bit write = (acq_mode != ACQ_ADD);
+    mnr_model_complex_t d;
     if (kind == TAP_REPEAT) return;
     if (kind != TAP_SAMPLE) begin
       if (write) foreach (engines[a]) engines[a].clear(tap);
       return;
     end
     foreach (engines[a]) engines[a].acquire(tap, y[a], int'(cfg.acq_shift), acq_mode);
+
+    // Stream D of both antennas
+    if (!streamed) return;
+    if (!stream_open && tap > 1) return;
+    stream_open = 1;
+    d.i = engines[0].d(tap).i + engines[1].d(tap).i;
+    d.q = engines[0].d(tap).q + engines[1].d(tap).q;
+    detector.add(tap, d);
+    close_clock = input_clock;
   endfunction
 
-  function void estimate(int tap, mnr_model_tap_kind_e kind, mnr_iq15_t y[NUM_ANTENNAS]);
-    int offset = tap - int'(cfg.p_ref) + 1;
+  function void estimate(int tap, mnr_model_tap_kind_e kind, mnr_iq15_t y[NUM_ANTENNAS],
+                         int input_clock);
+    int offset = ((tap - int'(cfg.p_ref) + 1) % taps + taps) % taps;
     if (kind == TAP_REPEAT) return;
-    if (est_accumulate) begin
-      if (kind == TAP_SAMPLE) foreach (engines[a]) engines[a].estimate(tap, y[a], est_write);
-      else if (est_write) foreach (engines[a]) engines[a].clear(tap);
+    if (est_mode == EST_WRITE || est_mode == EST_ADD) begin
+      if (kind == TAP_SAMPLE)
+        foreach (engines[a]) engines[a].estimate(tap, y[a], est_mode == EST_WRITE);
+      else if (est_mode == EST_WRITE) foreach (engines[a]) engines[a].clear(tap);
     end
-    if (kind == TAP_SAMPLE && offset >= 0 && offset < 3)
-      foreach (engines[a]) ref_y[a][offset] = y[a];
+
+    // Collect the reference taps
+    if (offset < 3) begin
+      ref_seen[offset] = 1;
+      if (kind == TAP_SAMPLE) foreach (engines[a]) ref_y[a][offset] = y[a];
+      if (offset == 2) ref_clock = input_clock;
+    end
   endfunction
 
   function void end_frame(int frame_number);
@@ -199,63 +294,74 @@ class mnr_model_rx;
   endfunction
 
   function void end_acquisition_frame(int frame_number);
-    if (frame_number != acq_block_start + int'(cfg.acq_block) - 1) return;
+    if (!streamed || !stream_open) return;
+    detector.decide(cfg, rate_in_use);
+    result.decisions_made++;
+    if (!detector.detect || current_dead) return;
 
-    // Close the window at its last decision
-    if (frame_number >= int'(cfg.rx_window)) begin
-      result.receive_timeout = 1;
-      phase = RX_DONE;
-      return;
-    end
-
-    detector.evaluate(engines, cfg);
-    if (detector.detect) begin
-      result.detected = 1;
-      result.detect_frame = frame_number;
-      result.acq_peak = detector.peak;
-      result.acq_peak_tap = detector.peak_tap;
-      result.acq_total = detector.total;
-      result.acq_angle = detector.angle;
-      result.carrier_rate = detector.carrier_rate;
-      result.clock_rate = detector.clock_rate;
-      update_pending = 1;
-      update_clock = current_ready + update_delay_clocks;
-      phase = RX_WAIT;
-      return;
-    end
-
-    // Start the next block
-    if (acq_zero_each_block) begin
-      acq_write_frame = frame_number + 1;
-      acq_block_start = frame_number + 2;
-    end else begin
-      acq_block_start  = frame_number + 1;
-      acq_block_writes = 1;
-    end
+    // Accept the detection and schedule the loads
+    result.detected = 1;
+    result.detections++;
+    result.detect_frame = frame_number;
+    result.acq_peak = detector.peak;
+    result.acq_peak_tap = detector.peak_tap;
+    result.acq_total = detector.total;
+    result.acq_angle = detector.angle;
+    result.carrier_rate = detector.carrier_rate;
+    result.clock_rate = detector.clock_rate;
+    result.jump_offset = detector.jump_offset;
+    result.estimate_first = -1;
+    rate_in_use = detector.carrier_rate;
+    update_pending = 1;
+    update_clock = close_clock + insert_group + MODEL_CORR_EXTRA + MODEL_STREAM_STAGE +
+        detect_latency_clocks + MODEL_LOAD_CLOCKS;
+    result.load_clock = update_clock;
+    phase = RX_SETTLE;
   endfunction
 
   function void end_estimator_frame(int frame_number);
     mnr_model_complex_t h[NUM_ANTENNAS][3];
-    longint z;
     mnr_model_delim_e state;
+    longint z;
+    int since_detect = frame_number - result.detect_frame;
+    bit allowed = (since_detect <= int'(cfg.rx_delim_limit));
 
     // Decide the frame from the reference taps
+    if (!(ref_seen[0] && ref_seen[1] && ref_seen[2])) return;
     for (int a = 0; a < NUM_ANTENNAS; a++)
-    for (int n = 0; n < 3; n++) h[a][n] = engines[a].h(int'(cfg.p_ref) - 1 + n);
+    for (int n = 0; n < 3; n++) h[a][n] = engines[a].h((int'(cfg.p_ref) - 1 + n + taps) % taps);
     z = delimiter.decision(ref_y, h);
-    state = delimiter.step(frame_number, z);
+    state = delimiter.step(frame_number, z, h, allowed);
     result.decisions = delimiter.decisions;
     result.metrics = delimiter.metrics;
-    result.reference = delimiter.reference;
+    result.references = delimiter.references;
+    if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) result.candidates++;
+    if (state == DELIM_REJECT) result.rejects++;
 
     if (state == DELIM_CONFIRM) begin
       finish(delimiter.last_frame);
       return;
     end
-    if (!delimiter.pending && frame_number - result.detect_frame >= int'(cfg.rx_delim_limit)) begin
-      result.delim_timeout = 1;
-      phase = RX_DONE;
+    if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) return;
+    if (since_detect >= int'(cfg.rx_delim_limit)) delimiter_timeout();
+  endfunction
+
+  // Return to acquisition while the window is open
+  // The window test uses the clock in which the sequencer sees the decision,
+  // which the guides give to within a clock or two.
+  function void delimiter_timeout();
+    longint decision_clock = longint'(ref_clock) + MODEL_FRONT_LATENCY + insert_group +
+        MODEL_CORR_EXTRA + MODEL_RECORD_CLOCKS + 1;
+    result.delim_timeouts++;
+    delimiter.restart(current_frame);
+    if (NUM_LANES * decision_clock < longint'(cfg.rx_window) * taps) begin
+      phase = RX_ACQUIRE;
+      store_next = 1;
+      result.estimate_first = -1;
+      return;
     end
+    result.delim_timeout = 1;
+    phase = RX_DONE;
   endfunction
 
   function void finish(int last_frame);
@@ -265,22 +371,40 @@ class mnr_model_rx;
     first_path.run(engines, cfg, result.rmarker);
     result.fp_tap = first_path.tap;
     result.fp_fraction = first_path.fraction;
+    result.fp_peak_tap = first_path.peak_tap;
     result.peak_power = first_path.peak_power;
     result.noise_power = first_path.noise_power;
     result.angle = first_path.angle;
+    result.exact_angle = first_path.exact_angle;
     result.timestamp = first_path.timestamp;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       result.estimate[a] = new[taps];
       for (int t = 0; t < taps; t++) result.estimate[a][t] = engines[a].h(t);
     end
+
+    // Hand over to the header
+    header.start(cfg, last_frame);
+    header.note_front(newest_frame);
+    result.header_frame = header.header_frame;
+    phase = RX_HEADER;
+  endfunction
+
+  function void finish_header();
+    header.decide(first_path.weight);
+    result.header_done = 1;
+    result.header_late = header.late_start;
+    result.header_fields = header.fields;
+    result.crc_ok = header.crc_ok;
+    result.header_ok = header.crc_ok && !header.late_start &&
+        (int'(header.fields[PAYLOAD_LENGTH_WIDTH-1:0]) <= int'(cfg.rx_buf_len));
+    foreach (header.soft_value[j]) result.header_soft[j] = header.soft_value[j];
     phase = RX_DONE;
   endfunction
 
   function mnr_model_rx_result predict_estimate(mnr_model_adc_clock_t stream[$],
                                                 mnr_model_frame frame);
     mnr_model_rx model = new(frame);
-    model.update_delay_clocks = update_delay_clocks;
-    model.acq_zero_each_block = acq_zero_each_block;
+    model.detect_latency_clocks = detect_latency_clocks;
     foreach (stream[k]) begin
       model.push_clock(stream[k]);
       if (model.finished()) break;

@@ -2,17 +2,21 @@
 //
 // API
 //   detected, detect_frame, acq_peak, acq_peak_tap, acq_total, acq_angle
-//   carrier_rate, clock_rate     loaded at detection
-//   jump_frame, estimate_first   frame of the re-phase, first estimator frame
-//   frames                       accumulated frame count F
+//   carrier_rate, clock_rate, jump_offset, load_clock   loads of the accepted detection
+//   decisions_made, detections                          detector decisions and accepted ones
+//   jump_frame, estimate_first                          frame of the re-phase, first estimator frame
+//   frames, agc_restarts                                accumulated frame count F, restart runs
+//   candidates, rejects, delim_timeouts                 delimiter events
 //   confirmed, last_delim_frame, rmarker
-//   receive_timeout, delim_timeout
-//   fp_tap, fp_fraction, peak_power, noise_power, angle, timestamp
-//   estimate[a][t]               H of antenna a, tap t
-//   decisions[frame], metrics[frame], reference
-//   skips, repeats               slips seen by the labeller
-//   registers()                  mnr_rx_result_t for the register file
-//   dump_words(q)                estimate dump, 64-bit words in bus order
+//   receive_timeout, delim_timeout                      the receive ended with this reason
+//   fp_tap, fp_fraction, fp_peak_tap, peak_power, noise_power, angle, exact_angle, timestamp
+//   header_frame, header_done, header_late, header_fields, crc_ok, header_ok, header_soft[j]
+//   estimate[a][t]                                      H of antenna a, tap t
+//   decisions[frame], metrics[frame], references[frame]
+//   acq_phases[frame], dead_frames[frame]               block phase and dead flag of acquisition frames
+//   skips, repeats                                      slips seen by the labeller
+//   registers()                                         mnr_rx_result_t for the register file
+//   dump_words(q)                                       estimate dump, 64-bit words in bus order
 
 class mnr_model_rx_result;
 
@@ -24,9 +28,17 @@ class mnr_model_rx_result;
   int acq_angle;
   logic signed [31:0] carrier_rate;
   logic signed [31:0] clock_rate;
+  int jump_offset;
+  int load_clock;
+  int decisions_made;
+  int detections;
   int jump_frame;
   int estimate_first;
   int frames;
+  int agc_restarts;
+  int candidates;
+  int rejects;
+  int delim_timeouts;
   bit confirmed;
   int last_delim_frame;
   logic [TIME_WIDTH-1:0] rmarker;
@@ -34,23 +46,42 @@ class mnr_model_rx_result;
   bit delim_timeout;
   int fp_tap;
   int fp_fraction;
+  int fp_peak_tap;
   logic [31:0] peak_power;
   logic [31:0] noise_power;
   int angle;
+  int exact_angle;
   logic [TIME_WIDTH-1:0] timestamp;
+  int header_frame;
+  bit header_done;
+  bit header_late;
+  logic [HEADER_FIELD_BITS-1:0] header_fields;
+  bit crc_ok;
+  bit header_ok;
+  longint header_soft[HEADER_BITS];
   mnr_model_complex_t estimate[NUM_ANTENNAS][];
   longint decisions[int];
   longint metrics[int];
-  longint reference;
+  longint references[int];
+  int acq_phases[int];
+  bit dead_frames[int];
   int skips;
   int repeats;
 
   function new();
     detected = 0;
     detect_frame = -1;
+    jump_offset = 0;
+    load_clock = -1;
+    decisions_made = 0;
+    detections = 0;
     jump_frame = -1;
     estimate_first = -1;
     frames = 0;
+    agc_restarts = 0;
+    candidates = 0;
+    rejects = 0;
+    delim_timeouts = 0;
     confirmed = 0;
     last_delim_frame = -1;
     rmarker = '0;
@@ -58,16 +89,30 @@ class mnr_model_rx_result;
     delim_timeout = 0;
     fp_tap = 0;
     fp_fraction = 0;
+    fp_peak_tap = 0;
     peak_power = '0;
     noise_power = '0;
     angle = 0;
+    exact_angle = 0;
     timestamp = '0;
+    header_frame = -1;
+    header_done = 0;
+    header_late = 0;
+    header_fields = '0;
+    crc_ok = 0;
+    header_ok = 0;
+    foreach (header_soft[j]) header_soft[j] = 0;
+    skips   = 0;
+    repeats = 0;
   endfunction
 
+  // Payload, sequence and tamper flags are not predicted and stay zero
   function mnr_rx_result_t registers();
     mnr_rx_result_t value = '0;
     value.valid = confirmed;
+    value.header_ok = header_ok;
     value.timestamp = timestamp;
+    value.header = header_fields;
     value.fp_tap = TAP_WIDTH'(fp_tap);
     value.fp_fraction = UNIT_FRACTION_WIDTH'(fp_fraction);
     value.peak_power = peak_power;

@@ -39,9 +39,11 @@ typedef struct packed {
   mnr_iq8_t [NUM_ANTENNAS-1:0] x;
 } mnr_model_sample_t;
 
-// Correlator output of both antennas with its label
+// Correlator output of both antennas with its label and window validity
 typedef struct packed {
   mnr_model_label_t label;
+  logic valid;
+  int input_clock;
   int ready_clock;
   mnr_iq15_t [NUM_ANTENNAS-1:0] y;
 } mnr_model_corr_t;

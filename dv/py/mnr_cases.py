@@ -13,9 +13,9 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ADC_CASES = [
     ("clean_l31.adc", ["--code-len", "31", "--pre-symbols", "32", "--launch", "300.37", "--angle-deg", "20",
                        "--samples", "11500", "--time0", "0x3000", "--seed", "21"]),
-    ("offset_l31.adc", ["--code-len", "31", "--pre-symbols", "48", "--launch", "411.6", "--snr-db", "0",
-                        "--ppm", "20", "--carrier-hz", "6.5e9", "--carrier-phase", "0.3", "--gain", "0.5",
-                        "--samples", "15000", "--time0", "0xFFFFFFF400", "--seed", "22"]),
+    ("offset_l31.adc", ["--code-len", "31", "--pre-symbols", "48", "--payload", "3", "--launch", "411.6",
+                        "--snr-db", "0", "--ppm", "20", "--carrier-hz", "6.5e9", "--carrier-phase", "0.3",
+                        "--gain", "0.5", "--samples", "48500", "--time0", "0xFFFFFFF400", "--seed", "22"]),
     ("drift_l127.adc", ["--code-len", "127", "--pre-symbols", "64", "--launch", "1500.5", "--ppm", "40",
                         "--carrier-hz", "8e9", "--carrier-phase", "0.6", "--samples", "80000", "--seed", "24"]),
     ("noisy_l127.adc", ["--code-len", "127", "--pre-symbols", "64", "--launch", "1500.25", "--snr-db", "-10",

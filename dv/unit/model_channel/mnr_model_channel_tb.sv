@@ -152,6 +152,12 @@ module mnr_model_channel_tb;
         name, result.detect_frame, result.frames, result.fp_tap, result.skips, result.repeats,
         result.carrier_rate, result.angle, error);
     check(result.detected && result.confirmed, {name, ": frame received"});
+    if (result.header_done)
+      $display(
+          "[model_channel] %s: header 0x%04h, CRC %0d", name, result.header_fields, result.crc_ok
+      );
+    check(!result.header_done || (result.header_ok && result.header_fields == 16'(file.number(
+          "payload"))), $sformatf("%s: header 0x%04h", name, result.header_fields));
     check(error <= time_tolerance && error >= -time_tolerance, $sformatf(
           "%s: timestamp error %.1f units", name, error));
 
@@ -165,6 +171,11 @@ module mnr_model_channel_tb;
       check(real'(result.carrier_rate) > 0.99 * rate && real'(result.carrier_rate) < 1.01 * rate,
             $sformatf("%s: carrier rate %0d against %.0f", name, result.carrier_rate, rate));
       check(result.skips > 0 && result.repeats == 0, {name, ": skips follow a fast transmitter"});
+
+      // CLOCK_RATIO is the sample rate over the carrier, so rho is the offset per sample
+      rate = file.real_value("ppm", 0) * 1e-6 * 4294967296.0;
+      check(real'(result.clock_rate) > 0.98 * rate && real'(result.clock_rate) < 1.02 * rate,
+            $sformatf("%s: clock rate %0d against %.0f", name, result.clock_rate, rate));
     end
 
     // Phase difference against the angle of arrival

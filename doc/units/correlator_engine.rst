@@ -147,7 +147,7 @@ port.
    * - Stage
      - Work
    * - p0
-     - Find the first position of a new frame
+     - Find the first position of a new frame, mark the reference taps
    * - p1
      - Sample the frame policy, choose the operation of each position, issue the reads
    * - p2
@@ -196,7 +196,10 @@ policy register follows the inputs on every clock.
    * - ENGINE_ESTIMATE
      - H += y
      - unchanged
-   * - ENGINE_IDLE, ENGINE_READ
+   * - ENGINE_IDLE
+     - unchanged, reference taps are read
+     - unchanged, reference taps are read
+   * - ENGINE_READ
      - unchanged
      - unchanged
 
@@ -220,24 +223,67 @@ one stream entry at p5 with its tap, frame and D after the update (I in bits
 Reference-tap record
 ~~~~~~~~~~~~~~~~~~~~
 
-In estimator frames the engine collects y and H at taps P_REF - 1, P_REF and
-P_REF + 1, modulo 8L. Index 0, 1 and 2 of the record hold these three taps in
-that order. H is the value after the update of that frame, and y is zero for an
-invalid lane or a skipped tap. The record leaves with valid high for one clock,
-one clock after the last of the three taps has been written. With P_REF = 0 or
-P_REF = 8L - 1 that is at the end of the frame. A frame in which one of the
-three taps never arrives (only possible in a frame with a label jump) gives no
-record.
+The engine sends one record for every frame that runs in ENGINE_ESTIMATE or
+ENGINE_IDLE. The delimiter unit needs a decision for each frame while a
+candidate is pending, and the controller holds the engines in ENGINE_IDLE for
+those frames. Index 0, 1 and 2 of the record hold taps P_REF - 1, P_REF and
+P_REF + 1, modulo 8L.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - ENGINE_ESTIMATE frame
+     - ENGINE_IDLE frame
+   * - y
+     - y of the frame, zero for an invalid lane or a skipped tap
+     - y of the frame, zero for an invalid lane or a skipped tap
+   * - h
+     - H after the update of the frame
+     - bits 53:0 of the word as it stands in the RAM
+
+In an idle frame the three taps are read through the bank read ports as they
+pass, with the same timing as an update, and nothing is written. The h field
+is meaningful only while the RAM holds an estimate. Idle frames before the
+estimator start (the settle frames after a detection) carry acquisition words
+in h, and you must ignore their records, as the delimiter unit does.
+
+ENGINE_ACQUIRE and ENGINE_READ frames give no record. No unit needs one there,
+and in ENGINE_READ the bank read ports belong to the read stream.
+
+The record leaves with valid high for one clock, one clock after the last of
+the three taps has passed the write stage. With P_REF = 0 or P_REF = 8L - 1
+that is at the end of the frame. A frame start clears the taps collected so
+far, so a frame gives at most one record. A frame in which one of the three
+taps never arrives gives no record. That can only happen in a frame with a
+label jump, which also drops a read whose bank is taken (see Jump clocks).
 
 Read port
 ~~~~~~~~~
 
-A pulse on ctl_eng_read_start is held as a request. The stream starts when the
-policy register holds ENGINE_READ and no operation is in the pipeline, and it
+The read stream runs only while the applied mode is ENGINE_READ. The applied
+mode is the mode in the policy register, or, in a clock in which the register
+loads, the mode it loads. A pulse on ctl_eng_read_start in such a clock is held
+as a request. The stream starts when no operation is in the pipeline, and it
 then presents the 8L words in tap order, one per clock at most, through a
-4-entry FIFO with eng_read_valid and rd_eng_ready. A request that arrives during
-a stream starts a second stream after it. While a stream runs, positions are
-given no operation, and the checker flags a policy that asks for one.
+4-entry FIFO with eng_read_valid and rd_eng_ready. A request that arrives
+during a stream starts a second stream after it.
+
+In the clock in which the applied mode changes from ENGINE_READ to any other
+mode, the stream issues no RAM read, so the first positions of the new frame
+have the bank ports to themselves. At the next edge the stream ends, and the
+FIFO, the read in flight and a held request are dropped. A word offered in the
+change clock can still be taken, and eng_read_valid is low from the next clock
+on. A request that arrives while the applied mode is not ENGINE_READ is
+dropped.
+
+This is how a read is cancelled. When the first-path unit or the dump stops
+taking words in the middle of a stream (for example on an abort), the stream
+ends as soon as the engines leave ENGINE_READ. That happens at the first frame
+of the next reception at the latest, so the next acquisition always
+accumulates. The receive controller must therefore keep ENGINE_READ on
+ctl_eng_mode for as long as a reader runs, including a dump after the receiver
+has been disabled, and present another mode to cancel a read.
 
 The two engines stay in lockstep only if they get the same correlator labels,
 the same policy inputs and the same rd_eng_ready.
@@ -249,7 +295,9 @@ In the clock of a label jump the lanes need not be consecutive taps. The
 engine then drops the operation of any position whose bank is already used by
 an earlier position of that clock (lane 0, lane 1, lane 2, then the skipped
 tap). The frame with the jump is dead for every accumulation, so this loses
-nothing that is kept.
+nothing that is kept. A jump can also bring a tap back within four clocks of
+its write, and a read of that tap then returns the older word. This too only
+touches the jump frame, whose record comes before the estimator start.
 
 Ports
 ~~~~~
@@ -303,8 +351,11 @@ Verification
 
 The checkers bound to both units assert the delay line shape, the label FIFO
 bounds, one frame start per clock, distinct banks for reads and writes, the
-read handshake, tap order on the read port, the read FIFO bounds, and that no
-operation is asked for during a read stream.
+read handshake, tap order on the read port, the read FIFO bounds, that no
+operation is asked for during a read stream, that a stream read never shares a
+bank port with a position, that the stream, its FIFO and a held request are
+gone one clock after the applied mode leaves ENGINE_READ, and that a frame
+start comes between two records.
 
 .. list-table::
    :header-rows: 1
@@ -314,8 +365,24 @@ operation is asked for during a read stream.
    * - corr_random
      - y, validity and every label field for every output lane against a model in the testbench, for L = 31, 127, 64, 100 and 127, with random codes and samples, skips, repeats, jumps, receiver off and on, invalid samples, length changes without reset, and label-event overloads (lost clocks must be marked and exact output must resume)
    * - engine_accum
-     - Correlator and engine together for L = 31, 127 and 45 (P_REF at 0, random and 8L - 1) against an independent model, through store-only, block-start and accumulating acquisition frames, a direct change from acquisition to estimation, estimator accumulation with invalid samples, slips and repeats. Three skips are forced in each of five writing frames so that the skipped taps were carried by each lane in the frame before. Every word is compared through the read port four times per code length under random backpressure, and every stream entry and reference-tap record is compared
+     - Correlator and engine together for L = 31, 127 and 45 (P_REF at 0, random and 8L - 1) against an independent model, through store-only, block-start and accumulating acquisition frames, a direct change from acquisition to estimation, estimator accumulation with invalid samples, slips and repeats, and idle frames between estimator frames and after reads. Three skips are forced in each of five writing frames so that the skipped taps were carried by each lane in the frame before, and skips and invalid samples are placed on reference taps in idle and estimator frames. Every word is compared through the read port four times per code length under random backpressure, and every stream entry and reference-tap record is compared. Four more runs abort a read. In three of them the reader stops in mid-stream with a second request queued behind the stream, and the next acquisition starts straight from ENGINE_READ (L = 31) or after the receiver has been off for 1 to 40 clocks (L = 127 and L = 64 with P_REF = 0), the latter with a request made while the engine is not reading. In the fourth (L = 45, P_REF = 1) a reader that takes every word is cut by an accumulating frame. Each new reception must accumulate exactly and read back from tap 0, and the read port must be quiet one clock after a frame start outside ENGINE_READ
 
-Both tests passed on seeds 1 to 8 (corr_random) and 1 to 5 (engine_accum).
-Each simulation takes under two seconds after a build of about ten seconds.
+The label stimulus of engine_accum keeps at most eight label events within the
+correlator latency, because the correlator marks clocks as lost beyond that,
+and the model does not follow lost clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - corr_random, seeds 1 to 8
+     - Passed
+   * - engine_accum, seeds 1 to 20
+     - Passed, about 2.5 seconds a run after a build of about 15 seconds
+   * - verilator --lint-only -Wall and slang on the engine with its checkers, and on mnr_top
+     - Clean
+   * - Yosys elaboration of mnr_rx_engine alone (proc, check, no latch)
+     - Clean
+
 Synthesis and timing of these units have not been run yet.

@@ -11,6 +11,8 @@ module mnr_rx_engine_read_chk
     input logic inflight_q,
     input logic pop,
     input logic engine_read_start,
+    input logic engine_read_stop,
+    input logic read_ram_enable,
     input logic active_q
 );
 
@@ -38,6 +40,13 @@ module mnr_rx_engine_read_chk
   a_start_when_idle :
   assert property ((engine_read_start && !active_q) |-> (count_q == '0 && !inflight_q));
 
+  // A stop empties the stream
+  a_stop_reads_nothing :
+  assert property (engine_read_stop |-> !read_ram_enable);
+
+  a_stop_empties :
+  assert property (engine_read_stop |=> (count_q == '0 && !inflight_q && !active_q));
+
 endmodule
 
 bind mnr_rx_engine_read mnr_rx_engine_read_chk #(
@@ -49,5 +58,7 @@ bind mnr_rx_engine_read mnr_rx_engine_read_chk #(
     .inflight_q       (inflight_q),
     .pop              (pop),
     .engine_read_start(engine_read_start),
+    .engine_read_stop (engine_read_stop),
+    .read_ram_enable  (read_ram_enable),
     .active_q         (active_q)
 );

@@ -47,6 +47,7 @@ module mnr_rx_engine
     logic valid;
     logic start;
     logic in_new;
+    logic [REF_TAPS-1:0] ref_match;
     logic [FRAME_WIDTH-1:0] frame;
     logic [TAP_WIDTH-1:0] tap;
     mnr_iq15_t y;
@@ -57,6 +58,7 @@ module mnr_rx_engine
     engine_op_t op;
     mnr_engine_mode_t mode;
     logic stream;
+    logic start;
     logic [REF_TAPS-1:0] ref_hit;
     logic [FRAME_WIDTH-1:0] frame;
     logic [TAP_WIDTH-1:0] tap;
@@ -92,7 +94,10 @@ module mnr_rx_engine
   logic start_any_p1;
   logic [FRAME_WIDTH-1:0] start_frame_p1;
   policy_t policy_now;
+  policy_t policy_next;
   policy_t policy_q;
+  logic read_hold;
+  logic read_stop;
   policy_t policy_slot[SLOTS];
   engine_op_t op_wanted[SLOTS];
   engine_op_t op_p1[SLOTS];
@@ -118,10 +123,12 @@ module mnr_rx_engine
   logic busy;
   logic [FRAME_WIDTH-1:0] record_frame_q;
   logic [REF_TAPS-1:0] record_seen_q;
+  logic record_sent_q;
   mnr_iq15_t record_y_q[REF_TAPS];
   mnr_iq27_t record_h_q[REF_TAPS];
   logic [FRAME_WIDTH-1:0] record_frame;
   logic [REF_TAPS-1:0] record_seen;
+  logic record_sent;
   mnr_iq15_t record_y[REF_TAPS];
   mnr_iq27_t record_h[REF_TAPS];
   logic record_emit;
@@ -151,11 +158,11 @@ module mnr_rx_engine
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       position_p0[l].present = !corr_eng_bundle_p0.label.lane[l].repeat_tap;
-      position_p0[l].lane    = 1'b1;
-      position_p0[l].valid   = corr_eng_bundle_p0.label.lane[l].valid;
-      position_p0[l].frame   = corr_eng_bundle_p0.label.lane[l].frame;
-      position_p0[l].tap     = corr_eng_bundle_p0.label.lane[l].tap;
-      position_p0[l].y       = corr_eng_bundle_p0.y[l];
+      position_p0[l].lane = 1'b1;
+      position_p0[l].valid = corr_eng_bundle_p0.label.lane[l].valid;
+      position_p0[l].frame = corr_eng_bundle_p0.label.lane[l].frame;
+      position_p0[l].tap = corr_eng_bundle_p0.label.lane[l].tap;
+      position_p0[l].y = corr_eng_bundle_p0.label.lane[l].valid ? corr_eng_bundle_p0.y[l] : '0;
     end
     position_p0[SKIP_SLOT].present = corr_eng_bundle_p0.label.skip;
     position_p0[SKIP_SLOT].lane    = 1'b0;
@@ -164,14 +171,21 @@ module mnr_rx_engine
     position_p0[SKIP_SLOT].tap     = corr_eng_bundle_p0.label.skip_tap;
     position_p0[SKIP_SLOT].y       = '0;
 
+    // Mark the reference taps
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int d = 0; d < REF_TAPS; d++) begin
+        position_p0[s].ref_match[d] = position_p0[s].tap == ref_tap_q[d];
+      end
+    end
+
     // Find the first position of a new frame
     // After a clock with no position at all (receiver off), the next
     // position starts a frame even if its number has not changed.
-    chain_frame                    = last_frame_q;
-    chain_fresh                    = fresh_q;
-    any_present_p0                 = 1'b0;
-    start_any_p0                   = 1'b0;
-    start_frame_p0                 = '0;
+    chain_frame    = last_frame_q;
+    chain_fresh    = fresh_q;
+    any_present_p0 = 1'b0;
+    start_any_p0   = 1'b0;
+    start_frame_p0 = '0;
     for (int order = 0; order < SLOTS; order++) begin
       position_p0[arrival_slot(order)].start  = 1'b0;
       position_p0[arrival_slot(order)].in_new = start_any_p0;
@@ -220,11 +234,13 @@ module mnr_rx_engine
           stream: ctl_eng_stream
       };
 
+  assign policy_next = (start_any_p1 || !any_present_p1) ? policy_now : policy_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       policy_q <= '{mode: ENGINE_IDLE, default: '0};
-    end else if (start_any_p1 || !any_present_p1) begin
-      policy_q <= policy_now;
+    end else begin
+      policy_q <= policy_next;
     end
   end
 
@@ -238,7 +254,11 @@ module mnr_rx_engine
           && (policy_slot[s].mode == ENGINE_ACQUIRE || policy_slot[s].mode == ENGINE_ESTIMATE);
       writing = policy_slot[s].write
           || (policy_slot[s].mode == ENGINE_ACQUIRE && policy_slot[s].block_start);
-      if (!active) begin
+
+      // Read only the reference taps of an idle frame, for its record
+      if (position_p1[s].present && policy_slot[s].mode == ENGINE_IDLE) begin
+        op_wanted[s] = (position_p1[s].ref_match != '0) ? OP_PEEK : OP_NONE;
+      end else if (!active) begin
         op_wanted[s] = OP_NONE;
       end else if (position_p1[s].lane && position_p1[s].valid) begin
         if (policy_slot[s].write) begin
@@ -263,7 +283,7 @@ module mnr_rx_engine
   // label jump, whose frame is dead anyway.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      op_p1[s] = read_active ? OP_NONE : op_wanted[s];
+      op_p1[s] = op_wanted[s];
       for (int earlier = 0; earlier < s; earlier++) begin
         if (op_wanted[earlier] != OP_NONE && position_p1[earlier].tap[BANK_WIDTH-1:0]
             == position_p1[s].tap[BANK_WIDTH-1:0]) begin
@@ -303,13 +323,12 @@ module mnr_rx_engine
         work_p2[s].op <= op_p1[s];
         work_p2[s].mode <= policy_slot[s].mode;
         work_p2[s].stream <= policy_slot[s].stream;
+        work_p2[s].start <= position_p1[s].start;
         work_p2[s].frame <= position_p1[s].frame;
         work_p2[s].tap <= position_p1[s].tap;
         work_p2[s].y <= position_p1[s].y;
-        for (int d = 0; d < REF_TAPS; d++) begin
-          work_p2[s].ref_hit[d] <= (policy_slot[s].mode == ENGINE_ESTIMATE)
-              && (position_p1[s].tap == ref_tap_q[d]);
-        end
+        work_p2[s].ref_hit <= (policy_slot[s].mode == ENGINE_ESTIMATE
+            || policy_slot[s].mode == ENGINE_IDLE) ? position_p1[s].ref_match : '0;
         work_p3[s] <= work_p2[s];
         work_p4[s] <= work_p3[s];
         work_p5[s] <= work_p4[s];
@@ -385,12 +404,14 @@ module mnr_rx_engine
   end
 
   // Collect the reference taps
-  // The record goes out when the last of the three taps of a frame has been
-  // written. With P_REF near the frame edge, taps of two frames can meet in
-  // one clock, so the finished record is copied out when it completes.
+  // A frame start clears the record, so a frame gives at most one record even
+  // when a label jump brings its reference taps round a second time. With
+  // P_REF near the frame edge, taps of two frames can meet in one clock, so a
+  // finished record is copied out as soon as it completes.
   always_comb begin
     record_frame = record_frame_q;
     record_seen = record_seen_q;
+    record_sent = record_sent_q;
     record_y = record_y_q;
     record_h = record_h_q;
     record_emit = 1'b0;
@@ -398,26 +419,26 @@ module mnr_rx_engine
     emit_y = record_y_q;
     emit_h = record_h_q;
     for (int order = 0; order < SLOTS; order++) begin
+      if (work_p5[arrival_slot(order)].start) begin
+        record_seen = '0;
+        record_sent = 1'b0;
+      end
       for (int d = 0; d < REF_TAPS; d++) begin
         if (work_p5[arrival_slot(
                 order
             )].op != OP_NONE && work_p5[arrival_slot(
                 order
-            )].ref_hit[d]) begin
-          if (work_p5[arrival_slot(order)].frame != record_frame) begin
-            record_seen = '0;
-          end
+            )].ref_hit[d] && !record_sent) begin
           record_frame = work_p5[arrival_slot(order)].frame;
           record_seen[d] = 1'b1;
-          record_y[d] = (work_p5[arrival_slot(order)].op == OP_ADD || work_p5[
-                         arrival_slot(order)].op == OP_WRITE) ? work_p5[arrival_slot(order)].y : '0;
+          record_y[d] = work_p5[arrival_slot(order)].y;
           record_h[d] = mnr_iq27_t'(word_p5[arrival_slot(order)][2*EST_WIDTH-1:0]);
           if (record_seen == '1) begin
             record_emit = 1'b1;
             emit_frame = record_frame;
             emit_y = record_y;
             emit_h = record_h;
-            record_seen = '0;
+            record_sent = 1'b1;
           end
         end
       end
@@ -428,10 +449,12 @@ module mnr_rx_engine
     if (!rst_n) begin
       record_frame_q <= '0;
       record_seen_q <= '0;
+      record_sent_q <= 1'b0;
       eng_trk_ref_taps_p6 <= '0;
     end else begin
       record_frame_q <= record_frame;
       record_seen_q <= record_seen;
+      record_sent_q <= record_sent;
       eng_trk_ref_taps_p6.valid <= record_emit;
       if (record_emit) begin
         eng_trk_ref_taps_p6.frame <= emit_frame;
@@ -449,6 +472,13 @@ module mnr_rx_engine
   end
 
   // Start a read stream once the pipeline is empty
+  // The stream and a held request live only while ENGINE_READ applies. A
+  // change to any other mode ends the stream in the same clock and frees the
+  // read ports for the first positions of the new frame, so a reader that
+  // stopped in mid-stream cannot block the next reception.
+  assign read_hold = policy_next.mode == ENGINE_READ;
+  assign read_stop = !read_hold;
+
   always_comb begin
     busy = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
@@ -458,13 +488,13 @@ module mnr_rx_engine
     end
   end
 
-  assign read_start = read_pending_q && !read_active && !busy && (policy_q.mode == ENGINE_READ);
+  assign read_start = read_pending_q && !read_active && !busy && read_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending_q <= 1'b0;
     end else begin
-      read_pending_q <= (read_pending_q || ctl_eng_read_start) && !read_start;
+      read_pending_q <= (read_pending_q || ctl_eng_read_start) && !read_start && read_hold;
     end
   end
 
@@ -473,6 +503,7 @@ module mnr_rx_engine
       .rst_n             (rst_n),
       .cfg_read_taps     (taps_q),
       .engine_read_start (read_start),
+      .engine_read_stop  (read_stop),
       .read_engine_active(read_active),
       .read_ram_enable   (read_enable),
       .read_ram_tap      (read_tap),

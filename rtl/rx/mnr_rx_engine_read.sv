@@ -10,6 +10,7 @@ module mnr_rx_engine_read
     input logic rst_n,
     input logic [TAP_WIDTH-1:0] cfg_read_taps,
     input logic engine_read_start,
+    input logic engine_read_stop,
     output logic read_engine_active,
     output logic read_ram_enable,
     output logic [TAP_WIDTH-1:0] read_ram_tap,
@@ -38,7 +39,7 @@ module mnr_rx_engine_read
   // Issue reads while the FIFO has room for them
   // A read issued now lands in the FIFO on the next clock, so the reads in
   // flight count against its room.
-  assign read_ram_enable = active_q && (issue_tap_q < cfg_read_taps)
+  assign read_ram_enable = active_q && !engine_read_stop && (issue_tap_q < cfg_read_taps)
       && ((COUNT_WIDTH + 1)'(count_q) + (COUNT_WIDTH + 1)'(inflight_q)
           < (COUNT_WIDTH + 1)'(DEPTH) + (COUNT_WIDTH + 1)'(pop));
   assign read_ram_tap = issue_tap_q;
@@ -47,6 +48,8 @@ module mnr_rx_engine_read
   assign last_pop = pop && (eng_read_tap == cfg_read_taps - 1'b1);
 
   // Track the stream
+  // A stop drops the stream, the read in flight and the buffered words at the
+  // next edge. A word offered in the stop clock can still be taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -54,7 +57,9 @@ module mnr_rx_engine_read
       inflight_q <= 1'b0;
       inflight_tap_q <= '0;
     end else begin
-      if (engine_read_start && !active_q) begin
+      if (engine_read_stop) begin
+        active_q <= 1'b0;
+      end else if (engine_read_start && !active_q) begin
         active_q <= 1'b1;
         issue_tap_q <= '0;
       end else if (last_pop) begin
@@ -73,7 +78,7 @@ module mnr_rx_engine_read
 
   // Buffer read words
   always_ff @(posedge clk) begin
-    if (inflight_q) begin
+    if (inflight_q && !engine_read_stop) begin
       fifo_tap_q[write_ptr_q]  <= inflight_tap_q;
       fifo_word_q[write_ptr_q] <= ram_read_data[inflight_tap_q[BANK_WIDTH-1:0]];
     end
@@ -81,6 +86,10 @@ module mnr_rx_engine_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else if (engine_read_stop) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;

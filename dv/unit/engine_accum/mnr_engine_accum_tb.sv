@@ -27,6 +27,14 @@ module mnr_engine_accum_tb;
     bit stream;
   } policy_t;
 
+  // Test scenarios
+  typedef enum int {
+    SCENARIO_MAIN,
+    SCENARIO_ABORT_SWITCH,
+    SCENARIO_ABORT_OFF,
+    SCENARIO_CUT
+  } scenario_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   mnr_cfg_t cfg;
@@ -90,6 +98,9 @@ module mnr_engine_accum_tb;
   kind_t schedule[FRAMES];
   bit forced_frame[FRAMES];
   bit invalid_frame[FRAMES];
+  bit ref_skip_frame[FRAMES];
+  bit ref_skip_done[FRAMES];
+  bit ref_invalid_frame[FRAMES];
   mnr_lanes_t lanes_log[HISTORY];
   mnr_label_bundle_t label_log[HISTORY];
   int bad_prefix[3*HISTORY+1];
@@ -112,14 +123,42 @@ module mnr_engine_accum_tb;
   bit reading = 1'b0;
   int read_next = 0;
   int reads_done = 0;
+  int reads_expected = 0;
   bit running = 1'b0;
+
+  // Abort and coverage state
+  int end_frame;
+  int abort_frame;
+  int cut_frame;
+  int abandon_after = -1;
+  bit abandoned = 1'b0;
+  bit eager = 1'b0;
+  int aborts_done = 0;
+  int aborts_expected = 0;
+  int off_frame;
+  int off_tap;
+  int gap_clocks;
+  int gap_left = 0;
+  bit off_done = 1'b0;
+  int restart_frame = 0;
+  bit restart_request = 1'b0;
+  bit restart_seen = 1'b0;
+  int engine_frame = -1;
+  bit stray_request = 1'b0;
+  bit check_port_quiet = 1'b0;
+  int quiet_checks = 0;
+  int ref_skips_idle = 0;
+  int ref_skips_estimate = 0;
+  int idle_records = 0;
 
   // Labeller state
   bit enabled = 1'b0;
   bit fresh = 1'b1;
+  int fresh_frame = 0;
   int last_tap = 0;
   int last_frame = 0;
   int since_slip = 0;
+  int event_clocks[$];
   int forced_in_frame = 0;
   int forcing_frame = -1;
   int invalid_left = 0;
@@ -155,36 +194,143 @@ module mnr_engine_accum_tb;
   endfunction
 
   // Build the frame schedule
-  task automatic build_schedule();
+  task automatic build_schedule(scenario_t which);
     kind_t kinds[$];
-    kinds = {
-      F_STORE, F_BLOCK, F_ADD, F_ADD, F_ADD_STREAM, F_BLOCK, F_ADD, F_STORE, F_BLOCK, F_ADD_STREAM
-    };
     for (int f = 0; f < FRAMES; f++) begin
       schedule[f] = F_IDLE;
       forced_frame[f] = 1'b0;
       invalid_frame[f] = 1'b0;
+      ref_skip_frame[f] = 1'b0;
+      ref_skip_done[f] = 1'b0;
+      ref_invalid_frame[f] = 1'b0;
     end
+    abort_frame = -1;
+    cut_frame = -1;
+    off_frame = -1;
+    restart_frame = 0;
+    end_frame = FRAMES;
+    if (which == SCENARIO_MAIN) begin
+      kinds = {
+        F_STORE, F_BLOCK, F_ADD, F_ADD, F_ADD_STREAM, F_BLOCK, F_ADD, F_STORE, F_BLOCK, F_ADD_STREAM
+      };
+      foreach (kinds[i]) schedule[i] = kinds[i];
+      for (int f = 10; f < 19; f++) schedule[f] = F_READ;
+      schedule[19] = F_STORE;
+      schedule[20] = F_BLOCK;
+      schedule[21] = F_ADD_STREAM;
+      schedule[22] = F_EST_WRITE;
+      for (int f = 23; f < 32; f++) schedule[f] = F_READ;
+      for (int f = 32; f < 46; f++) schedule[f] = F_EST_ADD;
+      for (int f = 46; f < 55; f++) schedule[f] = F_READ;
+      schedule[55] = F_EST_WRITE;
+      for (int f = 56; f < 61; f++) schedule[f] = F_EST_ADD;
+      for (int f = 61; f < 70; f++) schedule[f] = F_READ;
+
+      // Hold H while a delimiter candidate is pending
+      schedule[38] = F_IDLE;
+      schedule[39] = F_IDLE;
+      schedule[58] = F_IDLE;
+      foreach (forced_frame[f]) begin
+        forced_frame[f] = (f == 5 || f == 7 || f == 19 || f == 22 || f == 55);
+      end
+      invalid_frame[6] = 1'b1;
+      invalid_frame[22] = 1'b1;
+      invalid_frame[35] = 1'b1;
+      invalid_frame[55] = 1'b1;
+      ref_skip_frame[38] = 1'b1;
+      ref_skip_frame[57] = 1'b1;
+      ref_invalid_frame[39] = 1'b1;
+      ref_invalid_frame[44] = 1'b1;
+      reads_expected += 4;
+      return;
+    end
+
+    // Cut a live read by accumulating straight after it
+    if (which == SCENARIO_CUT) begin
+      kinds = {
+        F_STORE, F_BLOCK, F_ADD_STREAM, F_EST_WRITE, F_EST_ADD, F_IDLE, F_EST_ADD, F_READ, F_READ
+      };
+      foreach (kinds[i]) schedule[i] = kinds[i];
+      kinds = {F_EST_ADD, F_IDLE, F_EST_ADD, F_IDLE};
+      foreach (kinds[i]) schedule[9+i] = kinds[i];
+      for (int f = 13; f < 22; f++) schedule[f] = F_READ;
+      cut_frame = 9;
+      ref_invalid_frame[9] = 1'b1;
+      aborts_expected++;
+      reads_expected++;
+      end_frame = 24;
+      return;
+    end
+
+    // Abandon the read of frames 8 to 10
+    kinds = {F_STORE, F_BLOCK, F_ADD_STREAM, F_EST_WRITE, F_EST_ADD, F_EST_ADD, F_IDLE, F_EST_ADD};
     foreach (kinds[i]) schedule[i] = kinds[i];
-    for (int f = 10; f < 19; f++) schedule[f] = F_READ;
-    schedule[19] = F_STORE;
-    schedule[20] = F_BLOCK;
-    schedule[21] = F_ADD_STREAM;
-    schedule[22] = F_EST_WRITE;
-    for (int f = 23; f < 32; f++) schedule[f] = F_READ;
-    for (int f = 32; f < 46; f++) schedule[f] = F_EST_ADD;
-    for (int f = 46; f < 55; f++) schedule[f] = F_READ;
-    schedule[55] = F_EST_WRITE;
-    for (int f = 56; f < 61; f++) schedule[f] = F_EST_ADD;
-    for (int f = 61; f < 70; f++) schedule[f] = F_READ;
-    foreach (forced_frame[f]) begin
-      forced_frame[f] = (f == 5 || f == 7 || f == 19 || f == 22 || f == 55);
+    for (int f = 8; f < 11; f++) schedule[f] = F_READ;
+    ref_skip_frame[6] = 1'b1;
+    abort_frame = 8;
+    aborts_expected++;
+    reads_expected++;
+
+    // Start the next acquisition straight from ENGINE_READ
+    if (which == SCENARIO_ABORT_SWITCH) begin
+      kinds = {
+        F_STORE,
+        F_BLOCK,
+        F_ADD,
+        F_ADD_STREAM,
+        F_IDLE,
+        F_EST_WRITE,
+        F_EST_ADD,
+        F_EST_ADD,
+        F_EST_ADD,
+        F_IDLE,
+        F_EST_ADD
+      };
+      foreach (kinds[i]) schedule[11+i] = kinds[i];
+      for (int f = 22; f < 31; f++) schedule[f] = F_READ;
+      forced_frame[11] = 1'b1;
+      ref_skip_frame[20] = 1'b1;
+      end_frame = 33;
+      return;
     end
-    invalid_frame[6]  = 1'b1;
-    invalid_frame[22] = 1'b1;
-    invalid_frame[35] = 1'b1;
-    invalid_frame[55] = 1'b1;
+
+    // Turn the receiver off in frame 10 and restart it at frame 20
+    kinds = {
+      F_STORE,
+      F_BLOCK,
+      F_ADD,
+      F_ADD_STREAM,
+      F_EST_WRITE,
+      F_EST_ADD,
+      F_EST_ADD,
+      F_EST_ADD,
+      F_IDLE,
+      F_EST_ADD
+    };
+    foreach (kinds[i]) schedule[20+i] = kinds[i];
+    for (int f = 30; f < 39; f++) schedule[f] = F_READ;
+    off_frame = 10;
+    restart_frame = 20;
+    forced_frame[21] = 1'b1;
+    ref_invalid_frame[28] = 1'b1;
+    end_frame = 41;
   endtask
+
+  // Count label events still held in the correlator
+  // The correlator keeps at most eight label events within its latency, so
+  // random slips leave room for the forced ones, the receiver off and on.
+  function automatic int recent_events();
+    int window;
+    window = (8 * (length - 1) + 2) / 3 + 8;
+    while (event_clocks.size() > 0 && event_clocks[0] <= cycle - window) begin
+      void'(event_clocks.pop_front());
+    end
+    return event_clocks.size();
+  endfunction
+
+  function automatic bit is_ref_tap(int tap);
+    return tap == (p_ref + taps - 1) % taps || tap == p_ref || tap == (p_ref + 1) % taps;
+  endfunction
 
   function automatic void next_label(inout int tap, inout int frame);
     tap = tap + 1;
@@ -196,11 +342,15 @@ module mnr_engine_accum_tb;
 
   // Build one clock of labels and samples
   // Three skips are forced in each marked frame, spaced so that the skipped
-  // taps were carried by different lanes in the frame before.
+  // taps were carried by different lanes in the frame before. A frame marked
+  // in ref_skip_frame gets one skip over a reference tap, if lane 0 lands on
+  // one of them.
   task automatic make_clock(output mnr_lanes_t lanes_next, output mnr_label_bundle_t label_next);
     int tap;
     int frame;
     int kind;
+    int next_tap;
+    int next_frame;
     lanes_next = '0;
     label_next = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -217,20 +367,31 @@ module mnr_engine_accum_tb;
       forcing_frame   = frame;
       forced_in_frame = 0;
     end
+    next_tap   = tap;
+    next_frame = frame;
+    next_label(next_tap, next_frame);
     if (fresh) begin
       kind = 3;
+    end else if (next_frame < FRAMES && ref_skip_frame[next_frame] && !ref_skip_done[next_frame]
+                 && is_ref_tap(
+            next_tap
+        ) && recent_events() < 6) begin
+      kind = 1;
+      ref_skip_done[next_frame] = 1'b1;
+      if (schedule[next_frame] == F_IDLE) ref_skips_idle++;
+      else ref_skips_estimate++;
     end else if (frame < FRAMES && forced_frame[frame] && forced_in_frame < 3 && tap > 8 && tap < taps - 24
-               && since_slip > 12) begin
+               && since_slip > 12 && recent_events() < 6) begin
       kind = 4;
       forced_in_frame++;
-    end else if (since_slip > 30 && $urandom_range(0, 99) == 0) begin
+    end else if (since_slip > 30 && recent_events() < 3 && $urandom_range(0, 99) == 0) begin
       kind = $urandom_range(1, 2);
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       label_next.lane[l].valid = 1'b1;
       if (l == 0 && kind == 3) begin
         tap   = 0;
-        frame = 0;
+        frame = fresh_frame;
       end else if (l == 0 && (kind == 1 || kind == 4)) begin
         next_label(tap, frame);
         label_next.skip = 1'b1;
@@ -251,7 +412,10 @@ module mnr_engine_accum_tb;
       label_next.lane[l].tap   = TAP_WIDTH'(tap);
       label_next.lane[l].frame = FRAME_WIDTH'(frame);
     end
-    if (kind != 0) since_slip = 0;
+    if (kind != 0) begin
+      since_slip = 0;
+      event_clocks.push_back(cycle);
+    end
     fresh = 1'b0;
     last_tap = tap;
     last_frame = frame;
@@ -259,6 +423,14 @@ module mnr_engine_accum_tb;
     // Mark a short settle period in chosen frames
     if (frame < FRAMES && invalid_frame[frame] && tap > taps / 2 && tap < taps / 2 + 6) begin
       invalid_left = 4;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      int lane_frame;
+      lane_frame = int'(label_next.lane[l].frame);
+      if (lane_frame < FRAMES && ref_invalid_frame[lane_frame]
+          && int'(label_next.lane[l].tap) == p_ref) begin
+        invalid_left = 4;
+      end
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       lanes_next.valid[l] = (invalid_left == 0);
@@ -293,12 +465,13 @@ module mnr_engine_accum_tb;
     logic signed [8:0] v_i, v_q, p_i, p_q;
     logic signed [22:0] d_i, d_q;
     logic signed [26:0] h_i, h_q;
+    bit accumulating;
     bit writing;
     int ref_index;
     policy = policy_of(frame);
-    if (policy.mode != ENGINE_ACQUIRE && policy.mode != ENGINE_ESTIMATE) return;
+    accumulating = policy.mode == ENGINE_ACQUIRE || policy.mode == ENGINE_ESTIMATE;
     writing = policy.write || (policy.mode == ENGINE_ACQUIRE && policy.block_start);
-    if (is_lane && good) begin
+    if (accumulating && is_lane && good) begin
       if (policy.mode == ENGINE_ACQUIRE) begin
         v_i = quantize(y_i);
         v_q = quantize(y_q);
@@ -323,12 +496,12 @@ module mnr_engine_accum_tb;
         h_q = policy.write ? 27'(y_q) : 27'(model_word[tap][26:0]) + 27'(y_q);
         model_word[tap] = {10'd0, h_i, h_q};
       end
-    end else if (writing) begin
+    end else if (accumulating && writing) begin
       model_word[tap] = '0;
     end
 
     // Build the reference record
-    if (policy.mode != ENGINE_ESTIMATE) return;
+    if (policy.mode != ENGINE_ESTIMATE && policy.mode != ENGINE_IDLE) return;
     ref_index = -1;
     if (tap == (p_ref + taps - 1) % taps) ref_index = 0;
     if (tap == p_ref) ref_index = 1;
@@ -396,27 +569,75 @@ module mnr_engine_accum_tb;
         if (int'(frame_number) != expected_frame) begin
           fail($sformatf("frame start %0d, expected %0d", frame_number, expected_frame));
         end
-        if (reading && policy_of(int'(frame_number)).mode != ENGINE_READ) begin
+        if (reading && int'(frame_number) == cut_frame) begin
+          $display("[engine] frame %0d: mode leaves ENGINE_READ at tap %0d of the read",
+                   frame_number, read_next);
+          reading = 1'b0;
+          eager   = 1'b0;
+          aborts_done++;
+        end else if (reading && policy_of(int'(frame_number)).mode != ENGINE_READ) begin
           fail($sformatf("read still running at frame %0d", frame_number));
         end
+        if (policy_of(int'(frame_number)).mode != ENGINE_READ) check_port_quiet = 1'b1;
         if (policy_of(
                 int'(frame_number)
             ).mode == ENGINE_READ && (frame_number == 0 || policy_of(
                 int'(frame_number) - 1
             ).mode != ENGINE_READ)) begin
-          $display("[engine] frame %0d: reading %0d words", frame_number, taps);
           read_start <= 1'b1;
-          reading   = 1'b1;
+          reading = 1'b1;
           read_next = 0;
+          abandoned = 1'b0;
+
+          // Take every word of the read that the mode change will cut, so
+          // that the stream wants the RAM in the clock it is stopped
+          eager = int'(frame_number) < cut_frame;
+          if (int'(frame_number) == abort_frame) begin
+            abandon_after = $urandom_range(1, taps / 3);
+            $display("[engine] frame %0d: reading, giving up after %0d words", frame_number,
+                     abandon_after);
+          end else begin
+            $display("[engine] frame %0d: reading %0d words", frame_number, taps);
+          end
         end
+
+        // Queue a second request behind the stream that will be abandoned
+        if (abort_frame >= 0 && int'(frame_number) == abort_frame + 1) begin
+          read_start <= 1'b1;
+        end
+
+        // Follow the cut-off frame with the restart frame, because the
+        // correlator can deliver its tail after the input has restarted
+        engine_frame   = int'(frame_number);
         expected_frame = int'(frame_number) + 1;
+        if (restart_seen && engine_frame == off_frame) expected_frame = restart_frame;
         next = policy_of(expected_frame);
         ctl_mode <= next.mode;
         ctl_write <= next.write;
         ctl_block_start <= next.block_start;
         ctl_stream <= next.stream;
       end
-      read_ready <= ($urandom_range(0, 2) != 0);
+
+      // Restart the receiver with the policy of its first frame
+      if (restart_request) begin
+        restart_request = 1'b0;
+        restart_seen = 1'b1;
+        if (engine_frame == off_frame) begin
+          policy_t first;
+          expected_frame = restart_frame;
+          first = policy_of(restart_frame);
+          ctl_mode <= first.mode;
+          ctl_write <= first.write;
+          ctl_block_start <= first.block_start;
+          ctl_stream <= first.stream;
+        end
+      end
+      // Ask for a read outside ENGINE_READ, which the engine must drop
+      if (stray_request) begin
+        stray_request = 1'b0;
+        read_start <= 1'b1;
+      end
+      read_ready <= !abandoned && (eager || $urandom_range(0, 2) != 0);
     end
   end
 
@@ -435,7 +656,20 @@ module mnr_engine_accum_tb;
         if (read_next == taps) begin
           reading = 1'b0;
           reads_done++;
+        end else if (read_next == abandon_after) begin
+          $display("[engine] clock %0d: reader stops at tap %0d", cycle, read_next);
+          reading = 1'b0;
+          abandoned = 1'b1;
+          abandon_after = -1;
+          aborts_done++;
         end
+      end
+
+      // The read port must be quiet one clock into a frame that does not read
+      if (check_port_quiet) begin
+        check_port_quiet = 1'b0;
+        quiet_checks++;
+        if (read_valid) fail("read port still offers a word after the mode left ENGINE_READ");
       end
       for (int l = 0; l < NUM_LANES; l++) begin
         if (acq_valid[l]) begin
@@ -466,6 +700,7 @@ module mnr_engine_accum_tb;
         end else begin
           mnr_ref_taps_t want;
           want = record_queue.pop_front();
+          if (policy_of(int'(want.frame)).mode == ENGINE_IDLE) idle_records++;
           if (ref_taps != want) begin
             fail($sformatf(
                  "record frame %0d differs from the model's frame %0d", ref_taps.frame, want.frame
@@ -478,12 +713,14 @@ module mnr_engine_accum_tb;
   end
 
   // Run one code length from reset
-  task automatic run(int new_length, int new_p_ref, int new_shift);
+  task automatic run(scenario_t which, int new_length, int new_p_ref, int new_shift);
     length = new_length;
     taps   = 8 * length;
     p_ref  = new_p_ref;
     shift  = new_shift;
-    $display("[engine] L = %0d, P_REF = %0d, ACQ_SHIFT = %0d", length, p_ref, shift);
+    build_schedule(which);
+    $display("[engine] %s: L = %0d, P_REF = %0d, ACQ_SHIFT = %0d", which.name(), length, p_ref,
+             shift);
     rst_n <= 1'b0;
     running = 1'b0;
     for (int k = 0; k < CODE_LEN_MAX; k++) begin
@@ -504,13 +741,25 @@ module mnr_engine_accum_tb;
     record_frame = -1;
     expected_frame = 0;
     reading = 1'b0;
+    abandoned = 1'b0;
+    eager = 1'b0;
+    abandon_after = -1;
+    off_done = 1'b0;
+    restart_seen = 1'b0;
+    engine_frame = -1;
+    off_tap = $urandom_range(taps / 4, taps / 2);
+    gap_clocks = $urandom_range(1, 40);
     cycle = 0;
     bad_prefix[0] = 0;
     enabled = 1'b0;
     fresh = 1'b1;
+    fresh_frame = 0;
+    last_tap = 0;
+    last_frame = 0;
     forced_in_frame = 0;
     forcing_frame = -1;
     since_slip = 0;
+    event_clocks.delete();
     begin
       policy_t first;
       first = policy_of(0);
@@ -526,15 +775,35 @@ module mnr_engine_accum_tb;
     rst_n <= 1'b1;
     @(posedge clk);
     running = 1'b1;
-    while (last_frame < FRAMES || !enabled) begin
+    while (last_frame < end_frame || !enabled) begin
       mnr_lanes_t lanes_next;
       mnr_label_bundle_t label_next;
       if (cycle == 10) enabled = 1'b1;
+
+      // Turn the receiver off for a while, then start a new reception
+      if (off_frame >= 0 && !off_done && enabled && last_frame == off_frame && last_tap >= off_tap)
+      begin
+        $display("[engine] clock %0d: receiver off for %0d clocks", cycle, gap_clocks);
+        enabled  = 1'b0;
+        off_done = 1'b1;
+        event_clocks.push_back(cycle);
+        gap_left = gap_clocks;
+      end else if (off_done && !enabled && gap_left > 0) begin
+        gap_left--;
+        if (gap_left == 0) begin
+          $display("[engine] clock %0d: receiver on at frame %0d", cycle, restart_frame);
+          enabled = 1'b1;
+          fresh = 1'b1;
+          fresh_frame = restart_frame;
+          restart_request = 1'b1;
+          stray_request = 1'b1;
+        end
+      end
       make_clock(lanes_next, label_next);
       lanes <= lanes_next;
       label <= label_next;
       @(posedge clk);
-      if (last_frame % 10 == 0 && last_tap < 3 && !label_next.lane[0].repeat_tap) begin
+      if (enabled && last_frame % 10 == 0 && last_tap < 3 && !label_next.lane[0].repeat_tap) begin
         $display("[engine] input frame %0d at clock %0d", last_frame, cycle);
       end
     end
@@ -551,6 +820,7 @@ module mnr_engine_accum_tb;
     if (stream_queue.size() != 0)
       fail($sformatf("%0d stream entries missing", stream_queue.size()));
     if (record_queue.size() != 0) fail($sformatf("%0d records missing", record_queue.size()));
+    if (off_frame >= 0 && !off_done) fail("the receiver was never turned off");
   endtask
 
   // Watchdog
@@ -566,22 +836,38 @@ module mnr_engine_accum_tb;
     void'($urandom(seed));
     $display("[engine] seed %0d", seed);
     read_ready = 1'b0;
-    build_schedule();
 
-    run(31, 0, 4);
-    run(127, $urandom_range(1, 1014), $urandom_range(0, 7));
-    run(45, 8 * 45 - 1, 0);
+    run(SCENARIO_MAIN, 31, 0, 4);
+    run(SCENARIO_MAIN, 127, $urandom_range(1, 1014), $urandom_range(0, 7));
+    run(SCENARIO_MAIN, 45, 8 * 45 - 1, 0);
+    run(SCENARIO_ABORT_SWITCH, 31, $urandom_range(0, 247), $urandom_range(0, 7));
+    run(SCENARIO_ABORT_OFF, 127, $urandom_range(0, 1015), $urandom_range(0, 7));
+    run(SCENARIO_ABORT_OFF, 64, 0, 2);
+    run(SCENARIO_CUT, 45, 1, $urandom_range(0, 7));
 
     $display("[engine] %0d words read, %0d stream entries, %0d records, %0d forced skips",
              words_compared, stream_count, record_count, forced_count);
+    $display(
+        "[engine] %0d records from idle frames, %0d and %0d reference taps skipped in idle and estimator frames",
+        idle_records, ref_skips_idle, ref_skips_estimate);
+    $display("[engine] %0d of %0d reads abandoned, %0d quiet-port checks", aborts_done,
+             aborts_expected, quiet_checks);
     if (errors != 0) begin
       $display("TEST FAILED engine_accum: %0d mismatches", errors);
       $fatal(1);
     end else if (!(lane_forced[0] && lane_forced[1] && lane_forced[2])) begin
       $display("TEST FAILED engine_accum: forced skips did not cover every lane");
       $fatal(1);
-    end else if (reads_done != 12) begin
-      $display("TEST FAILED engine_accum: %0d reads completed, expected 12", reads_done);
+    end else if (reads_done != reads_expected) begin
+      $display("TEST FAILED engine_accum: %0d reads completed, expected %0d", reads_done,
+               reads_expected);
+      $fatal(1);
+    end else if (aborts_done != aborts_expected) begin
+      $display("TEST FAILED engine_accum: %0d reads abandoned, expected %0d", aborts_done,
+               aborts_expected);
+      $fatal(1);
+    end else if (idle_records == 0 || ref_skips_idle == 0 || ref_skips_estimate == 0) begin
+      $display("TEST FAILED engine_accum: idle records or skipped reference taps not covered");
       $fatal(1);
     end
     $display("TEST PASSED engine_accum");

@@ -1,0 +1,17 @@
+rtl/pkg/mnr_pkg.sv
+rtl/rx/mnr_rx_derot_table_pkg.sv
+rtl/rx/mnr_rx_cond.sv
+rtl/rx/mnr_rx_derot.sv
+rtl/rx/mnr_rx_label.sv
+rtl/rx/mnr_rx_front.sv
+rtl/seq/mnr_rf_ctrl.sv
+rtl/rx/mnr_rx_agc.sv
+rtl/checkers/mnr_rx_cond_chk.sv
+rtl/checkers/mnr_rx_derot_chk.sv
+rtl/checkers/mnr_rx_label_chk.sv
+rtl/checkers/mnr_rx_front_chk.sv
+rtl/checkers/mnr_rf_ctrl_chk.sv
+rtl/checkers/mnr_rx_agc_chk.sv
++incdir+dv/tb
++incdir+dv/unit/agc_loop
+dv/unit/agc_loop/mnr_agc_loop_tb.sv

@@ -1,0 +1,334 @@
+Menorca-UWB verification
+========================
+
+The top-level testbench drives mnr_top through its own ports only. It is one
+Verilator build (dv/tb), and every top-level test is a class compiled into it
+and picked at run time with +test=NAME. Expected values come from the
+bit-accurate reference model (Menorca-UWB reference models) or from the rules
+of the Menorca-UWB specification and the Menorca-UWB interface guide, never
+from the design.
+
+Running a test
+--------------
+
+You run a test from the repository root:
+
+.. code-block:: sh
+
+   BUILD_DIR=build/tb scripts/sim.sh dv/tb +test=tx_frames +seed=8
+
+The script builds with assertions on and starts from a random initial state.
+The first run builds the testbench, and later runs reuse it until a source
+changes. A test prints its progress with the clock number, and it ends with
+exactly one line, either ``TEST PASSED <name>`` or ``TEST FAILED <name>:
+<reason>``. A failure also calls $fatal, so the exit code is non-zero. An
+assertion in a design checker stops the run with Verilator's own message and a
+non-zero exit code, without the TEST line.
+
+dv/tests/top_tests.txt lists every top-level test, one run a line, as the test
+name followed by its plusargs. The runner passes the name as +test=NAME. A line
+that ends in ``# expected-fail: <reason>`` is a test whose part of the design
+is not built or not integrated yet. It stays in the list and is reported
+separately.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - +test=NAME
+     - Test to run. An unknown or missing name fails
+   * - +seed=N
+     - Seed of every random choice, 1 by default
+   * - +watchdog=N
+     - Clocks after which the run fails, 3,000,000 by default
+   * - +frames=N
+     - Random frames added to tx_frames, 2 by default
+   * - +operations=N
+     - Accesses in reg_access, 400 by default
+   * - +long=N
+     - rx_loopback runs one L = 31 case with an N-symbol preamble
+   * - +ppm=N, +rounds=N
+     - Offset and number of rounds of rx_dump
+   * - +unaligned=1
+     - tx_frames places each payload at an address that is not 8-byte aligned
+   * - +stimulus=FILE
+     - ADC stimulus file for rx_file, as written by the channel model
+   * - +rx_first_offset=N
+     - Moves the model's first receive clock by N clocks, for diagnosis only
+
+Testbench structure
+-------------------
+
+mnr_tb_top generates the clock (1,502 ps half period) and instantiates the
+design, four interfaces, the port protocol checker and a cycle watchdog. The
+classes live in the package mnr_tb_pkg. They are plain classes that run as
+forked processes from the environment, sample every port at the rising edge
+and drive with non-blocking assignments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class or module
+     - Job
+   * - mnr_tb_env
+     - Holds every component, pulses the reset, keeps the time base
+       bookkeeping, and offers register access, counter snapshots and polling
+   * - mnr_tb_axil_master
+     - AXI4-Lite reads and writes with strobes, random valid delays and random
+       BREADY and RREADY. It reports the clock in which each access took
+       effect, and a reset in the middle of an access abandons it
+   * - mnr_tb_axi_memory
+     - AXI4 slave memory with random ready and valid timing on every channel,
+       response delays, SLVERR or DECERR by address range or by chance, and a
+       permanent stall per channel. It checks burst length, size, type, the
+       4 KB rule and WLAST, and drops everything in flight on reset
+   * - mnr_tb_adc_driver
+     - Drives both ADC ports with silence, a stimulus file from the channel
+       model, an endless preamble, or a DAC loopback with a delay in samples, a
+       gain in 1/64, sign-inverted spans and an optional offset in ppm. It can
+       compute in advance the samples it will drive, so the model can be run
+       before the receive starts
+   * - mnr_tb_dac_monitor
+     - Records every non-zero DAC sample by its stream index (3 x clock +
+       lane), groups enabled clocks into frames, and flags a non-zero Q or a
+       sample outside the enable
+   * - mnr_tb_rf_model
+     - Answers RF control requests after a random delay, or never in the
+       stalled mode, and records them
+   * - mnr_tb_scoreboard
+     - Compares the DAC port with the transmitter model by port time and the
+       enable by clock
+   * - mnr_tb_regmap
+     - The register map of the interface guide, with access type, field mask
+       and reset value
+   * - mnr_tb_protocol_chk
+     - Concurrent assertions on the ports: nothing accepted or issued until the
+       synchronized reset release, AXI responses and requests held until taken,
+       no unknown handshake, the RF request held while it waits, and a quiet
+       DAC outside a frame
+
+You lint the testbench with its own waivers, each with its reason in
+dv/tb/mnr_tb.vlt:
+
+.. code-block:: sh
+
+   verilator --lint-only -Wall --timing dv/tb/mnr_tb.vlt -f dv/tb/tb.f --top-module mnr_tb_top
+   slang -f dv/tb/tb.f --top mnr_tb_top
+
+The loopback gives the ADC sample with stream index n the DAC sample n - D,
+times the gain, with rounding and saturation to 8 bits. By the specification's
+Time base section the two port times then differ by exactly 64D units. An
+offset rotates the carrier by ppm x 10^-6 x carrier / sample rate turns a
+sample, with the ratio of sample rate to carrier taken from CLOCK_RATIO, and
+advances the source index
+by the same ppm, so a positive offset skips samples.
+
+Time base bookkeeping
+---------------------
+
+The testbench numbers clocks from the start of the simulation. When rst_n
+rises in clock r, the time base is zero in clock r + 3 (three synchronizer
+stages) and adds 192 a clock from there. A register read returns the value of
+the clock of its AR handshake, and a write takes effect in the clock of the
+later of its AW and W handshakes. Tests that need exact times first read
+TIME_LO and TIME_HI and line the bookkeeping up with the value read. The
+reg_side_effects test checks that no such correction is needed.
+
+Test plan
+---------
+
+The status column gives the result of every line of the list, each run once
+with its own seed, against the design as integrated when this plan was last
+updated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 22 18
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - reg_reset
+     - Every register's reset value, writes to read-only registers ignored
+       with OKAY, write-only registers and CMD reading zero, SLVERR and zero
+       data on all 933 unmapped word addresses, and nothing changed by those
+       writes
+     - Interface guide, Register access and Register map
+     - Expected to fail, DELIM_CONFIG still resets to the old DELIM_BETA
+       of 64
+   * - reg_access
+     - Random writes with random strobes and random reads on every RW
+       register under random valid and ready timing, against the field masks
+     - Interface guide, Register map
+     - Expected to fail, DELIM_CONFIG still resets to the old DELIM_BETA
+       of 64
+   * - reg_side_effects
+     - Time base value against the reset release, TIME_HI capture, KEY_COMMIT
+       loading COUNTER, key and nonce reading zero, refused commands counting
+       CONFIG_ERROR and setting ERROR, the interrupt level, write one to clear,
+       ABORT while idle, COUNTER_CLEAR
+     - Interface guide, Interrupt, Operations and Event counters
+     - Passes
+   * - reset_first_access
+     - A read and a write issued 0 to 4 clocks after the reset release, with
+       every port quiet until the synchronized release
+     - Interface guide, Reset
+     - Passes
+   * - reset_axil
+     - Reset in the middle of a write or a read, then registers at reset and
+       a clean access
+     - Interface guide, Reset
+     - Passes
+   * - reset_tx
+     - Reset in the middle of a frame, DAC quiet at once, then a whole frame
+       checked against the model
+     - Interface guide, Reset
+     - Passes
+   * - reset_dma
+     - Reset while a payload read burst is open, then a frame with payload
+     - Interface guide, Reset
+     - Passes
+   * - tx_frames
+     - Whole frames against the model for L = 31 and 127, N from 16 to 40 and
+       0 to 24 payload bytes, memory backpressure, transmit timestamp with
+       antenna delay, no counter moved. +unaligned=1 places the payload at
+       unaligned addresses
+     - Specification, Air format and Transmitter
+     - Passes with 8-byte aligned buffers. With +unaligned=1 expected to
+       fail, because the DMA rounds the address down
+   * - tx_lanes
+     - Delayed launches on lanes 0, 1 and 2, first sample at the requested
+       port time
+     - Specification, Launch
+     - Passes
+   * - tx_late
+     - Arming differences of 192 x 14 - 192, - 64, exactly 192 x 14, + 64 and
+       + 192 units, a time just passed, a time before zero that wraps to near
+       2^40, exactly 2^39 ahead (late), and 2^39 - 64 ahead (waits, then
+       aborted)
+     - Specification, Launch. Design review, late launch case
+     - Expected to fail, 2^39 - 64 units ahead is counted as late. Every
+       other case passes
+   * - tx_underrun
+     - Payload memory answering after the bytes are needed, and a SLVERR on
+       the payload fetch. The frame must match the model up to the cut and be
+       zero after it, with exactly one counter, then a clean frame
+     - Specification, Payload source
+     - Passes
+   * - seq_abort
+     - ABORT while waiting for a launch and at four points in a frame, idle
+       and DAC quiet within 64 clocks, ABORT counted once, ABORT_DONE and
+       ERROR set, then a clean frame
+     - Specification, Sequencer. Interface guide, Operations
+     - Passes
+   * - seq_busy
+     - TX_START and RX_START while transmitting and while waiting for a
+       launch, each counted as CONFIG_ERROR, the running frame unchanged
+     - Interface guide, Operations
+     - Passes
+   * - dma_stall
+     - BUS_TIMEOUT of 200 clocks with read data stalled for good: one counter
+       per starved frame, DMA_TIMEOUT_PENDING set, the next frame failing at
+       once, ABORT within 64 clocks, the pending state clearing when the data
+       lands, a SLVERR arriving after the timeout counted nowhere, then a
+       clean frame
+     - Specification, Sequencer, rounds and errors. Design review, late
+       response and stalled slave case
+     - Passes
+   * - seq_abort_rx
+     - ABORT while waiting for a delayed receive, while searching silence,
+       while waiting for a delimiter after an endless preamble, and in the
+       header, payload, first path and dump states of a looped-back frame
+     - Specification, Sequencer
+     - Expected to fail. The first five states pass, and the frame never
+       reaches the first path
+   * - rx_timeout
+     - Silent window of 40 symbols, RX_TIMEOUT counted once, the operation
+       ending after the window closes and before the hard deadline
+     - Specification, Sequencer
+     - Passes
+   * - rx_deadline
+     - Endless preamble starting 1, 5 and 9 symbols before the window end,
+       the operation ending by the window, the delimiter limit and 4 (S + 2)
+       symbol periods, with only receive and delimiter timeouts counted
+     - Specification, Sequencer. Design review, receive window never
+       compared case
+     - Passes
+   * - rx_loopback
+     - Noiseless loopback, receive minus transmit timestamp equal to 64D
+       within one unit, for L = 31 and L = 127, N = 16 and 64, and with
+       +long=1024 for N = 1,024, with random delays, header fields received
+     - Requirements, correctness points. Design review, RMARKER case
+     - Expected to fail, header errors and wrong timestamps
+   * - rx_dump
+     - Estimate dump word for word against the model, RX_FRAMES and
+       RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases
+     - Specification, Accumulation engine. Design review, slip case
+     - Expected to fail, the design disagrees with the model from
+       acquisition on
+   * - rx_file
+     - The same comparison on a channel-model stimulus, with the timestamp
+       printed next to the channel truth
+     - Specification, Receive datapath
+     - Expected to fail, no runner generates the stimulus yet
+   * - rx_delim_limit
+     - The model finds the smallest RX_DELIM_LIMIT at which the delimiter is
+       received. The design must receive it at that limit and count one
+       delimiter timeout one symbol below it
+     - Specification, Delimiter. Design review, last delimiter symbol case
+     - Expected to fail, delimiter timeout and header error at the last
+       allowed limit
+   * - rx_header_error
+     - A clean looped-back frame received with HEADER_OK, then the same frame
+       with one header bit inverted, HEADER_ERROR counted once and HEADER_OK
+       clear
+     - Specification, Header. Interface guide, Event counters
+     - Expected to fail, the clean control frame gets a header error
+
+Rules the testbench applies
+---------------------------
+
+The documents leave these points open. The tests check them as stated.
+
+- A write takes effect at the edge that completes its AW and W handshakes, so
+  "the clock in which a command takes effect" is the clock after the
+  handshake clock. A register read returns the value of the clock of its AR
+  handshake.
+- The top field of CODE7 (bits 31:30) would hold element 127, which no code
+  has, so it reads as zero.
+- DUMP_ADDR, RX_BUF_ADDR and TX_BUF_ADDR hold 64 bits, so both halves are
+  fully writable.
+- CMD reads as zero.
+- The enable of a frame must be high from the clock holding the launch sample
+  to at least the clock holding the last non-zero sample, and at most to the
+  clock holding the last sample of the last data period.
+- An error response or a bus timeout on the payload fetch must move exactly
+  one counter, either DMA_ERROR (or DMA_TIMEOUT) or TX_UNDERRUN.
+- IRQ_STATUS after a late transmit or an abort is checked with TX_DONE and
+  RX_DONE masked, because the documents do not say whether they rise.
+- An aborted transmission raises ABORT_DONE and ERROR and counts only ABORT.
+- A delayed receive takes its first sample (tap 0 of frame 0) from the clock
+  in which the time base equals RX_TIME, which the tests keep on a clock
+  boundary, and the model starts from that clock. +rx_first_offset=N moves the
+  model's first clock by N clocks to diagnose a disagreement.
+- A delimiter timeout at the end of the window may also count a receive
+  timeout, so the limit and deadline tests accept one or both.
+
+Known limits
+------------
+
+- The time base cannot reach its wrap in simulation, because that takes about
+  5.7 x 10^9 clocks. The wrap is covered only through launch times that are
+  behind the time base or 2^39 or more ahead, which a modular compare must
+  treat as late.
+- Counter saturation is not tested, for the same reason.
+- The ppm offset in rx_dump comes from the loopback, which moves the source
+  sample by whole samples. It exercises slips and carrier tracking but is not
+  a physical clock offset. Physical offsets come from rx_file.
+- Ranging sequence, rounds, AGC, gain steps and payload decoding are not
+  tested at the top level yet.
+- rx_header_error checks the header CRC only through a whole-bit inversion.
+- The abort in SEQ_RX_FIRST_PATH and SEQ_DUMP needs a frame that is received
+  cleanly, so it is not exercised yet.

@@ -1,0 +1,44 @@
+// AXI4 memory port
+
+interface mnr_tb_axi_if #(
+    parameter int ADDR_WIDTH = 40
+) (
+    input logic clk,
+    input logic rst_n
+);
+  import mnr_pkg::*;
+
+  logic                      awvalid;
+  logic                      awready;
+  logic [  AXI_ID_WIDTH-1:0] awid;
+  logic [    ADDR_WIDTH-1:0] awaddr;
+  logic [               7:0] awlen;
+  logic [               2:0] awsize;
+  logic [               1:0] awburst;
+  logic [               3:0] awcache;
+  logic [               2:0] awprot;
+  logic                      wvalid;
+  logic                      wready;
+  logic [AXI_DATA_WIDTH-1:0] wdata;
+  logic [               7:0] wstrb;
+  logic                      wlast;
+  logic                      bvalid;
+  logic                      bready;
+  logic [  AXI_ID_WIDTH-1:0] bid;
+  logic [               1:0] bresp;
+  logic                      arvalid;
+  logic                      arready;
+  logic [  AXI_ID_WIDTH-1:0] arid;
+  logic [    ADDR_WIDTH-1:0] araddr;
+  logic [               7:0] arlen;
+  logic [               2:0] arsize;
+  logic [               1:0] arburst;
+  logic [               3:0] arcache;
+  logic [               2:0] arprot;
+  logic                      rvalid;
+  logic                      rready;
+  logic [  AXI_ID_WIDTH-1:0] rid;
+  logic [AXI_DATA_WIDTH-1:0] rdata;
+  logic [               1:0] rresp;
+  logic                      rlast;
+endinterface

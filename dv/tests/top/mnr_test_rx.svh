@@ -1,0 +1,729 @@
+// Receive tests
+
+class mnr_test_rx_base extends mnr_test_seq_abort;
+  logic [63:0] rx_buffer = 64'h10_0000;
+  logic [63:0] dump_buffer = 64'h20_0000;
+  longint unsigned launch_index;
+
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Receive settings shared by every test
+  task automatic rx_config(int window, int delim_limit, bit dump);
+    env.write(REG_RX_WINDOW, 32'(window));
+    env.write(REG_RX_DELIM_LIMIT, 32'(delim_limit));
+    env.write(REG_RX_BUF_ADDR_LO, rx_buffer[31:0]);
+    env.write(REG_RX_BUF_ADDR_HI, rx_buffer[63:32]);
+    env.write(REG_RX_BUF_LEN, 32'd1023);
+    env.write(REG_DUMP_ADDR_LO, dump_buffer[31:0]);
+    env.write(REG_DUMP_ADDR_HI, dump_buffer[63:32]);
+    env.set_op_ctrl(32'h10 | (dump ? 32'h4 : 32'h0));
+  endtask
+
+  // Send a frame at once and return its timestamp
+  task automatic send(mnr_model_pkg::mnr_model_frame frame, output logic [TIME_WIDTH-1:0] stamp);
+    longint unsigned effect;
+    logic [TIME_WIDTH-1:0] launch;
+    logic [31:0] low;
+    logic [31:0] high;
+    frame.cfg.tx_delayed = 1'b0;
+    env.set_op_ctrl(32'h10);
+    env.load_frame(frame, 64'h1000);
+    env.command(1 << CMD_TX_START, effect);
+    transmit(frame, effect, "loopback frame");
+    launch = env.board.tx_model.launch_time(frame, env.time_at(effect));
+    launch_index = 3 * env.cycle_at(launch) + (launch - env.time_at(env.cycle_at(launch))) / 64;
+    env.read(REG_TX_TS_LO, low);
+    env.read(REG_TX_TS_HI, high);
+    stamp = {high[7:0], low};
+  endtask
+
+  // Start a delayed receive whose first sample stands in a given clock
+  task automatic start_rx_at(longint unsigned cycle, output longint unsigned effect);
+    logic [TIME_WIDTH-1:0] start = env.time_at(cycle);
+    logic [31:0] control;
+    env.write(REG_RX_TIME_LO, start[31:0]);
+    env.write(REG_RX_TIME_HI, 32'(start[39:32]));
+    env.read(REG_OP_CTRL, control);
+    env.set_op_ctrl(control | 32'h2);
+    env.command(1 << CMD_RX_START, effect);
+  endtask
+
+  // Predict the receive result from the ADC stream that will be driven
+  function mnr_model_pkg::mnr_model_rx_result predict(mnr_model_pkg::mnr_model_frame frame,
+                                                      longint unsigned first_cycle, longint clocks);
+    mnr_model_pkg::mnr_model_adc_clock_t stream[$];
+    mnr_model_pkg::mnr_model_rx model = new(frame);
+    int offset = 0;
+
+    // Shift the model's first clock only when diagnosing an enable mismatch
+    void'($value$plusargs("rx_first_offset=%d", offset));
+    first_cycle += longint'(offset);
+    for (longint clock = 0; clock < clocks; clock++) begin
+      mnr_model_pkg::mnr_model_adc_clock_t entry;
+      entry.time_base = env.time_at(first_cycle + longint'(clock));
+      entry.sample = env.adc.samples_at(first_cycle + longint'(clock));
+      stream.push_back(entry);
+    end
+    return model.predict_estimate(stream, frame);
+  endfunction
+
+  // Abort a receive that overran its time, so the next case starts idle
+  task automatic recover(string what);
+    logic [31:0] status;
+    longint unsigned effect;
+    bit idle;
+    longint unsigned idle_cycle;
+    env.read(REG_STATUS, status);
+    if (!status[4]) return;
+    info($sformatf("%s: aborting, STATUS 0x%02h", what, status));
+    env.command(1 << CMD_ABORT, effect);
+    env.wait_idle(200, idle, idle_cycle);
+    env.write(REG_IRQ_STATUS, 32'h3F);
+    env.adc.mode = ADC_SILENT;
+  endtask
+
+  task automatic wait_rx(longint timeout, output logic [31:0] irq);
+    env.wait_irq(32'h1 << IRQ_RX_DONE | 32'h1 << IRQ_ERROR, timeout, irq);
+  endtask
+
+  // Clocks that hold a number of symbol periods, rounded up
+  function longint symbol_clocks(mnr_model_pkg::mnr_model_frame frame, longint symbols = 1);
+    return (symbols * longint'(frame.symbol_samples()) + NUM_LANES - 1) / NUM_LANES;
+  endfunction
+endclass
+
+class mnr_test_rx_loopback extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    int code_lengths[$] = '{31, 127, 31, 127};
+    int preambles[$] = '{16, 16, 64, 64};
+    int long_preamble = 0;
+    longint error_units;
+
+    void'($value$plusargs("long=%d", long_preamble));
+    if (long_preamble != 0) begin
+      code_lengths = '{31};
+      preambles = '{long_preamble};
+    end
+    env.calibrate_time(error_units);
+    foreach (code_lengths[index]) begin
+      mnr_model_pkg::mnr_model_frame frame = make_frame(code_lengths[index], preambles[index], 2);
+      logic [TIME_WIDTH-1:0] tx_stamp;
+      logic [31:0] start_counts[NUM_COUNTERS];
+      int increments[NUM_COUNTERS];
+      logic [31:0] irq;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [31:0] status;
+      logic [31:0] header;
+      longint unsigned effect;
+      longint delay;
+      longint difference;
+
+      // Transmit, then play it back
+      info($sformatf("case %0d: L %0d, N %0d", index, code_lengths[index], preambles[index]));
+      send(frame, tx_stamp);
+      delay = env.board.tx_model.frame_samples(frame) + 9000 + $urandom_range(0, 191);
+      env.adc.set_loopback(delay, 96);
+      env.adc.set_offset(0.0, 8179, 0);
+      rx_config(1024, 4112, 0);
+      env.read_counters(start_counts);
+      env.command(1 << CMD_RX_START, effect);
+      info($sformatf("receive started, delay %0d samples", delay));
+      wait_rx(delay / 3 + env.board.tx_model.frame_samples(frame) / 3 + 30000, irq);
+      if (!irq[IRQ_RX_DONE]) begin
+        error($sformatf("case %0d: RX_DONE not raised (IRQ_STATUS 0x%02h)", index, irq));
+        recover($sformatf("case %0d", index));
+        continue;
+      end
+
+      // Compare the timestamps
+      env.read(REG_RX_STATUS, status);
+      env.read(REG_RX_TS_LO, low);
+      env.read(REG_RX_TS_HI, high);
+      env.read(REG_RX_HEADER, header);
+      difference = longint'(mnr_pkg::time_diff({high[7:0], low}, tx_stamp));
+      info($sformatf("receive minus transmit %0d units, delay %0d units", difference, 64 * delay));
+      if (difference < 64 * delay - 1 || difference > 64 * delay + 1)
+        error($sformatf(
+              "case %0d: receive minus transmit %0d units, expected %0d +/- 1",
+              index,
+              difference,
+              64 * delay
+              ));
+      if (status[1:0] != 2'b11)
+        error($sformatf("case %0d: RX_STATUS 0x%02h without VALID and HEADER_OK", index, status));
+      if (header[15:0] != {2'b00, frame.cfg.tx_header[13:0]})
+        error($sformatf(
+              "case %0d: RX_HEADER 0x%04h, sent 0x%04h", index, header[15:0], frame.cfg.tx_header));
+      increments = '{default: 0};
+      env.expect_counters(start_counts, increments, $sformatf("case %0d", index));
+      clear_irq();
+      env.adc.mode = ADC_SILENT;
+    end
+  endtask
+endclass
+
+class mnr_test_rx_dump extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    int rounds = 3;
+    int ppm = 0;
+    longint error_units;
+
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("ppm=%d", ppm));
+    env.calibrate_time(error_units);
+    for (int round = 0; round < rounds; round++) begin
+      // Use long symbols for several slips
+      mnr_model_pkg::mnr_model_frame frame = (ppm == 0) ? make_frame(
+          31, 48, 1
+      ) : make_frame(
+          127, 64, 1
+      );
+      mnr_model_pkg::mnr_model_rx_result expected;
+      logic [AXI_DATA_WIDTH-1:0] words[$];
+      logic [TIME_WIDTH-1:0] tx_stamp;
+      logic [31:0] irq;
+      logic [31:0] frames;
+      longint unsigned effect;
+      longint unsigned rx_cycle;
+      longint delay;
+      longint clocks;
+      int mismatches = 0;
+      logic [31:0] start_counts[NUM_COUNTERS];
+      string moved;
+
+      // Play back with an offset from a random phase
+      send(frame, tx_stamp);
+      delay = env.board.tx_model.frame_samples(frame) + 9000 + $urandom_range(0, 2000);
+      env.adc.set_loopback(delay, 96);
+      env.adc.set_offset(real'(ppm), 8179, longint'(launch_index) + delay - $urandom_range(0, 3000
+                         ));
+      rx_config(1024, 4112, 1);
+      rx_cycle = env.sys.cycle + 400;
+      clocks = (longint'(launch_index) + delay) / 3 - longint'(rx_cycle) +
+          env.board.tx_model.frame_samples(frame) / 3;
+      info($sformatf(
+           "round %0d: %0d ppm, delay %0d samples, predicting %0d clocks", round, ppm, delay, clocks
+           ));
+      frame.cfg.rx_delayed = 1'b1;
+      frame.cfg.dump_enable = 1'b1;
+      expected = predict(frame, rx_cycle, clocks);
+      info($sformatf(
+           "model: detect in frame %0d, %0d frames accumulated, %0d skips, %0d repeats",
+           expected.detect_frame,
+           expected.frames,
+           expected.skips,
+           expected.repeats
+           ));
+      info($sformatf(
+           "model receive minus transmit %0d units, delay %0d units",
+           longint'(mnr_pkg::time_diff(
+               expected.timestamp, tx_stamp
+           )),
+           64 * delay
+           ));
+      env.read_counters(start_counts);
+      start_rx_at(rx_cycle, effect);
+      wait_rx(clocks + 40000, irq);
+      if (!irq[IRQ_RX_DONE]) begin
+        error($sformatf("round %0d: RX_DONE not raised (IRQ_STATUS 0x%02h)", round, irq));
+        recover($sformatf("round %0d", round));
+        continue;
+      end
+
+      // Compare the dump word for word
+      moved_counters(start_counts, moved);
+      info($sformatf(
+           "IRQ_STATUS 0x%02h, %0d write bursts on the bus, counted:%s",
+           irq,
+           env.memory.write_bursts,
+           moved
+           ));
+      expected.dump_words(words);
+      foreach (words[index]) begin
+        logic [63:0] seen = env.memory.read_word(dump_buffer + 64'(8 * index));
+        if (seen != words[index]) begin
+          if (mismatches < 5)
+            error($sformatf(
+                  "round %0d: dump word %0d is 0x%016h, model 0x%016h",
+                  round,
+                  index,
+                  seen,
+                  words[index]
+                  ));
+          mismatches++;
+        end
+      end
+      if (mismatches != 0) error($sformatf("round %0d: %0d dump words differ", round, mismatches));
+      env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
+      env.expect_reg(REG_RX_CARRIER_RATE, 32'(expected.carrier_rate), "RX_CARRIER_RATE");
+      clear_irq();
+      env.adc.mode = ADC_SILENT;
+    end
+  endtask
+endclass
+
+class mnr_test_rx_file extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    mnr_model_pkg::mnr_model_adc_file reader = new();
+    mnr_model_pkg::mnr_model_frame frame = new();
+    mnr_model_pkg::mnr_model_adc_clock_t stream[$];
+    mnr_model_pkg::mnr_model_rx model;
+    mnr_model_pkg::mnr_model_rx_result expected;
+    logic [AXI_DATA_WIDTH-1:0] words[$];
+    logic [31:0] code_words[8];
+    logic [31:0] irq;
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned rx_cycle;
+    longint unsigned effect;
+    longint error_units;
+    string path;
+    real truth;
+    int ratio;
+    int mismatches = 0;
+
+    // Load the channel-model stimulus
+    if (!$value$plusargs("stimulus=%s", path)) mnr_tb_log::fail("no +stimulus=FILE given");
+    if (!reader.load(path)) mnr_tb_log::fail($sformatf("stimulus %s: %s", path, reader.error));
+    reader.code(frame.code);
+    frame.cfg.code_len = CODE_LEN_WIDTH'(frame.code.size());
+    frame.cfg.pre_symbols = SYMBOL_COUNT_WIDTH'(reader.number("pre_symbols"));
+    ratio = int'(998.4e6 / reader.real_value("carrier_hz", 0) * 65536.0 + 0.5);
+    frame.cfg.clock_ratio = 16'(ratio);
+    frame.cfg.rx_delayed = 1'b1;
+    frame.cfg.dump_enable = 1'b1;
+    info($sformatf(
+         "%0d clocks, L %0d, N %0d, %s ppm, CLOCK_RATIO %0d",
+         reader.clocks.size(),
+         frame.code.size(),
+         frame.cfg.pre_symbols,
+         reader.text(
+             "ppm"
+         ),
+         ratio
+         ));
+
+    // Program the receiver and play the file from its enable
+    env.calibrate_time(error_units);
+    code_words = '{default: '0};
+    foreach (frame.code[k])
+      code_words[k/16][2*(k%16)+:2] = (frame.code[k] > 0) ? 2'd1 : (frame.code[k] < 0) ? 2'd3 : 2'd0;
+    for (int word = 0; word < 8; word++) env.write(REG_CODE0 + 12'(4 * word), code_words[word]);
+    env.write(REG_CODE_LEN, 32'(frame.cfg.code_len));
+    env.write(REG_PRE_SYMBOLS, 32'(frame.cfg.pre_symbols));
+    env.write(REG_CLOCK_RATIO, 32'(ratio));
+    rx_config(1024, 4112, 1);
+    rx_cycle = env.sys.cycle + 400;
+    foreach (reader.clocks[index]) begin
+      mnr_model_pkg::mnr_model_adc_clock_t entry = reader.clocks[index];
+      entry.time_base = env.time_at(rx_cycle + longint'(index));
+      stream.push_back(entry);
+    end
+    model = new(frame);
+    expected = model.predict_estimate(stream, frame);
+    info($sformatf(
+         "model: detect in frame %0d, %0d frames, %0d skips, %0d repeats, RMARKER 0x%010h",
+         expected.detect_frame,
+         expected.frames,
+         expected.skips,
+         expected.repeats,
+         expected.rmarker
+         ));
+    void'(env.adc.load_file(path, rx_cycle));
+    start_rx_at(rx_cycle, effect);
+    wait_rx(longint'(reader.clocks.size()) + 40000, irq);
+    if (!irq[IRQ_RX_DONE]) begin
+      error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h)", irq));
+      recover("stimulus");
+      return;
+    end
+
+    // Compare the dump and print the timestamp
+    expected.dump_words(words);
+    foreach (words[index]) begin
+      logic [63:0] seen = env.memory.read_word(dump_buffer + 64'(8 * index));
+      if (seen != words[index]) begin
+        if (mismatches < 5)
+          error($sformatf("dump word %0d is 0x%016h, model 0x%016h", index, seen, words[index]));
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) error($sformatf("%0d dump words differ", mismatches));
+    env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
+    env.read(REG_RX_TS_LO, low);
+    env.read(REG_RX_TS_HI, high);
+    truth = real'(env.time_at(rx_cycle)) + reader.real_value("rmarker_a", 0);
+    info($sformatf(
+         "RX_TS 0x%02h%08h, model 0x%010h, channel truth %0.1f",
+         high[7:0],
+         low,
+         expected.timestamp,
+         truth
+         ));
+    info($sformatf(
+         "design minus truth %0.1f units, model minus truth %0.1f units",
+         real'({high[7:0], low}) - truth,
+         real'(expected.timestamp) - truth
+         ));
+    clear_irq();
+    env.adc.mode = ADC_SILENT;
+  endtask
+endclass
+
+class mnr_test_rx_delim_limit extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 24, 0);
+    mnr_model_pkg::mnr_model_rx_result expected;
+    logic [TIME_WIDTH-1:0] tx_stamp;
+    longint error_units;
+    longint delay;
+    longint clocks;
+    int limit = -1;
+
+    env.calibrate_time(error_units);
+    send(frame, tx_stamp);
+    delay = env.board.tx_model.frame_samples(frame) + 9000;
+    env.adc.set_loopback(delay, 96);
+    env.adc.set_offset(0.0, 8179, 0);
+
+    // Find the last limit that receives
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      longint unsigned rx_cycle = env.sys.cycle + 2000;
+      clocks = (longint'(launch_index) + delay) / 3 - longint'(rx_cycle) +
+          env.board.tx_model.frame_samples(frame) / 3;
+      if (limit < 0) begin
+        for (int candidate = 0; candidate < 64 && limit < 0; candidate++) begin
+          frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(candidate);
+          expected = predict(frame, rx_cycle, clocks);
+          if (expected.confirmed) limit = candidate;
+        end
+        if (limit <= 0) begin
+          error("the model receives the delimiter at no limit below 64");
+          return;
+        end
+        info($sformatf(
+             "model: last allowed limit %0d (detect %0d, last delimiter %0d)",
+             limit,
+             expected.detect_frame,
+             expected.last_delim_frame
+             ));
+      end
+      check_limit(frame, rx_cycle, clocks, attempt == 0 ? limit : limit - 1, attempt == 0);
+    end
+  endtask
+
+  task automatic check_limit(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                             longint clocks, int limit, bit received);
+    logic [31:0] start_counts[NUM_COUNTERS];
+    logic [31:0] end_counts[NUM_COUNTERS];
+    logic [31:0] irq;
+    logic [31:0] status;
+    longint unsigned effect;
+    bit idle;
+    longint unsigned idle_cycle;
+
+    info($sformatf(
+         "RX_DELIM_LIMIT %0d, the delimiter should be %s", limit, received ? "received" : "missed"
+         ));
+    rx_config(int'(clocks / symbol_clocks(frame)) + 8, limit, 0);
+    env.read_counters(start_counts);
+    start_rx_at(rx_cycle, effect);
+    env.wait_idle(clocks + 40000, idle, idle_cycle);
+    if (!idle) begin
+      error($sformatf("limit %0d: receive never ended", limit));
+      recover($sformatf("limit %0d", limit));
+    end
+    env.read(REG_RX_STATUS, status);
+    env.read_counters(end_counts);
+    if (received) begin
+      if (!status[0])
+        error($sformatf("limit %0d: RX_STATUS 0x%02h, frame not received", limit, status));
+      if (end_counts[CNT_DELIM_TIMEOUT] != start_counts[CNT_DELIM_TIMEOUT])
+        error($sformatf("limit %0d: DELIM_TIMEOUT counted", limit));
+    end else begin
+      if (status[0]) error($sformatf("limit %0d: frame received past the limit", limit));
+      if (end_counts[CNT_DELIM_TIMEOUT] != start_counts[CNT_DELIM_TIMEOUT] + 1)
+        error($sformatf(
+              "limit %0d: DELIM_TIMEOUT +%0d, expected +1",
+              limit,
+              end_counts[CNT_DELIM_TIMEOUT] - start_counts[CNT_DELIM_TIMEOUT]
+              ));
+    end
+    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+      if (counter != CNT_DELIM_TIMEOUT && counter != CNT_RX_TIMEOUT &&
+          end_counts[counter] != start_counts[counter])
+        error($sformatf("limit %0d: %s counted", limit, mnr_tb_regmap::counter_name(counter)));
+    clear_irq();
+  endtask
+endclass
+
+class mnr_test_rx_header_error extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Loop a frame back, with one header bit inverted or none, and check the counters
+  task automatic loop_frame(int bit_index);
+    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 32, 1);
+    logic [TIME_WIDTH-1:0] tx_stamp;
+    logic [31:0] start_counts[NUM_COUNTERS];
+    int increments[NUM_COUNTERS];
+    logic [31:0] status;
+    longint unsigned effect;
+    longint delay;
+    longint first;
+    bit idle;
+    longint unsigned idle_cycle;
+    string what = (bit_index < 0) ? "clean frame" : $sformatf("header bit %0d inverted", bit_index);
+
+    send(frame, tx_stamp);
+    delay = env.board.tx_model.frame_samples(frame) + 9000;
+    env.adc.set_loopback(delay, 96);
+    env.adc.set_offset(0.0, 8179, 0);
+    env.adc.flip_first.delete();
+    env.adc.flip_last.delete();
+    if (bit_index >= 0) begin
+      first = longint'(launch_index) + env.board.tx_model.header_start(frame) +
+          longint'(bit_index) * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
+      env.adc.add_flip(first, first + HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES - 1);
+    end
+    info(what);
+
+    rx_config(1024, 4112, 0);
+    env.read_counters(start_counts);
+    env.command(1 << CMD_RX_START, effect);
+    env.wait_idle(delay / 3 + env.board.tx_model.frame_samples(frame) / 3 + 30000, idle,
+                  idle_cycle);
+    if (!idle) begin
+      error($sformatf("%s: receive never ended", what));
+      recover(what);
+    end
+    env.read(REG_RX_STATUS, status);
+    increments = '{default: 0};
+    if (bit_index < 0) begin
+      if (status[1:0] != 2'b11) error($sformatf("%s: RX_STATUS 0x%02h", what, status));
+    end else begin
+      if (status[1]) error($sformatf("%s: RX_STATUS 0x%02h claims HEADER_OK", what, status));
+      increments[CNT_HEADER_ERROR] = 1;
+    end
+    env.expect_counters(start_counts, increments, what);
+    clear_irq();
+    env.adc.flip_first.delete();
+    env.adc.flip_last.delete();
+    env.adc.mode = ADC_SILENT;
+  endtask
+
+  virtual task run();
+    longint error_units;
+    env.calibrate_time(error_units);
+
+    // Receive the frame cleanly first, so the error below is the inverted bit's
+    loop_frame(-1);
+    loop_frame($urandom_range(0, 31));
+  endtask
+endclass
+
+class mnr_test_rx_timeout extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    logic [31:0] start_counts[NUM_COUNTERS];
+    int increments[NUM_COUNTERS];
+    longint unsigned effect;
+    longint unsigned rx_cycle;
+    longint error_units;
+    longint window_end;
+    longint deadline;
+    bit idle;
+    longint unsigned idle_cycle;
+    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, 0);
+
+    // Listen to silence
+    env.calibrate_time(error_units);
+    env.load_frame(frame, 64'h1000);
+    env.adc.mode = ADC_SILENT;
+    rx_config(40, 4112, 0);
+    env.read_counters(start_counts);
+    rx_cycle = env.sys.cycle + 400;
+    start_rx_at(rx_cycle, effect);
+    window_end = longint'(rx_cycle) + symbol_clocks(frame, 40);
+    deadline   = longint'(rx_cycle) + symbol_clocks(frame, 40 + 4 * (8 + 2)) + 200;
+    env.wait_idle(deadline - longint'(env.sys.cycle), idle, idle_cycle);
+    if (!idle) begin
+      logic [31:0] status;
+      env.read(REG_STATUS, status);
+      error($sformatf("still busy at the hard deadline, clock %0d, STATUS 0x%02h", deadline, status
+            ));
+      env.wait_idle(deadline - longint'(rx_cycle), idle, idle_cycle);
+      if (idle) info($sformatf("receive ended in clock %0d", idle_cycle));
+    end else if (longint'(idle_cycle) < window_end)
+      error($sformatf(
+            "receive ended in clock %0d, before the window closed in %0d", idle_cycle, window_end));
+    else
+      info($sformatf("receive ended %0d clocks after the window", longint'(idle_cycle) - window_end
+           ));
+    increments = '{default: 0};
+    increments[CNT_RX_TIMEOUT] = 1;
+    env.expect_counters(start_counts, increments, "empty window");
+    clear_irq();
+  endtask
+endclass
+
+class mnr_test_rx_deadline extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    int window = 48;
+    int limit = 16;
+    longint error_units;
+
+    env.calibrate_time(error_units);
+    for (int before_end = 1; before_end <= 9; before_end += 4) begin
+      mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, 0);
+      logic [31:0] start_counts[NUM_COUNTERS];
+      logic [31:0] end_counts[NUM_COUNTERS];
+      longint unsigned effect;
+      longint unsigned rx_cycle;
+      longint deadline;
+      bit idle;
+      longint unsigned idle_cycle;
+      int timeouts;
+
+      // Start a preamble just before the window closes
+      env.load_frame(frame, 64'h1000);
+      rx_config(window, limit, 0);
+      rx_cycle = env.sys.cycle + 400;
+      env.adc.set_preamble(
+          frame.code,
+          3 * longint'(rx_cycle) + longint'(window - before_end) * frame.symbol_samples(), 96);
+      env.read_counters(start_counts);
+      start_rx_at(rx_cycle, effect);
+      deadline = longint'(rx_cycle) + symbol_clocks(frame, window + limit + 4 * (8 + 2)) + 200;
+      info($sformatf(
+           "preamble from %0d symbols before the window end, bound clock %0d", before_end, deadline
+           ));
+      env.wait_idle(deadline - longint'(env.sys.cycle), idle, idle_cycle);
+      if (!idle) error($sformatf("still busy at clock %0d, past the bound", env.sys.cycle));
+      env.read_counters(end_counts);
+      timeouts = int'(end_counts[CNT_RX_TIMEOUT] - start_counts[CNT_RX_TIMEOUT]) +
+          int'(end_counts[CNT_DELIM_TIMEOUT] - start_counts[CNT_DELIM_TIMEOUT]);
+      if (timeouts < 1 || timeouts > 2)
+        error($sformatf("%0d receive and delimiter timeouts counted", timeouts));
+      for (int counter = 0; counter < NUM_COUNTERS; counter++)
+      if (counter != CNT_DELIM_TIMEOUT && counter != CNT_RX_TIMEOUT &&
+            end_counts[counter] != start_counts[counter])
+        error($sformatf("%s counted", mnr_tb_regmap::counter_name(counter)));
+      env.adc.mode = ADC_SILENT;
+      clear_irq();
+    end
+  endtask
+endclass
+
+class mnr_test_seq_abort_rx extends mnr_test_rx_base;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, 0);
+    longint unsigned effect;
+    longint error_units;
+
+    env.calibrate_time(error_units);
+    env.load_frame(frame, 64'h1000);
+
+    // Abort before a delayed receive
+    info("abort while waiting for the receive start");
+    rx_config(1024, 4112, 0);
+    start_rx_at(env.sys.cycle + 100000, effect);
+    env.wait_clocks(200);
+    abort_and_check("wait for receive start");
+
+    // Abort while searching
+    info("abort while searching");
+    env.adc.mode = ADC_SILENT;
+    rx_config(1024, 4112, 0);
+    env.command(1 << CMD_RX_START, effect);
+    env.wait_clocks(3000);
+    abort_and_check("wait for preamble");
+
+    // Abort while waiting for a delimiter
+    info("abort while waiting for the delimiter");
+    env.adc.set_preamble(frame.code, 3 * longint'(env.sys.cycle), 96);
+    rx_config(1024, 4112, 0);
+    env.command(1 << CMD_RX_START, effect);
+    env.wait_clocks(symbol_clocks(frame, 40));
+    abort_and_check("wait for delimiter");
+    env.adc.mode = ADC_SILENT;
+
+    // Abort in each later receive state of a looped-back frame
+    abort_in_state(SEQ_RX_HEADER);
+    abort_in_state(SEQ_RX_PAYLOAD);
+    abort_in_state(SEQ_RX_FIRST_PATH);
+    abort_in_state(SEQ_DUMP);
+  endtask
+
+  task automatic abort_in_state(mnr_seq_state_t state);
+    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, 8);
+    logic [31:0] start_counts[NUM_COUNTERS];
+    logic [TIME_WIDTH-1:0] tx_stamp;
+    logic [31:0] status;
+    longint unsigned effect;
+    longint unsigned limit;
+    longint delay;
+
+    // Loop a frame back and poll for the state
+    send(frame, tx_stamp);
+    delay = env.board.tx_model.frame_samples(frame) + 9000;
+    env.adc.set_loopback(delay, 96);
+    env.adc.set_offset(0.0, 8179, 0);
+    rx_config(1024, 4112, 1);
+    env.read_counters(start_counts);
+    env.command(1 << CMD_RX_START, effect);
+    limit = env.sys.cycle + longint'(delay / 3) + env.board.tx_model.frame_samples(frame) / 3 +
+        20000;
+    status = '0;
+    while (env.sys.cycle < limit) begin
+      env.read(REG_STATUS, status, 1);
+      if (status[3:0] == state || !status[4]) break;
+    end
+    if (status[3:0] != state) begin
+      logic [31:0] end_counts[NUM_COUNTERS];
+      string moved = "";
+      env.read_counters(end_counts);
+      for (int counter = 0; counter < NUM_COUNTERS; counter++)
+      if (end_counts[counter] != start_counts[counter])
+        moved = {moved, " ", mnr_tb_regmap::counter_name(counter)};
+      error($sformatf("state %s never seen (STATUS 0x%02h, counted:%s)", state.name(), status, moved
+            ));
+      recover(state.name());
+      return;
+    end
+    info($sformatf("abort in %s", state.name()));
+    abort_and_check(state.name());
+    env.adc.mode = ADC_SILENT;
+  endtask
+endclass

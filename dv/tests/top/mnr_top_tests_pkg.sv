@@ -1,0 +1,129 @@
+// Menorca-UWB top-level tests
+
+package mnr_top_tests_pkg;
+  import mnr_pkg::*;
+  import mnr_tb_pkg::*;
+
+  `include "mnr_test_registers.svh"
+  `include "mnr_test_reset.svh"
+  `include "mnr_test_tx.svh"
+  `include "mnr_test_sequencer.svh"
+  `include "mnr_test_rx.svh"
+
+  // Create a test by name
+  function automatic mnr_tb_test create_test(string name, mnr_tb_env env);
+    mnr_test_reg_reset reg_reset;
+    mnr_test_reg_access reg_access;
+    mnr_test_reg_side_effects reg_side_effects;
+    mnr_test_reset_first_access reset_first_access;
+    mnr_test_reset_axil reset_axil;
+    mnr_test_reset_tx reset_tx;
+    mnr_test_reset_dma reset_dma;
+    mnr_test_tx_frames tx_frames;
+    mnr_test_tx_lanes tx_lanes;
+    mnr_test_tx_late tx_late;
+    mnr_test_tx_underrun tx_underrun;
+    mnr_test_seq_abort seq_abort;
+    mnr_test_seq_busy seq_busy;
+    mnr_test_dma_stall dma_stall;
+    mnr_test_seq_abort_rx seq_abort_rx;
+    mnr_test_rx_loopback rx_loopback;
+    mnr_test_rx_dump rx_dump;
+    mnr_test_rx_file rx_file;
+    mnr_test_rx_delim_limit rx_delim_limit;
+    mnr_test_rx_header_error rx_header_error;
+    mnr_test_rx_timeout rx_timeout;
+    mnr_test_rx_deadline rx_deadline;
+    case (name)
+      "reg_reset": begin
+        reg_reset = new(name, env);
+        return reg_reset;
+      end
+      "reg_access": begin
+        reg_access = new(name, env);
+        return reg_access;
+      end
+      "reg_side_effects": begin
+        reg_side_effects = new(name, env);
+        return reg_side_effects;
+      end
+      "reset_first_access": begin
+        reset_first_access = new(name, env);
+        return reset_first_access;
+      end
+      "reset_axil": begin
+        reset_axil = new(name, env);
+        return reset_axil;
+      end
+      "reset_tx": begin
+        reset_tx = new(name, env);
+        return reset_tx;
+      end
+      "reset_dma": begin
+        reset_dma = new(name, env);
+        return reset_dma;
+      end
+      "tx_frames": begin
+        tx_frames = new(name, env);
+        return tx_frames;
+      end
+      "tx_lanes": begin
+        tx_lanes = new(name, env);
+        return tx_lanes;
+      end
+      "tx_late": begin
+        tx_late = new(name, env);
+        return tx_late;
+      end
+      "tx_underrun": begin
+        tx_underrun = new(name, env);
+        return tx_underrun;
+      end
+      "seq_abort": begin
+        seq_abort = new(name, env);
+        return seq_abort;
+      end
+      "seq_busy": begin
+        seq_busy = new(name, env);
+        return seq_busy;
+      end
+      "dma_stall": begin
+        dma_stall = new(name, env);
+        return dma_stall;
+      end
+      "seq_abort_rx": begin
+        seq_abort_rx = new(name, env);
+        return seq_abort_rx;
+      end
+      "rx_loopback": begin
+        rx_loopback = new(name, env);
+        return rx_loopback;
+      end
+      "rx_dump": begin
+        rx_dump = new(name, env);
+        return rx_dump;
+      end
+      "rx_file": begin
+        rx_file = new(name, env);
+        return rx_file;
+      end
+      "rx_delim_limit": begin
+        rx_delim_limit = new(name, env);
+        return rx_delim_limit;
+      end
+      "rx_header_error": begin
+        rx_header_error = new(name, env);
+        return rx_header_error;
+      end
+      "rx_timeout": begin
+        rx_timeout = new(name, env);
+        return rx_timeout;
+      end
+      "rx_deadline": begin
+        rx_deadline = new(name, env);
+        return rx_deadline;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage

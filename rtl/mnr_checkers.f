@@ -1,0 +1,27 @@
+rtl/checkers/mnr_dma_chk.sv
+rtl/checkers/mnr_dma_fifo_chk.sv
+rtl/checkers/mnr_dma_read_chk.sv
+rtl/checkers/mnr_dma_tags_chk.sv
+rtl/checkers/mnr_dma_write_chk.sv
+rtl/checkers/mnr_dma_write_client_chk.sv
+rtl/checkers/mnr_regs_chk.sv
+rtl/checkers/mnr_rf_ctrl_chk.sv
+rtl/checkers/mnr_rx_acq_chk.sv
+rtl/checkers/mnr_rx_cond_chk.sv
+rtl/checkers/mnr_rx_corr_chk.sv
+rtl/checkers/mnr_rx_corr_label_chk.sv
+rtl/checkers/mnr_rx_ctrl_chk.sv
+rtl/checkers/mnr_rx_delim_chk.sv
+rtl/checkers/mnr_rx_derot_chk.sv
+rtl/checkers/mnr_rx_dump_chk.sv
+rtl/checkers/mnr_rx_engine_chk.sv
+rtl/checkers/mnr_rx_engine_read_chk.sv
+rtl/checkers/mnr_rx_fp_chk.sv
+rtl/checkers/mnr_rx_front_chk.sv
+rtl/checkers/mnr_rx_header_chk.sv
+rtl/checkers/mnr_rx_label_chk.sv
+rtl/checkers/mnr_sequencer_chk.sv
+rtl/checkers/mnr_timebase_chk.sv
+rtl/checkers/mnr_tx_builder_chk.sv
+rtl/checkers/mnr_tx_chk.sv
+rtl/checkers/mnr_tx_shaper_chk.sv

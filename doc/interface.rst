@@ -434,6 +434,10 @@ periods for the delimiter, receives the header and the payload, runs the first
 path search and, with OP_CTRL.DUMP_ENABLE set, dumps the estimates. RX_DONE is
 raised at the end, after the dump.
 
+DUMP_ADDR, RX_BUF_ADDR and TX_BUF_ADDR must be multiples of 8. Their low three
+bits are stored and read back, but the DMA master ignores them and starts at the
+address rounded down to a multiple of 8.
+
 The dump writes 64-bit words to DUMP_ADDR: antenna 0's preamble estimate (8L
 taps), antenna 1's preamble estimate, then antenna 0's and antenna 1's
 sequence estimates (128 taps each, zero for a frame without a sequence). Each

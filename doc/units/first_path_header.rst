@@ -384,8 +384,8 @@ Known limits
 - The angle is not bit-exact against a reference model, because the
   specification does not fix the CORDIC.
 - An abort stops the unit, but the engine's read stream stays active until it
-  has delivered its last word. The receive controller must drain or restart
-  it before the next reception.
+  has delivered its last word. The receive controller keeps the engines in
+  ENGINE_READ until the next receive enable, which ends the stream.
 - The least-squares fit of the pulse shape and the sequence check are not part
   of this release.
 - Synthesis and timing of these units have not been run.

@@ -41,7 +41,7 @@ expects eng_ctl_frame to follow them.
      - ENGINE_ESTIMATE, with write set when frame g - 1 is dead.
        ENGINE_IDLE while a delimiter candidate is pending.
    * - Finished
-     - ENGINE_READ
+     - ENGINE_READ, also after seq_rx_enable falls, until the next enable
    * - Stopped, idle
      - ENGINE_IDLE
 
@@ -90,6 +90,11 @@ decisions in order. The detection counts when frame b is not dead
 (ctl_acq_accept). An accepted detection pulses acq_front_rate_load and
 acq_front_jump together and raises the detect event. A negative decision
 leaves the blocks running.
+
+The detector latency is fixed. acq_front_rate_load pulses exactly 33 clocks
+after the clock of the last stream entry (eng_acq_valid_p5) of the detecting
+frame, whatever the code length and the lane of that entry. The rates and the
+jump then reach the front end labels LOAD_CLOCKS = 5 clocks later.
 
 The receive window covers frames 0 to RX_WINDOW - 1. The window closes, with
 the window_closed event, as soon as the next frame to hand out is at least
@@ -347,6 +352,26 @@ positive decisions on the +1 positions of the pattern and zeros elsewhere
 passes the threshold, because zeros add nothing to Q. The specification's rule
 is met, so this is a weakness of the rule and not a fault of the unit.
 
-The units have not yet been run with the real front end and engines, because
-the engine does not yet send records in frames it does not accumulate. No
-synthesis or timing run has been made.
+Receive results
+---------------
+
+The receive path top (mnr_rx) collects the results for the sequencer. The
+first-path search normally ends long before the header, and the register file
+takes the whole result on its valid bit. You therefore get one valid pulse,
+together with the fp_done event, in the later of the two clocks in which the
+first-path result and the header result are done. The header fields and
+header_ok are presented in the clock of header_done as well. A receive that
+ends before both are done publishes no result.
+
+The dump unit is aborted by seq_dma_abort, which the sequencer pulses for a
+failed or aborted operation, so a dump cut by a bus timeout or an ABORT leaves
+the unit idle for the next one. The first-path unit and the header demodulator
+are aborted when seq_rx_enable falls.
+
+Whole receive path
+------------------
+
+The units have been run together at the top level by dv/unit/top_smoke, a
+noiseless DAC to ADC loopback of L = 31 and L = 127 frames with N = 64 and
+P = 0. It measured the detector latency given above.
+No synthesis or timing run has been made.

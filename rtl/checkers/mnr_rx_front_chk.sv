@@ -24,15 +24,19 @@ module mnr_rx_front_chk
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  // Samples and labels aligned
+  // Valid samples carry labels, and settled samples keep theirs
   for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : g_antenna
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
       valid_aligned :
-      assert property (front_corr_lanes_p9[antenna].valid[lane] ==
+      assert property (front_corr_lanes_p9[antenna].valid[lane] |->
                        front_corr_label_p9.lane[lane].valid)
-      else $error("antenna %0d lane %0d valid differs from its label", antenna, lane);
+      else $error("antenna %0d lane %0d valid without a label", antenna, lane);
     end
   end
+
+  labels_together :
+  assert property (front_corr_label_p9.lane[0].valid == front_corr_label_p9.lane[NUM_LANES-1].valid)
+  else $error("lanes of one clock differ in label valid");
 
   // Jump timing
   jump_delay :

@@ -112,7 +112,7 @@ module mnr_regs
       fp_window: TAP_WIDTH'(64),
       fp_noise_offset: TAP_WIDTH'(256),
       fp_noise_factor: 8'd64,
-      fp_peak_fraction: 8'd32,
+      fp_peak_fraction: 8'd128,
       tamper_late_taps: 8'd4,
       tamper_early_taps: 8'd4,
       tamper_power_fraction: 8'd64,

@@ -17,6 +17,7 @@ module mnr_rx
     input  logic           seq_rx_enable,
     input  logic           seq_rx_reacquire,
     input  logic           seq_rx_dump_start,
+    input  logic           seq_rx_abort,
     output mnr_rx_event_t  rx_seq_event,
     output mnr_rx_result_t rx_seq_result,
     output logic           rx_seq_dump_done,
@@ -226,21 +227,21 @@ module mnr_rx
   assign receive_stop = !seq_rx_enable;
 
   mnr_rx_fp u_fp (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cfg                (cfg),
-      .ctl_fp_start       (delim_ctl_event.confirm),
-      .ctl_fp_abort       (receive_stop),
-      .ctl_fp_rmarker     (delim_ctl_event.rmarker),
-      .fp_eng_read_start  (fp_read_start),
-      .eng_fp_read_valid  (eng_read_valid),
-      .eng_fp_read_tap    (eng_read_tap),
-      .eng_fp_read_word   (eng_read_word),
-      .fp_eng_read_ready  (fp_read_ready),
-      .fp_hdr_weight_load (fp_hdr_weight_load),
-      .fp_hdr_weight      (fp_hdr_weight),
-      .fp_ctl_busy        (fp_busy),
-      .fp_ctl_result      (fp_result)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .ctl_fp_start      (delim_ctl_event.confirm),
+      .ctl_fp_abort      (receive_stop),
+      .ctl_fp_rmarker    (delim_ctl_event.rmarker),
+      .fp_eng_read_start (fp_read_start),
+      .eng_fp_read_valid (eng_read_valid),
+      .eng_fp_read_tap   (eng_read_tap),
+      .eng_fp_read_word  (eng_read_word),
+      .fp_eng_read_ready (fp_read_ready),
+      .fp_hdr_weight_load(fp_hdr_weight_load),
+      .fp_hdr_weight     (fp_hdr_weight),
+      .fp_ctl_busy       (fp_busy),
+      .fp_ctl_result     (fp_result)
   );
 
   // Header demodulator
@@ -273,7 +274,7 @@ module mnr_rx
       .rst_n              (rst_n),
       .cfg                (cfg),
       .ctl_dump_start     (seq_rx_dump_start),
-      .ctl_dump_abort     (1'b0),
+      .ctl_dump_abort     (seq_rx_abort),
       .dump_ctl_busy      (),
       .dump_ctl_done      (rx_seq_dump_done),
       .dump_eng_read_start(dump_read_start),
@@ -288,10 +289,11 @@ module mnr_rx
 
   // Share the engines' read port, first path before dump
   assign read_ctl_request = fp_read_start || dump_read_start;
-  assign read_eng_ready = fp_busy ? fp_read_ready : dump_read_ready;
+  assign read_eng_ready   = fp_busy ? fp_read_ready : dump_read_ready;
 
   // Collect events and results
   logic header_length_ok;
+  logic result_valid;
 
   assign header_length_ok = {1'b0, hdr_result.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <= cfg.rx_buf_len;
 
@@ -299,13 +301,15 @@ module mnr_rx
     rx_seq_event = ctl_seq_event;
     rx_seq_event.header_done = hdr_result.done;
     rx_seq_event.header_ok = hdr_result.done && hdr_result.crc_ok && header_length_ok;
-    rx_seq_event.fp_done = fp_result.done;
+    rx_seq_event.fp_done = result_valid;
   end
 
-  // Hold the results that arrive before the first path
+  // Hold the early results
   logic enable_q;
   logic [HEADER_FIELD_BITS-1:0] header_q;
   logic header_ok_q;
+  logic header_seen_q;
+  logic fp_seen_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] frames_q;
   logic [RateWidth-1:0] carrier_rate_q;
 
@@ -321,17 +325,25 @@ module mnr_rx
     if (!rst_n) begin
       header_q <= '0;
       header_ok_q <= 1'b0;
+      header_seen_q <= 1'b0;
+      fp_seen_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else if (seq_rx_enable && !enable_q) begin
       header_q <= '0;
       header_ok_q <= 1'b0;
+      header_seen_q <= 1'b0;
+      fp_seen_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else begin
       if (hdr_result.done) begin
         header_q <= hdr_result.fields;
         header_ok_q <= rx_seq_event.header_ok;
+        header_seen_q <= 1'b1;
+      end
+      if (fp_result.done) begin
+        fp_seen_q <= 1'b1;
       end
       if (delim_ctl_event.confirm) begin
         frames_q <= ctl_seq_frames;
@@ -342,10 +354,15 @@ module mnr_rx
     end
   end
 
-  // Present the result with the first-path pulse, the header with its own
+  // Publish only when both the first path and the header are done. The
+  // registers take the whole result on the valid pulse, and the first path
+  // normally ends long before the header.
+  assign result_valid = (fp_result.done && (header_seen_q || hdr_result.done)) ||
+      (hdr_result.done && fp_seen_q);
+
   always_comb begin
     rx_seq_result = '0;
-    rx_seq_result.valid = fp_result.done;
+    rx_seq_result.valid = result_valid;
     rx_seq_result.header_ok = hdr_result.done ? rx_seq_event.header_ok : header_ok_q;
     rx_seq_result.header = hdr_result.done ? hdr_result.fields : header_q;
     rx_seq_result.timestamp = fp_result.timestamp;

@@ -355,7 +355,11 @@ module mnr_rx_ctrl
     if (!rst_n) begin
       state_q <= CTL_IDLE;
     end else if (!seq_rx_enable) begin
-      state_q <= CTL_IDLE;
+      // Keep ENGINE_READ after the enable falls, because the dump still reads
+      // the engines then. The next enable ends the read.
+      if (state_q != CTL_FINISHED) begin
+        state_q <= CTL_IDLE;
+      end
     end else if (enable_rise || (seq_rx_reacquire && state_q != CTL_IDLE)) begin
       state_q <= CTL_ACQUIRE;
     end else begin

@@ -48,16 +48,14 @@ module mnr_rx_front
 
   localparam int LABEL_INPUT = FRONT_LATENCY - LABEL_LATENCY;
 
-  // Delay the enable and valid levels to the derotator and labels
-  logic [LABEL_INPUT:1] enable_pipe_q, valid_pipe_q;
+  // Delay the enable level to the derotator and labels
+  logic [LABEL_INPUT:1] enable_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_pipe_q <= '0;
-      valid_pipe_q  <= '0;
     end else begin
       enable_pipe_q <= {enable_pipe_q[LABEL_INPUT-1:1], ctl_front_enable_p0};
-      valid_pipe_q  <= {valid_pipe_q[LABEL_INPUT-1:1], ctl_front_enable_p0 && !rf_front_settle_p0};
     end
   end
 
@@ -105,7 +103,7 @@ module mnr_rx_front
       .cfg                       (cfg),
       .seq_label_time_p0         (seq_front_time_p0),
       .front_label_enable_p0     (enable_pipe_q[LABEL_INPUT]),
-      .front_label_valid_p0      (valid_pipe_q[LABEL_INPUT]),
+      .front_label_valid_p0      (enable_pipe_q[LABEL_INPUT]),
       .trk_label_rate_load_p0    (trk_front_clock_load_p0),
       .trk_label_rate_p0         (trk_front_clock_rate_p0),
       .trk_label_jump_p0         (trk_front_jump_p0),

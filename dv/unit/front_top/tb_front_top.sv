@@ -202,7 +202,7 @@ module tb_front_top;
         label_expected.jump = jump_due[slot];
       end
       for (int i = 0; i < 3; i++) begin
-        label_expected.lane[i].valid = !settle_at[port_slot];
+        label_expected.lane[i].valid = 1'b1;
         label_expected.lane[i].repeat_tap = i == 0 && repeat_lane;
         label_expected.lane[i].frame = FRAME_WIDTH'(frame[i]);
         label_expected.lane[i].tap = TAP_WIDTH'(tap[i]);

@@ -1,0 +1,674 @@
+// Top-level loopback smoke test
+
+module mnr_top_smoke_tb;
+  import mnr_pkg::*;
+
+  localparam string TestName = "top_smoke";
+  localparam int AxiAddrWidth = 40;
+  localparam longint WatchdogCycles = 1_500_000;
+  localparam int HistoryBits = 18;
+  localparam int HistorySamples = 1 << HistoryBits;
+  localparam int PreambleSymbols = 64;
+  localparam int HeaderMessage = 9;
+  localparam int PrefTap = 64;
+  localparam int RxWindow = 1024;
+  localparam int RxDelimLimit = 4112;
+  localparam int PayloadErrorIndex = 3;
+  localparam longint TxDoneClocks = 60_000;
+  localparam longint RxDoneClocks = 200_000;
+  localparam logic [63:0] DumpAddress = 64'h0002_0000;
+  localparam logic [63:0] RxBufferAddress = 64'h0001_0000;
+  localparam logic [63:0] TxBufferAddress = 64'h0000_1000;
+
+  // Clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #2 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Design ports
+  mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] adc_sample;
+  mnr_iq8_t [NUM_LANES-1:0] dac_sample;
+  logic dac_enable;
+  logic rf_valid;
+  logic rf_ready;
+  logic [RF_GAIN_WIDTH-1:0] rf_gain;
+  logic [1:0] rf_mode;
+
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [AXIL_ADDR_WIDTH-1:0] s_axil_awaddr = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [AXIL_ADDR_WIDTH-1:0] s_axil_araddr = '0;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  logic [AXIL_DATA_WIDTH-1:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [AXI_ID_WIDTH-1:0] m_axi_awid;
+  logic [AxiAddrWidth-1:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [AXI_DATA_WIDTH-1:0] m_axi_wdata;
+  logic [7:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [AXI_ID_WIDTH-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [AXI_ID_WIDTH-1:0] m_axi_arid;
+  logic [AxiAddrWidth-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [AXI_ID_WIDTH-1:0] m_axi_rid;
+  logic [AXI_DATA_WIDTH-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic host_irq;
+
+  mnr_top #(
+      .AXI_ADDR_WIDTH(AxiAddrWidth)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .adc_mnr_sample(adc_sample),
+      .mnr_dac_sample(dac_sample),
+      .mnr_dac_enable(dac_enable),
+      .mnr_rf_valid  (rf_valid),
+      .rf_mnr_ready  (rf_ready),
+      .mnr_rf_gain   (rf_gain),
+      .mnr_rf_mode   (rf_mode),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .mnr_host_irq  (host_irq)
+  );
+
+  // Verdict
+  int error_count = 0;
+  string first_error = "";
+
+  function automatic void note(string message);
+    $display("[%0d] %s: %s", cycle, TestName, message);
+  endfunction
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED %s: %s", TestName, reason);
+    $fatal(1, "test failed");
+  endfunction
+
+  function automatic void error(string message);
+    $display("[%0d] %s: ERROR %s", cycle, TestName, message);
+    if (error_count == 0) first_error = message;
+    error_count++;
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle >= WatchdogCycles) fail($sformatf("watchdog expired after %0d clocks", cycle));
+  end
+
+  // Print receive events with +trace, and engine frames with +frames too
+  bit trace = 0;
+  mnr_seq_state_t state_q = SEQ_IDLE;
+
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (u_dut.seq_regs_state != state_q)
+        note($sformatf("sequencer %s", u_dut.seq_regs_state.name()));
+      state_q <= u_dut.seq_regs_state;
+      if (u_dut.u_rx.acq_ctl_done)
+        note($sformatf(
+             "acquisition decision detect %0d tap %0d frame %0d angle 0x%04h magnitude %0d",
+             u_dut.u_rx.acq_ctl_result.detect,
+             u_dut.u_rx.acq_ctl_result.peak_tap,
+             u_dut.u_rx.acq_ctl_result.frame,
+             u_dut.u_rx.acq_ctl_result.angle,
+             u_dut.u_rx.acq_ctl_result.peak_magnitude
+             ));
+      if (u_dut.u_rx.acq_front_rate_load)
+        note($sformatf(
+             "rate load carrier %0d clock %0d jump %0d",
+             $signed(
+                 u_dut.u_rx.acq_front_carrier_rate
+             ),
+             $signed(
+                 u_dut.u_rx.acq_front_clock_rate
+             ),
+             u_dut.u_rx.acq_front_jump_offset
+             ));
+      if ($test$plusargs("frames") && u_dut.u_rx.eng_ctl_frame_start[0])
+        note($sformatf(
+             "engine frame %0d target %0d mode %s write %0d stream %0d",
+             u_dut.u_rx.eng_ctl_frame[0],
+             u_dut.u_rx.u_ctrl.target_frame_q,
+             u_dut.u_rx.ctl_eng_mode.name(),
+             u_dut.u_rx.ctl_eng_write,
+             u_dut.u_rx.ctl_eng_stream
+             ));
+      if (u_dut.u_rx.delim_ctl_decision)
+        note($sformatf("delimiter decision frame %0d", u_dut.u_rx.delim_ctl_decision_frame));
+      if (u_dut.u_rx.delim_ctl_event.candidate || u_dut.u_rx.delim_ctl_event.confirm ||
+          u_dut.u_rx.delim_ctl_event.reject)
+        note($sformatf(
+             "delimiter candidate %0d confirm %0d reject %0d last frame %0d rmarker 0x%010h",
+             u_dut.u_rx.delim_ctl_event.candidate,
+             u_dut.u_rx.delim_ctl_event.confirm,
+             u_dut.u_rx.delim_ctl_event.reject,
+             u_dut.u_rx.delim_ctl_event.last_frame,
+             u_dut.u_rx.delim_ctl_event.rmarker
+             ));
+      if (u_dut.u_rx.rx_seq_event != '0) note($sformatf("events %b", u_dut.u_rx.rx_seq_event));
+      if (u_dut.u_rx.fp_hdr_weight_load) note($sformatf("weights %p", u_dut.u_rx.fp_hdr_weight));
+      if (u_dut.u_rx.u_header.hdr_ctl_soft_valid)
+        note($sformatf("header soft %0d", u_dut.u_rx.u_header.hdr_ctl_soft));
+      if (u_dut.u_rx.hdr_result.done)
+        note($sformatf(
+             "header done crc %0d fields 0x%04h fault %0d",
+             u_dut.u_rx.hdr_result.crc_ok,
+             u_dut.u_rx.hdr_result.fields,
+             u_dut.u_rx.u_header.hdr_ctl_fault
+             ));
+      if (u_dut.u_rx.fp_result.done)
+        note($sformatf(
+             "first path tap %0d fraction 0x%02h peak tap %0d peak %0d noise %0d",
+             u_dut.u_rx.fp_result.tap,
+             u_dut.u_rx.fp_result.fraction,
+             u_dut.u_rx.fp_result.peak_tap,
+             u_dut.u_rx.fp_result.peak_power,
+             u_dut.u_rx.fp_result.noise_power
+             ));
+      if (u_dut.seq_regs_events != '0) note($sformatf("counted %b", u_dut.seq_regs_events));
+    end
+  end
+
+  // Measure the detector latency from the last stream entry to the rate load
+  longint unsigned last_entry_cycle = 0;
+  logic [NUM_LANES-1:0] last_entry_lanes = '0;
+
+  always @(posedge clk) begin
+    if (|u_dut.u_rx.eng_acq_valid[0]) begin
+      last_entry_cycle <= cycle;
+      last_entry_lanes <= u_dut.u_rx.eng_acq_valid[0];
+    end
+    if (u_dut.u_rx.acq_front_rate_load)
+      note($sformatf(
+           "rate load %0d clocks after the last stream entry (lanes %b)",
+           cycle - last_entry_cycle,
+           last_entry_lanes
+           ));
+  end
+
+  // RF port answers at once
+  assign rf_ready = 1'b1;
+
+  // DAC to ADC loopback, D samples late on both antennas
+  mnr_iq8_t dac_history[HistorySamples];
+  int unsigned loop_delay = 3;
+
+  initial begin
+    foreach (dac_history[index]) dac_history[index] = '0;
+    adc_sample = '0;
+  end
+
+  always @(posedge clk) begin
+    longint unsigned next_index;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      dac_history[(3*cycle+lane)%HistorySamples] = dac_sample[lane];
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      next_index = 3 * (cycle + 1) + lane;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        adc_sample[antenna][lane] <= (next_index >= loop_delay) ?
+            dac_history[(next_index - loop_delay) % HistorySamples] : '0;
+      end
+    end
+  end
+
+  // AXI4 memory, always ready
+  logic [AXI_DATA_WIDTH-1:0] memory[longint unsigned];
+  logic [AxiAddrWidth-1:0] write_address = '0;
+  logic [AXI_ID_WIDTH-1:0] write_id = '0;
+  bit write_open = 0;
+  logic [AXI_ID_WIDTH-1:0] response_ids[$];
+  logic [AxiAddrWidth-1:0] read_address[$];
+  logic [AXI_ID_WIDTH-1:0] read_id[$];
+  int read_beats[$];
+  int dump_words = 0;
+
+  assign m_axi_awready = !write_open;
+  assign m_axi_wready  = write_open;
+  assign m_axi_arready = 1'b1;
+  assign m_axi_bresp   = 2'b00;
+  assign m_axi_rresp   = 2'b00;
+
+  initial begin
+    m_axi_bvalid = 1'b0;
+    m_axi_bid = '0;
+    m_axi_rvalid = 1'b0;
+    m_axi_rid = '0;
+    m_axi_rdata = '0;
+    m_axi_rlast = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    // Take a write address, then its beats
+    if (m_axi_awvalid && m_axi_awready) begin
+      write_address <= m_axi_awaddr;
+      write_id <= m_axi_awid;
+      write_open <= 1;
+    end
+    if (m_axi_wvalid && m_axi_wready) begin
+      memory[longint'(write_address)>>3] = m_axi_wdata;
+      if (write_address >= AxiAddrWidth'(DumpAddress)) dump_words++;
+      write_address <= write_address + AxiAddrWidth'(8);
+      if (m_axi_wlast) begin
+        write_open <= 0;
+        response_ids.push_back(write_id);
+      end
+    end
+
+    // Answer writes in order
+    if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
+    if ((!m_axi_bvalid || m_axi_bready) && response_ids.size() != 0) begin
+      m_axi_bvalid <= 1'b1;
+      m_axi_bid <= response_ids.pop_front();
+    end
+
+    // Queue reads and return their beats
+    if (m_axi_arvalid && m_axi_arready) begin
+      read_address.push_back(m_axi_araddr);
+      read_id.push_back(m_axi_arid);
+      read_beats.push_back(int'(m_axi_arlen) + 1);
+    end
+    if (!m_axi_rvalid || m_axi_rready) begin
+      if (read_beats.size() != 0) begin
+        longint unsigned word_index = longint'(read_address[0]) >> 3;
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid <= read_id[0];
+        m_axi_rdata <= memory.exists(word_index) ? memory[word_index] : '0;
+        m_axi_rlast <= read_beats[0] == 1;
+        read_address[0] = read_address[0] + AxiAddrWidth'(8);
+        read_beats[0]   = read_beats[0] - 1;
+        if (read_beats[0] == 0) begin
+          void'(read_address.pop_front());
+          void'(read_id.pop_front());
+          void'(read_beats.pop_front());
+        end
+      end else begin
+        m_axi_rvalid <= 1'b0;
+        m_axi_rlast  <= 1'b0;
+      end
+    end
+  end
+
+  // AXI4-Lite access
+  task automatic write_register(input logic [11:0] address, input logic [31:0] data);
+    bit address_open = 1;
+    bit data_open = 1;
+    s_axil_awaddr  <= address;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= data;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_wvalid  <= 1'b1;
+    while (address_open || data_open) begin
+      @(posedge clk);
+      if (address_open && s_axil_awready) begin
+        address_open = 0;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (data_open && s_axil_wready) begin
+        data_open = 0;
+        s_axil_wvalid <= 1'b0;
+      end
+    end
+    s_axil_bready <= 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    s_axil_bready <= 1'b0;
+    if (s_axil_bresp != 2'b00)
+      error($sformatf("write of 0x%03h answered %0d", address, s_axil_bresp));
+  endtask
+
+  task automatic read_register(input logic [11:0] address, output logic [31:0] data);
+    s_axil_araddr  <= address;
+    s_axil_arvalid <= 1'b1;
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= 1'b1;
+    do @(posedge clk); while (!s_axil_rvalid);
+    s_axil_rready <= 1'b0;
+    data = s_axil_rdata;
+    if (s_axil_rresp != 2'b00)
+      error($sformatf("read of 0x%03h answered %0d", address, s_axil_rresp));
+  endtask
+
+  // Wait for interrupt bits, then clear them
+  task automatic wait_irq(input logic [31:0] bits, input longint clocks,
+                          output logic [31:0] status);
+    longint unsigned limit = cycle + clocks;
+    status = '0;
+    while ((status & bits) == 0 && cycle < limit) begin
+      repeat (64) @(posedge clk);
+      read_register(REG_IRQ_STATUS, status);
+    end
+    write_register(REG_IRQ_STATUS, status);
+  endtask
+
+  // Maximal-length code of L = 31 or 127 as +1 and -1 elements
+  function automatic logic [2*CODE_LEN_MAX-1:0] m_sequence(input int length);
+    logic [6:0] state = 7'h01;
+    logic [2*CODE_LEN_MAX-1:0] code = '0;
+    for (int element = 0; element < length; element++) begin
+      logic feedback;
+      code[2*element+:2] = state[0] ? CODE_MINUS : CODE_PLUS;
+      if (length == 31) begin
+        feedback = state[0] ^ state[3];
+        state = {2'b00, feedback, state[4:1]};
+      end else begin
+        feedback = state[0] ^ state[1];
+        state = {feedback, state[6:1]};
+      end
+    end
+    return code;
+  endfunction
+
+  int delim_limit = RxDelimLimit;
+  int acq_threshold = 'h1_0000;
+
+  // Load the code and the receive settings
+  task automatic configure(input int length, input bit dump);
+    logic [2*CODE_LEN_MAX-1:0] code = m_sequence(length);
+    for (int word = 0; word < 8; word++) begin
+      write_register(REG_CODE0 + 12'(4 * word), code[32*word+:32]);
+    end
+    write_register(REG_CODE_LEN, 32'(length));
+    write_register(REG_PRE_SYMBOLS, 32'(PreambleSymbols));
+    write_register(REG_STS_PULSES, 32'd0);
+    write_register(REG_TX_HEADER, 32'(HeaderMessage << PAYLOAD_LENGTH_WIDTH));
+    write_register(REG_OP_CTRL, dump ? 32'h4 : 32'h0);
+    write_register(REG_P_REF, 32'(PrefTap));
+    write_register(REG_RX_WINDOW, 32'(RxWindow));
+    write_register(REG_RX_DELIM_LIMIT, 32'(delim_limit));
+    // Shift the acquisition input so that a clean L = 127 peak stays below
+    // the 9-bit limit, or the peak ties with its neighbour
+    write_register(REG_ACQ_CONFIG, (length == 31) ? 32'h0000_0408 : 32'h0000_0508);
+    write_register(REG_ACQ_THRESHOLD, 32'(acq_threshold));
+    write_register(REG_DELIM_CONFIG, (length == 31) ? 32'h0000_A006 : 32'h0000_A008);
+    write_register(REG_RAKE_SHIFT, (length == 31) ? 32'd10 : 32'd12);
+    write_register(REG_FP_CONFIG, 32'h0040_0508);
+    write_register(REG_FP_NOISE_OFFSET, 32'd100);
+    write_register(REG_IRQ_ENABLE, 32'h3B);
+    write_register(REG_DUMP_ADDR_LO, DumpAddress[31:0]);
+    write_register(REG_DUMP_ADDR_HI, DumpAddress[63:32]);
+    write_register(REG_RX_BUF_ADDR_LO, RxBufferAddress[31:0]);
+    write_register(REG_RX_BUF_ADDR_HI, RxBufferAddress[63:32]);
+    write_register(REG_TX_BUF_ADDR_LO, TxBufferAddress[31:0]);
+    write_register(REG_TX_BUF_ADDR_HI, TxBufferAddress[63:32]);
+  endtask
+
+  // Check the dumped peak taps. The delimiter symbols cancel, so each antenna
+  // holds F - 8 noiseless preamble peaks of L x 63 on tap P_REF.
+  task automatic check_dump(input int length, input logic [31:0] frames);
+    longint expected = (longint'(frames) - DELIM_SYMBOLS) * length * 63;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      longint unsigned word_index = (longint'(DumpAddress) >> 3) + antenna * 8 * length + PrefTap;
+      logic [63:0] word = memory.exists(word_index) ? memory[word_index] : '1;
+      if (longint'($signed(word[31:0])) != expected || word[63:32] != '0)
+        error($sformatf(
+              "L %0d: antenna %0d dump word of tap %0d is 0x%016h, expected I %0d and Q 0",
+              length,
+              antenna,
+              PrefTap,
+              word,
+              expected
+              ));
+    end
+  endtask
+
+  // Read every event counter
+  task automatic read_counters(output logic [31:0] counts[NUM_COUNTERS]);
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      read_register(REG_COUNTER0 + 12'(4 * index), counts[index]);
+    end
+  endtask
+
+  // Send one frame, play it back D samples later and check the receive
+  task automatic run_case(input int length, input int delay_extra, input bit dump);
+    longint frame_samples = 8 * length * (PreambleSymbols + 12) + 32_768 + 256 * 22 + 7;
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] rx_status;
+    logic [31:0] header;
+    logic [31:0] first_path;
+    logic [31:0] frames;
+    logic [31:0] angle;
+    logic [TIME_WIDTH-1:0] tx_stamp;
+    logic [TIME_WIDTH-1:0] rx_stamp;
+    longint difference;
+    longint expected;
+    int errors_before = error_count;
+    logic [31:0] counts_before[NUM_COUNTERS];
+    logic [31:0] counts_after[NUM_COUNTERS];
+    dump_words = 0;
+
+    // Choose a delay past the end of the frame
+    loop_delay = int'(frame_samples) + 3_000 + delay_extra;
+    expected   = 64 * longint'(loop_delay);
+    note($sformatf(
+         "case L %0d, N %0d, delay %0d samples, dump %0d", length, PreambleSymbols, loop_delay, dump
+         ));
+    configure(length, dump);
+
+    // Transmit at once
+    read_counters(counts_before);
+    write_register(REG_CMD, 32'(1 << CMD_TX_START));
+    wait_irq(32'(1 << IRQ_TX_DONE | 1 << IRQ_ERROR), TxDoneClocks, status);
+    if (!status[IRQ_TX_DONE] || status[IRQ_ERROR]) begin
+      error($sformatf("L %0d: transmit ended with IRQ_STATUS 0x%02h", length, status));
+      return;
+    end
+    read_register(REG_TX_TS_LO, value);
+    tx_stamp[31:0] = value;
+    read_register(REG_TX_TS_HI, value);
+    tx_stamp[39:32] = value[7:0];
+    note($sformatf("transmit done, TX_TS 0x%010h", tx_stamp));
+
+    // Receive the loopback
+    write_register(REG_CMD, 32'(1 << CMD_RX_START));
+    note("receive started");
+    wait_irq(32'(1 << IRQ_RX_DONE), RxDoneClocks, status);
+    read_register(REG_STATUS, value);
+    note($sformatf("IRQ_STATUS 0x%02h, STATUS 0x%02h", status, value));
+    if (!status[IRQ_RX_DONE]) begin
+      error($sformatf("L %0d: RX_DONE not raised, IRQ_STATUS 0x%02h", length, status));
+      return;
+    end
+
+    // Read the results
+    read_register(REG_RX_STATUS, rx_status);
+    read_register(REG_RX_TS_LO, value);
+    rx_stamp[31:0] = value;
+    read_register(REG_RX_TS_HI, value);
+    rx_stamp[39:32] = value[7:0];
+    read_register(REG_RX_HEADER, header);
+    read_register(REG_RX_FRAMES, frames);
+    read_register(REG_RX_FIRST_PATH, first_path);
+    read_register(REG_RX_ANGLE, angle);
+    difference = longint'(time_diff(rx_stamp, tx_stamp));
+    note($sformatf(
+         "RX_STATUS 0x%02h, RX_TS 0x%010h, RX_HEADER 0x%04h, RX_FRAMES %0d, RX_FIRST_PATH tap %0d fraction %0d, RX_ANGLE %0d",
+         rx_status,
+         rx_stamp,
+         header,
+         frames,
+         first_path[9:0],
+         $signed(
+             first_path[21:16]
+         ),
+         $signed(
+             angle[15:0]
+         )
+         ));
+    note($sformatf("receive minus transmit %0d units, expected %0d", difference, expected));
+
+    // Check against the loopback
+    if (difference < expected - 1 || difference > expected + 1)
+      error($sformatf(
+            "L %0d: receive minus transmit %0d units, expected %0d +/- 1",
+            length,
+            difference,
+            expected
+            ));
+    if (!rx_status[0] || !rx_status[1])
+      error($sformatf("L %0d: RX_STATUS 0x%02h without VALID and HEADER_OK", length, rx_status));
+    if (header[15:0] != 16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH))
+      error($sformatf(
+            "L %0d: RX_HEADER 0x%04h, sent 0x%04h",
+            length,
+            header[15:0],
+            16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH)
+            ));
+    if (frames < 16 || frames > PreambleSymbols + DELIM_SYMBOLS)
+      error(
+          $sformatf(
+          "L %0d: RX_FRAMES %0d outside 16 to %0d", length, frames, PreambleSymbols + DELIM_SYMBOLS
+          ));
+    if (first_path[9:0] > 10'(PrefTap + 1) || first_path[9:0] < 10'(PrefTap - 2))
+      error(
+          $sformatf(
+          "L %0d: first path on tap %0d, expected near P_REF %0d", length, first_path[9:0], PrefTap
+          ));
+    if (angle[15:0] != 16'h0000)
+      error($sformatf("L %0d: RX_ANGLE %0d with identical antennas", length, angle[15:0]));
+    if (dump && dump_words != 16 * length + 256)
+      error($sformatf(
+            "L %0d: dump wrote %0d words, expected %0d", length, dump_words, 16 * length + 256));
+    if (dump) check_dump(length, frames);
+
+    // Count only the payload error, because no payload decoder is built
+    read_counters(counts_after);
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      int expected_step = (index == PayloadErrorIndex) ? 1 : 0;
+      if (counts_after[index] - counts_before[index] != 32'(expected_step))
+        error($sformatf(
+              "L %0d: counter 0x%03h moved by %0d, expected %0d",
+              length,
+              REG_COUNTER0 + 12'(4 * index),
+              counts_after[index] - counts_before[index],
+              expected_step
+              ));
+    end
+    note($sformatf(
+         "case L %0d, delay %0d: %s",
+         length,
+         loop_delay,
+         (error_count == errors_before) ? "good" : "bad"
+         ));
+  endtask
+
+  // Test sequence
+  initial begin
+    int only_length = 0;
+    void'($value$plusargs("length=%d", only_length));
+    void'($value$plusargs("delim_limit=%d", delim_limit));
+    void'($value$plusargs("acq_threshold=%d", acq_threshold));
+    // Assert the reset before the first edge so that random state never counts
+    #1 rst_n <= 1'b0;
+    note("reset");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+
+    if (only_length == 0 || only_length == 31) begin
+      run_case(31, 0, 0);
+      run_case(31, 1, 1);
+      run_case(31, 2, 0);
+    end
+    if (only_length == 0 || only_length == 127) begin
+      run_case(127, 1, 0);
+      run_case(127, 2, 1);
+      run_case(127, 0, 0);
+    end
+
+    if (error_count != 0) fail($sformatf("%0d errors, first %s", error_count, first_error));
+    $display("TEST PASSED %s", TestName);
+    $finish;
+  end
+
+endmodule

@@ -1,4 +1,4 @@
-# OpenROAD flow configuration for mnr_top on ASAP7
+# OpenROAD flow configuration for Menorca-UWB on ASAP7
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= mnr_top
@@ -12,9 +12,15 @@ export VERILOG_DEFINES = -DMNR_ASAP7_MACROS
 export SDC_FILE = $(MNR_ROOT)/syn/constraint.sdc
 
 # Front end and synthesis
+# The correlator adder trees unroll past the default slang loop limit.
 export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+
+# Allow the correlator delay line (1,011 slots of 16 bits) past the default
+# 4,096-bit memory guard. It is read at every slot, so it must stay in flops.
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Register-file macros behind the RAM wrapper
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
@@ -33,3 +39,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Layout repair
+# Repair hold to 20 ps above zero at both corners. Detailed-route parasitics
+# take a few picoseconds from paths that met hold exactly on the global route.
+export HOLD_SLACK_MARGIN ?= 20

@@ -144,10 +144,16 @@ is idle again, so it covers the dump and the abort.
 For a transmit, the launch time T is taken in the command clock c. It is
 TX_TIME with bits 5:0 cleared, or the time base of clock c plus
 192 (TX_LEAD_CLOCKS + TX_ARM_CLOCKS) for an immediate transmit.
+The sequencer evaluates the late rule on the arming difference of clock c
+(TX_TIME with bits 5:0 cleared, less the time base of c, read as a signed
+40-bit number, below 192 (TX_LEAD_CLOCKS + TX_ARM_CLOCKS)). A late request is
+never armed: LATE_TX counts two clocks after c and the operation ends, so a
+launch 2^39 units or more ahead cannot wait for the wrap. Otherwise
 seq_tx_arm.arm is high for one clock exactly TX_ARM_CLOCKS = 2 clocks after c,
 together with seq_dma_tx_start (and seq_dma_tx_length from TX_HEADER.LENGTH)
-and the RF request for transmit. The transmitter decides the late rule on that
-arm. The operation ends with TX_DONE when the transmitter reports done.
+and the RF request for transmit. The transmitter checks the same rule again on
+its arm input. The operation ends with TX_DONE when the transmitter reports
+done.
 
 For a receive, seq_rx_enable rises in the clock after c, or with RX_DELAYED in
 the first clock whose time base is at or past RX_TIME (and not before c + 3).
@@ -175,8 +181,9 @@ State bounds
 ~~~~~~~~~~~~
 
 Every state leaves by its bound whatever its inputs do. A time bound is
-checked on the time base, and the state is left in the first clock whose time
-base is at or past it. Because the compare is registered, a state is never
+checked on the time base as a signed difference from the state's base time,
+so a base nearly 2^39 units ahead never wraps the compare, and the state is
+left in the first clock whose time base is at or past it. Because the compare is registered, a state is never
 left by its bound less than three clocks after it was entered. L is CODE_LEN,
 N is PRE_SYMBOLS, P is STS_PULSES, S is ACQ_BLOCK, B is TX_HEADER.LENGTH and a
 symbol period is 512 L units. "Entry" is the time base in the clock of the
@@ -195,7 +202,7 @@ event that caused the state (the command clock for a transmit wait).
      - None
    * - SEQ_TX_WAIT
      - started, late or config error from the transmitter
-     - T + 192 x 64, or entry + 192 x 66 when the arming difference is below 192 x 14
+     - T + 192 x 64. A request whose arming difference is below 192 x 14 leaves after two clocks
      - LATE_TX
    * - SEQ_TX_RUN
      - done or underrun

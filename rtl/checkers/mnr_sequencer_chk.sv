@@ -56,7 +56,8 @@ module mnr_sequencer_chk
   logic [TIME_WIDTH-1:0] decision_time;
   longint length_l;
   longint slack_units;
-  logic [TIME_WIDTH-1:0] limit;
+  logic [TIME_WIDTH-1:0] base;
+  longint span;
 
   // Time and clocks since the state was entered
   assign entered = state_q != previous_state_q;
@@ -105,44 +106,53 @@ module mnr_sequencer_chk
     end
   end
 
-  // Exit bound of each timed state
+  // Exit bound of each timed state, as a base time and a span after it
   always_comb begin
     length_l = longint'(cfg.code_len);
     slack_units = 4 * (longint'(cfg.acq_block) + 2) * SymbolUnits * length_l;
-    limit = '0;
+    base = time_now;
+    span = '0;
     unique case (state_q)
       SEQ_TX_WAIT: begin
-        limit = late_q ? command_time_q +
-            TIME_WIDTH'(UNITS_PER_CLOCK * LateWatchClocks) :
-            launch_q + TIME_WIDTH'(UNITS_PER_CLOCK * TxSlackClocks);
+        base = late_q ? command_time_q : launch_q;
+        span = late_q ? longint'(UNITS_PER_CLOCK * LateWatchClocks) :
+            longint'(UNITS_PER_CLOCK * TxSlackClocks);
       end
       SEQ_TX_RUN: begin
-        limit = launch_q + TIME_WIDTH'(64 * (8 * length_l * (longint'(cfg.pre_symbols) + 12) +
+        base = launch_q;
+        span = 64 * (8 * length_l * (longint'(cfg.pre_symbols) + 12) +
             128 * longint'(cfg.sts_pulses) + 32768 +
             256 * (8 * longint'(cfg.tx_header[9:0]) + 22) + 7) +
-            UNITS_PER_CLOCK * TxSlackClocks);
+            UNITS_PER_CLOCK * TxSlackClocks;
       end
-      SEQ_RX_WAIT: limit = cfg.rx_time;
+      SEQ_RX_WAIT: begin
+        base = cfg.rx_time;
+        span = 0;
+      end
       SEQ_RX_PREAMBLE: begin
-        limit = enable_time_q + TIME_WIDTH'(SymbolUnits * length_l * longint'(cfg.rx_window) +
-            slack_units);
+        base = enable_time_q;
+        span = SymbolUnits * length_l * longint'(cfg.rx_window) + slack_units;
       end
       SEQ_RX_DELIMITER: begin
-        limit = decision_time + TIME_WIDTH'(SymbolUnits * length_l *
-            longint'(cfg.rx_delim_limit) + slack_units);
+        base = decision_time;
+        span = SymbolUnits * length_l * longint'(cfg.rx_delim_limit) + slack_units;
       end
       SEQ_RX_HEADER: begin
-        limit = decision_time + TIME_WIDTH'(64 * (32 * length_l + 128 * longint'(cfg.sts_pulses) +
-            32768) + slack_units);
+        base = decision_time;
+        span = 64 * (32 * length_l + 128 * longint'(cfg.sts_pulses) + 32768) + slack_units;
       end
       SEQ_RX_PAYLOAD: begin
-        limit = decision_time + TIME_WIDTH'(16384 * (8 * longint'(cfg.rx_buf_len) + 22) +
-            slack_units + UNITS_PER_CLOCK * longint'(cfg.bus_timeout));
+        base = decision_time;
+        span = 16384 * (8 * longint'(cfg.rx_buf_len) + 22) + slack_units +
+            UNITS_PER_CLOCK * longint'(cfg.bus_timeout);
       end
-      SEQ_RX_FIRST_PATH: limit = decision_time + TIME_WIDTH'(UNITS_PER_CLOCK * FirstPathClocks);
+      SEQ_RX_FIRST_PATH: begin
+        base = decision_time;
+        span = UNITS_PER_CLOCK * FirstPathClocks;
+      end
       SEQ_DUMP: begin
-        limit = decision_time + TIME_WIDTH'(UNITS_PER_CLOCK * (4 * (16 * length_l + 256) +
-            longint'(cfg.bus_timeout)));
+        base = decision_time;
+        span = UNITS_PER_CLOCK * (4 * (16 * length_l + 256) + longint'(cfg.bus_timeout));
       end
       default: ;
     endcase
@@ -153,10 +163,19 @@ module mnr_sequencer_chk
                    state_q inside {SEQ_TX_WAIT, SEQ_TX_RUN, SEQ_RX_WAIT, SEQ_RX_PREAMBLE,
                                    SEQ_RX_DELIMITER, SEQ_RX_HEADER, SEQ_RX_PAYLOAD,
                                    SEQ_RX_FIRST_PATH, SEQ_DUMP} && clocks >= EntryClocks |->
-                   time_diff(
-      time_now, limit
-  ) < 0)
-  else $error("seq: state %0d past its exit bound", state_q);
+                   longint'(time_diff(
+      time_now, base
+  )) < span)
+  else
+    $error(
+        "seq: state %0d past its exit bound (base %0h, span %0d, now %0h, late %0d, launch %0h)",
+        state_q,
+        base,
+        span,
+        time_now,
+        late_q,
+        launch_q
+    );
 
   // Abort ends within its bounds
   always_ff @(posedge clk or negedge rst_n) begin

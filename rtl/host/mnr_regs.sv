@@ -105,7 +105,7 @@ module mnr_regs
       p_ref: TAP_WIDTH'(64),
       sts_offset: TAP_WIDTH'(96),
       delim_shift: 5'd12,
-      delim_beta: 8'd64,
+      delim_beta: 8'd160,
       rake_shift: 5'd12,
       fp_shift: 5'd8,
       fp_noise_log2: 3'd5,

@@ -87,7 +87,7 @@ module mnr_sequencer
   localparam int FramePadSymbols = DELIM_SYMBOLS + GUARD_SYMBOLS;
   localparam int TxFixedSamples = HeaderSamples + TailPeriods * DATA_PERIOD_SAMPLES + PULSE_TAPS;
   localparam int TxSlackClocks = 64;
-  localparam int TxLateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS - 1;
+  localparam int TxLateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
   localparam int FirstPathClocks = 6656;
   localparam int DumpClocksPerWord = 4;
   localparam int DumpSequenceWords = NUM_ANTENNAS * STS_PULSES_PER_BLOCK;
@@ -97,13 +97,10 @@ module mnr_sequencer
   localparam int LookaheadClocks = 2;
 
   localparam int ImmediateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
-  localparam int TxLateWatchClocks = TxSlackClocks + 1;
 
   localparam logic [TIME_WIDTH-1:0] ClockUnits = TIME_WIDTH'(UNITS_PER_CLOCK);
   localparam logic [TIME_WIDTH-1:0] ImmediateUnits = TIME_WIDTH'(UNITS_PER_CLOCK * ImmediateClocks);
   localparam logic [TIME_WIDTH-1:0] TxSlackUnits = TIME_WIDTH'(UNITS_PER_CLOCK * TxSlackClocks);
-  localparam logic [TIME_WIDTH-1:0] TxLateWatchUnits =
-      TIME_WIDTH'(UNITS_PER_CLOCK * TxLateWatchClocks);
   localparam logic signed [TIME_WIDTH-1:0] TxLateUnits =
       TIME_WIDTH'(UNITS_PER_CLOCK * TxLateClocks);
   localparam logic [TIME_WIDTH-1:0] FirstPathUnits = TIME_WIDTH'(UNITS_PER_CLOCK * FirstPathClocks);
@@ -135,7 +132,8 @@ module mnr_sequencer
   mnr_seq_state_t                                         state_q;
   mnr_seq_state_t                                         state_d;
   logic           [                       TIME_WIDTH-1:0] launch_q;
-  logic           [                       TIME_WIDTH-1:0] deadline_q;
+  logic           [                       TIME_WIDTH-1:0] deadline_base_q;
+  logic signed    [                       TIME_WIDTH-1:0] deadline_limit_q;
   logic           [                       TIME_WIDTH-1:0] window_end_q;
   logic                                                   deadline_loaded_q;
   logic                                                   deadline_near_q;
@@ -174,6 +172,7 @@ module mnr_sequencer
   // Decisions of the current clock
   logic                                                   deadline_hit_p0;
   logic                                                   tx_late_p0;
+  logic                                                   tx_late_q;
   logic                                                   tx_op_p0;
   logic                                                   rx_op_p0;
   logic                                                   running_p0;
@@ -261,7 +260,7 @@ module mnr_sequencer
     if (!rst_n) begin
       deadline_near_q <= 1'b0;
     end else begin
-      deadline_near_q <= time_diff(time_now, deadline_q) >= -LookaheadUnits;
+      deadline_near_q <= time_diff(time_now, deadline_base_q) >= deadline_limit_q;
     end
   end
 
@@ -290,8 +289,10 @@ module mnr_sequencer
                                     SEQ_RX_PAYLOAD, SEQ_RX_FIRST_PATH, SEQ_DUMP};
   assign running_p0 = tx_op_p0 || rx_op_p0;
 
-  // Late rule of the launch, one clock before arming
-  assign tx_late_p0 = time_diff(launch_q, time_now) < TxLateUnits;
+  // Late rule of the launch, on the arming difference of the command clock
+  assign tx_late_p0 = cfg.tx_delayed && time_diff(
+      {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)}, time_now
+  ) < TxLateUnits;
 
   // Completions that may arrive before their state
   assign fp_done_p0 = rx_seq_event.fp_done || fp_seen_q;
@@ -350,11 +351,13 @@ module mnr_sequencer
     end else begin
       unique case (state_q)
         SEQ_TX_WAIT: begin
-          if (arm_pending_q) begin
+          if (arm_pending_q && tx_late_q) begin
+            reason_p0.late_tx = 1'b1;
+          end else if (arm_pending_q) begin
             arm_p0 = 1'b1;
             load_p0 = 1'b1;
-            load_base_p0 = tx_late_p0 ? time_now : launch_q;
-            load_span_p0 = tx_late_p0 ? TxLateWatchUnits : TxSlackUnits;
+            load_base_p0 = launch_q;
+            load_span_p0 = TxSlackUnits;
           end else if (tx_seq_config_error) begin
             reason_p0.config_error = 1'b1;
           end else if (tx_seq_status.late || deadline_hit_p0) begin
@@ -519,12 +522,24 @@ module mnr_sequencer
     end
   end
 
-  // Deadline of the current state
+  // A late request is never armed, so a launch 2^39 units ahead cannot wait for the wrap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deadline_q <= '0;
+      tx_late_q <= 1'b0;
+    end else if (accept_tx_p0) begin
+      tx_late_q <= tx_late_p0;
+    end
+  end
+
+  // Deadline of the current state, kept as base and span so that a launch
+  // nearly 2^39 units ahead plus its slack never wraps the signed compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_base_q  <= '0;
+      deadline_limit_q <= '0;
     end else if (load_p0) begin
-      deadline_q <= load_base_p0 + load_span_p0;
+      deadline_base_q  <= load_base_p0;
+      deadline_limit_q <= $signed(load_span_p0) - LookaheadUnits;
     end
   end
 

@@ -254,7 +254,7 @@ command).
    * - 0x094
      - RAKE_SHIFT
      - RW
-     - (4:0), 12
+     - RAKE_SHIFT (4:0), 12, and PAYLOAD_SHIFT (12:8), 14
    * - 0x098
      - FP_CONFIG
      - RW

@@ -2,7 +2,9 @@
 # Run every self-checking test and print the totals
 #
 # Unit tests are the folders dv/unit/*/ with a tb.f. Top-level tests are the
-# lines of dv/tests/top_tests.txt, run on one build of dv/tb. A test whose
+# lines of dv/tests/top_tests.txt, run on one build of dv/tb from its build
+# folder, after dv/tests/prepare_top.sh (if present) has written generated
+# inputs into the folder inputs/ there. A test whose
 # folder holds a file expected_fail, or whose line carries
 # "# expected-fail: reason", is a known issue: it runs and is reported, but
 # does not count as a failure.
@@ -47,7 +49,16 @@ fi
 # Top-level tests
 if [ -s dv/tests/top_tests.txt ]; then
   echo "[test] building the top-level testbench"
-  if SIM_BUILD_ONLY=1 SIM_JOBS=$jobs scripts/sim.sh dv/tb >"$results/tb_build.log" 2>&1; then
+  prepared=1
+  if [ -f dv/tests/prepare_top.sh ]; then
+    echo "[test] generating top-level inputs"
+    mkdir -p "$build/tb/inputs"
+    bash dv/tests/prepare_top.sh "$build/tb/inputs" >"$results/top_prepare.log" 2>&1 || prepared=0
+  fi
+  if [ "$prepared" -eq 0 ]; then
+    tail -30 "$results/top_prepare.log"
+    echo "fail top_prepare" >"$results/top_prepare.result"
+  elif SIM_BUILD_ONLY=1 SIM_JOBS=$jobs scripts/sim.sh dv/tb >"$results/tb_build.log" 2>&1; then
     run_top() {
       local line=$1 name args test
       args=${line%%#*}

@@ -96,7 +96,7 @@ class mnr_model_regs;
     define(REG_P_REF, ACCESS_RW, 32'h3FF, 64);
     define(REG_STS_OFFSET, ACCESS_RW, 32'h3FF, 96);
     define(REG_DELIM_CONFIG, ACCESS_RW, 32'hFF1F, 32'hA00C);
-    define(REG_RAKE_SHIFT, ACCESS_RW, 32'h1F, 12);
+    define(REG_RAKE_SHIFT, ACCESS_RW, 32'h1F1F, 32'h0E0C);
     define(REG_FP_CONFIG, ACCESS_RW, 32'h03FF_071F, 32'h0040_0508);
     define(REG_FP_NOISE_OFFSET, ACCESS_RW, 32'h3FF, 256);
     define(REG_FP_THRESHOLD, ACCESS_RW, 32'hFFFF, 32'h8040);

@@ -107,6 +107,7 @@ module mnr_regs
       delim_shift: 5'd12,
       delim_beta: 8'd160,
       rake_shift: 5'd12,
+      payload_shift: 5'd14,
       fp_shift: 5'd8,
       fp_noise_log2: 3'd5,
       fp_window: TAP_WIDTH'(64),
@@ -262,7 +263,10 @@ module mnr_regs
         image[4:0]  = cfg_q.delim_shift;
         image[15:8] = cfg_q.delim_beta;
       end
-      REG_RAKE_SHIFT: image[4:0] = cfg_q.rake_shift;
+      REG_RAKE_SHIFT: begin
+        image[4:0]  = cfg_q.rake_shift;
+        image[12:8] = cfg_q.payload_shift;
+      end
       REG_FP_CONFIG: begin
         image[4:0]   = cfg_q.fp_shift;
         image[10:8]  = cfg_q.fp_noise_log2;
@@ -486,7 +490,10 @@ module mnr_regs
           cfg_q.delim_shift <= write_merged_p0[4:0];
           cfg_q.delim_beta  <= write_merged_p0[15:8];
         end
-        REG_RAKE_SHIFT:      cfg_q.rake_shift <= write_merged_p0[4:0];
+        REG_RAKE_SHIFT: begin
+          cfg_q.rake_shift    <= write_merged_p0[4:0];
+          cfg_q.payload_shift <= write_merged_p0[12:8];
+        end
         REG_FP_CONFIG: begin
           cfg_q.fp_shift      <= write_merged_p0[4:0];
           cfg_q.fp_noise_log2 <= write_merged_p0[10:8];

@@ -344,6 +344,7 @@ package mnr_pkg;
     logic [4:0] delim_shift;
     logic [7:0] delim_beta;
     logic [4:0] rake_shift;
+    logic [4:0] payload_shift;
     logic [4:0] fp_shift;
     logic [2:0] fp_noise_log2;
     logic [TAP_WIDTH-1:0] fp_window;

@@ -171,7 +171,7 @@ module mnr_host_regs_tb;
     add("P_REF", 12'h088, ACCESS_RW, 64, 32'h3FF);
     add("STS_OFFSET", 12'h08C, ACCESS_RW, 96, 32'h3FF);
     add("DELIM_CONFIG", 12'h090, ACCESS_RW, 32'hA00C, 32'hFF1F);
-    add("RAKE_SHIFT", 12'h094, ACCESS_RW, 12, 32'h1F);
+    add("RAKE_SHIFT", 12'h094, ACCESS_RW, 32'h0E0C, 32'h1F1F);
     add("FP_CONFIG", 12'h098, ACCESS_RW, 32'h0040_0508, 32'h03FF_071F);
     add("FP_NOISE_OFFSET", 12'h09C, ACCESS_RW, 256, 32'h3FF);
     add("FP_THRESHOLD", 12'h0A0, ACCESS_RW, 32'h8040, 32'hFFFF);

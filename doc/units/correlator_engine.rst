@@ -23,6 +23,13 @@ slot j + 8k for output lane j. Because of this, the adder trees have fixed
 inputs for every code length, and only the insertion point depends on L. Groups
 above the insertion point hold their contents.
 
+Every slot is a plain register whose enable is the shift bit of its group. The
+insertion and shift bits are registered when the code length changes. Group g
+is the insertion group when L equals the one length whose K(L) is g, and it
+shifts when L is at least the shortest length whose K(L) reaches g. Both
+constants come from package functions, so the decode is one comparison per
+group and synthesis sees flops rather than a memory.
+
 Each lane has its own adder tree of 127 ternary leaves and one correction leaf.
 A minus element feeds the inverted sample, and the correction leaf adds the
 number of minus elements once, which completes every negation without an

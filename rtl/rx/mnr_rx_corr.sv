@@ -25,6 +25,8 @@ module mnr_rx_corr
   logic [CODE_LEN_WIDTH-1:0] length_in;
   logic [CODE_LEN_WIDTH-1:0] length_q;
   logic length_change;
+  logic [CORR_GROUPS-1:0] insert_next;
+  logic [CORR_GROUPS-1:0] shift_next;
   logic [CORR_GROUPS-1:0] insert_q;
   logic [CORR_GROUPS-1:0] shift_q;
   logic [TAP_WIDTH-1:0] taps_q;
@@ -37,7 +39,7 @@ module mnr_rx_corr
   logic [TAP_WIDTH-1:0] run_q;
   logic [TAP_WIDTH-1:0] run_lane[NUM_LANES];
   logic [NUM_LANES-1:0] span_ok;
-  mnr_iq8_t line_sample_q[CORR_SLOTS];
+  mnr_iq8_t [CORR_SLOTS-1:0] line_sample_q;
   logic [CORR_SLOTS-1:0] line_span_q;
   logic [NUM_LANES-1:0] window_valid_p1;
   mnr_iq15_t [NUM_LANES-1:0] y_p5;
@@ -50,6 +52,16 @@ module mnr_rx_corr
   assign length_change = (length_in != length_q);
 
   // Decode the delay line shape
+  for (genvar g = 0; g < CORR_GROUPS; g++) begin : g_shape
+    if (is_insertion_group(g)) begin : g_insert
+      assign insert_next[g] = (length_in == CODE_LEN_WIDTH'(length_of_group(g)));
+    end else begin : g_pass
+      assign insert_next[g] = 1'b0;
+    end
+    assign shift_next[g] = (length_in >= CODE_LEN_WIDTH'(shortest_length_reaching(g)));
+  end
+
+  // Load the shape on a new length
   // A new length flushes the line and the label delay, so the code length
   // must only change while the receiver is off.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,18 +73,10 @@ module mnr_rx_corr
       span_q   <= '0;
     end else if (length_change) begin
       length_q <= length_in;
+      insert_q <= insert_next;
+      shift_q  <= shift_next;
       taps_q   <= {length_in, 3'b000};
       span_q   <= {length_in, 3'b000} - TAP_WIDTH'(SAMPLES_PER_ELEMENT - 1);
-      for (int g = 0; g < CORR_GROUPS; g++) begin
-        insert_q[g] <= 1'b0;
-        shift_q[g]  <= 1'b0;
-        for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
-          if (length_in == CODE_LEN_WIDTH'(length)) begin
-            insert_q[g] <= (g == group_of_length(length));
-            shift_q[g]  <= (g <= group_of_length(length));
-          end
-        end
-      end
     end
   end
 
@@ -139,12 +143,15 @@ module mnr_rx_corr
 
   // Shift the delay line
   // New samples enter at the group that matches the code length, so the
-  // window taps stay at fixed slots and the delay tracks L.
+  // window taps stay at fixed slots and the delay tracks L. Every slot is its
+  // own register so that synthesis sees flops and not a memory.
   for (genvar g = 0; g < CORR_GROUPS; g++) begin : g_line
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
       localparam int Slot = NUM_LANES * g + l;
       mnr_iq8_t sample_next;
+      mnr_iq8_t slot_sample_q;
       logic span_next;
+      logic slot_span_q;
 
       if (g == CORR_GROUPS - 1) begin : g_top
         assign sample_next = front_corr_lanes_p0.sample[l];
@@ -159,19 +166,22 @@ module mnr_rx_corr
 
       always_ff @(posedge clk) begin
         if (shift_q[g]) begin
-          line_sample_q[Slot] <= sample_next;
+          slot_sample_q <= sample_next;
         end
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          line_span_q[Slot] <= 1'b0;
+          slot_span_q <= 1'b0;
         end else if (length_change) begin
-          line_span_q[Slot] <= 1'b0;
+          slot_span_q <= 1'b0;
         end else if (shift_q[g]) begin
-          line_span_q[Slot] <= span_next;
+          slot_span_q <= span_next;
         end
       end
+
+      assign line_sample_q[Slot] = slot_sample_q;
+      assign line_span_q[Slot]   = slot_span_q;
     end
   end
 

@@ -21,4 +21,22 @@ package mnr_rx_corr_pkg;
     return 1'b0;
   endfunction
 
+  // Code length that inserts at an insertion group
+  // The insertion group grows by at least two per length, so each insertion
+  // group belongs to exactly one length.
+  function automatic int length_of_group(int group);
+    for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
+      if (group_of_length(length) == group) return length;
+    end
+    return 0;
+  endfunction
+
+  // Shortest code length whose insertion group is at or above a group
+  function automatic int shortest_length_reaching(int group);
+    for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
+      if (group_of_length(length) >= group) return length;
+    end
+    return CODE_LEN_MAX + 1;
+  endfunction
+
 endpackage

@@ -36,16 +36,19 @@ and says so in the last column.
      - A skipped tap in a writing frame is written as zero through the bank
        the three lanes leave idle. The first frame after enable stores y only
        and writes D as zero. The sequence estimate follows the same rule.
-     - Engine unit test with a forced skip in the first writing frame on each
-       lane. Top-level dump comparison at +40 and -40 ppm.
+     - Unit test engine_accum forces skips in writing frames on every lane
+       and checks every RAM word. The top-level dump comparison at +40 and
+       -40 ppm (rx_dump) is in the test list and its status is in the
+       verification plan.
    * - The decision for the last delimiter symbol comes one symbol after its
        input and confirmation takes one more, so latching the current frame
        boundary puts RMARKER one or two symbols (305 m or more) off.
      - high
      - Boundary times are kept by frame number, and RMARKER is the boundary of
        the frame after the one labelled as the last delimiter symbol.
-     - Noiseless loopback, receive minus transmit timestamp equal to the delay
-       within one unit for L = 31 and L = 127.
+     - Unit test top_smoke: noiseless loopback at L = 31 and L = 127 and three
+       delays gives receive minus transmit equal to 64 D units exactly. The
+       top-level rx_loopback lines add more preamble lengths.
    * - A nonce written during frame 1 for frame 2 is overtaken by the
        end-of-frame counter advance, and a capture between the words of a key
        write takes half a new key.
@@ -53,8 +56,9 @@ and says so in the last column.
      - Shadow key and nonce with a commit command. A frame captures committed
        values, a commit replaces the counter and cancels a pending advance,
        and the commit wins on the same clock.
-     - Register unit test with a commit on the clock of an advance. Back-to-back
-       frames with a new key wait for the sequence unit.
+     - Unit test host_regs commits on the clock of an advance. Back-to-back
+       frames with a new key wait for the sequence unit's integration (the
+       keystream generator is built and tested as a unit).
    * - A launch closer than the builder's lead is not flagged as late. The
        frame leaves up to the lead late while the timestamp claims the launch
        time, or the start compare never fires until the time base wraps.
@@ -62,8 +66,9 @@ and says so in the last column.
      - Late transmit when the signed difference at arming is below the lead
        plus the arming latency. The builder starts when the difference is
        within the lead.
-     - Transmitter unit test and top-level test at lead - 1, lead and lead + 1
-       clocks and across the 40-bit wrap.
+     - Unit tests tx_frame and seq_sequencer, and the top-level test tx_late,
+       at lead - 1, lead and lead + 1 clocks, across the 40-bit wrap and at
+       2^39 units ahead.
    * - A forced gain step in mid-accumulation restarts H but not the delimiter
        reference, so the metric falls to 0.44 of its threshold and the frame is
        lost. A forced step during the sequence overwrites the finished H and
@@ -72,8 +77,10 @@ and says so in the last column.
      - The restart also resets the delimiter reference. After the estimator
        has stopped, a forced step leaves H alone and the sequence check
        reports unverified, which the policy treats like tamper.
-     - Not built yet (AGC). Planned top-level tests with a gain step forced
-       mid-accumulation and during the sequence.
+     - The AGC is built and tested as a unit (agc_loop, forced steps and the
+       unverified report) but not yet wired to the receive path. The
+       receive controller's restart rule is tested in rxctrl_policy. The
+       top-level tests are planned.
    * - A write response held past the bus timeout returns SLVERR later and is
        counted again or stops the next frame's transfer, and a slave that
        holds WREADY low for good blocks abort and the next receive.
@@ -81,8 +88,8 @@ and says so in the last column.
      - Transactions carry the operation that issued them, late responses of
        closed operations are dropped uncounted, and while a timed-out
        transaction is outstanding new requests fail at once.
-     - DMA unit test with response delays past the timeout, late error
-       responses and a permanent stall.
+     - Unit tests dma_timeout, dma_error and dma_abort, and the top-level test
+       dma_stall.
    * - A parabola through the first lobe merges a first path 0 to 6 dB weaker
        with a stronger path within about two samples, so 50 to 96% of such
        errors exceed 10 cm.
@@ -96,8 +103,10 @@ and says so in the last column.
      - medium
      - A six-sample look-ahead, so the loop spans two clocks with the multiply
        and the add in separate stages.
-     - Not built yet (notches). Planned synthesis of the conditioning unit at
-       the slow corner and a notch unit test.
+     - Unit test notch_cw compares the look-ahead output bit for bit with a
+       direct recursion. `make -C syn synth DESIGN_NAME=mnr_rx_notch` met
+       the clock at the slow corner before placement. The notch is not yet
+       wired into the conditioning unit.
    * - The eight delimiter frames cancel in signal but add noise, a loss of
        N/(N + 8), 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
      - low
@@ -110,8 +119,8 @@ and says so in the last column.
      - medium
      - Limits are compared with the label of the frame being decided, and a
        pending candidate finishes its confirmation.
-     - Receive controller unit test, and the top-level test of a delimiter in
-       the last allowed symbol and one symbol later.
+     - Unit test rxctrl_policy (a candidate on the last allowed frame and one
+       after it). The top-level test rx_delim_limit is in the test list.
    * - The receive window is compared only when acquisition decides. An
        interferer that forces a gain step every block, or an RF port that
        stalls with samples invalid, restarts every block, so no decision is
@@ -121,7 +130,8 @@ and says so in the last column.
        the longest decision latency ends the wait, whatever the receive path
        does. The same holds for the delimiter wait, and an RF request has a
        timeout.
-     - Sequencer unit test with a receive stand-in that never decides.
+     - Unit test seq_sequencer with a receive stand-in that never decides, and
+       the top-level test rx_deadline.
    * - An early copy injected into the sequence ahead of an intact true path
        is not flagged, because the checks look only for a later sequence path
        and for low power at the preamble path.
@@ -147,8 +157,9 @@ and says so in the last column.
      - A delimiter timeout inside the window is counted, releases the
        estimator and returns to acquisition. The operation ends only when the
        window closes.
-     - Sequencer unit test and receive controller unit test of the return to
-       acquisition.
+     - Unit tests seq_sequencer and rxctrl_policy. A weakness remains: after a
+       timeout the receiver can acquire on the delimiter itself and confirm a
+       false one in the header, as the known issues state.
    * - After a gain step the restarted acquisition block multiplies the new
        symbol by a previous symbol taken at the old gain, so the first product
        dominates D and noise crosses a normal CFAR threshold in well over 10%
@@ -157,8 +168,9 @@ and says so in the last column.
      - The first whole valid frame after a dead frame stores y only and writes
        D as zero, and the block starts on the next frame. Correlator outputs
        whose window reaches an invalid sample are themselves invalid.
-     - Receive controller unit test of the restart rule. The gain-step
-       statistics test waits for the AGC.
+     - Unit tests rxctrl_policy (dead frames by the correlator window rule)
+       and engine_accum (store-only and block-start frames). The gain-step
+       statistics test waits for the AGC's integration.
    * - The timestamp correction averages the timing phase over all N + 8
        accumulated frames, although the eight delimiter frames cancel in H,
        which costs about 2 cm at N = 30 and 40 ppm.

@@ -20,6 +20,10 @@ rtl/checkers/mnr_rx_fp_chk.sv
 rtl/checkers/mnr_rx_front_chk.sv
 rtl/checkers/mnr_rx_header_chk.sv
 rtl/checkers/mnr_rx_label_chk.sv
+rtl/checkers/mnr_rx_payload_chk.sv
+rtl/checkers/mnr_rx_viterbi_acs_chk.sv
+rtl/checkers/mnr_rx_viterbi_chk.sv
+rtl/checkers/mnr_rx_viterbi_trace_chk.sv
 rtl/checkers/mnr_sequencer_chk.sv
 rtl/checkers/mnr_timebase_chk.sv
 rtl/checkers/mnr_tx_builder_chk.sv

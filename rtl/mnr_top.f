@@ -44,6 +44,11 @@ rtl/rx/mnr_rx_ctrl.sv
 rtl/rx/mnr_rx_header_pkg.sv
 rtl/rx/mnr_rx_header_rake.sv
 rtl/rx/mnr_rx_header.sv
+rtl/rx/mnr_rx_viterbi_pkg.sv
+rtl/rx/mnr_rx_viterbi_acs.sv
+rtl/rx/mnr_rx_viterbi_trace.sv
+rtl/rx/mnr_rx_viterbi.sv
+rtl/rx/mnr_rx_payload.sv
 rtl/rx/mnr_rx_fp_power.sv
 rtl/rx/mnr_rx_fp_fit.sv
 rtl/rx/mnr_rx_fp.sv

@@ -325,6 +325,44 @@ unit ends the header with done, fault and crc_ok low in these cases:
 The weights are kept until the header ends or is aborted, so a load before the
 start is used.
 
+Payload periods
+~~~~~~~~~~~~~~~
+
+In the receive path the header demodulator is built with the parameter
+PAYLOAD set, and it then also demodulates the payload for the payload decoder
+(Menorca-UWB payload decoder guide). Built with PAYLOAD clear, as in its own
+unit test, it behaves exactly as described above.
+
+With PAYLOAD set, the unit keeps collecting after the last header bit. Every
+data period of 128 samples after the header becomes one more bit of the same
+bit count, so header position u at or past 32,768 belongs to bit
+32 + (u - 32,768) div 128, with pulse and weight taken from the same bits of u
+as in the header. Its soft value is formed by the same RAKE module and appears
+on hdr_pay_soft_valid and hdr_pay_soft instead of hdr_ctl_soft_valid. Only the
+32 header decisions enter the header CRC.
+
+When the last header decision is made, the unit reports the header result as
+usual. It continues only when the CRC is good and LENGTH is at most
+RX_BUF_LEN, which is the receive path's own header_ok rule, and it then stops
+collecting after bit 16 LENGTH + 75, the last of the 2 (8 LENGTH + 22) payload
+periods. Otherwise it returns to idle with the result. With PAYLOAD set,
+hdr_ctl_busy stays high until the soft value of the last payload period has
+left, and the weights are kept until then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - hdr_pay_soft_valid, hdr_pay_soft
+     - out
+     - Soft value of each payload period in order, 30-bit signed
+   * - hdr_pay_fault
+     - out
+     - One-clock pulse when a payload period found the bit FIFO full. The unit
+       then returns to idle. The checker asserts that this never happens
+
 Checks
 ------
 

@@ -226,7 +226,8 @@ event that caused the state (the command clock for a transmit wait).
      - HEADER_ERROR
    * - SEQ_RX_PAYLOAD
      - dma_seq_rx_done
-     - Entry + 16,384 (8 RX_BUF_LEN + 22) + 4 (S + 2) symbol periods + 192 BUS_TIMEOUT
+     - Entry + 16,384 (8 LENGTH + 22) + 4 (S + 2) symbol periods + 192 BUS_TIMEOUT,
+       where LENGTH is bits 9:0 of rx_seq_result.header in the clock of header_done
      - PAYLOAD_ERROR
    * - SEQ_RX_FIRST_PATH
      - fp_done

@@ -4,7 +4,8 @@ module mnr_rx_header_chk
   import mnr_pkg::*;
   import mnr_rx_header_pkg::*;
 #(
-    parameter int FIFO_DEPTH = 4
+    parameter int FIFO_DEPTH = 4,
+    parameter bit PAYLOAD = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,7 +24,9 @@ module mnr_rx_header_chk
     input logic hdr_ctl_soft_valid,
     input logic hdr_ctl_done,
     input logic hdr_ctl_crc_ok,
-    input logic hdr_ctl_fault
+    input logic hdr_ctl_fault,
+    input logic hdr_pay_soft_valid,
+    input logic hdr_pay_fault
 );
 
   default clocking @(posedge clk);
@@ -57,7 +60,7 @@ module mnr_rx_header_chk
   assert property ((collecting && valid_p3) |-> (stray == '0));
 
   a_bit_count_in_range :
-  assert property (bit_q <= BIT_INDEX_WIDTH'(HEADER_BITS));
+  assert property (bit_q <= BIT_INDEX_WIDTH'(PAYLOAD ? DEMOD_BITS_MAX : HEADER_BITS));
 
   // Bit FIFO
   a_fill_in_range :
@@ -67,23 +70,32 @@ module mnr_rx_header_chk
   assert property (pop |-> (fill_q != '0));
 
   a_overrun_ends_header :
-  assert property (overrun |=> hdr_ctl_fault && hdr_ctl_done);
+  assert property (overrun |=> (hdr_ctl_fault && hdr_ctl_done) || hdr_pay_fault);
+
+  // The weights are loaded before the header ends and the RAKE needs 17
+  // clocks of the 42 that a data period lasts, so a payload period never
+  // finds the FIFO full.
+  a_payload_never_overruns :
+  assert property (!hdr_pay_fault);
 
   a_push_only_collecting :
   assert property (push |-> collecting);
 
   // Decisions and result
   a_decisions_in_range :
-  assert property (decided_q <= BIT_INDEX_WIDTH'(HEADER_BITS));
+  assert property (decided_q <= BIT_INDEX_WIDTH'(PAYLOAD ? DEMOD_BITS_MAX : HEADER_BITS));
 
   a_no_decision_after_header :
   assert property (hdr_ctl_soft_valid |-> (decided_q < BIT_INDEX_WIDTH'(HEADER_BITS)));
+
+  a_payload_after_header :
+  assert property (hdr_pay_soft_valid |-> PAYLOAD && (decided_q >= BIT_INDEX_WIDTH'(HEADER_BITS)));
 
   a_start_only_when_idle :
   assert property (ctl_hdr_start |-> !hdr_ctl_busy);
 
   a_done_leaves_idle :
-  assert property (hdr_ctl_done |-> !hdr_ctl_busy);
+  assert property (hdr_ctl_done |-> PAYLOAD || !hdr_ctl_busy);
 
   a_done_one_clock :
   assert property (hdr_ctl_done |=> !hdr_ctl_done);
@@ -97,7 +109,8 @@ module mnr_rx_header_chk
 endmodule
 
 bind mnr_rx_header mnr_rx_header_chk #(
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .PAYLOAD   (PAYLOAD)
 ) u_mnr_rx_header_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -116,5 +129,7 @@ bind mnr_rx_header mnr_rx_header_chk #(
     .hdr_ctl_soft_valid(hdr_ctl_soft_valid),
     .hdr_ctl_done      (hdr_ctl_result.done),
     .hdr_ctl_crc_ok    (hdr_ctl_result.crc_ok),
-    .hdr_ctl_fault     (hdr_ctl_fault)
+    .hdr_ctl_fault     (hdr_ctl_fault),
+    .hdr_pay_soft_valid(hdr_pay_soft_valid),
+    .hdr_pay_fault     (hdr_pay_fault)
 );

@@ -3,31 +3,32 @@
 module mnr_sequencer_chk
   import mnr_pkg::*;
 (
-    input logic                            clk,
+    input logic                                      clk,
     // The reset only disables the properties and is checked in reset.
     // verilator lint_off SYNCASYNCNET
-    input logic                            rst_n,
+    input logic                                      rst_n,
     // verilator lint_on SYNCASYNCNET
     // Only the fields behind the bounds are read, and only ABORT of the commands.
     // verilator lint_off UNUSEDSIGNAL
-    input mnr_cfg_t                        cfg,
-    input mnr_cmd_t                        regs_seq_cmd,
+    input mnr_cfg_t                                  cfg,
+    input mnr_cmd_t                                  regs_seq_cmd,
     // verilator lint_on UNUSEDSIGNAL
-    input logic           [TIME_WIDTH-1:0] time_now,
-    input mnr_seq_state_t                  state_q,
-    input logic                            accept_tx_p0,
-    input mnr_events_t                     reason_p0,
+    input logic           [          TIME_WIDTH-1:0] time_now,
+    input mnr_seq_state_t                            state_q,
+    input logic                                      accept_tx_p0,
+    input mnr_events_t                               reason_p0,
     // Only the ABORT event is read.
     // verilator lint_off UNUSEDSIGNAL
-    input mnr_events_t                     events_p0,
+    input mnr_events_t                               events_p0,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                            seq_regs_busy,
-    input mnr_tx_arm_t                     seq_tx_arm,
-    input logic                            seq_rx_enable,
-    input logic                            seq_dma_tx_start,
-    input logic                            seq_dma_rx_start,
-    input logic                            seq_dma_dump_start,
-    input logic           [  NUM_IRQS-1:0] seq_regs_irq_set
+    input logic                                      seq_regs_busy,
+    input mnr_tx_arm_t                               seq_tx_arm,
+    input logic                                      seq_rx_enable,
+    input logic                                      seq_dma_tx_start,
+    input logic                                      seq_dma_rx_start,
+    input logic           [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
+    input logic                                      seq_dma_dump_start,
+    input logic           [            NUM_IRQS-1:0] seq_regs_irq_set
 );
 
   localparam int EntryClocks = 3;
@@ -143,7 +144,7 @@ module mnr_sequencer_chk
       end
       SEQ_RX_PAYLOAD: begin
         base = decision_time;
-        span = 16384 * (8 * longint'(cfg.rx_buf_len) + 22) + slack_units +
+        span = 16384 * (8 * longint'(seq_dma_rx_length) + 22) + slack_units +
             UNITS_PER_CLOCK * longint'(cfg.bus_timeout);
       end
       SEQ_RX_FIRST_PATH: begin
@@ -258,6 +259,7 @@ bind mnr_sequencer mnr_sequencer_chk u_sequencer_chk (
     .seq_rx_enable     (seq_rx_enable),
     .seq_dma_tx_start  (seq_dma_tx_start),
     .seq_dma_rx_start  (seq_dma_rx_start),
+    .seq_dma_rx_length (seq_dma_rx_length),
     .seq_dma_dump_start(seq_dma_dump_start),
     .seq_regs_irq_set  (seq_regs_irq_set)
 );

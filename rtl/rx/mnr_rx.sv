@@ -244,10 +244,15 @@ module mnr_rx
       .fp_ctl_result     (fp_result)
   );
 
-  // Header demodulator
+  // Header demodulator, followed by the payload periods
   mnr_header_result_t hdr_result;
+  logic hdr_pay_soft_valid;
+  logic signed [SOFT_WIDTH-1:0] hdr_pay_soft;
+  logic hdr_pay_fault;
 
-  mnr_rx_header u_header (
+  mnr_rx_header #(
+      .PAYLOAD(1'b1)
+  ) u_header (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg               (cfg),
@@ -262,7 +267,34 @@ module mnr_rx
       .hdr_ctl_result    (hdr_result),
       .hdr_ctl_fault     (),
       .hdr_ctl_soft_valid(),
-      .hdr_ctl_soft      ()
+      .hdr_ctl_soft      (),
+      .hdr_pay_soft_valid(hdr_pay_soft_valid),
+      .hdr_pay_soft      (hdr_pay_soft),
+      .hdr_pay_fault     (hdr_pay_fault)
+  );
+
+  // Payload decoder, started by a good header
+  logic payload_start;
+  logic payload_done;
+  logic payload_ok;
+
+  assign payload_start = hdr_result.done && rx_seq_event.header_ok;
+
+  mnr_rx_payload u_payload (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .ctl_pay_start        (payload_start),
+      .ctl_pay_length       (hdr_result.fields[PAYLOAD_LENGTH_WIDTH-1:0]),
+      .ctl_pay_abort        (receive_stop),
+      .hdr_pay_soft_valid_p0(hdr_pay_soft_valid),
+      .hdr_pay_soft_p0      (hdr_pay_soft),
+      .hdr_pay_fault        (hdr_pay_fault),
+      .pay_ctl_busy         (),
+      .pay_ctl_done         (payload_done),
+      .pay_ctl_ok           (payload_ok),
+      .pay_dma_byte_valid   (rx_dma_byte_valid),
+      .pay_dma_byte         (rx_dma_byte)
   );
 
   // Estimate dump
@@ -310,6 +342,9 @@ module mnr_rx
   logic header_ok_q;
   logic header_seen_q;
   logic fp_seen_q;
+  logic payload_seen_q;
+  logic payload_ok_q;
+  logic published_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] frames_q;
   logic [RateWidth-1:0] carrier_rate_q;
 
@@ -327,6 +362,9 @@ module mnr_rx
       header_ok_q <= 1'b0;
       header_seen_q <= 1'b0;
       fp_seen_q <= 1'b0;
+      payload_seen_q <= 1'b0;
+      payload_ok_q <= 1'b0;
+      published_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else if (seq_rx_enable && !enable_q) begin
@@ -334,9 +372,19 @@ module mnr_rx
       header_ok_q <= 1'b0;
       header_seen_q <= 1'b0;
       fp_seen_q <= 1'b0;
+      payload_seen_q <= 1'b0;
+      payload_ok_q <= 1'b0;
+      published_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else begin
+      if (payload_done) begin
+        payload_seen_q <= 1'b1;
+        payload_ok_q   <= payload_ok;
+      end
+      if (result_valid) begin
+        published_q <= 1'b1;
+      end
       if (hdr_result.done) begin
         header_q <= hdr_result.fields;
         header_ok_q <= rx_seq_event.header_ok;
@@ -354,17 +402,26 @@ module mnr_rx
     end
   end
 
-  // Publish only when both the first path and the header are done. The
-  // registers take the whole result on the valid pulse, and the first path
+  // Publish once the first path, the header and any payload are done
+  // The registers take the whole result on the valid pulse, and PAYLOAD_OK must
+  // be in it, so a good header waits for the end of its payload. The first path
   // normally ends long before the header.
-  assign result_valid = (fp_result.done && (header_seen_q || hdr_result.done)) ||
-      (hdr_result.done && fp_seen_q);
+  logic fp_known;
+  logic header_failed;
+  logic payload_known;
+
+  assign fp_known = fp_result.done || fp_seen_q;
+  assign header_failed = (hdr_result.done && !rx_seq_event.header_ok) ||
+      (header_seen_q && !header_ok_q);
+  assign payload_known = payload_done || payload_seen_q;
+  assign result_valid = !published_q && fp_known && (header_failed || payload_known);
 
   always_comb begin
     rx_seq_result = '0;
     rx_seq_result.valid = result_valid;
     rx_seq_result.header_ok = hdr_result.done ? rx_seq_event.header_ok : header_ok_q;
     rx_seq_result.header = hdr_result.done ? hdr_result.fields : header_q;
+    rx_seq_result.payload_ok = payload_done ? payload_ok : payload_ok_q;
     rx_seq_result.timestamp = fp_result.timestamp;
     rx_seq_result.fp_tap = fp_result.tap;
     rx_seq_result.fp_fraction = fp_result.fraction;
@@ -374,9 +431,5 @@ module mnr_rx
     rx_seq_result.angle = fp_result.angle;
     rx_seq_result.carrier_rate = carrier_rate_q;
   end
-
-  // No payload demodulator in this release
-  assign rx_dma_byte_valid = 1'b0;
-  assign rx_dma_byte = '0;
 
 endmodule

@@ -4,7 +4,8 @@ module mnr_rx_header
   import mnr_pkg::*;
   import mnr_rx_header_pkg::*;
 #(
-    parameter int FIFO_DEPTH = 4
+    parameter int FIFO_DEPTH = 4,
+    parameter bit PAYLOAD = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,18 +32,28 @@ module mnr_rx_header
     output mnr_header_result_t                  hdr_ctl_result,
     output logic                                hdr_ctl_fault,
     output logic                                hdr_ctl_soft_valid,
-    output logic signed        [SOFT_WIDTH-1:0] hdr_ctl_soft
+    output logic signed        [SOFT_WIDTH-1:0] hdr_ctl_soft,
+
+    output logic                         hdr_pay_soft_valid,
+    output logic signed [SOFT_WIDTH-1:0] hdr_pay_soft,
+    output logic                         hdr_pay_fault
 );
 
-  localparam int POSITION_WIDTH = 18;
+  localparam int POSITION_WIDTH = $clog2(DEMOD_SAMPLES) + 1;
   localparam int POINTER_WIDTH = $clog2(FIFO_DEPTH);
   localparam int FILL_WIDTH = $clog2(FIFO_DEPTH + 1);
   localparam int LAST_BIT = HEADER_BITS - 1;
+  localparam int SPAN_BITS = PAYLOAD ? DEMOD_BITS_MAX : HEADER_BITS;
+  localparam int SPAN_SAMPLES = PAYLOAD ? DEMOD_SAMPLES : HEADER_SAMPLES;
+  localparam int PERIOD_INDEX_OFFSET = (HEADER_SAMPLES / DATA_PERIOD_SAMPLES) - HEADER_BITS;
+  localparam int PAYLOAD_LAST_OFFSET = HEADER_BITS + 2 * (PAYLOAD_CRC_BITS + TAIL_BITS) - 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     HDR_IDLE,
     HDR_COLLECT,
-    HDR_DRAIN
+    HDR_DRAIN,
+    HDR_PAYLOAD,
+    HDR_PAYLOAD_DRAIN
   } hdr_state_t;
 
   // One lane after placement
@@ -109,11 +120,17 @@ module mnr_rx_header
   logic finish_q;
   logic fault;
 
+  logic header_decision;
+  logic header_reported_q;
+  logic payload_follows;
+  logic length_known_q;
+  logic [BIT_INDEX_WIDTH-1:0] payload_last_q;
+
   assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
       CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
 
   assign start = ctl_hdr_start && (state_q == HDR_IDLE);
-  assign collecting = (state_q == HDR_COLLECT);
+  assign collecting = (state_q == HDR_COLLECT) || (state_q == HDR_PAYLOAD);
   assign idle = (state_q == HDR_IDLE);
 
   // Register the samples and labels
@@ -183,10 +200,16 @@ module mnr_rx_header
   // Decode bit, pulse and weight from the position
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      decoded[l].counted = placed_p2[l].counted;
-      decoded[l].in_header = placed_p2[l].position < POSITION_WIDTH'(HEADER_SAMPLES);
-      decoded[l].bit_index = decoded[l].in_header ?
-          BIT_INDEX_WIDTH'(placed_p2[l].position >>> BIT_SAMPLE_BITS) : BIT_INDEX_WIDTH'(HEADER_BITS);
+      decoded[l].counted   = placed_p2[l].counted;
+      decoded[l].in_header = placed_p2[l].position < POSITION_WIDTH'(SPAN_SAMPLES);
+      if (placed_p2[l].position < POSITION_WIDTH'(HEADER_SAMPLES)) begin
+        decoded[l].bit_index = BIT_INDEX_WIDTH'(placed_p2[l].position >>> BIT_SAMPLE_BITS);
+      end else if (decoded[l].in_header) begin
+        decoded[l].bit_index = BIT_INDEX_WIDTH'(placed_p2[l].position >>> PERIOD_SAMPLE_BITS)
+            - BIT_INDEX_WIDTH'(PERIOD_INDEX_OFFSET);
+      end else begin
+        decoded[l].bit_index = BIT_INDEX_WIDTH'(SPAN_BITS);
+      end
       decoded[l].weight_index = placed_p2[l].position[RAKE_INDEX_WIDTH-1:0];
       pulse[l] = placed_p2[l].position[PULSE_BITS+:PERIOD_PULSE_BITS];
       negative[l] = SPREAD_NEGATIVE[pulse[l]];
@@ -313,7 +336,11 @@ module mnr_rx_header
       .rake_hdr_soft         (hdr_ctl_soft)
   );
 
-  assign hdr_ctl_soft_valid = decision_valid;
+  // Split the soft values into header bits and payload periods
+  assign header_decision = decision_valid && (decided_q < BIT_INDEX_WIDTH'(HEADER_BITS));
+  assign hdr_ctl_soft_valid = header_decision;
+  assign hdr_pay_soft_valid = decision_valid && !header_decision;
+  assign hdr_pay_soft = hdr_ctl_soft;
   assign decision = hdr_ctl_soft[SOFT_WIDTH-1];
 
   // Collect the decisions and check the CRC over all 32 bits
@@ -324,7 +351,7 @@ module mnr_rx_header
       .rst_n   (rst_n),
       .load_p0 (start),
       .init_p0 (HEADER_CRC_INIT),
-      .shift_p0(decision_valid),
+      .shift_p0(header_decision),
       .bit_p0  (decision),
       .crc_q   (crc)
   );
@@ -347,7 +374,30 @@ module mnr_rx_header
   // Finish after the last decision, or at once on a fault
   // A fault is a label past the header frame at the start, or a bit that
   // finds the FIFO full because the weights came too late.
-  assign fault = collecting && ((valid_p2 && ahead_p2) || overrun);
+  assign fault = (state_q == HDR_COLLECT) && ((valid_p2 && ahead_p2) || overrun);
+
+  // Follow the header with its payload when the header is good
+  // The length test repeats the receive path's own header check, so the
+  // periods are demodulated exactly when the payload unit will take them.
+  assign payload_follows = (crc == '0) &&
+      ({1'b0, fields_q[PAYLOAD_LENGTH_WIDTH-1:0]} <= cfg.rx_buf_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_reported_q <= 1'b0;
+      length_known_q <= 1'b0;
+      payload_last_q <= '0;
+    end else if (start) begin
+      header_reported_q <= 1'b0;
+      length_known_q <= 1'b0;
+    end else if (PAYLOAD && (state_q == HDR_PAYLOAD) && !header_reported_q &&
+                 (decided_q == BIT_INDEX_WIDTH'(HEADER_BITS))) begin
+      header_reported_q <= 1'b1;
+      length_known_q <= payload_follows;
+      payload_last_q <= (BIT_INDEX_WIDTH'(fields_q[PAYLOAD_LENGTH_WIDTH-1:0]) << 4) +
+          BIT_INDEX_WIDTH'(PAYLOAD_LAST_OFFSET);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,10 +405,12 @@ module mnr_rx_header
       finish_q <= 1'b0;
       hdr_ctl_result <= '0;
       hdr_ctl_fault <= 1'b0;
+      hdr_pay_fault <= 1'b0;
     end else begin
       finish_q <= 1'b0;
       hdr_ctl_result.done <= 1'b0;
       hdr_ctl_fault <= 1'b0;
+      hdr_pay_fault <= 1'b0;
       if (ctl_hdr_abort) begin
         state_q <= HDR_IDLE;
       end else begin
@@ -377,7 +429,30 @@ module mnr_rx_header
               hdr_ctl_result.crc_ok <= 1'b0;
               hdr_ctl_result.fields <= '0;
             end else if (boundary && (bit_q == BIT_INDEX_WIDTH'(LAST_BIT))) begin
-              state_q <= HDR_DRAIN;
+              state_q <= PAYLOAD ? HDR_PAYLOAD : HDR_DRAIN;
+            end
+          end
+          HDR_PAYLOAD: begin
+            if (!header_reported_q && (decided_q == BIT_INDEX_WIDTH'(HEADER_BITS))) begin
+              hdr_ctl_result.done   <= 1'b1;
+              hdr_ctl_result.crc_ok <= (crc == '0);
+              hdr_ctl_result.fields <= fields_q;
+              if (!payload_follows) begin
+                state_q  <= HDR_IDLE;
+                finish_q <= 1'b1;
+              end
+            end else if (overrun) begin
+              state_q <= HDR_IDLE;
+              finish_q <= 1'b1;
+              hdr_pay_fault <= 1'b1;
+            end else if (length_known_q && boundary && (bit_q == payload_last_q)) begin
+              state_q <= HDR_PAYLOAD_DRAIN;
+            end
+          end
+          HDR_PAYLOAD_DRAIN: begin
+            if (decided_q == payload_last_q + 1'b1) begin
+              state_q  <= HDR_IDLE;
+              finish_q <= 1'b1;
             end
           end
           HDR_DRAIN: begin

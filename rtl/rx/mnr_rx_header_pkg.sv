@@ -18,7 +18,14 @@ package mnr_rx_header_pkg;
   localparam int PERIOD_PULSE_BITS = $clog2(DATA_PULSES);
   localparam int BIT_SAMPLE_BITS = $clog2(DATA_PERIOD_SAMPLES * HEADER_PERIODS_PER_BIT);
   localparam int HEADER_SAMPLES = HEADER_BITS * DATA_PERIOD_SAMPLES * HEADER_PERIODS_PER_BIT;
-  localparam int BIT_INDEX_WIDTH = $clog2(HEADER_BITS) + 1;
+  localparam int PERIOD_SAMPLE_BITS = $clog2(DATA_PERIOD_SAMPLES);
+
+  // Payload periods follow the header bits in one bit count
+  localparam int PAYLOAD_CRC_BITS = 16;
+  localparam int PAYLOAD_PERIODS_MAX = 2 * (8 * PAYLOAD_BYTES_MAX + PAYLOAD_CRC_BITS + TAIL_BITS);
+  localparam int DEMOD_BITS_MAX = HEADER_BITS + PAYLOAD_PERIODS_MAX;
+  localparam int DEMOD_SAMPLES = HEADER_SAMPLES + PAYLOAD_PERIODS_MAX * DATA_PERIOD_SAMPLES;
+  localparam int BIT_INDEX_WIDTH = $clog2(DEMOD_BITS_MAX + 1);
 
   // Per-bit tap sums hold 128 samples of up to 128 in magnitude
   localparam int TAP_SUM_WIDTH = 16;

@@ -80,6 +80,7 @@ module mnr_sequencer
   localparam int SlackShift = 11;
   localparam int SampleShift = 6;
   localparam int PayloadPeriodShift = 14;
+  localparam int PayloadByteShift = PayloadPeriodShift + 3;
   localparam int HeaderSamples = HEADER_BITS * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
   localparam int PayloadCrcBits = 16;
   localparam int PayloadExtraBits = PayloadCrcBits + TAIL_BITS;
@@ -112,7 +113,6 @@ module mnr_sequencer
   logic           [                16+CODE_LEN_WIDTH-1:0] window_product_p1;
   logic           [SYMBOL_COUNT_WIDTH+CODE_LEN_WIDTH-1:0] delim_product_p1;
   logic           [                       TIME_WIDTH-1:0] header_samples_p1;
-  logic           [                       TIME_WIDTH-1:0] payload_periods_p1;
   logic           [                       TIME_WIDTH-1:0] bus_units_p1;
   logic           [                       TIME_WIDTH-1:0] tx_preamble_product_p1;
   logic           [                       TIME_WIDTH-1:0] tx_rest_samples_p1;
@@ -124,7 +124,8 @@ module mnr_sequencer
   logic           [                       TIME_WIDTH-1:0] preamble_span_q;
   logic           [                       TIME_WIDTH-1:0] delim_span_q;
   logic           [                       TIME_WIDTH-1:0] header_span_q;
-  logic           [                       TIME_WIDTH-1:0] payload_span_q;
+  logic           [                       TIME_WIDTH-1:0] payload_fixed_q;
+  logic           [                       TIME_WIDTH-1:0] payload_span_p0;
   logic           [                       TIME_WIDTH-1:0] tx_frame_span_q;
   logic           [                       TIME_WIDTH-1:0] dump_span_q;
 
@@ -203,7 +204,6 @@ module mnr_sequencer
       window_product_p1      <= '0;
       delim_product_p1       <= '0;
       header_samples_p1      <= '0;
-      payload_periods_p1     <= '0;
       bus_units_p1           <= '0;
       tx_preamble_product_p1 <= '0;
       tx_rest_samples_p1     <= '0;
@@ -216,7 +216,6 @@ module mnr_sequencer
       delim_product_p1 <= cfg.rx_delim_limit * cfg.code_len;
       header_samples_p1 <= (TIME_WIDTH'(cfg.code_len) << 5) + (TIME_WIDTH'(cfg.sts_pulses) << 7) +
           TIME_WIDTH'(HeaderSamples);
-      payload_periods_p1 <= (TIME_WIDTH'(cfg.rx_buf_len) << 3) + TIME_WIDTH'(PayloadExtraBits);
       bus_units_p1 <= (TIME_WIDTH'(cfg.bus_timeout) << 7) + (TIME_WIDTH'(cfg.bus_timeout) << 6);
       tx_preamble_product_p1 <= TIME_WIDTH'(cfg.code_len) *
           (TIME_WIDTH'(cfg.pre_symbols) + TIME_WIDTH'(FramePadSymbols));
@@ -235,7 +234,7 @@ module mnr_sequencer
       preamble_span_q <= '0;
       delim_span_q    <= '0;
       header_span_q   <= '0;
-      payload_span_q  <= '0;
+      payload_fixed_q <= '0;
       tx_frame_span_q <= '0;
       dump_span_q     <= '0;
     end else begin
@@ -247,13 +246,17 @@ module mnr_sequencer
           (TIME_WIDTH'(slack_product_p1) << SlackShift);
       header_span_q <= (header_samples_p1 << SampleShift) +
           (TIME_WIDTH'(slack_product_p1) << SlackShift);
-      payload_span_q <= (payload_periods_p1 << PayloadPeriodShift) +
+      payload_fixed_q <= (TIME_WIDTH'(PayloadExtraBits) << PayloadPeriodShift) +
           (TIME_WIDTH'(slack_product_p1) << SlackShift) + bus_units_p1;
       tx_frame_span_q <= (tx_preamble_product_p1 << SymbolShift) +
           (tx_rest_samples_p1 << SampleShift) + TxSlackUnits;
       dump_span_q <= (dump_clocks_p1 << 7) + (dump_clocks_p1 << 6);
     end
   end
+
+  // Payload bound from the received LENGTH, valid in the header_done clock
+  assign payload_span_p0 = (TIME_WIDTH'(rx_seq_result.header[PAYLOAD_LENGTH_WIDTH-1:0])
+      << PayloadByteShift) + payload_fixed_q;
 
   // Deadline seen two clocks ahead, so the exit lands on the clock that reaches it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,7 +416,7 @@ module mnr_sequencer
             rx_payload_p0 = 1'b1;
             state_d = SEQ_RX_PAYLOAD;
             load_p0 = 1'b1;
-            load_span_p0 = payload_span_q;
+            load_span_p0 = payload_span_p0;
           end else if (rx_seq_event.header_done || deadline_hit_p0) begin
             reason_p0.header_error = 1'b1;
           end

@@ -5,7 +5,7 @@ module mnr_top_smoke_tb;
 
   localparam string TestName = "top_smoke";
   localparam int AxiAddrWidth = 40;
-  localparam longint WatchdogCycles = 1_500_000;
+  localparam longint WatchdogCycles = 3_000_000;
   localparam int HistoryBits = 18;
   localparam int HistorySamples = 1 << HistoryBits;
   localparam int PreambleSymbols = 64;
@@ -13,8 +13,8 @@ module mnr_top_smoke_tb;
   localparam int PrefTap = 64;
   localparam int RxWindow = 1024;
   localparam int RxDelimLimit = 4112;
-  localparam int PayloadErrorIndex = 3;
-  localparam longint TxDoneClocks = 60_000;
+  localparam int PayloadShift = 13;
+  localparam longint TxMarginClocks = 20_000;
   localparam longint RxDoneClocks = 200_000;
   localparam logic [63:0] DumpAddress = 64'h0002_0000;
   localparam logic [63:0] RxBufferAddress = 64'h0001_0000;
@@ -193,6 +193,10 @@ module mnr_top_smoke_tb;
       if (u_dut.seq_regs_state != state_q)
         note($sformatf("sequencer %s", u_dut.seq_regs_state.name()));
       state_q <= u_dut.seq_regs_state;
+      if (u_dut.dma_tx_byte_valid && u_dut.tx_dma_byte_ready)
+        note($sformatf("transmit payload byte 0x%02h", u_dut.dma_tx_byte));
+      if (u_dut.rx_dma_byte_valid)
+        note($sformatf("receive payload byte 0x%02h", u_dut.rx_dma_byte));
       if (u_dut.u_rx.acq_ctl_done)
         note($sformatf(
              "acquisition decision detect %0d tap %0d frame %0d angle 0x%04h magnitude %0d",
@@ -359,7 +363,9 @@ module mnr_top_smoke_tb;
     end
     if (!m_axi_rvalid || m_axi_rready) begin
       if (read_beats.size() != 0) begin
-        longint unsigned word_index = longint'(read_address[0]) >> 3;
+        // Assign the index apart from its declaration, which runs only once in an always block
+        longint unsigned word_index;
+        word_index = longint'(read_address[0]) >> 3;
         m_axi_rvalid <= 1'b1;
         m_axi_rid <= read_id[0];
         m_axi_rdata <= memory.exists(word_index) ? memory[word_index] : '0;
@@ -452,7 +458,7 @@ module mnr_top_smoke_tb;
   int acq_threshold = 'h1_0000;
 
   // Load the code and the receive settings
-  task automatic configure(input int length, input bit dump);
+  task automatic configure(input int length, input bit dump, input int payload_length);
     logic [2*CODE_LEN_MAX-1:0] code = m_sequence(length);
     for (int word = 0; word < 8; word++) begin
       write_register(REG_CODE0 + 12'(4 * word), code[32*word+:32]);
@@ -460,7 +466,7 @@ module mnr_top_smoke_tb;
     write_register(REG_CODE_LEN, 32'(length));
     write_register(REG_PRE_SYMBOLS, 32'(PreambleSymbols));
     write_register(REG_STS_PULSES, 32'd0);
-    write_register(REG_TX_HEADER, 32'(HeaderMessage << PAYLOAD_LENGTH_WIDTH));
+    write_register(REG_TX_HEADER, 32'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length));
     write_register(REG_OP_CTRL, dump ? 32'h4 : 32'h0);
     write_register(REG_P_REF, 32'(PrefTap));
     write_register(REG_RX_WINDOW, 32'(RxWindow));
@@ -470,7 +476,7 @@ module mnr_top_smoke_tb;
     write_register(REG_ACQ_CONFIG, (length == 31) ? 32'h0000_0408 : 32'h0000_0508);
     write_register(REG_ACQ_THRESHOLD, 32'(acq_threshold));
     write_register(REG_DELIM_CONFIG, (length == 31) ? 32'h0000_A006 : 32'h0000_A008);
-    write_register(REG_RAKE_SHIFT, (length == 31) ? 32'd10 : 32'd12);
+    write_register(REG_RAKE_SHIFT, 32'(PayloadShift << 8) | ((length == 31) ? 32'd10 : 32'd12));
     write_register(REG_FP_CONFIG, 32'h0040_0508);
     write_register(REG_FP_NOISE_OFFSET, 32'd100);
     write_register(REG_IRQ_ENABLE, 32'h3B);
@@ -501,6 +507,43 @@ module mnr_top_smoke_tb;
     end
   endtask
 
+  // Fill the transmit buffer with random bytes and clear the receive buffer
+  task automatic load_payload(input int payload_length, output byte unsigned sent[$]);
+    sent.delete();
+    for (int n = 0; n < payload_length; n++) sent.push_back(byte'($urandom));
+    for (int word = 0; word < (payload_length + 7) / 8 + 1; word++) begin
+      logic [63:0] value;
+      value = '0;
+      for (int k = 0; k < 8; k++) begin
+        if (8 * word + k < payload_length) value[8*k+:8] = sent[8*word+k];
+      end
+      memory[(longint'(TxBufferAddress)>>3)+word] = value;
+      memory.delete((longint'(RxBufferAddress) >> 3) + word);
+    end
+  endtask
+
+  // Compare the receive buffer with the sent bytes
+  task automatic check_payload(input int length, input byte unsigned sent[$]);
+    foreach (sent[n]) begin
+      longint unsigned word_index;
+      logic [7:0] value;
+      word_index = (longint'(RxBufferAddress) >> 3) + n / 8;
+      value = memory.exists(word_index) ? memory[word_index][8*(n%8)+:8] : 8'hxx;
+      if (value !== sent[n]) begin
+        error($sformatf(
+              "L %0d: receive buffer byte %0d of %0d is 0x%02h, sent 0x%02h",
+              length,
+              n,
+              sent.size(),
+              value,
+              sent[n]
+              ));
+        return;
+      end
+    end
+    note($sformatf("receive buffer holds the %0d sent bytes", sent.size()));
+  endtask
+
   // Read every event counter
   task automatic read_counters(output logic [31:0] counts[NUM_COUNTERS]);
     for (int index = 0; index < NUM_COUNTERS; index++) begin
@@ -509,8 +552,11 @@ module mnr_top_smoke_tb;
   endtask
 
   // Send one frame, play it back D samples later and check the receive
-  task automatic run_case(input int length, input int delay_extra, input bit dump);
-    longint frame_samples = 8 * length * (PreambleSymbols + 12) + 32_768 + 256 * 22 + 7;
+  task automatic run_case(input int length, input int delay_extra, input bit dump,
+                          input int payload_length);
+    longint frame_samples = 8 * length * (PreambleSymbols + 12) + 32_768 +
+        256 * (8 * payload_length + 22) + 7;
+    byte unsigned sent[$];
     logic [31:0] status;
     logic [31:0] value;
     logic [31:0] rx_status;
@@ -531,14 +577,20 @@ module mnr_top_smoke_tb;
     loop_delay = int'(frame_samples) + 3_000 + delay_extra;
     expected   = 64 * longint'(loop_delay);
     note($sformatf(
-         "case L %0d, N %0d, delay %0d samples, dump %0d", length, PreambleSymbols, loop_delay, dump
+         "case L %0d, N %0d, delay %0d samples, dump %0d, payload %0d bytes",
+         length,
+         PreambleSymbols,
+         loop_delay,
+         dump,
+         payload_length
          ));
-    configure(length, dump);
+    configure(length, dump, payload_length);
+    load_payload(payload_length, sent);
 
     // Transmit at once
     read_counters(counts_before);
     write_register(REG_CMD, 32'(1 << CMD_TX_START));
-    wait_irq(32'(1 << IRQ_TX_DONE | 1 << IRQ_ERROR), TxDoneClocks, status);
+    wait_irq(32'(1 << IRQ_TX_DONE | 1 << IRQ_ERROR), frame_samples / 3 + TxMarginClocks, status);
     if (!status[IRQ_TX_DONE] || status[IRQ_ERROR]) begin
       error($sformatf("L %0d: transmit ended with IRQ_STATUS 0x%02h", length, status));
       return;
@@ -595,15 +647,17 @@ module mnr_top_smoke_tb;
             difference,
             expected
             ));
-    if (!rx_status[0] || !rx_status[1])
-      error($sformatf("L %0d: RX_STATUS 0x%02h without VALID and HEADER_OK", length, rx_status));
-    if (header[15:0] != 16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH))
+    if (!rx_status[0] || !rx_status[1] || !rx_status[2])
+      error($sformatf(
+            "L %0d: RX_STATUS 0x%02h without VALID, HEADER_OK and PAYLOAD_OK", length, rx_status));
+    if (header[15:0] != 16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length))
       error($sformatf(
             "L %0d: RX_HEADER 0x%04h, sent 0x%04h",
             length,
             header[15:0],
-            16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH)
+            16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length)
             ));
+    check_payload(length, sent);
     if (frames < 16 || frames > PreambleSymbols + DELIM_SYMBOLS)
       error(
           $sformatf(
@@ -621,10 +675,10 @@ module mnr_top_smoke_tb;
             "L %0d: dump wrote %0d words, expected %0d", length, dump_words, 16 * length + 256));
     if (dump) check_dump(length, frames);
 
-    // Count only the payload error, because no payload decoder is built
+    // A clean loopback moves no counter
     read_counters(counts_after);
     for (int index = 0; index < NUM_COUNTERS; index++) begin
-      int expected_step = (index == PayloadErrorIndex) ? 1 : 0;
+      int expected_step = 0;
       if (counts_after[index] - counts_before[index] != 32'(expected_step))
         error($sformatf(
               "L %0d: counter 0x%03h moved by %0d, expected %0d",
@@ -656,14 +710,14 @@ module mnr_top_smoke_tb;
     repeat (10) @(posedge clk);
 
     if (only_length == 0 || only_length == 31) begin
-      run_case(31, 0, 0);
-      run_case(31, 1, 1);
-      run_case(31, 2, 0);
+      run_case(31, 0, 0, 0);
+      run_case(31, 1, 1, 1);
+      run_case(31, 2, 0, 37);
     end
     if (only_length == 0 || only_length == 127) begin
-      run_case(127, 1, 0);
-      run_case(127, 2, 1);
-      run_case(127, 0, 0);
+      run_case(127, 1, 0, 37);
+      run_case(127, 2, 1, 0);
+      run_case(127, 0, 0, 1);
     end
 
     if (error_count != 0) fail($sformatf("%0d errors, first %s", error_count, first_error));

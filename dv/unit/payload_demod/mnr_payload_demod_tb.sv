@@ -1,0 +1,478 @@
+// Payload demodulation testbench
+
+module mnr_payload_demod_tb;
+  import mnr_pkg::*;
+  import mnr_rx_header_pkg::*;
+  import mnr_rx_viterbi_pkg::*;
+
+  localparam string TestName = "payload_demod";
+  localparam int MaxClocks = 3_000_000;
+  localparam int FrameMarginClocks = 2_000;
+  localparam int CodedBitsMax = 2 * (8 * PAYLOAD_BYTES_MAX + PAYLOAD_CRC_BITS + TAIL_BITS);
+
+  typedef struct {
+    int channel_i[NUM_ANTENNAS][RAKE_TAPS];
+    int channel_q[NUM_ANTENNAS][RAKE_TAPS];
+  } channel_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  mnr_cfg_t cfg;
+  logic start;
+  logic [FRAME_WIDTH-1:0] last_frame;
+  logic abort;
+  mnr_lanes_t [NUM_ANTENNAS-1:0] lanes;
+  mnr_label_bundle_t label;
+  logic weight_load;
+  rake_weights_t [NUM_ANTENNAS-1:0] weight;
+  mnr_header_result_t header_result;
+  logic soft_valid;
+  logic signed [SOFT_WIDTH-1:0] soft_value;
+  logic header_fault;
+  logic payload_start;
+  logic payload_busy;
+  logic payload_done;
+  logic payload_ok;
+  logic byte_valid;
+  logic [7:0] byte_value;
+
+  always #1 clk = ~clk;
+
+  mnr_rx_header #(
+      .PAYLOAD(1'b1)
+  ) u_header (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .ctl_hdr_start     (start),
+      .ctl_hdr_last_frame(last_frame),
+      .ctl_hdr_abort     (abort),
+      .front_hdr_lanes_p0(lanes),
+      .front_hdr_label_p0(label),
+      .fp_hdr_weight_load(weight_load),
+      .fp_hdr_weight     (weight),
+      .hdr_ctl_busy      (),
+      .hdr_ctl_result    (header_result),
+      .hdr_ctl_fault     (),
+      .hdr_ctl_soft_valid(),
+      .hdr_ctl_soft      (),
+      .hdr_pay_soft_valid(soft_valid),
+      .hdr_pay_soft      (soft_value),
+      .hdr_pay_fault     (header_fault)
+  );
+
+  // Start the payload on a good header, as the receive path does
+  assign payload_start = header_result.done && header_result.crc_ok &&
+      ({1'b0, header_result.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <= cfg.rx_buf_len);
+
+  mnr_rx_payload u_payload (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .ctl_pay_start        (payload_start),
+      .ctl_pay_length       (header_result.fields[PAYLOAD_LENGTH_WIDTH-1:0]),
+      .ctl_pay_abort        (abort),
+      .hdr_pay_soft_valid_p0(soft_valid),
+      .hdr_pay_soft_p0      (soft_value),
+      .hdr_pay_fault        (header_fault),
+      .pay_ctl_busy         (payload_busy),
+      .pay_ctl_done         (payload_done),
+      .pay_ctl_ok           (payload_ok),
+      .pay_dma_byte_valid   (byte_valid),
+      .pay_dma_byte         (byte_value)
+  );
+
+  // Frame and channel
+  int taps;
+  longint position;
+  int first_frame;
+  longint header_origin;
+  int clock_index;
+  bit generating = 0;
+  channel_t channel;
+  int noise_amplitude;
+  bit header_bits[HEADER_BITS];
+  bit coded[CodedBitsMax];
+  int coded_count;
+  byte unsigned sent_bytes[$];
+  longint expected_soft[CodedBitsMax];
+
+  // Observed results
+  int errors = 0;
+  int cycle = 0;
+  int soft_seen = 0;
+  int pairs_seen = 0;
+  int header_dones = 0;
+  int payload_dones = 0;
+  bit last_ok;
+  byte unsigned received[$];
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 20) $display("[payload] clock %0d: %s", cycle, message);
+  endfunction
+
+  // Reference pieces written from the air format
+  function automatic logic [15:0] crc_step(logic [15:0] crc, bit value);
+    bit feedback = crc[15] ^ value;
+    crc = {crc[14:0], 1'b0};
+    if (feedback) crc ^= CRC_POLY;
+    return crc;
+  endfunction
+
+  function automatic bit parity7(logic [6:0] value);
+    return ^value;
+  endfunction
+
+  function automatic int spread(int k);
+    return SPREAD_NEGATIVE[k] ? -1 : 1;
+  endfunction
+
+  function automatic int clip(int value);
+    if (value > 127) return 127;
+    if (value < -127) return -127;
+    return value;
+  endfunction
+
+  function automatic int quantize(longint value, int shift);
+    longint q;
+    q = (shift == 0) ? value : ((value + (longint'(1) << (shift - 1))) >>> shift);
+    if (q > VIT_SOFT_LIMIT) return VIT_SOFT_LIMIT;
+    if (q < -VIT_SOFT_LIMIT) return -VIT_SOFT_LIMIT;
+    return int'(q);
+  endfunction
+
+  // Build the header and the coded payload of one frame
+  function automatic void build_frame(int length, int message, bit corrupt, int flip_spacing);
+    logic [15:0] crc;
+    logic [HEADER_FIELD_BITS-1:0] fields;
+    bit stream[$];
+    logic [5:0] state;
+    int next_flip;
+
+    fields = HEADER_FIELD_BITS'(length) | (HEADER_FIELD_BITS'(message) << PAYLOAD_LENGTH_WIDTH);
+    crc = HEADER_CRC_INIT;
+    for (int k = 0; k < HEADER_FIELD_BITS; k++) begin
+      header_bits[k] = fields[k];
+      crc = crc_step(crc, fields[k]);
+    end
+    for (int k = 0; k < 16; k++) header_bits[HEADER_FIELD_BITS+k] = crc[15-k];
+
+    sent_bytes.delete();
+    crc = PAYLOAD_CRC_INIT;
+    for (int n = 0; n < length; n++) begin
+      byte unsigned value = byte'($urandom);
+      sent_bytes.push_back(value);
+      for (int k = 0; k < 8; k++) begin
+        stream.push_back(value[k]);
+        crc = crc_step(crc, value[k]);
+      end
+    end
+    for (int k = 0; k < 16; k++) stream.push_back(crc[15-k]);
+    for (int k = 0; k < TAIL_BITS; k++) stream.push_back(1'b0);
+
+    // Corrupt one data bit after the check, or one check bit for an empty payload
+    if (corrupt) begin
+      int flipped = (length > 0) ? int'($urandom_range(8 * length - 1)) : int'($urandom_range(15));
+      stream[flipped] = !stream[flipped];
+      if (flipped < 8 * length)
+        sent_bytes[flipped/8][flipped%8] = !sent_bytes[flipped/8][flipped%8];
+    end
+
+    state = '0;
+    coded_count = 0;
+    foreach (stream[k]) begin
+      logic [6:0] taps_in = {stream[k], state};
+      coded[coded_count++] = parity7(taps_in & CONV_G0);
+      coded[coded_count++] = parity7(taps_in & CONV_G1);
+      state = {stream[k], state[5:1]};
+    end
+
+    // Channel errors the code must correct, one coded bit per spacing
+    if (flip_spacing > 0) begin
+      next_flip = int'($urandom_range(flip_spacing - 1));
+      while (next_flip < coded_count) begin
+        coded[next_flip] = !coded[next_flip];
+        next_flip += 2 * flip_spacing + int'($urandom_range(3));
+      end
+    end
+  endfunction
+
+  // Sample of one antenna at a label position
+  function automatic mnr_iq8_t sample_at(longint at, int antenna);
+    longint offset = at - header_origin - (longint'(cfg.p_ref) - RAKE_LEAD);
+    int value_i = int'($urandom_range(2 * noise_amplitude)) - noise_amplitude;
+    int value_q = int'($urandom_range(2 * noise_amplitude)) - noise_amplitude;
+    int pulse;
+    int index;
+    int polarity;
+    bit data;
+    mnr_iq8_t sample;
+    if (offset >= 0 && offset < longint'(HEADER_SAMPLES) + 128 * coded_count) begin
+      pulse = int'((offset / SAMPLES_PER_ELEMENT) % DATA_PULSES);
+      index = int'(offset % SAMPLES_PER_ELEMENT);
+      data = (offset < HEADER_SAMPLES) ? header_bits[offset/1024] :
+          coded[(offset-HEADER_SAMPLES)/DATA_PERIOD_SAMPLES];
+      polarity = (data ? -1 : 1) * spread(pulse);
+      value_i += polarity * channel.channel_i[antenna][index];
+      value_q += polarity * channel.channel_q[antenna][index];
+    end
+    sample.i = SAMPLE_WIDTH'(clip(value_i));
+    sample.q = SAMPLE_WIDTH'(clip(value_q));
+    return sample;
+  endfunction
+
+  // Add one sample to the expected payload soft values
+  function automatic void model_sample(longint at, int antenna, mnr_iq8_t sample);
+    longint offset = at - header_origin - (longint'(cfg.p_ref) - RAKE_LEAD) - HEADER_SAMPLES;
+    int period;
+    int pulse;
+    int index;
+    if (offset < 0 || offset >= 128 * coded_count) return;
+    period = int'(offset / DATA_PERIOD_SAMPLES);
+    pulse  = int'((offset / SAMPLES_PER_ELEMENT) % DATA_PULSES);
+    index  = int'(offset % SAMPLES_PER_ELEMENT);
+    expected_soft[period] += longint'(spread(
+        pulse
+    )) * (longint'(weight[antenna][index].i) * longint'(sample.i) +
+          longint'(weight[antenna][index].q) * longint'(sample.q));
+  endfunction
+
+  function automatic mnr_label_t label_at(longint at);
+    mnr_label_t result_label;
+    result_label.valid = 1'b1;
+    result_label.repeat_tap = 1'b0;
+    result_label.frame = FRAME_WIDTH'(first_frame + int'(at / taps));
+    result_label.tap = TAP_WIDTH'(at % taps);
+    return result_label;
+  endfunction
+
+  // Drive three labelled lanes per clock
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (generating) begin
+      mnr_lanes_t [NUM_ANTENNAS-1:0] next_lanes;
+      mnr_label_bundle_t next_label;
+      next_label = '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        next_label.lane[l] = label_at(position + l);
+        for (int a = 0; a < NUM_ANTENNAS; a++) begin
+          next_lanes[a].valid[l]  = 1'b1;
+          next_lanes[a].sample[l] = sample_at(position + l, a);
+          model_sample(position + l, a, next_lanes[a].sample[l]);
+        end
+      end
+      position += NUM_LANES;
+      clock_index++;
+      lanes <= next_lanes;
+      label <= next_label;
+    end else begin
+      lanes <= '0;
+      label <= '0;
+    end
+  end
+
+  // Compare soft values, decoder pairs and bytes as they appear
+  always @(posedge clk) begin
+    if (rst_n && soft_valid) begin
+      if (soft_seen >= coded_count) begin
+        fail("payload soft value beyond the frame");
+      end else if (longint'(soft_value) != expected_soft[soft_seen]) begin
+        fail($sformatf(
+             "period %0d: soft %0d, expected %0d", soft_seen, soft_value, expected_soft[soft_seen]
+             ));
+      end
+      soft_seen++;
+    end
+    if (rst_n && u_payload.pair_valid_p3) begin
+      vit_soft_pair_t pair;
+      int expected_g0;
+      int expected_g1;
+      pair = u_payload.pair_p3;
+      expected_g0 = quantize(expected_soft[2*pairs_seen], int'(cfg.payload_shift));
+      expected_g1 = quantize(expected_soft[2*pairs_seen+1], int'(cfg.payload_shift));
+      if (int'(pair.g0) != expected_g0 || int'(pair.g1) != expected_g1)
+        fail($sformatf(
+             "pair %0d: %0d %0d, expected %0d %0d",
+             pairs_seen,
+             pair.g0,
+             pair.g1,
+             expected_g0,
+             expected_g1
+             ));
+      pairs_seen++;
+    end
+    if (rst_n && byte_valid) received.push_back(byte_value);
+    if (rst_n && header_result.done) header_dones++;
+    if (rst_n && payload_done) begin
+      payload_dones++;
+      last_ok = payload_ok;
+    end
+  end
+
+  // Choose a shift that puts a clean coded bit near 16
+  function automatic int pick_shift();
+    longint energy = 0;
+    int shift = 0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < RAKE_TAPS; k++) begin
+        energy += channel.channel_i[a][k] ** 2 + channel.channel_q[a][k] ** 2;
+      end
+    end
+    energy *= DATA_PULSES;
+    while ((energy >>> shift) > 24) shift++;
+    return shift;
+  endfunction
+
+  task automatic setup(int code_length, int p_ref, int noise);
+    cfg = '0;
+    cfg.code_len = CODE_LEN_WIDTH'(code_length);
+    cfg.p_ref = TAP_WIDTH'(p_ref);
+    cfg.rx_buf_len = 11'(PAYLOAD_BYTES_MAX);
+    taps = 8 * code_length;
+    first_frame = int'($urandom_range(65535));
+    position = longint'($urandom_range(taps - 1));
+    header_origin = longint'(3 * taps);
+    last_frame = FRAME_WIDTH'(first_frame + 3 - 1 - GUARD_SYMBOLS);
+    clock_index = 0;
+    noise_amplitude = noise;
+    soft_seen = 0;
+    pairs_seen = 0;
+    header_dones = 0;
+    payload_dones = 0;
+    last_ok = 1'b0;
+    received.delete();
+    for (int k = 0; k < CodedBitsMax; k++) expected_soft[k] = 0;
+
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < RAKE_TAPS; k++) begin
+        int scale = (k == RAKE_LEAD) ? 48 : (k == RAKE_LEAD + 1 || k == RAKE_LEAD + 3) ? 20 : 6;
+        channel.channel_i[a][k] = int'($urandom_range(2 * scale)) - scale;
+        channel.channel_q[a][k] = int'($urandom_range(2 * scale)) - scale;
+        weight[a][k].i = SAMPLE_WIDTH'(channel.channel_i[a][k]);
+        weight[a][k].q = SAMPLE_WIDTH'(channel.channel_q[a][k]);
+      end
+    end
+    cfg.payload_shift = 5'(pick_shift());
+  endtask
+
+  // Run one frame until the payload result, or the header result when no payload follows
+  task automatic run_frame(string name, int length, bit corrupt, int flip_spacing, int noise,
+                           int buffer_length = PAYLOAD_BYTES_MAX, int abort_clock = -1);
+    int limit;
+    int begin_cycle;
+    bit expect_payload;
+    int code_length = 31 + int'($urandom_range(96));
+
+    setup(code_length, int'($urandom_range(8 * code_length - 1)), noise);
+    cfg.rx_buf_len = 11'(buffer_length);
+    build_frame(length, int'($urandom_range(15)), corrupt, flip_spacing);
+    expect_payload = (length <= buffer_length);
+    limit = (HEADER_SAMPLES + 128 * coded_count + 6 * taps) / NUM_LANES + FrameMarginClocks;
+
+    generating = 1'b1;
+    begin_cycle = cycle;
+    while (cycle - begin_cycle < limit) begin
+      @(posedge clk);
+      start <= (clock_index == 2);
+      weight_load <= (clock_index == 5);
+      abort <= (clock_index == abort_clock);
+      if (abort_clock >= 0 && clock_index > abort_clock + 4) break;
+      if (expect_payload && payload_dones > 0 && !payload_busy) break;
+      if (!expect_payload && header_dones > 0 && cycle - begin_cycle > 64 && !u_header.hdr_ctl_busy)
+        break;
+    end
+    @(posedge clk);
+    start <= 1'b0;
+    weight_load <= 1'b0;
+    abort <= 1'b0;
+    generating = 1'b0;
+    repeat (8) @(posedge clk);
+
+    $display(
+        "[payload] %s: L %0d, LENGTH %0d, PAYLOAD_SHIFT %0d, %0d periods, %0d bytes out, ok %0d, %0d clocks",
+        name, code_length, length, cfg.payload_shift, soft_seen, received.size(), last_ok,
+        cycle - begin_cycle);
+
+    if (abort_clock >= 0) begin
+      if (payload_busy || u_header.hdr_ctl_busy) fail($sformatf("%s: busy after the abort", name));
+      if (payload_dones != 0) fail($sformatf("%s: result after the abort", name));
+      return;
+    end
+    if (header_dones != 1) fail($sformatf("%s: %0d header results", name, header_dones));
+    if (!expect_payload) begin
+      if (soft_seen != 0 || received.size() != 0 || payload_dones != 0)
+        fail($sformatf("%s: payload demodulated past RX_BUF_LEN", name));
+      return;
+    end
+    if (payload_dones != 1) fail($sformatf("%s: %0d payload results", name, payload_dones));
+    if (soft_seen != coded_count)
+      fail($sformatf("%s: %0d periods, expected %0d", name, soft_seen, coded_count));
+    if (pairs_seen != coded_count / 2) fail($sformatf("%s: %0d pairs", name, pairs_seen));
+    if (last_ok != !corrupt)
+      fail($sformatf("%s: PAYLOAD_OK %0d, expected %0d", name, last_ok, !corrupt));
+    if (received.size() != length) begin
+      fail($sformatf("%s: %0d bytes, expected %0d", name, received.size(), length));
+    end else begin
+      foreach (received[n]) begin
+        if (received[n] != sent_bytes[n]) begin
+          fail($sformatf("%s: byte %0d is %02h, expected %02h", name, n, received[n], sent_bytes[n]
+               ));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > MaxClocks) begin
+      $display("TEST FAILED %s: watchdog after %0d clocks", TestName, cycle);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("[payload] seed %0d", seed);
+    start = 1'b0;
+    abort = 1'b0;
+    weight_load = 1'b0;
+    cfg = '0;
+    last_frame = '0;
+    weight = '0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Clean frames of 0 and 1 bytes, then random lengths with light noise
+    run_frame("empty", 0, 0, 0, 4);
+    run_frame("one byte", 1, 0, 0, 4);
+    for (int n = 0; n < 8; n++) begin
+      run_frame($sformatf("random %0d", n), int'($urandom_range(40)), 0, 0, 16);
+    end
+
+    // Channel errors the code corrects, and a bad frame check
+    run_frame("coded errors", 37, 0, 14, 24);
+    run_frame("coded errors, empty", 0, 0, 12, 24);
+    run_frame("bad frame check", int'($urandom_range(1, 40)), 1, 0, 8);
+    run_frame("bad check bits, empty", 0, 1, 0, 8);
+
+    // LENGTH over RX_BUF_LEN, an abort in the payload, and the longest payload
+    run_frame("over buffer", 30, 0, 0, 8, 20);
+    run_frame("abort", 20, 0, 0, 8, PAYLOAD_BYTES_MAX, 20_000);
+    run_frame("after abort", 5, 0, 0, 8);
+    run_frame("longest", PAYLOAD_BYTES_MAX, 0, 20, 16);
+
+    if (errors == 0) begin
+      $display("TEST PASSED %s", TestName);
+    end else begin
+      $display("TEST FAILED %s: %0d mismatches", TestName, errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

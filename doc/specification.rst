@@ -553,6 +553,16 @@ The soft value of a bit is the real part of the sum of w times the sample
 times s[k] over all its samples. The bit is 1 when the soft value is negative.
 The first-path unit guide gives the clock-level rules.
 
+The payload follows the header with the same weights. Header position
+u >= 32,768 belongs to coded bit (u - 32,768) div 128, with pulse and weight
+taken from u as in the header. The soft value v of each coded bit is rounded to
+the decoder's 6-bit input as q = sat31((v + 2^(S - 1)) >>> S), or sat31(v) for
+S = 0, where S is PAYLOAD_SHIFT and sat31 limits to -31 to +31. A payload is
+demodulated only when the header CRC is good and LENGTH is at most RX_BUF_LEN.
+PAYLOAD_OK is set when the frame check matches, the decoder lost no pair and
+exactly 8B + 22 bits were decoded. The payload bytes are delivered to the
+receive buffer even when the frame check fails.
+
 First path and timestamp
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

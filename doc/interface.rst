@@ -278,7 +278,11 @@ command).
    * - 0x0AC
      - AGC_CONFIG
      - RW
-     - AGC_WINDOW (3:0), 8
+     - AGC_WINDOW (3:0), 8, AGC_CLIP_RUN (11:8), 4, and AGC_CLIP_LEVEL in 1/256 (23:16), 8
+   * - 0x0B0
+     - AGC_LEVELS
+     - RW
+     - AGC_LOW (15:0), 1024, and AGC_HIGH (31:16), 4096, mean I^2 + Q^2 per sample
    * - 0x0C0, 0x0C4
      - DUMP_ADDR_LO, _HI
      - RW

@@ -118,6 +118,10 @@ module mnr_regs
       tamper_early_taps: 8'd4,
       tamper_power_fraction: 8'd64,
       agc_window: 4'd8,
+      agc_clip_run: 4'd4,
+      agc_clip_level: 8'd8,
+      agc_low: 16'd1024,
+      agc_high: 16'd4096,
       bus_timeout: 16'd4096,
       default: '0
   };
@@ -187,7 +191,7 @@ module mnr_regs
       REG_DC_SHIFT, REG_BLANK, REG_ACQ_CONFIG, REG_ACQ_THRESHOLD, REG_ACQ_ALPHA,
       REG_CARRIER_RATE, REG_CLOCK_RATIO, REG_CLOCK_RATE, REG_P_REF, REG_STS_OFFSET,
       REG_DELIM_CONFIG, REG_RAKE_SHIFT, REG_FP_CONFIG, REG_FP_NOISE_OFFSET, REG_FP_THRESHOLD,
-      REG_ANGLE_OFFSET, REG_TAMPER_CONFIG, REG_AGC_CONFIG, REG_DUMP_ADDR_LO, REG_DUMP_ADDR_HI,
+      REG_ANGLE_OFFSET, REG_TAMPER_CONFIG, REG_AGC_CONFIG, REG_AGC_LEVELS, REG_DUMP_ADDR_LO, REG_DUMP_ADDR_HI,
       REG_RX_BUF_ADDR_LO, REG_RX_BUF_ADDR_HI, REG_TX_BUF_ADDR_LO, REG_TX_BUF_ADDR_HI,
       REG_BUS_TIMEOUT, REG_COUNTER_BASE, REG_COUNTER, REG_RX_STATUS, REG_RX_TS_LO, REG_RX_TS_HI,
       REG_RX_HEADER, REG_RX_FIRST_PATH, REG_RX_PEAK_POWER, REG_RX_NOISE_POWER, REG_RX_FRAMES,
@@ -283,7 +287,15 @@ module mnr_regs
         image[15:8]  = cfg_q.tamper_early_taps;
         image[23:16] = cfg_q.tamper_power_fraction;
       end
-      REG_AGC_CONFIG: image[3:0] = cfg_q.agc_window;
+      REG_AGC_CONFIG: begin
+        image[3:0]   = cfg_q.agc_window;
+        image[11:8]  = cfg_q.agc_clip_run;
+        image[23:16] = cfg_q.agc_clip_level;
+      end
+      REG_AGC_LEVELS: begin
+        image[15:0]  = cfg_q.agc_low;
+        image[31:16] = cfg_q.agc_high;
+      end
       REG_DUMP_ADDR_LO: image = cfg_q.dump_addr[31:0];
       REG_DUMP_ADDR_HI: image = cfg_q.dump_addr[63:32];
       REG_RX_BUF_ADDR_LO: image = cfg_q.rx_buf_addr[31:0];
@@ -510,7 +522,15 @@ module mnr_regs
           cfg_q.tamper_early_taps     <= write_merged_p0[15:8];
           cfg_q.tamper_power_fraction <= write_merged_p0[23:16];
         end
-        REG_AGC_CONFIG:      cfg_q.agc_window <= write_merged_p0[3:0];
+        REG_AGC_CONFIG: begin
+          cfg_q.agc_window     <= write_merged_p0[3:0];
+          cfg_q.agc_clip_run   <= write_merged_p0[11:8];
+          cfg_q.agc_clip_level <= write_merged_p0[23:16];
+        end
+        REG_AGC_LEVELS: begin
+          cfg_q.agc_low  <= write_merged_p0[15:0];
+          cfg_q.agc_high <= write_merged_p0[31:16];
+        end
         REG_DUMP_ADDR_LO:    cfg_q.dump_addr[31:0] <= write_merged_p0;
         REG_DUMP_ADDR_HI:    cfg_q.dump_addr[63:32] <= write_merged_p0;
         REG_RX_BUF_ADDR_LO:  cfg_q.rx_buf_addr[31:0] <= write_merged_p0;

@@ -47,6 +47,7 @@
 #define MNR_ANGLE_OFFSET        0x0A4u
 #define MNR_TAMPER_CONFIG       0x0A8u
 #define MNR_AGC_CONFIG          0x0ACu
+#define MNR_AGC_LEVELS          0x0B0u
 #define MNR_DUMP_ADDR_LO        0x0C0u
 #define MNR_DUMP_ADDR_HI        0x0C4u
 #define MNR_RX_BUF_ADDR_LO      0x0C8u

@@ -48,6 +48,9 @@ separately.
      - Accesses in reg_access, 400 by default
    * - +long=N
      - rx_loopback runs one L = 31 case with an N-symbol preamble
+   * - +payload=N
+     - Payload bytes (the header LENGTH) of the frames of rx_loopback, rx_dump
+       and rx_header_error, 0 by default
    * - +ppm=N, +rounds=N
      - Offset and number of rounds of rx_dump
    * - +unaligned=1
@@ -56,6 +59,40 @@ separately.
      - ADC stimulus file for rx_file, as written by the channel model
    * - +rx_first_offset=N
      - Moves the model's first receive clock by N clocks, for diagnosis only
+   * - +detect_latency=N
+     - Detector latency given to the receive model in place of 33 clocks, for
+       diagnosis only
+
+The receive tests on the channel model need stimulus files. You write them
+into the folder inputs/ of the build folder, from which the tests run:
+
+.. code-block:: sh
+
+   bash dv/tests/prepare_top.sh build/tb/tb/inputs
+   cd build/tb/tb
+   ./sim_tb +test=rx_file +seed=25 +stimulus=inputs/rx_clean_l31.adc
+
+scripts/run_tests.sh does the same before the top-level tests. Every file
+holds one frame without a sequence and with LENGTH = 0, at a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - L, N
+     - Channel
+   * - rx_clean_l31.adc
+     - 31, 64
+     - No noise, launch at sample 600.37, angle of arrival 20 degrees
+   * - rx_clean_l127.adc
+     - 127, 64
+     - No noise, launch at sample 1,200.75, angle of arrival -35 degrees
+   * - rx_offset_l31.adc
+     - 31, 64
+     - 0 dB SNR per sample, +20 ppm on a 6.5 GHz carrier, ADC gain 0.5
+   * - rx_drift_l127.adc
+     - 127, 64
+     - No noise, +40 ppm on an 8 GHz carrier
 
 Testbench structure
 -------------------
@@ -139,8 +176,11 @@ Test plan
 ---------
 
 The status column gives the result of every line of the list, each run once
-with its own seed, against the design as integrated when this plan was last
-updated.
+with its own seed on the design as integrated when this plan was last
+updated. The receive tests use LENGTH = 0 frames unless their line gives
++payload, so the timestamp, header and dump checks do not depend on the
+payload decoder. Every line was run, and the lines marked expected to fail
+carry their reason in the list as well.
 
 .. list-table::
    :header-rows: 1
@@ -156,14 +196,12 @@ updated.
        data on all 933 unmapped word addresses, and nothing changed by those
        writes
      - Interface guide, Register access and Register map
-     - Expected to fail, DELIM_CONFIG still resets to the old DELIM_BETA
-       of 64
+     - Passes
    * - reg_access
      - Random writes with random strobes and random reads on every RW
        register under random valid and ready timing, against the field masks
      - Interface guide, Register map
-     - Expected to fail, DELIM_CONFIG still resets to the old DELIM_BETA
-       of 64
+     - Passes
    * - reg_side_effects
      - Time base value against the reset release, TIME_HI capture, KEY_COMMIT
        loading COUNTER, key and nonce reading zero, refused commands counting
@@ -193,11 +231,12 @@ updated.
    * - tx_frames
      - Whole frames against the model for L = 31 and 127, N from 16 to 40 and
        0 to 24 payload bytes, memory backpressure, transmit timestamp with
-       antenna delay, no counter moved. +unaligned=1 places the payload at
-       unaligned addresses
-     - Specification, Air format and Transmitter
-     - Passes with 8-byte aligned buffers. With +unaligned=1 expected to
-       fail, because the DMA rounds the address down
+       antenna delay, no counter moved. With +unaligned=1 each TX_BUF_ADDR is
+       1 to 7 bytes past the payload, its low bits must read back, and the
+       payload must be fetched from the address rounded down to a multiple
+       of 8
+     - Specification, Air format and Transmitter. Interface guide, Operations
+     - Passes, also with +unaligned=1
    * - tx_lanes
      - Delayed launches on lanes 0, 1 and 2, first sample at the requested
        port time
@@ -209,8 +248,7 @@ updated.
        2^40, exactly 2^39 ahead (late), and 2^39 - 64 ahead (waits, then
        aborted)
      - Specification, Launch. Design review, late launch case
-     - Expected to fail, 2^39 - 64 units ahead is counted as late. Every
-       other case passes
+     - Passes
    * - tx_underrun
      - Payload memory answering after the bytes are needed, and a SLVERR on
        the payload fetch. The frame must match the model up to the cut and be
@@ -239,11 +277,11 @@ updated.
      - Passes
    * - seq_abort_rx
      - ABORT while waiting for a delayed receive, while searching silence,
-       while waiting for a delimiter after an endless preamble, and in the
-       header, payload, first path and dump states of a looped-back frame
+       while waiting for a delimiter after an endless preamble, in the header,
+       first path and dump states of a looped-back LENGTH = 0 frame, and in
+       the payload state of a frame with 8 payload bytes
      - Specification, Sequencer
-     - Expected to fail. The first five states pass, and the frame never
-       reaches the first path
+     - Passes
    * - rx_timeout
      - Silent window of 40 symbols, RX_TIMEOUT counted once, the operation
        ending after the window closes and before the hard deadline
@@ -259,33 +297,95 @@ updated.
    * - rx_loopback
      - Noiseless loopback, receive minus transmit timestamp equal to 64D
        within one unit, for L = 31 and L = 127, N = 16 and 64, and with
-       +long=1024 for N = 1,024, with random delays, header fields received
+       +long=1024 for N = 1,024, with random delays, header fields received.
+       The list runs it with LENGTH = 0 and with 2 payload bytes
      - Requirements, correctness points. Design review, RMARKER case
-     - Expected to fail, header errors and wrong timestamps
+     - Passes on all three lines
    * - rx_dump
      - Estimate dump word for word against the model, RX_FRAMES and
-       RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases
+       RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases. The
+       list runs 0 ppm also with one payload byte
      - Specification, Accumulation engine. Design review, slip case
-     - Expected to fail, the design disagrees with the model from
-       acquisition on
+     - Expected to fail on every line. At 0 ppm the design accumulates one
+       frame fewer than the model. At +40 and -40 ppm the acquired carrier
+       rate differs and the frame ends with HEADER_ERROR
    * - rx_file
      - The same comparison on a channel-model stimulus, with the timestamp
        printed next to the channel truth
      - Specification, Receive datapath
-     - Expected to fail, no runner generates the stimulus yet
+     - Expected to fail on all four files, each with one frame fewer in
+       the design. RX_TS equals the model's to the unit on the three files
+       that decode their header (-4.7 units from the truth for L = 31 and
+       -17.0 for L = 127 without noise, -33.7 at +40 ppm). rx_offset_l31 ends with
+       HEADER_ERROR in the design and in the model, so no dump is written
    * - rx_delim_limit
      - The model finds the smallest RX_DELIM_LIMIT at which the delimiter is
        received. The design must receive it at that limit and count one
        delimiter timeout one symbol below it
      - Specification, Delimiter. Design review, last delimiter symbol case
      - Expected to fail, delimiter timeout and header error at the last
-       allowed limit
+       allowed limit, and no end of the receive one symbol below it
    * - rx_header_error
      - A clean looped-back frame received with HEADER_OK, then the same frame
        with one header bit inverted, HEADER_ERROR counted once and HEADER_OK
-       clear
+       clear. The list runs it with LENGTH = 0 and with one payload byte
      - Specification, Header. Interface guide, Event counters
-     - Expected to fail, the clean control frame gets a header error
+     - Passes on both lines
+
+The first receive disagreement in rx_dump and rx_file is the start of the
+estimator. The receive control guide (Acquisition, and Estimator start, stop
+and resume) fixes the detector latency at 33 clocks and starts the estimator
+at the jump frame plus 2, and the tests give the model that latency. Every
+comparison above then finds RX_FRAMES one lower in the design and the dump
+scaled by one preamble frame. Given a latency of 33 clocks plus one symbol
+period (+detect_latency=116 for L = 31, 372 for L = 127), the model matches
+the design bit for bit on rx_dump at 0 ppm, rx_clean_l31 and rx_clean_l127.
+The design therefore starts one frame later than the guide states, for both
+code lengths.
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design review case
+     - Test
+     - State
+   * - Sign-corrected loops across the delimiter
+     - None yet
+     - A +35 ppm loopback with a phase check needs the tracking loops in the
+       model
+   * - Slip that skips a tap in a writing frame
+     - rx_dump at +40 and -40 ppm
+     - Fails, see the test plan
+   * - RMARKER one or two symbols off
+     - rx_loopback, rx_file
+     - Passes in rx_loopback. rx_file shows RX_TS equal to the model's
+   * - Key and nonce commit between frames
+     - None yet
+     - The sequence unit is not part of this release
+   * - Launch closer than the lead, and the wrap
+     - tx_late
+     - Passes
+   * - Gain step during accumulation or the sequence
+     - None yet
+     - The AGC is not modeled
+   * - Late responses and a stalled slave
+     - dma_stall
+     - Passes
+   * - First path merged with a stronger path
+     - None yet
+     - Needs multipath stimulus files and the accuracy figure
+   * - Notch recursion timing
+     - None at the top level
+     - Covered by synthesis and the notch unit test
+   * - Delimiter noise in short preambles
+     - None at the top level
+     - Reported with the accuracy figure, not measured yet
+   * - Delimiter in the last allowed symbol
+     - rx_delim_limit
+     - Fails, see the test plan
 
 Rules the testbench applies
 ---------------------------
@@ -299,7 +399,7 @@ The documents leave these points open. The tests check them as stated.
 - The top field of CODE7 (bits 31:30) would hold element 127, which no code
   has, so it reads as zero.
 - DUMP_ADDR, RX_BUF_ADDR and TX_BUF_ADDR hold 64 bits, so both halves are
-  fully writable.
+  fully writable, and their low three bits read back as written.
 - CMD reads as zero.
 - The enable of a frame must be high from the clock holding the launch sample
   to at least the clock holding the last non-zero sample, and at most to the
@@ -327,8 +427,11 @@ Known limits
 - The ppm offset in rx_dump comes from the loopback, which moves the source
   sample by whole samples. It exercises slips and carrier tracking but is not
   a physical clock offset. Physical offsets come from rx_file.
-- Ranging sequence, rounds, AGC, gain steps and payload decoding are not
-  tested at the top level yet.
+- Ranging sequence, rounds, AGC and gain steps are not tested at the top
+  level yet. Frames with a payload are received to RX_DONE, but the payload
+  bytes in the receive buffer and PAYLOAD_OK are not checked, because the
+  model does not decode a payload.
+- The model holds the acquired carrier and clock rates, so a dump with an
+  offset can match the design only while its tracking loops make no
+  correction.
 - rx_header_error checks the header CRC only through a whole-bit inversion.
-- The abort in SEQ_RX_FIRST_PATH and SEQ_DUMP needs a frame that is received
-  cleanly, so it is not exercised yet.

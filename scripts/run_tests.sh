@@ -35,7 +35,7 @@ export results
 
 # One result name for each line of the top-level list
 top_key() {
-  echo "$1" | sed 's/[+=]//g; s/ *$//; s/ \+/_/g'
+  echo "$1" | sed 's/[+=]//g; s#/#_#g; s/ *$//; s/ \+/_/g'
 }
 export -f top_key
 

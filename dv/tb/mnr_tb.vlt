@@ -14,3 +14,5 @@ lint_off -rule PROCASSINIT -file "dv/tb/mnr_tb_top.sv"
 lint_off -rule SYNCASYNCNET
 // The file list names the package first, and the design's own list names it again
 lint_off -rule MODDUP -file "rtl/pkg/mnr_pkg.sv"
+// A class file holds a family of related classes and is named after the family
+lint_off -rule DECLFILENAME -file "dv/*"

@@ -1,6 +1,17 @@
 // Receive tests
 
 class mnr_test_rx_base extends mnr_test_seq_abort;
+  // The model's default detector latency is a placeholder, so set the value the receive control
+  // guide fixes (Acquisition) before any comparison
+  localparam int DETECT_LATENCY_CLOCKS = 33;
+
+  // Detector latency for the model, which +detect_latency=N overrides for diagnosis only
+  function int detect_latency();
+    int clocks = DETECT_LATENCY_CLOCKS;
+    void'($value$plusargs("detect_latency=%d", clocks));
+    return clocks;
+  endfunction
+
   logic [63:0] rx_buffer = 64'h10_0000;
   logic [63:0] dump_buffer = 64'h20_0000;
   longint unsigned launch_index;
@@ -57,6 +68,8 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
     mnr_model_pkg::mnr_model_rx model = new(frame);
     int offset = 0;
 
+    model.detect_latency_clocks = detect_latency();
+
     // Shift the model's first clock only when diagnosing an enable mismatch
     void'($value$plusargs("rx_first_offset=%d", offset));
     first_cycle += longint'(offset);
@@ -83,6 +96,13 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
     env.write(REG_IRQ_STATUS, 32'h3F);
     env.adc.mode = ADC_SILENT;
   endtask
+
+  // Payload bytes of the looped-back frames, 0 unless +payload=N is given
+  function int payload_bytes();
+    int bytes = 0;
+    void'($value$plusargs("payload=%d", bytes));
+    return bytes;
+  endfunction
 
   task automatic wait_rx(longint timeout, output logic [31:0] irq);
     env.wait_irq(32'h1 << IRQ_RX_DONE | 32'h1 << IRQ_ERROR, timeout, irq);
@@ -112,7 +132,9 @@ class mnr_test_rx_loopback extends mnr_test_rx_base;
     end
     env.calibrate_time(error_units);
     foreach (code_lengths[index]) begin
-      mnr_model_pkg::mnr_model_frame frame = make_frame(code_lengths[index], preambles[index], 2);
+      mnr_model_pkg::mnr_model_frame frame = make_frame(
+          code_lengths[index], preambles[index], payload_bytes()
+      );
       logic [TIME_WIDTH-1:0] tx_stamp;
       logic [31:0] start_counts[NUM_COUNTERS];
       int increments[NUM_COUNTERS];
@@ -126,7 +148,13 @@ class mnr_test_rx_loopback extends mnr_test_rx_base;
       longint difference;
 
       // Transmit, then play it back
-      info($sformatf("case %0d: L %0d, N %0d", index, code_lengths[index], preambles[index]));
+      info($sformatf(
+           "case %0d: L %0d, N %0d, LENGTH %0d",
+           index,
+           code_lengths[index],
+           preambles[index],
+           frame.payload_len()
+           ));
       send(frame, tx_stamp);
       delay = env.board.tx_model.frame_samples(frame) + 9000 + $urandom_range(0, 191);
       env.adc.set_loopback(delay, 96);
@@ -185,9 +213,9 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
     for (int round = 0; round < rounds; round++) begin
       // Use long symbols for several slips
       mnr_model_pkg::mnr_model_frame frame = (ppm == 0) ? make_frame(
-          31, 48, 1
+          31, 48, payload_bytes()
       ) : make_frame(
-          127, 64, 1
+          127, 64, payload_bytes()
       );
       mnr_model_pkg::mnr_model_rx_result expected;
       logic [AXI_DATA_WIDTH-1:0] words[$];
@@ -292,6 +320,8 @@ class mnr_test_rx_file extends mnr_test_rx_base;
     longint unsigned rx_cycle;
     longint unsigned effect;
     longint error_units;
+    logic [31:0] start_counts[NUM_COUNTERS];
+    string moved;
     string path;
     real truth;
     int ratio;
@@ -335,6 +365,7 @@ class mnr_test_rx_file extends mnr_test_rx_base;
       stream.push_back(entry);
     end
     model = new(frame);
+    model.detect_latency_clocks = detect_latency();
     expected = model.predict_estimate(stream, frame);
     info($sformatf(
          "model: detect in frame %0d, %0d frames, %0d skips, %0d repeats, RMARKER 0x%010h",
@@ -345,6 +376,7 @@ class mnr_test_rx_file extends mnr_test_rx_base;
          expected.rmarker
          ));
     void'(env.adc.load_file(path, rx_cycle));
+    env.read_counters(start_counts);
     start_rx_at(rx_cycle, effect);
     wait_rx(longint'(reader.clocks.size()) + 40000, irq);
     if (!irq[IRQ_RX_DONE]) begin
@@ -352,6 +384,14 @@ class mnr_test_rx_file extends mnr_test_rx_base;
       recover("stimulus");
       return;
     end
+    moved_counters(start_counts, moved);
+    info($sformatf(
+         "IRQ_STATUS 0x%02h, %0d write bursts on the bus, counted:%s, model header %s",
+         irq,
+         env.memory.write_bursts,
+         moved,
+         expected.header_ok ? "good" : "bad"
+         ));
 
     // Compare the dump and print the timestamp
     expected.dump_words(words);
@@ -483,7 +523,7 @@ class mnr_test_rx_header_error extends mnr_test_rx_base;
 
   // Loop a frame back, with one header bit inverted or none, and check the counters
   task automatic loop_frame(int bit_index);
-    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 32, 1);
+    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 32, payload_bytes());
     logic [TIME_WIDTH-1:0] tx_stamp;
     logic [31:0] start_counts[NUM_COUNTERS];
     int increments[NUM_COUNTERS];
@@ -680,14 +720,14 @@ class mnr_test_seq_abort_rx extends mnr_test_rx_base;
     env.adc.mode = ADC_SILENT;
 
     // Abort in each later receive state of a looped-back frame
-    abort_in_state(SEQ_RX_HEADER);
-    abort_in_state(SEQ_RX_PAYLOAD);
-    abort_in_state(SEQ_RX_FIRST_PATH);
-    abort_in_state(SEQ_DUMP);
+    abort_in_state(SEQ_RX_HEADER, 0);
+    abort_in_state(SEQ_RX_PAYLOAD, 8);
+    abort_in_state(SEQ_RX_FIRST_PATH, 0);
+    abort_in_state(SEQ_DUMP, 0);
   endtask
 
-  task automatic abort_in_state(mnr_seq_state_t state);
-    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, 8);
+  task automatic abort_in_state(mnr_seq_state_t state, int payload_len);
+    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, payload_len);
     logic [31:0] start_counts[NUM_COUNTERS];
     logic [TIME_WIDTH-1:0] tx_stamp;
     logic [31:0] status;

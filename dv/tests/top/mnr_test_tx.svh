@@ -35,7 +35,17 @@ class mnr_test_tx_frames extends mnr_tb_test;
            frames[index].payload_len(),
            frames[index].cfg.tx_ant_delay
            ));
-      env.load_frame(frames[index], 64'h1_0000 + 64'(index) * (unaligned ? 64'h1_0F3 : 64'h1_000));
+      env.load_frame(frames[index], 64'h1_0000 + 64'(index) * 64'h1_000);
+
+      // Point TX_BUF_ADDR past the payload, which the DMA must fetch from the aligned address
+      if (unaligned != 0) begin
+        logic [63:0] address = frames[index].cfg.tx_buf_addr + 64'(1 + index % 7);
+        env.write(REG_TX_BUF_ADDR_LO, address[31:0]);
+        env.expect_reg(REG_TX_BUF_ADDR_LO, address[31:0], "TX_BUF_ADDR_LO low bits kept");
+        info($sformatf("TX_BUF_ADDR 0x%0h, payload at 0x%0h", address, frames[index].cfg.tx_buf_addr
+             ));
+        frames[index].cfg.tx_buf_addr = address;
+      end
       env.command(1 << CMD_TX_START, effect);
       transmit(frames[index], effect, $sformatf("frame %0d", index));
     end

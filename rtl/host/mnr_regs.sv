@@ -3,9 +3,10 @@
 module mnr_regs
   import mnr_pkg::*;
 #(
-    localparam int KeyWidth   = 128,
+    localparam int KeyWidth = 128,
     localparam int NonceWidth = 96,
-    localparam int CodeBits   = 2 * CODE_LEN_MAX
+    localparam int CodeBits = 2 * CODE_LEN_MAX,
+    localparam int StrobeWidth = AXIL_DATA_WIDTH / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,7 @@ module mnr_regs
     input  logic                       s_axil_wvalid,
     output logic                       s_axil_wready,
     input  logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata,
-    input  logic [                3:0] s_axil_wstrb,
+    input  logic [    StrobeWidth-1:0] s_axil_wstrb,
     output logic                       s_axil_bvalid,
     input  logic                       s_axil_bready,
     output logic [                1:0] s_axil_bresp,
@@ -132,7 +133,7 @@ module mnr_regs
   logic           [AXIL_ADDR_WIDTH-1:AddressLow]                    aw_address_q;
   logic                                                             w_held_q;
   logic           [         AXIL_DATA_WIDTH-1:0]                    w_data_q;
-  logic           [                         3:0]                    w_strobe_q;
+  logic           [             StrobeWidth-1:0]                    w_strobe_q;
   logic                                                             b_valid_q;
   logic           [                         1:0]                    b_resp_q;
   logic                                                             r_valid_q;
@@ -397,7 +398,7 @@ module mnr_regs
   };
   assign write_raw_p0 = w_held_q ? w_data_q : s_axil_wdata;
 
-  for (genvar lane = 0; lane < 4; lane++) begin : g_strobe
+  for (genvar lane = 0; lane < StrobeWidth; lane++) begin : g_strobe
     assign write_mask_p0[8*lane+:8] = {8{w_held_q ? w_strobe_q[lane] : s_axil_wstrb[lane]}};
   end
 

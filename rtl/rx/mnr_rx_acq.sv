@@ -182,11 +182,16 @@ module mnr_rx_acq
   logic [ANGLE_WIDTH-1:0] angle_r3;
   cordic_tag_t tag_r3;
   logic signed [CLOCK_PRODUCT_WIDTH-1:0] clock_product;
+  logic [CODE_LEN_WIDTH-1:0] length;
   logic [TAP_WIDTH:0] taps_per_symbol;
   best_stage_t best_clock;
   logic best_found;
 
-  assign taps_per_symbol = {1'b0, cfg.code_len, 3'b000};
+  // Clamp the code length
+  assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
+      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+
+  assign taps_per_symbol = {1'b0, length, TAPS_SHIFT'(0)};
   assign last_tap = TAP_WIDTH'(taps_per_symbol - 1'b1);
   assign penultimate_tap = TAP_WIDTH'(taps_per_symbol - 2'd2);
 
@@ -411,7 +416,7 @@ module mnr_rx_acq
 
   always_ff @(posedge clk) begin
     if (final_valid_p6) begin
-      code_product_p7 <= cfg.code_len * final_max_p6;
+      code_product_p7 <= length * final_max_p6;
       alpha_high_p7 <= cfg.acq_alpha * final_total_p6[TOTAL_WIDTH-1:TOTAL_LOW_WIDTH];
       alpha_low_p7 <= cfg.acq_alpha * final_total_p6[TOTAL_LOW_WIDTH-1:0];
       threshold_ok_p7 <= final_max_p6 >= cfg.acq_threshold;
@@ -477,7 +482,7 @@ module mnr_rx_acq
   );
 
   mnr_rx_acq_recip u_recip (
-      .cfg_recip_code_len(cfg.code_len),
+      .cfg_recip_code_len(length),
       .recip_acq_value   (recip_value)
   );
 

@@ -18,6 +18,7 @@ module mnr_rx_corr
 );
 
   localparam int COUNT_GROUPS = 16;
+  localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int COUNT_GROUP_SIZE = 8;
   localparam int GROUP_COUNT_WIDTH = $clog2(COUNT_GROUP_SIZE + 1);
   localparam int COUNT_PARTS = COUNT_GROUPS / 4;
@@ -75,8 +76,8 @@ module mnr_rx_corr
       length_q <= length_in;
       insert_q <= insert_next;
       shift_q  <= shift_next;
-      taps_q   <= {length_in, 3'b000};
-      span_q   <= {length_in, 3'b000} - TAP_WIDTH'(SAMPLES_PER_ELEMENT - 1);
+      taps_q   <= {length_in, ELEMENT_SHIFT'(0)};
+      span_q   <= {length_in, ELEMENT_SHIFT'(0)} - TAP_WIDTH'(SAMPLES_PER_ELEMENT - 1);
     end
   end
 

@@ -34,6 +34,7 @@ module mnr_rx_dump
 
   // The sequence estimate is a 128-tap window per antenna
   localparam int SEQUENCE_TAPS = 128;
+  localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int ZERO_WORDS = NUM_ANTENNAS * SEQUENCE_TAPS;
   localparam int ZERO_COUNT_WIDTH = $clog2(ZERO_WORDS + 1);
   localparam int ANTENNA_WIDTH = $clog2(NUM_ANTENNAS);
@@ -113,7 +114,7 @@ module mnr_rx_dump
           if (start) begin
             state_q <= DUMP_READ;
             antenna_q <= '0;
-            taps_q <= TAP_WIDTH'({length, 3'b000});
+            taps_q <= TAP_WIDTH'({length, ELEMENT_SHIFT'(0)});
             receiving_q <= 1'b1;
             launch_q <= 1'b1;
           end

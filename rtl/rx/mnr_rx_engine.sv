@@ -38,6 +38,7 @@ module mnr_rx_engine
 );
 
   localparam int SLOTS = NUM_LANES + 1;
+  localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int SKIP_SLOT = NUM_LANES;
 
   // Per-position state from the input to the policy stage
@@ -146,11 +147,11 @@ module mnr_rx_engine
       shift_q <= '0;
       for (int d = 0; d < REF_TAPS; d++) ref_tap_q[d] <= '0;
     end else begin
-      taps_q <= {length, 3'b000};
+      taps_q <= {length, ELEMENT_SHIFT'(0)};
       shift_q <= cfg.acq_shift;
-      ref_tap_q[0] <= (cfg.p_ref == '0) ? {length, 3'b000} - 1'b1 : cfg.p_ref - 1'b1;
+      ref_tap_q[0] <= (cfg.p_ref == '0) ? {length, ELEMENT_SHIFT'(0)} - 1'b1 : cfg.p_ref - 1'b1;
       ref_tap_q[1] <= cfg.p_ref;
-      ref_tap_q[2] <= (cfg.p_ref == {length, 3'b000} - 1'b1) ? '0 : cfg.p_ref + 1'b1;
+      ref_tap_q[2] <= (cfg.p_ref == {length, ELEMENT_SHIFT'(0)} - 1'b1) ? '0 : cfg.p_ref + 1'b1;
     end
   end
 

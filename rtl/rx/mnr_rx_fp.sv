@@ -35,8 +35,11 @@ module mnr_rx_fp
 );
 
   localparam int POWER_WIDTH = $bits(fp_ctl_result.peak_power);
+  localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int SUM_WIDTH = POWER_WIDTH + 7;
-  localparam int LEVEL_WIDTH = POWER_WIDTH + 8;
+  localparam int NOISE_FACTOR_FRACTION_BITS = 4;
+  localparam int PEAK_FRACTION_BITS = 8;
+  localparam int LEVEL_WIDTH = POWER_WIDTH + PEAK_FRACTION_BITS;
   localparam int HALF_WIDTH = POWER_WIDTH / 2;
   localparam int PARTIAL_WIDTH = HALF_WIDTH + 8;
   localparam int PLACE_WIDTH = TAP_WIDTH + 2;
@@ -51,6 +54,12 @@ module mnr_rx_fp
     FP_EDGE,
     FP_FIT
   } fp_state_t;
+
+  typedef enum logic [1:0] {
+    LEVEL_FLOOR,
+    LEVEL_PRODUCTS,
+    LEVEL_SUMS
+  } level_step_t;
 
   typedef struct packed {
     logic last;
@@ -115,7 +124,7 @@ module mnr_rx_fp
   logic [COUNT_WIDTH-1:0] noise_count_q;
   logic [SUM_WIDTH-1:0] sum_q;
   logic [POWER_WIDTH-1:0] floor_q;
-  logic [1:0] level_step_q;
+  level_step_t level_step_q;
   logic [PARTIAL_WIDTH-1:0] noise_low_q;
   logic [PARTIAL_WIDTH-1:0] noise_high_q;
   logic [PARTIAL_WIDTH-1:0] peak_low_q;
@@ -138,7 +147,7 @@ module mnr_rx_fp
   logic fit_start_q;
   logic fit_done;
   logic [UNIT_FRACTION_WIDTH-1:0] fit_fraction;
-  logic [15:0] fit_angle;
+  logic [$bits(fp_ctl_result.angle)-1:0] fit_angle;
   logic [TIME_WIDTH-1:0] fit_timestamp;
   logic [POWER_WIDTH-1:0] fit_prev;
   logic [POWER_WIDTH-1:0] fit_next;
@@ -251,8 +260,8 @@ module mnr_rx_fp
       record_p7.key <= record_p6.key;
       record_p7.in_window <= record_p6.in_window;
       record_p7.is_peak <= record_p6.is_peak;
-      above_p7 <= (LEVEL_WIDTH'({record_p6.power, 4'b0}) > noise_level_q)
-          && ({record_p6.power, 8'b0} > peak_level_q);
+      above_p7 <= (LEVEL_WIDTH'({record_p6.power, NOISE_FACTOR_FRACTION_BITS'(0)}) > noise_level_q)
+          && ({record_p6.power, PEAK_FRACTION_BITS'(0)} > peak_level_q);
     end
   end
 
@@ -329,14 +338,14 @@ module mnr_rx_fp
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
       fp_hdr_weight_load <= 1'b0;
-      level_step_q <= '0;
+      level_step_q <= LEVEL_FLOOR;
     end else if (ctl_fp_abort) begin
       state_q <= FP_IDLE;
       launch_q <= 1'b0;
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
       fp_hdr_weight_load <= 1'b0;
-      level_step_q <= '0;
+      level_step_q <= LEVEL_FLOOR;
     end else begin
       launch_q <= 1'b0;
       fit_start_q <= 1'b0;
@@ -369,15 +378,16 @@ module mnr_rx_fp
         FP_NOISE: begin
           if (pass_end) begin
             state_q <= FP_LEVEL;
-            level_step_q <= '0;
+            level_step_q <= LEVEL_FLOOR;
           end
         end
         FP_LEVEL: begin
-          level_step_q <= level_step_q + 1'b1;
-          if (level_step_q == 2'd2) begin
+          if (level_step_q == LEVEL_SUMS) begin
             state_q <= FP_EDGE;
             launch_q <= 1'b1;
             receiving_q <= 1'b1;
+          end else begin
+            level_step_q <= level_step_t'(level_step_q + 1'b1);
           end
         end
         FP_EDGE: begin
@@ -399,10 +409,10 @@ module mnr_rx_fp
   // Capture the frame constants at the start
   always_ff @(posedge clk) begin
     if (start) begin
-      taps_q <= TAP_WIDTH'({length, 3'b000});
+      taps_q <= TAP_WIDTH'({length, ELEMENT_SHIFT'(0)});
       rmarker_q <= ctl_fp_rmarker;
       if (cfg.p_ref < TAP_WIDTH'(RAKE_LEAD)) begin
-        weight_base_q <= cfg.p_ref + TAP_WIDTH'({length, 3'b000}) - TAP_WIDTH'(RAKE_LEAD);
+        weight_base_q <= cfg.p_ref + TAP_WIDTH'({length, ELEMENT_SHIFT'(0)}) - TAP_WIDTH'(RAKE_LEAD);
       end else begin
         weight_base_q <= cfg.p_ref - TAP_WIDTH'(RAKE_LEAD);
       end
@@ -439,14 +449,14 @@ module mnr_rx_fp
   always_ff @(posedge clk) begin
     if (state_q == FP_LEVEL) begin
       case (level_step_q)
-        2'd0: floor_q <= POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
-        2'd1: begin
+        LEVEL_FLOOR: floor_q <= POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
+        LEVEL_PRODUCTS: begin
           noise_low_q  <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
           noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[POWER_WIDTH-1:HALF_WIDTH]);
           peak_low_q   <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
           peak_high_q  <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
         end
-        2'd2: begin
+        LEVEL_SUMS: begin
           noise_level_q <= {noise_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(noise_low_q);
           peak_level_q  <= {peak_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(peak_low_q);
         end

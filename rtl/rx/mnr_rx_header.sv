@@ -40,6 +40,7 @@ module mnr_rx_header
 );
 
   localparam int POSITION_WIDTH = $clog2(DEMOD_SAMPLES) + 1;
+  localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int POINTER_WIDTH = $clog2(FIFO_DEPTH);
   localparam int FILL_WIDTH = $clog2(FIFO_DEPTH + 1);
   localparam int LAST_BIT = HEADER_BITS - 1;
@@ -180,10 +181,10 @@ module mnr_rx_header
 
   always_ff @(posedge clk) begin
     if (start) begin
-      taps_q   <= TAP_WIDTH'({length, 3'b000});
+      taps_q   <= TAP_WIDTH'({length, ELEMENT_SHIFT'(0)});
       origin_q <= POSITION_WIDTH'(cfg.p_ref) - POSITION_WIDTH'(RAKE_LEAD);
       frame_q  <= ctl_hdr_last_frame + FRAME_WIDTH'(GUARD_SYMBOLS);
-      base_q   <= -POSITION_WIDTH'({length, 3'b000});
+      base_q   <= -POSITION_WIDTH'({length, ELEMENT_SHIFT'(0)});
     end else if (valid_p1 && (|in_next)) begin
       frame_q <= frame_q + 1'b1;
       base_q  <= base_q + POSITION_WIDTH'(taps_q);

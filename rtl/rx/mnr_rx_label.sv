@@ -59,8 +59,15 @@ module mnr_rx_label
     logic [TAP_WIDTH-1:0] offset_plus_two;
   } jump_offsets_t;
 
+  localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
+
+  logic [CODE_LEN_WIDTH-1:0] length;
   logic [TAP_WIDTH-1:0] frame_taps;
-  assign frame_taps = TAP_WIDTH'({cfg.code_len, 3'b000});
+
+  // Clamp the code length
+  assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
+      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+  assign frame_taps = TAP_WIDTH'({length, ELEMENT_SHIFT'(0)});
 
   // Enable and valid pipeline
   logic enable_p1, enable_p2, valid_p1;

@@ -227,7 +227,7 @@ module mnr_rx_notch
     end
   end
 
-  // Three-sample look-ahead terms, pole times the last and pole squared times the one before
+  // Scale the look-ahead terms
   mnr_notch_state_iq_t [NUM_LANES-1:1] zeroed_tail_q;
   mnr_notch_state_iq_t [NUM_LANES-1:0] last_p3, before_p3, zeroed_p4;
   products_t [NUM_LANES-1:0] last_p4, before_p4;
@@ -261,7 +261,7 @@ module mnr_rx_notch
     end
   end
 
-  // Add the terms in two steps, the sample and its rounding constant going with the second product
+  // Add the terms in two steps
   partial_t [NUM_LANES-1:0] partial_p5;
 
   always_ff @(posedge clk) begin

@@ -33,6 +33,7 @@ module mnr_rx_payload
   localparam int SHIFT_WIDTH = 5;
   localparam int COUNT_WIDTH = $clog2(8 * PAYLOAD_BYTES_MAX + PAYLOAD_CRC_BITS + TAIL_BITS + 1);
   localparam int BYTE_BITS = 8;
+  localparam int BYTE_INDEX_WIDTH = $clog2(BYTE_BITS);
   localparam int EXTRA_BITS = PAYLOAD_CRC_BITS + TAIL_BITS;
 
   typedef enum logic [1:0] {
@@ -47,6 +48,8 @@ module mnr_rx_payload
   logic [COUNT_WIDTH-1:0] steps_q;
   logic [COUNT_WIDTH-1:0] pairs_q;
   logic [COUNT_WIDTH-1:0] bits_q;
+  logic byte_last;
+  logic [COUNT_WIDTH-1:0] payload_bits;
   logic [SHIFT_WIDTH-1:0] shift;
 
   logic valid_p1;
@@ -73,9 +76,11 @@ module mnr_rx_payload
   logic [BYTE_BITS-2:0] byte_q;
   logic data_bit;
   logic check_bit;
-  logic [15:0] crc;
+  logic [PAYLOAD_CRC_BITS-1:0] crc;
 
   assign shift = cfg.payload_shift;
+
+  assign payload_bits = COUNT_WIDTH'(ctl_pay_length) << BYTE_INDEX_WIDTH;
 
   // Take a new frame on the header result
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,9 +89,9 @@ module mnr_rx_payload
       check_end_q <= '0;
       steps_q <= '0;
     end else if (ctl_pay_start) begin
-      data_bits_q <= COUNT_WIDTH'(ctl_pay_length) << 3;
-      check_end_q <= (COUNT_WIDTH'(ctl_pay_length) << 3) + COUNT_WIDTH'(PAYLOAD_CRC_BITS);
-      steps_q <= (COUNT_WIDTH'(ctl_pay_length) << 3) + COUNT_WIDTH'(EXTRA_BITS);
+      data_bits_q <= payload_bits;
+      check_end_q <= payload_bits + COUNT_WIDTH'(PAYLOAD_CRC_BITS);
+      steps_q <= payload_bits + COUNT_WIDTH'(EXTRA_BITS);
     end
   end
 
@@ -206,6 +211,8 @@ module mnr_rx_payload
   end
 
   // Pack bytes, bit 0 first
+  assign byte_last = bits_q[BYTE_INDEX_WIDTH-1:0] == BYTE_INDEX_WIDTH'(BYTE_BITS - 1);
+
   always_ff @(posedge clk) begin
     if (data_bit) begin
       byte_q <= {bit_value, byte_q[BYTE_BITS-2:1]};
@@ -216,12 +223,12 @@ module mnr_rx_payload
     if (!rst_n) begin
       pay_dma_byte_valid <= 1'b0;
     end else begin
-      pay_dma_byte_valid <= data_bit && (bits_q[2:0] == 3'd7) && (state_q != PAY_IDLE);
+      pay_dma_byte_valid <= data_bit && byte_last && (state_q != PAY_IDLE);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_bit && (bits_q[2:0] == 3'd7)) begin
+    if (data_bit && byte_last) begin
       pay_dma_byte <= {bit_value, byte_q};
     end
   end

@@ -4,10 +4,12 @@
 draw UNIT   draws the unit's share of lines with shuf and appends rows
 run         applies each row of an active unit to a copy and runs its test
 equiv ID    proves a surviving row equivalent to the original with eqy
+relocate    follows each row's line through edits made since the table's last commit
 """
 
 import argparse
 import csv
+import difflib
 import glob
 import os
 import random
@@ -292,6 +294,33 @@ depth 10
     return 0 if proved else 1
 
 
+def relocate():
+    """Move each row's line number along with the edits since the table was committed."""
+    table_path = os.path.relpath(TABLE, ROOT)
+    base = subprocess.run(["git", "log", "-1", "--format=%H", "--", table_path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout.strip()
+    rows = read_table()
+    for row in rows:
+        current = os.path.join(ROOT, row["file"])
+        number, lines = locate(current, row)
+        if number is not None and number == int(row["line"]):
+            continue
+        old = subprocess.run(["git", "show", f"{base}:{row['file']}"], cwd=ROOT,
+                             capture_output=True, text=True, check=True).stdout.splitlines()
+        line = int(row["line"]) - 1
+        mapped = None
+        matcher = difflib.SequenceMatcher(None, old, lines, autojunk=False)
+        for tag, old_start, old_end, new_start, _ in matcher.get_opcodes():
+            if tag == "equal" and old_start <= line < old_end:
+                mapped = new_start + line - old_start + 1
+        if mapped is None:
+            say(f"row {row['id']}: line gone from {row['file']}")
+            continue
+        say(f"row {row['id']}: {row['file']} line {row['line']} is now {mapped}")
+        row["line"] = str(mapped)
+    write_table(rows)
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -304,12 +333,16 @@ def main():
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("id")
     equiv_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    sub.add_parser("relocate")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.test)
         return 0
     if args.command == "equiv":
         return equiv(args.id, args.build)
+    if args.command == "relocate":
+        relocate()
+        return 0
     return run(args.build)
 
 

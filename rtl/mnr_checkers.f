@@ -7,6 +7,7 @@ rtl/checkers/mnr_dma_write_client_chk.sv
 rtl/checkers/mnr_regs_chk.sv
 rtl/checkers/mnr_rf_ctrl_chk.sv
 rtl/checkers/mnr_rx_acq_chk.sv
+rtl/checkers/mnr_rx_agc_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv
 rtl/checkers/mnr_rx_corr_chk.sv
 rtl/checkers/mnr_rx_corr_label_chk.sv

@@ -40,6 +40,7 @@ rtl/rx/mnr_rx_acq_recip.sv
 rtl/rx/mnr_rx_cordic.sv
 rtl/rx/mnr_rx_acq.sv
 rtl/rx/mnr_rx_delim.sv
+rtl/rx/mnr_rx_agc.sv
 rtl/rx/mnr_rx_ctrl.sv
 rtl/rx/mnr_rx_header_pkg.sv
 rtl/rx/mnr_rx_header_rake.sv

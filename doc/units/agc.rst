@@ -57,11 +57,9 @@ Ports
      - Clock and active-low asynchronous reset
    * - cfg
      - in
-     - Configuration. The AGC reads agc_enable, agc_window, rf_gain,
-       rf_settle and bus_timeout.
-   * - reg_agc_low, reg_agc_high, reg_agc_clip_level, reg_agc_clip_run
-     - in
-     - The new settings below, until mnr_cfg_t carries them
+     - Configuration. The AGC reads agc_enable, agc_window, agc_clip_run,
+       agc_clip_level, agc_low, agc_high, rf_gain, rf_settle and
+       bus_timeout.
    * - ctl_agc_enable_p0
      - in
      - Receive enable level, the same level as ctl_front_enable_p0 of the
@@ -99,12 +97,10 @@ Ports
      - Level. A forced step arrived while ctl_agc_stopped_p0 was high.
        Cleared when the receiver is enabled again.
 
-Registers it needs
-------------------
+Registers
+---------
 
-The window length is already in AGC_CONFIG. The other four settings need
-register fields and mnr_cfg_t members. Until then they are module inputs. The
-offset of AGC_LEVELS is a proposal (0x0B0 is free in the map).
+The settings come from two registers of the interface guide.
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +112,7 @@ offset of AGC_LEVELS is a proposal (0x0B0 is free in the map).
    * - AGC_CONFIG (0x0AC)
      - AGC_WINDOW (3:0)
      - 8
-     - Window of 2^AGC_WINDOW clocks (existing)
+     - Window of 2^AGC_WINDOW clocks
    * - AGC_CONFIG (0x0AC)
      - AGC_CLIP_RUN (11:8)
      - 4
@@ -243,6 +239,22 @@ agc_seq_unverified. It stays set until the next receive enable, so you can
 take it into the receive result at the end of the frame (RX_STATUS.UNVERIFIED
 and the UNVERIFIED counter).
 
+In the receive path
+-------------------
+
+mnr_rx holds the AGC next to the receive controller, and mnr_top connects
+its request and the status of mnr_rf_ctrl. The receive controller raises
+ctl_agc_stopped from the clock in which the estimator stops for a delimiter
+candidate, and holds it through the confirmation until the next receive
+enable. It falls again when the candidate is rejected and the estimator
+resumes. A forced step before that point restarts the estimator and counts
+AGC_RESTART, and a forced step after it marks the frame unverified
+(RX_STATUS.UNVERIFIED and the UNVERIFIED counter). The frame never gets both
+for one step.
+
+With AGC_ENABLE clear the AGC never requests a gain, never reports a step and
+never sets unverified, so the receive path behaves exactly as without it.
+
 Timing
 ------
 
@@ -290,8 +302,7 @@ no second request is made.
 Configuration and hazards
 -------------------------
 
-- The cfg fields and the four settings must not change while the receiver is
-  enabled. The scaled levels take 3 clocks to follow a change.
+- The AGC fields of cfg must not change while the receiver is enabled. The scaled levels take 3 clocks to follow a change.
 - Keep AGC_HIGH at least twice AGC_LOW, and preferably four times. A narrower
   band lets one step cross it, and the loop hunts.
 - Windows shorter than 64 clocks (AGC_WINDOW below 6) give a noisy power
@@ -319,12 +330,11 @@ Connections
    * - ctl_agc_enable_p0
      - ctl_front_enable of mnr_rx_ctrl
    * - ctl_agc_detect_p0
-     - The detect event of mnr_rx_ctrl
+     - The detect event of mnr_rx_ctrl (ctl_seq_event.detect)
    * - seq_agc_reacquire_p0
      - seq_rx_reacquire
    * - ctl_agc_stopped_p0
-     - A level from mnr_rx_ctrl that is high once the estimate is final. The
-       controller does not provide it yet.
+     - ctl_agc_stopped of mnr_rx_ctrl
    * - front_agc_*
      - mnr_rx_front outputs of the same names
    * - agc_rf_request, agc_rf_gain, rf_all_accept, rf_all_settle,
@@ -333,7 +343,9 @@ Connections
    * - agc_ctl_step
      - agc_ctl_step of mnr_rx_ctrl
    * - agc_seq_unverified
-     - The unverified bit of the receive result
+     - The unverified bit of the receive result (rx_seq_result.unverified)
+   * - agc_ctl_forced
+     - Not connected, because the controller restarts on every step
 
 Verification
 ------------
@@ -409,13 +421,48 @@ marking, the freeze, the settle exit, the clip run compare, one step table
 entry, the report delay and the AGC_ENABLE gate) were each run against the
 test on a copy, and each was caught.
 
+dv/unit/top_smoke runs the whole block in a DAC to ADC loopback of L = 127
+frames (N = 64, P = 0). In its AGC cases the loopback scales every sample by
+1 dB a gain index, with unity at index 51, rounds and saturates it to 8 bits,
+and applies a new index from the clock after the RF port handshake. RF_GAIN
+is 63, so the preamble arrives 12 dB too high and clips. The cases use
+AGC_WINDOW 7, AGC_CLIP_RUN 4, AGC_CLIP_LEVEL 8, AGC_LOW 256, AGC_HIGH 1024
+and RF_SETTLE 16. The clean preamble gives a mean power of 873 per sample at
+unity. Each case checks the timestamp against the loop delay within one unit,
+the header and payload, RX_STATUS.UNVERIFIED and every event counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+     - Result
+   * - Start 12 dB high
+     - Steps before the detection and none after, no counter moves
+     - Steps to 57 and 51, both before the detection, timestamp exact
+   * - Start 12 dB high, channel 12 dB higher four frames into the
+       accumulation
+     - A forced step during accumulation, AGC_RESTART moves by the number of
+       such steps, nothing else moves
+     - Steps to 54 and 51 before the detection, one forced step to 42, AGC_RESTART moved by 1, RX_FRAMES 53,
+       timestamp exact
+   * - Start 12 dB high, channel 12 dB higher at the delimiter confirmation
+     - A forced step after the stop, RX_STATUS.UNVERIFIED set, UNVERIFIED
+       moves by 1, nothing else moves
+     - One forced step to 42 during the header, RX_STATUS 0x27, UNVERIFIED
+       moved by 1, timestamp exact
+
+The six cases with AGC_ENABLE clear give the same timestamps, headers,
+frame counts and first paths as before the AGC was connected. The whole test
+runs in about 67 seconds.
+
 Known limits
 ------------
 
-- The AGC is not yet connected in mnr_rx or mnr_top, and the four new
-  settings are not in the register map.
-- agc_seq_unverified needs the ctl_agc_stopped_p0 level, which the receive
-  controller does not provide yet.
+- A forced step while a delimiter candidate is pending sets
+  agc_seq_unverified even if the candidate is then rejected and the
+  estimator restarts. The frame is then reported unverified although its
+  estimate was rebuilt at one gain.
 - The convergence results come from a noise-like signal. A preamble of sparse
   pulses has a higher crest factor, so it clips at a lower mean power and the
   clip class gives smaller steps.

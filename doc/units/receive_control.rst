@@ -134,6 +134,8 @@ changes made by the tracking loops.
 
 RECIP[L] = round(2^24 / (8L)) for L = 31 to 127 and 0 for other L. The table
 is written by scripts/gen_acq_recip.py.
+The detector uses L = 31 when CODE_LEN is below 31, in the symbol length, the
+CFAR product and the table index, as the correlator and the engine do.
 
 The CORDIC works on the 24-bit I and Q of D as follows. You must repeat these
 steps exactly to match the angle bit for bit.
@@ -242,6 +244,11 @@ Ports
      - in
      - Correlator input labels and sample-valid bits of the same clock, AGC
        gain-step pulse
+   * - mnr_rx_ctrl
+     - ctl_agc_stopped
+     - out
+     - Level for the AGC. High while a delimiter candidate holds the
+       estimator and from the confirmation until the next receive enable.
    * - mnr_rx_ctrl
      - eng_ctl_frame_start, eng_ctl_frame
      - in
@@ -363,6 +370,11 @@ first-path result and the header result are done. The header fields and
 header_ok are presented in the clock of header_done as well. A receive that
 ends before both are done publishes no result.
 
+The unverified bit of the result is the AGC level agc_seq_unverified, which
+is set by a forced gain step reported while ctl_agc_stopped is high (see the
+AGC loop guide). A step reported before that point only restarts the
+estimator.
+
 The dump unit is aborted by seq_dma_abort, which the sequencer pulses for a
 failed or aborted operation, so a dump cut by a bus timeout or an ABORT leaves
 the unit idle for the next one. The first-path unit and the header demodulator
@@ -373,5 +385,7 @@ Whole receive path
 
 The units have been run together at the top level by dv/unit/top_smoke, a
 noiseless DAC to ADC loopback of L = 31 and L = 127 frames with N = 64 and
-P = 0. It measured the detector latency given above.
+P = 0. It measured the detector latency given above. Its AGC cases, described
+in the AGC loop guide, run the AGC in the loop and include a forced gain step
+during accumulation, which restarts the estimator and raises agc_restart once.
 No synthesis or timing run has been made.

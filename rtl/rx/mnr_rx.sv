@@ -12,7 +12,12 @@ module mnr_rx
     input logic [TIME_WIDTH-1:0] time_now,
 
     input mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] adc_rx_sample,
-    input logic                                       rf_rx_settle,
+
+    output logic                     agc_rf_request,
+    output logic [RF_GAIN_WIDTH-1:0] agc_rf_gain,
+    input  logic                     rf_rx_accept,
+    input  logic                     rf_rx_settle,
+    input  logic                     rf_rx_pending,
 
     input  logic           seq_rx_enable,
     input  logic           seq_rx_reacquire,
@@ -30,6 +35,8 @@ module mnr_rx
 );
 
   localparam int RateWidth = 32;
+  localparam int PowerWidth = 32;
+  localparam int ClipCountWidth = 17;
 
   // Front end
   logic ctl_front_enable;
@@ -42,6 +49,10 @@ module mnr_rx
   logic [TIME_WIDTH-1:0] front_delim_boundary_time;
   mnr_lanes_t [NUM_ANTENNAS-1:0] front_corr_lanes;
   mnr_label_bundle_t front_corr_label;
+  logic [NUM_ANTENNAS-1:0] front_agc_window_done;
+  logic [NUM_ANTENNAS-1:0] front_agc_window_settle;
+  logic [NUM_ANTENNAS-1:0][PowerWidth-1:0] front_agc_power;
+  logic [NUM_ANTENNAS-1:0][ClipCountWidth-1:0] front_agc_clip_count;
 
   mnr_rx_front u_front (
       .clk                       (clk),
@@ -62,10 +73,10 @@ module mnr_rx
       .front_dlm_boundary_time_p1(front_delim_boundary_time),
       .front_corr_lanes_p9       (front_corr_lanes),
       .front_corr_label_p9       (front_corr_label),
-      .front_agc_window_done_q   (),
-      .front_agc_window_settle_q (),
-      .front_agc_power_q         (),
-      .front_agc_clip_count_q    ()
+      .front_agc_window_done_q   (front_agc_window_done),
+      .front_agc_window_settle_q (front_agc_window_settle),
+      .front_agc_power_q         (front_agc_power),
+      .front_agc_clip_count_q    (front_agc_clip_count)
   );
 
   // Correlators and engines, one per antenna
@@ -126,6 +137,8 @@ module mnr_rx
 
   // Receive controller
   mnr_rx_event_t ctl_seq_event;
+  logic agc_ctl_step;
+  logic ctl_agc_stopped;
   logic [SYMBOL_COUNT_WIDTH-1:0] ctl_seq_frames;
   logic read_ctl_request;
   logic ctl_acq_enable;
@@ -148,7 +161,8 @@ module mnr_rx
       .ctl_front_enable        (ctl_front_enable),
       .front_ctl_label         (front_corr_label),
       .front_ctl_sample_valid  (front_corr_lanes[0].valid),
-      .agc_ctl_step            (1'b0),
+      .agc_ctl_step            (agc_ctl_step),
+      .ctl_agc_stopped         (ctl_agc_stopped),
       .seq_rx_enable           (seq_rx_enable),
       .seq_rx_reacquire        (seq_rx_reacquire),
       .seq_ctl_read_request    (read_ctl_request),
@@ -173,6 +187,35 @@ module mnr_rx
       .delim_ctl_decision      (delim_ctl_decision),
       .delim_ctl_decision_frame(delim_ctl_decision_frame),
       .delim_ctl_event         (delim_ctl_event)
+  );
+
+  // Gain control
+  // The controller restarts on every step, so the forced flag is left unread.
+  // verilator lint_off UNUSEDSIGNAL
+  logic agc_ctl_forced;
+  // verilator lint_on UNUSEDSIGNAL
+  logic agc_seq_unverified;
+
+  mnr_rx_agc u_agc (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg                      (cfg),
+      .ctl_agc_enable_p0        (ctl_front_enable),
+      .ctl_agc_detect_p0        (ctl_seq_event.detect),
+      .seq_agc_reacquire_p0     (seq_rx_reacquire),
+      .ctl_agc_stopped_p0       (ctl_agc_stopped),
+      .agc_ctl_step             (agc_ctl_step),
+      .agc_ctl_forced           (agc_ctl_forced),
+      .agc_seq_unverified       (agc_seq_unverified),
+      .front_agc_window_done_q  (front_agc_window_done),
+      .front_agc_window_settle_q(front_agc_window_settle),
+      .front_agc_power_q        (front_agc_power),
+      .front_agc_clip_count_q   (front_agc_clip_count),
+      .agc_rf_request           (agc_rf_request),
+      .agc_rf_gain              (agc_rf_gain),
+      .rf_all_accept            (rf_rx_accept),
+      .rf_all_settle            (rf_rx_settle),
+      .rf_all_pending           (rf_rx_pending)
   );
 
   // Acquisition detector
@@ -430,6 +473,7 @@ module mnr_rx
     rx_seq_result.frames = frames_q;
     rx_seq_result.angle = fp_result.angle;
     rx_seq_result.carrier_rate = carrier_rate_q;
+    rx_seq_result.unverified = agc_seq_unverified;
   end
 
 endmodule

@@ -12,16 +12,10 @@ module mnr_rx_agc
     input logic clk,
     input logic rst_n,
 
-    // The unit reads agc_enable, agc_window, rf_gain, rf_settle and bus_timeout
+    // The unit reads only the AGC and RF fields
     /* verilator lint_off UNUSEDSIGNAL */
     input mnr_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-
-    // Settings that the register map does not hold yet
-    input logic [     LEVEL_WIDTH-1:0] reg_agc_low,
-    input logic [     LEVEL_WIDTH-1:0] reg_agc_high,
-    input logic [CLIP_LEVEL_WIDTH-1:0] reg_agc_clip_level,
-    input logic [  CLIP_RUN_WIDTH-1:0] reg_agc_clip_run,
 
     // Receive control
     input  logic ctl_agc_enable_p0,
@@ -162,8 +156,8 @@ module mnr_rx_agc
       samples_c1 <= '0;
     end else begin
       samples_c1 <= CLIP_COUNT_WIDTH'(NUM_LANES) << cfg.agc_window;
-      low3_c1 <= LEVEL3_WIDTH'(reg_agc_low) + {reg_agc_low, 1'b0};
-      high3_c1 <= LEVEL3_WIDTH'(reg_agc_high) + {reg_agc_high, 1'b0};
+      low3_c1 <= LEVEL3_WIDTH'(cfg.agc_low) + {cfg.agc_low, 1'b0};
+      high3_c1 <= LEVEL3_WIDTH'(cfg.agc_high) + {cfg.agc_high, 1'b0};
       wait_bound_c1 <= WAIT_WIDTH'(cfg.bus_timeout) + WAIT_WIDTH'(cfg.rf_settle) +
           WAIT_WIDTH'(WAIT_MARGIN);
     end
@@ -185,7 +179,7 @@ module mnr_rx_agc
       clip_sixteenth_c2 <= samples_c1 >> 4;
       low_window_c2 <= THRESHOLD_WIDTH'(low3_c1) << cfg.agc_window;
       high_window_c2 <= THRESHOLD_WIDTH'(high3_c1) << cfg.agc_window;
-      clip_window_c2 <= CLIP_THRESHOLD_WIDTH'(reg_agc_clip_level) << cfg.agc_window;
+      clip_window_c2 <= CLIP_THRESHOLD_WIDTH'(cfg.agc_clip_level) << cfg.agc_window;
     end
   end
 
@@ -371,8 +365,8 @@ module mnr_rx_agc
     use_p3 = valid_p3 && window_p3.clean && state_q == AGC_TRACK && ctl_agc_enable_p0;
     gain_down_p3 = GAIN_SUM_WIDTH'(gain_q) - GAIN_SUM_WIDTH'(window_p3.step);
     gain_up_p3 = GAIN_SUM_WIDTH'(gain_q) + GAIN_SUM_WIDTH'(window_p3.step);
-    clip_run_full_p3 = reg_agc_clip_run != '0 &&
-        CLIP_RUN_WIDTH'(clip_run_q + 1'b1) >= reg_agc_clip_run;
+    clip_run_full_p3 = cfg.agc_clip_run != '0 &&
+        CLIP_RUN_WIDTH'(clip_run_q + 1'b1) >= cfg.agc_clip_run;
     forced_p3 = frozen_p3 && window_p3.clipped && clip_run_full_p3;
     want_step_p3 = frozen_p3 ? forced_p3 : window_p3.down || window_p3.up;
 

@@ -16,6 +16,7 @@ module mnr_rx_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [NUM_LANES-1:0] front_ctl_sample_valid,
     input  logic                              agc_ctl_step,
+    output logic                              ctl_agc_stopped,
 
     // Sequencer
     input  logic                                   seq_rx_enable,
@@ -516,6 +517,12 @@ module mnr_rx_ctrl
   end
 
   assign ctl_delim_enable = state_q == CTL_ESTIMATE;
+
+  // Report a stopped estimate to the AGC
+  // A pending candidate counts as stopped, because the estimate is final if
+  // the candidate is confirmed. A forced step then marks the frame unverified
+  // even when the candidate is later rejected.
+  assign ctl_agc_stopped  = (state_q == CTL_ESTIMATE && stopped_q) || state_q == CTL_FINISHED;
 
   // Issue read passes once the engine reads
   always_ff @(posedge clk or negedge rst_n) begin

@@ -242,8 +242,12 @@ module mnr_top
       .rf_seq_timeout          (rf_seq_timeout)
   );
 
-  // RF control port
+  // RF control port, shared by the sequencer and the AGC
+  logic agc_rf_request;
+  logic [RF_GAIN_WIDTH-1:0] agc_rf_gain;
+  logic rf_all_accept;
   logic rf_all_settle;
+  logic rf_all_pending;
 
   mnr_rf_ctrl u_rf_ctrl (
       .clk           (clk),
@@ -251,15 +255,15 @@ module mnr_top
       .cfg           (regs_all_cfg),
       .seq_rf_request(seq_rf_request),
       .seq_rf_mode   (seq_rf_mode),
-      .agc_rf_request(1'b0),
-      .agc_rf_gain   (regs_all_cfg.rf_gain),
+      .agc_rf_request(agc_rf_request),
+      .agc_rf_gain   (agc_rf_gain),
       .mnr_rf_valid  (mnr_rf_valid),
       .rf_mnr_ready  (rf_mnr_ready),
       .mnr_rf_gain   (mnr_rf_gain),
       .mnr_rf_mode   (mnr_rf_mode),
       .rf_all_settle (rf_all_settle),
-      .rf_all_accept (),
-      .rf_all_pending(),
+      .rf_all_accept (rf_all_accept),
+      .rf_all_pending(rf_all_pending),
       .rf_seq_timeout(rf_seq_timeout)
   );
 
@@ -300,7 +304,11 @@ module mnr_top
       .regs_rx_code     (regs_acq_code),
       .time_now         (timebase_all_now),
       .adc_rx_sample    (adc_mnr_sample),
+      .agc_rf_request   (agc_rf_request),
+      .agc_rf_gain      (agc_rf_gain),
+      .rf_rx_accept     (rf_all_accept),
       .rf_rx_settle     (rf_all_settle),
+      .rf_rx_pending    (rf_all_pending),
       .seq_rx_enable    (seq_rx_enable),
       .seq_rx_reacquire (seq_rx_reacquire),
       .seq_rx_dump_start(seq_rx_dump_start),

@@ -117,14 +117,21 @@ module mnr_agc_loop_tb;
       .front_agc_clip_count_q    (window_clip)
   );
 
+  // Place the AGC settings in the configuration
+  mnr_cfg_t agc_cfg;
+
+  always_comb begin
+    agc_cfg = cfg;
+    agc_cfg.agc_low = agc_low;
+    agc_cfg.agc_high = agc_high;
+    agc_cfg.agc_clip_level = agc_clip_level;
+    agc_cfg.agc_clip_run = agc_clip_run;
+  end
+
   mnr_rx_agc u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .cfg                      (cfg),
-      .reg_agc_low              (agc_low),
-      .reg_agc_high             (agc_high),
-      .reg_agc_clip_level       (agc_clip_level),
-      .reg_agc_clip_run         (agc_clip_run),
+      .cfg                      (agc_cfg),
       .ctl_agc_enable_p0        (enable),
       .ctl_agc_detect_p0        (detect),
       .seq_agc_reacquire_p0     (reacquire),

@@ -73,6 +73,7 @@ module mnr_rxctrl_policy_tb;
       .front_ctl_label         (front_ctl_label),
       .front_ctl_sample_valid  (front_ctl_sample_valid),
       .agc_ctl_step            (agc_ctl_step),
+      .ctl_agc_stopped         (),
       .seq_rx_enable           (seq_rx_enable),
       .seq_rx_reacquire        (seq_rx_reacquire),
       .seq_ctl_read_request    (seq_ctl_read_request),

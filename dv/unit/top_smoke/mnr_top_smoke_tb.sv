@@ -20,6 +20,24 @@ module mnr_top_smoke_tb;
   localparam logic [63:0] RxBufferAddress = 64'h0001_0000;
   localparam logic [63:0] TxBufferAddress = 64'h0000_1000;
 
+  // AGC cases
+  localparam int AgcOff = 0;
+  localparam int AgcStartHigh = 1;
+  localparam int AgcChannelJump = 2;
+  localparam int AgcLateJump = 3;
+  localparam int ReferenceGain = 51;
+  localparam int AgcStartGain = 63;
+  localparam int AgcSettleClocks = 16;
+  localparam int AgcWindowLog = 7;
+  localparam int AgcClipRun = 4;
+  localparam int AgcClipLevel = 8;
+  localparam int AgcLevelLow = 256;
+  localparam int AgcLevelHigh = 1024;
+  localparam int JumpDb = 12;
+  localparam int JumpFrames = 4;
+  localparam int CounterUnverified = 5;
+  localparam int CounterAgcRestart = 11;
+
   // Clock, reset and cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -286,23 +304,93 @@ module mnr_top_smoke_tb;
   mnr_iq8_t dac_history[HistorySamples];
   int unsigned loop_delay = 3;
 
+  // Radio gain, 1 dB a gain index, unity at ReferenceGain
+  // The gain is applied only in the AGC cases, so that the other cases keep
+  // the plain loopback bit for bit.
+  bit gain_model = 0;
+  int applied_gain = ReferenceGain;
+  int channel_db = 0;
+
   initial begin
     foreach (dac_history[index]) dac_history[index] = '0;
     adc_sample = '0;
   end
 
+  function automatic logic signed [SAMPLE_WIDTH-1:0] scale_sample(
+      input logic signed [SAMPLE_WIDTH-1:0] value, input real factor);
+    int scaled = int'($rtoi($floor(factor * real'(value) + 0.5)));
+    if (scaled > 127) scaled = 127;
+    if (scaled < -128) scaled = -128;
+    return SAMPLE_WIDTH'(scaled);
+  endfunction
+
   always @(posedge clk) begin
     longint unsigned next_index;
+    mnr_iq8_t value;
+    real factor;
+
+    // Take a new gain from the port handshake for the next ADC clock
+    if (rf_valid && rf_ready) applied_gain = int'(rf_gain);
+    factor = 10.0 ** (real'(applied_gain - ReferenceGain + channel_db) / 20.0);
+
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       dac_history[(3*cycle+lane)%HistorySamples] = dac_sample[lane];
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       next_index = 3 * (cycle + 1) + lane;
+      value = (next_index >= loop_delay) ? dac_history[(next_index-loop_delay)%HistorySamples] : '0;
+      if (gain_model) begin
+        value.i = scale_sample(value.i, factor);
+        value.q = scale_sample(value.q, factor);
+      end
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-        adc_sample[antenna][lane] <= (next_index >= loop_delay) ?
-            dac_history[(next_index - loop_delay) % HistorySamples] : '0;
+        adc_sample[antenna][lane] <= value;
       end
     end
+  end
+
+  // Log AGC requests, reports and the detection of the current receive
+  longint unsigned agc_request_cycles[$];
+  int agc_request_gains[$];
+  int agc_forced_in_estimate = 0;
+  int agc_forced_after_stop = 0;
+  longint unsigned detect_cycle = 0;
+  bit detect_seen = 0;
+
+  task automatic clear_agc_log();
+    agc_request_cycles.delete();
+    agc_request_gains.delete();
+    agc_forced_in_estimate = 0;
+    agc_forced_after_stop = 0;
+    detect_seen = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rx.agc_rf_request) begin
+      agc_request_cycles.push_back(cycle);
+      agc_request_gains.push_back(int'(u_dut.u_rx.agc_rf_gain));
+      note($sformatf("AGC requests gain %0d", u_dut.u_rx.agc_rf_gain));
+    end
+    if (rst_n && u_dut.u_rx.u_agc.agc_ctl_forced &&
+        u_dut.u_rx.u_ctrl.state_q.name() == "CTL_ESTIMATE") begin
+      agc_forced_in_estimate++;
+      note("forced AGC step during accumulation");
+    end
+    if (rst_n && u_dut.u_rx.u_agc.agc_ctl_forced && u_dut.u_rx.ctl_agc_stopped) begin
+      agc_forced_after_stop++;
+      note("forced AGC step after the estimate stopped");
+    end
+    if (rst_n && u_dut.u_rx.rx_seq_event.detect && !detect_seen) begin
+      detect_seen  <= 1;
+      detect_cycle <= cycle;
+      note("preamble detected");
+    end
+    if (gain_model && $test$plusargs("agc_windows") && u_dut.u_rx.u_agc.front_agc_window_done_q[0])
+      note($sformatf(
+           "AGC window power %0d clip %0d",
+           u_dut.u_rx.u_agc.front_agc_power_q[0],
+           u_dut.u_rx.u_agc.front_agc_clip_count_q[0]
+           ));
   end
 
   // AXI4 memory, always ready
@@ -553,7 +641,7 @@ module mnr_top_smoke_tb;
 
   // Send one frame, play it back D samples later and check the receive
   task automatic run_case(input int length, input int delay_extra, input bit dump,
-                          input int payload_length);
+                          input int payload_length, input int agc_mode = AgcOff);
     longint frame_samples = 8 * length * (PreambleSymbols + 12) + 32_768 +
         256 * (8 * payload_length + 22) + 7;
     byte unsigned sent[$];
@@ -587,6 +675,17 @@ module mnr_top_smoke_tb;
     configure(length, dump, payload_length);
     load_payload(payload_length, sent);
 
+    // Start the radio 12 dB too high, with the AGC on
+    if (agc_mode != AgcOff) begin
+      note($sformatf(
+           "AGC case %0d: RF_GAIN %0d, unity at %0d", agc_mode, AgcStartGain, ReferenceGain));
+      write_register(REG_RF_GAIN, 32'(AgcStartGain));
+      write_register(REG_RF_SETTLE, 32'(AgcSettleClocks));
+      write_register(REG_AGC_CONFIG, 32'(AgcClipLevel << 16 | AgcClipRun << 8 | AgcWindowLog));
+      write_register(REG_AGC_LEVELS, 32'(AgcLevelHigh << 16 | AgcLevelLow));
+      write_register(REG_OP_CTRL, dump ? 32'h44 : 32'h40);
+    end
+
     // Transmit at once
     read_counters(counts_before);
     write_register(REG_CMD, 32'(1 << CMD_TX_START));
@@ -602,8 +701,38 @@ module mnr_top_smoke_tb;
     note($sformatf("transmit done, TX_TS 0x%010h", tx_stamp));
 
     // Receive the loopback
+    clear_agc_log();
+    gain_model = agc_mode != AgcOff;
+    channel_db = 0;
     write_register(REG_CMD, 32'(1 << CMD_RX_START));
     note("receive started");
+
+    // Raise the channel gain a few frames into the accumulation
+    if (agc_mode == AgcChannelJump) begin
+      fork
+        begin
+          int frames_seen = 0;
+          while (frames_seen < JumpFrames) begin
+            @(posedge clk);
+            if (u_dut.u_rx.ctl_eng_mode == ENGINE_ESTIMATE && u_dut.u_rx.eng_ctl_frame_start[0])
+              frames_seen++;
+          end
+          channel_db = JumpDb;
+          note($sformatf("channel gain raised by %0d dB", JumpDb));
+        end
+      join_none
+    end
+
+    // Raise it after the delimiter instead
+    if (agc_mode == AgcLateJump) begin
+      fork
+        begin
+          do @(posedge clk); while (!u_dut.u_rx.rx_seq_event.delim_confirm);
+          channel_db = JumpDb;
+          note($sformatf("channel gain raised by %0d dB after the delimiter", JumpDb));
+        end
+      join_none
+    end
     wait_irq(32'(1 << IRQ_RX_DONE), RxDoneClocks, status);
     read_register(REG_STATUS, value);
     note($sformatf("IRQ_STATUS 0x%02h, STATUS 0x%02h", status, value));
@@ -675,10 +804,51 @@ module mnr_top_smoke_tb;
             "L %0d: dump wrote %0d words, expected %0d", length, dump_words, 16 * length + 256));
     if (dump) check_dump(length, frames);
 
-    // A clean loopback moves no counter
+    // Check the AGC steps and the unverified flag
+    if (rx_status[5] != (agc_forced_after_stop != 0))
+      error($sformatf(
+            "L %0d: RX_STATUS 0x%02h after %0d forced steps past the stop",
+            length,
+            rx_status,
+            agc_forced_after_stop
+            ));
+    if (agc_mode == AgcOff && agc_request_cycles.size() != 0)
+      error($sformatf(
+            "L %0d: %0d AGC requests with AGC_ENABLE clear", length, agc_request_cycles.size()));
+    if (agc_mode != AgcOff) begin
+      int before_detect = 0;
+      foreach (agc_request_cycles[index]) begin
+        if (detect_seen && agc_request_cycles[index] < detect_cycle) before_detect++;
+      end
+      note($sformatf(
+           "%0d AGC steps, %0d before the detection, gains %p",
+           agc_request_cycles.size(),
+           before_detect,
+           agc_request_gains
+           ));
+      if (before_detect == 0) error($sformatf("L %0d: no AGC step before the detection", length));
+      if (agc_mode == AgcStartHigh && before_detect != agc_request_cycles.size())
+        error($sformatf("L %0d: AGC step after the detection", length));
+      if (agc_mode == AgcChannelJump && agc_forced_in_estimate == 0)
+        error($sformatf("L %0d: no forced AGC step during accumulation", length));
+      if (agc_mode == AgcLateJump && agc_forced_after_stop == 0)
+        error($sformatf("L %0d: no forced AGC step after the estimate stopped", length));
+      if (agc_mode != AgcLateJump && agc_forced_after_stop != 0)
+        error($sformatf("L %0d: forced AGC step after the estimate stopped", length));
+    end
+
+    // Expect one AGC_RESTART for each forced step reported during accumulation,
+    // one UNVERIFIED for a frame with a forced step after the stop, and nothing else
     read_counters(counts_after);
+    note($sformatf(
+         "AGC_RESTART moved by %0d, UNVERIFIED by %0d",
+         counts_after[CounterAgcRestart] - counts_before[CounterAgcRestart],
+         counts_after[CounterUnverified] - counts_before[CounterUnverified]
+         ));
     for (int index = 0; index < NUM_COUNTERS; index++) begin
       int expected_step = 0;
+      if (index == CounterAgcRestart) expected_step = agc_forced_in_estimate;
+      if (index == CounterUnverified) expected_step = (agc_forced_after_stop != 0) ? 1 : 0;
       if (counts_after[index] - counts_before[index] != 32'(expected_step))
         error($sformatf(
               "L %0d: counter 0x%03h moved by %0d, expected %0d",
@@ -687,6 +857,14 @@ module mnr_top_smoke_tb;
               counts_after[index] - counts_before[index],
               expected_step
               ));
+    end
+    // Return to the plain loopback
+    if (agc_mode != AgcOff) begin
+      gain_model = 0;
+      channel_db = 0;
+      write_register(REG_OP_CTRL, 32'h0);
+      write_register(REG_RF_GAIN, 32'd32);
+      write_register(REG_RF_SETTLE, 32'd64);
     end
     note($sformatf(
          "case L %0d, delay %0d: %s",
@@ -718,6 +896,9 @@ module mnr_top_smoke_tb;
       run_case(127, 1, 0, 37);
       run_case(127, 2, 1, 0);
       run_case(127, 0, 0, 1);
+      run_case(127, 3, 0, 5, AgcStartHigh);
+      run_case(127, 1, 0, 0, AgcChannelJump);
+      run_case(127, 2, 0, 0, AgcLateJump);
     end
 
     if (error_count != 0) fail($sformatf("%0d errors, first %s", error_count, first_error));

@@ -414,7 +414,7 @@ COUNTER_CLEAR. Every rejected or aborted frame increments exactly one of them.
      - Bus timeout, or a request while a timed-out transaction is outstanding
    * - 0x32C
      - AGC_RESTART
-     - Forced gain step during accumulation
+     - Estimator restarted by a gain step or invalid samples during accumulation, once for each run of restarted frames
    * - 0x330
      - ABORT
      - Operation ended by the ABORT command

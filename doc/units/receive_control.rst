@@ -50,6 +50,15 @@ reacquisition and after a dead frame. Blocks of S frames then follow each other
 without a gap, and the first frame of each block writes D := v conj(previous).
 ACQ_BLOCK = 0 acts as S = 1.
 
+Note that frame 0 of a normal receive is dead. The sequencer loads RF_GAIN at
+receive enable, and the samples are invalid for RF_SETTLE clocks after that
+request is accepted. With the default RF_SETTLE of 64 and the top-level
+testbench's RF port, these are the ADC clocks 6 to 69 counted from the clock
+whose lane 0 is tap 0 of frame 0. Frame 1 is then the store-only frame, and
+the first block is streamed in frame S + 1. A model of the receive must push
+those clocks as invalid, or its block phases and every later frame number
+will be one frame early.
+
 Dead frames
 -----------
 
@@ -174,7 +183,8 @@ to ENGINE_READ. A read request (seq_ctl_read_request) is held until the
 engines have applied ENGINE_READ, and then ctl_eng_read_start pulses once.
 
 The delimiter limit is measured from the detection frame b (the streamed frame
-of the detecting block). A candidate is accepted if it names a frame s with
+of the detecting block). After a timeout and a reacquisition, b is the frame
+of the new detection. A candidate is accepted if it names a frame s with
 s - b <= RX_DELIM_LIMIT. A decision of frame s with s - b >= RX_DELIM_LIMIT
 that neither confirms nor gives an accepted candidate raises delim_timeout.
 A candidate on the last allowed frame is therefore confirmed by the decision
@@ -344,7 +354,9 @@ the specification and this guide.
        8L - 8 samples into a frame, and at taps that a skip or a repeat
        earlier in the frame moves across that boundary, gain
        steps during estimation, reject and resume, a candidate on the last
-       allowed frame and one after it with reacquisition, a closing window,
+       allowed frame and one after it with reacquisition, a timeout followed
+       by reacquisition and a candidate on the last allowed frame of the new
+       detection, settle-time samples in frame 0, a closing window,
        detection in the last block of the window and S = 1. Four scenarios
        run with the real delimiter unit, whose decisions are checked against
        the rule: a clean delimiter, a rejection without a new candidate and

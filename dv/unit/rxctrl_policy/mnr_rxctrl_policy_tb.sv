@@ -416,6 +416,7 @@ module mnr_rxctrl_policy_tb;
   bit delim_pending;
   int delim_candidate_frame;
   int delim_reject_seen;
+  int delim_stub_starts;
   int detect_frame;
 
   task automatic decision_clock();
@@ -457,11 +458,19 @@ module mnr_rxctrl_policy_tb;
         (scenario.delim_mode == 2 && index == scenario.candidate_index + 1);
     if (index == 0) begin
       delim_pending = 1'b0;
-      if (scenario.limit_mode != 0) begin
+      delim_stub_starts++;
+
+      // Set the limit once in mode 3, so the first estimate times out and the second one
+      // puts its candidate on the last allowed frame
+      if (scenario.limit_mode == 1 || scenario.limit_mode == 2 ||
+          (scenario.limit_mode == 3 && delim_stub_starts == 1)) begin
         cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(int'(ctl_delim_start_frame) +
             scenario.candidate_index - detect_frame + (scenario.limit_mode == 2 ? -1 : 0));
       end
     end
+
+    // Keep the first estimate of mode 3 free of candidates
+    if (scenario.limit_mode == 3 && delim_stub_starts == 1) candidate = 1'b0;
     stub_decision = 1'b1;
     stub_decision_frame = FRAME_WIDTH'(frame);
     if (delim_pending) begin
@@ -480,6 +489,10 @@ module mnr_rxctrl_policy_tb;
       end
     end
     if (!stub_event.confirm && candidate) begin
+      if (scenario.limit_mode != 0) begin
+        $display("[rxctrl_policy] %s: candidate %0d frames after detection, limit %0d",
+                 scenario.name, frame - detect_frame, cfg.rx_delim_limit);
+      end
       stub_event.candidate = 1'b1;
       stub_event.last_frame = FRAME_WIDTH'(frame);
       delim_pending = 1'b1;
@@ -811,6 +824,7 @@ module mnr_rxctrl_policy_tb;
     record_frame_due.delete();
     streamed_count = 0;
     delim_reject_seen = 0;
+    delim_stub_starts = 0;
     delim_pending = 0;
     engine_frame = -1;
     last_engine_label_frame = -1;
@@ -1003,6 +1017,18 @@ module mnr_rxctrl_policy_tb;
     setting.limit_mode = 2;
     setting.reacquire_after_timeout = 1;
     setting.window = 30;
+    run_scenario(setting);
+
+    // A timed-out estimate, then a candidate on the last allowed frame after reacquisition
+    setting = base_scenario("timeout_then_candidate_at_limit");
+    setting.limit_mode = 3;
+    setting.reacquire_after_timeout = 1;
+    setting.frames = 60;
+    run_scenario(setting);
+
+    // RF settle after the receive-start gain load makes frame 0 dead
+    setting = base_scenario("settle_at_enable");
+    for (int tap = 18; tap < 18 + 3 * 64; tap++) setting.invalid_spots.push_back('{0, tap});
     run_scenario(setting);
 
     setting = base_scenario("window_closes");

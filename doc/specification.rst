@@ -501,8 +501,9 @@ accumulation.
 Channel estimator
 ~~~~~~~~~~~~~~~~~
 
-The estimator's first frame is the first whole frame whose correlator window
-lies after the rate update, that is the second whole frame labelled after it.
+The estimator's first frame is frame f_j + 2, where f_j is the frame of lane 0
+in the clock in which the label jump takes effect. Its correlator window lies
+wholly after the rate update.
 It accumulates H over whole frames and counts them (the accumulated frame
 count F) until the delimiter unit stops it at the end of a frame. A forced gain
 step during accumulation restarts it with a writing frame and restarts the

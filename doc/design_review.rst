@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second set of cases was found later by reading
-the plan. Each case below held for the plan as it then stood. The table gives
+The architecture was reviewed before design work against the requirements
+and the plan alone, and a second set of cases was found later by reading the
+plan. Each case below held for the plan as it then stood. The table gives
 the failing case, its severity, the fix now in the design or the reason for
 none, and the test or run that covers it. A case whose part of the design is
 not built yet has its rule in the specification and its test in the test plan,

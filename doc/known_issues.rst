@@ -1,0 +1,121 @@
+Known issues
+============
+
+This list holds every feature of the requirements that is not built yet,
+every target that is not met or not measured, every test that fails and every
+weakness that is known. Each has a line and a reason. A release has all its
+features and no known data corruption or hang, so this one is not a release.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - State
+   * - Adaptive complex notches in the receive path
+     - The notch is built and tested as a unit (notch_cw), but the
+       conditioning unit still has a pass-through stage in its place. One
+       notch synthesizes to about 165,000 cells, so four of them would be
+       larger than the rest of the design, and its area must come down before
+       it is wired in.
+   * - Carrier and clock tracking loops
+     - Not built. The rates stay at the values loaded by acquisition, so the
+       receiver relies on the acquisition estimate alone. The timestamp's
+       fractional-timing correction is not applied.
+   * - Sequence unit
+     - The AES-128 core and the keystream generator are built and tested as
+       units, but the sequence estimate, its first path and the consistency
+       check are not built, and the transmitter sends no sequence. A non-zero
+       STS_PULSES is refused with CONFIG_ERROR, and the dump writes zeros for
+       the sequence estimates.
+   * - Least-squares first-path fit
+     - Not built. The fraction comes from a parabola through three taps, which
+       merges close multipath as the design review found.
+   * - Two-way ranging rounds and the round descriptor
+     - Not built. The sequencer runs single operations only.
+   * - Coverage, formal proofs
+     - Not run. They join CI once every unit runs at the top level.
+   * - Layout of the whole design
+     - Not run. Only mnr_tx and mnr_sequencer were laid out. The design has
+       about 500,000 cells and the correlator alone about 120,000, so make pnr
+       needs reduced sizes or a unit-by-unit run, which is not defined yet.
+       The gate-level test and the start-from-X check in Icarus were not run.
+
+Targets not met or not measured
+-------------------------------
+
+The four figures of the requirements are measured as far as doc/figures.rst
+says. Every figure it does not give is not measured. The design has no
+tracking loops, no notches in the path and no sequence unit, so the
+interference and tampering figure cannot be measured yet.
+
+Failing tests
+-------------
+
+Every line of dv/tests/top_tests.txt marked expected-fail runs in `make test`
+and is reported apart. The reason on each line is the current cause. In
+short:
+
+- rx_dump at +40 and -40 ppm: the design acquires a different carrier rate
+  and frame count than the model and then fails the header. The model has no
+  tracking loops either, so part of the gap may be the model's.
+- rx_file on the offset and drift channel files: the header fails in both the
+  design and the model, because nothing tracks the offset.
+- The other expected-fail lines are described on their lines.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weakness
+     - Seen in
+   * - After a delimiter timeout inside an open window the receiver can
+       acquire on the delimiter itself. The angle at the peak is then half a
+       turn off, the carrier rate is wrong, and a false delimiter can be
+       confirmed in the header (HEADER_ERROR, timestamp far off).
+     - Unit test top_smoke with +delim_limit=20, and the reference model
+   * - When the delimiter weights round to zero or one (DELIM_SHIFT too large
+       for the code length and frame count), a few positive decisions can pass
+       the window-normalized threshold and confirm a false delimiter early (2
+       of 68 scenarios in delim_detect).
+     - Unit test delim_detect
+   * - With the reset ACQ_SHIFT of 4, a strong L = 127 peak and its neighbour
+       both saturate, and the earliest-tap rule places the peak on
+       P_REF + 1. The timestamp stays exact.
+     - Unit test top_smoke
+   * - The eight delimiter frames add noise but no signal to H, a loss of
+       N/(N + 8): 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
+     - The design review
+   * - Two events for the same counter in one clock count once.
+     - Reading of mnr_sequencer
+   * - A timeout of the RF request that turns the radio off after one
+       operation can end the next operation.
+     - Reading of mnr_sequencer
+   * - A write data channel that stalls for good also holds back the other
+       write client of the DMA, bounded by that client's own timeout.
+     - Reading of mnr_dma
+   * - A header start that comes after the first header sample but before the
+       next frame is not detected, and the first header bit then misses
+       samples.
+     - Reading of mnr_rx_header
+   * - The correlator's label delay is rated for 8 irregular events (skip,
+       repeat, jump, enable) per correlator latency. Beyond that the affected
+       clocks are dropped as repeats.
+     - Unit test corr_random
+   * - The notch's reference model in notch_cw was written together with the
+       notch RTL, so it is not independent of the design. A floating-point
+       replay is the only independent check.
+     - Structure of the notch_cw test
+   * - The AGC and the AGC_RESTART counter count runs of consecutive restarts,
+       so two forced steps in adjacent frames count once.
+     - Unit test top_smoke
+   * - The mutant shares give 16 control rows and 14 data rows, one control
+       row more than half.
+     - The mutant table
+   * - The AGC and the receive controller assume a front-end latency of 9
+       clocks, which changes when the notches are added.
+     - Reading of mnr_rx_agc and mnr_rx_ctrl

@@ -261,7 +261,7 @@ module mnr_rx
   logic fp_hdr_weight_load;
   rake_weights_t [NUM_ANTENNAS-1:0] fp_hdr_weight;
   logic fp_busy;
-  // The peak tap is reported through the power figures only.
+  // The peak tap has no register of its own.
   // verilator lint_off UNUSEDSIGNAL
   mnr_fp_result_t fp_result;
   // verilator lint_on UNUSEDSIGNAL

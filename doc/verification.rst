@@ -303,28 +303,33 @@ carry their reason in the list as well.
      - Passes on all three lines
    * - rx_dump
      - Estimate dump word for word against the model, RX_FRAMES and
-       RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases. The
-       list runs 0 ppm also with one payload byte
+       RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases. When
+       the model finds the header bad, HEADER_OK must be clear and no dump
+       may be written. The list runs 0 ppm also with one payload byte
      - Specification, Accumulation engine. Design review, slip case
-     - Expected to fail on every line. At 0 ppm the design accumulates one
-       frame fewer than the model. At +40 and -40 ppm the acquired carrier
-       rate differs and the frame ends with HEADER_ERROR
+     - Passes on both 0 ppm lines. Expected to fail at +40 and -40 ppm, where
+       two of the three rounds end with HEADER_ERROR in the design and in the
+       model, and the round with a good header matches RX_FRAMES and
+       RX_CARRIER_RATE but not the dump
    * - rx_file
      - The same comparison on a channel-model stimulus, with the timestamp
        printed next to the channel truth
      - Specification, Receive datapath
-     - Expected to fail on all four files, each with one frame fewer in
-       the design. RX_TS equals the model's to the unit on the three files
-       that decode their header (-4.7 units from the truth for L = 31 and
-       -17.0 for L = 127 without noise, -33.7 at +40 ppm). rx_offset_l31 ends with
-       HEADER_ERROR in the design and in the model, so no dump is written
+     - Passes on rx_clean_l31, rx_clean_l127 and rx_offset_l31, which ends
+       with HEADER_ERROR in the design and in the model. Expected to fail on
+       rx_drift_l127, where RX_FRAMES matches and the dump does not. RX_TS
+       equals the model's to the unit on all four files (-4.7, -17.0, +6.5
+       and -33.7 units from the truth)
    * - rx_delim_limit
-     - The model finds the smallest RX_DELIM_LIMIT at which the delimiter is
-       received. The design must receive it at that limit and count one
-       delimiter timeout one symbol below it
+     - A fresh L = 31, N = 64 frame is looped back for each of two receives.
+       The model finds the smallest RX_DELIM_LIMIT at which the first
+       detection receives the delimiter. The first receive runs at that
+       limit and the second one symbol below it. RX_STATUS and every counter
+       must match the model's result for the limit that was run
      - Specification, Delimiter. Design review, last delimiter symbol case
-     - Expected to fail, delimiter timeout and header error at the last
-       allowed limit, and no end of the receive one symbol below it
+     - Passes. Limit 64 receives the delimiter. At limit 63 the design and
+       the model count one DELIM_TIMEOUT, reacquire on the header and
+       payload, confirm a false delimiter there and count HEADER_ERROR
    * - rx_header_error
      - A clean looped-back frame received with HEADER_OK, then the same frame
        with one header bit inverted, HEADER_ERROR counted once and HEADER_OK
@@ -332,16 +337,12 @@ carry their reason in the list as well.
      - Specification, Header. Interface guide, Event counters
      - Passes on both lines
 
-The first receive disagreement in rx_dump and rx_file is the start of the
-estimator. The receive control guide (Acquisition, and Estimator start, stop
-and resume) fixes the detector latency at 33 clocks and starts the estimator
-at the jump frame plus 2, and the tests give the model that latency. Every
-comparison above then finds RX_FRAMES one lower in the design and the dump
-scaled by one preamble frame. Given a latency of 33 clocks plus one symbol
-period (+detect_latency=116 for L = 31, 372 for L = 127), the model matches
-the design bit for bit on rx_dump at 0 ppm, rx_clean_l31 and rx_clean_l127.
-The design therefore starts one frame later than the guide states, for both
-code lengths.
+The receive tests predict after the receive has run, because the settle time
+depends on when the RF model accepts each request. The model is given the
+stream that was driven and, for every RF handshake that the RF model recorded,
+the settle clocks of the rule below. Receive start makes frame 0 dead, so
+frame 1 is the first store-only frame. The detector latency is the
+33 clocks of the receive control guide (Acquisition).
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -385,7 +386,7 @@ Design review cases
      - Reported with the accuracy figure, not measured yet
    * - Delimiter in the last allowed symbol
      - rx_delim_limit
-     - Fails, see the test plan
+     - Passes
 
 Rules the testbench applies
 ---------------------------
@@ -414,7 +415,13 @@ The documents leave these points open. The tests check them as stated.
   boundary, and the model starts from that clock. +rx_first_offset=N moves the
   model's first clock by N clocks to diagnose a disagreement.
 - A delimiter timeout at the end of the window may also count a receive
-  timeout, so the limit and deadline tests accept one or both.
+  timeout, so the deadline test accepts one or both.
+- The ADC clocks h + 1 to h + RF_SETTLE are invalid after an RF handshake in
+  clock h, because rf_all_settle is high for RF_SETTLE clocks from the clock
+  after the handshake (host registers and sequencer guide, RF control). The RF
+  model answers after 0 to 8 random clocks, so the settle of the enable
+  request moves by a few clocks from one receive to the next. It stays inside
+  frame 0 for L = 31 and L = 127.
 
 Known limits
 ------------

@@ -61,11 +61,19 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
     env.command(1 << CMD_RX_START, effect);
   endtask
 
-  // Predict the receive result from the ADC stream that will be driven
-  function mnr_model_pkg::mnr_model_rx_result predict(mnr_model_pkg::mnr_model_frame frame,
-                                                      longint unsigned first_cycle, longint clocks);
-    mnr_model_pkg::mnr_model_adc_clock_t stream[$];
+  // Clocks of the RF handshakes the testbench's RF port has accepted so far
+  function void rf_handshakes(output longint unsigned cycles[$]);
+    cycles.delete();
+    foreach (env.rf.requests[index]) cycles.push_back(env.rf.requests[index].cycle);
+  endfunction
+
+  // Predict the receive result from the ADC stream that was or will be driven
+  function mnr_model_pkg::mnr_model_rx_result predict(
+      mnr_model_pkg::mnr_model_frame frame, longint unsigned first_cycle, longint clocks,
+      longint unsigned handshakes[$], bit report_settle = 1);
     mnr_model_pkg::mnr_model_rx model = new(frame);
+    longint settle_first = -1;
+    longint settle_last = -1;
     int offset = 0;
 
     model.detect_latency_clocks = detect_latency();
@@ -73,14 +81,64 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
     // Shift the model's first clock only when diagnosing an enable mismatch
     void'($value$plusargs("rx_first_offset=%d", offset));
     first_cycle += longint'(offset);
-    for (longint clock = 0; clock < clocks; clock++) begin
+
+    // Push every clock, marking those that follow an RF handshake as settle time
+    for (longint clock = 0; clock < clocks && !model.finished(); clock++) begin
       mnr_model_pkg::mnr_model_adc_clock_t entry;
-      entry.time_base = env.time_at(first_cycle + longint'(clock));
-      entry.sample = env.adc.samples_at(first_cycle + longint'(clock));
-      stream.push_back(entry);
+      longint unsigned cycle = first_cycle + longint'(clock);
+      bit valid = 1'b1;
+      foreach (handshakes[index])
+      if (cycle > handshakes[index] && cycle <= handshakes[index] + longint'(frame.cfg.rf_settle))
+        valid = 1'b0;
+      if (!valid) begin
+        if (settle_first < 0) settle_first = clock;
+        settle_last = clock;
+      end
+      entry.time_base = env.time_at(cycle);
+      entry.sample = env.adc.samples_at(cycle);
+      model.push_clock(entry, valid);
     end
-    return model.predict_estimate(stream, frame);
+    if (report_settle) begin
+      if (settle_first >= 0)
+        info($sformatf("model: settle time on receive clocks %0d to %0d", settle_first, settle_last
+             ));
+      else info("model: no settle time inside the receive");
+    end
+    return model.result;
   endfunction
+
+  // Compare the header outcome, then the dump the documents expect for it
+  task automatic compare_dump(mnr_model_pkg::mnr_model_rx_result expected, string what, int bursts);
+    logic [AXI_DATA_WIDTH-1:0] words[$];
+    logic [31:0] status;
+    int mismatches = 0;
+
+    env.read(REG_RX_STATUS, status);
+    if (status[1] != expected.header_ok)
+      error($sformatf("%s: RX_STATUS 0x%02h, model HEADER_OK %0d", what, status, expected.header_ok
+            ));
+
+    // A header error ends the receive before the dump
+    if (!expected.header_ok) begin
+      info($sformatf("%s: model header bad, so no dump is written", what));
+      if (env.memory.write_bursts != bursts)
+        error($sformatf(
+              "%s: %0d write bursts after a bad header", what, env.memory.write_bursts - bursts));
+      return;
+    end
+
+    expected.dump_words(words);
+    foreach (words[index]) begin
+      logic [63:0] seen = env.memory.read_word(dump_buffer + 64'(8 * index));
+      if (seen != words[index]) begin
+        if (mismatches < 5)
+          error($sformatf(
+                "%s: dump word %0d is 0x%016h, model 0x%016h", what, index, seen, words[index]));
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) error($sformatf("%s: %0d dump words differ", what, mismatches));
+  endtask
 
   // Abort a receive that overran its time, so the next case starts idle
   task automatic recover(string what);
@@ -218,7 +276,6 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
           127, 64, payload_bytes()
       );
       mnr_model_pkg::mnr_model_rx_result expected;
-      logic [AXI_DATA_WIDTH-1:0] words[$];
       logic [TIME_WIDTH-1:0] tx_stamp;
       logic [31:0] irq;
       logic [31:0] frames;
@@ -226,8 +283,9 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
       longint unsigned rx_cycle;
       longint delay;
       longint clocks;
-      int mismatches = 0;
+      int bursts;
       logic [31:0] start_counts[NUM_COUNTERS];
+      longint unsigned handshakes[$];
       string moved;
 
       // Play back with an offset from a random phase
@@ -243,9 +301,21 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
       info($sformatf(
            "round %0d: %0d ppm, delay %0d samples, predicting %0d clocks", round, ppm, delay, clocks
            ));
-      frame.cfg.rx_delayed = 1'b1;
+      frame.cfg.rx_delayed  = 1'b1;
       frame.cfg.dump_enable = 1'b1;
-      expected = predict(frame, rx_cycle, clocks);
+      env.read_counters(start_counts);
+      bursts = env.memory.write_bursts;
+      start_rx_at(rx_cycle, effect);
+      wait_rx(clocks + 40000, irq);
+      if (!irq[IRQ_RX_DONE]) begin
+        error($sformatf("round %0d: RX_DONE not raised (IRQ_STATUS 0x%02h)", round, irq));
+        recover($sformatf("round %0d", round));
+        continue;
+      end
+
+      // Predict from the stream that was driven, with the settle time of the RF handshakes seen
+      rf_handshakes(handshakes);
+      expected = predict(frame, rx_cycle, clocks, handshakes);
       info($sformatf(
            "model: detect in frame %0d, %0d frames accumulated, %0d skips, %0d repeats",
            expected.detect_frame,
@@ -260,14 +330,6 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
            )),
            64 * delay
            ));
-      env.read_counters(start_counts);
-      start_rx_at(rx_cycle, effect);
-      wait_rx(clocks + 40000, irq);
-      if (!irq[IRQ_RX_DONE]) begin
-        error($sformatf("round %0d: RX_DONE not raised (IRQ_STATUS 0x%02h)", round, irq));
-        recover($sformatf("round %0d", round));
-        continue;
-      end
 
       // Compare the dump word for word
       moved_counters(start_counts, moved);
@@ -277,22 +339,7 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
            env.memory.write_bursts,
            moved
            ));
-      expected.dump_words(words);
-      foreach (words[index]) begin
-        logic [63:0] seen = env.memory.read_word(dump_buffer + 64'(8 * index));
-        if (seen != words[index]) begin
-          if (mismatches < 5)
-            error($sformatf(
-                  "round %0d: dump word %0d is 0x%016h, model 0x%016h",
-                  round,
-                  index,
-                  seen,
-                  words[index]
-                  ));
-          mismatches++;
-        end
-      end
-      if (mismatches != 0) error($sformatf("round %0d: %0d dump words differ", round, mismatches));
+      compare_dump(expected, $sformatf("round %0d", round), bursts);
       env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
       env.expect_reg(REG_RX_CARRIER_RATE, 32'(expected.carrier_rate), "RX_CARRIER_RATE");
       clear_irq();
@@ -309,10 +356,8 @@ class mnr_test_rx_file extends mnr_test_rx_base;
   virtual task run();
     mnr_model_pkg::mnr_model_adc_file reader = new();
     mnr_model_pkg::mnr_model_frame frame = new();
-    mnr_model_pkg::mnr_model_adc_clock_t stream[$];
-    mnr_model_pkg::mnr_model_rx model;
     mnr_model_pkg::mnr_model_rx_result expected;
-    logic [AXI_DATA_WIDTH-1:0] words[$];
+    longint unsigned handshakes[$];
     logic [31:0] code_words[8];
     logic [31:0] irq;
     logic [31:0] low;
@@ -325,7 +370,7 @@ class mnr_test_rx_file extends mnr_test_rx_base;
     string path;
     real truth;
     int ratio;
-    int mismatches = 0;
+    int bursts;
 
     // Load the channel-model stimulus
     if (!$value$plusargs("stimulus=%s", path)) mnr_tb_log::fail("no +stimulus=FILE given");
@@ -359,14 +404,20 @@ class mnr_test_rx_file extends mnr_test_rx_base;
     env.write(REG_CLOCK_RATIO, 32'(ratio));
     rx_config(1024, 4112, 1);
     rx_cycle = env.sys.cycle + 400;
-    foreach (reader.clocks[index]) begin
-      mnr_model_pkg::mnr_model_adc_clock_t entry = reader.clocks[index];
-      entry.time_base = env.time_at(rx_cycle + longint'(index));
-      stream.push_back(entry);
+    void'(env.adc.load_file(path, rx_cycle));
+    env.read_counters(start_counts);
+    bursts = env.memory.write_bursts;
+    start_rx_at(rx_cycle, effect);
+    wait_rx(longint'(reader.clocks.size()) + 40000, irq);
+    if (!irq[IRQ_RX_DONE]) begin
+      error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h)", irq));
+      recover("stimulus");
+      return;
     end
-    model = new(frame);
-    model.detect_latency_clocks = detect_latency();
-    expected = model.predict_estimate(stream, frame);
+
+    // Predict from the file, with the settle time of the RF handshakes seen
+    rf_handshakes(handshakes);
+    expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
     info($sformatf(
          "model: detect in frame %0d, %0d frames, %0d skips, %0d repeats, RMARKER 0x%010h",
          expected.detect_frame,
@@ -375,35 +426,17 @@ class mnr_test_rx_file extends mnr_test_rx_base;
          expected.repeats,
          expected.rmarker
          ));
-    void'(env.adc.load_file(path, rx_cycle));
-    env.read_counters(start_counts);
-    start_rx_at(rx_cycle, effect);
-    wait_rx(longint'(reader.clocks.size()) + 40000, irq);
-    if (!irq[IRQ_RX_DONE]) begin
-      error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h)", irq));
-      recover("stimulus");
-      return;
-    end
     moved_counters(start_counts, moved);
     info($sformatf(
          "IRQ_STATUS 0x%02h, %0d write bursts on the bus, counted:%s, model header %s",
          irq,
          env.memory.write_bursts,
          moved,
-         expected.header_ok ? "good" : "bad"
+         string'(expected.header_ok ? "good" : "bad")
          ));
 
     // Compare the dump and print the timestamp
-    expected.dump_words(words);
-    foreach (words[index]) begin
-      logic [63:0] seen = env.memory.read_word(dump_buffer + 64'(8 * index));
-      if (seen != words[index]) begin
-        if (mismatches < 5)
-          error($sformatf("dump word %0d is 0x%016h, model 0x%016h", index, seen, words[index]));
-        mismatches++;
-      end
-    end
-    if (mismatches != 0) error($sformatf("%0d dump words differ", mismatches));
+    compare_dump(expected, "stimulus", bursts);
     env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
     env.read(REG_RX_TS_LO, low);
     env.read(REG_RX_TS_HI, high);
@@ -426,92 +459,182 @@ class mnr_test_rx_file extends mnr_test_rx_base;
 endclass
 
 class mnr_test_rx_delim_limit extends mnr_test_rx_base;
+  localparam int CODE_LENGTH = 31;
+  localparam int PREAMBLE_SYMBOLS = 64;
+  localparam int LEAD_SYMBOLS = 10;
+  localparam int SEARCH_BELOW = 4;
+  localparam int SEARCH_ABOVE = 12;
+  localparam int TAIL_SYMBOLS = 40;
+
+  // The search runs before the receive, so it assumes the enable handshake where the receive
+  // control guide puts it (settle on receive clocks 6 to 69). The RF port's random delay moves it
+  // by a few clocks, which stays inside dead frame 0, and the check after the receive uses the
+  // handshakes actually seen.
+  localparam int ENABLE_HANDSHAKE_CLOCK = 5;
+
+  logic [31:0] start_counts[NUM_COUNTERS];
+
   function new(string name, mnr_tb_env env);
     super.new(name, env);
   endfunction
 
   virtual task run();
-    mnr_model_pkg::mnr_model_frame frame = make_frame(31, 24, 0);
+    longint error_units;
+    env.calibrate_time(error_units);
+
+    // Receive at the last allowed limit, then miss one symbol below it
+    attempt(0);
+    attempt(1);
+  endtask
+
+  // Loop a fresh frame back and check one limit against the model
+  task automatic attempt(int below);
+    mnr_model_pkg::mnr_model_frame frame = make_frame(CODE_LENGTH, PREAMBLE_SYMBOLS, 0);
     mnr_model_pkg::mnr_model_rx_result expected;
     logic [TIME_WIDTH-1:0] tx_stamp;
-    longint error_units;
+    longint unsigned handshakes[$];
+    longint unsigned rx_cycle;
     longint delay;
+    longint arrival;
     longint clocks;
-    int limit = -1;
+    int window;
+    int limit;
 
-    env.calibrate_time(error_units);
+    // Send the frame and place the receive a few symbols before its loopback
     send(frame, tx_stamp);
     delay = env.board.tx_model.frame_samples(frame) + 9000;
     env.adc.set_loopback(delay, 96);
     env.adc.set_offset(0.0, 8179, 0);
+    arrival = (longint'(launch_index) + delay) / longint'(NUM_LANES);
+    rx_cycle = arrival - symbol_clocks(frame, longint'(LEAD_SYMBOLS));
+    window = int'((arrival - longint'(rx_cycle) + env.board.tx_model.frame_samples(frame) /
+                   longint'(NUM_LANES)) / symbol_clocks(frame)) + 8;
+    clocks = symbol_clocks(frame, longint'(window + TAIL_SYMBOLS));
+    frame.cfg.rx_delayed = 1'b1;
+    frame.cfg.rx_window = 16'(window);
 
-    // Find the last limit that receives
-    for (int attempt = 0; attempt < 2; attempt++) begin
-      longint unsigned rx_cycle = env.sys.cycle + 2000;
-      clocks = (longint'(launch_index) + delay) / 3 - longint'(rx_cycle) +
-          env.board.tx_model.frame_samples(frame) / 3;
-      if (limit < 0) begin
-        for (int candidate = 0; candidate < 64 && limit < 0; candidate++) begin
-          frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(candidate);
-          expected = predict(frame, rx_cycle, clocks);
-          if (expected.confirmed) limit = candidate;
-        end
-        if (limit <= 0) begin
-          error("the model receives the delimiter at no limit below 64");
-          return;
-        end
-        info($sformatf(
-             "model: last allowed limit %0d (detect %0d, last delimiter %0d)",
-             limit,
-             expected.detect_frame,
-             expected.last_delim_frame
-             ));
-      end
-      check_limit(frame, rx_cycle, clocks, attempt == 0 ? limit : limit - 1, attempt == 0);
-    end
+    // Find the smallest limit at which the model receives the delimiter
+    limit = find_limit(frame, rx_cycle, clocks);
+    if (limit <= 0) return;
+    limit -= below;
+    info($sformatf(
+         "RX_DELIM_LIMIT %0d, the delimiter should be %s",
+         limit,
+         string'(below == 0 ? "received" : "missed")
+         ));
+
+    // Receive, then predict with the handshakes seen
+    run_receive(frame, rx_cycle, clocks, window, limit);
+    frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(limit);
+    rf_handshakes(handshakes);
+    expected = predict(frame, rx_cycle, clocks, handshakes);
+    report_model($sformatf("limit %0d", limit), expected);
+    if (received_first(expected) != (below == 0))
+      error($sformatf(
+            "limit %0d: with the settle seen the model %s the delimiter",
+            limit,
+            string'(received_first(
+                expected
+            ) ? "receives" : "misses")
+            ));
+    check_outcome(limit, expected);
+    env.adc.mode = ADC_SILENT;
   endtask
 
-  task automatic check_limit(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
-                             longint clocks, int limit, bit received);
-    logic [31:0] start_counts[NUM_COUNTERS];
-    logic [31:0] end_counts[NUM_COUNTERS];
-    logic [31:0] irq;
-    logic [31:0] status;
+  // Search the model around the frame distance between detection and delimiter
+  function int find_limit(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                          longint clocks);
+    mnr_model_pkg::mnr_model_rx_result expected;
+    longint unsigned handshakes[$] = '{rx_cycle + longint'(ENABLE_HANDSHAKE_CLOCK)};
+    int estimate;
+    int first;
+
+    info($sformatf("search with the enable handshake in receive clock %0d", ENABLE_HANDSHAKE_CLOCK
+         ));
+    frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(4112);
+    expected = predict(frame, rx_cycle, clocks, handshakes, 0);
+    report_model("at limit 4112", expected);
+    if (!received_first(expected)) begin
+      error("the model does not receive the delimiter from its first detection");
+      return -1;
+    end
+
+    // Step up from a few symbols below the distance
+    estimate = expected.last_delim_frame - expected.detect_frame;
+    first = (estimate > SEARCH_BELOW) ? estimate - SEARCH_BELOW : 1;
+    for (int candidate = first; candidate <= estimate + SEARCH_ABOVE; candidate++) begin
+      frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(candidate);
+      expected = predict(frame, rx_cycle, clocks, handshakes, 0);
+      if (received_first(expected)) begin
+        info($sformatf("model: smallest receiving limit %0d", candidate));
+        return candidate;
+      end
+    end
+    error($sformatf("the model receives at no limit from %0d to %0d", first, estimate + SEARCH_ABOVE
+          ));
+    return -1;
+  endfunction
+
+  // A timeout can be followed by a reacquisition that confirms a later false candidate, so
+  // only a delimiter from the first detection counts as received
+  function bit received_first(mnr_model_pkg::mnr_model_rx_result expected);
+    return expected.confirmed && expected.detections == 1 && expected.delim_timeouts == 0;
+  endfunction
+
+  function void report_model(string what, mnr_model_pkg::mnr_model_rx_result expected);
+    string outcome = string'(expected.confirmed ? "received" : "missed");
+    if (expected.confirmed)
+      outcome = {
+        outcome, string'(expected.header_ok ? " with a good header" : " with a bad header")
+      };
+    if (expected.receive_timeout) outcome = {outcome, ", receive timeout"};
+    info($sformatf(
+         "model %s: %0d detections, detect frame %0d, last delimiter %0d, %0d delimiter timeouts, %s",
+         what,
+         expected.detections,
+         expected.detect_frame,
+         expected.last_delim_frame,
+         expected.delim_timeouts,
+         outcome
+         ));
+  endfunction
+
+  task automatic run_receive(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                             longint clocks, int window, int limit);
     longint unsigned effect;
     bit idle;
     longint unsigned idle_cycle;
 
-    info($sformatf(
-         "RX_DELIM_LIMIT %0d, the delimiter should be %s", limit, received ? "received" : "missed"
-         ));
-    rx_config(int'(clocks / symbol_clocks(frame)) + 8, limit, 0);
+    rx_config(window, limit, 0);
     env.read_counters(start_counts);
     start_rx_at(rx_cycle, effect);
-    env.wait_idle(clocks + 40000, idle, idle_cycle);
+    env.wait_idle(longint'(rx_cycle) + clocks + 40000 - longint'(env.sys.cycle), idle, idle_cycle);
     if (!idle) begin
       error($sformatf("limit %0d: receive never ended", limit));
       recover($sformatf("limit %0d", limit));
     end
+  endtask
+
+  // Compare the status and counters with the model's outcome
+  task automatic check_outcome(int limit, mnr_model_pkg::mnr_model_rx_result expected);
+    logic [31:0] status;
+    int increments[NUM_COUNTERS];
+
     env.read(REG_RX_STATUS, status);
-    env.read_counters(end_counts);
-    if (received) begin
-      if (!status[0])
-        error($sformatf("limit %0d: RX_STATUS 0x%02h, frame not received", limit, status));
-      if (end_counts[CNT_DELIM_TIMEOUT] != start_counts[CNT_DELIM_TIMEOUT])
-        error($sformatf("limit %0d: DELIM_TIMEOUT counted", limit));
-    end else begin
-      if (status[0]) error($sformatf("limit %0d: frame received past the limit", limit));
-      if (end_counts[CNT_DELIM_TIMEOUT] != start_counts[CNT_DELIM_TIMEOUT] + 1)
-        error($sformatf(
-              "limit %0d: DELIM_TIMEOUT +%0d, expected +1",
-              limit,
-              end_counts[CNT_DELIM_TIMEOUT] - start_counts[CNT_DELIM_TIMEOUT]
-              ));
-    end
-    for (int counter = 0; counter < NUM_COUNTERS; counter++)
-      if (counter != CNT_DELIM_TIMEOUT && counter != CNT_RX_TIMEOUT &&
-          end_counts[counter] != start_counts[counter])
-        error($sformatf("limit %0d: %s counted", limit, mnr_tb_regmap::counter_name(counter)));
+    if (status[0] != expected.confirmed || status[1] != expected.header_ok)
+      error($sformatf(
+            "limit %0d: RX_STATUS 0x%02h, model VALID %0d HEADER_OK %0d",
+            limit,
+            status,
+            expected.confirmed,
+            expected.header_ok
+            ));
+    increments = '{default: 0};
+    increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
+    increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
+    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_AGC_RESTART] = expected.agc_restarts;
+    env.expect_counters(start_counts, increments, $sformatf("limit %0d", limit));
     clear_irq();
   endtask
 endclass

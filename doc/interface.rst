@@ -372,6 +372,9 @@ Event counters
 
 Each counter is 32 bits, saturates at 0xFFFFFFFF and is cleared by
 COUNTER_CLEAR. Every rejected or aborted frame increments exactly one of them.
+A delimiter timeout inside an open receive window counts DELIM_TIMEOUT for the
+abandoned acquisition, and the receive goes on, so the frame it finally ends
+with can count a reason of its own.
 
 .. list-table::
    :header-rows: 1

@@ -52,9 +52,10 @@ ACQ_BLOCK = 0 acts as S = 1.
 
 Note that frame 0 of a normal receive is dead. The sequencer loads RF_GAIN at
 receive enable, and the samples are invalid for RF_SETTLE clocks after that
-request is accepted. With the default RF_SETTLE of 64 and the top-level
-testbench's RF port, these are the ADC clocks 6 to 69 counted from the clock
-whose lane 0 is tap 0 of frame 0. Frame 1 is then the store-only frame, and
+request is accepted, from the clock after the RF handshake. Where that falls
+depends on how fast the RF port answers, but with the default RF_SETTLE of 64
+it lies inside frame 0 for every code length. Frame 1 is then the store-only
+frame, and
 the first block is streamed in frame S + 1. A model of the receive must push
 those clocks as invalid, or its block phases and every later frame number
 will be one frame early.

@@ -55,15 +55,15 @@ Failing tests
 -------------
 
 Every line of dv/tests/top_tests.txt marked expected-fail runs in `make test`
-and is reported apart. The reason on each line is the current cause. In
-short:
+and is reported apart. The reason on each line is the current cause. Three
+lines fail:
 
-- rx_dump at +40 and -40 ppm: the design acquires a different carrier rate
-  and frame count than the model and then fails the header. The model has no
-  tracking loops either, so part of the gap may be the model's.
-- rx_file on the offset and drift channel files: the header fails in both the
-  design and the model, because nothing tracks the offset.
-- The other expected-fail lines are described on their lines.
+- rx_dump at +40 and -40 ppm, and rx_file on the +40 ppm drift file: the
+  frame count, carrier rate and timestamp match the model, but the dumped
+  estimate differs slightly. The cause is not yet found. Neither the design
+  nor the model tracks, so both hold the rates that acquisition loaded. The
+  design review asks for a bit-exact dump with slips at +40 and -40 ppm, so
+  this is open.
 
 Weaknesses
 ----------

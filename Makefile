@@ -10,7 +10,7 @@ PYTHON ?= python3
 # state the width at the use
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror
 
-.PHONY: all ci lint elab test mutants mutants-draw synth pnr clean
+.PHONY: all ci lint elab test mutants mutants-draw figures synth pnr clean
 
 all: lint elab test
 
@@ -38,6 +38,10 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw $(UNIT) --test $(TEST)
+
+# The requirements' figures, outside CI
+figures:
+	$(PYTHON) dv/figures/run_figures.py --build $(BUILD)/figures --trials 500 --noise-symbols 10000 --jobs 4
 
 synth:
 	$(MAKE) -C syn synth

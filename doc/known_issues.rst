@@ -46,10 +46,42 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-The four figures of the requirements are measured as far as doc/figures.rst
-says. Every figure it does not give is not measured. The design has no
-tracking loops, no notches in the path and no sequence unit, so the
-interference and tampering figure cannot be measured yet.
+Measured by `make figures` with the AGC off, a fixed ADC gain and no tracking
+loops (doc/figures.rst):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Best measured
+   * - Timestamp RMS error at -15 dB, +/-40 ppm
+     - 3 cm
+     - 10.0 cm on the 301 frames with a good header. The error grows with the
+       offset and stays at 10.7 cm without noise, which points at the missing
+       fractional-timing correction and clock loop.
+   * - Frames received at -15 dB
+     - Every acquired frame received
+     - 301 of 500 have a good header. In 21 the delimiter was confirmed 3 to 20
+       symbols off.
+   * - Timestamp in the registers within 20 us of the last sequence sample
+     - 6,656 clocks
+     - 125 to 129 clocks after the last frame sample, but about 12,900 clocks
+       after the guard, because the result is published after the header and
+       payload. A frame with a sequence would miss the target until the
+       timestamp is published before the header.
+   * - Multipath accuracy (90% within 10 cm)
+     - 90%
+     - Not measured. The least-squares fit is not built.
+   * - Continuous-wave interferer 25 dB above the signal, early-copy tamper
+       detection
+     - At most 3 dB loss, 99% flagged, at most 1% false flags
+     - Not measured. The notches are not in the path and the sequence unit is
+       not built.
+   * - False acquisitions on noise
+     - At most 1 in 10,000 windows
+     - 0 in 10,000, which does not show the rate at 95% confidence (that needs
+       about 30,000 windows).
 
 Failing tests
 -------------

@@ -96,10 +96,17 @@ Each figure names the make target that measured it.
 | Noiseless loopback, receive minus transmit timestamp | `make test` (unit test top_smoke) | exactly 64 D units for L = 31 and 127 and three delays |
 | Setup slack at the slow corner before placement, full design | `make synth` | +1,044 ps at 3,004.8 ps (503,834 cells, without the notch, AGC and AES) |
 | Layout of mnr_tx and mnr_sequencer | `make -C syn pnr DESIGN_NAME=...` | routed, no DRC violation, setup and hold met at both corners |
-| Acquisition, timestamp accuracy, interference and tampering, latency | see doc/figures.rst | partly measured, see there |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures` | 500 of 500 |
+| False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures` | 0 in 10,000 |
+| Timestamp RMS error at -15 dB (target 3 cm) | `make figures` | 10.0 cm, missed, on the 301 frames with a good header |
+| Frames received with a good header at -15 dB | `make figures` | 301 of 500 |
+| Timestamp in the registers after the last frame sample (target 20 us, 6,656 clocks) | `make figures` | 125 to 129 clocks |
+| Multipath accuracy, interference and tampering figures | none | not measured, the features are not built |
 
-The setup slack and layout figures were measured on an earlier tree of this
-session, before the payload decoder and the AGC were added to mnr_top.
+The setup slack and layout figures were measured on an earlier tree, before
+the payload decoder and the AGC were added to mnr_top. The figures were
+measured with the AGC off and a fixed ADC gain, without tracking loops, and
+doc/figures.rst gives the method, the settings and the misses.
 
 ## Known issues
 

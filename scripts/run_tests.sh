@@ -7,7 +7,7 @@
 # inputs into the folder inputs/ there. A test whose
 # folder holds a file expected_fail, or whose line carries
 # "# expected-fail: reason", is a known issue: it runs and is reported, but
-# does not count as a failure.
+# does not count as a failure. A test that runs past its time limit fails.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -23,7 +23,7 @@ export SIM_JOBS=1
 run_unit() {
   local dir=$1 name
   name=$(basename "$dir")
-  if scripts/sim.sh "$dir" >"$results/$name.log" 2>&1 && grep -q "^TEST PASSED" "$results/$name.log"; then
+  if timeout 1200 scripts/sim.sh "$dir" >"$results/$name.log" 2>&1 && grep -q "^TEST PASSED" "$results/$name.log"; then
     echo "pass $name" >"$results/$name.result"
   else
     echo "fail $name" >"$results/$name.result"

@@ -435,7 +435,9 @@ launch lane are given in the specification's Launch section. The command takes
 effect in the clock in which its write takes effect.
 
 RX_START opens a receive window. With OP_CTRL.RX_DELAYED set the receiver is
-enabled when the time base reaches RX_TIME. The receiver then searches for a
+enabled in the first clock whose time base is at or past RX_TIME, and without
+it in the clock after the command clock. The first received sample, tap 0 of
+frame 0, is lane 0 of the ADC port in the clock after the enable. The receiver then searches for a
 preamble for RX_WINDOW symbol periods, waits at most RX_DELIM_LIMIT symbol
 periods for the delimiter, receives the header and the payload, runs the first
 path search and, with OP_CTRL.DUMP_ENABLE set, dumps the estimates. RX_DONE is

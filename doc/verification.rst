@@ -179,8 +179,13 @@ The status column gives the result of every line of the list, each run once
 with its own seed on the design as integrated when this plan was last
 updated. The receive tests use LENGTH = 0 frames unless their line gives
 +payload, so the timestamp, header and dump checks do not depend on the
-payload decoder. Every line was run, and the lines marked expected to fail
-carry their reason in the list as well.
+payload decoder. Every line was run. No line is marked expected to fail.
+
+The model starts one clock after the receive enable, because the front end
+takes its first sample in the clock after seq_rx_enable rises (the receive
+control guide). Starting it on the enable clock shifts every label by three
+taps and the derotation phase by 3R, which leaves the timestamp and the frame
+count equal but changes the dump under a clock offset.
 
 .. list-table::
    :header-rows: 1
@@ -307,19 +312,16 @@ carry their reason in the list as well.
        the model finds the header bad, HEADER_OK must be clear and no dump
        may be written. The list runs 0 ppm also with one payload byte
      - Specification, Accumulation engine. Design review, slip case
-     - Passes on both 0 ppm lines. Expected to fail at +40 and -40 ppm, where
-       two of the three rounds end with HEADER_ERROR in the design and in the
-       model, and the round with a good header matches RX_FRAMES and
-       RX_CARRIER_RATE but not the dump
+     - Passes on all four lines. At +40 and -40 ppm two of the three rounds
+       end with HEADER_ERROR in the design and in the model, so only one
+       dump per line is compared word for word
    * - rx_file
      - The same comparison on a channel-model stimulus, with the timestamp
        printed next to the channel truth
      - Specification, Receive datapath
-     - Passes on rx_clean_l31, rx_clean_l127 and rx_offset_l31, which ends
-       with HEADER_ERROR in the design and in the model. Expected to fail on
-       rx_drift_l127, where RX_FRAMES matches and the dump does not. RX_TS
-       equals the model's to the unit on all four files (-4.7, -17.0, +6.5
-       and -33.7 units from the truth)
+     - Passes on all four files. rx_offset_l31 ends with HEADER_ERROR in the
+       design and in the model. RX_TS equals the model's to the unit on all
+       four files (-4.7, -17.0, +6.5 and -33.7 units from the truth)
    * - rx_delim_limit
      - A fresh L = 31, N = 64 frame is looped back for each of two receives.
        The model finds the smallest RX_DELIM_LIMIT at which the first
@@ -358,8 +360,8 @@ Design review cases
      - A +35 ppm loopback with a phase check needs the tracking loops in the
        model
    * - Slip that skips a tap in a writing frame
-     - rx_dump at +40 and -40 ppm
-     - Fails, see the test plan
+     - rx_dump at +40 and -40 ppm, rx_file on rx_drift_l127
+     - Passes, one dump per offset line
    * - RMARKER one or two symbols off
      - rx_loopback, rx_file
      - Passes in rx_loopback. rx_file shows RX_TS equal to the model's

@@ -67,6 +67,9 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
     foreach (env.rf.requests[index]) cycles.push_back(env.rf.requests[index].cycle);
   endfunction
 
+  // Clocks from the receive enable to the first sample the front end labels
+  localparam int FRONT_ENABLE_LAG_CLOCKS = 1;
+
   // Predict the receive result from the ADC stream that was or will be driven
   function mnr_model_pkg::mnr_model_rx_result predict(
       mnr_model_pkg::mnr_model_frame frame, longint unsigned first_cycle, longint clocks,
@@ -78,9 +81,10 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
 
     model.detect_latency_clocks = detect_latency();
 
-    // Shift the model's first clock only when diagnosing an enable mismatch
+    // Start the model one clock after the enable clock, where the front end
+    // takes its first sample; the plusarg shifts it further for diagnosis only
     void'($value$plusargs("rx_first_offset=%d", offset));
-    first_cycle += longint'(offset);
+    first_cycle += longint'(FRONT_ENABLE_LAG_CLOCKS + offset);
 
     // Push every clock, marking those that follow an RF handshake as settle time
     for (longint clock = 0; clock < clocks && !model.finished(); clock++) begin

@@ -90,7 +90,7 @@ Each figure names the make target that measured it.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` | 62 passed, 0 failed, and 3 known failures (listed in doc/known_issues.rst) |
+| Unit and top-level tests | `make test` | 65 passed, 0 failed |
 | One-line faults caught | `make mutants` | 28 of 30 killed, rows 9 and 16 proved equivalent by eqy |
 | Lint and elaboration | `make lint`, `make elab` | clean |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (unit test top_smoke) | exactly 64 D units for L = 31 and 127 and three delays |

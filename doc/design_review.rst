@@ -37,9 +37,10 @@ and says so in the last column.
        the three lanes leave idle. The first frame after enable stores y only
        and writes D as zero. The sequence estimate follows the same rule.
      - Unit test engine_accum forces skips in writing frames on every lane
-       and checks every RAM word. The top-level dump comparison at +40 and
-       -40 ppm (rx_dump) is in the test list and its status is in the
-       verification plan.
+       and checks every RAM word. The top-level tests rx_dump at +40 and
+       -40 ppm and rx_file on a +40 ppm channel file match the model's dump
+       bit for bit, one dump per line, because the other rounds fail their
+       header in the design and the model alike.
    * - The decision for the last delimiter symbol comes one symbol after its
        input and confirmation takes one more, so latching the current frame
        boundary puts RMARKER one or two symbols (305 m or more) off.
@@ -112,7 +113,8 @@ and says so in the last column.
      - low
      - Accepted. Noise-floor and sequence-power scaling use the accumulated
        frame count.
-     - Stated in the known issues. The accuracy figure is not measured yet.
+     - Stated in the known issues. `make figures` measures the accuracy
+       figure with N = 64.
    * - The delimiter timeout counts input frames while the decision for the
        last allowed symbol arrives a symbol and a confirmation later, so a
        delimiter in the last symbol is discarded.

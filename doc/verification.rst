@@ -372,8 +372,10 @@ Design review cases
      - tx_late
      - Passes
    * - Gain step during accumulation or the sequence
-     - None yet
-     - The AGC is not modeled
+     - top_smoke (unit folder, three AGC cases at the top level)
+     - Passes. A forced step in accumulation counts AGC_RESTART once, one at
+       the delimiter sets UNVERIFIED. The class-based tests do not model the
+       AGC yet
    * - Late responses and a stalled slave
      - dma_stall
      - Passes
@@ -385,10 +387,38 @@ Design review cases
      - Covered by synthesis and the notch unit test
    * - Delimiter noise in short preambles
      - None at the top level
-     - Reported with the accuracy figure, not measured yet
+     - `make figures` measures N = 64 only. Short preambles are planned
    * - Delimiter in the last allowed symbol
      - rx_delim_limit
      - Passes
+   * - Receive wait that never decides (gain steps every block, or a stalled
+       RF port)
+     - rx_deadline, and the unit test seq_sequencer
+     - Passes. The hard deadline ends the wait on the time base
+   * - Early copy injected into the sequence ahead of an intact path
+     - Planned: a frame whose sequence carries a copy 20 taps early must be
+       flagged, and a clean one not
+     - The sequence unit is not part of this release. The rule is in the
+       specification, Consistency check
+   * - One lost reply puts the keystream counters out of step
+     - Planned: a round whose reply is lost, then a round whose sequence must
+       verify
+     - Rounds and the sequence unit are not part of this release. The fixed
+       step of 32 blocks is in the specification, Sequence keystream
+   * - False acquisition on noise before the real frame
+     - rx_delim_limit covers a delimiter timeout followed by reacquisition
+       in one receive. Planned: noise that acquires falsely early in a long
+       window, then the real frame
+     - Passes as far as it goes
+   * - Restarted acquisition block using a symbol from the old gain
+     - Unit tests rxctrl_policy and engine_accum, top_smoke AGC cases.
+       Planned: noise-only false-alarm statistics across gain steps
+     - Passes
+   * - Timestamp correction weighted over the delimiter frames
+     - Planned: +40 ppm frames with N = 8 and N = 30 against the channel
+       truth
+     - The tracking loops and the correction are not part of this release.
+       The rule is in the specification, First path and timestamp
 
 Rules the testbench applies
 ---------------------------

@@ -172,6 +172,12 @@ the conditioning unit), the AGC, the tracking loops, the sequence unit with its
 AES core and fakeregfile_32x46 banks, or the payload decoder. Of these, only
 the notch unit was synthesized on its own.
 
+A later run of ``make synth`` on the tree that adds the payload decoder, the
+Viterbi decoder and the AGC to mnr_top gave 534,027 cells and 80,101 um\ :sup:`2`,
+a worst setup slack of +986.4 ps at WC (from port m_axi_rvalid into the DMA
+read address, with the 901.4 ps input delay) and +1,092.8 ps between flops,
+with no endpoint failing. The tables below are from the earlier run.
+
 Full design
 ~~~~~~~~~~~
 

@@ -94,7 +94,7 @@ Each figure names the make target that measured it.
 | One-line faults caught | `make mutants` | 28 of 30 killed, rows 9 and 16 proved equivalent by eqy |
 | Lint and elaboration | `make lint`, `make elab` | clean |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (unit test top_smoke) | exactly 64 D units for L = 31 and 127 and three delays |
-| Setup slack at the slow corner before placement, full design | `make synth` | +1,044 ps at 3,004.8 ps (503,834 cells, without the notch, AGC and AES) |
+| Setup slack at the slow corner before placement, full design | `make synth` | +986 ps at 3,004.8 ps, no failing endpoint (534,027 cells, 80,101 um2, without the notch and AES) |
 | Layout of mnr_tx and mnr_sequencer | `make -C syn pnr DESIGN_NAME=...` | routed, no DRC violation, setup and hold met at both corners |
 | Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures` | 500 of 500 |
 | False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures` | 0 in 10,000 |
@@ -103,8 +103,8 @@ Each figure names the make target that measured it.
 | Timestamp in the registers after the last frame sample (target 20 us, 6,656 clocks) | `make figures` | 125 to 129 clocks |
 | Multipath accuracy, interference and tampering figures | none | not measured, the features are not built |
 
-The setup slack and layout figures were measured on an earlier tree, before
-the payload decoder and the AGC were added to mnr_top. The figures were
+The layout figures were measured on an earlier tree, before the payload
+decoder and the AGC were added to mnr_top. The figures were
 measured with the AGC off and a fixed ADC gain, without tracking loops, and
 doc/figures.rst gives the method, the settings and the misses.
 

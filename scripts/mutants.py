@@ -174,19 +174,26 @@ def locate(path, row):
     return None, lines
 
 
-def run_row(row, build):
-    work = os.path.join(build, f"m{row['id']}")
+def plant(row, work, parts):
+    """Copy the given folders into work and apply the row there; False when its line is gone."""
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for part in ("rtl", "dv", "scripts"):
+    for part in parts:
         shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part))
     target = os.path.join(work, row["file"])
     number, lines = locate(target, row)
     if number is None:
-        return "line-gone"
+        return False
     lines[number - 1] = row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    return True
+
+
+def run_row(row, build):
+    work = os.path.join(build, f"m{row['id']}")
+    if not plant(row, work, ("rtl", "dv", "scripts")):
+        return "line-gone"
     env = dict(os.environ, BUILD_DIR=os.path.join(work, "build"), SIM_JOBS="1")
     try:
         result = subprocess.run(["scripts/sim.sh", row["test"]], cwd=work, env=env,
@@ -255,18 +262,11 @@ def equiv(row_id, build):
         sys.exit(f"no row {row_id}")
     work = os.path.abspath(os.path.join(build, f"equiv{row_id}"))
     shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
+    mutant_root = os.path.join(work, "mutant")
     with open(os.path.join(ROOT, "rtl", "mnr_top.f")) as handle:
         files = [line.strip() for line in handle if line.strip()]
-    mutant_root = os.path.join(work, "mutant")
-    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(mutant_root, "rtl"))
-    target = os.path.join(mutant_root, row["file"])
-    number, lines = locate(target, row)
-    if number is None:
+    if not plant(row, mutant_root, ("rtl",)):
         sys.exit(f"row {row_id}: line gone")
-    lines[number - 1] = row["new"]
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
     with open(os.path.join(ROOT, row["file"])) as handle:
         top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
     gold = " ".join(os.path.join(ROOT, name) for name in files)

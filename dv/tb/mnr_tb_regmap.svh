@@ -40,10 +40,10 @@ class mnr_tb_regmap;
   function new();
     // Control and status
     add("ID", REG_ID, ACCESS_RO, 32'hFFFF_FFFF, 32'h4D4E_5255);
-    add("CMD", REG_CMD, ACCESS_CMD, 32'h0000_003B, 32'h0);
+    add("CMD", REG_CMD, ACCESS_CMD, 32'h0000_007B, 32'h0);
     add("STATUS", REG_STATUS, ACCESS_VOLATILE, 32'h0000_00FF, 32'h0);
-    add("IRQ_STATUS", REG_IRQ_STATUS, ACCESS_W1C, 32'h0000_003B, 32'h0);
-    add("IRQ_ENABLE", REG_IRQ_ENABLE, ACCESS_RW, 32'h0000_003B, 32'h0);
+    add("IRQ_STATUS", REG_IRQ_STATUS, ACCESS_W1C, 32'h0000_007F, 32'h0);
+    add("IRQ_ENABLE", REG_IRQ_ENABLE, ACCESS_RW, 32'h0000_007F, 32'h0);
     add("TIME_LO", REG_TIME_LO, ACCESS_VOLATILE, 32'hFFFF_FFFF, 32'h0);
     add("TIME_HI", REG_TIME_HI, ACCESS_RO, 32'h0000_00FF, 32'h0);
 
@@ -85,6 +85,9 @@ class mnr_tb_regmap;
     add("TAMPER_CONFIG", REG_TAMPER_CONFIG, ACCESS_RW, 32'h00FF_FFFF, 32'h0040_0404);
     add("AGC_CONFIG", REG_AGC_CONFIG, ACCESS_RW, 32'h00FF_0F0F, 32'h0008_0408);
     add("AGC_LEVELS", REG_AGC_LEVELS, ACCESS_RW, 32'hFFFF_FFFF, 32'h1000_0400);
+    add("TRACK_CONFIG", REG_TRACK_CONFIG, ACCESS_RW, 32'h9F1F_1F1F, 32'h8E06_0804);
+    add("NOTCH_CONFIG", REG_NOTCH_CONFIG, ACCESS_RW, 32'h0000_FF03, 32'h0000_8600);
+    add("NOTCH_LEVEL", REG_NOTCH_LEVEL, ACCESS_RW, 32'h00FF_00FF, 32'h00C0_00CD);
 
     // Buffers and bus
     add("DUMP_ADDR_LO", REG_DUMP_ADDR_LO, ACCESS_RW, 32'hFFFF_FFFF, 32'd0);
@@ -94,6 +97,13 @@ class mnr_tb_regmap;
     add("TX_BUF_ADDR_LO", REG_TX_BUF_ADDR_LO, ACCESS_RW, 32'hFFFF_FFFF, 32'd0);
     add("TX_BUF_ADDR_HI", REG_TX_BUF_ADDR_HI, ACCESS_RW, 32'hFFFF_FFFF, 32'd0);
     add("BUS_TIMEOUT", REG_BUS_TIMEOUT, ACCESS_RW, 32'h0000_FFFF, 32'd4096);
+
+    // Round descriptor
+    add("ROUND_CTRL", REG_ROUND_CTRL, ACCESS_RW, 32'h0000_0003, 32'd0);
+    add("ROUND_REPLY_DELAY", REG_ROUND_REPLY_DELAY, ACCESS_RW, 32'hFFFF_FFFF, 32'd0);
+    add("ROUND_RX_DELAY", REG_ROUND_RX_DELAY, ACCESS_RW, 32'hFFFF_FFFF, 32'd0);
+    add("ROUND_RX_WINDOW", REG_ROUND_RX_WINDOW, ACCESS_RW, 32'h0000_FFFF, 32'd16);
+    add("ROUND_BUF_STRIDE", REG_ROUND_BUF_STRIDE, ACCESS_RW, 32'h0000_FFFF, 32'd0);
 
     // Key, nonce and counter
     for (int word = 0; word < 4; word++)
@@ -108,7 +118,7 @@ class mnr_tb_regmap;
           (word == 7) ? 32'h3FFF_FFFF : 32'hFFFF_FFFF, 32'd0);
 
     // Receive and transmit results
-    add("RX_STATUS", REG_RX_STATUS, ACCESS_RO, 32'h0000_003F, 32'd0);
+    add("RX_STATUS", REG_RX_STATUS, ACCESS_RO, 32'h0000_007F, 32'd0);
     add("RX_TS_LO", REG_RX_TS_LO, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
     add("RX_TS_HI", REG_RX_TS_HI, ACCESS_RO, 32'h0000_00FF, 32'd0);
     add("RX_HEADER", REG_RX_HEADER, ACCESS_RO, 32'h0000_FFFF, 32'd0);
@@ -118,8 +128,30 @@ class mnr_tb_regmap;
     add("RX_FRAMES", REG_RX_FRAMES, ACCESS_RO, 32'h0000_1FFF, 32'd0);
     add("RX_ANGLE", REG_RX_ANGLE, ACCESS_RO, 32'h0000_FFFF, 32'd0);
     add("RX_CARRIER_RATE", REG_RX_CARRIER_RATE, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
+    add("RX_STS_FIRST_PATH", REG_RX_STS_FIRST_PATH, ACCESS_RO, 32'h0000_03FF, 32'd0);
+    add("RX_STS_POWER", REG_RX_STS_POWER, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
+    add("RX_FP_POWER", REG_RX_FP_POWER, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
+    add("RX_FIT_RESIDUAL", REG_RX_FIT_RESIDUAL, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
+    add("RX_TIMING_CORRECTION", REG_RX_TIMING_CORRECTION, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
+    add("RX_CLOCK_RATE", REG_RX_CLOCK_RATE, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
     add("TX_TS_LO", REG_TX_TS_LO, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
     add("TX_TS_HI", REG_TX_TS_HI, ACCESS_RO, 32'h0000_00FF, 32'd0);
+    for (int notch = 0; notch < NUM_ANTENNAS * NOTCHES_PER_ANTENNA; notch++)
+      add($sformatf("NOTCH_STATUS%0d", notch), REG_NOTCH_STATUS0 + 12'(4 * notch), ACCESS_RO,
+          32'h8000_FFFF, 32'd0);
+
+    // Ranging round status and records
+    add("ROUND_STATUS", REG_ROUND_STATUS, ACCESS_RO, 32'h0000_0F37, 32'd0);
+    for (int message = 0; message < ROUND_MESSAGES_MAX; message++) begin
+      add($sformatf("RECORD%0d_TS_LO", message), REG_RECORD0 + 12'(16 * message), ACCESS_RO,
+          32'hFFFF_FFFF, 32'd0);
+      add($sformatf("RECORD%0d_FLAGS", message), REG_RECORD0 + 12'(16 * message + 4), ACCESS_RO,
+          32'h0000_7FFF, 32'd0);
+      add($sformatf("RECORD%0d_QUALITY", message), REG_RECORD0 + 12'(16 * message + 8), ACCESS_RO,
+          32'hFFFF_FFFF, 32'd0);
+      add($sformatf("RECORD%0d_ANGLE", message), REG_RECORD0 + 12'(16 * message + 12), ACCESS_RO,
+          32'h03FF_FFFF, 32'd0);
+    end
 
     // Event counters
     for (int counter = 0; counter < NUM_COUNTERS; counter++)

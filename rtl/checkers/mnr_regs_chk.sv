@@ -30,6 +30,7 @@ module mnr_regs_chk
     input logic        [       NUM_IRQS-1:0]                    irq_enable,
     input logic                                                 mnr_host_irq,
     input mnr_events_t                                          seq_regs_events,
+    input mnr_events_t                                          seq_regs_extra_events,
     input logic        [   NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_value,
     input logic                                                 seq_regs_counter_advance,
     input logic        [  COUNTER_WIDTH-1:0]                    seq_regs_counter_amount,
@@ -39,9 +40,11 @@ module mnr_regs_chk
 
   localparam logic [NUM_IRQS-1:0] IrqImplemented = NUM_IRQS'((1 << IRQ_TX_DONE) |
                                                              (1 << IRQ_RX_DONE) |
+                                                             (1 << IRQ_RX_TIMESTAMP) |
                                                              (1 << IRQ_ERROR) |
                                                              (1 << IRQ_DUMP_DONE) |
-                                                             (1 << IRQ_ABORT_DONE));
+                                                             (1 << IRQ_ABORT_DONE) |
+                                                             (1 << IRQ_ROUND_DONE));
 
   // No transfer while in reset
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
@@ -97,7 +100,14 @@ module mnr_regs_chk
     end
   end
 
-  // Counters count, saturate and clear
+  // Counters count both event inputs, saturate and clear
+  function automatic logic [COUNTER_WIDTH-1:0] stepped(input logic [COUNTER_WIDTH-1:0] value,
+                                                       input logic first, input logic second);
+    logic [COUNTER_WIDTH+1:0] sum;
+    sum = (COUNTER_WIDTH + 2)'(value) + (COUNTER_WIDTH + 2)'(first) + (COUNTER_WIDTH + 2)'(second);
+    return sum > (COUNTER_WIDTH + 2)'({COUNTER_WIDTH{1'b1}}) ? '1 : sum[COUNTER_WIDTH-1:0];
+  endfunction
+
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     assert property (@(posedge clk) disable iff (!rst_n)
                      counter_clear_p0 |=> counter_value[index] == '0)
@@ -105,15 +115,16 @@ module mnr_regs_chk
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      !counter_clear_p0 |=>
-                     counter_value[index] == ($past(
-        seq_regs_events[index]
-    ) && !(&$past(
-        counter_value[index]
-    )) ? $past(
-        counter_value[index]
-    ) + 1'b1 : $past(
-        counter_value[index]
-    )))
+                     counter_value[index] == stepped(
+        $past(
+            counter_value[index]
+        ),
+        $past(
+            seq_regs_events[index]
+        ),
+        $past(
+            seq_regs_extra_events[index])
+    ))
     else $error("regs: counter %0d stepped wrongly", index);
   end
 
@@ -138,6 +149,8 @@ module mnr_regs_chk
 
 endmodule
 
+// The stored counter follows the advances that mnr_key keeps, because a commit
+// cancels the advance owed by a frame that captured the old counter.
 bind mnr_regs mnr_regs_chk u_regs_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -160,8 +173,9 @@ bind mnr_regs mnr_regs_chk u_regs_chk (
     .irq_enable              (irq_enable),
     .mnr_host_irq            (mnr_host_irq),
     .seq_regs_events         (seq_regs_events),
+    .seq_regs_extra_events   (seq_regs_extra_events),
     .counter_value           (counter_value),
-    .seq_regs_counter_advance(seq_regs_counter_advance),
+    .seq_regs_counter_advance(u_key.advance),
     .seq_regs_counter_amount (seq_regs_counter_amount),
     .counter_base            (counter_base),
     .regs_sts_counter        (regs_sts_counter)

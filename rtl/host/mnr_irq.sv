@@ -14,12 +14,13 @@ module mnr_irq
     output logic                mnr_host_irq
 );
 
-  // Bit 2 has no source and reads as zero
   localparam logic [NUM_IRQS-1:0] IrqImplemented = NUM_IRQS'((1 << IRQ_TX_DONE) |
                                                              (1 << IRQ_RX_DONE) |
+                                                             (1 << IRQ_RX_TIMESTAMP) |
                                                              (1 << IRQ_ERROR) |
                                                              (1 << IRQ_DUMP_DONE) |
-                                                             (1 << IRQ_ABORT_DONE));
+                                                             (1 << IRQ_ABORT_DONE) |
+                                                             (1 << IRQ_ROUND_DONE));
 
   logic [NUM_IRQS-1:0] status_q;
   logic [NUM_IRQS-1:0] status_d;

@@ -47,6 +47,26 @@ package mnr_pkg;
   localparam int PULSE_TAPS = 7;
   localparam int PULSE_GROUP_DELAY_UNITS = 192;
 
+  // Receive front end
+  localparam int FRONT_LATENCY_CLOCKS = 23;
+  localparam int NOTCHES_PER_ANTENNA = 2;
+  localparam int NOTCH_FREQ_WIDTH = 16;
+
+  // Sequence estimate
+  localparam int STS_TAPS = 128;
+  localparam int STS_TAP_WIDTH = 7;
+  localparam int STS_EST_WIDTH = 23;
+  localparam int STS_BANKS = 4;
+  localparam int STS_BANK_DEPTH = 32;
+  localparam int STS_BLOCK_BITS = 128;
+
+  // Ranging rounds
+  localparam int ROUND_MESSAGES_MAX = 4;
+  localparam int ROUND_MESSAGE_WIDTH = 2;
+  localparam int ROUND_STRIDE_WIDTH = 16;
+  localparam int ROUND_OFFSET_WIDTH = ROUND_STRIDE_WIDTH + ROUND_MESSAGE_WIDTH;
+  localparam int ROUND_CAUSE_WIDTH = 4;
+
   // Transmit timing
   localparam int TX_LEAD_CLOCKS = 12;
   localparam int TX_ARM_CLOCKS = 2;
@@ -93,6 +113,11 @@ package mnr_pkg;
     logic signed [EST_WIDTH-1:0] q;
   } mnr_iq27_t;
 
+  typedef struct packed {
+    logic signed [STS_EST_WIDTH-1:0] i;
+    logic signed [STS_EST_WIDTH-1:0] q;
+  } mnr_iq23_t;
+
   // Three lanes of one antenna after conditioning or derotation
   typedef struct packed {
     logic [NUM_LANES-1:0] valid;
@@ -129,6 +154,13 @@ package mnr_pkg;
     mnr_iq15_t [2:0] y;
     mnr_iq27_t [2:0] h;
   } mnr_ref_taps_t;
+
+  // Partial sequence correlation of one AES block at taps P_REF - 1 to
+  // P_REF + 1 of one antenna, for the tracking loops
+  typedef struct packed {
+    logic valid;
+    mnr_iq23_t [2:0] y;
+  } mnr_sts_ref_t;
 
   // Engine modes
   typedef enum logic [1:0] {
@@ -168,9 +200,12 @@ package mnr_pkg;
     logic done;
     logic [TAP_WIDTH-1:0] tap;
     logic [UNIT_FRACTION_WIDTH-1:0] fraction;
+    logic [TAP_WIDTH-1:0] edge_tap;
     logic [TAP_WIDTH-1:0] peak_tap;
     logic [31:0] peak_power;
     logic [31:0] noise_power;
+    logic [31:0] fp_power;
+    logic [31:0] fit_residual;
     logic [15:0] angle;
     logic [TIME_WIDTH-1:0] timestamp;
   } mnr_fp_result_t;
@@ -201,8 +236,33 @@ package mnr_pkg;
     SEQ_RX_PAYLOAD = 4'd7,
     SEQ_RX_FIRST_PATH = 4'd8,
     SEQ_DUMP = 4'd9,
-    SEQ_ABORT = 4'd10
+    SEQ_ABORT = 4'd10,
+    SEQ_ROUND_NEXT = 4'd11
   } mnr_seq_state_t;
+
+  // Record of one message of a ranging round
+  typedef struct packed {
+    logic valid;
+    logic transmit;
+    logic header_ok;
+    logic payload_ok;
+    logic sts_checked;
+    logic tamper;
+    logic unverified;
+    logic [TIME_WIDTH-1:0] timestamp;
+    logic [31:0] quality;
+    logic [15:0] angle;
+    logic [TAP_WIDTH-1:0] fp_tap;
+  } mnr_record_t;
+
+  // State and outcome of the last ranging round
+  typedef struct packed {
+    logic active;
+    logic complete;
+    logic failed;
+    logic [ROUND_MESSAGE_WIDTH-1:0] message;
+    logic [ROUND_CAUSE_WIDTH-1:0] cause;
+  } mnr_round_status_t;
 
   // One bit per event counter, in register order
   typedef struct packed {
@@ -267,6 +327,9 @@ package mnr_pkg;
   localparam logic [11:0] REG_TAMPER_CONFIG = 12'h0A8;
   localparam logic [11:0] REG_AGC_CONFIG = 12'h0AC;
   localparam logic [11:0] REG_AGC_LEVELS = 12'h0B0;
+  localparam logic [11:0] REG_TRACK_CONFIG = 12'h0B4;
+  localparam logic [11:0] REG_NOTCH_CONFIG = 12'h0B8;
+  localparam logic [11:0] REG_NOTCH_LEVEL = 12'h0BC;
   localparam logic [11:0] REG_DUMP_ADDR_LO = 12'h0C0;
   localparam logic [11:0] REG_DUMP_ADDR_HI = 12'h0C4;
   localparam logic [11:0] REG_RX_BUF_ADDR_LO = 12'h0C8;
@@ -274,6 +337,11 @@ package mnr_pkg;
   localparam logic [11:0] REG_TX_BUF_ADDR_LO = 12'h0D0;
   localparam logic [11:0] REG_TX_BUF_ADDR_HI = 12'h0D4;
   localparam logic [11:0] REG_BUS_TIMEOUT = 12'h0D8;
+  localparam logic [11:0] REG_ROUND_CTRL = 12'h0E0;
+  localparam logic [11:0] REG_ROUND_REPLY_DELAY = 12'h0E4;
+  localparam logic [11:0] REG_ROUND_RX_DELAY = 12'h0E8;
+  localparam logic [11:0] REG_ROUND_RX_WINDOW = 12'h0EC;
+  localparam logic [11:0] REG_ROUND_BUF_STRIDE = 12'h0F0;
   localparam logic [11:0] REG_KEY0 = 12'h100;
   localparam logic [11:0] REG_NONCE0 = 12'h110;
   localparam logic [11:0] REG_COUNTER_BASE = 12'h11C;
@@ -289,8 +357,18 @@ package mnr_pkg;
   localparam logic [11:0] REG_RX_FRAMES = 12'h19C;
   localparam logic [11:0] REG_RX_ANGLE = 12'h1A0;
   localparam logic [11:0] REG_RX_CARRIER_RATE = 12'h1A4;
+  localparam logic [11:0] REG_RX_STS_FIRST_PATH = 12'h1A8;
+  localparam logic [11:0] REG_RX_STS_POWER = 12'h1AC;
+  localparam logic [11:0] REG_RX_FP_POWER = 12'h1B0;
+  localparam logic [11:0] REG_RX_FIT_RESIDUAL = 12'h1B4;
+  localparam logic [11:0] REG_RX_TIMING_CORRECTION = 12'h1B8;
+  localparam logic [11:0] REG_RX_CLOCK_RATE = 12'h1BC;
   localparam logic [11:0] REG_TX_TS_LO = 12'h1C0;
   localparam logic [11:0] REG_TX_TS_HI = 12'h1C4;
+  localparam logic [11:0] REG_NOTCH_STATUS0 = 12'h1D0;
+  localparam logic [11:0] REG_ROUND_STATUS = 12'h1E0;
+  localparam logic [11:0] REG_RECORD0 = 12'h200;
+  localparam int RECORD_WORDS = 4;
   localparam logic [11:0] REG_COUNTER0 = 12'h300;
 
   // Command bits
@@ -299,14 +377,17 @@ package mnr_pkg;
   localparam int CMD_ABORT = 3;
   localparam int CMD_COUNTER_CLEAR = 4;
   localparam int CMD_KEY_COMMIT = 5;
+  localparam int CMD_ROUND_START = 6;
 
   // Interrupt bits
   localparam int IRQ_TX_DONE = 0;
   localparam int IRQ_RX_DONE = 1;
+  localparam int IRQ_RX_TIMESTAMP = 2;
   localparam int IRQ_ERROR = 3;
   localparam int IRQ_DUMP_DONE = 4;
   localparam int IRQ_ABORT_DONE = 5;
-  localparam int NUM_IRQS = 6;
+  localparam int IRQ_ROUND_DONE = 6;
+  localparam int NUM_IRQS = 7;
 
   // Configuration from the register file
   typedef struct packed {
@@ -356,6 +437,16 @@ package mnr_pkg;
     logic [7:0] tamper_late_taps;
     logic [7:0] tamper_early_taps;
     logic [7:0] tamper_power_fraction;
+    logic track_enable;
+    logic [4:0] carrier_kp_shift;
+    logic [4:0] carrier_ki_shift;
+    logic [4:0] clock_kp_shift;
+    logic [4:0] clock_ki_shift;
+    logic [NOTCHES_PER_ANTENNA-1:0] notch_enable;
+    logic [3:0] notch_mu_shift;
+    logic [3:0] notch_freq_shift;
+    logic [7:0] notch_find_level;
+    logic [7:0] notch_lose_level;
     logic [3:0] agc_window;
     logic [3:0] agc_clip_run;
     logic [7:0] agc_clip_level;
@@ -365,6 +456,12 @@ package mnr_pkg;
     logic [63:0] rx_buf_addr;
     logic [63:0] tx_buf_addr;
     logic [15:0] bus_timeout;
+    logic round_responder;
+    logic round_double_sided;
+    logic [31:0] round_reply_delay;
+    logic [31:0] round_rx_delay;
+    logic [15:0] round_rx_window;
+    logic [15:0] round_buf_stride;
   } mnr_cfg_t;
 
   // Commands from the register file, one-clock pulses
@@ -374,10 +471,14 @@ package mnr_pkg;
     logic abort;
     logic counter_clear;
     logic key_commit;
+    logic round_start;
   } mnr_cmd_t;
 
   // Receive results for the register file
+  // Published twice per frame: the timestamp group on ts_valid, within the
+  // latency bound, and the header group on valid at the end of the frame
   typedef struct packed {
+    logic ts_valid;
     logic valid;
     logic header_ok;
     logic payload_ok;
@@ -390,10 +491,22 @@ package mnr_pkg;
     logic [UNIT_FRACTION_WIDTH-1:0] fp_fraction;
     logic [31:0] peak_power;
     logic [31:0] noise_power;
+    logic [31:0] fp_power;
+    logic [31:0] fit_residual;
     logic [SYMBOL_COUNT_WIDTH-1:0] frames;
     logic [15:0] angle;
     logic [31:0] carrier_rate;
+    logic [31:0] clock_rate;
+    logic signed [15:0] timing_correction;
+    logic [TAP_WIDTH-1:0] sts_tap;
+    logic [31:0] sts_power;
   } mnr_rx_result_t;
+
+  // Notch state of one notch, for the host
+  typedef struct packed {
+    logic found;
+    logic [NOTCH_FREQ_WIDTH-1:0] frequency;
+  } mnr_notch_status_t;
 
   // Receive events to the sequencer, one-clock pulses
   typedef struct packed {

@@ -48,6 +48,9 @@
 #define MNR_TAMPER_CONFIG       0x0A8u
 #define MNR_AGC_CONFIG          0x0ACu
 #define MNR_AGC_LEVELS          0x0B0u
+#define MNR_TRACK_CONFIG        0x0B4u
+#define MNR_NOTCH_CONFIG        0x0B8u
+#define MNR_NOTCH_LEVEL         0x0BCu
 #define MNR_DUMP_ADDR_LO        0x0C0u
 #define MNR_DUMP_ADDR_HI        0x0C4u
 #define MNR_RX_BUF_ADDR_LO      0x0C8u
@@ -55,6 +58,11 @@
 #define MNR_TX_BUF_ADDR_LO      0x0D0u
 #define MNR_TX_BUF_ADDR_HI      0x0D4u
 #define MNR_BUS_TIMEOUT         0x0D8u
+#define MNR_ROUND_CTRL          0x0E0u
+#define MNR_ROUND_REPLY_DELAY   0x0E4u
+#define MNR_ROUND_RX_DELAY      0x0E8u
+#define MNR_ROUND_RX_WINDOW     0x0ECu
+#define MNR_ROUND_BUF_STRIDE    0x0F0u
 #define MNR_KEY(n)              (0x100u + 4u * (n))
 #define MNR_NONCE(n)            (0x110u + 4u * (n))
 #define MNR_COUNTER_BASE        0x11Cu
@@ -70,8 +78,17 @@
 #define MNR_RX_FRAMES           0x19Cu
 #define MNR_RX_ANGLE            0x1A0u
 #define MNR_RX_CARRIER_RATE     0x1A4u
+#define MNR_RX_STS_FIRST_PATH   0x1A8u
+#define MNR_RX_STS_POWER        0x1ACu
+#define MNR_RX_FP_POWER         0x1B0u
+#define MNR_RX_FIT_RESIDUAL     0x1B4u
+#define MNR_RX_TIMING_CORRECTION 0x1B8u
+#define MNR_RX_CLOCK_RATE       0x1BCu
 #define MNR_TX_TS_LO            0x1C0u
 #define MNR_TX_TS_HI            0x1C4u
+#define MNR_NOTCH_STATUS(a, n)  (0x1D0u + 8u * (a) + 4u * (n))
+#define MNR_ROUND_STATUS        0x1E0u
+#define MNR_RECORD(m, w)        (0x200u + 16u * (m) + 4u * (w))
 #define MNR_COUNTER_REG(n)      (0x300u + 4u * (n))
 
 #define MNR_ID_VALUE            0x4D4E5255u
@@ -82,6 +99,7 @@
 #define MNR_CMD_ABORT           (1u << 3)
 #define MNR_CMD_COUNTER_CLEAR   (1u << 4)
 #define MNR_CMD_KEY_COMMIT      (1u << 5)
+#define MNR_CMD_ROUND_START     (1u << 6)
 
 /* STATUS fields */
 #define MNR_STATUS_STATE_MASK   0x0000000Fu
@@ -93,9 +111,11 @@
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define MNR_IRQ_TX_DONE         (1u << 0)
 #define MNR_IRQ_RX_DONE         (1u << 1)
+#define MNR_IRQ_RX_TIMESTAMP    (1u << 2)
 #define MNR_IRQ_ERROR           (1u << 3)
 #define MNR_IRQ_DUMP_DONE       (1u << 4)
 #define MNR_IRQ_ABORT_DONE      (1u << 5)
+#define MNR_IRQ_ROUND_DONE      (1u << 6)
 
 /* OP_CTRL bits */
 #define MNR_OP_TX_DELAYED       (1u << 0)
@@ -113,6 +133,49 @@
 #define MNR_RX_STS_CHECKED      (1u << 3)
 #define MNR_RX_TAMPER           (1u << 4)
 #define MNR_RX_UNVERIFIED       (1u << 5)
+#define MNR_RX_TS_VALID         (1u << 6)
+
+/* NOTCH_CONFIG, NOTCH_LEVEL and NOTCH_STATUS fields */
+#define MNR_NOTCH_ENABLE(n)     (1u << (n))
+#define MNR_NOTCH_MU_SHIFT      8u
+#define MNR_NOTCH_MU_MASK       0x00000F00u
+#define MNR_NOTCH_FREQ_SHIFT    12u
+#define MNR_NOTCH_FREQ_MASK     0x0000F000u
+#define MNR_NOTCH_FIND_SHIFT    0u
+#define MNR_NOTCH_FIND_MASK     0x000000FFu
+#define MNR_NOTCH_LOSE_SHIFT    16u
+#define MNR_NOTCH_LOSE_MASK     0x00FF0000u
+#define MNR_NOTCH_FREQUENCY_MASK 0x0000FFFFu
+#define MNR_NOTCH_FOUND         (1u << 31)
+
+/* ROUND_CTRL bits */
+#define MNR_ROUND_RESPONDER     (1u << 0)
+#define MNR_ROUND_DOUBLE_SIDED  (1u << 1)
+
+/* ROUND_STATUS fields, CAUSE is an event counter index */
+#define MNR_ROUND_ACTIVE        (1u << 0)
+#define MNR_ROUND_COMPLETE      (1u << 1)
+#define MNR_ROUND_FAILED        (1u << 2)
+#define MNR_ROUND_MESSAGE_SHIFT 4u
+#define MNR_ROUND_MESSAGE_MASK  0x00000030u
+#define MNR_ROUND_CAUSE_SHIFT   8u
+#define MNR_ROUND_CAUSE_MASK    0x00000F00u
+
+/* Record words of one round message */
+#define MNR_RECORD_TS_LO        0u
+#define MNR_RECORD_TS_HI_FLAGS  1u
+#define MNR_RECORD_QUALITY      2u
+#define MNR_RECORD_ANGLE_TAP    3u
+#define MNR_RECORD_TS_HI_MASK   0x000000FFu
+#define MNR_RECORD_VALID        (1u << 8)
+#define MNR_RECORD_TRANSMIT     (1u << 9)
+#define MNR_RECORD_HEADER_OK    (1u << 10)
+#define MNR_RECORD_PAYLOAD_OK   (1u << 11)
+#define MNR_RECORD_STS_CHECKED  (1u << 12)
+#define MNR_RECORD_TAMPER       (1u << 13)
+#define MNR_RECORD_UNVERIFIED   (1u << 14)
+#define MNR_RECORD_TAP_SHIFT    16u
+#define MNR_RECORD_TAP_MASK     0x03FF0000u
 
 /* Event counter indices */
 enum mnr_counter {

@@ -14,7 +14,7 @@ module mnr_host_regs_tb;
   localparam logic [31:0] IdValue = 32'h4D4E_5255;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
-  localparam logic [5:0] IrqBits = 6'b11_1011;
+  localparam logic [6:0] IrqBits = 7'b111_1111;
 
   typedef enum {
     ACCESS_RW,
@@ -54,12 +54,19 @@ module mnr_host_regs_tb;
   logic seq_regs_tx_active = 1'b0;
   logic seq_regs_rx_active = 1'b0;
   mnr_events_t seq_regs_events = '0;
+  mnr_events_t seq_regs_extra_events = '0;
+  mnr_round_status_t seq_regs_round_status = '0;
+  logic seq_regs_round_start = 1'b0;
+  logic seq_regs_record_write = 1'b0;
+  logic [ROUND_MESSAGE_WIDTH-1:0] seq_regs_record_message = '0;
+  mnr_record_t seq_regs_record = '0;
   logic [NUM_IRQS-1:0] seq_regs_irq_set = '0;
   logic seq_regs_rx_start = 1'b0;
   logic seq_regs_counter_advance = 1'b0;
   logic [COUNTER_WIDTH-1:0] seq_regs_counter_amount = 32;
   logic dma_regs_timeout_pending = 1'b0;
   mnr_rx_result_t rx_regs_result = '0;
+  mnr_notch_status_t [NUM_ANTENNAS-1:0][NOTCHES_PER_ANTENNA-1:0] rx_regs_notch_status = '0;
   mnr_tx_status_t tx_regs_status = '0;
   logic mnr_host_irq;
 
@@ -101,10 +108,18 @@ module mnr_host_regs_tb;
       .seq_regs_events         (seq_regs_events),
       .seq_regs_irq_set        (seq_regs_irq_set),
       .seq_regs_rx_start       (seq_regs_rx_start),
+      .seq_regs_sts_capture    (1'b0),
       .seq_regs_counter_advance(seq_regs_counter_advance),
       .seq_regs_counter_amount (seq_regs_counter_amount),
       .dma_regs_timeout_pending(dma_regs_timeout_pending),
+      .seq_regs_extra_events   (seq_regs_extra_events),
+      .seq_regs_round_status   (seq_regs_round_status),
+      .seq_regs_round_start    (seq_regs_round_start),
+      .seq_regs_record_write   (seq_regs_record_write),
+      .seq_regs_record_message (seq_regs_record_message),
+      .seq_regs_record         (seq_regs_record),
       .rx_regs_result          (rx_regs_result),
+      .rx_regs_notch_status    (rx_regs_notch_status),
       .tx_regs_status          (tx_regs_status),
       .mnr_host_irq            (mnr_host_irq)
   );
@@ -120,7 +135,7 @@ module mnr_host_regs_tb;
   logic [31:0] base_model;
   logic [31:0] counter_model;
   logic [31:0] counts[NUM_COUNTERS];
-  logic [5:0] irq_model;
+  logic [6:0] irq_model;
   mnr_cmd_t cmd_seen[$];
 
   // Register map from the interface guide
@@ -141,7 +156,7 @@ module mnr_host_regs_tb;
     add("CMD", 12'h004, ACCESS_CMD);
     add("STATUS", 12'h008, ACCESS_RO);
     add("IRQ_STATUS", 12'h00C, ACCESS_W1C);
-    add("IRQ_ENABLE", 12'h010, ACCESS_RW, 0, 32'h3B);
+    add("IRQ_ENABLE", 12'h010, ACCESS_RW, 0, 32'h7F);
     add("TIME_LO", 12'h014, ACCESS_RO);
     add("TIME_HI", 12'h018, ACCESS_RO);
     add("OP_CTRL", 12'h01C, ACCESS_RW, 32'h10, 32'h7F);
@@ -179,6 +194,9 @@ module mnr_host_regs_tb;
     add("TAMPER_CONFIG", 12'h0A8, ACCESS_RW, 32'h0040_0404, 32'hFF_FFFF);
     add("AGC_CONFIG", 12'h0AC, ACCESS_RW, 32'h0008_0408, 32'h00FF_0F0F);
     add("AGC_LEVELS", 12'h0B0, ACCESS_RW, 32'h1000_0400, 32'hFFFF_FFFF);
+    add("TRACK_CONFIG", 12'h0B4, ACCESS_RW, 32'h8E06_0804, 32'h9F1F_1F1F);
+    add("NOTCH_CONFIG", 12'h0B8, ACCESS_RW, 32'h0000_8600, 32'h0000_FF03);
+    add("NOTCH_LEVEL", 12'h0BC, ACCESS_RW, 32'h00C0_00CD, 32'h00FF_00FF);
     add("DUMP_ADDR_LO", 12'h0C0, ACCESS_RW, 0, 32'hFFFF_FFFF);
     add("DUMP_ADDR_HI", 12'h0C4, ACCESS_RW, 0, 32'hFFFF_FFFF);
     add("RX_BUF_ADDR_LO", 12'h0C8, ACCESS_RW, 0, 32'hFFFF_FFFF);
@@ -186,6 +204,11 @@ module mnr_host_regs_tb;
     add("TX_BUF_ADDR_LO", 12'h0D0, ACCESS_RW, 0, 32'hFFFF_FFFF);
     add("TX_BUF_ADDR_HI", 12'h0D4, ACCESS_RW, 0, 32'hFFFF_FFFF);
     add("BUS_TIMEOUT", 12'h0D8, ACCESS_RW, 4096, 32'hFFFF);
+    add("ROUND_CTRL", 12'h0E0, ACCESS_RW, 0, 32'h3);
+    add("ROUND_REPLY_DELAY", 12'h0E4, ACCESS_RW, 0, 32'hFFFF_FFFF);
+    add("ROUND_RX_DELAY", 12'h0E8, ACCESS_RW, 0, 32'hFFFF_FFFF);
+    add("ROUND_RX_WINDOW", 12'h0EC, ACCESS_RW, 16, 32'hFFFF);
+    add("ROUND_BUF_STRIDE", 12'h0F0, ACCESS_RW, 0, 32'hFFFF);
     for (int word = 0; word < 4; word++)
     add($sformatf("KEY%0d", word), 12'h100 + 12'(4 * word), ACCESS_WO);
     for (int word = 0; word < 3; word++)
@@ -196,6 +219,8 @@ module mnr_host_regs_tb;
       add($sformatf("CODE%0d", word), 12'h140 + 12'(4 * word), ACCESS_RW, 0,
           word == 7 ? 32'h3FFF_FFFF : 32'hFFFF_FFFF);
     end
+    for (int notch = 0; notch < 4; notch++)
+    add($sformatf("NOTCH_STATUS%0d", notch), 12'h1D0 + 12'(4 * notch), ACCESS_RO);
     add("RX_STATUS", 12'h180, ACCESS_RO);
     add("RX_TS_LO", 12'h184, ACCESS_RO);
     add("RX_TS_HI", 12'h188, ACCESS_RO);
@@ -206,8 +231,14 @@ module mnr_host_regs_tb;
     add("RX_FRAMES", 12'h19C, ACCESS_RO);
     add("RX_ANGLE", 12'h1A0, ACCESS_RO);
     add("RX_CARRIER_RATE", 12'h1A4, ACCESS_RO);
+    for (int word = 0; word < 6; word++)
+    add($sformatf("RX_RESULT_%0d", word), 12'h1A8 + 12'(4 * word), ACCESS_RO);
     add("TX_TS_LO", 12'h1C0, ACCESS_RO);
     add("TX_TS_HI", 12'h1C4, ACCESS_RO);
+    add("ROUND_STATUS", 12'h1E0, ACCESS_RO);
+    for (int word = 0; word < 4 * ROUND_MESSAGES_MAX; word++) begin
+      add($sformatf("RECORD%0d_%0d", word / 4, word % 4), 12'h200 + 12'(4 * word), ACCESS_RO);
+    end
     for (int index = 0; index < NUM_COUNTERS; index++) begin
       add($sformatf("COUNTER_%0d", index), 12'h300 + 12'(4 * index), ACCESS_RO);
     end
@@ -323,7 +354,7 @@ module mnr_host_regs_tb;
         model[address] = ((model[address] & ~mask) | (data & mask)) & map[index].mask;
         if (address == 12'h11C) base_model = model[address];
       end
-      ACCESS_W1C: irq_model = irq_model & ~(data[5:0] & mask[5:0]);
+      ACCESS_W1C: irq_model = irq_model & ~(data[6:0] & mask[6:0]);
       ACCESS_WO: begin
         int word = (address - 12'h100) / 4;
         key_shadow[word] = (key_shadow[word] & ~mask) | (data & mask);
@@ -381,7 +412,7 @@ module mnr_host_regs_tb;
 
   task automatic drive_hook(int hook);
     case (hook)
-      HookIrqSet: seq_regs_irq_set <= IrqBits & ~(6'(1) << IRQ_ERROR);
+      HookIrqSet: seq_regs_irq_set <= IrqBits & ~(7'(1) << IRQ_ERROR);
       HookEvents: seq_regs_events <= '1;
       HookAdvance: seq_regs_counter_advance <= 1'b1;
       default: ;
@@ -473,42 +504,42 @@ module mnr_host_regs_tb;
 
   task automatic phase_interrupts();
     mnr_tb_log::info(TestName, "interrupt status, enable and W1C against a same-clock set");
-    model_write(12'h010, 32'h3F);
+    model_write(12'h010, 32'h7F);
     @(posedge clk);
-    seq_regs_irq_set <= 6'b11_0111;
+    seq_regs_irq_set <= 7'b011_0111;
     @(posedge clk);
     seq_regs_irq_set <= '0;
-    irq_model |= 6'b11_0011;
+    irq_model |= 7'b011_0111;
     repeat (2) @(posedge clk);
     check(12'h00C, "set");
     if (!mnr_host_irq) mnr_tb_log::error("irq", "level low with enabled status");
 
     // Clear while the hardware sets the same bits
-    raw_write(12'h00C, 32'h3F, HookIrqSet);
-    irq_model = IrqBits & ~(6'(1) << IRQ_ERROR);
+    raw_write(12'h00C, 32'h7F, HookIrqSet);
+    irq_model = IrqBits & ~(7'(1) << IRQ_ERROR);
     check(12'h00C, "same-clock set");
 
     // Plain clear, then the level drops
-    model_write(12'h00C, 32'h3F);
+    model_write(12'h00C, 32'h7F);
     check(12'h00C, "clear");
     repeat (2) @(posedge clk);
     if (mnr_host_irq) mnr_tb_log::error("irq", "level high with clear status");
 
     // ERROR follows any counted event, masked by IRQ_ENABLE
-    model_write(12'h010, 32'(1 << IRQ_ERROR) ^ 32'h3B);
+    model_write(12'h010, 32'(1 << IRQ_ERROR) ^ 32'h7F);
     @(posedge clk);
     seq_regs_events <= 14'(1) << 7;
     @(posedge clk);
     seq_regs_events <= '0;
     counts[7]++;
-    irq_model |= 6'(1) << IRQ_ERROR;
+    irq_model |= 7'(1) << IRQ_ERROR;
     repeat (2) @(posedge clk);
     check(12'h00C, "error set");
     if (mnr_host_irq) mnr_tb_log::error("irq", "level high with the bit disabled");
-    model_write(12'h010, 32'h3F);
+    model_write(12'h010, 32'h7F);
     repeat (2) @(posedge clk);
     if (!mnr_host_irq) mnr_tb_log::error("irq", "level low after enable");
-    model_write(12'h00C, 32'h3F);
+    model_write(12'h00C, 32'h7F);
   endtask
 
   task automatic phase_counters();
@@ -521,8 +552,24 @@ module mnr_host_regs_tb;
       seq_regs_events <= '0;
       for (int index = 0; index < NUM_COUNTERS; index++) if (pulse[index]) counts[index]++;
     end
-    irq_model |= 6'(1) << IRQ_ERROR;
+    irq_model |= 7'(1) << IRQ_ERROR;
     check_all("counted");
+
+    // An event on both inputs in one clock counts two
+    for (int round = 0; round < 10; round++) begin
+      mnr_events_t pulse = 14'($urandom);
+      mnr_events_t extra = 14'($urandom);
+      @(posedge clk);
+      seq_regs_events <= pulse;
+      seq_regs_extra_events <= extra;
+      @(posedge clk);
+      seq_regs_events <= '0;
+      seq_regs_extra_events <= '0;
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        counts[index] += 32'(pulse[index]) + 32'(extra[index]);
+      end
+    end
+    check_all("two events in one clock");
 
     // Bring two counters close to saturation, with the step check paused
     $assertoff(0, u_dut.u_regs_chk);
@@ -537,10 +584,12 @@ module mnr_host_regs_tb;
     for (int round = 0; round < 5; round++) begin
       @(posedge clk);
       seq_regs_events <= (14'(1) << 3) | (14'(1) << 12);
+      seq_regs_extra_events <= 14'(1) << 12;
       @(posedge clk);
       seq_regs_events <= '0;
+      seq_regs_extra_events <= '0;
       if (counts[3] != '1) counts[3]++;
-      if (counts[12] != '1) counts[12]++;
+      counts[12] = (counts[12] >= 32'hFFFF_FFFE) ? '1 : counts[12] + 2;
     end
     check(12'h30C, "saturation");
     check(12'h330, "saturation");
@@ -549,7 +598,7 @@ module mnr_host_regs_tb;
     raw_write(12'h004, 32'(1 << CMD_COUNTER_CLEAR), HookEvents);
     foreach (counts[index]) counts[index] = '0;
     check_all("clear against increment");
-    model_write(12'h00C, 32'h3F);
+    model_write(12'h00C, 32'h7F);
   endtask
 
   task automatic phase_key();
@@ -620,6 +669,7 @@ module mnr_host_regs_tb;
 
     // Receive result on a valid pulse
     result = '0;
+    result.ts_valid = 1'b1;
     result.valid = 1'b1;
     result.header_ok = 1'b1;
     result.tamper = 1'b1;
@@ -636,8 +686,9 @@ module mnr_host_regs_tb;
     rx_regs_result <= result;
     @(posedge clk);
     rx_regs_result <= '0;
+    irq_model |= 7'(1) << IRQ_RX_TIMESTAMP;
     read(12'h180, data);
-    if (data !== 32'h13) mnr_tb_log::error("result", $sformatf("RX_STATUS 0x%08h", data));
+    if (data !== 32'h53) mnr_tb_log::error("result", $sformatf("RX_STATUS 0x%08h", data));
     read(12'h184, data);
     if (data !== result.timestamp[31:0]) mnr_tb_log::error("result", "RX_TS_LO");
     read(12'h188, data);
@@ -679,6 +730,70 @@ module mnr_host_regs_tb;
     seq_regs_state <= SEQ_IDLE;
     seq_regs_busy <= 1'b0;
     seq_regs_tx_active <= 1'b0;
+  endtask
+
+  // Round status and records, cleared by the round start
+  task automatic phase_round();
+    mnr_round_status_t status;
+    mnr_record_t written[ROUND_MESSAGES_MAX];
+    logic [31:0] data;
+    logic [31:0] want;
+    mnr_tb_log::info(TestName, "round status and per-message records");
+    status = mnr_round_status_t'($urandom);
+    seq_regs_round_status <= status;
+    @(posedge clk);
+    read(12'h1E0, data);
+    want = {
+      20'd0, status.cause, 2'd0, status.message, 1'b0, status.failed, status.complete, status.active
+    };
+    if (data !== want) mnr_tb_log::error("round", $sformatf("ROUND_STATUS 0x%08h", data));
+    for (int message = 0; message < ROUND_MESSAGES_MAX; message++) begin
+      written[message] = {$urandom, $urandom, $urandom, $urandom};
+      @(posedge clk);
+      seq_regs_record_write <= 1'b1;
+      seq_regs_record_message <= ROUND_MESSAGE_WIDTH'(message);
+      seq_regs_record <= written[message];
+      @(posedge clk);
+      seq_regs_record_write <= 1'b0;
+    end
+    for (int message = 0; message < ROUND_MESSAGES_MAX; message++) begin
+      mnr_record_t record = written[message];
+      for (int word = 0; word < 4; word++) begin
+        case (word)
+          0: want = record.timestamp[31:0];
+          1: begin
+            want = {
+              17'd0,
+              record.unverified,
+              record.tamper,
+              record.sts_checked,
+              record.payload_ok,
+              record.header_ok,
+              record.transmit,
+              record.valid,
+              record.timestamp[39:32]
+            };
+          end
+          2: want = record.quality;
+          default: want = {6'd0, record.fp_tap, record.angle};
+        endcase
+        read(12'h200 + 12'(16 * message + 4 * word), data);
+        if (data !== want) begin
+          mnr_tb_log::error(
+              "round", $sformatf(
+              "RECORD%0d word %0d read 0x%08h, expected 0x%08h", message, word, data, want));
+        end
+      end
+    end
+    @(posedge clk);
+    seq_regs_round_start  <= 1'b1;
+    seq_regs_round_status <= '0;
+    @(posedge clk);
+    seq_regs_round_start <= 1'b0;
+    check(12'h1E0, "round status cleared");
+    for (int word = 0; word < 4 * ROUND_MESSAGES_MAX; word++) begin
+      check(12'h200 + 12'(4 * word), "records cleared");
+    end
   endtask
 
   task automatic phase_commands();
@@ -836,6 +951,7 @@ module mnr_host_regs_tb;
     phase_counters();
     phase_key();
     phase_results();
+    phase_round();
     phase_commands();
     phase_time();
     phase_reset_during_access();

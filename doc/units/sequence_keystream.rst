@@ -6,8 +6,10 @@ the polarity bits of one frame's ranging sequence. It captures the three values
 when the frame starts, encrypts the counter blocks of the frame with an AES-128
 core and offers the bits one at a time in pulse order. While the client uses
 one block, the core already computes the next, so the client waits only for the
-first bit of a frame. The counter block layout, the bit order and the polarity
-are defined in the Menorca-UWB specification (Sequence keystream).
+first bit of a frame. mnr_top holds one generator, and so one AES core, which
+serves the transmitter and the receiver in turn. The counter block layout, the
+bit order and the polarity are defined in the Menorca-UWB specification
+(Sequence keystream).
 
 Structure
 ---------
@@ -24,9 +26,14 @@ Structure
      - AES-128 encryption of one block with the key expanded on the fly
    * - mnr_aes128_pkg
      - S-box table of FIPS-197, round functions and widths
+   * - mnr_sts_owner
+     - Grants the bit port to the transmitter or the receiver
+   * - mnr_key
+     - Shadow and committed key and nonce, stored counter and its advance
+       (inside mnr_regs)
 
-The AES core is placed in the common library (rtl/lib) because the transmitter
-will use it as well.
+The AES core is placed in the common library (rtl/lib) because a later
+release will run payload encryption on it.
 
 AES core
 ~~~~~~~~
@@ -140,6 +147,78 @@ loaded, and a client that takes a bit on every clock needs 128 clocks to empty
 the current block. A client that asks for one bit per pulse period (one request
 every 42 or 43 clocks) therefore always finds its bit waiting.
 
+Sharing between transmit and receive
+------------------------------------
+
+The sequencer pulses seq_sts_capture in the clock in which it arms the
+transmitter and in the clock in which it raises the receive enable, and it
+never runs a transmission and a reception at once. mnr_sts_owner grants the bit
+port to the side that runs. It is combinational and holds no state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Owner
+     - From
+     - To
+     - Its ready reaches the generator
+   * - Transmitter
+     - The clock after the arming (tx_seq_busy rises)
+     - The done or abort clock (tx_seq_busy falls)
+     - tx_sts_ready
+   * - Receiver
+     - The receive enable clock (seq_rx_enable rises)
+     - The end of the reception (seq_rx_enable falls)
+     - rx_sts_ready
+
+sts_tx_valid and sts_rx_valid are the generator's valid gated by the owner, so
+the side that does not own the port sees no bit. The bit itself goes to both
+sides, and the pulse number goes to the receiver only. The ABORT command and
+every failed operation abort the generator through the sequencer's DMA abort.
+
+Throughput
+----------
+
+A block carries 128 pulses, and the pulses are 128 samples apart, so one block
+lasts 16,384 samples (5,461 clocks). The core needs 21 clocks for a block and
+starts the next block in the clock in which the current one is loaded into the
+bit register. The next block is therefore ready 5,440 clocks before the client
+needs its first bit, and the core is busy for 21 clocks out of every 5,461.
+A client that took a bit on every clock would empty a block in 128 clocks and
+would still find the next one waiting.
+
+Stored counter
+--------------
+
+mnr_key keeps the stored counter that the generator captures. After a frame
+with a sequence, the sequencer asks for an advance of 32 blocks (the
+seq_regs_counter_advance pulse with its amount). A KEY_COMMIT loads the counter
+from COUNTER_BASE and cancels the advance still owed by the frame that
+captured the old counter. The advance is owed from the capture clock to the
+advance clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - KEY_COMMIT takes effect in
+     - The frame captures
+     - Stored counter after the frame
+   * - A clock before the capture
+     - The new counter
+     - The new counter + 32
+   * - The capture clock
+     - The old counter
+     - The new counter
+   * - A clock after the capture, up to the advance clock
+     - The old counter
+     - The new counter
+   * - A clock after the advance
+     - The old counter
+     - The new counter
+
+A frame without a sequence owes no advance, because the sequencer never asks
+for one.
+
 Latencies
 ---------
 
@@ -173,7 +252,7 @@ as stated here.
   never uses a counter that belongs to the next message.
 - The unit does not read STS_PULSES. It computes blocks one ahead of the
   client, and the client takes as many bits as the frame has pulses. The
-  counter advance after the frame is done by the sequencer.
+  sequencer asks for the counter advance after the frame.
 - A capture while a frame is running restarts the unit with the new values.
   The block in the core is dropped, and the pulse number starts again at 0.
 - An abort and a capture in the same clock leave the unit idle.
@@ -204,6 +283,13 @@ and mnr_sts_keystream. They assert these rules:
   next block is started in the clock of every load.
 - A capture or an abort clears the frame state in the next clock.
 
+The checker mnr_sts_owner_chk is bound to mnr_top. It asserts that the
+transmitter and the receiver never own the bit port together, that a side
+takes a bit only while it owns the port, and that seq_sts_capture comes with
+every transmitter arming and every rise of the receive enable and at no other
+time, never while the transmitter runs. mnr_tx_chk asserts that the
+transmitter finds its bit on offer whenever a sequence pulse needs one.
+
 Verification
 ------------
 
@@ -214,7 +300,10 @@ You run the two unit tests from the repository root::
 
 Expected values come from the FIPS-197 vectors, the expected-bits file
 written with the Python cryptography package (dv/tests/cases), and the
-reference model classes mnr_model_aes and mnr_model_keystream.
+reference model classes mnr_model_aes and mnr_model_keystream. In
+sts_keystream the generator captures from the real mnr_key, whose shadows
+the testbench writes word by word, and the stored counter after each case is
+compared with the rules of the specification (Sequence keystream).
 
 .. list-table::
    :header-rows: 1
@@ -243,12 +332,16 @@ reference model classes mnr_model_aes and mnr_model_keystream.
        An abort 1 to 28 clocks after a capture followed by a capture in the
        next clock, an abort together with a capture, an abort in mid-stream,
        and a reset in mid-traffic with a capture in the first clock after it.
+       The stored counter over nine frames: an advance across the counter
+       wrap, a commit inside a frame, a commit in the capture clock, in the
+       clock before a capture, in the advance clock and in the clock after
+       it, and a commit between frames after a frame without an advance.
        Every bit and pulse number is compared with the model, the first bit
        must come 23 clocks after the capture, and no request may wait after
        the first bit except under random backpressure
-     - Passed (37,337 checks)
+     - Passed (39,462 checks)
 
-Both tests run in under a second after a build of about ten seconds. A failing
+Both tests run in about a second after a build of about ten seconds. A failing
 assertion stops the simulation with the assertion message and a non-zero exit
 code, but without the closing TEST line.
 
@@ -275,10 +368,10 @@ ASAP7 corner (before placement, data pins only).
 Known limits
 ------------
 
-- The unit is not yet connected in mnr_top, and the interface guide still
-  refuses frames with a sequence.
+- The stored counter rules are tested for single frames only, not across
+  the messages of a ranging round.
 - Nearly all of the area is in the 20 S-boxes, although the core is busy for
-  21 clocks out of the 5,376 that a block lasts at the sequence rate. A core
+  21 clocks out of the 5,461 that a block lasts at the sequence rate. A core
   that substitutes one column per clock with four shared S-boxes would be
   several times smaller at about 60 clocks per block.
 - The timing figures come from synthesis only. They have not been confirmed

@@ -2,12 +2,13 @@ Transmitter
 ===========
 
 The transmitter sends one frame for each arming. It waits for the launch time,
-builds the preamble, delimiter, guard, header and coded payload as a stream of
-ternary pulses, and shapes them into three DAC samples per clock. The pulses
-leave the builder as slots, one slot every eight samples, and at most one slot
-falls in a clock. The frame format, the launch rule and the timestamp are
-defined in the Menorca-UWB specification (Air format, Transmitter). This page
-describes how the unit meets them and the rules it adds.
+builds the preamble, delimiter, guard, ranging sequence, header and coded
+payload as a stream of ternary pulses, and shapes them into three DAC samples
+per clock. The pulses leave the builder as slots, one slot every eight
+samples, and at most one slot falls in a clock. The frame format, the launch
+rule and the timestamp are defined in the Menorca-UWB specification (Air
+format, Transmitter). This page describes how the unit meets them and the
+rules it adds.
 
 Structure
 ---------
@@ -23,8 +24,8 @@ Structure
      - Arming, late and configuration checks, the wait for the launch time,
        slot placement on the lanes, transmit timestamp, busy
    * - mnr_tx_builder
-     - Frame position counters, code lookup, header bits, payload bytes,
-       frame check, tail and encoder, pulse polarity
+     - Frame position counters, code lookup, sequence bits, header bits,
+       payload bytes, frame check, tail and encoder, pulse polarity
    * - mnr_tx_conv_enc
      - K = 7 (171, 133) encoder state
    * - mnr_crc16
@@ -71,6 +72,10 @@ Ports
    * - dma_tx_byte_valid, dma_tx_byte, tx_dma_byte_ready
      - in, in, out
      - Payload byte stream. A byte moves when valid and ready are both high
+   * - sts_tx_valid, sts_tx_bit, tx_sts_ready
+     - in, in, out
+     - Keystream bits of the ranging sequence, one per pulse. A bit moves when
+       valid and ready are both high
    * - mnr_dac_sample, mnr_dac_enable
      - out
      - DAC port, registered. Q is always zero
@@ -107,6 +112,18 @@ period. The DAC samples are zero in every other clock. tx_seq_status.started
 is asserted in the first clock with the enable high, and tx_seq_status.done
 in the first clock after the last one.
 
+When STS_PULSES (P) is not zero, the P sequence pulses follow the guard, one
+every 128 samples, and the header starts 128P samples after the guard. The
+builder takes the keystream bit of each pulse with a one-clock tx_sts_ready
+four clocks before the clock whose DAC samples hold the pulse's first sample,
+and the bit must be on offer in that clock. A bit of 0 gives polarity +1 and a
+bit of 1 gives -1, and the pulse has the same shape as a preamble pulse. In
+mnr_top the bits come from the shared keystream generator, which captures the
+key, nonce and stored counter at the arming. Its first bit is ready 23 clocks
+later, long before the earliest sequence pulse (about 2,300 clocks after the
+launch for L = 31 and N = 16). The sequence changes neither the late rule nor
+the timestamp.
+
 Each payload byte is requested by a one-clock tx_dma_byte_ready. The byte for
 payload bits 8j to 8j + 7 is requested four clocks before the clock whose DAC
 samples hold the first sample of payload data period 16j, which carries the
@@ -134,6 +151,9 @@ Latencies
    * - tx_dma_byte_ready
      - DAC clock holding the first sample of the byte's first data period
      - 4
+   * - tx_sts_ready
+     - DAC clock holding the first sample of the sequence pulse
+     - 4
    * - Last clock with mnr_dac_enable high
      - tx_seq_status.done
      - 1
@@ -149,10 +169,11 @@ as stated here.
 
 - The low 6 bits of the launch time are ignored, so an unaligned time is
   rounded down to its sample, and the timestamp uses the rounded time.
-- An arming is refused with tx_seq_config_error when STS_PULSES is not zero,
-  CODE_LEN is below 31, or PRE_SYMBOLS is below 16 or above 4,096. A refused
-  arming sends nothing and raises neither late nor busy. A configuration error
-  takes precedence over a late launch time.
+- An arming is refused with tx_seq_config_error when STS_PULSES is not a
+  multiple of 128 or is above 4,096, CODE_LEN is below 31, or PRE_SYMBOLS is
+  below 16 or above 4,096. A refused arming sends nothing and raises neither
+  late nor busy. A configuration error takes precedence over a late launch
+  time.
 - An arming while tx_seq_busy is high is ignored, and the port checker flags
   it. An abort in the arming clock wins, and nothing is reported.
 - The reserved header bits (15:14) are sent as zero whatever TX_HEADER holds,
@@ -165,6 +186,10 @@ as stated here.
   sent whole, including the tail of its last pulse. The enable falls after the
   last clock holding a sample before that point, and done and underrun are
   asserted together in the next clock.
+- A sequence pulse whose keystream bit is not on offer is sent as no pulse,
+  so that a stale polarity never goes on air, and the port checker flags it.
+  The shared generator keeps a block ahead of the transmitter, so this
+  happens only when it is not connected or not captured.
 - An abort stops the unit at the next clock edge. It clears the pipeline and
   the DAC register and raises no status pulse. The sequencer counts it.
 - The FIR adds the contributions of all seven taps in 8 bits without
@@ -180,7 +205,8 @@ byte-stream rules above, the time base step while busy, zero DAC samples
 while the enable is low, Q at zero, the started, done and underrun timing,
 that refused armings leave the unit idle, the abort exit, the builder state,
 the header CRC being ready before the header, bytes requested only in the
-payload, and the pulse spacing under every FIR output.
+payload, keystream bits taken only in the sequence, only while busy and only
+when on offer, and the pulse spacing under every FIR output.
 
 Verification
 ------------
@@ -191,6 +217,22 @@ model is written from the specification, with its own CRC and encoder, and it
 checks its CRC against the CRC-16 check values for "123456789" (0x29B1 with
 initial value 0xFFFF, 0x31C3 with 0x0000) and its encoder against the impulse
 response 11 10 11 11 00 01 11 before it is used. All scenarios use N = 16.
+
+The testbench also contains the keystream generator with its AES core, wired
+as in mnr_top and captured at every arming. Its key, nonce and starting counter
+(0xFFFFFFF0, so the counter wraps inside a full sequence) and the expected
+polarities come from dv/tests/cases/tx_keystream_expected.svh. That file holds
+the 4,096 bits computed with the cryptography package, and you regenerate it
+with::
+
+   python3 dv/py/mnr_keystream.py --key 000102030405060708090a0b0c0d0e0f \
+      --nonce 5a3c96e1f00d1b2c3d4e5f60 --counter 4294967280 --pulses 4096 \
+      --out dv/tests/cases/tx_keystream_bits.txt \
+      --include dv/tests/cases/tx_keystream_expected.svh
+
+You run the test from the repository root::
+
+   BUILD_DIR=build/tx scripts/sim.sh dv/unit/tx_frame
 
 .. list-table::
    :header-rows: 1
@@ -214,21 +256,28 @@ response 11 10 11 11 00 01 11 before it is used. All scenarios use N = 16.
      - DAC at zero and idle in the next clock, no done
    * - Arming in the first clock after a reset
      - Whole frame
-   * - STS_PULSES = 128, CODE_LEN = 30, PRE_SYMBOLS = 15
+   * - P = 128 (L = 31), 384 (L = 127, lane 2) and 4,096 (L = 127)
+     - Whole frame with every sequence pulse, keystream bits taken in pulse
+       order and exactly P of them
+   * - P = 256 with a time base wrap during the sequence
+     - Whole frame and timestamp across the wrap
+   * - P = 128 with an underrun at the second byte
+     - Sequence whole, frame cut at the data period
+   * - Abort during the sequence (P = 512), reset during the sequence (P = 256)
+     - DAC at zero and idle in the next clock, no done
+   * - STS_PULSES = 200 and 4,224, CODE_LEN = 30, PRE_SYMBOLS = 15
      - Configuration error pulse, nothing sent
    * - L = 31 with a 20-byte payload
      - Whole frame
 
-All scenarios pass. The simulation takes under a second after a build of
-about half a minute. A failing assertion in a checker stops the
+All 33 scenarios pass. The simulation takes about two seconds after a build
+of under a minute. A failing assertion in a checker stops the
 simulation with the assertion message and a non-zero exit code, but without
 the closing TEST line.
 
 Known limits
 ------------
 
-- A frame with a ranging sequence cannot be sent, because the sequence unit
-  is not part of this release. Such an arming is refused as described above.
 - The unit has not been synthesized or timed yet. The longest paths expected
   are the 40-bit launch comparison into the start logic and the 127-way code
   lookup, each in one clock.

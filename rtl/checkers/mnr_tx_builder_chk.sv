@@ -5,7 +5,9 @@ module mnr_tx_builder_chk
 (
     input logic clk,
     input logic rst_n,
-    input logic state_legal,
+    input logic sequence_active,
+    input logic sequence_configured,
+    input logic sequence_ready,
     input logic header_active,
     input logic payload_active,
     input logic header_feed,
@@ -30,10 +32,14 @@ module mnr_tx_builder_chk
 
   default disable iff (!checking_q);
 
-  // Builder state
-  builder_state_legal :
-  assert property (state_legal)
-  else $error("mnr_tx_builder_chk: illegal builder state");
+  // Ranging sequence
+  sequence_only_configured :
+  assert property (sequence_active |-> sequence_configured)
+  else $error("mnr_tx_builder_chk: sequence sent without a configured length");
+
+  sequence_bit_in_sequence :
+  assert property (sequence_ready |-> sequence_active && slot_take)
+  else $error("mnr_tx_builder_chk: keystream bit taken outside the sequence");
 
   // The header check runs during the preamble and must be done first
   header_check_ready :
@@ -51,13 +57,15 @@ module mnr_tx_builder_chk
 endmodule
 
 bind mnr_tx_builder mnr_tx_builder_chk u_mnr_tx_builder_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .state_legal   (state_q != build_state_t'('1)),
-    .header_active (state_q == BUILD_HEADER),
-    .payload_active(state_q == BUILD_PAYLOAD),
-    .header_feed   (header_feed_q),
-    .byte_ready    (tx_dma_byte_ready),
-    .slot_take     (slot_take),
-    .stop_p1       (builder_launch_stop_p1)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sequence_active    (state_q == BUILD_SEQUENCE),
+    .sequence_configured(sequence_q),
+    .sequence_ready     (builder_sts_ready),
+    .header_active      (state_q == BUILD_HEADER),
+    .payload_active     (state_q == BUILD_PAYLOAD),
+    .header_feed        (header_feed_q),
+    .byte_ready         (tx_dma_byte_ready),
+    .slot_take          (slot_take),
+    .stop_p1            (builder_launch_stop_p1)
 );

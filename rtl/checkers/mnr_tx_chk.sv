@@ -11,6 +11,8 @@ module mnr_tx_chk
     input logic                      dma_tx_byte_valid,
     input logic     [           7:0] dma_tx_byte,
     input logic                      tx_dma_byte_ready,
+    input logic                      sts_tx_valid,
+    input logic                      tx_sts_ready,
     input mnr_iq8_t [ NUM_LANES-1:0] mnr_dac_sample,
     input logic                      mnr_dac_enable,
     input logic                      tx_seq_started,
@@ -64,6 +66,15 @@ module mnr_tx_chk
   )))
   else $error("mnr_tx_chk: byte withdrawn before it was taken");
 
+  // Keystream bits
+  sts_bit_on_time :
+  assert property (tx_sts_ready |-> sts_tx_valid)
+  else $error("mnr_tx_chk: keystream bit missing when a sequence pulse needed it");
+
+  sts_ready_busy :
+  assert property (tx_sts_ready |-> tx_seq_busy)
+  else $error("mnr_tx_chk: keystream bit taken while idle");
+
   // DAC port
   dac_zero_idle :
   assert property (!mnr_dac_enable |-> mnr_dac_sample == '0)
@@ -115,6 +126,8 @@ bind mnr_tx mnr_tx_chk u_mnr_tx_chk (
     .dma_tx_byte_valid  (dma_tx_byte_valid),
     .dma_tx_byte        (dma_tx_byte),
     .tx_dma_byte_ready  (tx_dma_byte_ready),
+    .sts_tx_valid       (sts_tx_valid),
+    .tx_sts_ready       (tx_sts_ready),
     .mnr_dac_sample     (mnr_dac_sample),
     .mnr_dac_enable     (mnr_dac_enable),
     .tx_seq_started     (tx_seq_status.started),

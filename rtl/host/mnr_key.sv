@@ -18,6 +18,7 @@ module mnr_key
     input  logic [AXIL_DATA_WIDTH-1:0] regs_key_data,
     input  logic [AXIL_DATA_WIDTH-1:0] regs_key_mask,
     input  logic                       regs_key_commit,
+    input  logic                       seq_key_capture,
     input  logic                       seq_key_advance,
     input  logic [  COUNTER_WIDTH-1:0] seq_key_amount,
     output logic [       KeyWidth-1:0] key_sts_key,
@@ -32,6 +33,9 @@ module mnr_key
   logic [   NonceWidth-1:0]                      nonce_q;
   logic [COUNTER_WIDTH-1:0]                      base_q;
   logic [COUNTER_WIDTH-1:0]                      counter_q;
+  logic                                          pending_q;
+  logic                                          cancel_q;
+  logic                                          advance;
 
   // Shadow key, word 0 in the top bits
   for (genvar word = 0; word < KeyWords; word++) begin : g_key_word
@@ -85,11 +89,34 @@ module mnr_key
     end
   end
 
-  // Stored counter, a commit cancels a same-clock advance
+  // Track the advance owed by the frame that captured the counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (seq_key_capture || seq_key_advance) begin
+      pending_q <= seq_key_capture;
+    end
+  end
+
+  // A commit in the capture clock also cancels, because that capture took
+  // the counter from before the commit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+    end else if (regs_key_commit && (pending_q || seq_key_capture)) begin
+      cancel_q <= 1'b1;
+    end else if (seq_key_capture || seq_key_advance) begin
+      cancel_q <= 1'b0;
+    end
+  end
+
+  // Stored counter, a commit wins over a same-clock advance
+  assign advance = seq_key_advance && !cancel_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_q <= '0;
-    end else if (regs_key_commit || seq_key_advance) begin
+    end else if (regs_key_commit || advance) begin
       counter_q <= regs_key_commit ? base_q : counter_q + seq_key_amount;
     end
   end

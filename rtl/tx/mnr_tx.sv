@@ -17,6 +17,9 @@ module mnr_tx
     input  logic                                dma_tx_byte_valid,
     input  logic           [               7:0] dma_tx_byte,
     output logic                                tx_dma_byte_ready,
+    input  logic                                sts_tx_valid,
+    input  logic                                sts_tx_bit,
+    output logic                                tx_sts_ready,
     output mnr_iq8_t       [     NUM_LANES-1:0] mnr_dac_sample,
     output logic                                mnr_dac_enable,
     output mnr_tx_status_t                      tx_seq_status,
@@ -64,6 +67,7 @@ module mnr_tx
       .rst_n                    (rst_n),
       .cfg_code_len             (cfg.code_len),
       .cfg_pre_symbols          (cfg.pre_symbols),
+      .cfg_sts_pulses           (cfg.sts_pulses),
       .cfg_tx_header            (cfg.tx_header[HEADER_SENT_BITS-1:0]),
       .reg_tx_code              (reg_tx_code),
       .seq_tx_abort             (seq_tx_abort),
@@ -72,6 +76,9 @@ module mnr_tx
       .dma_tx_byte_valid        (dma_tx_byte_valid),
       .dma_tx_byte              (dma_tx_byte),
       .tx_dma_byte_ready        (tx_dma_byte_ready),
+      .sts_builder_valid        (sts_tx_valid),
+      .sts_builder_bit          (sts_tx_bit),
+      .builder_sts_ready        (tx_sts_ready),
       .builder_launch_stop_p1   (builder_launch_stop),
       .builder_shaper_impulse_p2(builder_shaper_impulse)
   );

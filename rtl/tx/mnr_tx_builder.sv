@@ -8,6 +8,7 @@ module mnr_tx_builder
     input  logic                                     rst_n,
     input  logic            [    CODE_LEN_WIDTH-1:0] cfg_code_len,
     input  logic            [SYMBOL_COUNT_WIDTH-1:0] cfg_pre_symbols,
+    input  logic            [SYMBOL_COUNT_WIDTH-1:0] cfg_sts_pulses,
     input  logic            [  HEADER_SENT_BITS-1:0] cfg_tx_header,
     input  logic            [    2*CODE_LEN_MAX-1:0] reg_tx_code,
     input  logic                                     seq_tx_abort,
@@ -16,6 +17,9 @@ module mnr_tx_builder
     input  logic                                     dma_tx_byte_valid,
     input  logic            [                   7:0] dma_tx_byte,
     output logic                                     tx_dma_byte_ready,
+    input  logic                                     sts_builder_valid,
+    input  logic                                     sts_builder_bit,
+    output logic                                     builder_sts_ready,
     output logic                                     builder_launch_stop_p1,
     output mnr_tx_impulse_t                          builder_shaper_impulse_p2
 );
@@ -27,6 +31,7 @@ module mnr_tx_builder
   localparam int PeriodIndexWidth = $clog2(HEADER_PERIODS_PER_BIT);
   localparam int HeaderIndexWidth = $clog2(HEADER_BITS);
   localparam int TailIndexWidth = $clog2(TAIL_BITS);
+  localparam int SequenceIndexWidth = $clog2(STS_PULSES_MAX);
   localparam int ByteBits = 8;
   localparam int BitIndexWidth = $clog2(ByteBits);
   localparam int CodeElementWidth = $bits(mnr_code_t);
@@ -36,6 +41,7 @@ module mnr_tx_builder
     BUILD_PREAMBLE,
     BUILD_DELIMITER,
     BUILD_GUARD,
+    BUILD_SEQUENCE,
     BUILD_HEADER,
     BUILD_PAYLOAD,
     BUILD_END
@@ -62,6 +68,8 @@ module mnr_tx_builder
   // Captured settings
   logic [CODE_LEN_WIDTH-1:0] code_last_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] symbol_last_q;
+  logic sequence_q;
+  logic [SequenceIndexWidth-1:0] sequence_last_q;
   logic [HEADER_FIELD_BITS-1:0] header_field_q;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] length_q;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] byte_last_q;
@@ -78,6 +86,8 @@ module mnr_tx_builder
   logic [PeriodIndexWidth-1:0] period_next;
   logic [HeaderIndexWidth-1:0] header_bit_q;
   logic [HeaderIndexWidth-1:0] header_bit_next;
+  logic [SequenceIndexWidth-1:0] sequence_pulse_q;
+  logic [SequenceIndexWidth-1:0] sequence_pulse_next;
 
   // Payload bit source
   source_t source_q;
@@ -136,7 +146,7 @@ module mnr_tx_builder
       end
       default: begin
         section_last  = SYMBOL_COUNT_WIDTH'(GUARD_SYMBOLS - 1);
-        section_after = BUILD_HEADER;
+        section_after = sequence_q ? BUILD_SEQUENCE : BUILD_HEADER;
       end
     endcase
   end
@@ -162,6 +172,9 @@ module mnr_tx_builder
   assign tx_dma_byte_ready = slot_take && fetch;
   assign encoder_step = slot_take && new_input && !underrun;
 
+  // Take one keystream bit on the first slot of each sequence period
+  assign builder_sts_ready = slot_take && (state_q == BUILD_SEQUENCE) && (pulse_q == '0);
+
   // Describe the slot and advance the frame position
   always_comb begin
     state_next = state_q;
@@ -169,6 +182,7 @@ module mnr_tx_builder
     symbol_next = symbol_q;
     period_next = period_q;
     header_bit_next = header_bit_q;
+    sequence_pulse_next = sequence_pulse_q;
     source_next = source_q;
     bit_index_next = bit_index_q;
     byte_count_next = byte_count_q;
@@ -193,6 +207,18 @@ module mnr_tx_builder
           if (symbol_q == section_last) begin
             symbol_next = '0;
             state_next  = section_after;
+          end
+        end
+      end
+
+      // A missing keystream bit sends no pulse rather than a stale polarity.
+      BUILD_SEQUENCE: begin
+        desc.active   = (pulse_q == '0) && sts_builder_valid;
+        desc.negative = sts_builder_bit;
+        if (pulse_last) begin
+          sequence_pulse_next = sequence_pulse_q + 1'b1;
+          if (sequence_pulse_q == sequence_last_q) begin
+            state_next = BUILD_HEADER;
           end
         end
       end
@@ -268,12 +294,16 @@ module mnr_tx_builder
     if (!rst_n) begin
       code_last_q <= '0;
       symbol_last_q <= '0;
+      sequence_q <= 1'b0;
+      sequence_last_q <= '0;
       header_field_q <= '0;
       length_q <= '0;
       byte_last_q <= '0;
     end else if (launch_builder_capture_p0) begin
       code_last_q <= cfg_code_len - 1'b1;
       symbol_last_q <= cfg_pre_symbols - 1'b1;
+      sequence_q <= cfg_sts_pulses != '0;
+      sequence_last_q <= SequenceIndexWidth'(cfg_sts_pulses - 1'b1);
       header_field_q <= {HEADER_RESERVED_BITS'(0), cfg_tx_header};
       length_q <= cfg_tx_header[PAYLOAD_LENGTH_WIDTH-1:0];
       byte_last_q <= cfg_tx_header[PAYLOAD_LENGTH_WIDTH-1:0] - 1'b1;
@@ -301,6 +331,7 @@ module mnr_tx_builder
       pulse_q <= '0;
       period_q <= '0;
       header_bit_q <= '0;
+      sequence_pulse_q <= '0;
       source_q <= SOURCE_DATA;
       coded_phase_q <= 1'b0;
       bit_index_q <= '0;
@@ -313,6 +344,7 @@ module mnr_tx_builder
       pulse_q <= '0;
       period_q <= '0;
       header_bit_q <= '0;
+      sequence_pulse_q <= '0;
       source_q <= SOURCE_DATA;
       coded_phase_q <= 1'b0;
       bit_index_q <= '0;
@@ -324,12 +356,13 @@ module mnr_tx_builder
       symbol_q <= symbol_next;
       period_q <= period_next;
       header_bit_q <= header_bit_next;
+      sequence_pulse_q <= sequence_pulse_next;
       source_q <= source_next;
       bit_index_q <= bit_index_next;
       byte_count_q <= byte_count_next;
       check_index_q <= check_index_next;
       tail_index_q <= tail_index_next;
-      if (state_q == BUILD_HEADER || state_q == BUILD_PAYLOAD) begin
+      if (state_q inside {BUILD_SEQUENCE, BUILD_HEADER, BUILD_PAYLOAD}) begin
         pulse_q <= pulse_q + 1'b1;
       end
       if (state_q == BUILD_PAYLOAD && pulse_last) begin

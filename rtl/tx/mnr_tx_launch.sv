@@ -35,6 +35,7 @@ module mnr_tx_launch
   localparam int SpanWidth = CODE_LEN_WIDTH + SYMBOL_COUNT_WIDTH + 1;
   localparam int SpanShift = $clog2(UNITS_PER_SAMPLE * SAMPLES_PER_ELEMENT);
   localparam int TimestampStages = 2;
+  localparam int StsStepWidth = $clog2(STS_PULSES_PER_BLOCK);
 
   typedef enum logic [2:0] {
     LAUNCH_IDLE,
@@ -80,8 +81,9 @@ module mnr_tx_launch
   assign lead_lane = difference[LaneMsb:UNIT_FRACTION_WIDTH] -
       LateUnits[LaneMsb:UNIT_FRACTION_WIDTH];
 
-  // Refuse what this release cannot send
-  assign config_bad = (cfg_sts_pulses != '0) ||
+  // Refuse a configuration outside the air format
+  assign config_bad = (cfg_sts_pulses[StsStepWidth-1:0] != '0) ||
+      (cfg_sts_pulses > SYMBOL_COUNT_WIDTH'(STS_PULSES_MAX)) ||
       (cfg_code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ||
       (cfg_pre_symbols < SYMBOL_COUNT_WIDTH'(PRE_SYMBOLS_MIN)) ||
       (cfg_pre_symbols > SYMBOL_COUNT_WIDTH'(PRE_SYMBOLS_MAX));

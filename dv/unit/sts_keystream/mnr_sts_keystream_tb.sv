@@ -12,6 +12,9 @@ module mnr_sts_keystream_tb;
   localparam int PulsePeriodClocks = STS_PULSE_SPACING / NUM_LANES;
   localparam int FirstBitClocks = 23;
   localparam int SweepClocks = FirstBitClocks + 4;
+  localparam int KeyWords = 4;
+  localparam int NonceWords = 3;
+  localparam logic [COUNTER_WIDTH-1:0] MessageBlocks = COUNTER_WIDTH'(STS_BLOCKS_PER_MESSAGE);
 
   `include "model_keystream_expected.svh"
 
@@ -50,23 +53,34 @@ module mnr_sts_keystream_tb;
 
   always #5 clk = ~clk;
 
-  // Committed key, nonce and counter, loaded by a commit like the key registers
-  aes_key_t shadow_key = '0;
-  logic [NonceWidth-1:0] shadow_nonce = '0;
-  logic [COUNTER_WIDTH-1:0] shadow_counter = '0;
+  // Key registers with their shadows, commit and stored counter
+  logic write_key = 1'b0;
+  logic write_nonce = 1'b0;
+  logic write_base = 1'b0;
+  logic [1:0] write_word = '0;
+  logic [AXIL_DATA_WIDTH-1:0] write_data = '0;
   logic commit = 1'b0;
+  logic advance = 1'b0;
+  logic [COUNTER_WIDTH-1:0] counter_base;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_sts_key     <= '0;
-      regs_sts_nonce   <= '0;
-      regs_sts_counter <= '0;
-    end else if (commit) begin
-      regs_sts_key     <= shadow_key;
-      regs_sts_nonce   <= shadow_nonce;
-      regs_sts_counter <= shadow_counter;
-    end
-  end
+  mnr_key u_key (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_key_write_key  (write_key),
+      .regs_key_write_nonce(write_nonce),
+      .regs_key_write_base (write_base),
+      .regs_key_word       (write_word),
+      .regs_key_data       (write_data),
+      .regs_key_mask       ('1),
+      .regs_key_commit     (commit),
+      .seq_key_capture     (seq_sts_capture),
+      .seq_key_advance     (advance),
+      .seq_key_amount      (MessageBlocks),
+      .key_sts_key         (regs_sts_key),
+      .key_sts_nonce       (regs_sts_nonce),
+      .key_sts_counter     (regs_sts_counter),
+      .key_regs_base       (counter_base)
+  );
 
   mnr_model_keystream model;
   longint cycle = 0;
@@ -179,11 +193,33 @@ module mnr_sts_keystream_tb;
     #1;
   endtask
 
+  // Write the shadows one word a clock, word 0 holding the first bytes
   task automatic load_shadow(aes_key_t key, logic [NonceWidth-1:0] nonce,
                              logic [COUNTER_WIDTH-1:0] counter);
-    shadow_key = key;
-    shadow_nonce = nonce;
-    shadow_counter = counter;
+    for (int word = 0; word < KeyWords; word++) begin
+      write_key  = 1'b1;
+      write_word = 2'(word);
+      write_data = key[AES_BLOCK_WIDTH-1-AXIL_DATA_WIDTH*word-:AXIL_DATA_WIDTH];
+      tick();
+    end
+    write_key = 1'b0;
+    for (int word = 0; word < NonceWords; word++) begin
+      write_nonce = 1'b1;
+      write_word  = 2'(word);
+      write_data  = nonce[NonceWidth-1-AXIL_DATA_WIDTH*word-:AXIL_DATA_WIDTH];
+      tick();
+    end
+    write_nonce = 1'b0;
+    write_base  = 1'b1;
+    write_data  = counter;
+    tick();
+    write_base = 1'b0;
+  endtask
+
+  task automatic advance_counter();
+    advance = 1'b1;
+    tick();
+    advance = 1'b0;
   endtask
 
   task automatic commit_values(aes_key_t key, logic [NonceWidth-1:0] nonce,
@@ -387,6 +423,109 @@ module mnr_sts_keystream_tb;
     $display("[sts] abort at pulse %0d at the sequence rate: idle for 200 clocks", taken);
   endtask
 
+  // Run one frame of a given length at the sequence rate and check its counter
+  task automatic counter_frame(string name, logic [COUNTER_WIDTH-1:0] expected, int count);
+    capture();
+    check(frame_counter == expected, $sformatf(
+          "%s: frame took counter %08h, expected %08h", name, frame_counter, expected));
+    ready_mode = READY_RATE;
+    finish_frame(name, count, 1'b1);
+  endtask
+
+  task automatic check_counter(string name, logic [COUNTER_WIDTH-1:0] expected);
+    check(regs_sts_counter == expected, $sformatf(
+          "%s: stored counter %08h, expected %08h", name, regs_sts_counter, expected));
+    $display("[sts] %s: stored counter %08h", name, regs_sts_counter);
+  endtask
+
+  // Stored counter across frames, commits and advances
+  task automatic counter_rules();
+    logic [COUNTER_WIDTH-1:0] base = 32'hffff_fff0;
+    logic [COUNTER_WIDTH-1:0] next_base;
+    aes_key_t next_key = random_key();
+
+    // Advance after a frame, across the counter wrap
+    commit_values(random_key(), random_nonce(), base);
+    counter_frame("counter: first frame", base, 130);
+    advance_counter();
+    check_counter("counter: advance after a frame", base + MessageBlocks);
+    base = base + MessageBlocks;
+
+    // A commit during a frame cancels that frame's advance
+    capture();
+    ready_mode = READY_RATE;
+    wait_taken("counter: frame with a commit inside", 40);
+    next_base = $urandom;
+    load_shadow(next_key, random_nonce(), next_base);
+    commit = 1'b1;
+    tick();
+    commit = 1'b0;
+    check(frame_counter == base && frame_key != next_key,
+          "counter: frame with a commit inside did not keep its own values");
+    finish_frame("counter: frame with a commit inside", 120, 1'b1);
+    advance_counter();
+    check_counter("counter: advance after a commit inside the frame", next_base);
+    base = next_base;
+    counter_frame("counter: frame after the cancelled advance", base, 130);
+    check(frame_key == next_key, "counter: frame after the commit did not take the new key");
+    advance_counter();
+    base = base + MessageBlocks;
+
+    // A commit in the capture clock also cancels the advance
+    next_base = $urandom;
+    load_shadow(random_key(), random_nonce(), next_base);
+    commit = 1'b1;
+    seq_sts_capture = 1'b1;
+    tick();
+    commit = 1'b0;
+    seq_sts_capture = 1'b0;
+    check(frame_counter == base, "counter: capture in the commit clock took the new counter");
+    ready_mode = READY_RATE;
+    finish_frame("counter: capture in the commit clock", 130, 1'b1);
+    advance_counter();
+    check_counter("counter: advance after a capture in the commit clock", next_base);
+    base = next_base;
+
+    // A commit in the clock before the capture keeps the advance
+    next_base = $urandom;
+    commit_values(random_key(), random_nonce(), next_base);
+    counter_frame("counter: capture in the clock after a commit", next_base, 130);
+    advance_counter();
+    check_counter("counter: advance after a capture following a commit", next_base + MessageBlocks);
+    base = next_base + MessageBlocks;
+
+    // A commit in the advance clock wins
+    counter_frame("counter: frame before a commit in the advance clock", base, 130);
+    next_base = $urandom;
+    load_shadow(random_key(), random_nonce(), next_base);
+    commit  = 1'b1;
+    advance = 1'b1;
+    tick();
+    commit  = 1'b0;
+    advance = 1'b0;
+    check_counter("counter: commit in the advance clock", next_base);
+    base = next_base;
+
+    // A commit in the clock after the advance replaces the advanced counter
+    counter_frame("counter: frame before a commit after the advance", base, 130);
+    next_base = $urandom;
+    load_shadow(random_key(), random_nonce(), next_base);
+    advance_counter();
+    commit = 1'b1;
+    tick();
+    commit = 1'b0;
+    check_counter("counter: commit in the clock after the advance", next_base);
+    base = next_base;
+
+    // A frame without an advance leaves no advance for the next frame to lose
+    counter_frame("counter: frame without a sequence", base, 10);
+    next_base = $urandom;
+    commit_values(random_key(), random_nonce(), next_base);
+    counter_frame("counter: frame after a commit between frames", next_base, 130);
+    advance_counter();
+    check_counter("counter: advance after a commit between frames", next_base + MessageBlocks);
+  endtask
+
   // Reset in mid-traffic, capture in the first clock after the release
   task automatic reset_in_traffic();
     int offered = 0;
@@ -423,6 +562,7 @@ module mnr_sts_keystream_tb;
     capture_with_commit();
     capture_sweep();
     abort_sweep();
+    counter_rules();
     reset_in_traffic();
 
     if (errors == 0) begin

@@ -13,6 +13,8 @@ package mnr_tx_frame_model_pkg;
   class mnr_tx_frame_model;
     int code_len;
     int pre_symbols;
+    int sts_pulses;
+    int polarity[];
     int code[];
     int header_fields;
     byte unsigned payload[];
@@ -62,10 +64,11 @@ package mnr_tx_frame_model_pkg;
       bit in_bits[$];
       bit coded[$];
       int symbol_samples = 8 * code_len;
+      int sequence_samples = 128 * sts_pulses;
       int position;
       int fields_sent = header_fields & 'h3FFF;
 
-      frame_samples = symbol_samples * (pre_symbols + 12) + 32 * 1024 +
+      frame_samples = symbol_samples * (pre_symbols + 12) + sequence_samples + 32 * 1024 +
           128 * 2 * (8 * payload.size() + 22);
       pulses = new[frame_samples];
       foreach (pulses[n]) pulses[n] = 0;
@@ -77,6 +80,12 @@ package mnr_tx_frame_model_pkg;
         end
       end
       position = symbol_samples * (pre_symbols + 12);
+
+      // Ranging sequence, one pulse every 128 samples
+      for (int p = 0; p < sts_pulses; p++) begin
+        pulses[position] = polarity[p];
+        position += 128;
+      end
 
       for (int i = 0; i < 16; i++) field_bits.push_back(1'(fields_sent >> i));
       header_crc  = crc16(field_bits, 'hFFFF);

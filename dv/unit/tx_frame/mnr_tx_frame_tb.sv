@@ -5,9 +5,11 @@ module mnr_tx_frame_tb;
   import mnr_tx_frame_model_pkg::*;
 
   localparam string TestName = "tx_frame";
-  localparam longint WatchdogCycles = 1_500_000;
+  localparam longint WatchdogCycles = 3_000_000;
   localparam longint LeadUnits = 192 * 12;
   localparam longint TimeModulus = 64'd1 << TIME_WIDTH;
+
+  `include "tx_keystream_expected.svh"
 
   typedef enum {
     OUTCOME_FRAME,
@@ -52,6 +54,25 @@ module mnr_tx_frame_tb;
   mnr_tx_status_t tx_seq_status;
   logic tx_seq_config_error;
   logic tx_seq_busy;
+  logic sts_tx_valid;
+  logic sts_tx_bit;
+  logic tx_sts_ready;
+  logic [$clog2(STS_PULSES_MAX+1)-1:0] sts_pulse;
+
+  // Keystream from the committed case, captured at every arming
+  mnr_sts_keystream u_keystream (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_sts_key    (KEYSTREAM_KEY),
+      .regs_sts_nonce  (KEYSTREAM_NONCE),
+      .regs_sts_counter(KEYSTREAM_COUNTER),
+      .seq_sts_capture (seq_tx_arm.arm),
+      .seq_sts_abort   (seq_tx_abort),
+      .client_sts_ready(tx_sts_ready),
+      .sts_client_valid(sts_tx_valid),
+      .sts_client_bit  (sts_tx_bit),
+      .sts_client_pulse(sts_pulse)
+  );
 
   mnr_tx u_dut (
       .clk                (clk),
@@ -64,6 +85,9 @@ module mnr_tx_frame_tb;
       .dma_tx_byte_valid  (dma_tx_byte_valid),
       .dma_tx_byte        (dma_tx_byte),
       .tx_dma_byte_ready  (tx_dma_byte_ready),
+      .sts_tx_valid       (sts_tx_valid),
+      .sts_tx_bit         (sts_tx_bit),
+      .tx_sts_ready       (tx_sts_ready),
       .mnr_dac_sample     (mnr_dac_sample),
       .mnr_dac_enable     (mnr_dac_enable),
       .tx_seq_status      (tx_seq_status),
@@ -96,6 +120,8 @@ module mnr_tx_frame_tb;
   byte unsigned fifo[$];
   longint fifo_valid_cycle;
   int bytes_taken;
+  int bits_taken;
+  int bit_order_errors;
   longint first_frame_cycle;
   int first_frame_lane;
   longint last_frame_cycle;
@@ -153,6 +179,10 @@ module mnr_tx_frame_tb;
       if (tx_dma_byte_ready && dma_tx_byte_valid) begin
         bytes_taken++;
         void'(fifo.pop_front());
+      end
+      if (tx_sts_ready && sts_tx_valid) begin
+        if (int'(sts_pulse) != bits_taken) bit_order_errors++;
+        bits_taken++;
       end
       if (tx_seq_status.started) begin
         started_count++;
@@ -222,8 +252,8 @@ module mnr_tx_frame_tb;
     longint wait_limit;
     longint span;
 
-    $display("[tx] scenario %s: L=%0d N=%0d B=%0d of %0d d=%0d", sc.name, sc.code_len,
-             sc.pre_symbols, sc.available, sc.length, sc.difference);
+    $display("[tx] scenario %s: L=%0d N=%0d P=%0d B=%0d of %0d d=%0d", sc.name, sc.code_len,
+             sc.pre_symbols, sc.sts_pulses, sc.available, sc.length, sc.difference);
     scenario_errors   = 0;
     sample_mismatches = 0;
     wait_clocks(4);
@@ -241,7 +271,12 @@ module mnr_tx_frame_tb;
     model = new();
     model.code_len = sc.code_len;
     model.pre_symbols = sc.pre_symbols;
-    model.code = new[sc.code_len];
+    model.sts_pulses = sc.sts_pulses;
+    model.polarity = new[sc.sts_pulses];
+    foreach (model.polarity[p]) begin
+      model.polarity[p] = KEYSTREAM_BITS[p/128][127-p%128] ? -1 : 1;
+    end
+    model.code  = new[sc.code_len];
     reg_tx_code = '0;
     for (int k = 0; k < sc.code_len && k < CODE_LEN_MAX; k++) begin
       int draw = (k == 0) ? 1 + 2 * $urandom_range(0, 1) : $urandom_range(0, 3);
@@ -268,6 +303,8 @@ module mnr_tx_frame_tb;
 
     // Clear the observations
     bytes_taken = 0;
+    bits_taken = 0;
+    bit_order_errors = 0;
     first_frame_cycle = -1;
     last_frame_cycle = -1;
     started_cycle = -1;
@@ -344,12 +381,20 @@ module mnr_tx_frame_tb;
           if (bytes_taken != sc.available) begin
             fail($sformatf("%0d bytes taken, expected %0d", bytes_taken, sc.available));
           end
+          if (bits_taken != sc.sts_pulses || bit_order_errors != 0) begin
+            fail($sformatf(
+                 "%0d keystream bits taken, expected %0d, %0d out of order",
+                 bits_taken,
+                 sc.sts_pulses,
+                 bit_order_errors
+                 ));
+          end
           if (busy_clocks != done_cycle - arm_cycle) begin
             fail($sformatf("busy for %0d clocks, expected %0d", busy_clocks, done_cycle - arm_cycle
                  ));
           end
-          $display("[tx]   lane %0d, first sample at cycle %0d, %0d samples, %0d bytes%s",
-                   first_frame_lane, first_frame_cycle, model.end_sample, bytes_taken,
+          $display("[tx]   lane %0d, first sample at cycle %0d, %0d samples, %0d bytes, %0d bits%s",
+                   first_frame_lane, first_frame_cycle, model.end_sample, bytes_taken, bits_taken,
                    model.underrun ? string'(", underrun") : string'(""));
         end
         if (late_count != 0 || config_count != 0) fail("refusal on a good arm");
@@ -470,9 +515,42 @@ module mnr_tx_frame_tb;
     sc.reset_before = 1'b1;
     list.push_back(sc);
 
-    // Refused configurations
-    sc = frame("config_sequence", 127, 0, 192 * 40);
+    // Ranging sequence against the cryptography package
+    sc = frame("sequence_128", 31, 2, 192 * 40 + 64);
     sc.sts_pulses = 128;
+    list.push_back(sc);
+    sc = frame("sequence_384_lane2", 127, 1, 192 * 40 + 128);
+    sc.sts_pulses = 384;
+    sc.message = 6;
+    list.push_back(sc);
+    sc = frame("sequence_4096", 127, 3, 192 * 45);
+    sc.sts_pulses = 4096;
+    list.push_back(sc);
+    sc = frame("sequence_wrap", 31, 0, LeadUnits + 64);
+    sc.sts_pulses = 256;
+    sc.set_time = 1'b1;
+    sc.time_start = TimeModulus - 192 * 8000;
+    list.push_back(sc);
+    sc = frame("sequence_underrun", 31, 3, 192 * 30);
+    sc.sts_pulses = 128;
+    sc.available = 1;
+    list.push_back(sc);
+    sc = frame("sequence_abort", 31, 1, 192 * 30);
+    sc.sts_pulses = 512;
+    sc.abort_after = 12000;
+    list.push_back(sc);
+    sc = frame("sequence_reset", 31, 1, 192 * 30);
+    sc.sts_pulses = 256;
+    sc.reset_after = 9000;
+    list.push_back(sc);
+
+    // Refused configurations
+    sc = frame("config_sequence_step", 127, 0, 192 * 40);
+    sc.sts_pulses = 200;
+    sc.outcome = OUTCOME_CONFIG;
+    list.push_back(sc);
+    sc = frame("config_sequence_long", 127, 0, 192 * 40);
+    sc.sts_pulses = 4096 + 128;
     sc.outcome = OUTCOME_CONFIG;
     list.push_back(sc);
     sc = frame("config_code_short", 30, 0, 192 * 40);

@@ -13,6 +13,10 @@ module mnr_rx_dump_chk
     input logic [NUM_ANTENNAS-1:0] eng_dump_read_valid,
     input logic [NUM_ANTENNAS-1:0][TAP_WIDTH-1:0] eng_dump_read_tap,
     input logic dump_eng_read_ready,
+    input logic dump_acc_read_start,
+    input logic [NUM_ANTENNAS-1:0] acc_dump_read_valid,
+    input logic [NUM_ANTENNAS-1:0][STS_TAP_WIDTH-1:0] acc_dump_read_tap,
+    input logic dump_acc_read_ready,
     input logic rx_dma_dump_valid,
     input logic [AXI_DATA_WIDTH-1:0] rx_dma_dump_word,
     input logic dma_rx_dump_ready,
@@ -72,6 +76,19 @@ module mnr_rx_dump_chk
   a_read_start_when_busy :
   assert property (dump_eng_read_start |-> dump_ctl_busy);
 
+  // Sequence estimate side
+  a_sequence_ready_needs_both_valid :
+  assert property (dump_acc_read_ready |-> (&acc_dump_read_valid));
+
+  a_sequence_in_lockstep :
+  assert property ((&acc_dump_read_valid) |-> (acc_dump_read_tap[0] == acc_dump_read_tap[NUM_ANTENNAS-1]));
+
+  a_sequence_start_when_busy :
+  assert property (dump_acc_read_start |-> dump_ctl_busy);
+
+  a_one_stream_at_a_time :
+  assert property (!(dump_acc_read_ready && dump_eng_read_ready));
+
   // Output buffer
   a_no_take_when_full :
   assert property (take |-> !buffer_valid_q[1]);
@@ -92,6 +109,10 @@ bind mnr_rx_dump mnr_rx_dump_chk u_mnr_rx_dump_chk (
     .eng_dump_read_valid(eng_dump_read_valid),
     .eng_dump_read_tap  (eng_dump_read_tap),
     .dump_eng_read_ready(dump_eng_read_ready),
+    .dump_acc_read_start(dump_acc_read_start),
+    .acc_dump_read_valid(acc_dump_read_valid),
+    .acc_dump_read_tap  (acc_dump_read_tap),
+    .dump_acc_read_ready(dump_acc_read_ready),
     .rx_dma_dump_valid  (rx_dma_dump_valid),
     .rx_dma_dump_word   (rx_dma_dump_word),
     .dma_rx_dump_ready  (dma_rx_dump_ready),

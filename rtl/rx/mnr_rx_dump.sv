@@ -3,6 +3,7 @@
 module mnr_rx_dump
   import mnr_pkg::*;
   import mnr_rx_engine_pkg::*;
+  import mnr_rx_sts_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,7 @@ module mnr_rx_dump
     // verilator lint_on UNUSEDSIGNAL
 
     input  logic ctl_dump_start,
+    input  logic ctl_dump_sequence,
     input  logic ctl_dump_abort,
     output logic dump_ctl_busy,
     output logic dump_ctl_done,
@@ -26,23 +28,33 @@ module mnr_rx_dump
     // verilator lint_on UNUSEDSIGNAL
     output logic                                           dump_eng_read_ready,
 
+    // Sequence estimate read ports of both antennas, one ready for both
+    output logic                                            dump_acc_read_start,
+    input  logic      [NUM_ANTENNAS-1:0]                    acc_dump_read_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      [NUM_ANTENNAS-1:0][STS_TAP_WIDTH-1:0] acc_dump_read_tap,
+    // verilator lint_on UNUSEDSIGNAL
+    input  mnr_iq23_t [NUM_ANTENNAS-1:0]                    acc_dump_read_word,
+    output logic                                            dump_acc_read_ready,
+
     // DMA word stream
     output logic                      rx_dma_dump_valid,
     output logic [AXI_DATA_WIDTH-1:0] rx_dma_dump_word,
     input  logic                      dma_rx_dump_ready
 );
 
-  // The sequence estimate is a 128-tap window per antenna
-  localparam int SEQUENCE_TAPS = 128;
+  // A frame without a sequence dumps zeros for the two 128-tap windows
+  localparam int SEQUENCE_TAPS = STS_TAPS;
   localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int ZERO_WORDS = NUM_ANTENNAS * SEQUENCE_TAPS;
   localparam int ZERO_COUNT_WIDTH = $clog2(ZERO_WORDS + 1);
   localparam int ANTENNA_WIDTH = $clog2(NUM_ANTENNAS);
   localparam int HALF_WIDTH = AXI_DATA_WIDTH / 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     DUMP_IDLE,
     DUMP_READ,
+    DUMP_SEQUENCE,
     DUMP_ZERO,
     DUMP_DRAIN
   } dump_state_t;
@@ -53,6 +65,12 @@ module mnr_rx_dump
   logic [ANTENNA_WIDTH-1:0] antenna_q;
   logic receiving_q;
   logic launch_q;
+  logic sequence_q;
+  logic sequence_receiving_q;
+  logic sequence_launch_q;
+  logic take_sequence;
+  logic last_sequence;
+  mnr_iq23_t sequence_estimate;
   logic [ZERO_COUNT_WIDTH-1:0] zero_count_q;
   logic start;
   logic take_read;
@@ -79,15 +97,29 @@ module mnr_rx_dump
   assign buffer_room = !buffer_valid_q[1];
   assign take_read = receiving_q && (&eng_dump_read_valid) && buffer_room;
   assign take_zero = (state_q == DUMP_ZERO) && buffer_room;
-  assign take = take_read || take_zero;
+  assign take_sequence = sequence_receiving_q && (&acc_dump_read_valid) && buffer_room;
+  assign take = take_read || take_zero || take_sequence;
   assign last_read = take_read && (eng_dump_read_tap[0] == taps_q - 1'b1);
+  assign last_sequence = take_sequence
+      && (acc_dump_read_tap[0] == STS_TAP_WIDTH'(SEQUENCE_TAPS - 1));
 
   assign dump_eng_read_ready = take_read;
   assign dump_eng_read_start = launch_q;
+  assign dump_acc_read_ready = take_sequence;
+  assign dump_acc_read_start = sequence_launch_q;
 
   // Format the selected antenna's tap
   assign estimate = eng_dump_read_word[antenna_q][2*EST_WIDTH-1:0];
-  assign word_in = take_read ? {HALF_WIDTH'(estimate.q), HALF_WIDTH'(estimate.i)} : '0;
+  assign sequence_estimate = acc_dump_read_word[antenna_q];
+
+  always_comb begin
+    word_in = '0;
+    if (take_read) begin
+      word_in = {HALF_WIDTH'(estimate.q), HALF_WIDTH'(estimate.i)};
+    end else if (take_sequence) begin
+      word_in = {HALF_WIDTH'(sequence_estimate.q), HALF_WIDTH'(sequence_estimate.i)};
+    end
+  end
 
   // Step through the antennas and the zero words
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,6 +128,9 @@ module mnr_rx_dump
       antenna_q <= '0;
       receiving_q <= 1'b0;
       launch_q <= 1'b0;
+      sequence_q <= 1'b0;
+      sequence_receiving_q <= 1'b0;
+      sequence_launch_q <= 1'b0;
       zero_count_q <= '0;
       taps_q <= '0;
       dump_ctl_done <= 1'b0;
@@ -104,10 +139,13 @@ module mnr_rx_dump
       antenna_q <= '0;
       receiving_q <= 1'b0;
       launch_q <= 1'b0;
+      sequence_receiving_q <= 1'b0;
+      sequence_launch_q <= 1'b0;
       zero_count_q <= '0;
       dump_ctl_done <= 1'b0;
     end else begin
       launch_q <= 1'b0;
+      sequence_launch_q <= 1'b0;
       dump_ctl_done <= 1'b0;
       case (state_q)
         DUMP_IDLE: begin
@@ -115,6 +153,7 @@ module mnr_rx_dump
             state_q <= DUMP_READ;
             antenna_q <= '0;
             taps_q <= TAP_WIDTH'({length, ELEMENT_SHIFT'(0)});
+            sequence_q <= ctl_dump_sequence;
             receiving_q <= 1'b1;
             launch_q <= 1'b1;
           end
@@ -122,12 +161,30 @@ module mnr_rx_dump
         DUMP_READ: begin
           if (last_read) begin
             if (antenna_q == ANTENNA_WIDTH'(NUM_ANTENNAS - 1)) begin
-              state_q <= DUMP_ZERO;
               receiving_q <= 1'b0;
-              zero_count_q <= ZERO_COUNT_WIDTH'(ZERO_WORDS);
+              antenna_q   <= '0;
+              if (sequence_q) begin
+                state_q <= DUMP_SEQUENCE;
+                sequence_receiving_q <= 1'b1;
+                sequence_launch_q <= 1'b1;
+              end else begin
+                state_q <= DUMP_ZERO;
+                zero_count_q <= ZERO_COUNT_WIDTH'(ZERO_WORDS);
+              end
             end else begin
               antenna_q <= antenna_q + 1'b1;
               launch_q  <= 1'b1;
+            end
+          end
+        end
+        DUMP_SEQUENCE: begin
+          if (last_sequence) begin
+            if (antenna_q == ANTENNA_WIDTH'(NUM_ANTENNAS - 1)) begin
+              state_q <= DUMP_DRAIN;
+              sequence_receiving_q <= 1'b0;
+            end else begin
+              antenna_q <= antenna_q + 1'b1;
+              sequence_launch_q <= 1'b1;
             end
           end
         end

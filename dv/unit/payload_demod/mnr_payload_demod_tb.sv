@@ -46,6 +46,7 @@ module mnr_payload_demod_tb;
       .cfg               (cfg),
       .ctl_hdr_start     (start),
       .ctl_hdr_last_frame(last_frame),
+      .ctl_hdr_offset    ('0),
       .ctl_hdr_abort     (abort),
       .front_hdr_lanes_p0(lanes),
       .front_hdr_label_p0(label),

@@ -5,7 +5,8 @@ module mnr_rx_label
 #(
     parameter  int PORT_CLOCKS = 2,
     parameter  int LOAD_CLOCKS = 3,
-    localparam int RATE_WIDTH  = 32
+    localparam int RATE_WIDTH  = 32,
+    localparam int TAU_WIDTH   = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,14 +30,14 @@ module mnr_rx_label
     output logic                   label_dlm_boundary_hit_p1,
     output logic [ TIME_WIDTH-1:0] label_dlm_boundary_time_p1,
 
-    output mnr_label_bundle_t label_corr_bundle_p2
+    output mnr_label_bundle_t                 label_corr_bundle_p2,
+    output logic              [TAU_WIDTH-1:0] label_trk_phase_p2
 );
 
   localparam int LATENCY = 2;
   localparam int RATE_DELAY = LOAD_CLOCKS - LATENCY - 1;
   localparam int JUMP_DELAY = LOAD_CLOCKS - 1;
 
-  localparam int TAU_WIDTH = 32;
   localparam int TRIPLE_WIDTH = RATE_WIDTH + 2;
   localparam int TAU_SUM_WIDTH = TRIPLE_WIDTH + 1;
   localparam int STEPS = NUM_LANES + 2;
@@ -257,10 +258,13 @@ module mnr_rx_label
     if (!rst_n) begin
       last_q <= '0;
       label_corr_bundle_p2 <= '0;
+      label_trk_phase_p2 <= '0;
     end else if (!enable_p1) begin
       last_q <= '0;
       label_corr_bundle_p2 <= '0;
+      label_trk_phase_p2 <= '0;
     end else if (first_p1) begin
+      label_trk_phase_p2 <= tau_q;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         label_corr_bundle_p2.lane[lane] <= '{
             valid: valid_p1,
@@ -285,6 +289,7 @@ module mnr_rx_label
       label_corr_bundle_p2.skip_frame <= skip_p1 ? step_p1[1].frame : '0;
       label_corr_bundle_p2.skip_tap <= skip_p1 ? step_p1[1].tap : '0;
       label_corr_bundle_p2.jump <= jump_p1;
+      label_trk_phase_p2 <= tau_q;
       last_q <= jump_p1 ? jumped_p1[NUM_LANES-1] : lane_p1[NUM_LANES-1];
     end
   end

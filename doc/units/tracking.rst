@@ -1,0 +1,231 @@
+Tracking loops
+==============
+
+The tracking unit (mnr_rx_track) keeps the carrier NCO of the derotator and
+the clock NCO of the labels on the received signal once acquisition has
+loaded its estimate. It runs a second-order carrier loop and a second-order
+clock loop, both updated once per symbol from the engine's reference-tap
+record, and it works out the fractional-timing correction that the first-path
+unit adds to the timestamp. The arithmetic is defined in the Menorca-UWB
+specification (Receive datapath: Tracking loops, Clock NCO, labels and slips,
+and First path and timestamp). This guide covers the structure, the clock
+timing and the settings.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - mnr_rx_track
+     - Loop states, record selection, error scaling, loop filters, the
+       implied clock rate, the loads to the front and the timestamp
+       correction
+   * - mnr_rx_track_phase
+     - Reference and boundary phase histories (8 frames each, by frame
+       number), the engine policy of the current frame, the phase sums S and
+       N and the window of the last eight phases
+   * - mnr_rx_track_detect
+     - Shifts of the record into 16 bits, the sums c_I, c_Q and E over both
+       antennas and the three reference taps, one antenna and tap a clock,
+       the sign flip by the decision, and the two CORDIC angles through one
+       mnr_rx_cordic
+   * - mnr_rx_track_divide
+     - Sequential restoring divider with rounding, one quotient bit a clock,
+       shared by the template phase and the correction
+   * - mnr_rx_acq_recip
+     - The acquisition's RECIP[L] table, instantiated again here
+
+The detector uses eight 16 x 16 multipliers, and each stage holds at most one
+multiply or two adds. The implied clock rate A(I_c) is a 32 x 16 product,
+formed as two 16 x 16 halves in two stages as in acquisition.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - clk, rst_n
+     - in
+     - Clock and active-low asynchronous reset
+   * - cfg
+     - in
+     - Configuration. The unit reads code_len, p_ref, clock_ratio,
+       sts_pulses, track_enable and the four gain shifts.
+   * - ctl_trk_enable
+     - in
+     - Receive enable level of the front end
+   * - acq_trk_rate_load, acq_trk_carrier_rate, acq_trk_clock_rate
+     - in
+     - Acquisition's rate load, passed on to the front in the same clock
+   * - front_trk_label_p0, front_trk_phase_p0
+     - in
+     - Labels and the reduced clock NCO phase of the same clock
+   * - eng_trk_frame_start, eng_trk_frame, ctl_trk_eng_mode,
+       ctl_trk_eng_write
+     - in
+     - Engine frame start and the policy that the engine samples with it
+   * - eng_trk_ref_taps
+     - in
+     - Reference-tap record of both engines (antenna 0 gives valid and frame)
+   * - sts_trk_ref
+     - in
+     - Partial sequence correlation of one AES block per antenna
+   * - delim_trk_event
+     - in
+     - Delimiter candidate, confirmation, rejection and the last frame
+   * - trk_front_carrier_load, trk_front_carrier_rate
+     - out
+     - Carrier rate load to the derotator
+   * - trk_front_clock_load, trk_front_clock_rate
+     - out
+     - Clock rate load to the clock NCO
+   * - track_fp_correction
+     - out
+     - Timestamp correction C in time units, signed 16 bits, for the
+       first-path unit and RX_TIMING_CORRECTION
+   * - trk_result_clock_rate
+     - out
+     - F + I_t at the last confirmation, for RX_CLOCK_RATE
+
+Timing
+------
+
+Count the clocks from the clock r in which the engine presents an accepted
+record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - r
+     - Record accepted, weights formed, phase sums updated at the clock edge
+   * - r + 1
+     - Divider starts on S and N, the shifts k_y and k_h are found
+   * - r + 2
+     - Record scaled to 16 bits
+   * - r + 3 to r + 11
+     - Products, pair sums and accumulation of the six antenna and tap terms
+   * - r + 12, r + 13
+     - Carrier and timing vectors enter the CORDIC
+   * - r + 32
+     - Template phase tau_H ready
+   * - r + 40 to r + 47
+     - Clock error, rate steps, loop filters, the implied clock rate and the
+       new rates
+   * - r + 64
+     - Carrier and clock loads presented to the front
+
+The front applies a load in clock n from its output clock n + 5, as its guide
+states for rate loads. The hold load is presented in the clock after the
+candidate event, and an acquisition load passes through in its own clock.
+The correction is ready 33 clocks after the confirmation event.
+
+Normal operation
+----------------
+
+You enable the receiver as usual. The unit stays off until acquisition loads
+its rates, which also pass straight through to the front. From then on every
+estimator frame gives one update of both loops, loaded 64 clocks after its
+record. The carrier loop moves the derotator rate, and the clock loop moves
+the clock rate around the rate that the carrier integrator implies through
+CLOCK_RATIO. Because the carrier loop measures frequency far more finely than
+the early-late detector can, the clock loop mainly corrects timing phase.
+
+A delimiter candidate puts both loops on hold. In the next clock the unit
+loads the integrators alone (R = I_c and rho = F + I_t), so no proportional
+kick stays in the rates through the guard. A rejected candidate resumes
+tracking. At the confirmation the unit forms the correction from the phase
+sums of the accumulated frames and the boundary phase of the RMARKER frame.
+With a sequence, each AES block record then updates the carrier loop and
+reloads both rates. Without a sequence the loops stay on hold until you
+disable the receiver.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Meaning
+   * - TRACK_ENABLE
+     - 1
+     - Loads the loop rates into the NCOs
+   * - CARRIER_KP, CARRIER_KI
+     - 4, 8
+     - Right shifts of the carrier rate step in the proportional and
+       integral paths
+   * - CLOCK_KP, CLOCK_KI
+     - 6, 14
+     - Right shifts of the clock rate step in the proportional and integral
+       paths
+
+A shift of k takes 2^-k of the step that would remove the error within one
+symbol. The damping factor of a loop is 2^(KI/2 - KP - 1), so keep KI at
+least 2 KP. The clock reset values are deliberately weak. The clock rate
+follows the carrier integrator through CLOCK_RATIO, and at -15 dB the
+early-late error of one symbol has a spread of about a third of a sample, so
+a stronger clock loop only moves the timing phase with noise. Raise CLOCK_KI
+towards 2 CLOCK_KP only when CLOCK_RATIO is not known exactly.
+
+Special cases
+-------------
+
+- An acquisition load, a delimiter event or receive enable low drops the
+  update in flight, integrators included, and clears the detector pipeline.
+- A record that arrives while an update is in flight is not used for the
+  loops. Records come once per symbol, at least 83 clocks apart, so this
+  happens only around a label jump, which falls outside the estimator frames.
+- With fewer than nine accumulated frames at the confirmation, the preamble
+  count is below one and the correction is zero.
+- With TRACK_ENABLE clear, the rates stay as acquisition loaded them, while
+  the phase sums and the correction still run.
+
+Verification
+------------
+
+The checker mnr_rx_track_chk asserts one update at a time, a free divider at
+every start, commits only in the state that took the record, no commit while
+off, on hold or in the data state, the hold load of the integrators, a load
+only after a hold or a commit, a quiet unit while the receiver is off, a
+correction within 40 clocks of the confirmation and within its range, and a
+clock integrator that the sequence updates leave alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - track_loop
+     - A closed loop between the unit and a testbench signal model at
+       +35 ppm and -35 ppm with the specification's pulse, two antennas and
+       noise. Every load is compared, value and clock, with a reference
+       written from the specification, and the correction and RX_CLOCK_RATE
+       after each confirmation. The receptions cover two sets of gains, a
+       rejected candidate, the delimiter's -1 symbols, sequence records, the
+       data state and TRACK_ENABLE clear, and the carrier rate, clock rate and
+       pulse position must settle within stated bounds.
+
+Limitations
+-----------
+
+- The loops hold through the header and payload, because the header
+  demodulator gives only the real part of each bit sum. A long payload
+  therefore relies on the rates reached in the preamble and sequence.
+- The clock error is not formed from sequence blocks, and the clock rate
+  follows the carrier integrator there.
+- The reference phase is taken at tap P_REF and the boundary phase at tap 0,
+  so the correction leaves out the drift over P_REF samples, 0.16 units at
+  40 ppm with the reset P_REF of 64.
+- The 129/16 slope of the timing angle holds for the specification's pulse.
+  Multipath changes it by a few percent, which the proportional path
+  tolerates.

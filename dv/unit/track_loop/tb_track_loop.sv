@@ -1,0 +1,615 @@
+// Tracking loop testbench
+
+`timescale 1ns / 1ps
+
+package tb_track_math_pkg;
+  import mnr_pkg::*;
+  `include "mnr_model_math.svh"
+endpackage
+
+module tb_track_loop;
+  import mnr_pkg::*;
+  import tb_track_math_pkg::*;
+
+  localparam int CODE_LENGTH = 127;
+  localparam int TAPS = 8 * CODE_LENGTH;
+  localparam int P_REF = 64;
+  localparam int DELIM_SHIFT = 5;
+  localparam int FRAME_CLOCKS = 339;
+  localparam int LATENCY = 64;
+  localparam int CORRECTION_CLOCKS = 40;
+  localparam int CORDIC_WIDTH = 36;
+  localparam real AMPLITUDE = 3000.0;
+  localparam real NOISE = 100.0;
+  localparam real CLOCK_RATIO = 0.15385;
+  localparam real PPM = 35.0;
+  localparam longint HALF_SAMPLE = 64'sd2147483648;
+  localparam longint FULL_SAMPLE = 64'sd4294967296;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam int WATCHDOG_CLOCKS = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  mnr_cfg_t cfg;
+  logic enable;
+  logic acq_load;
+  logic [31:0] acq_carrier_rate, acq_clock_rate;
+  mnr_label_bundle_t label;
+  logic [31:0] label_phase;
+  logic frame_start;
+  logic [FRAME_WIDTH-1:0] engine_frame;
+  mnr_engine_mode_t engine_mode;
+  logic engine_write;
+  mnr_ref_taps_t [NUM_ANTENNAS-1:0] record;
+  mnr_sts_ref_t [NUM_ANTENNAS-1:0] sts_record;
+  mnr_delim_event_t delim_event;
+  logic carrier_load, clock_load;
+  logic [31:0] carrier_rate, clock_rate;
+  logic signed [15:0] correction;
+  logic [31:0] result_clock_rate;
+
+  mnr_rx_track dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .ctl_trk_enable        (enable),
+      .acq_trk_rate_load     (acq_load),
+      .acq_trk_carrier_rate  (acq_carrier_rate),
+      .acq_trk_clock_rate    (acq_clock_rate),
+      .front_trk_label_p0    (label),
+      .front_trk_phase_p0    (label_phase),
+      .eng_trk_frame_start   (frame_start),
+      .eng_trk_frame         (engine_frame),
+      .ctl_trk_eng_mode      (engine_mode),
+      .ctl_trk_eng_write     (engine_write),
+      .eng_trk_ref_taps      (record),
+      .sts_trk_ref           (sts_record),
+      .delim_trk_event       (delim_event),
+      .trk_front_carrier_load(carrier_load),
+      .trk_front_carrier_rate(carrier_rate),
+      .trk_front_clock_load  (clock_load),
+      .trk_front_clock_rate  (clock_rate),
+      .track_fp_correction   (correction),
+      .trk_result_clock_rate (result_clock_rate)
+  );
+
+  always #1.5 clk = ~clk;
+
+  // Clock count, read at the falling edge as the index of the current clock
+  longint now;
+
+  always @(posedge clk) now <= now + 1;
+
+  // Expected loads
+  typedef struct {
+    longint clock;
+    bit carrier;
+    bit timing;
+    longint carrier_value;
+    longint clock_value;
+  } load_t;
+
+  load_t expected[$];
+  int errors, loads_seen, carrier_updates, clock_updates, holds;
+
+  task automatic fail(string message);
+    errors++;
+    $display("[track_loop] clock %0d: %s", now, message);
+    if (errors > 10) begin
+      $display("TEST FAILED track_loop: %s", message);
+      $fatal(1);
+    end
+  endtask
+
+  // Loop state of the signal model
+  longint true_carrier, true_clock;
+  longint loaded_carrier, loaded_clock;
+  real carrier_phase, pulse_position;
+  longint tau;
+
+  // Compare every load with the reference
+  always @(posedge clk) begin
+    if (rst_n && (carrier_load || clock_load)) begin
+      loads_seen++;
+      if (expected.size() == 0 || expected[0].clock != now) begin
+        fail($sformatf("unexpected load (carrier %0b clock %0b)", carrier_load, clock_load));
+      end else begin
+        if (carrier_load != expected[0].carrier || clock_load != expected[0].timing) begin
+          fail($sformatf(
+               "load kinds %0b%0b, expected %0b%0b",
+               carrier_load,
+               clock_load,
+               expected[0].carrier,
+               expected[0].timing
+               ));
+        end
+        if (carrier_load && carrier_rate != 32'(expected[0].carrier_value)) begin
+          fail($sformatf(
+               "carrier rate %0d, expected %0d",
+               $signed(
+                   carrier_rate
+               ),
+               int'(expected[0].carrier_value)
+               ));
+        end
+        if (clock_load && clock_rate != 32'(expected[0].clock_value)) begin
+          fail($sformatf(
+               "clock rate %0d, expected %0d", $signed(clock_rate), int'(expected[0].clock_value)));
+        end
+        void'(expected.pop_front());
+      end
+      if (carrier_load) loaded_carrier = longint'($signed(carrier_rate));
+      if (clock_load) loaded_clock = longint'($signed(clock_rate));
+    end
+    if (rst_n && expected.size() != 0 && expected[0].clock < now) begin
+      fail("expected load missing");
+      void'(expected.pop_front());
+    end
+  end
+
+  // Reference loop, written from the specification
+  typedef enum {
+    REF_OFF,
+    REF_RUN,
+    REF_HOLD,
+    REF_SEQUENCE,
+    REF_DATA
+  } ref_state_t;
+
+  ref_state_t ref_state;
+  longint ref_carrier_integral, ref_clock_integral, ref_aid;
+  longint ref_sum, ref_count;
+  longint ref_window [DELIM_SYMBOLS];
+  longint ref_weights[ NUM_ANTENNAS] [3][2];
+
+  function automatic longint wrap32(longint value);
+    return longint'($signed(32'(value)));
+  endfunction
+
+  function automatic longint sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
+
+  // Shift that brings every value of a set into 16-bit signed range
+  function automatic int fit_shift(longint values[NUM_ANTENNAS][3][2]);
+    longint combined = 0;
+    int shift = 0;
+    foreach (values[a, d, part]) begin
+      combined |= (values[a][d][part] < 0) ? ~values[a][d][part] : values[a][d][part];
+    end
+    while ((combined >> shift) >= 32768) shift++;
+    return shift;
+  endfunction
+
+  function automatic longint divide(longint a, longint b);
+    longint magnitude = (a < 0) ? -a : a;
+    longint quotient = (magnitude + b / 2) / b;
+    return (a < 0) ? -quotient : quotient;
+  endfunction
+
+  function automatic longint recip();
+    return ((longint'(1) << 24) + TAPS / 2) / TAPS;
+  endfunction
+
+  function automatic longint angle(longint i, longint q);
+    return longint'($signed(16'(mnr_model_math::cordic_angle(i, q, CORDIC_WIDTH))));
+  endfunction
+
+  function automatic longint re(longint u_i, longint u_q, longint v_i, longint v_q);
+    return u_i * v_i + u_q * v_q;
+  endfunction
+
+  // Drop updates in flight on every state event
+  task automatic ref_restart();
+    while (expected.size() != 0 && expected[expected.size()-1].clock > now) begin
+      void'(expected.pop_back());
+    end
+  endtask
+
+  // Predict one update from the detector inputs
+  task automatic ref_update(longint y[NUM_ANTENNAS][3][2], longint h[NUM_ANTENNAS][3][2],
+                            bit in_sequence, longint phase, longint template_phase);
+    longint c_i, c_q, e, s, theta_c, theta_t, eps, step_c, step_t;
+    int y_shift, h_shift;
+    load_t load;
+    y_shift = fit_shift(y);
+    h_shift = fit_shift(h);
+    foreach (y[a, d, part]) begin
+      y[a][d][part] = y[a][d][part] >>> y_shift;
+      h[a][d][part] = h[a][d][part] >>> h_shift;
+    end
+    c_i = 0;
+    c_q = 0;
+    e   = 0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int d = 0; d < 3; d++) begin
+        c_i += re(y[a][d][1], y[a][d][0], h[a][d][1], h[a][d][0]);
+        c_q += y[a][d][0] * h[a][d][1] - y[a][d][1] * h[a][d][0];
+      end
+      e += re(y[a][1][1], y[a][1][0], h[a][0][1], h[a][0][0]);
+      e -= re(y[a][1][1], y[a][1][0], h[a][2][1], h[a][2][0]);
+      e += re(y[a][2][1], y[a][2][0], h[a][1][1], h[a][1][0]);
+      e -= re(y[a][0][1], y[a][0][0], h[a][1][1], h[a][1][0]);
+    end
+    s = (c_i < 0) ? -1 : 1;
+    theta_c = angle(s * c_i, s * c_q);
+    theta_t = angle(s * c_i, s * e);
+    eps = sat16(template_phase - phase - ((129 * theta_t) >>> 4));
+    if ($test$plusargs("trace")) begin
+      $display(
+          "[track_loop] frame %0d theta_c %0d theta_t %0d eps %0d tau %0d template %0d carrier %0d clock %0d integral %0d position %0.4f",
+          frame, theta_c, theta_t, eps, phase, template_phase, loaded_carrier - true_carrier,
+          loaded_clock - true_clock, ref_clock_integral, pulse_position);
+    end
+    step_c = (theta_c * recip()) >>> 8;
+    step_t = (eps * recip()) >>> 8;
+    ref_carrier_integral = wrap32(ref_carrier_integral + (step_c >>> cfg.carrier_ki_shift));
+    ref_aid = wrap32((ref_carrier_integral * longint'(cfg.clock_ratio)) >>> 16);
+    load.clock = now + LATENCY;
+    load.carrier = 1'b1;
+    load.carrier_value = wrap32(ref_carrier_integral + (step_c >>> cfg.carrier_kp_shift));
+    load.timing = 1'b1;
+    if (in_sequence) begin
+      load.clock_value = wrap32(ref_aid + ref_clock_integral);
+    end else begin
+      ref_clock_integral = wrap32(ref_clock_integral + (step_t >>> cfg.clock_ki_shift));
+      load.clock_value   = wrap32(ref_aid + ref_clock_integral + (step_t >>> cfg.clock_kp_shift));
+      clock_updates++;
+    end
+    carrier_updates++;
+    expected.push_back(load);
+  endtask
+
+  // Pulse of the specification's shaping filter, in samples
+  function automatic real pulse(real t);
+    real x = t / 2.0;
+    real d = 1.0 - x * x;
+    if (x == 0.0) return 1.0;
+    if (d < 1e-9 && d > -1e-9) return 0.0;
+    return $sin(TWO_PI / 2.0 * x) / (TWO_PI / 2.0 * x) * $cos(TWO_PI / 4.0 * x) / d;
+  endfunction
+
+  function automatic real gauss();
+    real u1 = (real'($urandom_range(1, 1_000_000))) / 1_000_001.0;
+    real u2 = (real'($urandom_range(0, 1_000_000))) / 1_000_001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  function automatic longint reduce(longint value);
+    while (value >= HALF_SAMPLE) value -= FULL_SAMPLE;
+    while (value < -HALF_SAMPLE) value += FULL_SAMPLE;
+    return value;
+  endfunction
+
+  // Engine accumulation of the testbench
+  longint h_sum[NUM_ANTENNAS][3][2];
+  longint boundary_phase[int];
+  int frame;
+
+  task automatic wait_clocks(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic drive_label(int tap, int label_frame, longint phase);
+    label = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      label.lane[lane].valid = 1'b1;
+      label.lane[lane].tap   = TAP_WIDTH'(lane == 0 ? tap : 500 + lane);
+      label.lane[lane].frame = FRAME_WIDTH'(label_frame);
+    end
+    label_phase = 32'(phase);
+    @(negedge clk);
+    label = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      label.lane[lane].valid = 1'b1;
+      label.lane[lane].tap   = TAP_WIDTH'(600 + lane);
+    end
+  endtask
+
+  // One symbol through front, engine and record
+  // sign is the symbol polarity, estimator marks an accumulated frame.
+  task automatic run_frame(int sign, bit estimator, bit first, bit sts_block = 1'b0);
+    longint tau_reference, y[NUM_ANTENNAS][3][2], h[NUM_ANTENNAS][3][2];
+    real offset;
+    bit  accepted;
+
+    // Advance the signal by one symbol at the loaded rates
+    carrier_phase += real'(TAPS) * real'(true_carrier - loaded_carrier) / real'(FULL_SAMPLE);
+    pulse_position += real'(TAPS) * real'(loaded_clock - true_clock) / real'(FULL_SAMPLE);
+    tau = reduce(tau + TAPS * loaded_clock);
+    tau_reference = reduce(tau + P_REF * loaded_clock);
+
+    // Labels of the boundary and the reference tap
+    boundary_phase[frame] = tau;
+    drive_label(0, frame, tau);
+    wait_clocks(9);
+    drive_label(P_REF, frame, tau_reference);
+    wait_clocks(90);
+
+    // Engine frame start and policy
+    frame_start  = 1'b1;
+    engine_frame = FRAME_WIDTH'(frame);
+    engine_mode  = estimator ? ENGINE_ESTIMATE : ENGINE_IDLE;
+    engine_write = first;
+    @(negedge clk);
+    frame_start = 1'b0;
+    wait_clocks(20);
+
+    // Correlator output at the reference taps, then the record
+    offset = pulse_position - real'(tau_reference) / real'(FULL_SAMPLE);
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int d = 0; d < 3; d++) begin
+        real level = real'(sign) * AMPLITUDE * pulse(real'(d - 1) - offset) * (a == 0 ? 1.0 : 0.7);
+        real turn = carrier_phase + 0.1 * a;
+        y[a][d][1] = longint'($rtoi(level * $cos(TWO_PI * turn) + NOISE * gauss()));
+        y[a][d][0] = longint'($rtoi(level * $sin(TWO_PI * turn) + NOISE * gauss()));
+        for (int part = 0; part < 2; part++) begin
+          if (estimator) begin
+            h_sum[a][d][part] = first ? y[a][d][part] : h_sum[a][d][part] + y[a][d][part];
+          end
+          h[a][d][part] = h_sum[a][d][part];
+          record[a].y[d].i = CORR_WIDTH'(y[a][d][1]);
+          record[a].y[d].q = CORR_WIDTH'(y[a][d][0]);
+          record[a].h[d].i = EST_WIDTH'(h_sum[a][d][1]);
+          record[a].h[d].q = EST_WIDTH'(h_sum[a][d][0]);
+        end
+      end
+      record[a].valid = 1'b1;
+      record[a].frame = FRAME_WIDTH'(frame);
+    end
+
+    // Reference bookkeeping for the record
+    if (estimator) begin
+      longint phase16 = tau_reference >>> 16;
+      ref_sum   = first ? phase16 : ref_sum + phase16;
+      ref_count = first ? 1 : ref_count + 1;
+      for (int index = 0; index < DELIM_SYMBOLS - 1; index++)
+      ref_window[index] = ref_window[index+1];
+      ref_window[DELIM_SYMBOLS-1] = phase16;
+      ref_weights = h;
+    end
+    accepted = estimator && ref_state == REF_RUN && cfg.track_enable;
+    if (accepted) begin
+      ref_update(y, h, 1'b0, tau_reference >>> 16, divide(ref_sum, ref_count));
+    end
+    @(negedge clk);
+    record = '0;
+
+    // A in_sequence block a little later, when asked for
+    if (sts_block) begin
+      wait_clocks(30);
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        sts_record[a].valid = 1'b1;
+        for (int d = 0; d < 3; d++) begin
+          real level = 40.0 * AMPLITUDE * pulse(real'(d - 1) - offset) * (a == 0 ? 1.0 : 0.7);
+          real turn = carrier_phase + 0.1 * a;
+          y[a][d][1] = longint'($rtoi(level * $cos(TWO_PI * turn) + NOISE * gauss()));
+          y[a][d][0] = longint'($rtoi(level * $sin(TWO_PI * turn) + NOISE * gauss()));
+          sts_record[a].y[d].i = STS_EST_WIDTH'(y[a][d][1]);
+          sts_record[a].y[d].q = STS_EST_WIDTH'(y[a][d][0]);
+        end
+      end
+      if (ref_state == REF_SEQUENCE && cfg.track_enable) begin
+        ref_update(y, ref_weights, 1'b1, 0, 0);
+      end
+      @(negedge clk);
+      sts_record = '0;
+    end
+    wait_clocks(FRAME_CLOCKS - 122 - (sts_block ? 31 : 0));
+    frame++;
+  endtask
+
+  // Delimiter events
+  task automatic send_event(bit candidate, bit confirm, bit reject, int last_frame);
+    delim_event = '0;
+    delim_event.candidate = candidate;
+    delim_event.confirm = confirm;
+    delim_event.reject = reject;
+    delim_event.last_frame = FRAME_WIDTH'(last_frame);
+    ref_restart();
+    if (candidate && (ref_state == REF_RUN || ref_state == REF_HOLD)) begin
+      if (cfg.track_enable) begin
+        load_t load;
+        load.clock = now + 1;
+        load.carrier = 1'b1;
+        load.timing = 1'b1;
+        load.carrier_value = ref_carrier_integral;
+        load.clock_value = wrap32(ref_aid + ref_clock_integral);
+        expected.push_back(load);
+        holds++;
+      end
+      ref_state = REF_HOLD;
+    end else if (reject && ref_state == REF_HOLD) begin
+      ref_state = REF_RUN;
+    end else if (confirm) begin
+      ref_state = cfg.sts_pulses != 0 ? REF_SEQUENCE : REF_DATA;
+    end
+    @(negedge clk);
+    delim_event = '0;
+  endtask
+
+  task automatic acquire(longint carrier_value, longint clock_value);
+    load_t load;
+    ref_restart();
+    acq_load = 1'b1;
+    acq_carrier_rate = 32'(carrier_value);
+    acq_clock_rate = 32'(clock_value);
+    load.clock = now;
+    load.carrier = 1'b1;
+    load.timing = 1'b1;
+    load.carrier_value = carrier_value;
+    load.clock_value = clock_value;
+    expected.push_back(load);
+    ref_carrier_integral = carrier_value;
+    ref_clock_integral = 0;
+    ref_aid = clock_value;
+    ref_state = REF_RUN;
+    @(negedge clk);
+    acq_load = 1'b0;
+  endtask
+
+  // Expected correction from the phase sums
+  task automatic check_correction(int last_frame, longint boundary);
+    longint weighted, preamble, mean, value;
+    weighted = ref_sum;
+    for (int index = 0; index < DELIM_SYMBOLS; index++) begin
+      if (DELIM_NEGATIVE[index]) weighted -= 2 * ref_window[index];
+    end
+    preamble = ref_count - DELIM_SYMBOLS;
+    mean = (preamble < 1) ? 0 : divide(weighted, preamble);
+    value = (mean - (boundary >>> 16) + 512) >>> 10;
+    wait_clocks(CORRECTION_CLOCKS);
+    if (correction != 16'(value)) begin
+      fail($sformatf("correction %0d, expected %0d (frame %0d)", correction, value, last_frame));
+    end else begin
+      $display("[track_loop] correction %0d units after %0d preamble frames", correction, preamble);
+    end
+    if (result_clock_rate != 32'(ref_aid + ref_clock_integral)) begin
+      fail("clock rate result is not the clock integrator");
+    end
+  endtask
+
+  // Check the loaded rates against the true offset
+  task automatic check_lock(string stage, longint carrier_limit, longint clock_limit);
+    longint carrier_error = loaded_carrier - true_carrier;
+    longint clock_error = loaded_clock - true_clock;
+    $display(
+        "[track_loop] %s: carrier error %0d, clock error %0d (2^-32 per sample), pulse %0.3f sample",
+        stage, carrier_error, clock_error, pulse_position);
+    if (carrier_error > carrier_limit || carrier_error < -carrier_limit) begin
+      fail($sformatf("%s: carrier did not settle", stage));
+    end
+    if (clock_error > clock_limit || clock_error < -clock_limit) begin
+      fail($sformatf("%s: clock did not settle", stage));
+    end
+    if (pulse_position > 0.1 || pulse_position < -0.1) begin
+      fail($sformatf("%s: pulse drifted by %0.3f sample", stage, pulse_position));
+    end
+  endtask
+
+  // One reception up to the delimiter
+  task automatic receive(int preamble_frames, longint carrier_error, longint clock_error,
+                         bit in_sequence, bit reject_first);
+    int last;
+    frame = 0;
+    tau = 0;
+    carrier_phase = 0.0;
+    pulse_position = 0.0;
+    loaded_carrier = true_carrier + carrier_error;
+    loaded_clock = (((true_carrier + carrier_error) * longint'(cfg.clock_ratio)) >>> 16) + clock_error;
+    cfg.sts_pulses = in_sequence ? SYMBOL_COUNT_WIDTH'(256) : '0;
+
+    $display(
+        "[track_loop] reception: %0d frames, carrier error %0d, clock error %0d, in_sequence %0b",
+        preamble_frames, carrier_error, clock_error, in_sequence);
+    enable = 1'b1;
+    wait_clocks(20);
+    acquire(true_carrier + carrier_error,
+            (((true_carrier + carrier_error) * longint'(cfg.clock_ratio)) >>> 16) + clock_error);
+    run_frame(1, 1'b0, 1'b0);
+    run_frame(1, 1'b0, 1'b0);
+    for (int index = 0; index < preamble_frames; index++) begin
+      run_frame(1, 1'b1, index == 0);
+    end
+
+    // A false candidate first, then the delimiter
+    if (reject_first) begin
+      send_event(1'b1, 1'b0, 1'b0, frame - 1);
+      run_frame(1, 1'b0, 1'b0);
+      send_event(1'b0, 1'b0, 1'b1, frame - 2);
+      for (int index = 0; index < 4; index++) run_frame(1, 1'b1, 1'b0);
+    end
+    for (int index = 0; index < DELIM_SYMBOLS; index++) begin
+      run_frame(DELIM_NEGATIVE[index] ? -1 : 1, 1'b1, 1'b0);
+    end
+    last = frame - 1;
+    send_event(1'b1, 1'b0, 1'b0, last);
+    wait_clocks(2);
+    if (cfg.track_enable) check_lock("preamble", 3000, 16000);
+    run_frame(0, 1'b0, 1'b0);
+    send_event(1'b0, 1'b1, 1'b0, last);
+    check_correction(last, boundary_phase[last+1]);
+
+    // Guard and in_sequence or header
+    for (int index = 0; index < 6; index++) begin
+      run_frame(0, 1'b0, 1'b0, in_sequence && index >= 3);
+    end
+    if (cfg.track_enable && in_sequence) check_lock("sequence", 3000, 16000);
+    enable = 1'b0;
+    ref_state = REF_OFF;
+    ref_restart();
+    wait_clocks(10);
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.code_len = CODE_LEN_WIDTH'(CODE_LENGTH);
+    cfg.p_ref = TAP_WIDTH'(P_REF);
+    cfg.delim_shift = 5'(DELIM_SHIFT);
+    cfg.track_enable = 1'b1;
+    cfg.carrier_kp_shift = 5'd2;
+    cfg.carrier_ki_shift = 5'd5;
+    cfg.clock_kp_shift = 5'd2;
+    cfg.clock_ki_shift = 5'd5;
+    cfg.clock_ratio = 16'($rtoi(CLOCK_RATIO * 65536.0));
+    enable = 1'b0;
+    acq_load = 1'b0;
+    acq_carrier_rate = '0;
+    acq_clock_rate = '0;
+    label = '0;
+    label_phase = '0;
+    frame_start = 1'b0;
+    engine_frame = '0;
+    engine_mode = ENGINE_IDLE;
+    engine_write = 1'b0;
+    record = '0;
+    sts_record = '0;
+    delim_event = '0;
+    ref_state = REF_OFF;
+    now = 0;
+    true_carrier = longint'($rtoi(PPM * 1e-6 * real'(FULL_SAMPLE) / CLOCK_RATIO));
+    true_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+    process::self().srandom(7);
+
+    wait_clocks(5);
+    rst_n = 1'b1;
+    wait_clocks(5);
+
+    // Convergence from acquisition errors, without and with a in_sequence
+    receive(60, 4000, 900, 1'b0, 1'b0);
+    receive(60, -3000, -700, 1'b1, 1'b1);
+
+    // Reset gains and the other offset sign
+    cfg.carrier_kp_shift = 5'd4;
+    cfg.carrier_ki_shift = 5'd8;
+    cfg.clock_kp_shift = 5'd6;
+    cfg.clock_ki_shift = 5'd14;
+    true_carrier = -true_carrier;
+    true_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+    receive(40, 1500, 300, 1'b1, 1'b0);
+
+    // Loops off: only the acquisition loads
+    cfg.track_enable = 1'b0;
+    receive(20, 1500, 300, 1'b0, 1'b0);
+
+    wait_clocks(100);
+    if (expected.size() != 0) fail("loads still expected at the end");
+    $display("[track_loop] %0d loads checked, %0d carrier and %0d clock updates, %0d holds",
+             loads_seen, carrier_updates, clock_updates, holds);
+    if (errors != 0) begin
+      $display("TEST FAILED track_loop: %0d mismatches", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED track_loop");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CLOCKS) @(posedge clk);
+    $display("TEST FAILED track_loop: watchdog after %0d clocks", WATCHDOG_CLOCKS);
+    $fatal(1);
+  end
+
+endmodule

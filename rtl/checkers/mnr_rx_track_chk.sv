@@ -1,0 +1,117 @@
+// Tracking loop checker
+
+module mnr_rx_track_chk
+  import mnr_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    ctl_trk_enable,
+    input logic             [ 2:0] state_q,
+    input logic                    accept,
+    input logic             [ 5:0] count_q,
+    input logic                    commit,
+    input logic                    sequence_q,
+    input logic                    hold_load,
+    input logic                    carrier_load_q,
+    input logic                    clock_load_q,
+    input logic             [31:0] carrier_rate_q,
+    input logic             [31:0] clock_rate_q,
+    input logic             [31:0] carrier_integral_q,
+    input logic             [31:0] clock_integral_q,
+    input logic             [31:0] carrier_aid_q,
+    input logic                    divide_start,
+    input logic                    divide_busy,
+    input logic                    final_pending_q,
+    input logic                    final_running_q,
+    // Only the confirmation is watched.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_delim_event_t        delim_trk_event,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic signed      [15:0] track_fp_correction
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // The reset only disables the properties and drives no flop here.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  localparam logic [2:0] StateOff = 3'd0;
+  localparam logic [2:0] StateRun = 3'd1;
+  localparam logic [2:0] StateHold = 3'd2;
+  localparam logic [2:0] StateSequence = 3'd3;
+  localparam logic [2:0] StateData = 3'd4;
+  localparam int CorrectionClocks = 40;
+
+  // Name the legal states
+  a_state_known :
+  assert property (state_q inside {StateOff, StateRun, StateHold, StateSequence, StateData});
+
+  // Take one update at a time
+  a_accept_idle :
+  assert property (accept |-> count_q == '0 && !divide_busy);
+
+  a_divide_idle :
+  assert property (divide_start |-> !divide_busy);
+
+  // Commit only in the state that took the record
+  a_commit_state :
+  assert property (commit |-> state_q == (sequence_q ? StateSequence : StateRun));
+
+  a_no_commit_held :
+  assert property (state_q inside {StateOff, StateHold, StateData} |-> !commit);
+
+  // Keep the clock integrator during the sequence
+  a_sequence_clock_integral :
+  assert property (commit && sequence_q |=> carrier_load_q && clock_load_q && $stable(
+      clock_integral_q
+  ));
+
+  // Hold on the integrators
+  a_hold_integrators :
+  assert property (hold_load |=> carrier_load_q && clock_load_q && carrier_rate_q == $past(
+      carrier_integral_q
+  ) && clock_rate_q == $past(
+      carrier_aid_q + clock_integral_q
+  ));
+
+  a_hold_after_candidate :
+  assert property (hold_load |=> state_q == StateHold);
+
+  // Load only after a hold or a commit
+  a_load_cause :
+  assert property (carrier_load_q |-> $past(hold_load || commit));
+
+  // Stay quiet while the receiver is off
+  a_off_quiet :
+  assert property (!ctl_trk_enable |=> state_q == StateOff && count_q == '0);
+
+  // Finish the correction within its bound
+  int correction_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      correction_age <= 0;
+    end else if (delim_trk_event.confirm) begin
+      correction_age <= 1;
+    end else if (final_pending_q || final_running_q) begin
+      correction_age <= correction_age + 1;
+    end else begin
+      correction_age <= 0;
+    end
+  end
+
+  a_correction_in_time :
+  assert property (correction_age <= CorrectionClocks);
+
+  a_correction_range :
+  assert property (track_fp_correction >= -16'sd20480 && track_fp_correction <= 16'sd20480);
+
+endmodule
+
+bind mnr_rx_track mnr_rx_track_chk u_mnr_rx_track_chk (
+    .*,
+    .state_q(state_q)
+);

@@ -1,0 +1,457 @@
+// Carrier and clock tracking loops
+
+module mnr_rx_track
+  import mnr_pkg::*;
+#(
+    localparam int RATE_WIDTH = 32,
+    localparam int VALUE_WIDTH = 16,
+    localparam int REF_TAPS = 3,
+    localparam int CORRECTION_WIDTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Each unit reads only its own fields of the configuration.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic ctl_trk_enable,
+
+    input logic                  acq_trk_rate_load,
+    input logic [RATE_WIDTH-1:0] acq_trk_carrier_rate,
+    input logic [RATE_WIDTH-1:0] acq_trk_clock_rate,
+
+    input mnr_label_bundle_t        front_trk_label_p0,
+    input logic              [31:0] front_trk_phase_p0,
+
+    input logic                               eng_trk_frame_start,
+    input logic             [FRAME_WIDTH-1:0] eng_trk_frame,
+    input mnr_engine_mode_t                   ctl_trk_eng_mode,
+    input logic                               ctl_trk_eng_write,
+
+    // The frame and valid bits of antenna 1 repeat those of antenna 0.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_ref_taps_t [NUM_ANTENNAS-1:0] eng_trk_ref_taps,
+    input mnr_sts_ref_t  [NUM_ANTENNAS-1:0] sts_trk_ref,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // RMARKER is not needed here.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_delim_event_t delim_trk_event,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic                  trk_front_carrier_load,
+    output logic [RATE_WIDTH-1:0] trk_front_carrier_rate,
+    output logic                  trk_front_clock_load,
+    output logic [RATE_WIDTH-1:0] trk_front_clock_rate,
+
+    output logic signed [CORRECTION_WIDTH-1:0] track_fp_correction,
+    output logic        [      RATE_WIDTH-1:0] trk_result_clock_rate
+);
+
+  localparam int PHASE_WIDTH = 16;
+  localparam int SUM_WIDTH = 30;
+  localparam int ANGLE_WIDTH = 16;
+  localparam int RECIP_WIDTH = 17;
+  localparam int PRODUCT_WIDTH = VALUE_WIDTH + RECIP_WIDTH + 1;
+  localparam int RECIP_SHIFT = 8;
+  localparam int WIDE_WIDTH = 32;
+  localparam int COUNT_WIDTH = 6;
+
+  // Clocks after the record at which each step runs
+  localparam logic [COUNT_WIDTH-1:0] ERROR_COUNT = COUNT_WIDTH'(40);
+  localparam logic [COUNT_WIDTH-1:0] SCALE_COUNT = COUNT_WIDTH'(42);
+  localparam logic [COUNT_WIDTH-1:0] FILTER_COUNT = COUNT_WIDTH'(44);
+  localparam logic [COUNT_WIDTH-1:0] AID_COUNT = COUNT_WIDTH'(45);
+  localparam logic [COUNT_WIDTH-1:0] SUM_COUNT = COUNT_WIDTH'(46);
+  localparam logic [COUNT_WIDTH-1:0] RATE_COUNT = COUNT_WIDTH'(47);
+  localparam logic [COUNT_WIDTH-1:0] COMMIT_COUNT = COUNT_WIDTH'(63);
+
+  // Delay slope of the timing angle, 129/16 samples per turn
+  localparam int SLOPE = 129;
+  localparam int SLOPE_SHIFT = 4;
+
+  // Correction in time units (2^-6 sample) from a phase in 2^-16 sample
+  localparam int CORRECTION_SHIFT = 10;
+  localparam int CORRECTION_HALF = 2 ** (CORRECTION_SHIFT - 1);
+
+  localparam logic signed [VALUE_WIDTH-1:0] VALUE_MAX = {1'b0, {(VALUE_WIDTH - 1) {1'b1}}};
+  localparam logic signed [VALUE_WIDTH-1:0] VALUE_MIN = {1'b1, {(VALUE_WIDTH - 1) {1'b0}}};
+
+  typedef enum logic [2:0] {
+    TRACK_OFF = 3'd0,
+    TRACK_RUN = 3'd1,
+    TRACK_HOLD = 3'd2,
+    TRACK_SEQUENCE = 3'd3,
+    TRACK_DATA = 3'd4
+  } track_state_t;
+
+  typedef logic signed [VALUE_WIDTH-1:0] value_t;
+  typedef logic signed [PHASE_WIDTH-1:0] phase_t;
+  typedef logic signed [WIDE_WIDTH-1:0] wide_t;
+  typedef logic signed [EST_WIDTH-1:0] raw_t;
+  typedef raw_t [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0] taps_t;
+
+  function automatic value_t saturate(input wide_t value);
+    if (value > wide_t'(VALUE_MAX)) return VALUE_MAX;
+    if (value < wide_t'(VALUE_MIN)) return VALUE_MIN;
+    return VALUE_WIDTH'(value);
+  endfunction
+
+  // Reciprocal of the symbol length
+  logic [CODE_LEN_WIDTH-1:0] length;
+  logic [RECIP_WIDTH-1:0] recip;
+
+  assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
+      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+
+  mnr_rx_acq_recip u_recip (
+      .cfg_recip_code_len(length),
+      .recip_acq_value   (recip)
+  );
+
+  // Phase history and sums
+  logic phase_estimate;
+  phase_t phase_reference;
+  logic signed [SUM_WIDTH-1:0] phase_sum;
+  logic [SYMBOL_COUNT_WIDTH-1:0] phase_count;
+  logic signed [SUM_WIDTH-1:0] phase_weighted_sum;
+  phase_t phase_boundary;
+
+  mnr_rx_track_phase u_phase (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_phase_p_ref         (cfg.p_ref),
+      .front_trk_label_p0      (front_trk_label_p0),
+      .front_trk_phase_p0      (front_trk_phase_p0),
+      .eng_trk_frame_start     (eng_trk_frame_start),
+      .eng_trk_frame           (eng_trk_frame),
+      .ctl_trk_eng_mode        (ctl_trk_eng_mode),
+      .ctl_trk_eng_write       (ctl_trk_eng_write),
+      .eng_trk_record_valid    (eng_trk_ref_taps[0].valid),
+      .eng_trk_record_frame    (eng_trk_ref_taps[0].frame),
+      .trk_phase_boundary_frame(delim_trk_event.last_frame + 1'b1),
+      .phase_trk_estimate      (phase_estimate),
+      .phase_trk_reference     (phase_reference),
+      .phase_trk_sum_q         (phase_sum),
+      .phase_trk_count_q       (phase_count),
+      .phase_trk_weighted_sum_q(phase_weighted_sum),
+      .phase_trk_boundary      (phase_boundary)
+  );
+
+  // Loop state
+  track_state_t state_q;
+  logic restart;
+  logic hold_load;
+
+  assign restart = !ctl_trk_enable || acq_trk_rate_load || delim_trk_event.candidate ||
+      delim_trk_event.reject || delim_trk_event.confirm;
+  assign hold_load = ctl_trk_enable && !acq_trk_rate_load && delim_trk_event.candidate &&
+      (state_q == TRACK_RUN || state_q == TRACK_HOLD) && cfg.track_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= TRACK_OFF;
+    end else if (!ctl_trk_enable) begin
+      state_q <= TRACK_OFF;
+    end else if (acq_trk_rate_load) begin
+      state_q <= TRACK_RUN;
+    end else if (delim_trk_event.candidate) begin
+      if (state_q == TRACK_RUN || state_q == TRACK_HOLD) begin
+        state_q <= TRACK_HOLD;
+      end
+    end else if (delim_trk_event.reject) begin
+      if (state_q == TRACK_HOLD) begin
+        state_q <= TRACK_RUN;
+      end
+    end else if (delim_trk_event.confirm) begin
+      state_q <= cfg.sts_pulses != '0 ? TRACK_SEQUENCE : TRACK_DATA;
+    end
+  end
+
+  // Accept a record
+  logic final_pending_q;
+  logic divide_busy;
+  logic [COUNT_WIDTH-1:0] count_q;
+  logic accept_preamble, accept_sequence, accept;
+
+  assign accept_preamble = phase_estimate && state_q == TRACK_RUN;
+  assign accept_sequence = sts_trk_ref[0].valid && state_q == TRACK_SEQUENCE;
+  assign accept = (accept_preamble || accept_sequence) && cfg.track_enable && !restart &&
+      count_q == '0 && !divide_busy && !final_pending_q;
+
+  // Select the detector inputs
+  taps_t estimate_now, estimate_q, detect_y, detect_h;
+
+  always_comb begin
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int tap = 0; tap < REF_TAPS; tap++) begin
+        estimate_now[antenna][tap][1] = eng_trk_ref_taps[antenna].h[tap].i;
+        estimate_now[antenna][tap][0] = eng_trk_ref_taps[antenna].h[tap].q;
+        if (accept_sequence) begin
+          detect_y[antenna][tap][1] = EST_WIDTH'(sts_trk_ref[antenna].y[tap].i);
+          detect_y[antenna][tap][0] = EST_WIDTH'(sts_trk_ref[antenna].y[tap].q);
+        end else begin
+          detect_y[antenna][tap][1] = EST_WIDTH'(eng_trk_ref_taps[antenna].y[tap].i);
+          detect_y[antenna][tap][0] = EST_WIDTH'(eng_trk_ref_taps[antenna].y[tap].q);
+        end
+      end
+    end
+    detect_h = accept_sequence ? estimate_q : estimate_now;
+  end
+
+  // Keep the estimate of the last estimator record for the sequence
+  always_ff @(posedge clk) begin
+    if (phase_estimate) begin
+      estimate_q <= estimate_now;
+    end
+  end
+
+  // Detectors
+  logic detect_carrier_valid, detect_timing_valid;
+  logic [ANGLE_WIDTH-1:0] detect_angle;
+
+  mnr_rx_track_detect u_detect (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .trk_detect_abort        (restart),
+      .trk_detect_start        (accept),
+      .trk_detect_y            (detect_y),
+      .trk_detect_h            (detect_h),
+      .detect_trk_carrier_valid(detect_carrier_valid),
+      .detect_trk_timing_valid (detect_timing_valid),
+      .detect_trk_angle        (detect_angle)
+  );
+
+  // Step count of the update in flight
+  logic sequence_q;
+  logic commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      sequence_q <= 1'b0;
+    end else if (restart) begin
+      count_q <= '0;
+      sequence_q <= 1'b0;
+    end else if (accept) begin
+      count_q <= COUNT_WIDTH'(1);
+      sequence_q <= accept_sequence;
+    end else if (count_q == COMMIT_COUNT) begin
+      count_q <= '0;
+    end else if (count_q != '0) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  assign commit = count_q == COMMIT_COUNT && !restart;
+
+  // Divider for the template phase and the correction
+  logic divide_start;
+  logic signed [SUM_WIDTH-1:0] divide_dividend;
+  logic [SYMBOL_COUNT_WIDTH-1:0] divide_divisor;
+  logic divide_done;
+  logic signed [SUM_WIDTH-1:0] divide_quotient;
+  logic final_start;
+
+  assign final_start = final_pending_q && !divide_busy && phase_count > SYMBOL_COUNT_WIDTH'(DELIM_SYMBOLS);
+  assign divide_start = final_start || (count_q == COUNT_WIDTH'(1) && !sequence_q && !restart);
+  assign divide_dividend = final_start ? phase_weighted_sum : phase_sum;
+  assign divide_divisor = final_start ? phase_count - SYMBOL_COUNT_WIDTH'(DELIM_SYMBOLS) : phase_count;
+
+  mnr_rx_track_divide #(
+      .DIVIDEND_WIDTH(SUM_WIDTH),
+      .DIVISOR_WIDTH (SYMBOL_COUNT_WIDTH)
+  ) u_divide (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .trk_divide_abort   (!ctl_trk_enable),
+      .trk_divide_start   (divide_start),
+      .trk_divide_dividend(divide_dividend),
+      .trk_divide_divisor (divide_divisor),
+      .divide_trk_busy    (divide_busy),
+      .divide_trk_done    (divide_done),
+      .divide_trk_quotient(divide_quotient)
+  );
+
+  // Collect the detector and divider results
+  phase_t reference_q;
+  wide_t  template_q;
+  value_t carrier_angle_q, timing_angle_q;
+  logic final_running_q;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      reference_q <= phase_reference;
+    end
+    if (detect_carrier_valid) begin
+      carrier_angle_q <= value_t'(detect_angle);
+    end
+    if (detect_timing_valid) begin
+      timing_angle_q <= value_t'(detect_angle);
+    end
+    if (divide_done && !final_running_q) begin
+      template_q <= WIDE_WIDTH'(divide_quotient);
+    end
+  end
+
+  // Clock error, then the rate steps
+  wide_t timing_delay_q, timing_difference_q;
+  value_t timing_error_q;
+  logic signed [PRODUCT_WIDTH-1:0] carrier_product_q, timing_product_q;
+  wide_t carrier_step_q, timing_step_q;
+
+  always_ff @(posedge clk) begin
+    if (count_q == ERROR_COUNT) begin
+      timing_delay_q <= (wide_t'(timing_angle_q) * SLOPE) >>> SLOPE_SHIFT;
+      timing_difference_q <= template_q - wide_t'(reference_q);
+      carrier_product_q <= carrier_angle_q * $signed({1'b0, recip});
+    end
+    if (count_q == ERROR_COUNT + 1'b1) begin
+      timing_error_q <= saturate(timing_difference_q - timing_delay_q);
+      carrier_step_q <= WIDE_WIDTH'(carrier_product_q >>> RECIP_SHIFT);
+    end
+    if (count_q == SCALE_COUNT) begin
+      timing_product_q <= timing_error_q * $signed({1'b0, recip});
+    end
+    if (count_q == SCALE_COUNT + 1'b1) begin
+      timing_step_q <= WIDE_WIDTH'(timing_product_q >>> RECIP_SHIFT);
+    end
+  end
+
+  // Loop filters
+  logic [RATE_WIDTH-1:0] carrier_integral_q, clock_integral_q;
+  logic [RATE_WIDTH-1:0] carrier_integral_next_q, clock_integral_next_q;
+  logic [RATE_WIDTH-1:0] carrier_proportional_q, clock_proportional_q;
+
+  always_ff @(posedge clk) begin
+    if (count_q == FILTER_COUNT) begin
+      carrier_integral_next_q <= carrier_integral_q +
+          RATE_WIDTH'(carrier_step_q >>> cfg.carrier_ki_shift);
+      clock_integral_next_q <= clock_integral_q + RATE_WIDTH'(timing_step_q >>> cfg.clock_ki_shift);
+      carrier_proportional_q <= RATE_WIDTH'(carrier_step_q >>> cfg.carrier_kp_shift);
+      clock_proportional_q <= RATE_WIDTH'(timing_step_q >>> cfg.clock_kp_shift);
+    end
+  end
+
+  // Clock rate implied by the carrier integrator, multiplied in two halves
+  localparam int HALF_WIDTH = RATE_WIDTH / 2;
+  localparam int RATIO_WIDTH = 16;
+
+  logic signed [HALF_WIDTH+RATIO_WIDTH-1:0] aid_high_q;
+  logic [HALF_WIDTH+RATIO_WIDTH-1:0] aid_low_q;
+
+  always_ff @(posedge clk) begin
+    if (count_q == AID_COUNT) begin
+      aid_high_q <= $signed(
+          carrier_integral_next_q[RATE_WIDTH-1:HALF_WIDTH]
+      ) * $signed(
+          {1'b0, cfg.clock_ratio}
+      );
+      aid_low_q <= carrier_integral_next_q[HALF_WIDTH-1:0] * cfg.clock_ratio;
+    end
+  end
+
+  // The low product adds below the kept bits except for its carry into them.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [HALF_WIDTH+RATIO_WIDTH-1:0] aid_low_shifted;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign aid_low_shifted = aid_low_q >> RATIO_WIDTH;
+
+  // Sum the new rates ahead of the load
+  logic [RATE_WIDTH-1:0] aid_next_q, clock_partial_q;
+  logic [RATE_WIDTH-1:0] carrier_rate_next_q, clock_rate_next_q;
+
+  always_ff @(posedge clk) begin
+    if (count_q == SUM_COUNT) begin
+      aid_next_q <= RATE_WIDTH'(aid_high_q) + RATE_WIDTH'(aid_low_shifted);
+      clock_partial_q <= sequence_q ? clock_integral_q :
+          clock_integral_next_q + clock_proportional_q;
+      carrier_rate_next_q <= carrier_integral_next_q + carrier_proportional_q;
+    end
+    if (count_q == RATE_COUNT) begin
+      clock_rate_next_q <= aid_next_q + clock_partial_q;
+    end
+  end
+
+  // Integrators and the loads to the front
+  logic carrier_load_q, clock_load_q;
+  logic [RATE_WIDTH-1:0] carrier_rate_q, clock_rate_q;
+  logic [RATE_WIDTH-1:0] carrier_aid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_integral_q <= '0;
+      clock_integral_q <= '0;
+      carrier_load_q <= 1'b0;
+      clock_load_q <= 1'b0;
+      carrier_rate_q <= '0;
+      clock_rate_q <= '0;
+      carrier_aid_q <= '0;
+    end else begin
+      carrier_load_q <= 1'b0;
+      clock_load_q   <= 1'b0;
+      if (acq_trk_rate_load) begin
+        carrier_integral_q <= acq_trk_carrier_rate;
+        clock_integral_q   <= '0;
+        carrier_aid_q      <= acq_trk_clock_rate;
+      end else if (hold_load) begin
+        carrier_load_q <= 1'b1;
+        clock_load_q   <= 1'b1;
+        carrier_rate_q <= carrier_integral_q;
+        clock_rate_q   <= carrier_aid_q + clock_integral_q;
+      end else if (commit) begin
+        carrier_integral_q <= carrier_integral_next_q;
+        carrier_aid_q <= aid_next_q;
+        carrier_load_q <= 1'b1;
+        clock_load_q <= 1'b1;
+        carrier_rate_q <= carrier_rate_next_q;
+        clock_rate_q <= clock_rate_next_q;
+        if (!sequence_q) begin
+          clock_integral_q <= clock_integral_next_q;
+        end
+      end
+    end
+  end
+
+  assign trk_front_carrier_load = acq_trk_rate_load || carrier_load_q;
+  assign trk_front_carrier_rate = acq_trk_rate_load ? acq_trk_carrier_rate : carrier_rate_q;
+  assign trk_front_clock_load   = acq_trk_rate_load || clock_load_q;
+  assign trk_front_clock_rate   = acq_trk_rate_load ? acq_trk_clock_rate : clock_rate_q;
+
+  // Timing correction at the confirmation
+  phase_t boundary_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_pending_q <= 1'b0;
+      final_running_q <= 1'b0;
+      boundary_q <= '0;
+      track_fp_correction <= '0;
+      trk_result_clock_rate <= '0;
+    end else if (!ctl_trk_enable) begin
+      final_pending_q <= 1'b0;
+      final_running_q <= 1'b0;
+    end else if (delim_trk_event.confirm) begin
+      final_pending_q <= 1'b1;
+      final_running_q <= 1'b0;
+      boundary_q <= phase_boundary;
+      trk_result_clock_rate <= carrier_aid_q + clock_integral_q;
+    end else if (final_pending_q) begin
+      if (final_start) begin
+        final_pending_q <= 1'b0;
+        final_running_q <= 1'b1;
+      end else if (!divide_busy) begin
+        final_pending_q <= 1'b0;
+        track_fp_correction <= '0;
+      end
+    end else if (final_running_q && divide_done) begin
+      final_running_q <= 1'b0;
+      track_fp_correction <= CORRECTION_WIDTH'((wide_t'(divide_quotient) - wide_t'(boundary_q) +
+          CORRECTION_HALF) >>> CORRECTION_SHIFT);
+    end
+  end
+
+endmodule

@@ -10,7 +10,9 @@ module mnr_rx_fp_chk
     input logic in_place,
     input logic in_search,
     input logic in_edge,
+    input logic in_capture,
     input logic in_fit,
+    input logic in_stamp,
     input logic ctl_fp_start,
     input logic ctl_fp_abort,
     input logic fp_eng_read_start,
@@ -26,7 +28,11 @@ module mnr_rx_fp_chk
     input logic pass_end,
     input logic found_q,
     input logic fp_hdr_weight_load,
+    input logic fit_start,
     input logic fit_done,
+    input logic stamp_done,
+    input logic [TAP_WIDTH-1:0] fp_tap,
+    input logic [UNIT_FRACTION_WIDTH-1:0] fp_fraction,
     input logic fp_ctl_busy,
     input logic fp_ctl_done
 );
@@ -40,15 +46,18 @@ module mnr_rx_fp_chk
   // verilator lint_on SYNCASYNCNET
 
   localparam int PLACE_LIMIT = 10;
+  localparam int FIT_LIMIT = 2300;
 
   logic [TAP_WIDTH-1:0] next_tap_q;
   int place_clocks_q;
+  int fit_clocks_q;
 
   // Expected tap of the next accepted word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_tap_q <= '0;
       place_clocks_q <= 0;
+      fit_clocks_q <= 0;
     end else begin
       if (fp_eng_read_start || ctl_fp_abort) begin
         next_tap_q <= '0;
@@ -56,6 +65,7 @@ module mnr_rx_fp_chk
         next_tap_q <= next_tap_q + 1'b1;
       end
       place_clocks_q <= in_place ? place_clocks_q + 1 : 0;
+      fit_clocks_q   <= in_fit ? fit_clocks_q + 1 : 0;
     end
   end
 
@@ -96,8 +106,24 @@ module mnr_rx_fp_chk
   a_weights_after_peak_pass :
   assert property (fp_hdr_weight_load |-> in_place && $past(in_peak));
 
-  a_done_after_fit :
-  assert property (fp_ctl_done |-> $past(fit_done && in_fit) && !fp_ctl_busy);
+  a_fit_after_capture :
+  assert property (fit_start |-> in_fit && $past(in_capture));
+
+  a_fit_bounded :
+  assert property (fit_clocks_q <= FIT_LIMIT);
+
+  a_fit_done_only_in_fit :
+  assert property (fit_done |-> in_fit);
+
+  a_first_path_in_range :
+  assert property (in_stamp |-> (fp_tap < taps_q) && (fp_fraction[2:0] == '0) && ($signed(
+      fp_fraction
+  ) <= $signed(
+      UNIT_FRACTION_WIDTH'(24)
+  )));
+
+  a_done_after_stamp :
+  assert property (fp_ctl_done |-> $past(stamp_done && in_stamp) && !fp_ctl_busy);
 
   a_done_one_clock :
   assert property (fp_ctl_done |=> !fp_ctl_done);
@@ -113,9 +139,11 @@ bind mnr_rx_fp mnr_rx_fp_chk u_mnr_rx_fp_chk (
     .in_idle           (state_q == FP_IDLE),
     .in_peak           (state_q == FP_PEAK),
     .in_place          (state_q == FP_PLACE),
-    .in_search         (state_q == FP_NOISE || state_q == FP_EDGE),
+    .in_search         (state_q == FP_NOISE || state_q == FP_EDGE || state_q == FP_CAPTURE),
     .in_edge           (state_q == FP_EDGE),
+    .in_capture        (state_q == FP_CAPTURE),
     .in_fit            (state_q == FP_FIT),
+    .in_stamp          (state_q == FP_STAMP),
     .ctl_fp_start      (ctl_fp_start),
     .ctl_fp_abort      (ctl_fp_abort),
     .fp_eng_read_start (fp_eng_read_start),
@@ -131,7 +159,11 @@ bind mnr_rx_fp mnr_rx_fp_chk u_mnr_rx_fp_chk (
     .pass_end          (pass_end),
     .found_q           (found_q),
     .fp_hdr_weight_load(fp_hdr_weight_load),
+    .fit_start         (fit_start_q),
     .fit_done          (fit_done),
+    .stamp_done        (stamp_done),
+    .fp_tap            (fp_tap_q),
+    .fp_fraction       (fp_fraction_q),
     .fp_ctl_busy       (fp_ctl_busy),
     .fp_ctl_done       (fp_ctl_result.done)
 );

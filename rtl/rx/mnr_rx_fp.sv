@@ -4,6 +4,7 @@ module mnr_rx_fp
   import mnr_pkg::*;
   import mnr_rx_engine_pkg::*;
   import mnr_rx_header_pkg::*;
+  import mnr_rx_fp_fit_table_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,9 +14,10 @@ module mnr_rx_fp
     input mnr_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic                  ctl_fp_start,
-    input logic                  ctl_fp_abort,
-    input logic [TIME_WIDTH-1:0] ctl_fp_rmarker,
+    input logic                         ctl_fp_start,
+    input logic                         ctl_fp_abort,
+    input logic        [TIME_WIDTH-1:0] ctl_fp_rmarker,
+    input logic signed [          15:0] track_fp_correction,
 
     // Engine read ports of both antennas, one ready for both
     output logic                                           fp_eng_read_start,
@@ -44,15 +46,21 @@ module mnr_rx_fp
   localparam int PARTIAL_WIDTH = HALF_WIDTH + 8;
   localparam int PLACE_WIDTH = TAP_WIDTH + 2;
   localparam int COUNT_WIDTH = 8;
+  localparam int POINT_WIDTH = $clog2(FIT_POINTS);
+  localparam int SLOT_WIDTH = $clog2(FIT_WINDOW_TAPS);
+  localparam int GRID_SHIFT = $clog2(FIT_FRACTIONS);
+  localparam int GRID_STEP = (1 << UNIT_FRACTION_WIDTH) / FIT_FRACTIONS;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FP_IDLE,
     FP_PEAK,
     FP_PLACE,
     FP_NOISE,
     FP_LEVEL,
     FP_EDGE,
-    FP_FIT
+    FP_CAPTURE,
+    FP_FIT,
+    FP_STAMP
   } fp_state_t;
 
   typedef enum logic [1:0] {
@@ -70,13 +78,13 @@ module mnr_rx_fp
     logic [TAP_WIDTH-1:0] key;
     logic in_window;
     logic is_peak;
+    logic in_capture;
+    logic [SLOT_WIDTH-1:0] slot;
   } tap_record_t;
 
   typedef struct packed {
     logic last;
     logic [TAP_WIDTH-1:0] tap;
-    logic [POWER_WIDTH-1:0] power;
-    mnr_iq27_t [NUM_ANTENNAS-1:0] h;
     logic [TAP_WIDTH-1:0] key;
     logic in_window;
     logic is_peak;
@@ -108,6 +116,7 @@ module mnr_rx_fp
 
   logic signed [PLACE_WIDTH-1:0] noise_distance_p5;
   logic signed [PLACE_WIDTH-1:0] window_distance_p5;
+  logic signed [PLACE_WIDTH-1:0] capture_distance_p5;
   tap_record_t record_p5;
   logic valid_p6;
   tap_record_t record_p6;
@@ -133,28 +142,37 @@ module mnr_rx_fp
   logic [LEVEL_WIDTH-1:0] peak_level_q;
 
   logic found_q;
-  logic need_next_q;
   logic [TAP_WIDTH-1:0] best_key_q;
   logic [TAP_WIDTH-1:0] best_tap_q;
-  logic [POWER_WIDTH-1:0] best_power_q;
-  logic [POWER_WIDTH-1:0] best_prev_q;
-  logic [POWER_WIDTH-1:0] best_next_q;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] best_h_q;
-  logic [POWER_WIDTH-1:0] prev_power_q;
-  logic [POWER_WIDTH-1:0] first_power_q;
   logic candidate_p7;
+
+  logic [TAP_WIDTH-1:0] capture_start_q;
+  mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h_q;
+  logic [POWER_WIDTH-1:0] window_power_q[FIT_WINDOW_TAPS];
 
   logic fit_start_q;
   logic fit_done;
-  logic [UNIT_FRACTION_WIDTH-1:0] fit_fraction;
-  logic [$bits(fp_ctl_result.angle)-1:0] fit_angle;
-  logic [TIME_WIDTH-1:0] fit_timestamp;
-  logic [POWER_WIDTH-1:0] fit_prev;
-  logic [POWER_WIDTH-1:0] fit_next;
+  logic [POINT_WIDTH-1:0] fit_point;
+  // The path count is kept for the checker and for debug
+  // verilator lint_off UNUSEDSIGNAL
+  logic fit_two_paths;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [POWER_WIDTH-1:0] fit_residual;
+  logic [POINT_WIDTH:0] grid_offset;
+  logic [SLOT_WIDTH-1:0] fp_slot;
+  logic signed [PLACE_WIDTH-1:0] fp_place;
+  logic stamp_start_q;
+  logic [TAP_WIDTH-1:0] fp_tap_q;
+  logic [UNIT_FRACTION_WIDTH-1:0] fp_fraction_q;
+  logic [POWER_WIDTH-1:0] fp_power_q;
+  logic [POWER_WIDTH-1:0] fit_residual_q;
+  mnr_iq27_t [NUM_ANTENNAS-1:0] fp_h_q;
+  logic stamp_done;
+  logic [$bits(fp_ctl_result.angle)-1:0] stamp_angle;
+  logic [TIME_WIDTH-1:0] stamp_timestamp;
 
   // Derive the estimate length
-  assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
-      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+  assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ? CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
 
   assign start = ctl_fp_start && (state_q == FP_IDLE);
   assign flush = ctl_fp_abort || start;
@@ -221,6 +239,10 @@ module mnr_rx_fp
     if (window_distance_p5 < 0) begin
       window_distance_p5 = window_distance_p5 + PLACE_WIDTH'(taps_q);
     end
+    capture_distance_p5 = PLACE_WIDTH'(power_tap_p5) - PLACE_WIDTH'(capture_start_q);
+    if (capture_distance_p5 < 0) begin
+      capture_distance_p5 = capture_distance_p5 + PLACE_WIDTH'(taps_q);
+    end
     record_p5.last = power_last_p5;
     record_p5.tap = power_tap_p5;
     record_p5.power = power_p5;
@@ -229,6 +251,8 @@ module mnr_rx_fp
     record_p5.key = window_distance_p5[TAP_WIDTH-1:0];
     record_p5.in_window = window_distance_p5 < PLACE_WIDTH'(window_taps_q);
     record_p5.is_peak = (power_tap_p5 == peak_tap_q);
+    record_p5.in_capture = capture_distance_p5 < PLACE_WIDTH'(FIT_WINDOW_TAPS);
+    record_p5.slot = capture_distance_p5[SLOT_WIDTH-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,8 +279,6 @@ module mnr_rx_fp
     if (valid_p6) begin
       record_p7.last <= record_p6.last;
       record_p7.tap <= record_p6.tap;
-      record_p7.power <= record_p6.power;
-      record_p7.h <= record_p6.h;
       record_p7.key <= record_p6.key;
       record_p7.in_window <= record_p6.in_window;
       record_p7.is_peak <= record_p6.is_peak;
@@ -272,8 +294,7 @@ module mnr_rx_fp
     if (!rst_n) begin
       peak_q <= '0;
       peak_tap_q <= '0;
-    end else if (valid_p6 && (state_q == FP_PEAK)
-                 && ((record_p6.tap == '0) || (record_p6.power > peak_q))) begin
+    end else if (valid_p6 && (state_q == FP_PEAK) && ((record_p6.tap == '0) || (record_p6.power > peak_q))) begin
       peak_q <= record_p6.power;
       peak_tap_q <= record_p6.tap;
     end
@@ -290,7 +311,7 @@ module mnr_rx_fp
     end
   end
 
-  // Track the earliest candidate and its neighbours
+  // Track the earliest candidate
   // The peak tap is always a candidate and is the last tap of the window, so
   // any tap above both levels inside the window wins over it.
   assign candidate_p7 = (record_p7.in_window && above_p7) || record_p7.is_peak;
@@ -298,35 +319,37 @@ module mnr_rx_fp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found_q <= 1'b0;
-      need_next_q <= 1'b0;
     end else if (flush || (state_q == FP_LEVEL)) begin
       found_q <= 1'b0;
-      need_next_q <= 1'b0;
-    end else if (valid_p7 && (state_q == FP_EDGE)) begin
-      if (candidate_p7 && (!found_q || (record_p7.key < best_key_q))) begin
-        found_q <= 1'b1;
-        need_next_q <= 1'b1;
+    end else if (valid_p7 && (state_q == FP_EDGE) && candidate_p7) begin
+      found_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p7 && (state_q == FP_EDGE) && candidate_p7 && (!found_q || (record_p7.key < best_key_q))) begin
+      best_key_q <= record_p7.key;
+      best_tap_q <= record_p7.tap;
+    end
+  end
+
+  // Capture the fit window around the leading edge
+  // The start is placed in the first clock of the capture pass, because the
+  // last tap of the edge pass can still move the edge in the clock of pass_end.
+  always_ff @(posedge clk) begin
+    if ((state_q == FP_CAPTURE) && launch_q) begin
+      if (best_tap_q < TAP_WIDTH'(FIT_WINDOW_LEAD)) begin
+        capture_start_q <= best_tap_q + taps_q - TAP_WIDTH'(FIT_WINDOW_LEAD);
       end else begin
-        need_next_q <= 1'b0;
+        capture_start_q <= best_tap_q - TAP_WIDTH'(FIT_WINDOW_LEAD);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p7 && (state_q == FP_EDGE)) begin
-      prev_power_q <= record_p7.power;
-      if (record_p7.tap == '0) begin
-        first_power_q <= record_p7.power;
-      end
-      if (candidate_p7 && (!found_q || (record_p7.key < best_key_q))) begin
-        best_key_q <= record_p7.key;
-        best_tap_q <= record_p7.tap;
-        best_power_q <= record_p7.power;
-        best_prev_q <= prev_power_q;
-        best_h_q <= record_p7.h;
-      end else if (need_next_q) begin
-        best_next_q <= record_p7.power;
-      end
+    if (valid_p6 && (state_q == FP_CAPTURE) && record_p6.in_capture) begin
+      window_h_q[record_p6.slot] <= record_p6.h;
+      window_power_q[record_p6.slot] <= record_p6.power;
     end
   end
 
@@ -337,6 +360,7 @@ module mnr_rx_fp
       launch_q <= 1'b0;
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
+      stamp_start_q <= 1'b0;
       fp_hdr_weight_load <= 1'b0;
       level_step_q <= LEVEL_FLOOR;
     end else if (ctl_fp_abort) begin
@@ -344,11 +368,13 @@ module mnr_rx_fp
       launch_q <= 1'b0;
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
+      stamp_start_q <= 1'b0;
       fp_hdr_weight_load <= 1'b0;
       level_step_q <= LEVEL_FLOOR;
     end else begin
       launch_q <= 1'b0;
       fit_start_q <= 1'b0;
+      stamp_start_q <= 1'b0;
       fp_hdr_weight_load <= 1'b0;
       if (accept_p0 && last_p0) begin
         receiving_q <= 1'b0;
@@ -392,12 +418,25 @@ module mnr_rx_fp
         end
         FP_EDGE: begin
           if (pass_end) begin
+            state_q <= FP_CAPTURE;
+            launch_q <= 1'b1;
+            receiving_q <= 1'b1;
+          end
+        end
+        FP_CAPTURE: begin
+          if (pass_end) begin
             state_q <= FP_FIT;
             fit_start_q <= 1'b1;
           end
         end
         FP_FIT: begin
           if (fit_done) begin
+            state_q <= FP_STAMP;
+            stamp_start_q <= 1'b1;
+          end
+        end
+        FP_STAMP: begin
+          if (stamp_done) begin
             state_q <= FP_IDLE;
           end
         end
@@ -465,29 +504,63 @@ module mnr_rx_fp
     end
   end
 
-  // Interpolate, take the angle and stamp the first path
-  assign fit_prev = (best_tap_q == '0) ? prev_power_q : best_prev_q;
-  assign fit_next = (best_tap_q == taps_q - 1'b1) ? first_power_q : best_next_q;
-
+  // Fit the pulse shape
   mnr_rx_fp_fit #(
       .POWER_WIDTH(POWER_WIDTH)
   ) u_fit (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .fp_fit_flush       (flush),
-      .fp_fit_start       (fit_start_q),
-      .fp_fit_tap         (best_tap_q),
-      .fp_fit_power_prev  (fit_prev),
-      .fp_fit_power       (best_power_q),
-      .fp_fit_power_next  (fit_next),
-      .fp_fit_h           (best_h_q),
-      .fp_fit_rmarker     (rmarker_q),
-      .fp_fit_ant_delay   (cfg.rx_ant_delay),
-      .fp_fit_angle_offset(cfg.angle_offset),
-      .fit_fp_done        (fit_done),
-      .fit_fp_fraction    (fit_fraction),
-      .fit_fp_angle       (fit_angle),
-      .fit_fp_timestamp   (fit_timestamp)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_fit_shift   (cfg.fp_shift),
+      .fp_fit_flush    (flush),
+      .fp_fit_start    (fit_start_q),
+      .fp_fit_window   (window_h_q),
+      .fp_fit_floor    (floor_q),
+      .fit_fp_done     (fit_done),
+      .fit_fp_point    (fit_point),
+      .fit_fp_two_paths(fit_two_paths),
+      .fit_fp_residual (fit_residual)
+  );
+
+  // Turn the grid point into a tap and a fraction
+  assign grid_offset = (POINT_WIDTH + 1)'(fit_point) + (POINT_WIDTH + 1)'(FIT_FRACTIONS / 2);
+  assign fp_slot = SLOT_WIDTH'(FIT_WINDOW_LEAD - FIT_GRID_LEAD) + SLOT_WIDTH'(grid_offset[POINT_WIDTH:GRID_SHIFT]);
+
+  always_comb begin
+    fp_place = PLACE_WIDTH'(best_tap_q) - PLACE_WIDTH'(FIT_GRID_LEAD) + PLACE_WIDTH'(grid_offset[POINT_WIDTH:GRID_SHIFT]);
+    if (fp_place < 0) begin
+      fp_place = fp_place + PLACE_WIDTH'(taps_q);
+    end else if (fp_place >= PLACE_WIDTH'(taps_q)) begin
+      fp_place = fp_place - PLACE_WIDTH'(taps_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fit_done) begin
+      fp_tap_q <= fp_place[TAP_WIDTH-1:0];
+      fp_fraction_q <= UNIT_FRACTION_WIDTH'(GRID_STEP * grid_offset[GRID_SHIFT-1:0])
+          - UNIT_FRACTION_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
+      fp_power_q <= window_power_q[fp_slot];
+      fp_h_q <= window_h_q[fp_slot];
+      fit_residual_q <= fit_residual;
+    end
+  end
+
+  // Take the angle and stamp the first path
+  mnr_rx_fp_stamp u_stamp (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .fp_stamp_flush       (flush),
+      .fp_stamp_start       (stamp_start_q),
+      .fp_stamp_tap         (fp_tap_q),
+      .fp_stamp_fraction    (fp_fraction_q),
+      .fp_stamp_h           (fp_h_q),
+      .fp_stamp_rmarker     (rmarker_q),
+      .fp_stamp_correction  (track_fp_correction),
+      .fp_stamp_ant_delay   (cfg.rx_ant_delay),
+      .fp_stamp_angle_offset(cfg.angle_offset),
+      .stamp_fp_done        (stamp_done),
+      .stamp_fp_angle       (stamp_angle),
+      .stamp_fp_timestamp   (stamp_timestamp)
   );
 
   // Publish the result
@@ -495,15 +568,18 @@ module mnr_rx_fp
     if (!rst_n) begin
       fp_ctl_result <= '0;
     end else begin
-      fp_ctl_result.done <= fit_done && (state_q == FP_FIT) && !ctl_fp_abort;
-      if (fit_done && (state_q == FP_FIT) && !ctl_fp_abort) begin
-        fp_ctl_result.tap <= best_tap_q;
-        fp_ctl_result.fraction <= fit_fraction;
+      fp_ctl_result.done <= stamp_done && (state_q == FP_STAMP) && !ctl_fp_abort;
+      if (stamp_done && (state_q == FP_STAMP) && !ctl_fp_abort) begin
+        fp_ctl_result.tap <= fp_tap_q;
+        fp_ctl_result.fraction <= fp_fraction_q;
+        fp_ctl_result.edge_tap <= best_tap_q;
         fp_ctl_result.peak_tap <= peak_tap_q;
         fp_ctl_result.peak_power <= peak_q;
         fp_ctl_result.noise_power <= floor_q;
-        fp_ctl_result.angle <= fit_angle;
-        fp_ctl_result.timestamp <= fit_timestamp;
+        fp_ctl_result.fp_power <= fp_power_q;
+        fp_ctl_result.fit_residual <= fit_residual_q;
+        fp_ctl_result.angle <= stamp_angle;
+        fp_ctl_result.timestamp <= stamp_timestamp;
       end
     end
   end

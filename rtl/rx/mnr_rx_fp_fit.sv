@@ -1,295 +1,542 @@
-// First-path fraction, angle and timestamp
+// First-path least-squares fit
 
 module mnr_rx_fp_fit
   import mnr_pkg::*;
+  import mnr_rx_fp_fit_table_pkg::*;
 #(
     parameter  int POWER_WIDTH = 32,
-    localparam int ANGLE_WIDTH = 16
+    localparam int POINT_WIDTH = $clog2(FIT_POINTS)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                         fp_fit_flush,
-    input logic                         fp_fit_start,
-    input logic      [   TAP_WIDTH-1:0] fp_fit_tap,
-    input logic      [ POWER_WIDTH-1:0] fp_fit_power_prev,
-    input logic      [ POWER_WIDTH-1:0] fp_fit_power,
-    input logic      [ POWER_WIDTH-1:0] fp_fit_power_next,
-    input mnr_iq27_t [NUM_ANTENNAS-1:0] fp_fit_h,
-    input logic      [  TIME_WIDTH-1:0] fp_fit_rmarker,
-    input logic      [            15:0] fp_fit_ant_delay,
-    input logic      [ ANGLE_WIDTH-1:0] fp_fit_angle_offset,
+    input logic [4:0] cfg_fit_shift,
 
-    output logic                           fit_fp_done,
-    output logic [UNIT_FRACTION_WIDTH-1:0] fit_fp_fraction,
-    output logic [        ANGLE_WIDTH-1:0] fit_fp_angle,
-    output logic [         TIME_WIDTH-1:0] fit_fp_timestamp
+    input logic                                              fp_fit_flush,
+    input logic                                              fp_fit_start,
+    input mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] fp_fit_window,
+    input logic      [    POWER_WIDTH-1:0]                   fp_fit_floor,
+
+    output logic                   fit_fp_done,
+    output logic [POINT_WIDTH-1:0] fit_fp_point,
+    output logic                   fit_fp_two_paths,
+    output logic [POWER_WIDTH-1:0] fit_fp_residual
 );
 
-  localparam int NUMERATOR_WIDTH = POWER_WIDTH + 2;
-  localparam int DENOMINATOR_WIDTH = POWER_WIDTH + 4;
-  localparam int REMAINDER_WIDTH = DENOMINATOR_WIDTH + 1;
-  localparam int STEP_WIDTH = $clog2(UNIT_FRACTION_WIDTH + 1);
-  localparam int NORM_WIDTH = 16;
-  localparam int NORM_SHIFT_WIDTH = $clog2(EST_WIDTH);
-  localparam int PRODUCT_WIDTH = 2 * NORM_WIDTH;
-  localparam int CORDIC_WIDTH = PRODUCT_WIDTH + 1;
-  localparam int OFFSET_WIDTH = TAP_WIDTH + UNIT_FRACTION_WIDTH + 2;
-  localparam logic [UNIT_FRACTION_WIDTH-1:0] QUOTIENT_MAX = '1;
-  localparam logic [UNIT_FRACTION_WIDTH-1:0] LATE_LIMIT = QUOTIENT_MAX >> 1;
-  localparam logic [UNIT_FRACTION_WIDTH-1:0] EARLY_LIMIT = LATE_LIMIT + 1'b1;
+  localparam int COMPONENTS = 2 * NUM_ANTENNAS;
+  localparam int SCALED_WIDTH = 16;
+  localparam int SCALE_WIDTH = 6;
+  localparam int SPREAD_LIMIT = SCALED_WIDTH - 1;
+  localparam int INDEX_WIDTH = $clog2(FIT_WINDOW_TAPS);
+  localparam int TAP_INDEX_WIDTH = $clog2(FIT_TEMPLATE_TAPS);
+  localparam int FRACTION_WIDTH = $clog2(FIT_FRACTIONS);
+  localparam int TABLE_INDEX_WIDTH = FRACTION_WIDTH + POINT_WIDTH;
+  localparam int PRODUCT_WIDTH = 2 * SCALED_WIDTH;
+  localparam int ACCUMULATOR_WIDTH = SCALED_WIDTH + FIT_TEMPLATE_WIDTH + 3;
+  localparam int CORRELATION_SHIFT = 9;
+  localparam int HALF_WIDTH = PRODUCT_WIDTH + 1;
+  localparam int WINDOW_ENERGY_WIDTH = PRODUCT_WIDTH + 6;
+  localparam int ENERGY_SHIFT = 8;
+  localparam int TERM_SHIFT = 16;
+  localparam int TERM_SUM_WIDTH = PRODUCT_WIDTH + 2;
+  localparam int FIT_WIDTH = PRODUCT_WIDTH + 2;
+  localparam int GAIN_WIDTH = FIT_WIDTH + 1;
+  localparam int GAIN_SHIFT = 7;
+  localparam int EXPONENT_WIDTH = 8;
+  localparam int NOISE_EXPONENT_BIAS = 5;
+  localparam int SHIFT_SPAN = 64;
+  localparam int WIDE_WIDTH = GAIN_WIDTH + SHIFT_SPAN;
+  localparam int READS = FIT_WINDOW_TAPS + FIT_POINTS * FIT_TEMPLATE_TAPS;
+  localparam int READ_COUNT_WIDTH = $clog2(READS + 1);
+  localparam logic [POWER_WIDTH-1:0] RESIDUAL_MAX = '1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     FIT_IDLE,
-    FIT_SETUP,
-    FIT_CLASSIFY,
-    FIT_DIVIDE,
-    FIT_LIMIT,
-    FIT_OFFSET,
-    FIT_STAMP,
-    FIT_WAIT
+    FIT_SCALE,
+    FIT_READ,
+    FIT_SEARCH,
+    FIT_DRAIN,
+    FIT_DECIDE,
+    FIT_RESIDUAL,
+    FIT_DONE
   } fit_state_t;
 
-  fit_state_t fit_state_q;
-  logic [TAP_WIDTH-1:0] tap_q;
-  logic signed [NUMERATOR_WIDTH-1:0] numerator_q;
-  logic early_q;
-  logic signed [DENOMINATOR_WIDTH-1:0] denominator_q;
-  logic signed [REMAINDER_WIDTH-1:0] remainder_q;
-  logic signed [REMAINDER_WIDTH-1:0] doubled;
-  logic [UNIT_FRACTION_WIDTH-1:0] quotient_q;
-  logic [UNIT_FRACTION_WIDTH-1:0] fraction_q;
-  logic [STEP_WIDTH-1:0] step_q;
-  logic signed [OFFSET_WIDTH-1:0] offset_q;
-  logic stamp_ready_q;
+  typedef logic signed [SCALED_WIDTH-1:0] scaled_t;
 
-  logic [NUM_ANTENNAS-1:0][EST_WIDTH-1:0] spread;
-  logic [NUM_ANTENNAS-1:0][NORM_SHIFT_WIDTH-1:0] norm_shift;
-  logic norm_valid_p1;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] h_p1;
-  logic [NUM_ANTENNAS-1:0][NORM_SHIFT_WIDTH-1:0] norm_shift_p1;
-  logic norm_valid_p2;
-  logic signed [NORM_WIDTH-1:0] norm_i_p2[NUM_ANTENNAS];
-  logic signed [NORM_WIDTH-1:0] norm_q_p2[NUM_ANTENNAS];
-  logic product_valid_p3;
-  logic signed [PRODUCT_WIDTH-1:0] product_p3[4];
-  logic cordic_valid_p4;
-  logic signed [CORDIC_WIDTH-1:0] cordic_i_p4;
-  logic signed [CORDIC_WIDTH-1:0] cordic_q_p4;
-  logic cordic_valid;
-  // Only one request is in flight, so the tag carries nothing
-  // verilator lint_off UNUSEDSIGNAL
-  logic cordic_tag;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ANGLE_WIDTH-1:0] cordic_angle;
-  logic angle_ready_q;
+  typedef struct packed {
+    logic energy;
+    logic first;
+    logic last;
+    logic [POINT_WIDTH-1:0] point;
+  } read_tag_t;
 
-  // Find the shift that brings each antenna into 16 bits
-  // Each antenna is scaled on its own, which keeps the angle of the product.
+  typedef struct packed {
+    logic single;
+    logic [POINT_WIDTH-1:0] point;
+  } candidate_t;
+
+  typedef struct packed {
+    logic signed [FIT_WEIGHT_WIDTH-1:0] first;
+    logic signed [FIT_WEIGHT_WIDTH-1:0] second;
+    logic signed [FIT_WEIGHT_WIDTH-1:0] mixed;
+  } weights_t;
+
+  fit_state_t state_q;
+  logic signed [SCALE_WIDTH-1:0] scale_q;
+  logic [READ_COUNT_WIDTH-1:0] read_count_q;
+  logic [POINT_WIDTH-1:0] read_point_q;
+  logic [TAP_INDEX_WIDTH-1:0] read_tap_q;
+  logic read_energy;
+  logic read_issue;
+  logic [INDEX_WIDTH-1:0] read_index;
+
+  logic [EST_WIDTH-1:0] spread;
+  logic signed [SCALE_WIDTH-1:0] scale;
+  mnr_iq27_t [NUM_ANTENNAS-1:0] tap_raw;
+  scaled_t scaled[COMPONENTS];
+
+  logic read_valid_p1;
+  read_tag_t read_tag_p1;
+  scaled_t sample_p1[COMPONENTS];
+  scaled_t factor_p1[COMPONENTS];
+  logic read_valid_p2;
+  read_tag_t read_tag_p2;
+  logic signed [PRODUCT_WIDTH-1:0] read_product_p2[COMPONENTS];
+  logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_q[COMPONENTS];
+  logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_next[COMPONENTS];
+  logic half_valid_p3;
+  logic [HALF_WIDTH-1:0] half_p3[2];
+  logic [WINDOW_ENERGY_WIDTH-1:0] window_energy_q;
+  scaled_t correlation_q[FIT_POINTS][COMPONENTS];
+
+  logic [POINT_WIDTH-1:0] first_point_q;
+  logic [POINT_WIDTH-1:0] second_point_q;
+  logic single_q;
+  logic issue_valid;
+  logic issue_last;
+  logic [POINT_WIDTH-1:0] spacing;
+  logic [TABLE_INDEX_WIDTH-1:0] table_index;
+  candidate_t candidate_p0;
+  weights_t weights_p0;
+
+  logic [5:1] search_valid_q;
+  candidate_t candidate_p1;
+  candidate_t candidate_p2;
+  candidate_t candidate_p3;
+  candidate_t candidate_p4;
+  candidate_t candidate_p5;
+  weights_t weights_p1;
+  weights_t weights_p2;
+  weights_t weights_p3;
+  scaled_t own_p1[COMPONENTS];
+  scaled_t held_q[COMPONENTS];
+  logic signed [PRODUCT_WIDTH-1:0] square_p2[COMPONENTS];
+  logic signed [PRODUCT_WIDTH-1:0] cross_p2[COMPONENTS];
+  logic signed [TERM_SUM_WIDTH-1:0] square_sum;
+  logic signed [TERM_SUM_WIDTH-1:0] cross_sum;
+  logic signed [SCALED_WIDTH-1:0] power_p3;
+  logic signed [SCALED_WIDTH-1:0] cross_p3;
+  logic signed [SCALED_WIDTH-1:0] held_power_q;
+  logic signed [PRODUCT_WIDTH-1:0] term_p4[3];
+  logic signed [FIT_WIDTH-1:0] fit_p5;
+
+  logic single_found_q;
+  logic pair_found_q;
+  logic signed [FIT_WIDTH-1:0] single_best_q;
+  logic signed [FIT_WIDTH-1:0] pair_best_q;
+  logic [POINT_WIDTH-1:0] single_point_q;
+  logic [POINT_WIDTH-1:0] pair_point_q;
+
+  logic signed [EXPONENT_WIDTH-1:0] noise_exponent;
+  logic signed [EXPONENT_WIDTH-1:0] residual_exponent;
+  logic [WIDE_WIDTH-1:0] noise_wide;
+  logic [GAIN_WIDTH-1:0] noise_level;
+  logic signed [GAIN_WIDTH-1:0] gain;
+  logic signed [FIT_WIDTH-1:0] chosen_fit;
+  logic signed [GAIN_WIDTH-1:0] remainder;
+  logic [GAIN_WIDTH-1:0] leftover_q;
+  logic [WIDE_WIDTH-1:0] residual_wide;
+
+  // Find the scale that fills 16 bits
+  always_comb begin
+    spread = '0;
+    for (int k = 0; k < FIT_WINDOW_TAPS; k++) begin
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        spread = spread | (fp_fit_window[k][a].i ^ {EST_WIDTH{fp_fit_window[k][a].i[EST_WIDTH-1]}})
+            | (fp_fit_window[k][a].q ^ {EST_WIDTH{fp_fit_window[k][a].q[EST_WIDTH-1]}});
+      end
+    end
+    scale = -SCALE_WIDTH'(SPREAD_LIMIT);
+    for (int b = 0; b < EST_WIDTH; b++) begin
+      if (spread[b]) begin
+        scale = SCALE_WIDTH'(b + 1 - SPREAD_LIMIT);
+      end
+    end
+  end
+
+  // Issue window reads, the energy taps first
+  assign read_energy = (read_count_q < READ_COUNT_WIDTH'(FIT_WINDOW_TAPS));
+  assign read_issue = (state_q == FIT_READ);
+  assign read_index = read_energy ? INDEX_WIDTH'(read_count_q) :
+      INDEX_WIDTH'(read_point_q[POINT_WIDTH-1:FRACTION_WIDTH]) + INDEX_WIDTH'(read_tap_q);
+  assign tap_raw = fp_fit_window[read_index];
+
   always_comb begin
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      spread[a] = (fp_fit_h[a].i ^ {EST_WIDTH{fp_fit_h[a].i[EST_WIDTH-1]}})
-                | (fp_fit_h[a].q ^ {EST_WIDTH{fp_fit_h[a].q[EST_WIDTH-1]}});
-      norm_shift[a] = '0;
-      for (int b = NORM_WIDTH - 1; b < EST_WIDTH; b++) begin
-        if (spread[a][b]) begin
-          norm_shift[a] = NORM_SHIFT_WIDTH'(b - NORM_WIDTH + 2);
+      if (scale_q < 0) begin
+        scaled[2*a]   = SCALED_WIDTH'(tap_raw[a].i <<< (-scale_q));
+        scaled[2*a+1] = SCALED_WIDTH'(tap_raw[a].q <<< (-scale_q));
+      end else begin
+        scaled[2*a]   = SCALED_WIDTH'(tap_raw[a].i >>> scale_q);
+        scaled[2*a+1] = SCALED_WIDTH'(tap_raw[a].q >>> scale_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      read_tag_p1.energy <= read_energy;
+      read_tag_p1.first  <= (read_tap_q == '0);
+      read_tag_p1.last   <= (read_tap_q == TAP_INDEX_WIDTH'(FIT_TEMPLATE_TAPS - 1));
+      read_tag_p1.point  <= read_point_q;
+      for (int c = 0; c < COMPONENTS; c++) begin
+        sample_p1[c] <= scaled[c];
+        factor_p1[c] <= read_energy ? scaled[c] :
+            SCALED_WIDTH'(FIT_TEMPLATE[{read_point_q[FRACTION_WIDTH-1:0], read_tap_q}]);
+      end
+    end
+  end
+
+  // Multiply by the template or by the sample itself
+  always_ff @(posedge clk) begin
+    if (read_valid_p1) begin
+      read_tag_p2 <= read_tag_p1;
+      for (int c = 0; c < COMPONENTS; c++) begin
+        read_product_p2[c] <= sample_p1[c] * factor_p1[c];
+      end
+    end
+  end
+
+  // Accumulate the correlations
+  always_comb begin
+    for (int c = 0; c < COMPONENTS; c++) begin
+      accumulator_next[c] = (read_tag_p2.first ? ACCUMULATOR_WIDTH'(0) : accumulator_q[c]) + ACCUMULATOR_WIDTH'(read_product_p2[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_p2 && !read_tag_p2.energy) begin
+      accumulator_q <= accumulator_next;
+      if (read_tag_p2.last) begin
+        for (int c = 0; c < COMPONENTS; c++) begin
+          correlation_q[read_tag_p2.point][c] <= SCALED_WIDTH'(accumulator_next[c] >>> CORRELATION_SHIFT);
         end
       end
     end
   end
 
-  // Angle pipeline
+  // Sum the window energy
+  always_ff @(posedge clk) begin
+    if (read_valid_p2 && read_tag_p2.energy) begin
+      half_p3[0] <= HALF_WIDTH'(read_product_p2[0]) + HALF_WIDTH'(read_product_p2[1]);
+      half_p3[1] <= HALF_WIDTH'(read_product_p2[2]) + HALF_WIDTH'(read_product_p2[3]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      norm_valid_p1    <= 1'b0;
-      norm_valid_p2    <= 1'b0;
-      product_valid_p3 <= 1'b0;
-      cordic_valid_p4  <= 1'b0;
+      read_valid_p1 <= 1'b0;
+      read_valid_p2 <= 1'b0;
+      half_valid_p3 <= 1'b0;
     end else if (fp_fit_flush) begin
-      norm_valid_p1    <= 1'b0;
-      norm_valid_p2    <= 1'b0;
-      product_valid_p3 <= 1'b0;
-      cordic_valid_p4  <= 1'b0;
+      read_valid_p1 <= 1'b0;
+      read_valid_p2 <= 1'b0;
+      half_valid_p3 <= 1'b0;
     end else begin
-      norm_valid_p1    <= fp_fit_start;
-      norm_valid_p2    <= norm_valid_p1;
-      product_valid_p3 <= norm_valid_p2;
-      cordic_valid_p4  <= product_valid_p3;
+      read_valid_p1 <= read_issue;
+      read_valid_p2 <= read_valid_p1;
+      half_valid_p3 <= read_valid_p2 && read_tag_p2.energy;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fp_fit_start) begin
-      h_p1 <= fp_fit_h;
-      norm_shift_p1 <= norm_shift;
+    if (state_q == FIT_SCALE) begin
+      window_energy_q <= '0;
+    end else if (half_valid_p3) begin
+      window_energy_q <= window_energy_q + WINDOW_ENERGY_WIDTH'(half_p3[0]) + WINDOW_ENERGY_WIDTH'(half_p3[1]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (norm_valid_p1) begin
-      for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        norm_i_p2[a] <= NORM_WIDTH'(h_p1[a].i >>> norm_shift_p1[a]);
-        norm_q_p2[a] <= NORM_WIDTH'(h_p1[a].q >>> norm_shift_p1[a]);
+  // Walk the candidates, each point alone and then its pairs
+  assign issue_valid = (state_q == FIT_SEARCH);
+  assign spacing = second_point_q - first_point_q;
+  assign table_index = {first_point_q[FRACTION_WIDTH-1:0], spacing};
+  assign issue_last = single_q && (first_point_q == POINT_WIDTH'(FIT_POINTS - 1));
+
+  assign candidate_p0.single = single_q;
+  assign candidate_p0.point = first_point_q;
+
+  always_comb begin
+    if (single_q) begin
+      weights_p0.first  = '0;
+      weights_p0.second = FIT_SINGLE[first_point_q[FRACTION_WIDTH-1:0]];
+      weights_p0.mixed  = '0;
+    end else begin
+      weights_p0.first  = FIT_PAIR_FIRST[table_index];
+      weights_p0.second = FIT_PAIR_SECOND[table_index];
+      weights_p0.mixed  = FIT_PAIR_CROSS[table_index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_point_q <= '0;
+      second_point_q <= '0;
+      single_q <= 1'b1;
+    end else if (state_q == FIT_SCALE) begin
+      first_point_q <= '0;
+      second_point_q <= '0;
+      single_q <= 1'b1;
+    end else if (issue_valid) begin
+      if (single_q && (first_point_q < POINT_WIDTH'(FIT_PAIR_FIRST_POINTS))) begin
+        single_q <= 1'b0;
+        second_point_q <= first_point_q + POINT_WIDTH'(FIT_SPACING_MIN);
+      end else if (!single_q && (second_point_q != POINT_WIDTH'(FIT_POINTS - 1))) begin
+        second_point_q <= second_point_q + 1'b1;
+      end else begin
+        single_q <= 1'b1;
+        first_point_q <= first_point_q + 1'b1;
+        second_point_q <= first_point_q + 1'b1;
       end
     end
   end
 
-  // Multiply antenna 0 by the conjugate of antenna 1
+  // Read the correlation and the weights
   always_ff @(posedge clk) begin
-    if (norm_valid_p2) begin
-      product_p3[0] <= norm_i_p2[0] * norm_i_p2[1];
-      product_p3[1] <= norm_q_p2[0] * norm_q_p2[1];
-      product_p3[2] <= norm_q_p2[0] * norm_i_p2[1];
-      product_p3[3] <= norm_i_p2[0] * norm_q_p2[1];
+    if (issue_valid) begin
+      candidate_p1 <= candidate_p0;
+      weights_p1 <= weights_p0;
+      own_p1 <= correlation_q[second_point_q];
+    end
+  end
+
+  // Square the point and cross it with the held one
+  // A single candidate reads its own point through the second address and
+  // becomes the held point, two clocks before its first pair needs it.
+  always_ff @(posedge clk) begin
+    if (search_valid_q[1]) begin
+      candidate_p2 <= candidate_p1;
+      weights_p2   <= weights_p1;
+      for (int c = 0; c < COMPONENTS; c++) begin
+        square_p2[c] <= own_p1[c] * own_p1[c];
+        cross_p2[c]  <= candidate_p1.single ? PRODUCT_WIDTH'(0) : held_q[c] * own_p1[c];
+      end
+      if (candidate_p1.single) begin
+        held_q <= own_p1;
+      end
+    end
+  end
+
+  // Form P and X
+  always_comb begin
+    square_sum = '0;
+    cross_sum  = '0;
+    for (int c = 0; c < COMPONENTS; c++) begin
+      square_sum = square_sum + TERM_SUM_WIDTH'(square_p2[c]);
+      cross_sum  = cross_sum + TERM_SUM_WIDTH'(cross_p2[c]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (product_valid_p3) begin
-      cordic_i_p4 <= CORDIC_WIDTH'(product_p3[0]) + CORDIC_WIDTH'(product_p3[1]);
-      cordic_q_p4 <= CORDIC_WIDTH'(product_p3[2]) - CORDIC_WIDTH'(product_p3[3]);
+    if (search_valid_q[2]) begin
+      candidate_p3 <= candidate_p2;
+      weights_p3 <= weights_p2;
+      power_p3 <= SCALED_WIDTH'(square_sum >>> TERM_SHIFT);
+      cross_p3 <= SCALED_WIDTH'(cross_sum >>> TERM_SHIFT);
     end
   end
 
-  mnr_rx_cordic #(
-      .IN_WIDTH (CORDIC_WIDTH),
-      .TAG_WIDTH(1)
-  ) u_cordic (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acq_cordic_flush(fp_fit_flush),
-      .acq_cordic_valid(cordic_valid_p4),
-      .acq_cordic_i    (cordic_i_p4),
-      .acq_cordic_q    (cordic_q_p4),
-      .acq_cordic_tag  (1'b0),
-      .cordic_acq_valid(cordic_valid),
-      .cordic_acq_angle(cordic_angle),
-      .cordic_acq_tag  (cordic_tag)
+  // Weight the terms
+  always_ff @(posedge clk) begin
+    if (search_valid_q[3]) begin
+      candidate_p4 <= candidate_p3;
+      term_p4[0]   <= candidate_p3.single ? PRODUCT_WIDTH'(0) : weights_p3.first * held_power_q;
+      term_p4[1]   <= weights_p3.second * power_p3;
+      term_p4[2]   <= weights_p3.mixed * cross_p3;
+      if (candidate_p3.single) begin
+        held_power_q <= power_p3;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (search_valid_q[4]) begin
+      candidate_p5 <= candidate_p4;
+      fit_p5 <= FIT_WIDTH'(term_p4[0]) + FIT_WIDTH'(term_p4[1]) + FIT_WIDTH'(term_p4[2]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid_q <= '0;
+    end else if (fp_fit_flush) begin
+      search_valid_q <= '0;
+    end else begin
+      search_valid_q <= {search_valid_q[4:1], issue_valid};
+    end
+  end
+
+  // Keep the best of each kind, the earlier candidate on a tie
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      single_found_q <= 1'b0;
+      pair_found_q   <= 1'b0;
+    end else if (fp_fit_flush || (state_q == FIT_SCALE)) begin
+      single_found_q <= 1'b0;
+      pair_found_q   <= 1'b0;
+    end else if (search_valid_q[5]) begin
+      if (candidate_p5.single) begin
+        single_found_q <= 1'b1;
+      end else begin
+        pair_found_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (search_valid_q[5]) begin
+      if (candidate_p5.single && (!single_found_q || (fit_p5 > single_best_q))) begin
+        single_best_q  <= fit_p5;
+        single_point_q <= candidate_p5.point;
+      end
+      if (!candidate_p5.single && (!pair_found_q || (fit_p5 > pair_best_q))) begin
+        pair_best_q  <= fit_p5;
+        pair_point_q <= candidate_p5.point;
+      end
+    end
+  end
+
+  // Bring the noise floor into fit units
+  assign noise_exponent = $signed(
+      EXPONENT_WIDTH'({cfg_fit_shift, 1'b0})
+  ) - (EXPONENT_WIDTH'(scale_q) <<< 1) - EXPONENT_WIDTH'(NOISE_EXPONENT_BIAS);
+  assign residual_exponent = (EXPONENT_WIDTH'(scale_q) <<< 1) + EXPONENT_WIDTH'(ENERGY_SHIFT) - $signed(
+      EXPONENT_WIDTH'({cfg_fit_shift, 1'b0})
   );
 
-  // Remove the calibration offset
+  always_comb begin
+    if (noise_exponent < 0) begin
+      noise_wide = WIDE_WIDTH'(fp_fit_floor) >> (-noise_exponent);
+    end else if (noise_exponent >= EXPONENT_WIDTH'(SHIFT_SPAN)) begin
+      noise_wide = (fp_fit_floor == '0) ? '0 : '1;
+    end else begin
+      noise_wide = WIDE_WIDTH'(fp_fit_floor) << noise_exponent;
+    end
+    noise_level = (noise_wide[WIDE_WIDTH-1:GAIN_WIDTH-1] != '0) ? {1'b0, {(GAIN_WIDTH - 1) {1'b1}}} :
+        noise_wide[GAIN_WIDTH-1:0];
+  end
+
+  // Decide between one and two paths
+  assign gain = GAIN_WIDTH'(pair_best_q) - GAIN_WIDTH'(single_best_q);
+  assign chosen_fit = fit_fp_two_paths ? pair_best_q : single_best_q;
+  assign remainder = GAIN_WIDTH'(window_energy_q >> ENERGY_SHIFT) - GAIN_WIDTH'(chosen_fit);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      angle_ready_q <= 1'b0;
-    end else if (fp_fit_flush || fp_fit_start || fit_fp_done) begin
-      angle_ready_q <= 1'b0;
-    end else if (cordic_valid) begin
-      angle_ready_q <= 1'b1;
+      fit_fp_two_paths <= 1'b0;
+    end else if (state_q == FIT_DECIDE) begin
+      fit_fp_two_paths <= (gain > GAIN_WIDTH'(pair_best_q >>> GAIN_SHIFT)) && (gain > $signed(noise_level));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cordic_valid) begin
-      fit_fp_angle <= cordic_angle - fp_fit_angle_offset;
+    if (state_q == FIT_RESIDUAL) begin
+      fit_fp_point <= fit_fp_two_paths ? pair_point_q : single_point_q;
+      leftover_q   <= (remainder < 0) ? '0 : remainder;
     end
   end
 
-  // Fraction and timestamp sequence
-  assign doubled = remainder_q <<< 1;
+  // Express the residual in units of p
+  always_comb begin
+    if (residual_exponent < 0) begin
+      residual_wide = WIDE_WIDTH'(leftover_q) >> (-residual_exponent);
+    end else begin
+      residual_wide = WIDE_WIDTH'(leftover_q) << residual_exponent;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (state_q == FIT_DONE) begin
+      fit_fp_residual <= (residual_wide[WIDE_WIDTH-1:POWER_WIDTH] != '0) ? RESIDUAL_MAX :
+          residual_wide[POWER_WIDTH-1:0];
+    end
+  end
+
+  // Step through the fit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fit_state_q <= FIT_IDLE;
-      step_q <= '0;
-      stamp_ready_q <= 1'b0;
+      state_q <= FIT_IDLE;
+      read_count_q <= '0;
+      read_point_q <= '0;
+      read_tap_q <= '0;
+      fit_fp_done <= 1'b0;
     end else if (fp_fit_flush) begin
-      fit_state_q <= FIT_IDLE;
-      step_q <= '0;
-      stamp_ready_q <= 1'b0;
+      state_q <= FIT_IDLE;
+      read_count_q <= '0;
+      read_point_q <= '0;
+      read_tap_q <= '0;
+      fit_fp_done <= 1'b0;
     end else begin
-      case (fit_state_q)
+      fit_fp_done <= 1'b0;
+      case (state_q)
         FIT_IDLE: begin
           if (fp_fit_start) begin
-            fit_state_q <= FIT_SETUP;
+            state_q <= FIT_SCALE;
           end
         end
-        FIT_SETUP: fit_state_q <= FIT_CLASSIFY;
-        FIT_CLASSIFY: begin
-          step_q <= STEP_WIDTH'(UNIT_FRACTION_WIDTH);
-          if (numerator_q != '0 && denominator_q > 0
-              && REMAINDER_WIDTH'(numerator_q) < REMAINDER_WIDTH'(denominator_q)) begin
-            fit_state_q <= FIT_DIVIDE;
-          end else begin
-            fit_state_q <= FIT_LIMIT;
+        FIT_SCALE: begin
+          read_count_q <= '0;
+          read_point_q <= '0;
+          read_tap_q <= '0;
+          state_q <= FIT_READ;
+        end
+        FIT_READ: begin
+          read_count_q <= read_count_q + 1'b1;
+          if (!read_energy) begin
+            read_tap_q <= read_tap_q + 1'b1;
+            if (read_tap_q == TAP_INDEX_WIDTH'(FIT_TEMPLATE_TAPS - 1)) begin
+              read_point_q <= read_point_q + 1'b1;
+            end
+          end
+          if (read_count_q == READ_COUNT_WIDTH'(READS - 1)) begin
+            state_q <= FIT_SEARCH;
           end
         end
-        FIT_DIVIDE: begin
-          step_q <= step_q - 1'b1;
-          if (step_q == STEP_WIDTH'(1)) begin
-            fit_state_q <= FIT_LIMIT;
+        FIT_SEARCH: begin
+          if (issue_last) begin
+            state_q <= FIT_DRAIN;
           end
         end
-        FIT_LIMIT: fit_state_q <= FIT_OFFSET;
-        FIT_OFFSET: fit_state_q <= FIT_STAMP;
-        FIT_STAMP: begin
-          stamp_ready_q <= 1'b1;
-          fit_state_q   <= FIT_WAIT;
-        end
-        FIT_WAIT: begin
-          if (fit_fp_done) begin
-            stamp_ready_q <= 1'b0;
-            fit_state_q   <= FIT_IDLE;
+        FIT_DRAIN: begin
+          if (search_valid_q == '0) begin
+            state_q <= FIT_DECIDE;
           end
         end
-        default: fit_state_q <= FIT_IDLE;
+        FIT_DECIDE: state_q <= FIT_RESIDUAL;
+        FIT_RESIDUAL: state_q <= FIT_DONE;
+        FIT_DONE: begin
+          fit_fp_done <= 1'b1;
+          state_q <= FIT_IDLE;
+        end
+        default: state_q <= FIT_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    case (fit_state_q)
-      FIT_IDLE: begin
-        if (fp_fit_start) begin
-          tap_q <= fp_fit_tap;
-          numerator_q <= NUMERATOR_WIDTH'(fp_fit_power_next) - NUMERATOR_WIDTH'(fp_fit_power_prev);
-          denominator_q <= DENOMINATOR_WIDTH'(fp_fit_power) + DENOMINATOR_WIDTH'(fp_fit_power)
-              - DENOMINATOR_WIDTH'(fp_fit_power_prev) - DENOMINATOR_WIDTH'(fp_fit_power_next);
-        end
-      end
-      FIT_SETUP: begin
-        denominator_q <= denominator_q <<< 1;
-        early_q <= numerator_q < 0;
-        if (numerator_q < 0) begin
-          numerator_q <= -numerator_q;
-        end
-      end
-      FIT_CLASSIFY: begin
-        remainder_q <= REMAINDER_WIDTH'(numerator_q);
-        quotient_q  <= '0;
-        if (numerator_q != '0 && (denominator_q <= 0
-            || REMAINDER_WIDTH'(numerator_q) >= REMAINDER_WIDTH'(denominator_q))) begin
-          quotient_q <= QUOTIENT_MAX;
-        end
-      end
-      FIT_DIVIDE: begin
-        if (doubled >= REMAINDER_WIDTH'(denominator_q)) begin
-          remainder_q <= doubled - REMAINDER_WIDTH'(denominator_q);
-          quotient_q  <= {quotient_q[UNIT_FRACTION_WIDTH-2:0], 1'b1};
-        end else begin
-          remainder_q <= doubled;
-          quotient_q  <= {quotient_q[UNIT_FRACTION_WIDTH-2:0], 1'b0};
-        end
-      end
-      FIT_LIMIT: begin
-        if (early_q) begin
-          fraction_q <= -((quotient_q > EARLY_LIMIT) ? EARLY_LIMIT : quotient_q);
-        end else begin
-          fraction_q <= (quotient_q > LATE_LIMIT) ? LATE_LIMIT : quotient_q;
-        end
-      end
-      FIT_OFFSET: begin
-        offset_q <= OFFSET_WIDTH'({tap_q, UNIT_FRACTION_WIDTH'(0)}) +
-            OFFSET_WIDTH'($signed(fraction_q)) - OFFSET_WIDTH'(fp_fit_ant_delay);
-      end
-      FIT_STAMP: begin
-        fit_fp_timestamp <= fp_fit_rmarker + TIME_WIDTH'(offset_q);
-        fit_fp_fraction  <= fraction_q;
-      end
-      default: ;
-    endcase
+    if (state_q == FIT_SCALE) begin
+      scale_q <= scale;
+    end
   end
-
-  assign fit_fp_done = stamp_ready_q && angle_ready_q;
 
 endmodule

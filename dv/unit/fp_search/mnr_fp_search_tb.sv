@@ -4,6 +4,7 @@ module mnr_fp_search_tb;
   import mnr_pkg::*;
   import mnr_rx_engine_pkg::*;
   import mnr_rx_header_pkg::*;
+  import mnr_fp_fit_model_pkg::*;
 
   localparam int MAX_CLOCKS = 1_500_000;
   localparam int RANDOM_TRIALS = 36;
@@ -13,8 +14,8 @@ module mnr_fp_search_tb;
   localparam longint POWER_MAX = 64'hFFFF_FFFF;
   localparam longint TIME_MASK = (64'd1 << TIME_WIDTH) - 1;
 
-  // Correlated pulse shape around its peak, taps -3 to +3
-  localparam int SHAPE[7] = '{-1008, 836, 4788, 6985, 4788, 836, -1008};
+  // Pulse shape around its peak, taps -3 to +3
+  localparam int SHAPE[7] = '{-8, 0, 38, 63, 38, 0, -8};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -22,6 +23,7 @@ module mnr_fp_search_tb;
   logic start;
   logic abort;
   logic [TIME_WIDTH-1:0] rmarker;
+  logic signed [15:0] correction;
   logic read_start;
   logic [NUM_ANTENNAS-1:0] read_valid;
   logic [NUM_ANTENNAS-1:0][TAP_WIDTH-1:0] read_tap;
@@ -36,21 +38,22 @@ module mnr_fp_search_tb;
   logic stub_rst_n;
 
   mnr_rx_fp u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg              (cfg),
-      .ctl_fp_start     (start),
-      .ctl_fp_abort     (abort),
-      .ctl_fp_rmarker   (rmarker),
-      .fp_eng_read_start(read_start),
-      .eng_fp_read_valid(read_valid),
-      .eng_fp_read_tap  (read_tap),
-      .eng_fp_read_word (read_word),
-      .fp_eng_read_ready(read_ready),
-      .fp_hdr_weight_load(weight_load),
-      .fp_hdr_weight    (weight),
-      .fp_ctl_busy      (busy),
-      .fp_ctl_result    (result)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .ctl_fp_start       (start),
+      .ctl_fp_abort       (abort),
+      .ctl_fp_rmarker     (rmarker),
+      .track_fp_correction(correction),
+      .fp_eng_read_start  (read_start),
+      .eng_fp_read_valid  (read_valid),
+      .eng_fp_read_tap    (read_tap),
+      .eng_fp_read_word   (read_word),
+      .fp_eng_read_ready  (read_ready),
+      .fp_hdr_weight_load (weight_load),
+      .fp_hdr_weight      (weight),
+      .fp_ctl_busy        (busy),
+      .fp_ctl_result      (result)
   );
 
   mnr_fp_engine_stub u_engine (
@@ -72,8 +75,11 @@ module mnr_fp_search_tb;
   longint expected_peak;
   int expected_peak_tap;
   longint expected_floor;
+  int expected_edge;
   int expected_tap;
   int expected_fraction;
+  longint expected_fp_power;
+  longint expected_residual;
   int expected_angle;
   logic [TIME_WIDTH-1:0] expected_timestamp;
   mnr_iq8_t expected_weight[NUM_ANTENNAS][RAKE_TAPS];
@@ -86,7 +92,7 @@ module mnr_fp_search_tb;
   int trials_checked = 0;
   int saturated_trials = 0;
   int wrapped_windows = 0;
-  int fraction_cases[3] = '{0, 0, 0};
+  int two_path_trials = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -115,8 +121,9 @@ module mnr_fp_search_tb;
     int count = 1 << cfg.fp_noise_log2;
     int window = (int'(cfg.fp_window) > n) ? n : int'(cfg.fp_window);
     longint sum = 0;
-    longint prev, here, next, numerator, denominator, magnitude;
-    int quotient;
+    longint window_i[WINDOW_TAPS][NUM_ANTENNAS];
+    longint window_q[WINDOW_TAPS][NUM_ANTENNAS];
+    fit_t model;
     real re, im, turns;
     longint ai, aq, bi, bq;
     int t;
@@ -138,11 +145,11 @@ module mnr_fp_search_tb;
     end
 
     for (int k = 0; k < count; k++) begin
-      sum += power[wrap_tap(expected_peak_tap + int'(cfg.fp_noise_offset) + k)];
+      sum += power[wrap_tap(expected_peak_tap+int'(cfg.fp_noise_offset)+k)];
     end
     expected_floor = sum >>> cfg.fp_noise_log2;
 
-    expected_tap = expected_peak_tap;
+    expected_tap   = expected_peak_tap;
     for (int k = window - 1; k >= 0; k--) begin
       t = wrap_tap(expected_peak_tap - k);
       if (16 * power[t] > longint'(cfg.fp_noise_factor) * expected_floor &&
@@ -153,24 +160,21 @@ module mnr_fp_search_tb;
     end
     if (expected_peak_tap < window - 1) wrapped_windows++;
 
-    prev = power[wrap_tap(expected_tap - 1)];
-    here = power[expected_tap];
-    next = power[wrap_tap(expected_tap + 1)];
-    numerator = next - prev;
-    denominator = 2 * (2 * here - prev - next);
-    magnitude = (numerator < 0) ? -numerator : numerator;
-    if (numerator == 0) begin
-      quotient = 0;
-      fraction_cases[0]++;
-    end else if (denominator <= 0 || magnitude >= denominator) begin
-      quotient = 63;
-      fraction_cases[1]++;
-    end else begin
-      quotient = int'((64 * magnitude) / denominator);
-      fraction_cases[2]++;
+    // Fit around the leading edge
+    expected_edge = expected_tap;
+    for (int k = 0; k < WINDOW_TAPS; k++) begin
+      t = wrap_tap(expected_edge - WINDOW_LEAD + k);
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        window_i[k][a] = longint'(u_engine.estimate[a][t].i);
+        window_q[k][a] = longint'(u_engine.estimate[a][t].q);
+      end
     end
-    if (numerator < 0) expected_fraction = (quotient > 32) ? -32 : -quotient;
-    else expected_fraction = (quotient > 31) ? 31 : quotient;
+    model = fit(window_i, window_q, expected_floor, shift);
+    if (model.two_paths) two_path_trials++;
+    expected_tap = wrap_tap(expected_edge - GRID_LEAD + (model.point + 4) / 8);
+    expected_fraction = 8 * ((model.point + 4) % 8) - 32;
+    expected_fp_power = power[expected_tap];
+    expected_residual = model.residual;
 
     ai = longint'(u_engine.estimate[0][expected_tap].i);
     aq = longint'(u_engine.estimate[0][expected_tap].q);
@@ -187,15 +191,15 @@ module mnr_fp_search_tb;
     expected_angle = (expected_angle - int'(cfg.angle_offset)) & 16'hFFFF;
 
     expected_timestamp = TIME_WIDTH'((longint'(rmarker) + 64 * longint'(expected_tap)
-        + longint'(expected_fraction) - longint'(cfg.rx_ant_delay)) & TIME_MASK);
+        + longint'(expected_fraction) + longint'(correction) - longint'(cfg.rx_ant_delay)) & TIME_MASK);
 
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int k = 0; k < RAKE_TAPS; k++) begin
         t = wrap_tap(int'(cfg.p_ref) - RAKE_LEAD + k);
-        expected_weight[a][k].i = SAMPLE_WIDTH'(sat_weight(
-            floor_shift(longint'(u_engine.estimate[a][t].i), int'(cfg.rake_shift))));
-        expected_weight[a][k].q = SAMPLE_WIDTH'(sat_weight(
-            floor_shift(longint'(u_engine.estimate[a][t].q), int'(cfg.rake_shift))));
+        expected_weight[a][k].i =
+            SAMPLE_WIDTH'(sat_weight(floor_shift(longint'(u_engine.estimate[a][t].i), int'(cfg.rake_shift))));
+        expected_weight[a][k].q =
+            SAMPLE_WIDTH'(sat_weight(floor_shift(longint'(u_engine.estimate[a][t].q), int'(cfg.rake_shift))));
       end
     end
   endfunction
@@ -212,7 +216,7 @@ module mnr_fp_search_tb;
     for (int d = -3; d <= 3; d++) begin
       int t = wrap_tap(peak_tap + d);
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        real scale = amplitude * real'(SHAPE[d+3]) / 6985.0;
+        real scale = amplitude * real'(SHAPE[d+3]) / 63.0;
         longint di = longint'(scale * $cos(phase[a]));
         longint dq = longint'(scale * $sin(phase[a]));
         u_engine.estimate[a][t].i = EST_WIDTH'(clip27(longint'(u_engine.estimate[a][t].i) + di));
@@ -239,8 +243,8 @@ module mnr_fp_search_tb;
     plant(peak_tap, amplitude, phase);
     if (paths > 1) begin
       for (int a = 0; a < NUM_ANTENNAS; a++) phase[a] = 2.0 * PI * real'($urandom_range(999)) / 1000.0;
-      plant(wrap_tap(peak_tap - 1 - int'($urandom_range(12))),
-            amplitude * (0.2 + 0.7 * real'($urandom_range(100)) / 100.0), phase);
+      plant(wrap_tap(peak_tap - 1 - int'($urandom_range(12))), amplitude * (0.2 + 0.7 * real'($urandom_range(100
+            )) / 100.0), phase);
     end
   endfunction
 
@@ -262,6 +266,7 @@ module mnr_fp_search_tb;
     if ($urandom_range(5) == 0) cfg.p_ref = TAP_WIDTH'($urandom_range(1));
     taps = TAP_WIDTH'(8 * length);
     rmarker = {8'($urandom), 32'($urandom)};
+    correction = 16'($urandom_range(128)) - 16'sd64;
   endtask
 
   task automatic run_search(string label, output int clocks, input bit started = 0);
@@ -287,10 +292,20 @@ module mnr_fp_search_tb;
     if (longint'(result.noise_power) != expected_floor)
       fail($sformatf("%s: floor %0d, expected %0d", label, result.noise_power, expected_floor));
     if (result.tap != TAP_WIDTH'(expected_tap))
-      fail($sformatf("%s: first path %0d, expected %0d (peak %0d, window %0d)", label,
-                     result.tap, expected_tap, expected_peak_tap, cfg.fp_window));
+      fail($sformatf(
+           "%s: first path %0d, expected %0d (peak %0d, window %0d)",
+           label,
+           result.tap,
+           expected_tap,
+           expected_peak_tap,
+           cfg.fp_window
+           ));
     if (int'($signed(result.fraction)) != expected_fraction)
       fail($sformatf("%s: fraction %0d, expected %0d", label, result.fraction, expected_fraction));
+    if (longint'(result.fp_power) != expected_fp_power)
+      fail($sformatf("%s: first-path power %0d, expected %0d", label, result.fp_power, expected_fp_power));
+    if (longint'(result.fit_residual) != expected_residual)
+      fail($sformatf("%s: residual %0d, expected %0d", label, result.fit_residual, expected_residual));
     if (result.timestamp != expected_timestamp)
       fail($sformatf("%s: timestamp %h, expected %h", label, result.timestamp, expected_timestamp));
     begin
@@ -299,9 +314,9 @@ module mnr_fp_search_tb;
       if (difference > ANGLE_TOLERANCE)
         fail($sformatf("%s: angle %0d, expected %0d", label, result.angle, expected_angle));
     end
-    $display("[fp] %s: L = %0d, peak %0d at %0d, floor %0d, first path %0d %0d/64, %0d clocks",
-             label, cfg.code_len, result.peak_power, result.peak_tap, result.noise_power,
-             result.tap, expected_fraction, clocks);
+    $display("[fp] %s: L = %0d, peak %0d at %0d, floor %0d, edge %0d, first path %0d %0d/64, %0d clocks", label,
+             cfg.code_len, result.peak_power, result.peak_tap, result.noise_power, expected_edge, result.tap,
+             expected_fraction, clocks);
   endtask
 
   // Check the RAKE weights at their load pulse
@@ -313,9 +328,15 @@ module mnr_fp_search_tb;
         for (int k = 0; k < RAKE_TAPS; k++) begin
           if (weight[a][k] !== expected_weight[a][k]) begin
             weight_errors++;
-            fail($sformatf("weight antenna %0d tap %0d: %0d %0d, expected %0d %0d", a, k,
-                           weight[a][k].i, weight[a][k].q, expected_weight[a][k].i,
-                           expected_weight[a][k].q));
+            fail($sformatf(
+                 "weight antenna %0d tap %0d: %0d %0d, expected %0d %0d",
+                 a,
+                 k,
+                 weight[a][k].i,
+                 weight[a][k].q,
+                 expected_weight[a][k].i,
+                 expected_weight[a][k].q
+                 ));
           end
         end
       end
@@ -407,13 +428,13 @@ module mnr_fp_search_tb;
       int scale;
       int shift;
       length = (trial % 3 == 0) ? 31 : (trial % 3 == 1) ? 127 : 31 + int'($urandom_range(96));
-      scale = 10 + int'($urandom_range(15));
-      shift = scale - 14 + int'($urandom_range(6));
+      scale  = 10 + int'($urandom_range(15));
+      shift  = scale - 14 + int'($urandom_range(6));
       if (shift < 0) shift = 0;
       gap_percent = int'($urandom_range(60));
       configure(length, shift);
-      fill(scale - 6 - int'($urandom_range(4)), int'($urandom_range(8 * length - 1)),
-           real'(longint'(1) << scale), 1 + int'($urandom_range(1)));
+      fill(scale - 6 - int'($urandom_range(4)), int'($urandom_range(8 * length - 1)), real'(longint'(1) << scale),
+           1 + int'($urandom_range(1)));
       run_search($sformatf("trial %0d", trial), clocks);
     end
 
@@ -462,13 +483,11 @@ module mnr_fp_search_tb;
     run_search("first clock after reset", clocks, 1);
 
     repeat (20) @(posedge clk);
-    $display("[fp] %0d searches, %0d saturated, %0d wrapped windows, fractions zero/limited/divided %0d/%0d/%0d",
-             trials_checked, saturated_trials, wrapped_windows, fraction_cases[0],
-             fraction_cases[1], fraction_cases[2]);
-    $display("[fp] %0d weight loads, worst latency without gaps %0d clocks", weight_loads,
-             worst_clocks);
+    $display("[fp] %0d searches, %0d saturated, %0d wrapped windows, %0d two-path fits", trials_checked,
+             saturated_trials, wrapped_windows, two_path_trials);
+    $display("[fp] %0d weight loads, worst latency without gaps %0d clocks", weight_loads, worst_clocks);
     if (u_engine.overlapping_starts != 0) fail("read start during a stream");
-    if (fraction_cases[2] == 0) fail("no trial reached the divider");
+    if (two_path_trials == 0) fail("no trial took the two-path fit");
     if (errors != 0) begin
       $display("TEST FAILED fp_search: %0d mismatches", errors);
       $fatal(1);

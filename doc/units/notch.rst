@@ -2,19 +2,24 @@ Adaptive notch filter
 =====================
 
 The notch removes one narrowband interferer from the three lanes of one antenna
-without stalling. It is a complex first-order notch with its zero on the unit
-circle at the interferer's rotation per sample (theta) and its pole at radius
-a = 1 - 2^-k on the same angle:
+without stalling. It mixes its input down to DC with its own NCO, so that a
+tone at the NCO frequency becomes a constant, and estimates that constant with
+a first-order low-pass on the sum of the three mixed lanes. The estimate is
+mixed back up with the same phasors and subtracted from every lane. The
+low-pass coefficient is a power of two and updates once per clock, so no
+multiplier sits inside a recursion. The conditioning unit holds two notches in
+cascade per antenna, after requantization.
 
-H(z) = (1 - c z^-1) / (1 - p z^-1), with c = e^(j theta) and p = a c.
+A notch first searches. Over windows of 256 clocks it sums the lag-1 product of
+lanes 1 and 0 and the power of lane 1. When the magnitude of the lag sum is a
+large enough fraction of the power, one tone dominates the input, and the angle
+of the lag sum is its frequency. The notch then loads that frequency into its
+NCO and tracks. While it tracks, the phase advance of the estimate steers the
+NCO, so the notch follows a drifting tone. While it searches, its estimate is
+zero and the samples pass through unchanged, bit for bit.
 
-The recursion y[n] = p y[n-1] + g[n] does not close in one clock, so the notch
-runs it six samples ahead, y[n] = p^6 y[n-6] + f6[n], where f6 collects the six
-newest zero outputs. Each lane then feeds back on itself two clocks later, and
-the multiply and the add of the loop sit in separate stages. A frequency loop
-finds the interferer and follows it, and a detector tells the host whether a
-tone is being removed. The conditioning unit is meant to hold two notches in
-cascade per antenna, in the slot between blanking and requantization.
+The exact arithmetic, the find and lose rules and the behavior under freeze
+are given in the Notches section of the Menorca-UWB specification.
 
 Structure
 ---------
@@ -25,17 +30,23 @@ Structure
    * - Module
      - Job
    * - mnr_rx_notch
-     - Unit top, the filter datapath for three lanes, the bypass and the output
+     - Unit top: phase accumulator, phasor lookup, mixing, lane sum, the
+       estimate low-pass, mantissa, remodulation, subtraction and the output
        register
-   * - mnr_rx_notch_coef
-     - Rotation CORDIC from the frequency word to c, then p, p^2, p^3 and p^6,
-       recomputed on every clock
    * - mnr_rx_notch_adapt
-     - Adaptation records, search and track loops, power averages, detection
-       and the frequency register
+     - Search window, find and lose decisions, phase detector and frequency
+       steps, state and frequency registers
+   * - mnr_rx_notch_angle
+     - Vectoring CORDIC for the angle of the lag sum, one iteration per clock
    * - mnr_rx_notch_pkg
-     - Widths, sample and coefficient types, the configuration struct
-       mnr_notch_cfg_t and the field ranges
+     - Widths, the configuration struct mnr_notch_cfg_t and the latency
+   * - mnr_rx_notch_table_pkg
+     - Quarter-turn cosine and sine table, written by
+       scripts/gen_notch_table.py
+
+The table holds the first 128 of the 512 phasors, and the lookup folds the
+other three quarter turns onto it with exchanges and negations, which give the
+same values as the full table.
 
 Ports
 -----
@@ -54,191 +65,78 @@ Ports
      - mnr_notch_cfg_t, see Configuration
    * - cond_notch_enable_p0
      - in
-     - Enable level of the samples of this clock
+     - Receive enable level of the samples of this clock
+   * - cond_notch_freeze_p0
+     - in
+     - Freeze level, taken with the samples of this clock
+   * - cond_notch_find_allow
+     - in
+     - Level that permits a find in the decision clock
    * - cond_notch_valid_p0
      - in
-     - Valid bit per lane
+     - Valid bit per lane. A record counts as valid when all three are set.
    * - cond_notch_sample_p0
      - in
-     - Three samples, mnr_notch_iq_t with 9-bit I and Q (-256 to +255)
-   * - notch_cond_valid_p10, notch_cond_sample_p10
+     - Three samples, mnr_notch_iq_t with 8-bit I and Q (-127 to +127)
+   * - notch_cond_valid_p7, notch_cond_sample_p7
      - out
-     - The valid bits and the notched samples, 10 clocks after the input
+     - The valid bits and the notched samples, 7 clocks after the input
    * - notch_host_found_q
      - out
-     - A tone is being tracked and removed
+     - The notch tracks a tone
    * - notch_host_frequency_q
      - out
      - Upper 16 bits of the frequency word, in 2^-16 turn per sample
 
-The samples are 9 bits wide because the slot in the conditioning unit carries
-the DC-removed values before requantization. Use NOTCH_LATENCY from the package
-for the depth of any delay line that must stay aligned with the notch.
+In the conditioning unit, cond_notch_find_allow of notch 0 is tied high. For
+notch 1 it is high when notch 0 has tracked for the last 512 clocks or is
+disabled, and the conditioning unit counts those clocks.
 
 Configuration
 -------------
+
+The conditioning unit fills mnr_notch_cfg_t from NOTCH_CONFIG and NOTCH_LEVEL.
 
 .. list-table::
    :header-rows: 1
 
    * - Field
+     - Register field
      - Range
-     - Recommended
+     - Reset
      - Meaning
-   * - bypass
+   * - enable
+     - NOTCH_ENABLE, one bit per notch
      - 0, 1
      - 0
-     - Output the input delayed by 10 clocks. Filter and adaptation keep running.
-   * - adapt
-     - 0, 1
-     - 1
-     - With 0 the frequency stays at start_frequency and the unit stays in track.
-   * - pole_shift (k)
-     - 3 to 8
+     - With 0 the notch is bypassed and held in restart
+   * - mu_shift
+     - NOTCH_MU
+     - 2 to 12
      - 6
-     - Pole radius 1 - 2^-k while tracking
-   * - search_pole_shift
-     - 2 to 8
-     - 3
-     - Pole radius while searching
-   * - track_gain
+     - Low-pass shift mu. The notch is 3 2^-mu radians per clock wide on each
+       side of the tone.
+   * - freq_shift
+     - NOTCH_FREQ
      - 0 to 15
-     - 2k - 3
-     - Right shift of the track step
-   * - search_gain
-     - 0 to 15
-     - 5
-     - Right shift of the search step
-   * - search_log2 (m)
-     - 2 to 10
-     - 7
-     - A search lasts 2^m records, tracking gives up after 2^(m+2) records
-       without a tone
-   * - power_shift (s)
-     - 0 to 12
-     - 4
-     - Time constant of the power averages, 2^s records
-   * - detect_shift (d)
-     - 0 to 7
-     - 3
-     - A tone is found when the removed power is at least 2^-d of the input power
-   * - start_frequency
-     - any
-     - 0
-     - Frequency word loaded while the notch is disabled, in 2^-16 turn
+     - 8
+     - Right shift of the frequency step
+   * - find_level
+     - NOTCH_FIND
+     - 0 to 255
+     - 205
+     - Lag fraction, in 1/256, that finds a tone while searching
+   * - lose_level
+     - NOTCH_LOSE
+     - 0 to 255
+     - 192
+     - Lag fraction, in 1/256, below which a tracked tone is lost
 
 The configuration must not change while the enable is high or while samples
-are still in the notch. The checker enforces the ranges and this rule. In a
-cascade, give the two notches different start frequencies.
-
-Fixed-point rules
------------------
-
-All shifts are arithmetic. A right shift rounds toward minus infinity, and
-"round" means adding half of the dropped weight first. Coefficients are 16-bit
-signed with 14 fraction bits. Intermediate samples are 16-bit signed with 5
-fraction bits, and the recursion value y is 18-bit signed with 5 fraction bits.
-sat16 limits to -32,768 to +32,767. A complex product P = u v is formed exactly
-(P_I = u_I v_I - u_Q v_Q, P_Q = u_I v_Q + u_Q v_I). Samples n - 1, n - 2 and so on
-are the earlier samples in time order across lanes and clocks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Rule, per component
-   * - Zero
-     - g[n] = (x[n] 2^14 - (c x[n-1]) + 2^8) >>> 9
-   * - Three-sample term
-     - f3[n] = sat16((g[n] 2^14 + 2^13 + p g[n-1] + p2 g[n-2]) >>> 14)
-   * - Six-sample term
-     - f6[n] = f3[n] + ((p3 f3[n-3] + 2^13) >>> 14)
-   * - Recursion
-     - y[n] = (p6 sat16(y[n-6]) + f6[n] 2^14 + 2^13) >>> 14
-   * - Output
-     - out[n] = (y[n] + 16) >>> 5, saturated to -256 to +255, or x[n] with the
-       bypass
-
-Each of these values fits its width without wrapping, so only the saturations
-listed act.
-
-Coefficients
-~~~~~~~~~~~~
-
-The frequency word F is 32 bits in 2^-32 turn per sample. c comes from a
-rotation CORDIC on the upper 20 bits A of F:
-
-- If A lies in the second or third quarter turn, the CORDIC starts from
-  A - 2^19 and negates its result.
-- It starts from x = 159,188, y = 0 and z = A as a signed 20-bit number
-  (21-bit working width, 18 fraction bits).
-- Iteration i (0 to 15) uses d = +1 when z >= 0 and -1 otherwise:
-  x' = x - d (y >>> i), y' = y + d (x >>> i), z' = z - d T[i], where T[i] is
-  atan(2^-i) in 2^-20 turn, rounded (131072, 77376, 40884, 20753, 10417, 5213,
-  2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5).
-- c = ((x + 8) >>> 4, (y + 8) >>> 4), negated if the start was folded.
-
-Then p = c - ((c + 2^(k-1)) >>> k) per component, with k the pole shift of
-the current state. The powers are p2 = round(p p), p3 = round(p2 p) and
-p6 = round(p3 p3), each rounded as (P + 2^13) >>> 14 per component.
-
-Every sample of clock t uses the coefficient set made from F and the state in
-clock t - 10. The clocks after a reset have no such set, so clocks 0 to 9
-after the reset use all-zero coefficients and pass the input through. The
-search step uses c made from F in clock t + 3 (see Adaptation).
-
-Adaptation
-~~~~~~~~~~
-
-Every clock yields one record from its three samples, x the input, ys = sat16(y)
-and r = x - out (before the bypass):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Record field
-     - Definition, summed over the three lanes
-   * - Gradient G
-     - ys_Q x_I - ys_I x_Q
-   * - Residual lag L
-     - r[n] conj(r[n-1])
-   * - Residual power R
-     - r_I^2 + r_Q^2
-   * - Input power X
-     - x_I^2 + x_Q^2
-
-The record of clock t is used in clock t + 15. Let msb(v) be the position of
-the highest set bit (0 for v = 0). The steps, in 2^-32 turn, are:
-
-- search: Ln = sat16((L 2^14) >>> msb(R)) per component,
-  step = (Ln_Q c_I - Ln_I c_Q) >>> search_gain, where c is made from F in
-  clock t + 3;
-- track: step = (G 2^20) >>> (msb(X) + track_gain), kept to its low 32 bits.
-
-The averages start at zero and, for each valid record, become
-A - (A >> s) + (power << (12 - s)) for both X and R. The record finds a tone
-when (A_R << d) >= A_X, using the averages after this record.
-
-The unit starts each reception in search with F = start_frequency 2^16. For
-each valid record (all three lanes valid) with adapt set:
-
-- In search, F advances by the search step unless R is zero. After 2^m search
-  records the unit moves to track.
-- In track, F advances by the track step unless X is zero. A record that finds
-  a tone clears the miss count. After 2^(m+2) records in a row without one,
-  the unit returns to search.
-
-A record with an invalid lane changes neither F, the state, the count nor the
-averages. notch_host_found_q is high in the clock after a record that finds a
-tone while the unit tracks. The search pole shift applies in every clock in
-which the unit is in search.
-
-The search loop is a frequency-locked loop on the removed signal r, which the
-wide search notch keeps close to the nearest strong tone. The track loop
-descends the output power along the gradient Im(y conj x), which is free of
-bias from white noise. Near lock it moves F by about
-1.5 2 pi 2^(k - 7 - track_gain) times the frequency error per clock, so keep
-track_gain at 2k - 3 to hold the loop gain as k changes.
+are still in the notch, and the checker enforces this rule and the range of
+NOTCH_MU. Keep NOTCH_FREQ at 2 mu - 4 when you change NOTCH_MU, so that the
+frequency loop stays near critical damping, and keep NOTCH_LOSE below
+NOTCH_FIND.
 
 Timing
 ------
@@ -249,43 +147,44 @@ Timing
    * - Quantity
      - Value
    * - Input to output (NOTCH_LATENCY)
-     - 10 clocks
-   * - Frequency word to coefficients in use
-     - 10 clocks
-   * - Input clock to its record
-     - 15 clocks
-   * - Record to the frequency word and notch_host_found_q
-     - 1 clock
-   * - Convergence to 30 dB, recommended settings
-     - 500 to 2,100 clocks (1.5 to 6.3 us)
+     - 7 clocks, also when bypassed
+   * - Record to the phasor that it uses
+     - The NCO of the clock in which the record enters
+   * - Step of record k in use
+     - From record k + 10
+   * - Lose decided on the window closing at record k
+     - From record k + 8
+   * - Find decided on the window closing at record k
+     - From record k + 29
+   * - First find after the enable, one dominant tone
+     - 284 clocks
 
-The loop multiply (p6 times the saturated y of two clocks earlier) is one stage
-and the three-operand add with f6 is the next. The other stages hold one
-16 x 16 multiply or at most two adds.
+The lane sum takes the mixing products of one clock, so the estimate loop
+closes in one clock over a triple, a shift and a three-input add, as the DC
+loop does. The angle of the lag sum is needed once per window, so
+mnr_rx_notch_angle runs the 16 CORDIC iterations one per clock and returns the
+angle 20 clocks after the request.
 
 Restart and reset
 -----------------
 
-A clock with the enable low clears the sample histories, so the first samples
-after the enable rises see zeros before them, and outputs zero with the valid
-bits low. Its record restarts the adaptation (search, or track when adapt is
-0, F = start_frequency 2^16, averages and count zero). A single low clock is
-enough. After rst_n, the frequency word is zero for one clock and then follows
-the restart rule. You can raise the enable in the first clock after reset.
+A clock with the enable low restarts the notch: the state returns to search,
+the NCO, the estimate and the window clear, and an angle or a step still in
+flight is dropped. A single low clock is enough, and you can raise the enable
+in the first clock after rst_n.
 
 Verification
 ------------
 
-The testbench dv/unit/notch_cw drives two notches in cascade and checks both
-against a sample-by-sample model of the rules above, bit for bit, in every
-clock and every scenario (173,422 clocks). The model knows no lanes or
-pipeline stages. A floating-point direct recursion y = x - c x[n-1] + p y[n-1]
-with the same c and p replays each tone, the wideband remainder and the whole
-input, which gives the tone depth and the distance of the look-ahead output
-from the direct recursion. The signal is complex white Gaussian noise, the
-tone amplitude is 120, and the window for depth is clocks 5,000 to 8,000.
-Bound checkers (mnr_rx_notch_chk, mnr_rx_notch_adapt_chk) run with assertions
-on.
+The testbench dv/unit/notch_cw drives two notches in cascade, wired as the
+conditioning unit wires them, and checks both against a clock-level model of
+the specification's rules, bit for bit, in every clock: samples, valid bits,
+FOUND and FREQUENCY. A floating-point replay runs each tone and the wideband
+remainder through the same phasors, states and low-pass, which gives the tone
+depth and the loss of the wideband signal. The signal is complex white
+Gaussian noise, and a tone at L dB above the noise has an amplitude of
+60 in the level cases. Bound checkers
+(mnr_rx_notch_chk, mnr_rx_notch_adapt_chk) run with assertions on.
 
 .. list-table::
    :header-rows: 1
@@ -294,42 +193,65 @@ on.
      - Target
      - Result (seeds 1 to 4)
    * - One tone at 0.3, 1.5, -2.5 and 3.0 rad/sample, 25, 30 and 35 dB above
-       the signal
-     - 30 dB depth, convergence within 4,000 clocks
-     - Worst depth 55.7 dB, slowest convergence 2,100 clocks
-   * - Look-ahead output against the direct recursion
-     - Mean square difference below 0.5 LSB^2
-     - 0.17 to 0.18 LSB^2 (the output rounding alone gives 0.17)
-   * - Tone drifting from 0.5 to 0.52 rad/sample in 20,000 clocks (53 kHz/us)
+       the noise
+     - 30 dB depth, found within 1,200 clocks
+     - Depth 42.4 to 42.7 dB, found after 284 clocks
+   * - Tone alone (amplitude 60), depth of the fixed-point output
      - 30 dB
-     - 41.8 dB
+     - 37.8 to 38.4 dB
+   * - Wideband loss while tracking, correlation of the notched noise with
+       the noise
+     - Below 0.2 dB
+     - 0.131 to 0.145 dB
+   * - Tone drifting from 0.5 to 0.52 rad/sample in 20,000 clocks
+     - 30 dB
+     - 40.7 to 40.9 dB
    * - Tone switched on at clock 6,000
-     - 30 dB within 4,000 clocks
-     - 1,500 clocks, 53.7 dB
-   * - Tones at 0.8 and -1.7 rad/sample (30 and 27 dB) through two notches
-     - 30 dB each
-     - 56.7 dB and 55.2 dB
-   * - No tone
-     - Correlation loss below 0.3 dB, found in under 1% of clocks
-     - 0.09 to 0.10 dB, found in at most 0.11%
-   * - Bypass, fixed frequency with every pole shift, full-scale random input,
-       random valid bits and enable gaps, reset in mid-traffic with the enable
-       in the first clock after it
+     - 30 dB, found within 1,200 clocks
+     - Found at clock 6,172, 42.6 to 42.7 dB
+   * - Tones at 0.8 and -1.7 rad/sample, 30 and 18 dB above the noise
+     - 30 dB each, one per notch
+     - 42.6 to 42.8 dB and 38.7 to 39.1 dB
+   * - White noise, and clean shaped pulses every 8 samples
+     - Never found, samples unchanged
+     - Never found
+   * - Freeze with the tone switched off
+     - Frequency held, tone kept, lost after the release
+     - Passed
+   * - First notch bypassed
+     - Second notch takes the tone
+     - Passed
+   * - Full-scale random input, random valid bits, enable gaps and freeze,
+       reset in mid-traffic with the enable in the first clock after it
      - Bit for bit
      - Passed
 
 Run the test from the repository root with scripts/sim.sh dv/unit/notch_cw.
+The model in the testbench was written together with the RTL, so it is not
+independent of the design.
+
+Synthesis
+---------
+
+One notch synthesizes to 29,457 cells (3,664.7 um\ :sup:`2`) at the slow
+corner with ``make -C syn synth DESIGN_NAME=mnr_rx_notch``, which is within the
+budget of 30,000 cells per notch. No path has negative slack. The worst path
+between flops is the estimate low-pass (1,700.2 ps of slack), and the worst
+port path runs from cfg to the window threshold (976.6 ps). The 24 lane
+multiplies of the mixing and the remodulation take most of the cells, so the
+remodulation uses a 9-bit mantissa of the estimate and the phasors are 8-bit.
+doc/synthesis.rst lists the file list used for the run.
 
 Known limits
 ------------
 
-- Two tones closer than about 0.5 rad/sample and of similar power pull each
-  other's notch, and the depth falls to about 27 dB at 0.4 rad/sample spacing
-  (floating-point estimate, not in the testbench).
-- The detector compares powers, so a tone below about -9 dB of the total input
-  (detect_shift 3) is removed but not reported.
-- Without a tone, the unit alternates between search and track, and the wide
-  search notch costs about 0.1 dB of correlation.
-- Adaptive runs use k = 6 with track_gain 9 only. Other pole shifts are
-  checked bit for bit with a fixed frequency, not for depth.
-- Synthesis and timing have not been run.
+- Two tones within about 6 dB of each other keep the lag fraction below
+  NOTCH_FIND, so neither is found. A tone 12 dB above the other is found first
+  and the other follows in notch 1.
+- The find threshold sits between the lag fraction of clean pulses (0.69) and
+  that of a tone about 6 dB above the rest of the input, so a weaker tone is not
+  found.
+- A DC offset that the DC removal has not yet removed looks like a tone at 0
+  and can be found in the first window of a reception. The notch loses it in a
+  later window, unless the freeze holds it.
+- Only NOTCH_MU = 6 with NOTCH_FREQ = 8 is run for depth in the testbench.

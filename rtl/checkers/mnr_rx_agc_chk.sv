@@ -29,7 +29,7 @@ module mnr_rx_agc_chk
   localparam logic [1:0] StateIdle = 2'd0;
   localparam logic [1:0] StateTrack = 2'd1;
   localparam logic [1:0] StateSettle = 2'd2;
-  localparam int StepDelay = 9;
+  localparam int StepDelay = FRONT_LATENCY_CLOCKS;
   localparam int BoundWidth = 18;
   localparam int SettleMargin = 16;
 

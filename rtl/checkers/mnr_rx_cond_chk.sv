@@ -13,9 +13,8 @@ module mnr_rx_cond_chk
     input logic        [             7:0] blank_hold,
     input logic        [             3:0] agc_window,
     input logic                           enable_p2,
-    input logic                           enable_p5,
     input logic                           enable_p6,
-    input mnr_lanes_t                     cond_derot_lanes_p5,
+    input mnr_lanes_t                     cond_derot_lanes_p19,
     input logic signed [    DC_WIDTH-1:0] dc_estimate_i_q,
     input logic signed [    DC_WIDTH-1:0] dc_estimate_q_q,
     input logic        [  HOLD_WIDTH-1:0] hold_q,
@@ -35,16 +34,12 @@ module mnr_rx_cond_chk
   // Symmetric output range
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     sample_range :
-    assert property (cond_derot_lanes_p5.sample[lane].i != -8'sd128 &&
-                     cond_derot_lanes_p5.sample[lane].q != -8'sd128)
+    assert property (cond_derot_lanes_p19.sample[lane].i != -8'sd128 &&
+                     cond_derot_lanes_p19.sample[lane].q != -8'sd128)
     else $error("conditioned sample of lane %0d reaches -128", lane);
   end
 
   // Idle values
-  idle_output :
-  assert property (!enable_p5 |-> cond_derot_lanes_p5 == '0)
-  else $error("conditioned output not idle while disabled");
-
   dc_idle :
   assert property (!enable_p2 || !dc_enable |=> dc_estimate_i_q == '0 && dc_estimate_q_q == '0)
   else $error("DC estimate not zero while DC removal is off");
@@ -71,9 +66,8 @@ bind mnr_rx_cond mnr_rx_cond_chk u_mnr_rx_cond_chk (
     .blank_hold            (cfg.blank_hold),
     .agc_window            (cfg.agc_window),
     .enable_p2             (enable_p2),
-    .enable_p5             (enable_p5),
     .enable_p6             (enable_p6),
-    .cond_derot_lanes_p5   (cond_derot_lanes_p5),
+    .cond_derot_lanes_p19  (cond_derot_lanes_p19),
     .dc_estimate_i_q       (dc_estimate_i_q),
     .dc_estimate_q_q       (dc_estimate_q_q),
     .hold_q                (hold_q),

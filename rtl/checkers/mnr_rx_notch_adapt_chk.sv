@@ -1,22 +1,18 @@
 // Notch adaptation checker
 
 module mnr_rx_notch_adapt_chk
+  import mnr_pkg::*;
   import mnr_rx_notch_pkg::*;
-#(
-    parameter int COUNT_WIDTH = 12
-) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         adapt,
-    input logic             [NOTCH_FREQUENCY_WIDTH-1:0] start_frequency,
-    input logic                                         enable_p15,
-    input logic                                         valid_p15,
-    input mnr_notch_state_t                             state_q,
-    input logic             [    NOTCH_PHASE_WIDTH-1:0] phase_q,
-    input logic             [          COUNT_WIDTH-1:0] count_q,
-    input logic             [          COUNT_WIDTH-1:0] search_last,
-    input logic             [          COUNT_WIDTH-1:0] track_last,
-    input logic                                         adapt_host_found_q
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     notch_adapt_run_p0,
+    input mnr_notch_state_t                         state_q,
+    input logic                                     angle_valid,
+    input logic                                     find_p7,
+    input logic                                     lose_p7,
+    input logic             [NOTCH_PHASE_WIDTH-1:0] adapt_notch_frequency_q,
+    input logic             [NOTCH_PHASE_WIDTH-1:0] adapt_notch_frequency_triple_q
 );
 
   default clocking @(posedge clk);
@@ -27,44 +23,35 @@ module mnr_rx_notch_adapt_chk
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  // Search and track counts
-  search_count_bound :
-  assert property (state_q == NOTCH_SEARCH |-> count_q <= search_last)
-  else $error("notch search count %0d beyond its length", count_q);
+  // The phase advance per clock is always three times the frequency
+  triple_frequency :
+  assert property (adapt_notch_frequency_triple_q == adapt_notch_frequency_q * 3)
+  else $error("notch phase advance differs from three times the frequency");
 
-  track_count_bound :
-  assert property (state_q == NOTCH_TRACK |-> count_q <= track_last)
-  else $error("notch miss count %0d beyond its limit", count_q);
+  // A find arrives only while searching, and a window either finds or loses
+  angle_in_search :
+  assert property (angle_valid && notch_adapt_run_p0 |-> state_q == NOTCH_SEARCH)
+  else $error("notch angle arrived while tracking");
 
-  // Detection only while tracking
-  found_in_track :
-  assert property (adapt_host_found_q |-> $past(state_q == NOTCH_TRACK))
-  else $error("notch reports a tone outside the track state");
+  one_decision :
+  assert property (!(find_p7 && lose_p7))
+  else $error("notch window both found and lost a tone");
 
-  // Frequency restart and hold
-  phase_restart :
-  assert property (!enable_p15 |=> phase_q == {$past(
-      start_frequency
-  ), (NOTCH_PHASE_WIDTH - NOTCH_FREQUENCY_WIDTH)'(0)} && count_q == '0)
-  else $error("notch frequency not restarted while disabled");
-
-  phase_hold :
-  assert property (enable_p15 && !(valid_p15 && adapt) |=> $stable(phase_q) && $stable(state_q))
-  else $error("notch frequency moved without a valid record");
+  // The notch restarts in search
+  restart_search :
+  assert property (!notch_adapt_run_p0 |=> state_q == NOTCH_SEARCH && adapt_notch_frequency_q == '0)
+  else $error("notch did not restart in search");
 
 endmodule
 
 bind mnr_rx_notch_adapt mnr_rx_notch_adapt_chk u_notch_adapt_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .adapt             (cfg.adapt),
-    .start_frequency   (cfg.start_frequency),
-    .enable_p15        (enable_p[15]),
-    .valid_p15         (valid_p[15]),
-    .state_q           (state_q),
-    .phase_q           (phase_q),
-    .count_q           (count_q),
-    .search_last       (search_last),
-    .track_last        (track_last),
-    .adapt_host_found_q(adapt_host_found_q)
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .notch_adapt_run_p0            (notch_adapt_run_p0),
+    .state_q                       (state_q),
+    .angle_valid                   (angle_valid),
+    .find_p7                       (find_p7),
+    .lose_p7                       (lose_p7),
+    .adapt_notch_frequency_q       (adapt_notch_frequency_q),
+    .adapt_notch_frequency_triple_q(adapt_notch_frequency_triple_q)
 );

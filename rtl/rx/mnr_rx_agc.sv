@@ -44,7 +44,7 @@ module mnr_rx_agc
   localparam int STATS_LATENCY = 7;
 
   // Clocks from the ADC port to the correlator input
-  localparam int FRONT_LATENCY = 9;
+  localparam int FRONT_LATENCY = FRONT_LATENCY_CLOCKS;
 
   localparam int LEVEL3_WIDTH = LEVEL_WIDTH + 2;
   localparam int MAX_WINDOW_LOG = 15;

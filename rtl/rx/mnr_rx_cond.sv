@@ -2,6 +2,7 @@
 
 module mnr_rx_cond
   import mnr_pkg::*;
+  import mnr_rx_notch_pkg::*;
 #(
     parameter int POWER_WIDTH = 32,
     parameter int CLIP_COUNT_WIDTH = 17
@@ -15,10 +16,13 @@ module mnr_rx_cond
     // verilator lint_on UNUSEDSIGNAL
 
     input logic                     ctl_cond_enable_p0,
+    input logic                     ctl_cond_notch_freeze,
     input logic                     rf_cond_settle_p0,
     input mnr_iq8_t [NUM_LANES-1:0] adc_cond_sample_p0,
 
-    output mnr_lanes_t cond_derot_lanes_p5,
+    output mnr_lanes_t cond_derot_lanes_p19,
+
+    output mnr_notch_status_t [NOTCHES_PER_ANTENNA-1:0] cond_host_notch_status_q,
 
     output logic                        cond_agc_window_done_q,
     output logic                        cond_agc_window_settle_q,
@@ -258,17 +262,6 @@ module mnr_rx_cond
     end
   end
 
-  // Notches, bypassed in this release
-  centered_t [NUM_LANES-1:0] notch_in_p4, notch_out_p4;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      notch_in_p4[lane] = blank_p4[lane] ? '0 : centered_p4[lane];
-    end
-  end
-
-  assign notch_out_p4 = notch_in_p4;
-
   // Requantize to the symmetric 8-bit range
   function automatic logic signed [SAMPLE_WIDTH-1:0] requantize(
       input logic signed [CENTERED_WIDTH-1:0] value);
@@ -280,26 +273,120 @@ module mnr_rx_cond
     return value[SAMPLE_WIDTH-1:0];
   endfunction
 
+  // Requantize the blanked samples
+  // The statistics are taken here, ahead of the notches, so that the AGC sees the interferer
+  // that the ADC sees and never raises the gain into clipping on a tone that the notches remove.
+  centered_t [NUM_LANES-1:0] blanked_p4;
+  mnr_iq8_t [NUM_LANES-1:0] sample_p5;
   logic [NUM_LANES-1:0] clip_p5;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cond_derot_lanes_p5 <= '0;
-    end else if (!enable_p4) begin
-      cond_derot_lanes_p5 <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        cond_derot_lanes_p5.sample[lane].i <= requantize(notch_out_p4[lane].i);
-        cond_derot_lanes_p5.sample[lane].q <= requantize(notch_out_p4[lane].q);
-      end
-      cond_derot_lanes_p5.valid <= {NUM_LANES{valid_p4}};
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      blanked_p4[lane] = blank_p4[lane] ? '0 : centered_p4[lane];
     end
   end
 
   always_ff @(posedge clk) begin
     if (enable_p4) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        sample_p5[lane].i <= requantize(blanked_p4[lane].i);
+        sample_p5[lane].q <= requantize(blanked_p4[lane].q);
+      end
       clip_p5 <= clip_p4;
     end
+  end
+
+  // Count the clocks for which each notch has held its tone
+  // The first notch takes about a hundred clocks to settle on a new tone, and a window of the
+  // second notch that overlaps that settling would find the same tone again.
+  localparam int NOTCH_HOLD_WIDTH = NOTCH_WINDOW_LOG2 + 2;
+
+  logic [NOTCHES_PER_ANTENNA-1:0] notch_found;
+  logic [NOTCHES_PER_ANTENNA-2:0][NOTCH_HOLD_WIDTH-1:0] notch_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notch_held_q <= '0;
+    end else begin
+      for (int notch = 0; notch < NOTCHES_PER_ANTENNA - 1; notch++) begin
+        if (!notch_found[notch]) begin
+          notch_held_q[notch] <= '0;
+        end else if (!notch_held_q[notch][NOTCH_HOLD_WIDTH-1]) begin
+          notch_held_q[notch] <= notch_held_q[notch] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Two notches in cascade
+  mnr_notch_cfg_t [NOTCHES_PER_ANTENNA-1:0] notch_cfg;
+  logic [NOTCHES_PER_ANTENNA-1:0][NUM_LANES-1:0] notch_valid_in, notch_valid_out;
+  mnr_notch_iq_t [NOTCHES_PER_ANTENNA-1:0][NUM_LANES-1:0] notch_sample_in, notch_sample_out;
+  logic [NOTCHES_PER_ANTENNA-1:0] notch_enable_in, notch_find_allow;
+  logic [NOTCHES_PER_ANTENNA-1:0][NOTCH_FREQ_WIDTH-1:0] notch_frequency;
+  logic [(NOTCHES_PER_ANTENNA-1)*NOTCH_LATENCY:1] enable_notch_p;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_notch_p <= '0;
+    end else begin
+      enable_notch_p <= {enable_notch_p[(NOTCHES_PER_ANTENNA-1)*NOTCH_LATENCY-1:1], enable_p5};
+    end
+  end
+
+  always_comb begin
+    for (int notch = 0; notch < NOTCHES_PER_ANTENNA; notch++) begin
+      notch_cfg[notch].enable = cfg.notch_enable[notch];
+      notch_cfg[notch].mu_shift = cfg.notch_mu_shift;
+      notch_cfg[notch].freq_shift = cfg.notch_freq_shift;
+      notch_cfg[notch].find_level = cfg.notch_find_level;
+      notch_cfg[notch].lose_level = cfg.notch_lose_level;
+    end
+
+    // The second notch searches only once the first has held a tone for two windows, or is off
+    notch_enable_in[0]  = enable_p5;
+    notch_valid_in[0]   = {NUM_LANES{valid_p5}};
+    notch_find_allow[0] = 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      notch_sample_in[0][lane].i = sample_p5[lane].i;
+      notch_sample_in[0][lane].q = sample_p5[lane].q;
+    end
+    for (int notch = 1; notch < NOTCHES_PER_ANTENNA; notch++) begin
+      notch_enable_in[notch] = enable_notch_p[notch*NOTCH_LATENCY];
+      notch_valid_in[notch] = notch_valid_out[notch-1];
+      notch_sample_in[notch] = notch_sample_out[notch-1];
+      notch_find_allow[notch] = notch_held_q[notch-1][NOTCH_HOLD_WIDTH-1] ||
+          !cfg.notch_enable[notch-1];
+    end
+  end
+
+  for (genvar notch = 0; notch < NOTCHES_PER_ANTENNA; notch++) begin : g_notch
+    mnr_rx_notch u_notch (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .cfg                   (notch_cfg[notch]),
+        .cond_notch_enable_p0  (notch_enable_in[notch]),
+        .cond_notch_freeze_p0  (ctl_cond_notch_freeze),
+        .cond_notch_find_allow (notch_find_allow[notch]),
+        .cond_notch_valid_p0   (notch_valid_in[notch]),
+        .cond_notch_sample_p0  (notch_sample_in[notch]),
+        .notch_cond_valid_p7   (notch_valid_out[notch]),
+        .notch_cond_sample_p7  (notch_sample_out[notch]),
+        .notch_host_found_q    (notch_found[notch]),
+        .notch_host_frequency_q(notch_frequency[notch])
+    );
+
+    assign cond_host_notch_status_q[notch].found = notch_found[notch];
+    assign cond_host_notch_status_q[notch].frequency = notch_frequency[notch];
+  end
+
+  // The last notch output is the conditioned output, already in the symmetric range
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      cond_derot_lanes_p19.sample[lane].i = notch_sample_out[NOTCHES_PER_ANTENNA-1][lane].i;
+      cond_derot_lanes_p19.sample[lane].q = notch_sample_out[NOTCHES_PER_ANTENNA-1][lane].q;
+    end
+    cond_derot_lanes_p19.valid = notch_valid_out[NOTCHES_PER_ANTENNA-1];
   end
 
   // Lane powers and clip count
@@ -316,7 +403,7 @@ module mnr_rx_cond
   always_ff @(posedge clk) begin
     if (enable_p5) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lane_power_p6[lane] <= lane_power(cond_derot_lanes_p5.sample[lane]);
+        lane_power_p6[lane] <= lane_power(sample_p5[lane]);
       end
       clip_count_p6 <= LANE_COUNT_WIDTH'(clip_p5[0]) + LANE_COUNT_WIDTH'(clip_p5[1]) +
           LANE_COUNT_WIDTH'(clip_p5[2]);

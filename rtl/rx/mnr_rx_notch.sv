@@ -3,117 +3,96 @@
 module mnr_rx_notch
   import mnr_pkg::*;
   import mnr_rx_notch_pkg::*;
+  import mnr_rx_notch_table_pkg::*;
 (
     input logic           clk,
     input logic           rst_n,
     input mnr_notch_cfg_t cfg,
 
     input logic                          cond_notch_enable_p0,
+    input logic                          cond_notch_freeze_p0,
+    input logic                          cond_notch_find_allow,
     input logic          [NUM_LANES-1:0] cond_notch_valid_p0,
     input mnr_notch_iq_t [NUM_LANES-1:0] cond_notch_sample_p0,
 
-    output logic          [NUM_LANES-1:0] notch_cond_valid_p10,
-    output mnr_notch_iq_t [NUM_LANES-1:0] notch_cond_sample_p10,
+    output logic          [NUM_LANES-1:0] notch_cond_valid_p7,
+    output mnr_notch_iq_t [NUM_LANES-1:0] notch_cond_sample_p7,
 
     output logic                             notch_host_found_q,
     output logic [NOTCH_FREQUENCY_WIDTH-1:0] notch_host_frequency_q
 );
 
-  localparam int ZERO_PRODUCT_WIDTH = NOTCH_COEF_WIDTH + NOTCH_DATA_WIDTH;
-  localparam int ZERO_SUM_WIDTH = ZERO_PRODUCT_WIDTH + 2;
-  localparam int ZERO_SHIFT = NOTCH_COEF_FRACTION - NOTCH_STATE_FRACTION;
-  localparam int PRODUCT_WIDTH = NOTCH_COEF_WIDTH + NOTCH_STATE_WIDTH;
-  localparam int PRODUCT_SUM_WIDTH = PRODUCT_WIDTH + 2;
-  localparam int ROUNDED_WIDTH = PRODUCT_SUM_WIDTH - NOTCH_COEF_FRACTION;
-  localparam int OUTPUT_SUM_WIDTH = NOTCH_SUM_WIDTH - NOTCH_STATE_FRACTION + 1;
+  localparam int MIX_PRODUCT_WIDTH = NOTCH_DATA_WIDTH + NOTCH_TABLE_WIDTH - 1;
+  localparam int SUM_WIDTH = MIX_PRODUCT_WIDTH + 2;
+  localparam int UPDATE_WIDTH = NOTCH_ESTIMATE_WIDTH + 3;
+  localparam int REMOD_PRODUCT_WIDTH = NOTCH_MANTISSA_WIDTH + NOTCH_TABLE_WIDTH - 1;
+  localparam int REMOD_SUM_WIDTH = REMOD_PRODUCT_WIDTH + 1;
+  localparam int EXPONENT_WIDTH = 2;
+  localparam int EXPONENT_MAX = NOTCH_REMOD_WIDTH - NOTCH_MANTISSA_WIDTH;
+  localparam int SCALED_WIDTH = REMOD_SUM_WIDTH + EXPONENT_MAX;
+  localparam int REMOD_FRACTION = 8;
+  localparam int OUTPUT_SUM_WIDTH = SCALED_WIDTH - REMOD_FRACTION + 1;
+  localparam int LENGTH_WIDTH = 4;
+  localparam int QUARTER_WIDTH = NOTCH_TABLE_INDEX_WIDTH - 2;
+  localparam int INDEX_LOW = NOTCH_PHASE_WIDTH - NOTCH_TABLE_INDEX_WIDTH;
 
-  localparam logic signed [ZERO_SUM_WIDTH-1:0] ZERO_ROUND = ZERO_SUM_WIDTH'(1) <<< (ZERO_SHIFT - 1);
-  localparam logic [NOTCH_COEF_FRACTION-1:0] HALF_FRACTION = {1'b1, (NOTCH_COEF_FRACTION - 1)'(0)};
-  localparam logic signed [PRODUCT_SUM_WIDTH-1:0] PRODUCT_ROUND = PRODUCT_SUM_WIDTH'(1) <<<
-      (NOTCH_COEF_FRACTION - 1);
-  localparam logic signed [NOTCH_SUM_WIDTH-1:0] OUTPUT_ROUND = NOTCH_SUM_WIDTH'(1) <<<
-      (NOTCH_STATE_FRACTION - 1);
-  localparam logic signed [NOTCH_STATE_WIDTH-1:0] STATE_MAX = {
-    1'b0, {(NOTCH_STATE_WIDTH - 1) {1'b1}}
-  };
-  localparam logic signed [NOTCH_STATE_WIDTH-1:0] STATE_MIN = {
-    1'b1, {(NOTCH_STATE_WIDTH - 1) {1'b0}}
-  };
-  localparam logic signed [NOTCH_DATA_WIDTH-1:0] DATA_MAX = {1'b0, {(NOTCH_DATA_WIDTH - 1) {1'b1}}};
-  localparam logic signed [NOTCH_DATA_WIDTH-1:0] DATA_MIN = {1'b1, {(NOTCH_DATA_WIDTH - 1) {1'b0}}};
+  localparam logic [NOTCH_PHASE_WIDTH-1:0] INDEX_ROUND = NOTCH_PHASE_WIDTH'(1) << (INDEX_LOW - 1);
+  localparam logic signed [SCALED_WIDTH-1:0] REMOD_ROUND = SCALED_WIDTH'(1) <<< (REMOD_FRACTION - 1);
+  localparam logic signed [OUTPUT_SUM_WIDTH-1:0] DATA_MAX = OUTPUT_SUM_WIDTH'(
+      2 ** (NOTCH_DATA_WIDTH - 1) - 1);
+  localparam logic signed [OUTPUT_SUM_WIDTH-1:0] DATA_MIN = -DATA_MAX;
 
   typedef struct packed {
-    logic signed [ZERO_PRODUCT_WIDTH-1:0] ii;
-    logic signed [ZERO_PRODUCT_WIDTH-1:0] qq;
-    logic signed [ZERO_PRODUCT_WIDTH-1:0] iq;
-    logic signed [ZERO_PRODUCT_WIDTH-1:0] qi;
-  } zero_products_t;
+    logic signed [NOTCH_TABLE_WIDTH-1:0] cos;
+    logic signed [NOTCH_TABLE_WIDTH-1:0] sin;
+  } phasor_t;
 
   typedef struct packed {
-    logic signed [PRODUCT_WIDTH-1:0] ii;
-    logic signed [PRODUCT_WIDTH-1:0] qq;
-    logic signed [PRODUCT_WIDTH-1:0] iq;
-    logic signed [PRODUCT_WIDTH-1:0] qi;
-  } products_t;
+    logic signed [MIX_PRODUCT_WIDTH-1:0] i_cos;
+    logic signed [MIX_PRODUCT_WIDTH-1:0] q_sin;
+    logic signed [MIX_PRODUCT_WIDTH-1:0] q_cos;
+    logic signed [MIX_PRODUCT_WIDTH-1:0] i_sin;
+  } mix_products_t;
 
   typedef struct packed {
-    logic signed [PRODUCT_SUM_WIDTH-1:0] real_first;
-    logic signed [PRODUCT_SUM_WIDTH-1:0] real_second;
-    logic signed [PRODUCT_SUM_WIDTH-1:0] imag_first;
-    logic signed [PRODUCT_SUM_WIDTH-1:0] imag_second;
-  } partial_t;
+    logic signed [REMOD_PRODUCT_WIDTH-1:0] i_cos;
+    logic signed [REMOD_PRODUCT_WIDTH-1:0] q_sin;
+    logic signed [REMOD_PRODUCT_WIDTH-1:0] i_sin;
+    logic signed [REMOD_PRODUCT_WIDTH-1:0] q_cos;
+  } remod_products_t;
 
-  function automatic products_t multiply(input mnr_notch_coef_t coef,
-                                         input mnr_notch_state_iq_t value);
-    products_t result;
-    result.ii = coef.i * value.i;
-    result.qq = coef.q * value.q;
-    result.iq = coef.i * value.q;
-    result.qi = coef.q * value.i;
-    return result;
-  endfunction
+  typedef struct packed {
+    logic signed [SUM_WIDTH-1:0] i;
+    logic signed [SUM_WIDTH-1:0] q;
+  } sum_iq_t;
 
-  function automatic logic signed [NOTCH_STATE_WIDTH-1:0] saturate_state(
-      input logic signed [ROUNDED_WIDTH-1:0] value);
-    if (value > ROUNDED_WIDTH'(STATE_MAX)) begin
-      return STATE_MAX;
-    end else if (value < ROUNDED_WIDTH'(STATE_MIN)) begin
-      return STATE_MIN;
-    end
-    return value[NOTCH_STATE_WIDTH-1:0];
-  endfunction
+  typedef struct packed {
+    logic signed [NOTCH_ESTIMATE_WIDTH-1:0] i;
+    logic signed [NOTCH_ESTIMATE_WIDTH-1:0] q;
+  } estimate_iq_t;
 
-  function automatic mnr_notch_state_iq_t saturate_sum(input mnr_notch_sum_iq_t value);
-    mnr_notch_state_iq_t result;
-    result.i = saturate_state(ROUNDED_WIDTH'(value.i));
-    result.q = saturate_state(ROUNDED_WIDTH'(value.q));
-    return result;
-  endfunction
-
-  function automatic logic signed [NOTCH_DATA_WIDTH-1:0] requantize(
-      input logic signed [NOTCH_SUM_WIDTH-1:0] value);
-    logic signed [OUTPUT_SUM_WIDTH-1:0] rounded;
-    rounded = OUTPUT_SUM_WIDTH'((value + OUTPUT_ROUND) >>> NOTCH_STATE_FRACTION);
-    if (rounded > OUTPUT_SUM_WIDTH'(DATA_MAX)) begin
-      return DATA_MAX;
-    end else if (rounded < OUTPUT_SUM_WIDTH'(DATA_MIN)) begin
-      return DATA_MIN;
-    end
-    return rounded[NOTCH_DATA_WIDTH-1:0];
-  endfunction
-
-  // Enable and valid pipeline
+  // Enable, valid, freeze and track pipeline
   logic [NOTCH_LATENCY-1:1] enable_p;
   logic [NUM_LANES-1:0] valid_p[NOTCH_LATENCY];
+  logic [4:1] freeze_p, track_p;
+  logic run_p0;
+  logic track_q;
+
+  assign run_p0 = cond_notch_enable_p0 && cfg.enable;
+  assign valid_p[0] = cond_notch_valid_p0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_p <= '0;
+      freeze_p <= '0;
+      track_p  <= '0;
       for (int stage = 1; stage < NOTCH_LATENCY; stage++) begin
         valid_p[stage] <= '0;
       end
     end else begin
       enable_p   <= {enable_p[NOTCH_LATENCY-2:1], cond_notch_enable_p0};
+      freeze_p   <= {freeze_p[3:1], cond_notch_freeze_p0};
+      track_p    <= {track_p[3:1], run_p0 && track_q};
       valid_p[1] <= cond_notch_enable_p0 ? cond_notch_valid_p0 : '0;
       for (int stage = 2; stage < NOTCH_LATENCY; stage++) begin
         valid_p[stage] <= valid_p[stage-1];
@@ -121,278 +100,241 @@ module mnr_rx_notch
     end
   end
 
-  assign valid_p[0] = '0;
-
   // Input delay line
   mnr_notch_iq_t [NUM_LANES-1:0] input_p[NOTCH_LATENCY];
 
   assign input_p[0] = cond_notch_sample_p0;
 
   always_ff @(posedge clk) begin
-    if (cond_notch_enable_p0) begin
-      input_p[1] <= cond_notch_sample_p0;
-    end
-    for (int stage = 2; stage < NOTCH_LATENCY; stage++) begin
-      if (enable_p[stage-1]) begin
+    for (int stage = 1; stage < NOTCH_LATENCY; stage++) begin
+      if (stage == 1 ? cond_notch_enable_p0 : enable_p[stage-1]) begin
         input_p[stage] <= input_p[stage-1];
       end
     end
   end
 
-  // Coefficients and adaptation
-  mnr_notch_coef_t coef_zero_p11, coef_pole_p13, coef_pole2_p13, coef_pole3_p16, coef_pole6_p17;
-  mnr_notch_coef_t coef_adapt_zero_p10;
-  logic [NOTCH_ANGLE_WIDTH-1:0] adapt_angle_q;
-  logic [3:0] adapt_pole_shift_q;
-  mnr_notch_sum_iq_t [NUM_LANES-1:0] sum_p9;
-  mnr_notch_iq_t [NUM_LANES-1:0] filter_p9;
-
-  mnr_rx_notch_coef u_coef (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .adapt_coef_angle_q     (adapt_angle_q),
-      .adapt_coef_pole_shift_q(adapt_pole_shift_q),
-      .coef_adapt_zero_p10    (coef_adapt_zero_p10),
-      .coef_notch_zero_p11    (coef_zero_p11),
-      .coef_notch_pole_p13    (coef_pole_p13),
-      .coef_notch_pole2_p13   (coef_pole2_p13),
-      .coef_notch_pole3_p16   (coef_pole3_p16),
-      .coef_notch_pole6_p17   (coef_pole6_p17)
-  );
+  // Adaptation
+  logic [NOTCH_PHASE_WIDTH-1:0] frequency_q, frequency_triple_q;
+  sum_iq_t sum_p4;
+  estimate_iq_t estimate_q;
 
   mnr_rx_notch_adapt u_adapt (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cfg                    (cfg),
-      .notch_adapt_enable_p9  (enable_p[9]),
-      .notch_adapt_valid_p9   (&valid_p[9]),
-      .notch_adapt_input_p9   (input_p[9]),
-      .notch_adapt_sum_p9     (sum_p9),
-      .notch_adapt_filter_p9  (filter_p9),
-      .coef_adapt_zero_p10    (coef_adapt_zero_p10),
-      .adapt_coef_angle_q     (adapt_angle_q),
-      .adapt_coef_pole_shift_q(adapt_pole_shift_q),
-      .adapt_host_found_q     (notch_host_found_q),
-      .adapt_host_frequency_q (notch_host_frequency_q)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .cfg                           (cfg),
+      .notch_adapt_run_p0            (run_p0),
+      .notch_adapt_enable_p1         (enable_p[1]),
+      .notch_adapt_valid_p1          (&valid_p[1]),
+      .notch_adapt_sample_p1         (input_p[1][1:0]),
+      .notch_adapt_freeze_p1         (freeze_p[1]),
+      .notch_adapt_steer_p4          (track_p[4] && &valid_p[4] && !freeze_p[4]),
+      .notch_adapt_sum_i_p4          (sum_p4.i),
+      .notch_adapt_sum_q_p4          (sum_p4.q),
+      .notch_adapt_estimate_i_q      (estimate_q.i),
+      .notch_adapt_estimate_q_q      (estimate_q.q),
+      .cond_adapt_find_allow         (cond_notch_find_allow),
+      .adapt_notch_track_q           (track_q),
+      .adapt_notch_frequency_q       (frequency_q),
+      .adapt_notch_frequency_triple_q(frequency_triple_q),
+      .adapt_host_frequency_q        (notch_host_frequency_q)
   );
 
-  // Multiply the previous sample by the zero
-  mnr_notch_iq_t input_tail_q;
-  mnr_notch_iq_t [NUM_LANES-1:0] previous_p1;
-  zero_products_t [NUM_LANES-1:0] zero_p2;
+  assign notch_host_found_q = track_q;
+
+  // Phase accumulator and lane phases
+  logic [NOTCH_PHASE_WIDTH-1:0] phase_q;
+  logic [NOTCH_TABLE_INDEX_WIDTH-1:0] index_p1[NUM_LANES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      input_tail_q <= '0;
-    end else if (!enable_p[1]) begin
-      input_tail_q <= '0;
+      phase_q <= '0;
+    end else if (!run_p0) begin
+      phase_q <= '0;
     end else begin
-      input_tail_q <= input_p[1][NUM_LANES-1];
+      phase_q <= phase_q + frequency_triple_q;
     end
   end
 
-  always_comb begin
-    previous_p1[0] = input_tail_q;
-    for (int lane = 1; lane < NUM_LANES; lane++) begin
-      previous_p1[lane] = input_p[1][lane-1];
+  function automatic logic [NOTCH_TABLE_INDEX_WIDTH-1:0] table_index(
+      input logic [NOTCH_PHASE_WIDTH-1:0] phase);
+    // verilator lint_off UNUSEDSIGNAL
+    logic [NOTCH_PHASE_WIDTH-1:0] rounded;
+    // verilator lint_on UNUSEDSIGNAL
+    rounded = phase + INDEX_ROUND;
+    return rounded[NOTCH_PHASE_WIDTH-1:INDEX_LOW];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (cond_notch_enable_p0) begin
+      index_p1[0] <= table_index(phase_q);
+      index_p1[1] <= table_index(phase_q + frequency_q);
+      index_p1[2] <= table_index(phase_q + (frequency_q << 1));
     end
   end
+
+  // Look up the phasors, folding the quarter turn
+  function automatic phasor_t lookup(input logic [NOTCH_TABLE_INDEX_WIDTH-1:0] index);
+    logic [QUARTER_WIDTH-1:0] entry;
+    logic signed [NOTCH_TABLE_WIDTH-1:0] cos_value, sin_value;
+    entry = index[QUARTER_WIDTH-1:0];
+    cos_value = NOTCH_COS_TABLE[entry];
+    sin_value = NOTCH_SIN_TABLE[entry];
+    unique case (index[NOTCH_TABLE_INDEX_WIDTH-1-:2])
+      2'd0: return '{cos: cos_value, sin: sin_value};
+      2'd1: return '{cos: -sin_value, sin: cos_value};
+      2'd2: return '{cos: -cos_value, sin: -sin_value};
+      default: return '{cos: sin_value, sin: -cos_value};
+    endcase
+  endfunction
+
+  phasor_t phasor_p[2:5][NUM_LANES];
 
   always_ff @(posedge clk) begin
     if (enable_p[1]) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        zero_p2[lane].ii <= coef_zero_p11.i * previous_p1[lane].i;
-        zero_p2[lane].qq <= coef_zero_p11.q * previous_p1[lane].q;
-        zero_p2[lane].iq <= coef_zero_p11.i * previous_p1[lane].q;
-        zero_p2[lane].qi <= coef_zero_p11.q * previous_p1[lane].i;
+        phasor_p[2][lane] <= lookup(index_p1[lane]);
+      end
+    end
+    for (int stage = 3; stage <= 5; stage++) begin
+      if (enable_p[stage-1]) begin
+        phasor_p[stage] <= phasor_p[stage-1];
       end
     end
   end
 
-  // Subtract and round to the state format
-  mnr_notch_state_iq_t [NUM_LANES-1:0] zeroed_p3;
+  // Mix each lane down by its phasor
+  // The product registers load in every clock, which saves an enable multiplexer per bit. They
+  // are read only in the clock after, under the enable of their record.
+  mix_products_t mix_p3[NUM_LANES];
 
   always_ff @(posedge clk) begin
-    if (enable_p[2]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        zeroed_p3[lane].i <= NOTCH_STATE_WIDTH'((
-            (ZERO_SUM_WIDTH'(input_p[2][lane].i) <<< NOTCH_COEF_FRACTION) -
-            ZERO_SUM_WIDTH'(zero_p2[lane].ii) + ZERO_SUM_WIDTH'(zero_p2[lane].qq) + ZERO_ROUND)
-            >>> ZERO_SHIFT);
-        zeroed_p3[lane].q <= NOTCH_STATE_WIDTH'((
-            (ZERO_SUM_WIDTH'(input_p[2][lane].q) <<< NOTCH_COEF_FRACTION) -
-            ZERO_SUM_WIDTH'(zero_p2[lane].iq) - ZERO_SUM_WIDTH'(zero_p2[lane].qi) + ZERO_ROUND)
-            >>> ZERO_SHIFT);
-      end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      mix_p3[lane].i_cos <= input_p[2][lane].i * phasor_p[2][lane].cos;
+      mix_p3[lane].q_sin <= input_p[2][lane].q * phasor_p[2][lane].sin;
+      mix_p3[lane].q_cos <= input_p[2][lane].q * phasor_p[2][lane].cos;
+      mix_p3[lane].i_sin <= input_p[2][lane].i * phasor_p[2][lane].sin;
     end
   end
 
-  // Scale the look-ahead terms
-  mnr_notch_state_iq_t [NUM_LANES-1:1] zeroed_tail_q;
-  mnr_notch_state_iq_t [NUM_LANES-1:0] last_p3, before_p3, zeroed_p4;
-  products_t [NUM_LANES-1:0] last_p4, before_p4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zeroed_tail_q <= '0;
-    end else if (!enable_p[3]) begin
-      zeroed_tail_q <= '0;
-    end else begin
-      zeroed_tail_q <= zeroed_p3[NUM_LANES-1:1];
-    end
-  end
-
-  always_comb begin
-    last_p3[0]   = zeroed_tail_q[2];
-    before_p3[0] = zeroed_tail_q[1];
-    last_p3[1]   = zeroed_p3[0];
-    before_p3[1] = zeroed_tail_q[2];
-    last_p3[2]   = zeroed_p3[1];
-    before_p3[2] = zeroed_p3[0];
-  end
-
+  // Sum the lanes
   always_ff @(posedge clk) begin
     if (enable_p[3]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        last_p4[lane]   <= multiply(coef_pole_p13, last_p3[lane]);
-        before_p4[lane] <= multiply(coef_pole2_p13, before_p3[lane]);
-      end
-      zeroed_p4 <= zeroed_p3;
+      sum_p4.i <= SUM_WIDTH'(mix_p3[0].i_cos) + SUM_WIDTH'(mix_p3[0].q_sin) +
+          SUM_WIDTH'(mix_p3[1].i_cos) + SUM_WIDTH'(mix_p3[1].q_sin) +
+          SUM_WIDTH'(mix_p3[2].i_cos) + SUM_WIDTH'(mix_p3[2].q_sin);
+      sum_p4.q <= SUM_WIDTH'(mix_p3[0].q_cos) - SUM_WIDTH'(mix_p3[0].i_sin) +
+          SUM_WIDTH'(mix_p3[1].q_cos) - SUM_WIDTH'(mix_p3[1].i_sin) +
+          SUM_WIDTH'(mix_p3[2].q_cos) - SUM_WIDTH'(mix_p3[2].i_sin);
     end
   end
 
-  // Add the terms in two steps
-  partial_t [NUM_LANES-1:0] partial_p5;
-
-  always_ff @(posedge clk) begin
-    if (enable_p[4]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        partial_p5[lane].real_first <= PRODUCT_SUM_WIDTH'(last_p4[lane].ii) -
-            PRODUCT_SUM_WIDTH'(last_p4[lane].qq);
-        partial_p5[lane].real_second <= PRODUCT_SUM_WIDTH'(before_p4[lane].ii) -
-            PRODUCT_SUM_WIDTH'(before_p4[lane].qq) +
-            PRODUCT_SUM_WIDTH'($signed(
-            {zeroed_p4[lane].i, HALF_FRACTION}
-        ));
-        partial_p5[lane].imag_first <= PRODUCT_SUM_WIDTH'(last_p4[lane].iq) +
-            PRODUCT_SUM_WIDTH'(last_p4[lane].qi);
-        partial_p5[lane].imag_second <= PRODUCT_SUM_WIDTH'(before_p4[lane].iq) +
-            PRODUCT_SUM_WIDTH'(before_p4[lane].qi) +
-            PRODUCT_SUM_WIDTH'($signed(
-            {zeroed_p4[lane].q, HALF_FRACTION}
-        ));
-      end
-    end
-  end
-
-  mnr_notch_state_iq_t [NUM_LANES-1:0] triple_p6;
-
-  always_ff @(posedge clk) begin
-    if (enable_p[5]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        triple_p6[lane].i <= saturate_state(
-            ROUNDED_WIDTH'(
-            (partial_p5[lane].real_first + partial_p5[lane].real_second) >>> NOTCH_COEF_FRACTION)
-        );
-        triple_p6[lane].q <= saturate_state(
-            ROUNDED_WIDTH'(
-            (partial_p5[lane].imag_first + partial_p5[lane].imag_second) >>> NOTCH_COEF_FRACTION)
-        );
-      end
-    end
-  end
-
-  // Six-sample look-ahead term, pole cubed times the same lane one clock earlier
-  mnr_notch_state_iq_t [NUM_LANES-1:0] triple_tail_q, triple_p7;
-  products_t [NUM_LANES-1:0] cube_p7;
+  // Low-pass the amplitude once a clock
+  // Like the DC loop, the update closes in one clock over the triple, the shift and a
+  // three-input add.
+  function automatic logic signed [NOTCH_ESTIMATE_WIDTH-1:0] estimate_update(
+      input logic signed [NOTCH_ESTIMATE_WIDTH-1:0] estimate,
+      input logic signed [SUM_WIDTH-1:0] sum, input logic [3:0] shift);
+    logic signed [UPDATE_WIDTH-1:0] wide, triple, lifted;
+    // The estimate stays inside its width, so the guard bits of the sum are dropped.
+    // verilator lint_off UNUSEDSIGNAL
+    logic signed [UPDATE_WIDTH-1:0] next;
+    // verilator lint_on UNUSEDSIGNAL
+    wide   = UPDATE_WIDTH'(estimate);
+    triple = wide + (wide <<< 1);
+    lifted = UPDATE_WIDTH'(sum) <<< NOTCH_ESTIMATE_LIFT;
+    next   = wide + (lifted >>> shift) - (triple >>> shift);
+    return next[NOTCH_ESTIMATE_WIDTH-1:0];
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      triple_tail_q <= '0;
-    end else if (!enable_p[6]) begin
-      triple_tail_q <= '0;
+      estimate_q <= '0;
+    end else if (!enable_p[4] || !track_p[4]) begin
+      estimate_q <= '0;
     end else begin
-      triple_tail_q <= triple_p6;
+      estimate_q.i <= estimate_update(estimate_q.i, sum_p4.i, cfg.mu_shift);
+      estimate_q.q <= estimate_update(estimate_q.q, sum_p4.q, cfg.mu_shift);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (enable_p[6]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        cube_p7[lane] <= multiply(coef_pole3_p16, triple_tail_q[lane]);
-      end
-      triple_p7 <= triple_p6;
-    end
-  end
+  // Reduce the estimate to a mantissa and an exponent
+  // The remodulation products need only the leading bits of the estimate, so both components
+  // share one exponent and keep NOTCH_MANTISSA_WIDTH bits.
+  logic signed [NOTCH_REMOD_WIDTH-1:0] remod_i_p5, remod_q_p5;
+  logic [NOTCH_REMOD_WIDTH-1:0] remod_ones_p5;
+  logic [LENGTH_WIDTH-1:0] remod_length_p5;
+  logic [EXPONENT_WIDTH-1:0] exponent_p5;
+  logic signed [NOTCH_MANTISSA_WIDTH-1:0] mantissa_i_p5, mantissa_q_p5;
 
-  mnr_notch_sum_iq_t [NUM_LANES-1:0] six_p8;
-
-  always_ff @(posedge clk) begin
-    if (enable_p[7]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        six_p8[lane].i <= NOTCH_SUM_WIDTH'(triple_p7[lane].i) + NOTCH_SUM_WIDTH'(
-            (PRODUCT_SUM_WIDTH'(cube_p7[lane].ii) - PRODUCT_SUM_WIDTH'(cube_p7[lane].qq) +
-             PRODUCT_ROUND) >>> NOTCH_COEF_FRACTION);
-        six_p8[lane].q <= NOTCH_SUM_WIDTH'(triple_p7[lane].q) + NOTCH_SUM_WIDTH'(
-            (PRODUCT_SUM_WIDTH'(cube_p7[lane].iq) + PRODUCT_SUM_WIDTH'(cube_p7[lane].qi) +
-             PRODUCT_ROUND) >>> NOTCH_COEF_FRACTION);
-      end
-    end
-  end
-
-  // Recursion over two clocks, multiply in one stage and add in the next
-  mnr_notch_sum_iq_t [NUM_LANES-1:0] recursion_q;
-  products_t [NUM_LANES-1:0] feedback_p8;
-
-  always_ff @(posedge clk) begin
-    if (enable_p[7]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        feedback_p8[lane] <= multiply(coef_pole6_p17, saturate_sum(recursion_q[lane]));
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recursion_q <= '0;
-    end else if (!enable_p[8]) begin
-      recursion_q <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        recursion_q[lane].i <= NOTCH_SUM_WIDTH'((PRODUCT_SUM_WIDTH'(feedback_p8[lane].ii) -
-            PRODUCT_SUM_WIDTH'(feedback_p8[lane].qq) +
-            PRODUCT_SUM_WIDTH'($signed(
-            {six_p8[lane].i, HALF_FRACTION}
-        ))) >>> NOTCH_COEF_FRACTION);
-        recursion_q[lane].q <= NOTCH_SUM_WIDTH'((PRODUCT_SUM_WIDTH'(feedback_p8[lane].iq) +
-            PRODUCT_SUM_WIDTH'(feedback_p8[lane].qi) +
-            PRODUCT_SUM_WIDTH'($signed(
-            {six_p8[lane].q, HALF_FRACTION}
-        ))) >>> NOTCH_COEF_FRACTION);
-      end
-    end
-  end
-
-  assign sum_p9 = recursion_q;
-
-  // Round to the sample format and select the bypass
   always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      filter_p9[lane].i = requantize(sum_p9[lane].i);
-      filter_p9[lane].q = requantize(sum_p9[lane].q);
+    remod_i_p5 = NOTCH_REMOD_WIDTH'(estimate_q.i >>> NOTCH_REMOD_SHIFT);
+    remod_q_p5 = NOTCH_REMOD_WIDTH'(estimate_q.q >>> NOTCH_REMOD_SHIFT);
+    remod_ones_p5 = (remod_i_p5 ^ (remod_i_p5 >>> (NOTCH_REMOD_WIDTH - 1))) |
+        (remod_q_p5 ^ (remod_q_p5 >>> (NOTCH_REMOD_WIDTH - 1)));
+    remod_length_p5 = '0;
+    for (int bit_index = 0; bit_index < NOTCH_REMOD_WIDTH; bit_index++) begin
+      if (remod_ones_p5[bit_index]) begin
+        remod_length_p5 = LENGTH_WIDTH'(bit_index + 1);
+      end
     end
+    if (remod_length_p5 > LENGTH_WIDTH'(NOTCH_MANTISSA_WIDTH - 1)) begin
+      exponent_p5 = EXPONENT_WIDTH'(remod_length_p5 - LENGTH_WIDTH'(NOTCH_MANTISSA_WIDTH - 1));
+    end else begin
+      exponent_p5 = '0;
+    end
+    mantissa_i_p5 = NOTCH_MANTISSA_WIDTH'(remod_i_p5 >>> exponent_p5);
+    mantissa_q_p5 = NOTCH_MANTISSA_WIDTH'(remod_q_p5 >>> exponent_p5);
   end
+
+  // Remodulate the estimate on each lane
+  remod_products_t remod_p6[NUM_LANES];
+  logic [EXPONENT_WIDTH-1:0] exponent_p6;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      remod_p6[lane].i_cos <= mantissa_i_p5 * phasor_p[5][lane].cos;
+      remod_p6[lane].q_sin <= mantissa_q_p5 * phasor_p[5][lane].sin;
+      remod_p6[lane].i_sin <= mantissa_i_p5 * phasor_p[5][lane].sin;
+      remod_p6[lane].q_cos <= mantissa_q_p5 * phasor_p[5][lane].cos;
+    end
+    exponent_p6 <= exponent_p5;
+  end
+
+  // Subtract, round and saturate
+  function automatic logic signed [NOTCH_DATA_WIDTH-1:0] subtract(
+      input logic signed [NOTCH_DATA_WIDTH-1:0] sample,
+      input logic signed [REMOD_PRODUCT_WIDTH-1:0] first,
+      input logic signed [REMOD_PRODUCT_WIDTH-1:0] second,
+      input logic [EXPONENT_WIDTH-1:0] exponent);
+    logic signed [SCALED_WIDTH-1:0] scaled;
+    logic signed [OUTPUT_SUM_WIDTH-1:0] rounded;
+    scaled  = ((SCALED_WIDTH'(first) + SCALED_WIDTH'(second)) <<< exponent) + REMOD_ROUND;
+    rounded = OUTPUT_SUM_WIDTH'(sample) - OUTPUT_SUM_WIDTH'(scaled >>> REMOD_FRACTION);
+    if (rounded > DATA_MAX) begin
+      return DATA_MAX[NOTCH_DATA_WIDTH-1:0];
+    end else if (rounded < DATA_MIN) begin
+      return DATA_MIN[NOTCH_DATA_WIDTH-1:0];
+    end
+    return rounded[NOTCH_DATA_WIDTH-1:0];
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      notch_cond_valid_p10  <= '0;
-      notch_cond_sample_p10 <= '0;
-    end else if (!enable_p[9]) begin
-      notch_cond_valid_p10  <= '0;
-      notch_cond_sample_p10 <= '0;
+      notch_cond_valid_p7  <= '0;
+      notch_cond_sample_p7 <= '0;
+    end else if (!enable_p[6]) begin
+      notch_cond_valid_p7  <= '0;
+      notch_cond_sample_p7 <= '0;
     end else begin
-      notch_cond_valid_p10  <= valid_p[9];
-      notch_cond_sample_p10 <= cfg.bypass ? input_p[9] : filter_p9;
+      notch_cond_valid_p7 <= valid_p[6];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        notch_cond_sample_p7[lane].i <= subtract(
+            input_p[6][lane].i, remod_p6[lane].i_cos, -remod_p6[lane].q_sin, exponent_p6
+        );
+        notch_cond_sample_p7[lane].q <= subtract(
+            input_p[6][lane].q, remod_p6[lane].i_sin, remod_p6[lane].q_cos, exponent_p6
+        );
+      end
     end
   end
 

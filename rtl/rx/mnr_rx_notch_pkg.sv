@@ -3,41 +3,32 @@
 package mnr_rx_notch_pkg;
   import mnr_pkg::*;
 
-  // Sample and coefficient formats
-  localparam int NOTCH_DATA_WIDTH = ADC_WIDTH + 1;
-  localparam int NOTCH_COEF_WIDTH = 16;
-  localparam int NOTCH_COEF_FRACTION = 14;
-  localparam int NOTCH_STATE_WIDTH = 16;
-  localparam int NOTCH_STATE_FRACTION = 5;
-  localparam int NOTCH_SUM_WIDTH = 18;
+  // Sample and estimate formats
+  localparam int NOTCH_DATA_WIDTH = SAMPLE_WIDTH;
+  localparam int NOTCH_ESTIMATE_WIDTH = 20;
+  localparam int NOTCH_ESTIMATE_LIFT = 4;
+  localparam int NOTCH_REMOD_SHIFT = 8;
+  localparam int NOTCH_REMOD_WIDTH = 11;
+  localparam int NOTCH_MANTISSA_WIDTH = 9;
+  localparam int NOTCH_STEER_SHIFT = 9;
+  localparam int NOTCH_STEER_WIDTH = 10;
 
   // Frequency word in 2^-32 turn per sample, reported as its upper 16 bits
   localparam int NOTCH_PHASE_WIDTH = 32;
   localparam int NOTCH_FREQUENCY_WIDTH = 16;
-  localparam int NOTCH_ANGLE_WIDTH = 20;
+
+  // Search window in valid clocks, its least power and the width of the levels
+  localparam int NOTCH_WINDOW_LOG2 = 8;
+  localparam int NOTCH_POWER_MIN = 1024;
+  localparam int NOTCH_LEVEL_WIDTH = 8;
 
   // Clocks from the sample input to the sample output
-  localparam int NOTCH_LATENCY = 10;
+  localparam int NOTCH_LATENCY = 7;
 
   typedef struct packed {
     logic signed [NOTCH_DATA_WIDTH-1:0] i;
     logic signed [NOTCH_DATA_WIDTH-1:0] q;
   } mnr_notch_iq_t;
-
-  typedef struct packed {
-    logic signed [NOTCH_COEF_WIDTH-1:0] i;
-    logic signed [NOTCH_COEF_WIDTH-1:0] q;
-  } mnr_notch_coef_t;
-
-  typedef struct packed {
-    logic signed [NOTCH_STATE_WIDTH-1:0] i;
-    logic signed [NOTCH_STATE_WIDTH-1:0] q;
-  } mnr_notch_state_iq_t;
-
-  typedef struct packed {
-    logic signed [NOTCH_SUM_WIDTH-1:0] i;
-    logic signed [NOTCH_SUM_WIDTH-1:0] q;
-  } mnr_notch_sum_iq_t;
 
   typedef enum logic {
     NOTCH_SEARCH = 1'b0,
@@ -45,27 +36,20 @@ package mnr_rx_notch_pkg;
   } mnr_notch_state_t;
 
   typedef struct packed {
-    logic bypass;
-    logic adapt;
-    logic [3:0] pole_shift;
-    logic [3:0] search_pole_shift;
-    logic [3:0] track_gain;
-    logic [3:0] search_gain;
-    logic [3:0] search_log2;
-    logic [3:0] power_shift;
-    logic [2:0] detect_shift;
-    logic [NOTCH_FREQUENCY_WIDTH-1:0] start_frequency;
+    logic enable;
+    logic [3:0] mu_shift;
+    logic [3:0] freq_shift;
+    logic [NOTCH_LEVEL_WIDTH-1:0] find_level;
+    logic [NOTCH_LEVEL_WIDTH-1:0] lose_level;
   } mnr_notch_cfg_t;
 
-  // Valid ranges of the configuration fields, read by the checker only
+  // Low-pass shift range and the record offsets of the adaptation, read by checkers and tests
   // verilator lint_off UNUSEDPARAM
-  localparam int NOTCH_POLE_SHIFT_MIN = 3;
-  localparam int NOTCH_POLE_SHIFT_MAX = 8;
-  localparam int NOTCH_SEARCH_POLE_SHIFT_MIN = 2;
-  localparam int NOTCH_SEARCH_LOG2_MIN = 2;
-  localparam int NOTCH_SEARCH_LOG2_MAX = 10;
-  localparam int NOTCH_POWER_SHIFT_MAX = 12;
-
+  localparam int NOTCH_MU_SHIFT_MIN = 2;
+  localparam int NOTCH_MU_SHIFT_MAX = 12;
+  localparam int NOTCH_STEP_RECORDS = 10;
+  localparam int NOTCH_LOSE_RECORDS = 8;
+  localparam int NOTCH_FIND_RECORDS = 29;
   // verilator lint_on UNUSEDPARAM
 
 endpackage

@@ -11,7 +11,7 @@ module mnr_agc_loop_tb;
   localparam longint WatchdogCycles = 4_000_000;
   localparam int StatsLatency = 7;
   localparam int DecideDelay = 3;
-  localparam int StepDelay = 9;
+  localparam int StepDelay = FRONT_LATENCY_CLOCKS;
   localparam int SettleQuiet = StatsLatency + 1;
   localparam int GainMax = 63;
   localparam int NumClasses = 8;
@@ -98,6 +98,7 @@ module mnr_agc_loop_tb;
       .cfg                       (cfg),
       .seq_front_time_p0         ('0),
       .ctl_front_enable_p0       (enable),
+      .ctl_front_notch_freeze    (1'b0),
       .rf_front_settle_p0        (rf_settle),
       .adc_front_sample_p0       (adc_sample),
       .trk_front_carrier_load_p0 (1'b0),
@@ -109,8 +110,8 @@ module mnr_agc_loop_tb;
       .dlm_front_frame_p0        ('0),
       .front_dlm_boundary_hit_p1 (),
       .front_dlm_boundary_time_p1(),
-      .front_corr_lanes_p9       (),
-      .front_corr_label_p9       (),
+      .front_corr_lanes_p23      (),
+      .front_corr_label_p23      (),
       .front_agc_window_done_q   (window_done),
       .front_agc_window_settle_q (window_settle),
       .front_agc_power_q         (window_power),

@@ -1,11 +1,18 @@
 rtl/pkg/mnr_pkg.sv
 rtl/rx/mnr_rx_derot_table_pkg.sv
+rtl/rx/mnr_rx_notch_table_pkg.sv
+rtl/rx/mnr_rx_notch_pkg.sv
+rtl/rx/mnr_rx_notch_angle.sv
+rtl/rx/mnr_rx_notch_adapt.sv
+rtl/rx/mnr_rx_notch.sv
 rtl/rx/mnr_rx_cond.sv
 rtl/rx/mnr_rx_derot.sv
 rtl/rx/mnr_rx_label.sv
 rtl/rx/mnr_rx_front.sv
 rtl/seq/mnr_rf_ctrl.sv
 rtl/rx/mnr_rx_agc.sv
+rtl/checkers/mnr_rx_notch_chk.sv
+rtl/checkers/mnr_rx_notch_adapt_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv
 rtl/checkers/mnr_rx_derot_chk.sv
 rtl/checkers/mnr_rx_label_chk.sv

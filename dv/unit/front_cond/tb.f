@@ -1,4 +1,11 @@
 rtl/pkg/mnr_pkg.sv
+rtl/rx/mnr_rx_notch_table_pkg.sv
+rtl/rx/mnr_rx_notch_pkg.sv
+rtl/rx/mnr_rx_notch_angle.sv
+rtl/rx/mnr_rx_notch_adapt.sv
+rtl/rx/mnr_rx_notch.sv
 rtl/rx/mnr_rx_cond.sv
+rtl/checkers/mnr_rx_notch_chk.sv
+rtl/checkers/mnr_rx_notch_adapt_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv
 dv/unit/front_cond/tb_front_cond.sv

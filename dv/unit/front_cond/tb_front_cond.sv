@@ -4,8 +4,9 @@
 
 module tb_front_cond;
   import mnr_pkg::*;
+  import mnr_rx_notch_pkg::*;
 
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 5 + NOTCHES_PER_ANTENNA * NOTCH_LATENCY;
   localparam int STATS_LATENCY = 7;
   localparam int RING = 64;
   localparam int CLOCKS_PER_PHASE = 60_000;
@@ -20,6 +21,7 @@ module tb_front_cond;
   logic enable, settle;
   mnr_iq8_t [NUM_LANES-1:0] adc;
   mnr_lanes_t lanes;
+  mnr_notch_status_t [NOTCHES_PER_ANTENNA-1:0] notch_status;
   logic window_done, window_settle;
   logic [POWER_WIDTH-1:0] power;
   logic [CLIP_COUNT_WIDTH-1:0] clip_count;
@@ -32,9 +34,11 @@ module tb_front_cond;
       .rst_n                   (rst_n),
       .cfg                     (cfg),
       .ctl_cond_enable_p0      (enable),
+      .ctl_cond_notch_freeze   (1'b0),
       .rf_cond_settle_p0       (settle),
       .adc_cond_sample_p0      (adc),
-      .cond_derot_lanes_p5     (lanes),
+      .cond_derot_lanes_p19    (lanes),
+      .cond_host_notch_status_q(notch_status),
       .cond_agc_window_done_q  (window_done),
       .cond_agc_window_settle_q(window_settle),
       .cond_agc_power_q        (power),

@@ -5,7 +5,7 @@
 module tb_front_top;
   import mnr_pkg::*;
 
-  localparam int FRONT_LATENCY = 9;
+  localparam int FRONT_LATENCY = FRONT_LATENCY_CLOCKS;
   localparam int LOAD_CLOCKS = 5;
   localparam int RING = 64;
   localparam int CLOCKS = 120_000;
@@ -29,6 +29,7 @@ module tb_front_top;
   logic [TIME_WIDTH-1:0] boundary_time;
   mnr_lanes_t [NUM_ANTENNAS-1:0] lanes;
   mnr_label_bundle_t label;
+  mnr_notch_status_t [NUM_ANTENNAS-1:0][NOTCHES_PER_ANTENNA-1:0] notch_status;
   logic [NUM_ANTENNAS-1:0] window_done, window_settle;
   logic [NUM_ANTENNAS-1:0][31:0] power;
   logic [NUM_ANTENNAS-1:0][16:0] clip_count;
@@ -39,6 +40,7 @@ module tb_front_top;
       .cfg                       (cfg),
       .seq_front_time_p0         (time_now),
       .ctl_front_enable_p0       (enable),
+      .ctl_front_notch_freeze    (1'b0),
       .rf_front_settle_p0        (settle),
       .adc_front_sample_p0       (adc),
       .trk_front_carrier_load_p0 (carrier_load),
@@ -50,8 +52,10 @@ module tb_front_top;
       .dlm_front_frame_p0        (lookup_frame),
       .front_dlm_boundary_hit_p1 (boundary_hit),
       .front_dlm_boundary_time_p1(boundary_time),
-      .front_corr_lanes_p9       (lanes),
-      .front_corr_label_p9       (label),
+      .front_corr_lanes_p23      (lanes),
+      .front_corr_label_p23      (label),
+      .front_trk_phase_p23       (),
+      .front_host_notch_status_q (notch_status),
       .front_agc_window_done_q   (window_done),
       .front_agc_window_settle_q (window_settle),
       .front_agc_power_q         (power),
@@ -266,7 +270,8 @@ module tb_front_top;
     jump_offset = TAP_WIDTH'($urandom);
 
     if (segment_left == 0) begin
-      quiet_left   = $urandom_range(3) == 0 ? 1 : $urandom_range(12, 20);
+      quiet_left = $urandom_range(3) == 0 ? 1 :
+          $urandom_range(FRONT_LATENCY + 3, FRONT_LATENCY + 11);
       quiet_clocks = quiet_left;
       segment_left = -1;
     end
@@ -275,7 +280,7 @@ module tb_front_top;
       quiet_left--;
       if (quiet_left == 0) begin
         segment_left = $urandom_range(3000, 15_000);
-        if (quiet_clocks >= 12) begin
+        if (quiet_clocks >= FRONT_LATENCY + 3) begin
           cfg.code_len = $urandom_range(1) == 1 ? 7'd127 : 7'($urandom_range(31, 126));
           cfg.carrier_rate = $urandom;
           cfg.clock_rate = 32'(int'($urandom_range(343_598)) - 171_799);

@@ -1,365 +1,278 @@
-// Notch reference model
+// Clock-level model of one notch
 
 typedef struct {
   longint i;
   longint q;
 } model_iq_t;
 
-typedef struct {
-  model_iq_t zero;
-  model_iq_t pole;
-  model_iq_t pole2;
-  model_iq_t pole3;
-  model_iq_t pole6;
-} model_coef_t;
-
-typedef struct {
-  bit enable;
-  bit valid;
-  longint gradient;
-  longint lag_i;
-  longint lag_q;
-  longint residual_power;
-  longint input_power;
-} model_record_t;
-
 class notch_model;
-  localparam int HISTORY = 1024;
-  localparam int COEF_DELAY = 10;
-  localparam int RECORD_DELAY = 15;
-  localparam int SEARCH_ZERO_LEAD = 3;
-  localparam int START_X = 159188;
-  localparam int ATAN[16] = '{
-      131072,
-      77376,
-      40884,
-      20753,
-      10417,
-      5213,
-      2607,
-      1304,
-      652,
-      326,
-      163,
-      81,
-      41,
-      20,
-      10,
-      5
-  };
+  localparam int WINDOW_RECORDS = 256;
+  localparam longint POWER_MIN = 1024;
+  localparam int STEP_CLOCKS = 10;
+  localparam int DECIDE_CLOCKS = 7;
+  localparam int LOSE_CLOCKS = 8;
+  localparam int FIND_CLOCKS = 29;
+  localparam longint MASK32 = 64'hFFFF_FFFF;
+  localparam int EVENT_RING = 64;
 
-  mnr_notch_cfg_t cfg;
+  // Configuration
+  bit enable;
+  int mu_shift;
+  int freq_shift;
+  longint find_level;
+  longint lose_level;
 
-  // Per-clock history, indexed by clock modulo HISTORY
-  longint unsigned phase[HISTORY];
-  bit track[HISTORY];
-  model_record_t records[HISTORY];
-  model_coef_t coef_used[HISTORY];
+  // Registers as seen during the current clock
+  longint phase;
+  longint frequency;
+  bit track;
+  longint estimate_i, estimate_q;
 
-  // Sample histories, zero after a disabled clock
-  model_iq_t last_input, last_residual;
-  model_iq_t zeroed[NUM_LANES];
-  model_iq_t triple_before[NUM_LANES];
-  model_iq_t sum_before[2][NUM_LANES];
-
-  // Adaptation state
-  longint unsigned input_average, residual_average;
+  // Search window
   int count;
-  bit found_out;
-  longint clock_index;
+  longint lag_i, lag_q, power;
 
-  // Expected outputs of the clock just run
-  model_iq_t out_sample[NUM_LANES];
-  bit [NUM_LANES-1:0] out_valid;
-  model_iq_t filter_sample[NUM_LANES];
+  // Events by clock: steps, loads, losses and deferred window decisions
+  longint clock;
+  bit step_due[EVENT_RING];
+  longint step_value[EVENT_RING];
+  bit load_due[EVENT_RING];
+  longint load_value[EVENT_RING];
+  bit lose_due[EVENT_RING];
+  bit decide_due[EVENT_RING];
+  bit decide_tone[EVENT_RING];
+  bit decide_freeze[EVENT_RING];
+  longint decide_lag_i[EVENT_RING], decide_lag_q[EVENT_RING];
+
+  // Status registers of this clock
+  bit status_track;
+  longint status_frequency;
+
+  // Per-record values for the floating-point replay
+  int last_index[3];
+  bit last_track;
+
+  static longint cos_table[512];
+  static longint sin_table[512];
+  static bit table_ready;
 
   function new();
-    reset();
-  endfunction
-
-  function void reset();
-    clock_index = 0;
-    phase[0] = 0;
-    track[0] = 1'b0;
-    clear_history();
-    clear_history();
-    input_average = 0;
-    residual_average = 0;
-    count = 0;
-    found_out = 1'b0;
-  endfunction
-
-  // The recursion reaches two clocks back, so a disabled clock shifts a zero into it
-  function void clear_history();
-    last_input = '{0, 0};
-    last_residual = '{0, 0};
-    foreach (zeroed[lane]) begin
-      zeroed[lane] = '{0, 0};
-      triple_before[lane] = '{0, 0};
-      sum_before[1][lane] = sum_before[0][lane];
-      sum_before[0][lane] = '{0, 0};
+    if (!table_ready) begin
+      for (int index = 0; index < 512; index++) begin
+        cos_table[index] = round_away(64.0 * $cos(2.0 * 3.14159265358979323846 * index / 512.0));
+        sin_table[index] = round_away(64.0 * $sin(2.0 * 3.14159265358979323846 * index / 512.0));
+      end
+      table_ready = 1;
     end
+    clock = 0;
+    restart();
   endfunction
 
-  static function longint clamp(longint value, longint low, longint high);
-    return value < low ? low : value > high ? high : value;
+  static function longint round_away(real value);
+    if (value >= 0.0) return longint'($floor(value + 0.5));
+    return -longint'($floor(-value + 0.5));
   endfunction
 
-  static function longint wrap(longint value, int width);
-    longint modulus = longint'(1) << width;
-    longint reduced = value & (modulus - 1);
-    return reduced >= modulus / 2 ? reduced - modulus : reduced;
-  endfunction
-
-  static function int leading_one(longint value);
-    int position = 0;
-    for (int bit_index = 0; bit_index < 62; bit_index++) begin
-      if (value[bit_index]) position = bit_index;
+  static function int bit_length(longint value);
+    int length = 0;
+    while (value > 0) begin
+      length++;
+      value = value >> 1;
     end
-    return position;
+    return length;
   endfunction
 
-  static function model_iq_t combine(model_iq_t a, model_iq_t b);
-    model_iq_t result;
-    result.i = wrap((a.i * b.i - a.q * b.q + 8192) >>> 14, 16);
-    result.q = wrap((a.i * b.q + a.q * b.i + 8192) >>> 14, 16);
-    return result;
+  static function longint ones(longint value);
+    return value < 0 ? -1 - value : value;
   endfunction
 
-  // Rotation CORDIC and the pole powers
-  static function model_iq_t rotate(longint unsigned phase_word);
-    longint angle = longint'(phase_word >> 12) & 20'hFFFFF;
-    bit folded = angle[19] ^ angle[18];
-    longint z, x, y, next_x;
-    model_iq_t result;
-    z = folded ? angle ^ (1 << 19) : angle;
-    z = wrap(z, 20);
-    x = START_X;
-    y = 0;
+  static function longint magnitude(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Vectoring CORDIC of the receive control guide
+  static function longint cordic_angle(longint in_i, longint in_q, int width);
+    longint x, y, phase_sum, next_x, next_y, step_angle;
+    longint top;
+    int shift;
+    if (in_i == 0 && in_q == 0) return 0;
+    top = magnitude(in_i) | magnitude(in_q);
+    shift = width - bit_length(top);
+    x = in_i <<< shift;
+    y = in_q <<< shift;
+    phase_sum = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      phase_sum = 64'd1 << 19;
+    end
     for (int step = 0; step < 16; step++) begin
-      if (z >= 0) begin
-        next_x = x - (y >>> step);
-        y = y + (x >>> step);
-        z = z - ATAN[step];
-      end else begin
+      step_angle = round_away(1048576.0 * $atan(1.0 / real'(64'd1 << step)) /
+                              (2.0 * 3.14159265358979323846));
+      if (y >= 0) begin
         next_x = x + (y >>> step);
-        y = y - (x >>> step);
-        z = z + ATAN[step];
+        next_y = y - (x >>> step);
+        phase_sum += step_angle;
+      end else begin
+        next_x = x - (y >>> step);
+        next_y = y + (x >>> step);
+        phase_sum -= step_angle;
       end
       x = next_x;
+      y = next_y;
+      phase_sum &= (64'd1 << 20) - 1;
     end
-    result.i = (x + 8) >>> 4;
-    result.q = (y + 8) >>> 4;
-    if (folded) begin
-      result.i = -result.i;
-      result.q = -result.q;
+    return ((phase_sum + 8) >> 4) & 16'hFFFF;
+  endfunction
+
+  function void restart();
+    phase = 0;
+    frequency = 0;
+    track = 0;
+    estimate_i = 0;
+    estimate_q = 0;
+    count = 0;
+    lag_i = 0;
+    lag_q = 0;
+    power = 0;
+    for (int slot = 0; slot < EVENT_RING; slot++) begin
+      step_due[slot] = 0;
+      load_due[slot] = 0;
+      lose_due[slot] = 0;
+      decide_due[slot] = 0;
     end
-    return result;
   endfunction
 
-  static function longint shrink(longint value, int shift);
-    return value - ((value + (longint'(1) << (shift - 1))) >>> shift);
-  endfunction
-
-  static function model_coef_t coefficients(longint unsigned phase_word, int shift);
-    model_coef_t result;
-    result.zero = rotate(phase_word);
-    result.pole.i = shrink(result.zero.i, shift);
-    result.pole.q = shrink(result.zero.q, shift);
-    result.pole2 = combine(result.pole, result.pole);
-    result.pole3 = combine(result.pole2, result.pole);
-    result.pole6 = combine(result.pole3, result.pole3);
-    return result;
-  endfunction
-
-  function int pole_shift_at(longint clock);
-    return track[clock % HISTORY] ? int'(cfg.pole_shift) : int'(cfg.search_pole_shift);
-  endfunction
-
-  // Product of a coefficient and a sample, rounded half up from 14 fraction bits
-  static function model_iq_t product_round(model_iq_t coef, model_iq_t value);
-    model_iq_t result;
-    result.i = (coef.i * value.i - coef.q * value.q + 8192) >>> 14;
-    result.q = (coef.i * value.q + coef.q * value.i + 8192) >>> 14;
-    return result;
-  endfunction
-
-  // One clock of three samples in time order
-  function void step(bit enable, bit [NUM_LANES-1:0] valid, model_iq_t samples[NUM_LANES]);
-    longint now = clock_index;
-    model_coef_t coef;
-    model_record_t record;
-    model_iq_t sum_now[NUM_LANES];
-    model_iq_t triple_now[NUM_LANES];
-
-    // Coefficients of this clock
-    if (now >= COEF_DELAY) begin
-      coef = coefficients(phase[(now-COEF_DELAY)%HISTORY], pole_shift_at(now - COEF_DELAY));
+  // Register values at the start of this clock
+  function void begin_clock();
+    int slot = int'(clock % EVENT_RING);
+    if (load_due[slot]) begin
+      frequency = load_value[slot];
+      track = 1;
     end else begin
-      coef = '{default: '{0, 0}};
+      if (lose_due[slot]) track = 0;
+      if (step_due[slot]) frequency = (frequency + step_value[slot]) & MASK32;
     end
-    coef_used[now%HISTORY] = coef;
-
-    record = '{default: 0};
-    record.enable = enable;
-    record.valid = enable && (&valid);
-
-    if (!enable) begin
-      clear_history();
-      foreach (out_sample[lane]) begin
-        out_sample[lane] = '{0, 0};
-        filter_sample[lane] = '{0, 0};
-      end
-      out_valid = '0;
-    end else begin
-      model_iq_t zeroed_now[NUM_LANES];
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        model_iq_t x = samples[lane];
-        model_iq_t last = lane == 0 ? last_input : samples[lane-1];
-        model_iq_t g, g1, g2, earlier3, y6, ys, filt, residual, residual_last;
-        longint real_sum, imag_sum;
-
-        // Zero
-        g.i = wrap(((x.i <<< 14) - (coef.zero.i * last.i - coef.zero.q * last.q) + 256) >>> 9, 16);
-        g.q = wrap(((x.q <<< 14) - (coef.zero.i * last.q + coef.zero.q * last.i) + 256) >>> 9, 16);
-        zeroed_now[lane] = g;
-
-        // Three-sample look-ahead term
-        g1 = lane == 0 ? zeroed[2] : zeroed_now[lane-1];
-        g2 = lane == 0 ? zeroed[1] : lane == 1 ? zeroed[2] : zeroed_now[0];
-        real_sum = (g.i <<< 14) + 8192 + coef.pole.i * g1.i - coef.pole.q * g1.q +
-            coef.pole2.i * g2.i - coef.pole2.q * g2.q;
-        imag_sum = (g.q <<< 14) + 8192 + coef.pole.i * g1.q + coef.pole.q * g1.i +
-            coef.pole2.i * g2.q + coef.pole2.q * g2.i;
-        triple_now[lane].i = clamp(real_sum >>> 14, -32768, 32767);
-        triple_now[lane].q = clamp(imag_sum >>> 14, -32768, 32767);
-
-        // Six-sample look-ahead term and the recursion
-        earlier3 = triple_before[lane];
-        begin
-          model_iq_t cube = product_round(coef.pole3, earlier3);
-          model_iq_t six;
-          six.i = triple_now[lane].i + cube.i;
-          six.q = triple_now[lane].q + cube.q;
-          y6 = sum_before[1][lane];
-          ys.i = clamp(y6.i, -32768, 32767);
-          ys.q = clamp(y6.q, -32768, 32767);
-          sum_now[lane].i = wrap(((coef.pole6.i * ys.i - coef.pole6.q * ys.q) + (six.i <<< 14) + 8192)
-                                 >>> 14, 18);
-          sum_now[lane].q = wrap(((coef.pole6.i * ys.q + coef.pole6.q * ys.i) + (six.q <<< 14) + 8192)
-                                 >>> 14, 18);
-        end
-
-        // Output
-        filt.i = clamp((sum_now[lane].i + 16) >>> 5, -256, 255);
-        filt.q = clamp((sum_now[lane].q + 16) >>> 5, -256, 255);
-        filter_sample[lane] = filt;
-        out_sample[lane] = cfg.bypass ? x : filt;
-
-        // Adaptation record
-        ys.i = clamp(sum_now[lane].i, -32768, 32767);
-        ys.q = clamp(sum_now[lane].q, -32768, 32767);
-        record.gradient += ys.q * x.i - ys.i * x.q;
-        residual.i = x.i - filt.i;
-        residual.q = x.q - filt.q;
-        residual_last = last_residual;
-        record.lag_i += residual.i * residual_last.i + residual.q * residual_last.q;
-        record.lag_q += residual.q * residual_last.i - residual.i * residual_last.q;
-        record.residual_power += residual.i * residual.i + residual.q * residual.q;
-        record.input_power += x.i * x.i + x.q * x.q;
-        last_residual = residual;
-      end
-      out_valid = valid;
-      last_input = samples[NUM_LANES-1];
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        zeroed[lane] = zeroed_now[lane];
-        triple_before[lane] = triple_now[lane];
-        sum_before[1][lane] = sum_before[0][lane];
-        sum_before[0][lane] = sum_now[lane];
-      end
-    end
-    records[now%HISTORY] = record;
-
-    adapt(now);
-    clock_index++;
+    step_due[slot] = 0;
+    load_due[slot] = 0;
+    lose_due[slot] = 0;
+    status_track = track;
+    status_frequency = frequency >> 16;
   endfunction
 
-  // Process the record of clock now - 15 and set the phase of the next clock
-  function void adapt(longint now);
-    model_record_t record;
-    longint unsigned next_phase = phase[now%HISTORY];
-    bit next_track = track[now%HISTORY];
-    bit found;
-    if (now < RECORD_DELAY) begin
-      record = '{default: 0};
-    end else begin
-      record = records[(now-RECORD_DELAY)%HISTORY];
-    end
+  function void schedule_step(longint value);
+    int slot = int'((clock + STEP_CLOCKS) % EVENT_RING);
+    step_due[slot] = 1;
+    step_value[slot] = value;
+  endfunction
 
-    if (!record.enable) begin
-      input_average = 0;
-      residual_average = 0;
-      next_phase = longint'(cfg.start_frequency) << 16;
-      next_track = !cfg.adapt;
-      count = 0;
-      found_out = 1'b0;
-    end else begin
-      longint unsigned search_last = (longint'(1) << cfg.search_log2) - 1;
-      longint unsigned track_last = (longint'(1) << (cfg.search_log2 + 2)) - 1;
-      longint search_step, gradient_step;
-      model_iq_t lag, zero;
-      longint shifted;
-      if (record.valid) begin
-        input_average = input_average - (input_average >> cfg.power_shift) +
-            (record.input_power << (12 - cfg.power_shift));
-        residual_average = residual_average - (residual_average >> cfg.power_shift) +
-            (record.residual_power << (12 - cfg.power_shift));
-      end
-      found = (residual_average << cfg.detect_shift) >= input_average;
+  // Run one clock, returning the output samples of the record that enters
+  function void run_clock(bit enable_in, bit all_valid, bit freeze, bit find_allow,
+                          model_iq_t samples[3], output model_iq_t outputs[3]);
+    int slot;
+    longint sum_i, sum_q;
+    begin_clock();
+    slot = int'(clock % EVENT_RING);
 
-      // Search step from the residual lag product, rotated by the newest zero
-      shifted = (record.lag_i <<< 14) >>> leading_one(record.residual_power);
-      lag.i = clamp(shifted, -32768, 32767);
-      shifted = (record.lag_q <<< 14) >>> leading_one(record.residual_power);
-      lag.q = clamp(shifted, -32768, 32767);
-      zero = (now - RECORD_DELAY + SEARCH_ZERO_LEAD >= 0) ?
-          rotate(phase[(now-RECORD_DELAY+SEARCH_ZERO_LEAD)%HISTORY]) : '{0, 0};
-      search_step = wrap((lag.q * zero.i - lag.i * zero.q) >>> cfg.search_gain, 32);
-
-      // Track step from the gradient
-      gradient_step = wrap((record.gradient <<< 20) >>> (leading_one(record.input_power) +
-                                                         cfg.track_gain), 32);
-
-      found_out = track[now%HISTORY] && found;
-      if (record.valid && cfg.adapt) begin
-        if (!track[now%HISTORY]) begin
-          if (record.residual_power != 0) next_phase = next_phase + longint'(search_step);
-          if (count == search_last) begin
-            next_track = 1'b1;
-            count = 0;
-          end else begin
-            count++;
-          end
-        end else begin
-          if (record.input_power != 0) next_phase = next_phase + longint'(gradient_step);
-          if (found) begin
-            count = 0;
-          end else if (count == track_last) begin
-            next_track = 1'b0;
-            count = 0;
-          end else begin
-            count++;
-          end
+    // Decide a window that closed seven clocks ago
+    if (decide_due[slot]) begin
+      decide_due[slot] = 0;
+      if (enable_in && enable) begin
+        if (!track && decide_tone[slot] && find_allow) begin
+          longint shifted_i, shifted_q, angle;
+          int shift = bit_length(ones(decide_lag_i[slot]) | ones(decide_lag_q[slot])) - 15;
+          if (shift < 0) shift = 0;
+          shifted_i = decide_lag_i[slot] >>> shift;
+          shifted_q = decide_lag_q[slot] >>> shift;
+          angle = cordic_angle(shifted_i, shifted_q, 16);
+          load_due[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = 1;
+          load_value[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = angle << 16;
+        end else if (track && !decide_tone[slot] && !decide_freeze[slot]) begin
+          lose_due[int'((clock + LOSE_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = 1;
         end
       end
     end
-    phase[(now+1)%HISTORY] = next_phase & 32'hFFFF_FFFF;
-    track[(now+1)%HISTORY] = next_track;
-  endfunction
 
-  // Frequency word of a clock and the found flag of the clock after the last step
-  function longint unsigned frequency(longint clock);
-    return phase[clock%HISTORY] >> 16;
+    if (!(enable_in && enable)) begin
+      outputs = samples;
+      last_track = 0;
+      restart();
+      clock++;
+      return;
+    end
+
+    // Phasors and mixing
+    sum_i = 0;
+    sum_q = 0;
+    for (int lane = 0; lane < 3; lane++) begin
+      longint theta = (phase + lane * frequency) & MASK32;
+      int index = int'((((theta + (64'd1 << 22)) & MASK32) >> 23) & 511);
+      last_index[lane] = index;
+      sum_i += samples[lane].i * cos_table[index] + samples[lane].q * sin_table[index];
+      sum_q += samples[lane].q * cos_table[index] - samples[lane].i * sin_table[index];
+    end
+
+    // Steer from the estimate before its update
+    if (track && all_valid && !freeze) begin
+      longint sum16_i = sum_i >>> 7, sum16_q = sum_q >>> 7;
+      longint est16_i = estimate_i >>> 9, est16_q = estimate_q >>> 9;
+      longint detector = sum16_q * est16_i - sum16_i * est16_q;
+      int length = bit_length(ones(est16_i) | ones(est16_q));
+      schedule_step(((detector <<< 26) >>> (2 * length + freq_shift)) & MASK32);
+    end
+
+    // Estimate and subtraction
+    if (track) begin
+      estimate_i = estimate_i + ((16 * sum_i) >>> mu_shift) - ((3 * estimate_i) >>> mu_shift);
+      estimate_q = estimate_q + ((16 * sum_q) >>> mu_shift) - ((3 * estimate_q) >>> mu_shift);
+    end else begin
+      estimate_i = 0;
+      estimate_q = 0;
+    end
+    last_track = track;
+    begin
+      longint remod_i = estimate_i >>> 8, remod_q = estimate_q >>> 8;
+      int exponent = bit_length(ones(remod_i) | ones(remod_q)) - 8;
+      if (exponent < 0) exponent = 0;
+      for (int lane = 0; lane < 3; lane++) begin
+        longint c = cos_table[last_index[lane]], s = sin_table[last_index[lane]];
+        longint mantissa_i = remod_i >>> exponent, mantissa_q = remod_q >>> exponent;
+        longint value_i = samples[lane].i -
+            ((((mantissa_i * c - mantissa_q * s) <<< exponent) + 128) >>> 8);
+        longint value_q = samples[lane].q -
+            ((((mantissa_i * s + mantissa_q * c) <<< exponent) + 128) >>> 8);
+        outputs[lane].i = value_i > 127 ? 127 : value_i < -127 ? -127 : value_i;
+        outputs[lane].q = value_q > 127 ? 127 : value_q < -127 ? -127 : value_q;
+      end
+    end
+
+    // Search window on lanes 1 and 0
+    if (all_valid) begin
+      lag_i += samples[1].i * samples[0].i + samples[1].q * samples[0].q;
+      lag_q += samples[1].q * samples[0].i - samples[1].i * samples[0].q;
+      power += samples[1].i * samples[1].i + samples[1].q * samples[1].q;
+      count++;
+      if (count == WINDOW_RECORDS) begin
+        longint larger = magnitude(lag_i) > magnitude(lag_q) ? magnitude(lag_i) : magnitude(lag_q);
+        longint smaller = magnitude(lag_i) > magnitude(lag_q) ? magnitude(lag_q) : magnitude(lag_i);
+        longint level = track ? lose_level : find_level;
+        int decide_slot = int'((clock + DECIDE_CLOCKS) % EVENT_RING);
+        decide_due[decide_slot] = 1;
+        decide_tone[decide_slot] = power >= POWER_MIN &&
+            (larger + (smaller >> 1)) >= level * (power >> 8);
+        decide_freeze[decide_slot] = freeze;
+        decide_lag_i[decide_slot] = lag_i;
+        decide_lag_q[decide_slot] = lag_q;
+        count = 0;
+        lag_i = 0;
+        lag_q = 0;
+        power = 0;
+      end
+    end
+
+    // Advance the phase for the next clock
+    phase = (phase + 3 * frequency) & MASK32;
+    clock++;
   endfunction
 
 endclass

@@ -1,6 +1,7 @@
 rtl/pkg/mnr_pkg.sv
+rtl/rx/mnr_rx_notch_table_pkg.sv
 rtl/rx/mnr_rx_notch_pkg.sv
-rtl/rx/mnr_rx_notch_coef.sv
+rtl/rx/mnr_rx_notch_angle.sv
 rtl/rx/mnr_rx_notch_adapt.sv
 rtl/rx/mnr_rx_notch.sv
 rtl/checkers/mnr_rx_notch_chk.sv

@@ -91,13 +91,19 @@ Ports
        bus_timeout are read
    * - seq_dma_tx_start, seq_dma_tx_length
      - in
-     - Start a transmit fetch of 0 to 1,023 bytes from cfg.tx_buf_addr
+     - Start a transmit fetch of 0 to 1,023 bytes from cfg.tx_buf_addr plus
+       the buffer offset
    * - seq_dma_dump_start, seq_dma_dump_words
      - in
      - Start a dump of 0 to 65,535 words to cfg.dump_addr
    * - seq_dma_rx_start, seq_dma_rx_length
      - in
      - Start a receive payload write of 0 to 1,023 bytes to cfg.rx_buf_addr
+       plus the buffer offset
+   * - seq_dma_buf_offset
+     - in
+     - Byte offset of the current round message's payload buffers, bits 2:0
+       ignored, read in the clock of a start
    * - seq_dma_abort
      - in
      - Return every client to idle
@@ -170,6 +176,11 @@ When both write clients have a burst ready in the same clock, the receive
 payload goes first, because its byte stream cannot stall. Data beats follow the
 order of the write addresses. A write operation is done when every word has
 been written and its last write response has arrived.
+
+Because AXI4 does not interleave write data, a slave that holds WREADY low for
+good also holds the other write client once its address is queued. That client
+then times out on its own count, and the specification's Sequencer section
+states the limit for the block.
 
 Results
 -------

@@ -2,21 +2,26 @@ Host registers, time base, RF control and sequencer
 ===================================================
 
 This part of Menorca-UWB holds the host's view of the block and runs single
-transmit and receive operations. It is built from five modules:
+transmit and receive operations and two-way ranging rounds. It is built from
+these modules:
 
 - mnr_timebase counts the 40-bit time base.
 - mnr_regs is the AXI4-Lite slave and register file. It contains mnr_irq
   (interrupt status and enable), mnr_counters (the 14 event counters) and
-  mnr_key (key and nonce shadows, commit and the stored counter).
+  mnr_key (key and nonce shadows, commit and the stored counter), and it holds
+  the round records.
 - mnr_rf_ctrl drives the RF control port and times the settle period.
-- mnr_sequencer runs the operations, checks every exit bound and reports
-  events and interrupts.
+- mnr_sequencer runs the operations and rounds, checks every exit bound and
+  reports events and interrupts. mnr_seq_spans derives its state spans and the
+  reply offset from the configuration, and mnr_seq_record collects the results
+  of the current message.
 
 The register map, the reset values and the table of requests that meet are
 defined in the Menorca-UWB interface guide. The launch and late-transmit rules,
-the keystream counter and the state bounds are defined in the Menorca-UWB
-specification (sections Launch, Sequence keystream and Sequencer). This guide
-gives the clock-level rules that those documents leave to the design.
+the keystream counter, the round rules and the state bounds are defined in the
+Menorca-UWB specification (sections Launch, Sequence keystream and Sequencer).
+This guide gives the clock-level rules that those documents leave to the
+design.
 
 Time base
 ---------
@@ -85,18 +90,29 @@ Outputs
 
 The stored counter adds seq_regs_counter_amount in the clock after a
 seq_regs_counter_advance pulse. A commit in the same clock loads COUNTER_BASE
-and drops the advance. Because the advance is applied at once, no advance is
-ever pending across a commit.
+and drops the advance. A commit between a frame's capture (seq_sts_capture)
+and its advance also drops that advance, because the next frame must start
+from COUNTER_BASE.
 
 Results
 ~~~~~~~
 
-The receive results (RX_STATUS to RX_CARRIER_RATE) take the whole
-rx_regs_result in a clock where its valid bit is high, and they are cleared
-when the sequencer accepts RX_START (seq_regs_rx_start). TX_TS takes
-tx_regs_status.timestamp in a clock where tx_regs_status.started is high. The
-ERROR bit of IRQ_STATUS is set by any bit of seq_regs_events, and the other
-bits by seq_regs_irq_set. IRQ_STATUS bit 2 has no source.
+The receive results take the timestamp group of rx_regs_result in a clock
+where ts_valid is high and the header group where valid is high, and they are
+cleared when a receive starts (seq_regs_rx_start, also for each received
+message of a round). TX_TS takes tx_regs_status.timestamp in a clock where
+tx_regs_status.started is high. The ERROR bit of IRQ_STATUS is set by any bit
+of seq_regs_events or seq_regs_extra_events, RX_TIMESTAMP by ts_valid, and
+every bit also by seq_regs_irq_set.
+
+ROUND_STATUS shows seq_regs_round_status as it is. A seq_regs_round_start
+pulse clears the four records, and a seq_regs_record_write pulse stores
+seq_regs_record into the record that seq_regs_record_message selects. Both act
+at the next clock edge.
+
+mnr_counters adds seq_regs_events and seq_regs_extra_events, so a counter that
+both inputs hit in one clock steps by two. It saturates at 0xFFFFFFFF, also
+when two events meet one below it.
 
 RF control
 ----------
@@ -120,16 +136,26 @@ target.
      - One-clock pulse in the clock after each handshake
    * - rf_all_settle
      - High for RF_SETTLE clocks from the clock after each handshake
-   * - rf_seq_timeout
-     - One-clock pulse in the clock after a request has waited max(BUS_TIMEOUT, 1) clocks without ready, once per request
+   * - rf_seq_timeout, rf_seq_timeout_tag
+     - One-clock pulse in the clock after a request has waited max(BUS_TIMEOUT, 1) clocks without ready, once per request, with the tag of the newest sequencer request
    * - rf_all_pending
      - A request is on the port or waiting for it
 
 Modes are 0 (off), 1 (receive) and 2 (transmit). The sequencer asks for
 transmit at arming, for receive at receiver enable, and for off when an
-operation ends, is aborted or enters the dump. It never waits for the RF port.
-A timeout ends a running operation with a DMA_TIMEOUT count, and outside an
-operation it is counted on its own, so a stalled RF port cannot hang the block.
+operation or round message ends, is aborted or enters the dump. It never waits
+for the RF port.
+
+Every sequencer request carries seq_rf_tag, which the sequencer toggles when it
+accepts an operation or a round. A sequencer request that arrives while the
+port is stalled restarts the wait and clears the once-per-request flag, so the
+new request gets its own full BUS_TIMEOUT. BUS_TIMEOUT is read in every clock
+of the wait. A write that lowers it to or below the wait already spent raises
+the pulse in the clock after the new value takes effect. A timeout whose tag
+matches the running operation ends it with a DMA_TIMEOUT count. Any other
+timeout, and a timeout while idle or aborting, is counted on its own on
+seq_regs_extra_events, so a stalled RF port can neither hang the block nor end
+an operation on behalf of the one before it.
 
 Sequencer
 ---------
@@ -173,91 +199,65 @@ seq_dma_dump_words = 16L + 256, and waits for both rx_seq_dump_done and a
 dma_seq_dump_done without dma_seq_dump_failed. RX_DONE is raised at the end of
 the receive, after the dump, together with DUMP_DONE when a dump ran.
 
-The flags of rx_seq_result at fp_done are counted as the receive ends:
-PAYLOAD_ERROR when PAYLOAD_OK is clear, TAMPER and UNVERIFIED when set. They do
-not end the receive.
+The first-path wait ends once both result groups of rx_seq_result have been
+seen (ts_valid and valid, in either order and in any clock since the receive
+started). The event fp_done is not used. The flags are counted as the receive
+ends: PAYLOAD_ERROR when PAYLOAD_OK is clear, TAMPER and UNVERIFIED when set.
+They do not end a single receive.
+
+Rounds
+~~~~~~
+
+ROUND_START is accepted in the command clock like the start of message 0,
+which is a transmit (initiator) or a receive (responder) and follows the rules
+above. The clock after acceptance pulses seq_regs_round_start and sets
+ROUND_STATUS.ACTIVE.
+
+When a message ends without a failure and is not the last one, the sequencer
+enters SEQ_ROUND_NEXT instead of SEQ_IDLE and stays there for three clocks.
+The first two compute TS + ROUND_REPLY_DELAY and TS + ROUND_RX_DELAY, and then
+the launch rounded up to a sample, from the timestamp TS of the message that
+ended. The third clock (called the dispatch clock) starts the next message:
+
+- A transmit enters SEQ_TX_WAIT. The late rule is evaluated on the dispatch
+  clock, and seq_tx_arm follows two clocks later as for TX_START.
+- A receive enters SEQ_RX_WAIT with TS + ROUND_RX_DELAY as its start time, and
+  uses ROUND_RX_WINDOW for its window and preamble bound.
+
+The clock after a message ends, seq_regs_record_write pulses with the record of
+that message (not for a failure in SEQ_ROUND_NEXT, where no message runs).
+seq_dma_buf_offset holds m ROUND_BUF_STRIDE from the start of message m, and
+zero for single operations. The record takes a transmit timestamp from the
+started pulse, and the receive fields from the two result groups, as
+mnr_seq_record sees them during the receive states.
+
+A round ends with ROUND_DONE one clock after its last message ends or after
+its first failure, with ROUND_STATUS updated at the same edge. Under
+OP_CTRL.TAMPER_POLICY a TAMPER or UNVERIFIED flag at the end of a received
+message is the round's reason. It is counted once, and the record is written
+with VALID set. ABORT in any round state, SEQ_ROUND_NEXT included, follows the
+abort rules below and leaves ROUND_STATUS with FAILED and cause 12.
 
 State bounds
 ~~~~~~~~~~~~
 
-Every state leaves by its bound whatever its inputs do. A time bound is
-checked on the time base as a signed difference from the state's base time,
-so a base nearly 2^39 units ahead never wraps the compare, and the state is
-left in the first clock whose time base is at or past it. Because the compare is registered, a state is never
-left by its bound less than three clocks after it was entered. L is CODE_LEN,
-N is PRE_SYMBOLS, P is STS_PULSES, S is ACQ_BLOCK, B is TX_HEADER.LENGTH and a
-symbol period is 512 L units. "Entry" is the time base in the clock of the
-event that caused the state (the command clock for a transmit wait).
-
-.. list-table::
-   :header-rows: 1
-
-   * - State
-     - Normal exit
-     - Bound
-     - Counted at the bound
-   * - SEQ_IDLE
-     - A command
-     - None, the host starts every operation
-     - None
-   * - SEQ_TX_WAIT
-     - started, late or config error from the transmitter
-     - T + 192 x 64. A request whose arming difference is below 192 x 14 leaves after two clocks
-     - LATE_TX
-   * - SEQ_TX_RUN
-     - done or underrun
-     - T + 64 (8L (N + 12) + 128P + 32,768 + 256 (8B + 22) + 7) + 192 x 64
-     - TX_UNDERRUN
-   * - SEQ_RX_WAIT
-     - The time base reaches RX_TIME
-     - RX_TIME, at most 2^39 units ahead
-     - None
-   * - SEQ_RX_PREAMBLE
-     - detect, or window_closed
-     - Receiver enable + (RX_WINDOW + 4 (S + 2)) symbol periods
-     - RX_TIMEOUT
-   * - SEQ_RX_DELIMITER
-     - delim_confirm, or delim_timeout
-     - Entry + (RX_DELIM_LIMIT + 4 (S + 2)) symbol periods
-     - DELIM_TIMEOUT
-   * - SEQ_RX_HEADER
-     - header_done
-     - Entry + 64 (32L + 128P + 32,768) + 4 (S + 2) symbol periods
-     - HEADER_ERROR
-   * - SEQ_RX_PAYLOAD
-     - dma_seq_rx_done
-     - Entry + 16,384 (8 LENGTH + 22) + 4 (S + 2) symbol periods + 192 BUS_TIMEOUT,
-       where LENGTH is bits 9:0 of rx_seq_result.header in the clock of header_done
-     - PAYLOAD_ERROR
-   * - SEQ_RX_FIRST_PATH
-     - fp_done
-     - Entry + 192 x 6,656
-     - RX_TIMEOUT
-   * - SEQ_DUMP
-     - Both dump done inputs
-     - Entry + 192 (64L + 1,024 + BUS_TIMEOUT)
-     - DMA_TIMEOUT
-   * - SEQ_ABORT
-     - tx_seq_busy low, after at least 4 clocks
-     - 32 clocks
-     - None (ABORT was counted on entry)
-
-The preamble bound keeps counting from the receiver enable after a return to
-acquisition, so a receive never waits longer than the window plus the slack for
-the preamble. Each bound has its own assertion in mnr_sequencer_chk, which
-computes it independently from the configuration.
+The exit bound of every state, SEQ_ROUND_NEXT included, is given in the
+specification's Sequencer section. Each bound has its own assertion in
+mnr_sequencer_chk, which computes it independently from the configuration. The
+checker also recomputes the reply launch and the round window start from the
+timestamps it sees on the transmitter and receive ports.
 
 Ending an operation
 ~~~~~~~~~~~~~~~~~~~
 
-An operation that ends for any reason other than an abort raises TX_DONE or
-RX_DONE. A failed operation counts exactly one reason and also pulses
+A single operation that ends for any reason other than an abort raises TX_DONE
+or RX_DONE. A failed operation counts exactly one reason and also pulses
 seq_dma_abort (and seq_tx_abort for a transmit). In one clock the reasons are
 taken in this order:
 
 #. ABORT command,
 #. dma_seq_error (DMA_ERROR),
-#. dma_seq_timeout or rf_seq_timeout (DMA_TIMEOUT),
+#. dma_seq_timeout, or rf_seq_timeout with the operation's own tag (DMA_TIMEOUT),
 #. dma_seq_rx_overrun during a receive (RX_OVERRUN),
 #. the state's own event, then its bound.
 
@@ -267,7 +267,9 @@ pulse follows and gives the reason. A request while a timed-out DMA transaction
 is outstanding is still issued, and the DMA fails it with a timeout pulse.
 
 AGC_RESTART is counted whenever agc_restart pulses in a receive, and it does not
-end the receive.
+end the receive. Refused commands and RF timeouts that belong to no running
+operation go out on seq_regs_extra_events, so they count even in the clock of
+an operation's own reason for the same counter.
 
 Delimiter timeout
 ~~~~~~~~~~~~~~~~~
@@ -276,15 +278,16 @@ A delim_timeout, or the delimiter bound, while the window is open counts
 DELIM_TIMEOUT, pulses seq_rx_reacquire, keeps seq_rx_enable high and returns
 to SEQ_RX_PREAMBLE. The window is open when no window_closed has been seen
 since the enable and the time base is before the window end, which is the
-receiver enable + RX_WINDOW symbol periods. A delimiter timeout after the
+receiver enable + RX_WINDOW symbol periods (ROUND_RX_WINDOW for a round
+receive after message 0). A delimiter timeout after the
 window has closed ends the receive with DELIM_TIMEOUT alone. A delim_confirm in
 the same clock as a delim_timeout wins.
 
 Abort
 ~~~~~
 
-ABORT while an operation runs moves to SEQ_ABORT in the next clock. That clock
-pulses seq_tx_abort and seq_dma_abort, lowers seq_rx_enable, asks the RF port
+ABORT while an operation or round runs moves to SEQ_ABORT in the next clock.
+That clock pulses seq_tx_abort and seq_dma_abort, lowers seq_rx_enable, asks the RF port
 for off and counts ABORT once. No arm is sent once the abort is accepted, even
 in the clock between the command and the arming. The sequencer is idle within
 33 clocks of the command, and ABORT_DONE is raised as it becomes idle. ABORT
@@ -298,9 +301,9 @@ Refused commands
 The following start commands are refused with one CONFIG_ERROR count and leave
 the sequencer as it was:
 
-- TX_START or RX_START while BUSY is high,
-- TX_START or RX_START with a non-zero STS_PULSES,
-- TX_START together with RX_START, or a start together with ABORT.
+- TX_START, RX_START or ROUND_START while BUSY is high,
+- any start with a STS_PULSES that is not a multiple of 128 or is above 4,096,
+- two start bits together, or a start together with ABORT.
 
 COUNTER_CLEAR and KEY_COMMIT are never refused. A tx_seq_config_error from the
 transmitter ends the transmit with CONFIG_ERROR.
@@ -308,10 +311,13 @@ transmitter ends the transmit with CONFIG_ERROR.
 Counter advance
 ~~~~~~~~~~~~~~~
 
-When an operation whose frame carried a sequence ends or is aborted after its
-frame started (arming or receiver enable), the sequencer pulses
-seq_regs_counter_advance with an amount of 32. Frames with a sequence are
-refused in this release, so the advance never fires yet.
+seq_regs_counter_advance pulses one clock after an operation with a sequence
+(STS_PULSES not zero) ends or is aborted, with seq_regs_counter_amount on the
+same clock. A single operation advances by 32, and only if its frame started
+(arming or receiver enable). In a round every message end advances by 32, and
+the end of the round advances by 32 times the messages that remain including
+the current one, whether or not their frames started. seq_sts_capture pulses
+one clock after arming or receiver enable, for the keystream and mnr_key.
 
 Configuration timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -324,7 +330,7 @@ two writes, so you cannot violate this through the bus.
 Verification
 ------------
 
-Two unit tests cover these modules. Both run with the bound checkers
+Three unit tests cover these modules. All run with the bound checkers
 (mnr_regs_chk, mnr_rf_ctrl_chk, mnr_sequencer_chk, mnr_timebase_chk).
 
 .. list-table::
@@ -333,9 +339,11 @@ Two unit tests cover these modules. Both run with the bound checkers
    * - Test
      - What it checks
    * - host_regs
-     - Reset values of every register, RW round trips with random strobes and random AW, W and AR timing and B and R backpressure, RO, WO and CMD behaviour, SLVERR on random unmapped addresses, the W1C clear against a same-clock set, counting, saturation and clear against a same-clock increment, key and nonce shadows, commit, advance and commit against a same-clock advance, the TIME_LO and TIME_HI snapshot across a carry into bit 32, results and STATUS, the command clock, reset during accesses and an access held through reset
+     - Reset values of every register, RW round trips with random strobes and random AW, W and AR timing and B and R backpressure, RO, WO and CMD behaviour, SLVERR on random unmapped addresses, the W1C clear against a same-clock set, counting, two events for one counter in one clock, saturation and clear against a same-clock increment, key and nonce shadows, commit, advance and commit against a same-clock advance, the TIME_LO and TIME_HI snapshot across a carry into bit 32, results and STATUS, ROUND_STATUS, the record words and their clear, the command clock, reset during accesses and an access held through reset
    * - seq_sequencer
-     - The arming clock and launch time of an immediate transmit, delayed transmits at 13, 14 and 15 clocks of arming difference, across the time base wrap and 2^39 + 192 units ahead, every state bound with a stand-in that never answers, a full receive with dump, the hard deadline with a silent receive path, the delimiter timeout inside and after the window, abort in every state, refused commands and a stalled RF port
+     - The arming clock and launch time of an immediate transmit, delayed transmits at 13, 14 and 15 clocks of arming difference, across the time base wrap and 2^39 + 192 units ahead, every state bound with a stand-in that never answers, a full receive with dump, the hard deadline with a silent receive path, the delimiter timeout inside and after the window, abort in every state, refused commands, a stalled RF port, and the timeout of the previous operation's RF request while the next receive waits
+   * - seq_round
+     - Complete rounds in all four roles with the reply time (ROUND_REPLY_DELAY to ROUND_REPLY_DELAY + 63 between the corrected timestamps), the window start, records, buffer offsets and the counter advance, a lost or silent receive in each position, delimiter, header and first-path failures, tamper and unverified with and without the policy, LATE_TX on the reply, a reply that never starts, abort in every state of a round (SEQ_ROUND_NEXT included, idle within 64 clocks) and refused round starts
 
 Expected values come from the interface guide and the specification, written
 into the testbenches as their own tables and formulas. The counter saturation
@@ -345,8 +353,8 @@ checker's step assertion paused for those two clocks.
 Known limits
 ------------
 
-Two events for the same counter in one clock count once (for example a refused
-start and a tx_seq_config_error). The receive controller must present the
-header fields on rx_seq_result in the clock of header_done, and it must pulse
-fp_done only once PAYLOAD_OK is known. The sequencer does not check header
-LENGTH against RX_BUF_LEN, so header_ok must already include that check.
+The receive controller must present the header fields on rx_seq_result in the
+clock of header_done, and PAYLOAD_OK in the clock of valid. The sequencer does
+not check header LENGTH against RX_BUF_LEN, so header_ok must already include
+that check. The stand-ins of seq_round play the peer and the receive path, so
+the round is not run over the air in these tests.

@@ -3,32 +3,45 @@
 module mnr_sequencer_chk
   import mnr_pkg::*;
 (
-    input logic                                      clk,
+    input logic                                         clk,
     // The reset only disables the properties and is checked in reset.
     // verilator lint_off SYNCASYNCNET
-    input logic                                      rst_n,
+    input logic                                         rst_n,
     // verilator lint_on SYNCASYNCNET
     // Only the fields behind the bounds are read, and only ABORT of the commands.
     // verilator lint_off UNUSEDSIGNAL
-    input mnr_cfg_t                                  cfg,
-    input mnr_cmd_t                                  regs_seq_cmd,
+    input mnr_cfg_t                                     cfg,
+    input mnr_cmd_t                                     regs_seq_cmd,
     // verilator lint_on UNUSEDSIGNAL
-    input logic           [          TIME_WIDTH-1:0] time_now,
-    input mnr_seq_state_t                            state_q,
-    input logic                                      accept_tx_p0,
-    input mnr_events_t                               reason_p0,
+    input logic              [          TIME_WIDTH-1:0] time_now,
+    input mnr_seq_state_t                               state_q,
+    input logic                                         accept_tx_p0,
+    input mnr_events_t                                  reason_p0,
     // Only the ABORT event is read.
     // verilator lint_off UNUSEDSIGNAL
-    input mnr_events_t                               events_p0,
+    input mnr_events_t                                  events_p0,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                      seq_regs_busy,
-    input mnr_tx_arm_t                               seq_tx_arm,
-    input logic                                      seq_rx_enable,
-    input logic                                      seq_dma_tx_start,
-    input logic                                      seq_dma_rx_start,
-    input logic           [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
-    input logic                                      seq_dma_dump_start,
-    input logic           [            NUM_IRQS-1:0] seq_regs_irq_set
+    input logic                                         seq_regs_busy,
+    input mnr_tx_arm_t                                  seq_tx_arm,
+    input logic                                         seq_rx_enable,
+    input logic                                         seq_dma_tx_start,
+    input logic                                         seq_dma_rx_start,
+    input logic              [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
+    input logic                                         seq_dma_dump_start,
+    input logic              [            NUM_IRQS-1:0] seq_regs_irq_set,
+    // Only the start pulse and the timestamp, and the timestamp group.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_tx_status_t                               tx_seq_status,
+    input mnr_rx_result_t                               rx_seq_result,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                         round_q,
+    input logic              [ ROUND_MESSAGE_WIDTH-1:0] message_q,
+    input logic                                         round_window_q,
+    input logic                                         record_write,
+    // Only the closing flags of the round status are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_round_status_t                            round_status
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int EntryClocks = 3;
@@ -39,6 +52,7 @@ module mnr_sequencer_chk
   localparam longint SymbolUnits = 512;
   localparam int ArmLeadClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
   localparam int LateWatchClocks = TX_ARM_CLOCKS + TxSlackClocks;
+  localparam int RoundNextClocks = 4;
 
   mnr_seq_state_t previous_state_q;
   logic [31:0] clocks_q;
@@ -50,6 +64,11 @@ module mnr_sequencer_chk
   logic [7:0] abort_clocks_q;
   logic abort_open_q;
   logic rx_enable_q;
+  logic [TIME_WIDTH-1:0] last_timestamp_q;
+  logic [TIME_WIDTH-1:0] open_time;
+  logic [TIME_WIDTH-1:0] reply_launch;
+  logic from_round_q;
+  logic within_bound;
 
   logic entered;
   logic [31:0] clocks;
@@ -91,6 +110,41 @@ module mnr_sequencer_chk
       late_q <= cfg.tx_delayed && time_diff(
           {cfg.tx_time[TIME_WIDTH-1:6], 6'd0}, time_now
       ) < TIME_WIDTH'(UNITS_PER_CLOCK * ArmLeadClocks);
+    end else if (entered && state_q == SEQ_TX_WAIT && previous_state_q == SEQ_ROUND_NEXT) begin
+      command_time_q <= decision_time;
+      launch_q <= reply_launch;
+      late_q <= time_diff(
+          reply_launch, decision_time
+      ) < TIME_WIDTH'(UNITS_PER_CLOCK * ArmLeadClocks);
+    end
+  end
+
+  // Latest message timestamp of the round, and the next message's times
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_timestamp_q <= '0;
+    end else if (state_q inside {SEQ_TX_WAIT, SEQ_TX_RUN} && tx_seq_status.started) begin
+      last_timestamp_q <= tx_seq_status.timestamp;
+    end else if (rx_enable_q && rx_seq_result.ts_valid) begin
+      last_timestamp_q <= rx_seq_result.timestamp;
+    end
+  end
+
+  always_comb begin
+    logic [TIME_WIDTH-1:0] offset;
+    offset = TIME_WIDTH'(64 * 8) * TIME_WIDTH'(cfg.code_len) *
+        (TIME_WIDTH'(cfg.pre_symbols) + TIME_WIDTH'(8)) + TIME_WIDTH'(192) +
+        TIME_WIDTH'(cfg.tx_ant_delay);
+    open_time = last_timestamp_q + TIME_WIDTH'(cfg.round_rx_delay);
+    reply_launch = last_timestamp_q + TIME_WIDTH'(cfg.round_reply_delay) - offset + TIME_WIDTH'(63);
+    reply_launch[5:0] = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      from_round_q <= 1'b0;
+    end else if (entered) begin
+      from_round_q <= previous_state_q == SEQ_ROUND_NEXT;
     end
   end
 
@@ -127,12 +181,14 @@ module mnr_sequencer_chk
             UNITS_PER_CLOCK * TxSlackClocks;
       end
       SEQ_RX_WAIT: begin
-        base = cfg.rx_time;
+        base = (entered ? previous_state_q == SEQ_ROUND_NEXT : from_round_q) ? open_time :
+            cfg.rx_time;
         span = 0;
       end
       SEQ_RX_PREAMBLE: begin
         base = enable_time_q;
-        span = SymbolUnits * length_l * longint'(cfg.rx_window) + slack_units;
+        span = SymbolUnits * length_l * (round_window_q ? longint'(cfg.round_rx_window) :
+            longint'(cfg.rx_window)) + slack_units;
       end
       SEQ_RX_DELIMITER: begin
         base = decision_time;
@@ -159,24 +215,66 @@ module mnr_sequencer_chk
     endcase
   end
 
+  assign within_bound = longint'(time_diff(time_now, base)) < span;
+
   // Every timed state leaves by the clock that reaches its bound
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q inside {SEQ_TX_WAIT, SEQ_TX_RUN, SEQ_RX_WAIT, SEQ_RX_PREAMBLE,
-                                   SEQ_RX_DELIMITER, SEQ_RX_HEADER, SEQ_RX_PAYLOAD,
-                                   SEQ_RX_FIRST_PATH, SEQ_DUMP} && clocks >= EntryClocks |->
-                   longint'(time_diff(
-      time_now, base
-  )) < span)
-  else
-    $error(
-        "seq: state %0d past its exit bound (base %0h, span %0d, now %0h, late %0d, launch %0h)",
-        state_q,
-        base,
-        span,
-        time_now,
-        late_q,
-        launch_q
-    );
+                   state_q == SEQ_TX_WAIT && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_TX_WAIT past its bound (late %0d, launch %0h)", late_q, launch_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_TX_RUN && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_TX_RUN past the frame length (launch %0h)", launch_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_RX_WAIT && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_RX_WAIT past the start time %0h", base);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_RX_PREAMBLE && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_RX_PREAMBLE past the window and slack");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_RX_DELIMITER && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_RX_DELIMITER past the delimiter limit and slack");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_RX_HEADER && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_RX_HEADER past the sequence and header length");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_RX_PAYLOAD && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_RX_PAYLOAD past the payload length and bus timeout");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_RX_FIRST_PATH && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_RX_FIRST_PATH past 6,656 clocks");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_DUMP && clocks >= EntryClocks |-> within_bound)
+  else $error("seq: SEQ_DUMP past the dump length and bus timeout");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_ROUND_NEXT |-> clocks < RoundNextClocks)
+  else $error("seq: SEQ_ROUND_NEXT longer than %0d clocks", RoundNextClocks);
+
+  // Reply launch from the received timestamp, and one interrupt per round
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_tx_arm.arm && round_q && message_q != '0 |->
+                   seq_tx_arm.launch_time == reply_launch)
+  else $error("seq: reply launch %0h, expected %0h", seq_tx_arm.launch_time, reply_launch);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_regs_irq_set[IRQ_ROUND_DONE] |-> !round_q && !round_status.active &&
+                   (round_status.complete != round_status.failed))
+  else $error("seq: ROUND_DONE without a closed round status");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   round_q |-> !seq_regs_irq_set[IRQ_TX_DONE] && !seq_regs_irq_set[IRQ_RX_DONE])
+  else $error("seq: single-operation interrupt inside a round");
+
+  assert property (@(posedge clk) disable iff (!rst_n) record_write |-> $past(round_q))
+  else $error("seq: record written outside a round");
 
   // Abort ends within its bounds
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,5 +359,12 @@ bind mnr_sequencer mnr_sequencer_chk u_sequencer_chk (
     .seq_dma_rx_start  (seq_dma_rx_start),
     .seq_dma_rx_length (seq_dma_rx_length),
     .seq_dma_dump_start(seq_dma_dump_start),
-    .seq_regs_irq_set  (seq_regs_irq_set)
+    .seq_regs_irq_set  (seq_regs_irq_set),
+    .tx_seq_status     (tx_seq_status),
+    .rx_seq_result     (rx_seq_result),
+    .round_q           (round_active),
+    .message_q         (message_index),
+    .round_window_q    (round_window),
+    .record_write      (seq_regs_record_write),
+    .round_status      (seq_regs_round_status)
 );

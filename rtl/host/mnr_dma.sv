@@ -26,6 +26,10 @@ module mnr_dma
     input logic [    DUMP_COUNT_WIDTH-1:0] seq_dma_dump_words,
     input logic                            seq_dma_rx_start,
     input logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
+    // verilator lint_off UNUSEDSIGNAL
+    // The offset moves the buffers by whole 8-byte words.
+    input logic [  ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                            seq_dma_abort,
 
     // Results to the sequencer
@@ -116,6 +120,14 @@ module mnr_dma
   logic timeout_event_q;
   logic [BacklogWidth:0] error_total;
   logic [BacklogWidth:0] timeout_total;
+  logic [AXI_ADDR_WIDTH-ByteShift-1:0] tx_word_addr;
+  logic [AXI_ADDR_WIDTH-ByteShift-1:0] rx_word_addr;
+
+  // Buffers of the message, offset by whole words
+  assign tx_word_addr = cfg.tx_buf_addr[AXI_ADDR_WIDTH-1:ByteShift] +
+      (AXI_ADDR_WIDTH - ByteShift)'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:ByteShift]);
+  assign rx_word_addr = cfg.rx_buf_addr[AXI_ADDR_WIDTH-1:ByteShift] +
+      (AXI_ADDR_WIDTH - ByteShift)'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:ByteShift]);
 
   // Transmit payload fetch
   mnr_dma_read #(
@@ -131,7 +143,7 @@ module mnr_dma
       .dma_read_timeout_pending  (dma_seq_timeout_pending),
       .seq_read_abort            (seq_dma_abort),
       .seq_read_start            (seq_dma_tx_start),
-      .seq_read_word_addr        (cfg.tx_buf_addr[AXI_ADDR_WIDTH-1:ByteShift]),
+      .seq_read_word_addr        (tx_word_addr),
       .seq_read_length           (seq_dma_tx_length),
       .dma_tx_byte_valid         (dma_tx_byte_valid),
       .dma_tx_byte               (dma_tx_byte),
@@ -176,7 +188,7 @@ module mnr_dma
       .rx_write_dump_word         (rx_dma_dump_word),
       .write_rx_dump_ready        (dma_rx_dump_ready),
       .seq_write_rx_start         (seq_dma_rx_start),
-      .seq_write_rx_word_addr     (cfg.rx_buf_addr[AXI_ADDR_WIDTH-1:ByteShift]),
+      .seq_write_rx_word_addr     (rx_word_addr),
       .seq_write_rx_length        (seq_dma_rx_length),
       .rx_write_byte_valid        (rx_dma_byte_valid),
       .rx_write_byte              (rx_dma_byte),

@@ -17,6 +17,7 @@ module mnr_rf_ctrl
     // Requests
     input logic                     seq_rf_request,
     input logic [    ModeWidth-1:0] seq_rf_mode,
+    input logic                     seq_rf_tag,
     input logic                     agc_rf_request,
     input logic [RF_GAIN_WIDTH-1:0] agc_rf_gain,
 
@@ -30,7 +31,8 @@ module mnr_rf_ctrl
     output logic rf_all_settle,
     output logic rf_all_accept,
     output logic rf_all_pending,
-    output logic rf_seq_timeout
+    output logic rf_seq_timeout,
+    output logic rf_seq_timeout_tag
 );
 
   logic [    ModeWidth-1:0] mode_q;
@@ -42,6 +44,8 @@ module mnr_rf_ctrl
   logic [    WaitWidth-1:0] wait_q;
   logic                     timed_out_q;
   logic                     timeout_q;
+  logic                     tag_q;
+  logic                     timeout_tag_q;
   logic                     accept_q;
   logic [  SettleWidth-1:0] settle_q;
 
@@ -52,6 +56,7 @@ module mnr_rf_ctrl
   logic                     handshake_p0;
   logic                     stalled_p0;
   logic                     expire_p0;
+  logic                     restart_p0;
 
   // Merge new requests into the target setting
   assign mode_p0 = seq_rf_request ? seq_rf_mode : mode_q;
@@ -105,27 +110,43 @@ module mnr_rf_ctrl
   assign stalled_p0 = valid_q && !rf_mnr_ready && !timed_out_q;
   assign expire_p0  = stalled_p0 && (WaitWidth + 1)'(wait_q) + 1'b1 >= (WaitWidth + 1)'(cfg.bus_timeout);
 
+  // Restart the wait when a sequencer request queues behind a stalled port,
+  // so that the timeout is reported for the newest operation and never ends
+  // an operation on behalf of the one before it.
+  assign restart_p0 = issue_p0 || (valid_q && !handshake_p0 && seq_rf_request);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
-    end else if (issue_p0 || stalled_p0) begin
-      wait_q <= issue_p0 ? '0 : wait_q + 1'b1;
+    end else if (restart_p0 || stalled_p0) begin
+      wait_q <= restart_p0 ? '0 : wait_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timed_out_q <= 1'b0;
-    end else if (issue_p0 || expire_p0) begin
-      timed_out_q <= expire_p0;
+    end else if (restart_p0 || expire_p0) begin
+      timed_out_q <= !restart_p0;
+    end
+  end
+
+  // Keep the newest request's tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= 1'b0;
+    end else if (seq_rf_request) begin
+      tag_q <= seq_rf_tag;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timeout_q <= 1'b0;
+      timeout_q     <= 1'b0;
+      timeout_tag_q <= 1'b0;
     end else if (expire_p0 || timeout_q) begin
-      timeout_q <= expire_p0;
+      timeout_q     <= expire_p0;
+      timeout_tag_q <= tag_q;
     end
   end
 
@@ -146,9 +167,10 @@ module mnr_rf_ctrl
     end
   end
 
-  assign rf_all_settle  = settle_q != '0;
-  assign rf_all_accept  = accept_q;
+  assign rf_all_settle = settle_q != '0;
+  assign rf_all_accept = accept_q;
   assign rf_all_pending = valid_q || pending_q;
   assign rf_seq_timeout = timeout_q;
+  assign rf_seq_timeout_tag = timeout_tag_q;
 
 endmodule

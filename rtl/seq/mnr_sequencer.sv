@@ -1,4 +1,4 @@
-// Ranging sequencer, single operations
+// Ranging sequencer
 
 module mnr_sequencer
   import mnr_pkg::*;
@@ -28,14 +28,20 @@ module mnr_sequencer
     output logic                               seq_regs_rx_start,
     output logic                               seq_regs_counter_advance,
     output logic           [COUNTER_WIDTH-1:0] seq_regs_counter_amount,
+    output mnr_events_t                        seq_regs_extra_events,
+    output logic                               seq_sts_capture,
+
+    // Ranging round status and records
+    output mnr_round_status_t                           seq_regs_round_status,
+    output logic                                        seq_regs_round_start,
+    output logic                                        seq_regs_record_write,
+    output logic              [ROUND_MESSAGE_WIDTH-1:0] seq_regs_record_message,
+    output mnr_record_t                                 seq_regs_record,
 
     // Transmitter
     output mnr_tx_arm_t    seq_tx_arm,
     output logic           seq_tx_abort,
-    // verilator lint_off UNUSEDSIGNAL
-    // The timestamp goes straight to the register file.
     input  mnr_tx_status_t tx_seq_status,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic           tx_seq_config_error,
     input  logic           tx_seq_busy,
 
@@ -43,11 +49,11 @@ module mnr_sequencer
     output logic           seq_rx_enable,
     output logic           seq_rx_reacquire,
     output logic           seq_rx_dump_start,
-    input  mnr_rx_event_t  rx_seq_event,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the flags and the header LENGTH are read here.
-    input  mnr_rx_result_t rx_seq_result,
+    // The end of a receive follows the result groups, so fp_done is not read.
+    input  mnr_rx_event_t  rx_seq_event,
     // verilator lint_on UNUSEDSIGNAL
+    input  mnr_rx_result_t rx_seq_result,
     input  logic           rx_seq_dump_done,
 
     // DMA
@@ -57,6 +63,7 @@ module mnr_sequencer
     output logic [      DumpWordsWidth-1:0] seq_dma_dump_words,
     output logic                            seq_dma_rx_start,
     output logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
+    output logic [  ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset,
     output logic                            seq_dma_abort,
     input  logic                            dma_seq_dump_done,
     input  logic                            dma_seq_dump_failed,
@@ -69,37 +76,29 @@ module mnr_sequencer
     // RF control
     output logic                 seq_rf_request,
     output logic [ModeWidth-1:0] seq_rf_mode,
-    input  logic                 rf_seq_timeout
+    output logic                 seq_rf_tag,
+    input  logic                 rf_seq_timeout,
+    input  logic                 rf_seq_timeout_tag
 );
 
   localparam logic [ModeWidth-1:0] RfOff = 2'd0;
   localparam logic [ModeWidth-1:0] RfReceive = 2'd1;
   localparam logic [ModeWidth-1:0] RfTransmit = 2'd2;
 
-  localparam int SymbolShift = 9;
-  localparam int SlackShift = 11;
-  localparam int SampleShift = 6;
   localparam int PayloadPeriodShift = 14;
   localparam int PayloadByteShift = PayloadPeriodShift + 3;
-  localparam int HeaderSamples = HEADER_BITS * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
-  localparam int PayloadCrcBits = 16;
-  localparam int PayloadExtraBits = PayloadCrcBits + TAIL_BITS;
-  localparam int TailPeriods = 2 * PayloadExtraBits;
-  localparam int FramePadSymbols = DELIM_SYMBOLS + GUARD_SYMBOLS;
-  localparam int TxFixedSamples = HeaderSamples + TailPeriods * DATA_PERIOD_SAMPLES + PULSE_TAPS;
   localparam int TxSlackClocks = 64;
   localparam int TxLateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
   localparam int FirstPathClocks = 6656;
-  localparam int DumpClocksPerWord = 4;
-  localparam int DumpSequenceWords = NUM_ANTENNAS * STS_PULSES_PER_BLOCK;
   localparam int AbortMinClocks = 4;
   localparam int AbortMaxClocks = 32;
   localparam int AbortCountWidth = 6;
   localparam int LookaheadClocks = 2;
-
   localparam int ImmediateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
+  localparam int MessageBlockShift = 5;
+  localparam int StsPulsesMask = STS_PULSES_PER_BLOCK - 1;
+  localparam int MessageCountWidth = ROUND_MESSAGE_WIDTH + 1;
 
-  localparam logic [TIME_WIDTH-1:0] ClockUnits = TIME_WIDTH'(UNITS_PER_CLOCK);
   localparam logic [TIME_WIDTH-1:0] ImmediateUnits = TIME_WIDTH'(UNITS_PER_CLOCK * ImmediateClocks);
   localparam logic [TIME_WIDTH-1:0] TxSlackUnits = TIME_WIDTH'(UNITS_PER_CLOCK * TxSlackClocks);
   localparam logic signed [TIME_WIDTH-1:0] TxLateUnits =
@@ -108,151 +107,138 @@ module mnr_sequencer
   localparam logic signed [TIME_WIDTH-1:0] LookaheadUnits =
       TIME_WIDTH'(UNITS_PER_CLOCK * LookaheadClocks);
 
-  // Spans of the operation, registered in two stages from the configuration
-  logic           [                 2*CODE_LEN_WIDTH-1:0] slack_product_p1;
-  logic           [                16+CODE_LEN_WIDTH-1:0] window_product_p1;
-  logic           [SYMBOL_COUNT_WIDTH+CODE_LEN_WIDTH-1:0] delim_product_p1;
-  logic           [                       TIME_WIDTH-1:0] header_samples_p1;
-  logic           [                       TIME_WIDTH-1:0] bus_units_p1;
-  logic           [                       TIME_WIDTH-1:0] tx_preamble_product_p1;
-  logic           [                       TIME_WIDTH-1:0] tx_rest_samples_p1;
-  logic           [                       TIME_WIDTH-1:0] dump_clocks_p1;
-  logic           [                   DumpWordsWidth-1:0] dump_words_p1;
-
-  logic           [                       TIME_WIDTH-1:0] slack_span_q;
-  logic           [                       TIME_WIDTH-1:0] window_span_q;
-  logic           [                       TIME_WIDTH-1:0] preamble_span_q;
-  logic           [                       TIME_WIDTH-1:0] delim_span_q;
-  logic           [                       TIME_WIDTH-1:0] header_span_q;
-  logic           [                       TIME_WIDTH-1:0] payload_fixed_q;
-  logic           [                       TIME_WIDTH-1:0] payload_span_p0;
-  logic           [                       TIME_WIDTH-1:0] tx_frame_span_q;
-  logic           [                       TIME_WIDTH-1:0] dump_span_q;
+  // Spans of the operation from the configuration
+  logic           [          TIME_WIDTH-1:0] slack_span_q;
+  logic           [          TIME_WIDTH-1:0] window_span_q;
+  logic           [          TIME_WIDTH-1:0] preamble_span_q;
+  logic           [          TIME_WIDTH-1:0] round_window_span_q;
+  logic           [          TIME_WIDTH-1:0] round_preamble_span_q;
+  logic           [          TIME_WIDTH-1:0] delim_span_q;
+  logic           [          TIME_WIDTH-1:0] header_span_q;
+  logic           [          TIME_WIDTH-1:0] payload_fixed_q;
+  logic           [          TIME_WIDTH-1:0] payload_span_p0;
+  logic           [          TIME_WIDTH-1:0] tx_frame_span_q;
+  logic           [          TIME_WIDTH-1:0] dump_span_q;
+  logic           [      DumpWordsWidth-1:0] dump_words_q;
+  logic           [          TIME_WIDTH-1:0] reply_offset_q;
 
   // Operation state
-  mnr_seq_state_t                                         state_q;
-  mnr_seq_state_t                                         state_d;
-  logic           [                       TIME_WIDTH-1:0] launch_q;
-  logic           [                       TIME_WIDTH-1:0] deadline_base_q;
-  logic signed    [                       TIME_WIDTH-1:0] deadline_limit_q;
-  logic           [                       TIME_WIDTH-1:0] window_end_q;
-  logic                                                   deadline_loaded_q;
-  logic                                                   deadline_near_q;
-  logic                                                   window_open_q;
-  logic                                                   window_closed_q;
-  logic                                                   arm_pending_q;
-  logic                                                   frame_started_q;
-  logic                                                   sequence_frame_q;
-  logic                                                   fp_seen_q;
-  logic                                                   payload_ok_q;
-  logic                                                   tamper_q;
-  logic                                                   unverified_q;
-  logic                                                   dump_stream_done_q;
-  logic                                                   dump_write_done_q;
-  logic           [                  AbortCountWidth-1:0] abort_count_q;
-  logic           [             PAYLOAD_LENGTH_WIDTH-1:0] tx_length_q;
-  logic           [             PAYLOAD_LENGTH_WIDTH-1:0] rx_length_q;
+  mnr_seq_state_t                            state_q;
+  mnr_seq_state_t                            state_d;
+  logic           [          TIME_WIDTH-1:0] launch_q;
+  logic           [          TIME_WIDTH-1:0] deadline_base_q;
+  logic signed    [          TIME_WIDTH-1:0] deadline_limit_q;
+  logic           [          TIME_WIDTH-1:0] window_end_q;
+  logic                                      deadline_loaded_q;
+  logic                                      deadline_near_q;
+  logic                                      window_open_q;
+  logic                                      window_closed_q;
+  logic                                      arm_pending_q;
+  logic                                      frame_started_q;
+  logic                                      sequence_frame_q;
+  logic                                      dump_stream_done_q;
+  logic                                      dump_write_done_q;
+  logic           [     AbortCountWidth-1:0] abort_count_q;
+  logic           [PAYLOAD_LENGTH_WIDTH-1:0] tx_length_q;
+  logic           [PAYLOAD_LENGTH_WIDTH-1:0] rx_length_q;
+  logic                                      rf_tag_q;
+
+  // Round state
+  logic                                      round_active;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bound checker reads the message index.
+  logic           [ ROUND_MESSAGE_WIDTH-1:0] message_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                      round_last;
+  logic                                      round_transmit;
+  logic                                      round_ready;
+  logic           [          TIME_WIDTH-1:0] round_launch;
+  logic                                      round_late;
+  logic           [          TIME_WIDTH-1:0] round_open_time;
+  logic                                      round_window;
+  logic           [   MessageCountWidth-1:0] round_messages_left;
+
+  // Current message results
+  logic                                      record_ts_seen;
+  logic                                      record_result_seen;
+  mnr_record_t                               record_now;
 
   // Registered outputs
-  mnr_tx_arm_t                                            tx_arm_q;
-  logic                                                   tx_abort_q;
-  logic                                                   rx_enable_q;
-  logic                                                   rx_reacquire_q;
-  logic                                                   rx_dump_start_q;
-  logic                                                   dma_tx_start_q;
-  logic                                                   dma_dump_start_q;
-  logic                                                   dma_rx_start_q;
-  logic                                                   dma_abort_q;
-  logic                                                   rf_request_q;
-  logic           [                        ModeWidth-1:0] rf_mode_q;
-  mnr_events_t                                            events_q;
-  logic           [                         NUM_IRQS-1:0] irq_set_q;
-  logic                                                   rx_start_q;
-  logic                                                   advance_q;
+  mnr_tx_arm_t                               tx_arm_q;
+  logic                                      tx_abort_q;
+  logic                                      rx_enable_q;
+  logic                                      rx_reacquire_q;
+  logic                                      rx_dump_start_q;
+  logic                                      dma_tx_start_q;
+  logic                                      dma_dump_start_q;
+  logic                                      dma_rx_start_q;
+  logic                                      dma_abort_q;
+  logic                                      rf_request_q;
+  logic           [           ModeWidth-1:0] rf_mode_q;
+  mnr_events_t                               events_q;
+  mnr_events_t                               extra_events_q;
+  logic           [            NUM_IRQS-1:0] irq_set_q;
+  logic                                      rx_start_q;
+  logic                                      advance_q;
+  logic           [       COUNTER_WIDTH-1:0] advance_amount_q;
+  logic                                      capture_q;
 
   // Decisions of the current clock
-  logic                                                   deadline_hit_p0;
-  logic                                                   tx_late_p0;
-  logic                                                   tx_late_q;
-  logic                                                   tx_op_p0;
-  logic                                                   rx_op_p0;
-  logic                                                   running_p0;
-  logic                                                   fp_done_p0;
-  logic                                                   dump_stream_done_p0;
-  logic                                                   dump_write_done_p0;
-  logic                                                   accept_tx_p0;
-  logic                                                   accept_rx_p0;
-  logic                                                   enable_rx_p0;
-  logic                                                   arm_p0;
-  logic                                                   end_p0;
-  logic                                                   fail_p0;
-  logic                                                   abort_p0;
-  logic                                                   abort_done_p0;
-  logic                                                   reacquire_p0;
-  logic                                                   dump_p0;
-  logic                                                   rx_payload_p0;
-  logic                                                   load_p0;
-  logic           [                       TIME_WIDTH-1:0] load_base_p0;
-  logic           [                       TIME_WIDTH-1:0] load_span_p0;
-  mnr_events_t                                            reason_p0;
-  mnr_events_t                                            events_p0;
+  logic                                      deadline_hit_p0;
+  logic                                      tx_late_p0;
+  logic                                      tx_late_q;
+  logic                                      sts_refused_p0;
+  logic                                      tx_op_p0;
+  logic                                      rx_op_p0;
+  logic                                      running_p0;
+  logic                                      rf_own_timeout_p0;
+  logic                                      fp_done_p0;
+  logic                                      dump_stream_done_p0;
+  logic                                      dump_write_done_p0;
+  logic                                      accept_tx_p0;
+  logic                                      accept_rx_p0;
+  logic                                      accept_round_p0;
+  logic                                      dispatch_tx_p0;
+  logic                                      dispatch_rx_p0;
+  logic                                      start_tx_p0;
+  logic                                      start_rx_p0;
+  logic                                      enable_rx_p0;
+  logic                                      arm_p0;
+  logic                                      end_p0;
+  logic                                      fail_p0;
+  logic                                      stop_p0;
+  logic                                      next_p0;
+  logic                                      round_end_p0;
+  logic                                      record_end_p0;
+  logic                                      abort_p0;
+  logic                                      abort_done_p0;
+  logic                                      reacquire_p0;
+  logic                                      dump_p0;
+  logic                                      rx_payload_p0;
+  logic                                      load_p0;
+  logic           [          TIME_WIDTH-1:0] load_base_p0;
+  logic           [          TIME_WIDTH-1:0] load_span_p0;
+  mnr_events_t                               reason_p0;
+  mnr_events_t                               events_p0;
+  mnr_events_t                               extra_events_p0;
 
-  // Products and sums of the configuration
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slack_product_p1       <= '0;
-      window_product_p1      <= '0;
-      delim_product_p1       <= '0;
-      header_samples_p1      <= '0;
-      bus_units_p1           <= '0;
-      tx_preamble_product_p1 <= '0;
-      tx_rest_samples_p1     <= '0;
-      dump_clocks_p1         <= '0;
-      dump_words_p1          <= '0;
-    end else begin
-      slack_product_p1 <= ((2 * CODE_LEN_WIDTH)'(cfg.acq_block) + (2 * CODE_LEN_WIDTH)'(2)) *
-          (2 * CODE_LEN_WIDTH)'(cfg.code_len);
-      window_product_p1 <= cfg.rx_window * cfg.code_len;
-      delim_product_p1 <= cfg.rx_delim_limit * cfg.code_len;
-      header_samples_p1 <= (TIME_WIDTH'(cfg.code_len) << 5) + (TIME_WIDTH'(cfg.sts_pulses) << 7) +
-          TIME_WIDTH'(HeaderSamples);
-      bus_units_p1 <= (TIME_WIDTH'(cfg.bus_timeout) << 7) + (TIME_WIDTH'(cfg.bus_timeout) << 6);
-      tx_preamble_product_p1 <= TIME_WIDTH'(cfg.code_len) *
-          (TIME_WIDTH'(cfg.pre_symbols) + TIME_WIDTH'(FramePadSymbols));
-      tx_rest_samples_p1 <= (TIME_WIDTH'(cfg.sts_pulses) << 7) +
-          (TIME_WIDTH'(cfg.tx_header[PAYLOAD_LENGTH_WIDTH-1:0]) << 11) + TIME_WIDTH'(TxFixedSamples);
-      dump_clocks_p1 <= (TIME_WIDTH'(cfg.code_len) << 6) +
-          TIME_WIDTH'(DumpClocksPerWord * DumpSequenceWords) + TIME_WIDTH'(cfg.bus_timeout);
-      dump_words_p1 <= (DumpWordsWidth'(cfg.code_len) << 4) + DumpWordsWidth'(DumpSequenceWords);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slack_span_q    <= '0;
-      window_span_q   <= '0;
-      preamble_span_q <= '0;
-      delim_span_q    <= '0;
-      header_span_q   <= '0;
-      payload_fixed_q <= '0;
-      tx_frame_span_q <= '0;
-      dump_span_q     <= '0;
-    end else begin
-      slack_span_q <= TIME_WIDTH'(slack_product_p1) << SlackShift;
-      window_span_q <= (TIME_WIDTH'(window_product_p1) << SymbolShift) + ClockUnits;
-      preamble_span_q <= (TIME_WIDTH'(window_product_p1) << SymbolShift) +
-          (TIME_WIDTH'(slack_product_p1) << SlackShift) + ClockUnits;
-      delim_span_q <= (TIME_WIDTH'(delim_product_p1) << SymbolShift) +
-          (TIME_WIDTH'(slack_product_p1) << SlackShift);
-      header_span_q <= (header_samples_p1 << SampleShift) +
-          (TIME_WIDTH'(slack_product_p1) << SlackShift);
-      payload_fixed_q <= (TIME_WIDTH'(PayloadExtraBits) << PayloadPeriodShift) +
-          (TIME_WIDTH'(slack_product_p1) << SlackShift) + bus_units_p1;
-      tx_frame_span_q <= (tx_preamble_product_p1 << SymbolShift) +
-          (tx_rest_samples_p1 << SampleShift) + TxSlackUnits;
-      dump_span_q <= (dump_clocks_p1 << 7) + (dump_clocks_p1 << 6);
-    end
-  end
+  mnr_seq_spans u_spans (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg                     (cfg),
+      .spans_seq_slack         (slack_span_q),
+      .spans_seq_window        (window_span_q),
+      .spans_seq_preamble      (preamble_span_q),
+      .spans_seq_round_window  (round_window_span_q),
+      .spans_seq_round_preamble(round_preamble_span_q),
+      .spans_seq_delim         (delim_span_q),
+      .spans_seq_header        (header_span_q),
+      .spans_seq_payload_fixed (payload_fixed_q),
+      .spans_seq_tx_frame      (tx_frame_span_q),
+      .spans_seq_dump          (dump_span_q),
+      .spans_seq_dump_words    (dump_words_q),
+      .spans_seq_reply_offset  (reply_offset_q)
+  );
 
   // Payload bound from the received LENGTH, valid in the header_done clock
   assign payload_span_p0 = (TIME_WIDTH'(rx_seq_result.header[PAYLOAD_LENGTH_WIDTH-1:0])
@@ -290,15 +276,22 @@ module mnr_sequencer
   assign tx_op_p0 = state_q == SEQ_TX_WAIT || state_q == SEQ_TX_RUN;
   assign rx_op_p0 = state_q inside {SEQ_RX_WAIT, SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER, SEQ_RX_HEADER,
                                     SEQ_RX_PAYLOAD, SEQ_RX_FIRST_PATH, SEQ_DUMP};
-  assign running_p0 = tx_op_p0 || rx_op_p0;
+  assign running_p0 = tx_op_p0 || rx_op_p0 || state_q == SEQ_ROUND_NEXT;
+
+  // Own RF timeouts only
+  assign rf_own_timeout_p0 = rf_seq_timeout && rf_seq_timeout_tag == rf_tag_q;
 
   // Late rule of the launch, on the arming difference of the command clock
   assign tx_late_p0 = cfg.tx_delayed && time_diff(
       {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)}, time_now
   ) < TxLateUnits;
 
+  // Refuse sequences other than whole blocks up to 4,096 pulses
+  assign sts_refused_p0 = (cfg.sts_pulses & SYMBOL_COUNT_WIDTH'(StsPulsesMask)) != '0 ||
+      cfg.sts_pulses > SYMBOL_COUNT_WIDTH'(STS_PULSES_MAX);
+
   // Completions that may arrive before their state
-  assign fp_done_p0 = rx_seq_event.fp_done || fp_seen_q;
+  assign fp_done_p0 = record_ts_seen && record_result_seen;
   assign dump_stream_done_p0 = rx_seq_dump_done || dump_stream_done_q;
   assign dump_write_done_p0 = (dma_seq_dump_done && !dma_seq_dump_failed) || dump_write_done_q;
 
@@ -307,10 +300,16 @@ module mnr_sequencer
     state_d = state_q;
     accept_tx_p0 = 1'b0;
     accept_rx_p0 = 1'b0;
+    accept_round_p0 = 1'b0;
+    dispatch_tx_p0 = 1'b0;
+    dispatch_rx_p0 = 1'b0;
     enable_rx_p0 = 1'b0;
     arm_p0 = 1'b0;
     end_p0 = 1'b0;
     fail_p0 = 1'b0;
+    stop_p0 = 1'b0;
+    next_p0 = 1'b0;
+    round_end_p0 = 1'b0;
     abort_p0 = 1'b0;
     abort_done_p0 = 1'b0;
     reacquire_p0 = 1'b0;
@@ -321,23 +320,28 @@ module mnr_sequencer
     load_span_p0 = '0;
     reason_p0 = '0;
     events_p0 = '0;
+    extra_events_p0 = '0;
 
     // Commands while idle, refusals while busy
-    if (regs_seq_cmd.tx_start || regs_seq_cmd.rx_start) begin
-      if (state_q != SEQ_IDLE || (regs_seq_cmd.tx_start && regs_seq_cmd.rx_start) ||
-          regs_seq_cmd.abort || cfg.sts_pulses != '0) begin
-        events_p0.config_error = 1'b1;
-      end else if (regs_seq_cmd.tx_start) begin
-        accept_tx_p0 = 1'b1;
-        state_d = SEQ_TX_WAIT;
+    if (regs_seq_cmd.tx_start || regs_seq_cmd.rx_start || regs_seq_cmd.round_start) begin
+      if (state_q != SEQ_IDLE || regs_seq_cmd.abort || sts_refused_p0 ||
+          (regs_seq_cmd.tx_start && regs_seq_cmd.rx_start) ||
+          (regs_seq_cmd.round_start && (regs_seq_cmd.tx_start || regs_seq_cmd.rx_start))) begin
+        extra_events_p0.config_error = 1'b1;
       end else begin
-        accept_rx_p0 = 1'b1;
-        if (cfg.rx_delayed) begin
-          state_d = SEQ_RX_WAIT;
-          load_p0 = 1'b1;
-          load_base_p0 = cfg.rx_time;
+        accept_round_p0 = regs_seq_cmd.round_start;
+        if (regs_seq_cmd.tx_start || (regs_seq_cmd.round_start && !cfg.round_responder)) begin
+          accept_tx_p0 = 1'b1;
+          state_d = SEQ_TX_WAIT;
         end else begin
-          enable_rx_p0 = 1'b1;
+          accept_rx_p0 = 1'b1;
+          if (cfg.rx_delayed) begin
+            state_d = SEQ_RX_WAIT;
+            load_p0 = 1'b1;
+            load_base_p0 = cfg.rx_time;
+          end else begin
+            enable_rx_p0 = 1'b1;
+          end
         end
       end
     end
@@ -347,7 +351,7 @@ module mnr_sequencer
       abort_p0 = 1'b1;
     end else if (running_p0 && dma_seq_error) begin
       reason_p0.dma_error = 1'b1;
-    end else if (running_p0 && (dma_seq_timeout || rf_seq_timeout)) begin
+    end else if (running_p0 && (dma_seq_timeout || rf_own_timeout_p0)) begin
       reason_p0.dma_timeout = 1'b1;
     end else if (rx_op_p0 && dma_seq_rx_overrun) begin
       reason_p0.rx_overrun = 1'b1;
@@ -432,11 +436,14 @@ module mnr_sequencer
         end
         SEQ_RX_FIRST_PATH: begin
           if (fp_done_p0) begin
-            events_p0.payload_error = rx_seq_event.fp_done ? !rx_seq_result.payload_ok :
-                !payload_ok_q;
-            events_p0.tamper = rx_seq_event.fp_done ? rx_seq_result.tamper : tamper_q;
-            events_p0.unverified = rx_seq_event.fp_done ? rx_seq_result.unverified : unverified_q;
-            if (cfg.dump_enable) begin
+            events_p0.payload_error = !record_now.payload_ok;
+            events_p0.tamper = record_now.tamper;
+            events_p0.unverified = record_now.unverified;
+            if (round_active && cfg.tamper_policy && (record_now.tamper || record_now.unverified)) begin
+              stop_p0 = 1'b1;
+              reason_p0.tamper = record_now.tamper;
+              reason_p0.unverified = !record_now.tamper;
+            end else if (cfg.dump_enable && !round_active) begin
               dump_p0 = 1'b1;
               state_d = SEQ_DUMP;
               load_p0 = 1'b1;
@@ -455,6 +462,19 @@ module mnr_sequencer
             reason_p0.dma_timeout = 1'b1;
           end
         end
+        SEQ_ROUND_NEXT: begin
+          if (round_ready) begin
+            if (round_transmit) begin
+              dispatch_tx_p0 = 1'b1;
+              state_d = SEQ_TX_WAIT;
+            end else begin
+              dispatch_rx_p0 = 1'b1;
+              state_d = SEQ_RX_WAIT;
+              load_p0 = 1'b1;
+              load_base_p0 = round_open_time;
+            end
+          end
+        end
         SEQ_ABORT: begin
           if ((abort_count_q >= AbortCountWidth'(AbortMinClocks) && !tx_seq_busy) ||
               abort_count_q >= AbortCountWidth'(AbortMaxClocks - 1)) begin
@@ -471,16 +491,18 @@ module mnr_sequencer
       state_d = SEQ_RX_PREAMBLE;
       load_p0 = 1'b1;
       load_base_p0 = time_now;
-      load_span_p0 = preamble_span_q;
+      load_span_p0 = round_window ? round_preamble_span_q : preamble_span_q;
     end
 
-    // Close the operation
+    // Close the message and the round
     if (|reason_p0) begin
       fail_p0 = 1'b1;
       end_p0  = 1'b1;
     end
+    next_p0 = round_active && end_p0 && !fail_p0 && !round_last;
+    round_end_p0 = round_active && (abort_p0 || (end_p0 && !next_p0));
     if (end_p0) begin
-      state_d = SEQ_IDLE;
+      state_d = next_p0 ? SEQ_ROUND_NEXT : SEQ_IDLE;
     end
     if (abort_p0) begin
       state_d = SEQ_ABORT;
@@ -491,11 +513,14 @@ module mnr_sequencer
     if (rx_op_p0 && state_q != SEQ_RX_WAIT && rx_seq_event.agc_restart) begin
       events_p0.agc_restart = 1'b1;
     end
-    if (!running_p0 && rf_seq_timeout) begin
-      events_p0.dma_timeout = 1'b1;
+    if (rf_seq_timeout && !(running_p0 && rf_own_timeout_p0)) begin
+      extra_events_p0.dma_timeout = 1'b1;
     end
     events_p0 = events_p0 | reason_p0;
   end
+
+  assign start_tx_p0 = accept_tx_p0 || dispatch_tx_p0;
+  assign start_rx_p0 = accept_rx_p0 || dispatch_rx_p0;
 
   // State
   always_ff @(posedge clk or negedge rst_n) begin
@@ -510,18 +535,22 @@ module mnr_sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launch_q <= '0;
-    end else if (accept_tx_p0) begin
-      launch_q <= cfg.tx_delayed ?
-          {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)} :
-          time_now + ImmediateUnits;
+    end else if (start_tx_p0) begin
+      if (dispatch_tx_p0) begin
+        launch_q <= round_launch;
+      end else if (cfg.tx_delayed) begin
+        launch_q <= {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)};
+      end else begin
+        launch_q <= time_now + ImmediateUnits;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_pending_q <= 1'b0;
-    end else if (accept_tx_p0 || arm_pending_q) begin
-      arm_pending_q <= accept_tx_p0;
+    end else if (start_tx_p0 || arm_pending_q) begin
+      arm_pending_q <= start_tx_p0;
     end
   end
 
@@ -529,8 +558,8 @@ module mnr_sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_late_q <= 1'b0;
-    end else if (accept_tx_p0) begin
-      tx_late_q <= tx_late_p0;
+    end else if (start_tx_p0) begin
+      tx_late_q <= dispatch_tx_p0 ? round_late : tx_late_p0;
     end
   end
 
@@ -551,7 +580,7 @@ module mnr_sequencer
     if (!rst_n) begin
       window_end_q <= '0;
     end else if (enable_rx_p0) begin
-      window_end_q <= time_now + window_span_q;
+      window_end_q <= time_now + (round_window ? round_window_span_q : window_span_q);
     end
   end
 
@@ -580,21 +609,6 @@ module mnr_sequencer
     end
   end
 
-  // Latch receive completions that come early
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fp_seen_q    <= 1'b0;
-      payload_ok_q <= 1'b0;
-      tamper_q     <= 1'b0;
-      unverified_q <= 1'b0;
-    end else if (enable_rx_p0 || (rx_op_p0 && rx_seq_event.fp_done)) begin
-      fp_seen_q    <= !enable_rx_p0;
-      payload_ok_q <= !enable_rx_p0 && rx_seq_result.payload_ok;
-      tamper_q     <= !enable_rx_p0 && rx_seq_result.tamper;
-      unverified_q <= !enable_rx_p0 && rx_seq_result.unverified;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dump_stream_done_q <= 1'b0;
@@ -617,7 +631,7 @@ module mnr_sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_length_q <= '0;
-    end else if (accept_tx_p0) begin
+    end else if (start_tx_p0) begin
       tx_length_q <= cfg.tx_header[PAYLOAD_LENGTH_WIDTH-1:0];
     end
   end
@@ -630,6 +644,70 @@ module mnr_sequencer
     end
   end
 
+  // Tag the operation's RF requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rf_tag_q <= 1'b0;
+    end else if (accept_tx_p0 || accept_rx_p0) begin
+      rf_tag_q <= !rf_tag_q;
+    end
+  end
+
+  // Collect the message results
+  mnr_seq_record u_record (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_record_clear      (start_tx_p0 || start_rx_p0),
+      .seq_record_transmit   (start_tx_p0),
+      .seq_record_listen     (rx_op_p0),
+      .tx_seq_status         (tx_seq_status),
+      .rx_seq_result         (rx_seq_result),
+      .record_seq_ts_seen    (record_ts_seen),
+      .record_seq_result_seen(record_result_seen),
+      .record_seq_record     (record_now)
+  );
+
+  // Keep the round state and records
+  assign record_end_p0 = round_active && end_p0 && state_q != SEQ_ROUND_NEXT;
+
+  mnr_seq_round u_round (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg                      (cfg),
+      .time_now                 (time_now),
+      .spans_round_reply_offset (reply_offset_q),
+      .seq_round_accept         (accept_round_p0),
+      .seq_round_next           (next_p0),
+      .seq_round_end            (round_end_p0),
+      .seq_round_abort          (abort_p0),
+      .seq_round_fail           (fail_p0),
+      .seq_round_reason         (reason_p0),
+      .seq_round_waiting        (state_q == SEQ_ROUND_NEXT),
+      .seq_round_start          (start_tx_p0 || start_rx_p0),
+      .seq_round_dispatch       (dispatch_tx_p0 || dispatch_rx_p0),
+      .seq_round_dispatch_rx    (dispatch_rx_p0),
+      .seq_round_record_end     (record_end_p0),
+      .seq_round_record_valid   (!fail_p0 || stop_p0),
+      .record_round_record      (record_now),
+      .round_seq_active         (round_active),
+      .round_seq_message        (message_index),
+      .round_seq_last           (round_last),
+      .round_seq_transmit       (round_transmit),
+      .round_seq_ready          (round_ready),
+      .round_seq_launch         (round_launch),
+      .round_seq_late           (round_late),
+      .round_seq_open_time      (round_open_time),
+      .round_seq_window         (round_window),
+      .round_seq_messages_left  (round_messages_left),
+      .round_regs_status        (seq_regs_round_status),
+      .round_regs_start         (seq_regs_round_start),
+      .round_regs_record_write  (seq_regs_record_write),
+      .round_regs_record_message(seq_regs_record_message),
+      .round_regs_record        (seq_regs_record),
+      .round_dma_buf_offset     (seq_dma_buf_offset)
+  );
+
+
   // Transmitter and DMA requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -641,6 +719,7 @@ module mnr_sequencer
       rx_dump_start_q <= 1'b0;
       dma_abort_q <= 1'b0;
       rx_reacquire_q <= 1'b0;
+      capture_q <= 1'b0;
     end else begin
       tx_arm_q.arm <= arm_p0;
       tx_abort_q <= abort_p0 || (fail_p0 && tx_op_p0);
@@ -650,6 +729,7 @@ module mnr_sequencer
       rx_dump_start_q <= dump_p0;
       dma_abort_q <= abort_p0 || fail_p0;
       rx_reacquire_q <= reacquire_p0;
+      capture_q <= arm_p0 || enable_rx_p0;
     end
   end
 
@@ -679,19 +759,27 @@ module mnr_sequencer
   // Events, interrupts and register updates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      events_q   <= '0;
-      irq_set_q  <= '0;
-      rx_start_q <= 1'b0;
-      advance_q  <= 1'b0;
+      events_q         <= '0;
+      extra_events_q   <= '0;
+      irq_set_q        <= '0;
+      rx_start_q       <= 1'b0;
+      advance_q        <= 1'b0;
+      advance_amount_q <= '0;
     end else begin
       events_q <= events_p0;
+      extra_events_q <= extra_events_p0;
       irq_set_q <= '0;
-      irq_set_q[IRQ_TX_DONE] <= end_p0 && tx_op_p0;
-      irq_set_q[IRQ_RX_DONE] <= end_p0 && rx_op_p0;
+      irq_set_q[IRQ_TX_DONE] <= end_p0 && tx_op_p0 && !round_active;
+      irq_set_q[IRQ_RX_DONE] <= end_p0 && rx_op_p0 && !round_active;
       irq_set_q[IRQ_DUMP_DONE] <= end_p0 && !fail_p0 && state_q == SEQ_DUMP;
       irq_set_q[IRQ_ABORT_DONE] <= abort_done_p0;
-      rx_start_q <= accept_rx_p0;
-      advance_q <= (end_p0 || abort_p0) && frame_started_q && sequence_frame_q;
+      irq_set_q[IRQ_ROUND_DONE] <= round_end_p0 && !abort_p0;
+      rx_start_q <= start_rx_p0;
+      advance_q <= sequence_frame_q && (end_p0 || abort_p0) && (round_active || frame_started_q);
+      advance_amount_q <= COUNTER_WIDTH'(STS_BLOCKS_PER_MESSAGE);
+      if (round_end_p0) begin
+        advance_amount_q <= COUNTER_WIDTH'(round_messages_left) << MessageBlockShift;
+      end
     end
   end
 
@@ -701,10 +789,13 @@ module mnr_sequencer
   assign seq_regs_tx_active = state_q == SEQ_TX_RUN;
   assign seq_regs_rx_active = rx_enable_q;
   assign seq_regs_events = events_q;
+  assign seq_regs_extra_events = extra_events_q;
   assign seq_regs_irq_set = irq_set_q;
   assign seq_regs_rx_start = rx_start_q;
   assign seq_regs_counter_advance = advance_q;
-  assign seq_regs_counter_amount = COUNTER_WIDTH'(STS_BLOCKS_PER_MESSAGE);
+  assign seq_regs_counter_amount = advance_amount_q;
+  assign seq_sts_capture = capture_q;
+
 
   assign seq_tx_arm = tx_arm_q;
   assign seq_tx_abort = tx_abort_q;
@@ -716,12 +807,13 @@ module mnr_sequencer
   assign seq_dma_tx_start = dma_tx_start_q;
   assign seq_dma_tx_length = tx_length_q;
   assign seq_dma_dump_start = dma_dump_start_q;
-  assign seq_dma_dump_words = dump_words_p1;
+  assign seq_dma_dump_words = dump_words_q;
   assign seq_dma_rx_start = dma_rx_start_q;
   assign seq_dma_rx_length = rx_length_q;
   assign seq_dma_abort = dma_abort_q;
 
   assign seq_rf_request = rf_request_q;
   assign seq_rf_mode = rf_mode_q;
+  assign seq_rf_tag = rf_tag_q;
 
 endmodule

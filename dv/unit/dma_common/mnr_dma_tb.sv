@@ -96,6 +96,7 @@ module mnr_dma_tb #(
       .seq_dma_dump_words     (seq_dma_dump_words),
       .seq_dma_rx_start       (seq_dma_rx_start),
       .seq_dma_rx_length      (seq_dma_rx_length),
+      .seq_dma_buf_offset     ('0),
       .seq_dma_abort          (seq_dma_abort),
       .dma_seq_tx_done        (dma_seq_tx_done),
       .dma_seq_tx_failed      (dma_seq_tx_failed),

@@ -62,6 +62,16 @@ module mnr_seq_sequencer_tb;
   logic tx_active;
   logic rx_active;
   mnr_events_t events;
+  mnr_events_t extra_events;
+  logic sts_capture;
+  mnr_round_status_t round_status;
+  logic round_start;
+  logic record_write;
+  logic [ROUND_MESSAGE_WIDTH-1:0] record_message;
+  mnr_record_t record;
+  logic [ROUND_OFFSET_WIDTH-1:0] dma_buf_offset;
+  logic rf_tag;
+  logic rf_timeout_tag;
   logic [NUM_IRQS-1:0] irq_set;
   logic rx_start;
   logic counter_advance;
@@ -118,6 +128,13 @@ module mnr_seq_sequencer_tb;
       .seq_regs_rx_start       (rx_start),
       .seq_regs_counter_advance(counter_advance),
       .seq_regs_counter_amount (counter_amount),
+      .seq_regs_extra_events   (extra_events),
+      .seq_sts_capture         (sts_capture),
+      .seq_regs_round_status   (round_status),
+      .seq_regs_round_start    (round_start),
+      .seq_regs_record_write   (record_write),
+      .seq_regs_record_message (record_message),
+      .seq_regs_record         (record),
       .seq_tx_arm              (tx_arm),
       .seq_tx_abort            (tx_abort),
       .tx_seq_status           (tx_status),
@@ -135,6 +152,7 @@ module mnr_seq_sequencer_tb;
       .seq_dma_dump_words      (dma_dump_words),
       .seq_dma_rx_start        (dma_rx_start),
       .seq_dma_rx_length       (dma_rx_length),
+      .seq_dma_buf_offset      (dma_buf_offset),
       .seq_dma_abort           (dma_abort),
       .dma_seq_dump_done       (dma_dump_done),
       .dma_seq_dump_failed     (dma_dump_failed),
@@ -145,25 +163,29 @@ module mnr_seq_sequencer_tb;
       .dma_seq_rx_overrun      (dma_rx_overrun),
       .seq_rf_request          (rf_request),
       .seq_rf_mode             (rf_mode),
-      .rf_seq_timeout          (rf_timeout)
+      .seq_rf_tag              (rf_tag),
+      .rf_seq_timeout          (rf_timeout),
+      .rf_seq_timeout_tag      (rf_timeout_tag)
   );
 
   mnr_rf_ctrl u_rf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .seq_rf_request(rf_request),
-      .seq_rf_mode   (rf_mode),
-      .agc_rf_request(1'b0),
-      .agc_rf_gain   ('0),
-      .mnr_rf_valid  (rf_valid),
-      .rf_mnr_ready  (rf_ready),
-      .mnr_rf_gain   (rf_gain),
-      .mnr_rf_mode   (rf_port_mode),
-      .rf_all_settle (rf_settle),
-      .rf_all_accept (rf_accept),
-      .rf_all_pending(rf_pending),
-      .rf_seq_timeout(rf_timeout)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .seq_rf_request    (rf_request),
+      .seq_rf_mode       (rf_mode),
+      .seq_rf_tag        (rf_tag),
+      .agc_rf_request    (1'b0),
+      .agc_rf_gain       ('0),
+      .mnr_rf_valid      (rf_valid),
+      .rf_mnr_ready      (rf_ready),
+      .mnr_rf_gain       (rf_gain),
+      .mnr_rf_mode       (rf_port_mode),
+      .rf_all_settle     (rf_settle),
+      .rf_all_accept     (rf_accept),
+      .rf_all_pending    (rf_pending),
+      .rf_seq_timeout    (rf_timeout),
+      .rf_seq_timeout_tag(rf_timeout_tag)
   );
 
   mnr_timebase u_timebase (
@@ -184,7 +206,10 @@ module mnr_seq_sequencer_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int index = 0; index < NUM_COUNTERS; index++) if (events[index]) counts[index]++;
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (events[index]) counts[index]++;
+        if (extra_events[index]) counts[index]++;
+      end
       for (int index = 0; index < NUM_IRQS; index++) if (irq_set[index]) irqs[index]++;
       if (rx_reacquire) reacquires++;
       if (tx_abort) tx_aborts++;
@@ -386,14 +411,16 @@ module mnr_seq_sequencer_tb;
       end
       "header_bad": rx_event.header_done <= 1'b1;
       "fp_done": begin
-        rx_event.fp_done <= 1'b1;
-        rx_result.valid  <= 1'b1;
+        rx_event.fp_done   <= 1'b1;
+        rx_result.ts_valid <= 1'b1;
+        rx_result.valid    <= 1'b1;
       end
       "overrun": dma_rx_overrun <= 1'b1;
       default: mnr_tb_log::error("tb", {"unknown pulse ", which});
     endcase
     @(posedge clk);
     rx_event <= '0;
+    rx_result.ts_valid <= 1'b0;
     rx_result.valid <= 1'b0;
     dma_rx_overrun <= 1'b0;
   endtask
@@ -956,12 +983,14 @@ module mnr_seq_sequencer_tb;
     settle(2);
     expect_outcome("busy_tx", {ConfigError, RxTimeout}, {IRQ_RX_DONE});
 
-    cfg.sts_pulses = 13'd128;
+    cfg.sts_pulses = 13'd100;
     snapshot();
     start(1, clock, at);
+    cfg.sts_pulses = 13'd4224;
     start(0, clock, at);
     settle(4);
-    if (state != SEQ_IDLE || arms != 0) mnr_tb_log::error("sts", "started with a sequence");
+    if (state != SEQ_IDLE || arms != 0)
+      mnr_tb_log::error("sts", "started with a sequence of no whole blocks or over 4,096");
     expect_outcome("sts", {ConfigError, ConfigError}, none);
     cfg.sts_pulses = '0;
 
@@ -990,6 +1019,28 @@ module mnr_seq_sequencer_tb;
     settle(20);
     if (rf_pending || rf_port_mode != 2'd0)
       mnr_tb_log::error("rf_stall", "radio not off after the stall");
+
+    // The off request of one receive times out while the next one waits
+    mnr_tb_log::info(TestName, "RF timeout of the previous operation's request");
+    snapshot();
+    start(0, clock, at);
+    settle(30);
+    rf_stall = 1;
+    settle(2);
+    pulse("window_closed");
+    wait_state(SEQ_IDLE, 5, "rf_previous");
+    cfg.rx_delayed = 1'b1;
+    cfg.rx_time = time_now + TIME_WIDTH'(Unit * 2000);
+    start(0, clock, at);
+    settle(80);
+    if (state != SEQ_RX_WAIT)
+      mnr_tb_log::error("rf_previous", "the previous request's timeout ended the next receive");
+    rf_stall = 0;
+    command('{abort: 1'b1, default: 1'b0}, clock, at);
+    wait_state(SEQ_IDLE, 40, "rf_previous");
+    settle(2);
+    expect_outcome("rf_previous", {RxTimeout, DmaTimeout, Abort}, {IRQ_RX_DONE, IRQ_ABORT_DONE});
+    cfg.rx_delayed = 1'b0;
   endtask
 
   // Settle level after each accepted request

@@ -29,7 +29,11 @@ module mnr_rx_delim
 
   localparam int REF_TAPS = 3;
   localparam int TERMS = NUM_ANTENNAS * REF_TAPS;
-  localparam int WEIGHT_WIDTH = 16;
+  localparam int WEIGHT_WIDTH = EST_WIDTH;
+  localparam int WEIGHT_LOW_WIDTH = WEIGHT_WIDTH / 2;
+  localparam int WEIGHT_HIGH_WIDTH = WEIGHT_WIDTH - WEIGHT_LOW_WIDTH;
+  localparam int PARTIAL_WIDTH = CORR_WIDTH + WEIGHT_HIGH_WIDTH + 1;
+  localparam int PARTIAL_SUM_WIDTH = PARTIAL_WIDTH + 1;
   localparam int PRODUCT_WIDTH = CORR_WIDTH + WEIGHT_WIDTH;
   localparam int TAP_SUM_WIDTH = PRODUCT_WIDTH + 1;
   localparam int PAIR_SUM_WIDTH = TAP_SUM_WIDTH + 1;
@@ -44,11 +48,10 @@ module mnr_rx_delim
   localparam int SCALED_WIDTH = REFERENCE_WIDTH + BETA_WIDTH;
   localparam int COMPARE_WIDTH = SCALED_WIDTH + 1;
   localparam int COUNT_WIDTH = $clog2(DELIM_SYMBOLS + 1);
-  localparam logic signed [WEIGHT_WIDTH-1:0] WEIGHT_MAX = {1'b0, {(WEIGHT_WIDTH - 1) {1'b1}}};
-  localparam logic signed [WEIGHT_WIDTH-1:0] WEIGHT_MIN = {1'b1, {(WEIGHT_WIDTH - 1) {1'b0}}};
 
   typedef logic signed [WEIGHT_WIDTH-1:0] weight_t;
-  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
+  typedef logic signed [PARTIAL_WIDTH-1:0] partial_t;
+  typedef logic signed [PARTIAL_SUM_WIDTH-1:0] partial_sum_t;
   typedef logic signed [TAP_SUM_WIDTH-1:0] tap_sum_t;
   typedef logic signed [PAIR_SUM_WIDTH-1:0] pair_sum_t;
   typedef logic signed [DECISION_WIDTH:0] metric_pair_t;
@@ -62,6 +65,13 @@ module mnr_rx_delim
     weight_t i;
     weight_t q;
   } weight_iq_t;
+
+  typedef struct packed {
+    partial_t high_i;
+    partial_t high_q;
+    partial_t low_i;
+    partial_t low_q;
+  } partials_t;
 
   // Record intake
   logic                                                                record_accept;
@@ -79,7 +89,7 @@ module mnr_rx_delim
   // Decision sum
   logic                                                                valid_p3;
   logic            [                    FRAME_WIDTH-1:0]               frame_p3;
-  product_t        [                          TERMS-1:0][         1:0] product_p3;
+  partials_t       [                          TERMS-1:0]               partials_p3;
   logic                                                                valid_p4;
   logic            [                    FRAME_WIDTH-1:0]               frame_p4;
   tap_sum_t        [                          TERMS-1:0]               tap_sum_p4;
@@ -160,20 +170,12 @@ module mnr_rx_delim
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         y_p1[antenna] <= eng_delim_ref[antenna].y;
         for (int tap = 0; tap < REF_TAPS; tap++) begin
-          fresh_weight_p1[antenna][tap].i <= saturate_weight(eng_delim_ref[antenna].h[tap].i);
-          fresh_weight_p1[antenna][tap].q <= saturate_weight(eng_delim_ref[antenna].h[tap].q);
+          fresh_weight_p1[antenna][tap].i <= eng_delim_ref[antenna].h[tap].i;
+          fresh_weight_p1[antenna][tap].q <= eng_delim_ref[antenna].h[tap].q;
         end
       end
     end
   end
-
-  function automatic weight_t saturate_weight(input logic signed [EST_WIDTH-1:0] value);
-    logic signed [EST_WIDTH-1:0] shifted;
-    shifted = value >>> cfg.delim_shift;
-    if (shifted > EST_WIDTH'(WEIGHT_MAX)) return WEIGHT_MAX;
-    if (shifted < EST_WIDTH'(WEIGHT_MIN)) return WEIGHT_MIN;
-    return WEIGHT_WIDTH'(shifted);
-  endfunction
 
   // Hold the weights while the estimator is stopped on a candidate
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,7 +200,10 @@ module mnr_rx_delim
     end
   end
 
-  // Multiply y by the weights
+  // Multiply y by the weights in two parts
+  // The weights are the whole estimate H. A shifted 16-bit weight rounds to
+  // zero or one early in a short preamble, and a window of such decisions
+  // can pass the threshold on a few noise values.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p3 <= 1'b0;
@@ -212,12 +217,21 @@ module mnr_rx_delim
       frame_p3 <= frame_p2;
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         for (int tap = 0; tap < REF_TAPS; tap++) begin
-          product_p3[antenna*REF_TAPS+tap][0] <= y_p2[antenna][tap].i * weight_p2[antenna][tap].i;
-          product_p3[antenna*REF_TAPS+tap][1] <= y_p2[antenna][tap].q * weight_p2[antenna][tap].q;
+          partials_p3[antenna*REF_TAPS+tap] <=
+              multiply_parts(y_p2[antenna][tap], weight_p2[antenna][tap]);
         end
       end
     end
   end
+
+  function automatic partials_t multiply_parts(input mnr_iq15_t y, input weight_iq_t weight);
+    partials_t parts;
+    parts.high_i = y.i * $signed(weight.i[WEIGHT_WIDTH-1:WEIGHT_LOW_WIDTH]);
+    parts.high_q = y.q * $signed(weight.q[WEIGHT_WIDTH-1:WEIGHT_LOW_WIDTH]);
+    parts.low_i  = y.i * $signed({1'b0, weight.i[WEIGHT_LOW_WIDTH-1:0]});
+    parts.low_q  = y.q * $signed({1'b0, weight.q[WEIGHT_LOW_WIDTH-1:0]});
+    return parts;
+  endfunction
 
   // Add the products
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,10 +250,18 @@ module mnr_rx_delim
     if (valid_p3) begin
       frame_p4 <= frame_p3;
       for (int term = 0; term < TERMS; term++) begin
-        tap_sum_p4[term] <= TAP_SUM_WIDTH'(product_p3[term][0]) + TAP_SUM_WIDTH'(product_p3[term][1]);
+        tap_sum_p4[term] <= combine_parts(partials_p3[term]);
       end
     end
   end
+
+  function automatic tap_sum_t combine_parts(input partials_t parts);
+    partial_sum_t high_sum;
+    partial_sum_t low_sum;
+    high_sum = PARTIAL_SUM_WIDTH'(parts.high_i) + PARTIAL_SUM_WIDTH'(parts.high_q);
+    low_sum  = PARTIAL_SUM_WIDTH'(parts.low_i) + PARTIAL_SUM_WIDTH'(parts.low_q);
+    return (TAP_SUM_WIDTH'(high_sum) <<< WEIGHT_LOW_WIDTH) + TAP_SUM_WIDTH'(low_sum);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (valid_p4) begin

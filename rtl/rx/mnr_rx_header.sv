@@ -15,9 +15,10 @@ module mnr_rx_header
     input mnr_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic                   ctl_hdr_start,
-    input logic [FRAME_WIDTH-1:0] ctl_hdr_last_frame,
-    input logic                   ctl_hdr_abort,
+    input logic                          ctl_hdr_start,
+    input logic        [FRAME_WIDTH-1:0] ctl_hdr_last_frame,
+    input logic signed [  TAP_WIDTH+1:0] ctl_hdr_offset,
+    input logic                          ctl_hdr_abort,
 
     input mnr_lanes_t        [NUM_ANTENNAS-1:0] front_hdr_lanes_p0,
     // Skip and jump reports carry nothing the header needs
@@ -82,11 +83,17 @@ module mnr_rx_header
   logic [NUM_LANES-1:0] in_frame;
   logic [NUM_LANES-1:0] in_next;
   logic [NUM_LANES-1:0] ahead;
+  logic [NUM_LANES-1:0] before_header;
+  logic [NUM_LANES-1:0] at_origin;
+  logic [NUM_LANES-1:0] counted_lane;
+  logic opened_q;
+  logic late;
   logic [FRAME_WIDTH-1:0] frame_distance[NUM_LANES];
   placed_t [NUM_LANES-1:0] placed;
 
   logic valid_p2;
   logic ahead_p2;
+  logic late_p2;
   placed_t [NUM_LANES-1:0] placed_p2;
   decoded_t [NUM_LANES-1:0] decoded;
   logic [NUM_LANES-1:0][PERIOD_PULSE_BITS-1:0] pulse;
@@ -172,6 +179,10 @@ module mnr_rx_header
           + POSITION_WIDTH'(label_p1[l].tap) - origin_q;
       placed[l].counted = (in_frame[l] || in_next[l]) && !label_p1[l].repeat_tap
           && (placed[l].position >= 0);
+      before_header[l] = (in_frame[l] || in_next[l]) && !label_p1[l].repeat_tap
+          && (placed[l].position < 0);
+      counted_lane[l] = placed[l].counted;
+      at_origin[l] = placed[l].counted && (placed[l].position == '0);
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
         placed[l].usable[a] = label_p1[l].valid && lanes_p1[a].valid[l];
         placed[l].sample[a] = lanes_p1[a].sample[l];
@@ -181,13 +192,29 @@ module mnr_rx_header
 
   always_ff @(posedge clk) begin
     if (start) begin
-      taps_q   <= TAP_WIDTH'({length, ELEMENT_SHIFT'(0)});
-      origin_q <= POSITION_WIDTH'(cfg.p_ref) - POSITION_WIDTH'(RAKE_LEAD);
-      frame_q  <= ctl_hdr_last_frame + FRAME_WIDTH'(GUARD_SYMBOLS);
-      base_q   <= -POSITION_WIDTH'({length, ELEMENT_SHIFT'(0)});
+      taps_q <= TAP_WIDTH'({length, ELEMENT_SHIFT'(0)});
+      origin_q <= POSITION_WIDTH'(cfg.p_ref) - POSITION_WIDTH'(RAKE_LEAD)
+          + POSITION_WIDTH'(ctl_hdr_offset);
+      frame_q <= ctl_hdr_last_frame + FRAME_WIDTH'(GUARD_SYMBOLS);
+      base_q <= -POSITION_WIDTH'({length, ELEMENT_SHIFT'(0)});
     end else if (valid_p1 && (|in_next)) begin
       frame_q <= frame_q + 1'b1;
       base_q  <= base_q + POSITION_WIDTH'(taps_q);
+    end
+  end
+
+  // Flag a start that came after the first header sample
+  // The first lane placed must lie before the header or on its first sample,
+  // because samples that went by before the start cannot be recovered.
+  assign late = !opened_q && !(|before_header) && !(|at_origin) && (|counted_lane);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened_q <= 1'b0;
+    end else if (start) begin
+      opened_q <= 1'b0;
+    end else if (valid_p1 && ((|before_header) || (|counted_lane))) begin
+      opened_q <= 1'b1;
     end
   end
 
@@ -195,6 +222,7 @@ module mnr_rx_header
     if (valid_p1) begin
       placed_p2 <= placed;
       ahead_p2  <= |ahead;
+      late_p2   <= late;
     end
   end
 
@@ -373,9 +401,9 @@ module mnr_rx_header
   end
 
   // Finish after the last decision, or at once on a fault
-  // A fault is a label past the header frame at the start, or a bit that
-  // finds the FIFO full because the weights came too late.
-  assign fault = (state_q == HDR_COLLECT) && ((valid_p2 && ahead_p2) || overrun);
+  // A fault is a start after the first header sample, or a bit that finds
+  // the FIFO full because the weights came too late.
+  assign fault = (state_q == HDR_COLLECT) && ((valid_p2 && (ahead_p2 || late_p2)) || overrun);
 
   // Follow the header with its payload when the header is good
   // The length test repeats the receive path's own header check, so the

@@ -108,11 +108,9 @@ module mnr_delim_detect_tb;
   longint model_decision;
   taps_t held_weight;
 
+  // Weigh by the whole estimate, whatever DELIM_SHIFT says
   function automatic longint weight_of(longint h);
-    longint shifted = h >>> cfg.delim_shift;
-    if (shifted > 32767) return 32767;
-    if (shifted < -32768) return -32768;
-    return shifted;
+    return h;
   endfunction
 
   function automatic void model_restart();
@@ -252,6 +250,7 @@ module mnr_delim_detect_tb;
     int restart_left;
     bit garbage_hold;
     bit wrap;
+    bit must_confirm;
   } physical_t;
 
   task automatic run_physical(physical_t setting);
@@ -341,8 +340,9 @@ module mnr_delim_detect_tb;
       send_record(frame, y, h);
     end
 
-    // Records after a confirmation are ignored
-    send_record((frame + 1) & 16'hFFFF, y, h);
+    // Send one record after a confirmation, which must be ignored
+    // An unconfirmed scenario skips it, because the model would have to decide it.
+    if (model_finished) send_record((frame + 1) & 16'hFFFF, y, h);
 
     // Judge whether the decisions carried the signal around the delimiter
     begin
@@ -354,6 +354,10 @@ module mnr_delim_detect_tb;
           carries_signal = 0;
         end
       end
+    end
+    if (setting.must_confirm && confirmed_frame != last_delimiter) begin
+      errors++;
+      failure = "a clean delimiter was not confirmed on its last symbol";
     end
     if (confirmed_frame >= 0) confirmed_total++;
     if (confirmed_frame == last_delimiter) confirmed_on_truth++;
@@ -448,6 +452,7 @@ module mnr_delim_detect_tb;
     setting.restart_left = 0;
     setting.garbage_hold = 0;
     setting.wrap = 0;
+    setting.must_confirm = 0;
     return setting;
   endfunction
 
@@ -585,6 +590,15 @@ module mnr_delim_detect_tb;
     for (int trial = 0; trial < 4; trial++) begin
       setting = base_physical("l31_shift12", 31, 16 + 16 * trial);
       setting.noise_percent = 10 + 10 * trial;
+      run_physical(setting);
+      check_reports(setting.name);
+    end
+    // Run a large DELIM_SHIFT on a weak short frame, where a shifted weight rounds to zero or one
+    for (int trial = 0; trial < 8; trial++) begin
+      setting = base_physical("small_weights", 31, 16 + 4 * trial);
+      setting.shift = 18 + trial % 4;
+      setting.noise_percent = 5 + 2 * trial;
+      setting.must_confirm = 1;
       run_physical(setting);
       check_reports(setting.name);
     end

@@ -41,6 +41,7 @@ module mnr_header_demod_tb;
       .cfg               (cfg),
       .ctl_hdr_start     (start),
       .ctl_hdr_last_frame(last_frame),
+      .ctl_hdr_offset    ('0),
       .ctl_hdr_abort     (abort),
       .front_hdr_lanes_p0(lanes),
       .front_hdr_label_p0(label),
@@ -427,6 +428,16 @@ module mnr_header_demod_tb;
     setup(127, 64, 40, 0, 6);
     header_clock = clock_of(header_origin + 1016 + 10);
     run_header("late start", header_clock, 0, 1, 0);
+
+    // Start in the header frame after the first header sample
+    setup(127, 64, 41, 0, 6);
+    header_clock = clock_of(header_origin + 64 - RAKE_LEAD + 20);
+    run_header("start after the first sample", header_clock, 0, 1, 0);
+
+    // Start in the header frame before the first header sample
+    setup(127, 64, 42, 0, 6);
+    header_clock = clock_of(header_origin + 10);
+    run_header("start early in the header frame", header_clock, 0, 0, 1);
 
     // Abort mid-header, then a clean header
     setup(31, 30, 500, 0, 6);

@@ -1,6 +1,8 @@
 rtl/pkg/mnr_pkg.sv
 rtl/lib/mnr_reset_sync.sv
 rtl/lib/mnr_ram_1r1w.sv
+rtl/lib/mnr_aes128_pkg.sv
+rtl/lib/mnr_aes128.sv
 rtl/tx/mnr_tx_pkg.sv
 rtl/tx/mnr_crc16.sv
 rtl/tx/mnr_tx_conv_enc.sv
@@ -22,8 +24,18 @@ rtl/host/mnr_dma_write.sv
 rtl/host/mnr_dma.sv
 rtl/seq/mnr_timebase.sv
 rtl/seq/mnr_rf_ctrl.sv
+rtl/seq/mnr_seq_spans.sv
+rtl/seq/mnr_seq_record.sv
+rtl/seq/mnr_seq_round.sv
 rtl/seq/mnr_sequencer.sv
+rtl/rx/mnr_sts_keystream.sv
+rtl/seq/mnr_sts_owner.sv
 rtl/rx/mnr_rx_derot_table_pkg.sv
+rtl/rx/mnr_rx_notch_table_pkg.sv
+rtl/rx/mnr_rx_notch_pkg.sv
+rtl/rx/mnr_rx_notch_angle.sv
+rtl/rx/mnr_rx_notch_adapt.sv
+rtl/rx/mnr_rx_notch.sv
 rtl/rx/mnr_rx_cond.sv
 rtl/rx/mnr_rx_derot.sv
 rtl/rx/mnr_rx_label.sv
@@ -40,6 +52,10 @@ rtl/rx/mnr_rx_acq_recip.sv
 rtl/rx/mnr_rx_cordic.sv
 rtl/rx/mnr_rx_acq.sv
 rtl/rx/mnr_rx_delim.sv
+rtl/rx/mnr_rx_track_divide.sv
+rtl/rx/mnr_rx_track_phase.sv
+rtl/rx/mnr_rx_track_detect.sv
+rtl/rx/mnr_rx_track.sv
 rtl/rx/mnr_rx_agc.sv
 rtl/rx/mnr_rx_ctrl.sv
 rtl/rx/mnr_rx_header_pkg.sv
@@ -51,8 +67,17 @@ rtl/rx/mnr_rx_viterbi_trace.sv
 rtl/rx/mnr_rx_viterbi.sv
 rtl/rx/mnr_rx_payload.sv
 rtl/rx/mnr_rx_fp_power.sv
+rtl/rx/mnr_rx_fp_fit_table_pkg.sv
 rtl/rx/mnr_rx_fp_fit.sv
+rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp.sv
+rtl/rx/mnr_rx_sts_pkg.sv
+rtl/rx/mnr_rx_sts_place.sv
+rtl/rx/mnr_rx_sts_read.sv
+rtl/rx/mnr_rx_sts.sv
+rtl/rx/mnr_rx_sts_multiply.sv
+rtl/rx/mnr_rx_sts_scale.sv
+rtl/rx/mnr_rx_sts_check.sv
 rtl/rx/mnr_rx_dump.sv
 rtl/rx/mnr_rx.sv
 rtl/top/mnr_top.sv

@@ -50,6 +50,12 @@ reacquisition and after a dead frame. Blocks of S frames then follow each other
 without a gap, and the first frame of each block writes D := v conj(previous).
 ACQ_BLOCK = 0 acts as S = 1.
 
+The front end numbers the frames of every enable from 0. Positions labelled
+before the enable still leave the correlator for up to a frame after it, so the
+controller ignores engine frame starts after an enable until frame 0 arrives.
+A receive started right after another one never counts a frame of the
+previous receive.
+
 Note that frame 0 of a normal receive is dead. The sequencer loads RF_GAIN at
 receive enable, and the samples are invalid for RF_SETTLE clocks after that
 request is accepted, from the clock after the RF handshake. Where that falls
@@ -335,18 +341,19 @@ the specification and this guide.
        of a stream.
      - Passed
    * - dv/unit/delim_detect
-     - 68 channel scenarios (preamble decisions positive and growing, the
+     - 76 channel scenarios (preamble decisions positive and growing, the
        delimiter signed by the pattern, silent guard, noise of 5 to 120% of
        the strongest tap): 16-symbol preambles with L = 127, L = 31 with
-       DELIM_SHIFT 12, restarts 3 to 12 frames before the delimiter, random
+       DELIM_SHIFT 12, eight weak L = 31 frames with DELIM_SHIFT 18 to 21
+       that must confirm on the last delimiter symbol, restarts 3 to 12 frames before the delimiter, random
        L, shifts and DELIM_BETA, frame numbers across the wrap, and garbage
        H in stopped frames. Directed decisions for a rejection without a new
        candidate and resumption, a replacement, M on the threshold and one
        step below it, a pattern within eight decisions of a restart, silence,
        an inverted pattern and DELIM_BETA 0 and 255. Every decision, event
        and RMARKER is compared with a model of the rule.
-     - Passed. 66 of the 68 channel scenarios confirm on the true last
-       delimiter symbol, among them all 64 whose decisions carry the signal
+     - Passed. All 76 channel scenarios confirm on the true last delimiter
+       symbol
    * - dv/unit/rxctrl_policy
      - Stand-in front end and engine with the correlator and engine latency
        for L = 31. Policy of every frame and every event against a model
@@ -364,13 +371,14 @@ the specification and this guide.
        resumption, a replacement, and a gain-step restart
      - Passed
 
-The two channel scenarios that missed the delimiter had L = 37 and L = 40 with
-DELIM_SHIFT 12, one restarted ten frames before the delimiter and one with
-DELIM_BETA 103. Both confirmed a false delimiter early, while the weights still
-rounded to zero or one and most decisions were zero or noise. A window of a few
-positive decisions on the +1 positions of the pattern and zeros elsewhere
-passes the threshold, because zeros add nothing to Q. The specification's rule
-is met, so this is a weakness of the rule and not a fault of the unit.
+The decision weighs y by the whole estimate H. With the earlier rule,
+which shifted H down to 16-bit weights by DELIM_SHIFT, the weights rounded
+to zero or one early in short or weak frames. A window of a few positive
+decisions on the +1 positions of the pattern and zeros elsewhere then passed
+the threshold, because zeros add nothing to Q. With that rule in both the
+unit and its model, this test confirmed two heavy-noise scenarios (L = 127,
+noise 100% and 120%) 31 and 46 frames early, although their decisions carried
+the signal.
 
 Receive results
 ---------------

@@ -4,6 +4,7 @@ module mnr_rx
   import mnr_pkg::*;
   import mnr_rx_engine_pkg::*;
   import mnr_rx_header_pkg::*;
+  import mnr_rx_sts_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,9 +24,16 @@ module mnr_rx
     input  logic           seq_rx_reacquire,
     input  logic           seq_rx_dump_start,
     input  logic           seq_rx_abort,
+
+    output logic                             rx_sts_ready,
+    input  logic                             sts_rx_valid,
+    input  logic                             sts_rx_bit,
+    input  logic [STS_PULSE_COUNT_WIDTH-1:0] sts_rx_pulse,
+
     output mnr_rx_event_t  rx_seq_event,
     output mnr_rx_result_t rx_seq_result,
     output logic           rx_seq_dump_done,
+    output mnr_notch_status_t [NUM_ANTENNAS-1:0][NOTCHES_PER_ANTENNA-1:0] rx_regs_notch_status,
 
     output logic                      rx_dma_dump_valid,
     output logic [AXI_DATA_WIDTH-1:0] rx_dma_dump_word,
@@ -40,6 +48,7 @@ module mnr_rx
 
   // Front end
   logic ctl_front_enable;
+  logic ctl_front_notch_freeze;
   logic acq_front_rate_load;
   logic [RateWidth-1:0] acq_front_carrier_rate;
   logic [RateWidth-1:0] acq_front_clock_rate;
@@ -49,6 +58,11 @@ module mnr_rx
   logic [TIME_WIDTH-1:0] front_delim_boundary_time;
   mnr_lanes_t [NUM_ANTENNAS-1:0] front_corr_lanes;
   mnr_label_bundle_t front_corr_label;
+  logic [RateWidth-1:0] front_trk_phase;
+  logic trk_front_carrier_load;
+  logic [RateWidth-1:0] trk_front_carrier_rate;
+  logic trk_front_clock_load;
+  logic [RateWidth-1:0] trk_front_clock_rate;
   logic [NUM_ANTENNAS-1:0] front_agc_window_done;
   logic [NUM_ANTENNAS-1:0] front_agc_window_settle;
   logic [NUM_ANTENNAS-1:0][PowerWidth-1:0] front_agc_power;
@@ -60,23 +74,26 @@ module mnr_rx
       .cfg                       (cfg),
       .seq_front_time_p0         (time_now),
       .ctl_front_enable_p0       (ctl_front_enable),
+      .ctl_front_notch_freeze    (ctl_front_notch_freeze),
       .rf_front_settle_p0        (rf_rx_settle),
       .adc_front_sample_p0       (adc_rx_sample),
-      .trk_front_carrier_load_p0 (acq_front_rate_load),
-      .trk_front_carrier_rate_p0 (acq_front_carrier_rate),
-      .trk_front_clock_load_p0   (acq_front_rate_load),
-      .trk_front_clock_rate_p0   (acq_front_clock_rate),
+      .trk_front_carrier_load_p0 (trk_front_carrier_load),
+      .trk_front_carrier_rate_p0 (trk_front_carrier_rate),
+      .trk_front_clock_load_p0   (trk_front_clock_load),
+      .trk_front_clock_rate_p0   (trk_front_clock_rate),
       .trk_front_jump_p0         (acq_front_jump),
       .trk_front_jump_offset_p0  (acq_front_jump_offset),
       .dlm_front_frame_p0        (delim_front_lookup_frame),
       .front_dlm_boundary_hit_p1 (),
       .front_dlm_boundary_time_p1(front_delim_boundary_time),
-      .front_corr_lanes_p9       (front_corr_lanes),
-      .front_corr_label_p9       (front_corr_label),
+      .front_corr_lanes_p23      (front_corr_lanes),
+      .front_corr_label_p23      (front_corr_label),
+      .front_trk_phase_p23       (front_trk_phase),
       .front_agc_window_done_q   (front_agc_window_done),
       .front_agc_window_settle_q (front_agc_window_settle),
       .front_agc_power_q         (front_agc_power),
-      .front_agc_clip_count_q    (front_agc_clip_count)
+      .front_agc_clip_count_q    (front_agc_clip_count),
+      .front_host_notch_status_q (rx_regs_notch_status)
   );
 
   // Correlators and engines, one per antenna
@@ -255,6 +272,95 @@ module mnr_rx
       .front_delim_boundary_time(front_delim_boundary_time)
   );
 
+  // Tracking loops
+  mnr_sts_ref_t [NUM_ANTENNAS-1:0] sts_trk_ref;
+  logic signed [15:0] track_fp_correction;
+  logic [RateWidth-1:0] trk_result_clock_rate;
+
+  mnr_rx_track u_track (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .ctl_trk_enable        (ctl_front_enable),
+      .acq_trk_rate_load     (acq_front_rate_load),
+      .acq_trk_carrier_rate  (acq_front_carrier_rate),
+      .acq_trk_clock_rate    (acq_front_clock_rate),
+      .front_trk_label_p0    (front_corr_label),
+      .front_trk_phase_p0    (front_trk_phase),
+      .eng_trk_frame_start   (eng_ctl_frame_start[0]),
+      .eng_trk_frame         (eng_ctl_frame[0]),
+      .ctl_trk_eng_mode      (ctl_eng_mode),
+      .ctl_trk_eng_write     (ctl_eng_write),
+      .eng_trk_ref_taps      (eng_delim_ref),
+      .sts_trk_ref           (sts_trk_ref),
+      .delim_trk_event       (delim_ctl_event),
+      .trk_front_carrier_load(trk_front_carrier_load),
+      .trk_front_carrier_rate(trk_front_carrier_rate),
+      .trk_front_clock_load  (trk_front_clock_load),
+      .trk_front_clock_rate  (trk_front_clock_rate),
+      .track_fp_correction   (track_fp_correction),
+      .trk_result_clock_rate (trk_result_clock_rate)
+  );
+
+  // Sequence estimates, placed once for both antennas
+  logic sequence_start;
+  sts_slots_t place_acc_slots;
+  logic place_acc_done;
+  logic place_hdr_start;
+  logic [FRAME_WIDTH-1:0] place_hdr_last_frame;
+  logic signed [TAP_WIDTH+1:0] place_hdr_offset;
+  // The accumulators run in lockstep, so only antenna 0's end is used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_ANTENNAS-1:0] acc_chk_done;
+  // verilator lint_on UNUSEDSIGNAL
+  logic sts_read_start;
+  logic sts_read_ready;
+  logic [NUM_ANTENNAS-1:0] sts_read_valid;
+  logic [NUM_ANTENNAS-1:0][STS_TAP_WIDTH-1:0] sts_read_tap;
+  mnr_iq23_t [NUM_ANTENNAS-1:0] sts_read_word;
+
+  assign sequence_start = delim_ctl_event.confirm && (cfg.sts_pulses != '0);
+
+  mnr_rx_sts_place u_sts_place (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .ctl_place_start     (sequence_start),
+      .ctl_place_last_frame(delim_ctl_event.last_frame),
+      .ctl_place_abort     (!seq_rx_enable),
+      .front_place_label_p0(front_corr_label),
+      .place_sts_ready     (rx_sts_ready),
+      .sts_place_valid     (sts_rx_valid),
+      .sts_place_bit       (sts_rx_bit),
+      .sts_place_pulse     (sts_rx_pulse),
+      .place_acc_slots_p3  (place_acc_slots),
+      .place_acc_done_p3   (place_acc_done),
+      .place_hdr_start     (place_hdr_start),
+      .place_hdr_last_frame(place_hdr_last_frame),
+      .place_hdr_offset    (place_hdr_offset),
+      .place_ctl_busy      ()
+  );
+
+  // The accumulators keep their words after the enable falls, for the dump
+  for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : g_sequence
+    mnr_rx_sts u_sts (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .ctl_acc_start     (sequence_start),
+        .ctl_acc_abort     (seq_rx_abort),
+        .front_acc_lanes_p0(front_corr_lanes[antenna]),
+        .place_acc_slots_p3(place_acc_slots),
+        .place_acc_done_p3 (place_acc_done),
+        .acc_trk_ref_p5    (sts_trk_ref[antenna]),
+        .acc_chk_done_p6   (acc_chk_done[antenna]),
+        .ctl_acc_read_start(sts_read_start),
+        .acc_read_valid    (sts_read_valid[antenna]),
+        .acc_read_tap      (sts_read_tap[antenna]),
+        .acc_read_word     (sts_read_word[antenna]),
+        .rd_acc_ready      (sts_read_ready)
+    );
+  end
+
   // First path, started by the delimiter confirmation
   logic fp_read_start;
   logic fp_read_ready;
@@ -276,6 +382,7 @@ module mnr_rx
       .ctl_fp_start      (delim_ctl_event.confirm),
       .ctl_fp_abort      (receive_stop),
       .ctl_fp_rmarker    (delim_ctl_event.rmarker),
+      .track_fp_correction(track_fp_correction),
       .fp_eng_read_start (fp_read_start),
       .eng_fp_read_valid (eng_read_valid),
       .eng_fp_read_tap   (eng_read_tap),
@@ -286,6 +393,55 @@ module mnr_rx
       .fp_ctl_busy       (fp_busy),
       .fp_ctl_result     (fp_result)
   );
+
+  // Sequence first path and consistency check
+  logic fp_known;
+  logic check_read_start;
+  logic check_read_ready;
+  logic check_busy;
+  logic check_done;
+  logic check_late;
+  logic check_early;
+  logic check_weak;
+  logic [TAP_WIDTH-1:0] check_tap;
+  logic [STS_POWER_WIDTH-1:0] check_power;
+  logic sequence_q;
+  logic check_seen_q;
+
+  mnr_rx_sts_check u_sts_check (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .regs_chk_code     (regs_rx_code),
+      .ctl_chk_start     (sequence_start),
+      .ctl_chk_abort     (receive_stop),
+      .ctl_chk_frames    (ctl_seq_frames),
+      .fp_chk_known      (fp_known),
+      .fp_chk_tap        (fp_result.tap),
+      .fp_chk_power      (fp_result.fp_power),
+      .acc_chk_done      (acc_chk_done[0]),
+      .chk_acc_read_start(check_read_start),
+      .acc_chk_read_valid(sts_read_valid),
+      .acc_chk_read_tap  (sts_read_tap),
+      .acc_chk_read_word (sts_read_word),
+      .chk_acc_read_ready(check_read_ready),
+      .chk_ctl_busy      (check_busy),
+      .chk_ctl_done      (check_done),
+      .chk_ctl_late      (check_late),
+      .chk_ctl_early     (check_early),
+      .chk_ctl_weak      (check_weak),
+      .chk_ctl_tap       (check_tap),
+      .chk_ctl_power     (check_power)
+  );
+
+  // Start the header after the sequence, or on the confirmation without one
+  logic header_start;
+  logic [FRAME_WIDTH-1:0] header_last_frame;
+  logic signed [TAP_WIDTH+1:0] header_offset;
+
+  assign header_start = (delim_ctl_event.confirm && (cfg.sts_pulses == '0)) || place_hdr_start;
+  assign header_last_frame = place_hdr_start ? place_hdr_last_frame : delim_ctl_event.last_frame;
+  assign header_offset = place_hdr_start ? place_hdr_offset : '0;
 
   // Header demodulator, followed by the payload periods
   mnr_header_result_t hdr_result;
@@ -299,8 +455,9 @@ module mnr_rx
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg               (cfg),
-      .ctl_hdr_start     (delim_ctl_event.confirm),
-      .ctl_hdr_last_frame(delim_ctl_event.last_frame),
+      .ctl_hdr_start     (header_start),
+      .ctl_hdr_last_frame(header_last_frame),
+      .ctl_hdr_offset    (header_offset),
       .ctl_hdr_abort     (receive_stop),
       .front_hdr_lanes_p0(front_corr_lanes),
       .front_hdr_label_p0(front_corr_label),
@@ -343,12 +500,15 @@ module mnr_rx
   // Estimate dump
   logic dump_read_start;
   logic dump_read_ready;
+  logic dump_sts_read_start;
+  logic dump_sts_read_ready;
 
   mnr_rx_dump u_dump (
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
       .ctl_dump_start     (seq_rx_dump_start),
+      .ctl_dump_sequence  (sequence_q && check_seen_q),
       .ctl_dump_abort     (seq_rx_abort),
       .dump_ctl_busy      (),
       .dump_ctl_done      (rx_seq_dump_done),
@@ -357,6 +517,11 @@ module mnr_rx
       .eng_dump_read_tap  (eng_read_tap),
       .eng_dump_read_word (eng_read_word),
       .dump_eng_read_ready(dump_read_ready),
+      .dump_acc_read_start(dump_sts_read_start),
+      .acc_dump_read_valid(sts_read_valid),
+      .acc_dump_read_tap  (sts_read_tap),
+      .acc_dump_read_word (sts_read_word),
+      .dump_acc_read_ready(dump_sts_read_ready),
       .rx_dma_dump_valid  (rx_dma_dump_valid),
       .rx_dma_dump_word   (rx_dma_dump_word),
       .dma_rx_dump_ready  (dma_rx_dump_ready)
@@ -366,9 +531,17 @@ module mnr_rx
   assign read_ctl_request = fp_read_start || dump_read_start;
   assign read_eng_ready   = fp_busy ? fp_read_ready : dump_read_ready;
 
+  // Share the sequence read ports, check before dump
+  assign sts_read_start = check_read_start || dump_sts_read_start;
+  assign sts_read_ready = check_busy ? check_read_ready : dump_sts_read_ready;
+
+  // Hold the notch frequencies from detection to the end of the reception
+  assign ctl_front_notch_freeze = ctl_front_enable && !ctl_acq_enable;
+
   // Collect events and results
   logic header_length_ok;
   logic result_valid;
+  logic timestamp_valid;
 
   assign header_length_ok = {1'b0, hdr_result.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <= cfg.rx_buf_len;
 
@@ -388,6 +561,8 @@ module mnr_rx
   logic payload_seen_q;
   logic payload_ok_q;
   logic published_q;
+  logic timestamp_published_q;
+  logic unverified_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] frames_q;
   logic [RateWidth-1:0] carrier_rate_q;
 
@@ -408,6 +583,10 @@ module mnr_rx
       payload_seen_q <= 1'b0;
       payload_ok_q <= 1'b0;
       published_q <= 1'b0;
+      timestamp_published_q <= 1'b0;
+      sequence_q <= 1'b0;
+      check_seen_q <= 1'b0;
+      unverified_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else if (seq_rx_enable && !enable_q) begin
@@ -418,9 +597,23 @@ module mnr_rx
       payload_seen_q <= 1'b0;
       payload_ok_q <= 1'b0;
       published_q <= 1'b0;
+      timestamp_published_q <= 1'b0;
+      sequence_q <= 1'b0;
+      check_seen_q <= 1'b0;
+      unverified_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else begin
+      if (timestamp_valid) begin
+        timestamp_published_q <= 1'b1;
+        unverified_q <= agc_seq_unverified;
+      end
+      if (sequence_start) begin
+        sequence_q <= 1'b1;
+      end
+      if (check_done) begin
+        check_seen_q <= 1'b1;
+      end
       if (payload_done) begin
         payload_seen_q <= 1'b1;
         payload_ok_q   <= payload_ok;
@@ -445,22 +638,32 @@ module mnr_rx
     end
   end
 
-  // Publish once the first path, the header and any payload are done
-  // The registers take the whole result on the valid pulse, and PAYLOAD_OK must
-  // be in it, so a good header waits for the end of its payload. The first path
-  // normally ends long before the header.
-  logic fp_known;
+  // Publish the timestamp group once the first path and any check are done
+  // The header group follows once the header and any payload are done, and
+  // never before the timestamp group. The sequencer collects both with the
+  // second pulse. A forced gain step after the timestamp no longer changes
+  // UNVERIFIED, so the register and the counter agree.
+  logic check_known;
   logic header_failed;
   logic payload_known;
+  logic unverified;
+  logic sequence_trusted;
 
   assign fp_known = fp_result.done || fp_seen_q;
+  assign check_known = !sequence_q || check_done || check_seen_q;
+  assign timestamp_valid = !timestamp_published_q && fp_known && check_known;
   assign header_failed = (hdr_result.done && !rx_seq_event.header_ok) ||
       (header_seen_q && !header_ok_q);
   assign payload_known = payload_done || payload_seen_q;
-  assign result_valid = !published_q && fp_known && (header_failed || payload_known);
+  assign result_valid = !published_q && (timestamp_published_q || timestamp_valid)
+      && (header_failed || payload_known);
+
+  assign unverified = timestamp_valid ? agc_seq_unverified : unverified_q;
+  assign sequence_trusted = sequence_q && !unverified;
 
   always_comb begin
     rx_seq_result = '0;
+    rx_seq_result.ts_valid = timestamp_valid;
     rx_seq_result.valid = result_valid;
     rx_seq_result.header_ok = hdr_result.done ? rx_seq_event.header_ok : header_ok_q;
     rx_seq_result.header = hdr_result.done ? hdr_result.fields : header_q;
@@ -470,10 +673,18 @@ module mnr_rx
     rx_seq_result.fp_fraction = fp_result.fraction;
     rx_seq_result.peak_power = fp_result.peak_power;
     rx_seq_result.noise_power = fp_result.noise_power;
+    rx_seq_result.fp_power = fp_result.fp_power;
+    rx_seq_result.fit_residual = fp_result.fit_residual;
     rx_seq_result.frames = frames_q;
     rx_seq_result.angle = fp_result.angle;
     rx_seq_result.carrier_rate = carrier_rate_q;
-    rx_seq_result.unverified = agc_seq_unverified;
+    rx_seq_result.clock_rate = trk_result_clock_rate;
+    rx_seq_result.timing_correction = track_fp_correction;
+    rx_seq_result.unverified = unverified;
+    rx_seq_result.sts_checked = sequence_trusted;
+    rx_seq_result.tamper = sequence_trusted && (check_late || check_early || check_weak);
+    rx_seq_result.sts_tap = sequence_q ? check_tap : '0;
+    rx_seq_result.sts_power = sequence_q ? check_power : '0;
   end
 
 endmodule

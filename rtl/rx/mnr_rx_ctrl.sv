@@ -101,6 +101,7 @@ module mnr_rx_ctrl
   logic                                                         window_passed;
   mnr_engine_mode_t                                             applied_mode_q;
   logic                                                         frame_start;
+  logic                                                         stale_q;
 
   // Disturbed frames seen at the front end
   front_view_t                                                  front_p1;
@@ -153,7 +154,8 @@ module mnr_rx_ctrl
 
   assign enable_rise = seq_rx_enable && !enable_q;
   assign enable_fall = !seq_rx_enable && enable_q;
-  assign frame_start = eng_ctl_frame_start && state_q != CTL_IDLE;
+  assign frame_start = eng_ctl_frame_start && state_q != CTL_IDLE &&
+      !(stale_q && eng_ctl_frame != '0);
 
   // Track the enable level
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,6 +167,19 @@ module mnr_rx_ctrl
       enable_q <= seq_rx_enable;
       ctl_front_enable <= seq_rx_enable;
       ctl_acq_start <= enable_rise;
+    end
+  end
+
+  // Skip frames left over from the previous enable
+  // Positions labelled before a new enable still drain out of the correlator
+  // for about a frame, so frame starts are ignored until frame 0 of the new
+  // enable arrives. A previous enable that ended inside its own frame 0 is not
+  // told apart this way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else if (enable_rise || (eng_ctl_frame_start && eng_ctl_frame == '0)) begin
+      stale_q <= enable_rise;
     end
   end
 

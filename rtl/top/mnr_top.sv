@@ -83,6 +83,7 @@ module mnr_top
 
   localparam int ModeWidth = 2;
   localparam int DumpWordsWidth = 16;
+  localparam int StsPulseWidth = $clog2(STS_PULSES_MAX + 1);
 
   // Reset release
   logic rst_n_sync;
@@ -106,23 +107,28 @@ module mnr_top
   mnr_cfg_t regs_all_cfg;
   mnr_cmd_t regs_seq_cmd;
   logic [2*CODE_LEN_MAX-1:0] regs_acq_code;
-  // The committed key, nonce and counter wait for the sequence unit.
-  // verilator lint_off UNUSEDSIGNAL
   logic [127:0] regs_sts_key;
   logic [95:0] regs_sts_nonce;
   logic [COUNTER_WIDTH-1:0] regs_sts_counter;
-  // verilator lint_on UNUSEDSIGNAL
   mnr_seq_state_t seq_regs_state;
   logic seq_regs_busy;
   logic seq_regs_tx_active;
   logic seq_regs_rx_active;
   mnr_events_t seq_regs_events;
+  mnr_events_t seq_regs_extra_events;
+  logic seq_sts_capture;
+  mnr_round_status_t seq_regs_round_status;
+  logic seq_regs_round_start;
+  logic seq_regs_record_write;
+  logic [ROUND_MESSAGE_WIDTH-1:0] seq_regs_record_message;
+  mnr_record_t seq_regs_record;
   logic [NUM_IRQS-1:0] seq_regs_irq_set;
   logic seq_regs_rx_start;
   logic seq_regs_counter_advance;
   logic [COUNTER_WIDTH-1:0] seq_regs_counter_amount;
   logic dma_seq_timeout_pending;
   mnr_rx_result_t rx_seq_result;
+  mnr_notch_status_t [NUM_ANTENNAS-1:0][NOTCHES_PER_ANTENNA-1:0] rx_regs_notch_status;
   mnr_tx_status_t tx_seq_status;
 
   mnr_regs u_regs (
@@ -159,12 +165,20 @@ module mnr_top
       .seq_regs_tx_active      (seq_regs_tx_active),
       .seq_regs_rx_active      (seq_regs_rx_active),
       .seq_regs_events         (seq_regs_events),
+      .seq_regs_extra_events   (seq_regs_extra_events),
       .seq_regs_irq_set        (seq_regs_irq_set),
       .seq_regs_rx_start       (seq_regs_rx_start),
+      .seq_regs_sts_capture    (seq_sts_capture),
       .seq_regs_counter_advance(seq_regs_counter_advance),
       .seq_regs_counter_amount (seq_regs_counter_amount),
       .dma_regs_timeout_pending(dma_seq_timeout_pending),
+      .seq_regs_round_status   (seq_regs_round_status),
+      .seq_regs_round_start    (seq_regs_round_start),
+      .seq_regs_record_write   (seq_regs_record_write),
+      .seq_regs_record_message (seq_regs_record_message),
+      .seq_regs_record         (seq_regs_record),
       .rx_regs_result          (rx_seq_result),
+      .rx_regs_notch_status    (rx_regs_notch_status),
       .tx_regs_status          (tx_seq_status),
       .mnr_host_irq            (mnr_host_irq)
   );
@@ -185,6 +199,7 @@ module mnr_top
   logic [DumpWordsWidth-1:0] seq_dma_dump_words;
   logic seq_dma_rx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length;
+  logic [ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset;
   logic seq_dma_abort;
   logic dma_seq_dump_done;
   logic dma_seq_dump_failed;
@@ -195,7 +210,9 @@ module mnr_top
   logic dma_seq_rx_overrun;
   logic seq_rf_request;
   logic [ModeWidth-1:0] seq_rf_mode;
+  logic seq_rf_tag;
   logic rf_seq_timeout;
+  logic rf_seq_timeout_tag;
 
   mnr_sequencer u_sequencer (
       .clk                     (clk),
@@ -212,6 +229,13 @@ module mnr_top
       .seq_regs_rx_start       (seq_regs_rx_start),
       .seq_regs_counter_advance(seq_regs_counter_advance),
       .seq_regs_counter_amount (seq_regs_counter_amount),
+      .seq_regs_extra_events   (seq_regs_extra_events),
+      .seq_sts_capture         (seq_sts_capture),
+      .seq_regs_round_status   (seq_regs_round_status),
+      .seq_regs_round_start    (seq_regs_round_start),
+      .seq_regs_record_write   (seq_regs_record_write),
+      .seq_regs_record_message (seq_regs_record_message),
+      .seq_regs_record         (seq_regs_record),
       .seq_tx_arm              (seq_tx_arm),
       .seq_tx_abort            (seq_tx_abort),
       .tx_seq_status           (tx_seq_status),
@@ -229,6 +253,7 @@ module mnr_top
       .seq_dma_dump_words      (seq_dma_dump_words),
       .seq_dma_rx_start        (seq_dma_rx_start),
       .seq_dma_rx_length       (seq_dma_rx_length),
+      .seq_dma_buf_offset      (seq_dma_buf_offset),
       .seq_dma_abort           (seq_dma_abort),
       .dma_seq_dump_done       (dma_seq_dump_done),
       .dma_seq_dump_failed     (dma_seq_dump_failed),
@@ -239,7 +264,9 @@ module mnr_top
       .dma_seq_rx_overrun      (dma_seq_rx_overrun),
       .seq_rf_request          (seq_rf_request),
       .seq_rf_mode             (seq_rf_mode),
-      .rf_seq_timeout          (rf_seq_timeout)
+      .seq_rf_tag              (seq_rf_tag),
+      .rf_seq_timeout          (rf_seq_timeout),
+      .rf_seq_timeout_tag      (rf_seq_timeout_tag)
   );
 
   // RF control port, shared by the sequencer and the AGC
@@ -255,6 +282,7 @@ module mnr_top
       .cfg           (regs_all_cfg),
       .seq_rf_request(seq_rf_request),
       .seq_rf_mode   (seq_rf_mode),
+      .seq_rf_tag    (seq_rf_tag),
       .agc_rf_request(agc_rf_request),
       .agc_rf_gain   (agc_rf_gain),
       .mnr_rf_valid  (mnr_rf_valid),
@@ -264,7 +292,51 @@ module mnr_top
       .rf_all_settle (rf_all_settle),
       .rf_all_accept (rf_all_accept),
       .rf_all_pending(rf_all_pending),
-      .rf_seq_timeout(rf_seq_timeout)
+      .rf_seq_timeout(rf_seq_timeout),
+      .rf_seq_timeout_tag(rf_seq_timeout_tag)
+  );
+
+  // Sequence keystream, one AES core for transmit and receive
+  logic sts_owner_valid;
+  logic sts_owner_bit;
+  logic [StsPulseWidth-1:0] sts_owner_pulse;
+  logic owner_sts_ready;
+  logic sts_tx_valid;
+  logic sts_tx_bit;
+  logic tx_sts_ready;
+  logic sts_rx_valid;
+  logic sts_rx_bit;
+  logic [StsPulseWidth-1:0] sts_rx_pulse;
+  logic rx_sts_ready;
+
+  mnr_sts_keystream u_sts_keystream (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .regs_sts_key    (regs_sts_key),
+      .regs_sts_nonce  (regs_sts_nonce),
+      .regs_sts_counter(regs_sts_counter),
+      .seq_sts_capture (seq_sts_capture),
+      .seq_sts_abort   (seq_dma_abort),
+      .client_sts_ready(owner_sts_ready),
+      .sts_client_valid(sts_owner_valid),
+      .sts_client_bit  (sts_owner_bit),
+      .sts_client_pulse(sts_owner_pulse)
+  );
+
+  mnr_sts_owner u_sts_owner (
+      .tx_owner_busy      (tx_seq_busy),
+      .seq_owner_rx_enable(seq_rx_enable),
+      .sts_owner_valid    (sts_owner_valid),
+      .sts_owner_bit      (sts_owner_bit),
+      .sts_owner_pulse    (sts_owner_pulse),
+      .owner_sts_ready    (owner_sts_ready),
+      .tx_sts_ready       (tx_sts_ready),
+      .sts_tx_valid       (sts_tx_valid),
+      .sts_tx_bit         (sts_tx_bit),
+      .rx_sts_ready       (rx_sts_ready),
+      .sts_rx_valid       (sts_rx_valid),
+      .sts_rx_bit         (sts_rx_bit),
+      .sts_rx_pulse       (sts_rx_pulse)
   );
 
   // Transmitter
@@ -283,6 +355,9 @@ module mnr_top
       .dma_tx_byte_valid  (dma_tx_byte_valid),
       .dma_tx_byte        (dma_tx_byte),
       .tx_dma_byte_ready  (tx_dma_byte_ready),
+      .sts_tx_valid       (sts_tx_valid),
+      .sts_tx_bit         (sts_tx_bit),
+      .tx_sts_ready       (tx_sts_ready),
       .mnr_dac_sample     (mnr_dac_sample),
       .mnr_dac_enable     (mnr_dac_enable),
       .tx_seq_status      (tx_seq_status),
@@ -313,8 +388,13 @@ module mnr_top
       .seq_rx_reacquire (seq_rx_reacquire),
       .seq_rx_dump_start(seq_rx_dump_start),
       .seq_rx_abort     (seq_dma_abort),
+      .rx_sts_ready     (rx_sts_ready),
+      .sts_rx_valid     (sts_rx_valid),
+      .sts_rx_bit       (sts_rx_bit),
+      .sts_rx_pulse     (sts_rx_pulse),
       .rx_seq_event     (rx_seq_event),
       .rx_seq_result    (rx_seq_result),
+      .rx_regs_notch_status(rx_regs_notch_status),
       .rx_seq_dump_done (rx_seq_dump_done),
       .rx_dma_dump_valid(rx_dma_dump_valid),
       .rx_dma_dump_word (rx_dma_dump_word),
@@ -336,6 +416,7 @@ module mnr_top
       .seq_dma_dump_words     (seq_dma_dump_words),
       .seq_dma_rx_start       (seq_dma_rx_start),
       .seq_dma_rx_length      (seq_dma_rx_length),
+      .seq_dma_buf_offset     (seq_dma_buf_offset),
       .seq_dma_abort          (seq_dma_abort),
       .dma_seq_tx_done        (),
       .dma_seq_tx_failed      (),

@@ -39,9 +39,13 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw $(UNIT) --test $(TEST)
 
-# The requirements' figures, outside CI
+# The requirements' figures, outside CI. FIGURES=acquisition TRIALS=20 runs a
+# quick subset
+TRIALS ?= 500
+NOISE_SYMBOLS ?= 10000
 figures:
-	$(PYTHON) dv/figures/run_figures.py --build $(BUILD)/figures --trials 500 --noise-symbols 10000 --jobs 4
+	$(PYTHON) dv/figures/run_figures.py --build $(BUILD)/figures --trials $(TRIALS) \
+	  --noise-symbols $(NOISE_SYMBOLS) --jobs 4 $(foreach figure,$(FIGURES),--figure $(figure))
 
 synth:
 	$(MAKE) -C syn synth

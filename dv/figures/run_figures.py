@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Measure the acquisition, timestamp and latency figures on mnr_top."""
+"""Measure the requirements' figures on mnr_top with the channel model."""
 
 import argparse
 import concurrent.futures
@@ -18,93 +18,112 @@ sys.path.insert(0, str(ROOT / "dv" / "py"))
 
 import mnr_air  # noqa: E402
 import mnr_channel  # noqa: E402
+from mnr_keystream import keystream_bits, polarities  # noqa: E402
 
+FIGURES = ("acquisition", "noise", "multipath", "interference", "tamper")
 SAMPLE_RATE = 998.4e6
 CODE_LEN = 127
 PRE_SYMBOLS = 64
+STS_PULSES = 1024
 SYMBOL = mnr_air.SAMPLES_PER_ELEMENT * CODE_LEN
 UNIT_METRES = 299_792_458.0 / (SAMPLE_RATE * mnr_air.UNITS_PER_SAMPLE)
+BAND_CENTRE = 2048.0
+LEVEL_SPAN_DB = 15.0
+CW_DB = 25.0
+INTERFERENCE_SNR_DB = -12.0
+
+# Targets of the requirements
 ACQ_SYMBOLS = 32
-LATENCY_CLOCKS = 6656
-RMS_TARGET_CM = 3.0
 ACQ_TARGET = 0.99
 FALSE_TARGET = 1e-4
-POWER_TARGET = 2048.0
-STATE_IDLE = 0
+RMS_TARGET_CM = 3.0
+MULTIPATH_CM = 10.0
+MULTIPATH_TARGET = 0.90
+TAMPER_TARGET = 0.99
+FALSE_FLAG_TARGET = 0.01
+LATENCY_CLOCKS = 6656
+
+# Register fields used here
+STATE_DELIMITER = 5
 RX_VALID = 1 << 0
 RX_HEADER_OK = 1 << 1
+RX_STS_CHECKED = 1 << 3
+RX_TAMPER = 1 << 4
+RX_TS_VALID = 1 << 6
+NOTCH_FOUND = 1 << 31
+COUNTER_NAMES = ("RX_TIMEOUT", "DELIM_TIMEOUT", "HEADER_ERROR", "PAYLOAD_ERROR", "TAMPER", "UNVERIFIED",
+                 "LATE_TX", "TX_UNDERRUN", "RX_OVERRUN", "DMA_ERROR", "DMA_TIMEOUT", "AGC_RESTART", "ABORT",
+                 "CONFIG_ERROR")
 
-# Register settings of every run, the same for every trial
-SETTINGS = {
-    "code_len": CODE_LEN,
-    "cfar": 1,
-    "acq_block": 8,
-    "acq_shift": 4,
-    "acq_alpha": 128,
-    "acq_threshold": 0x400,
-    "delim_shift": 8,
-    "rx_window": 256,
-    "rx_delim_limit": 96,
-}
+# Register settings of every run, in the order written
+REG = {"CMD": 0x004, "IRQ_ENABLE": 0x010, "OP_CTRL": 0x01C, "CODE_LEN": 0x020, "PRE_SYMBOLS": 0x024,
+       "STS_PULSES": 0x028, "RX_WINDOW": 0x048, "RX_DELIM_LIMIT": 0x04C, "ACQ_CONFIG": 0x070,
+       "ACQ_THRESHOLD": 0x074, "ACQ_ALPHA": 0x078, "DELIM_CONFIG": 0x090, "NOTCH_CONFIG": 0x0B8,
+       "KEY0": 0x100, "NONCE0": 0x110, "COUNTER_BASE": 0x11C, "CODE0": 0x140}
+OP_DC = 1 << 4
+OP_CFAR = 1 << 5
+OP_AGC = 1 << 6
+IRQ_RX_TIMESTAMP = 1 << 2
+CMD_KEY_COMMIT = 1 << 5
+NOTCH_BOTH = 0x3 | (6 << 8) | (8 << 12)
 
 
 def code_words(code):
-    """CODE0 to CODE7 register values of a code."""
+    """CODE0 to CODE7 values of a code."""
     words = [0] * 8
     for index, element in enumerate(code):
-        field = {1: 1, -1: 3, 0: 0}[element]
-        words[index // 16] |= field << (2 * (index % 16))
+        words[index // 16] |= {1: 1, -1: 3, 0: 0}[element] << (2 * (index % 16))
     return words
 
 
-def adc_gain(snr_db):
-    """Fixed ADC gain that puts the mean power per sample at POWER_TARGET."""
-    frame = mnr_air.Frame(mnr_air.m_sequence(CODE_LEN), PRE_SYMBOLS)
-    power = mnr_channel.signal_power(frame, mnr_channel.Channel())
-    return math.sqrt(POWER_TARGET / (power * (1.0 + 10.0 ** (-snr_db / 10.0))))
+def settings(code, sts=None, notch=False, noise=False):
+    """Register writes of one run as (address, value) pairs."""
+    writes = [(REG["CODE0"] + 4 * n, word) for n, word in enumerate(code_words(code))]
+    writes += [(REG["CODE_LEN"], len(code)), (REG["PRE_SYMBOLS"], PRE_SYMBOLS),
+               (REG["OP_CTRL"], OP_DC | OP_CFAR | OP_AGC), (REG["ACQ_CONFIG"], 8 | (4 << 8)),
+               (REG["ACQ_ALPHA"], 128), (REG["ACQ_THRESHOLD"], 0x400), (REG["DELIM_CONFIG"], 8 | (160 << 8)),
+               (REG["RX_WINDOW"], 65535 if noise else 256), (REG["RX_DELIM_LIMIT"], 96),
+               (REG["IRQ_ENABLE"], IRQ_RX_TIMESTAMP)]
+    if notch:
+        writes.append((REG["NOTCH_CONFIG"], NOTCH_BOTH))
+    if sts is not None:
+        key, nonce, counter = sts
+        writes += [(REG["KEY0"] + 4 * n, int.from_bytes(key[4 * n:4 * n + 4], "big")) for n in range(4)]
+        writes += [(REG["NONCE0"] + 4 * n, int.from_bytes(nonce[4 * n:4 * n + 4], "big")) for n in range(3)]
+        writes += [(REG["COUNTER_BASE"], counter), (REG["CMD"], CMD_KEY_COMMIT), (REG["STS_PULSES"], STS_PULSES)]
+    return writes
 
 
 def build(build_dir):
     """Build the figures testbench through the project's simulation script."""
     print(f"[figures] building the testbench in {build_dir}", flush=True)
-    environment = dict(os.environ, BUILD_DIR=str(build_dir), SIM_BUILD_ONLY="1")
+    environment = dict(os.environ, BUILD_DIR=str(build_dir), SIM_BUILD_ONLY="1", SIM_JOBS="4")
     subprocess.run(["scripts/sim.sh", "dv/figures"], cwd=ROOT, env=environment, check=True)
     return build_dir / "figures" / "sim_figures"
 
 
-def channel(path, seed, launch, samples=None, **options):
-    """Write one stimulus file with the channel model."""
-    command = [sys.executable, str(ROOT / "dv" / "py" / "mnr_channel.py"), "--out", str(path),
-               "--code-len", str(CODE_LEN), "--pre-symbols", str(PRE_SYMBOLS),
-               "--seed", str(seed), "--launch", f"{launch:.4f}"]
-    if samples is not None:
-        command += ["--samples", str(samples)]
-    for key, value in options.items():
-        command += [f"--{key.replace('_', '-')}", str(value)]
-    subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
-    header = path.open(encoding="ascii").readline().split()[2:]
-    return dict(item.split("=", 1) for item in header)
-
-
-def simulate(binary, stimulus, extra, watchdog):
+def simulate(binary, stimulus, writes, watchdog, restart=False):
     """Run the testbench on one stimulus and return its FIGURE fields."""
-    words = code_words(mnr_air.m_sequence(CODE_LEN))
-    arguments = [str(binary), "+verilator+rand+reset+2", f"+stimulus={stimulus}", f"+watchdog={watchdog}"]
-    arguments += [f"+code{index}={word:08x}" for index, word in enumerate(words)]
-    arguments += [f"+{key}={value}" for key, value in {**SETTINGS, **extra}.items()]
+    settings_path = stimulus.with_suffix(".regs")
+    settings_path.write_text("".join(f"{address:03x} {value:08x}\n" for address, value in writes), encoding="ascii")
+    arguments = [str(binary), "+verilator+rand+reset+2", f"+stimulus={stimulus}", f"+settings={settings_path}",
+                 f"+watchdog={watchdog}"]
+    if restart:
+        arguments.append("+restart=1")
     run = subprocess.run(arguments, cwd=stimulus.parent, capture_output=True, text=True)
+    settings_path.unlink()
     lines = run.stdout.splitlines()
     figure = [line for line in lines if line.startswith("FIGURE ")]
     if run.returncode != 0 or not figure or "TEST PASSED figures" not in lines:
         tail = " | ".join((lines + run.stderr.splitlines())[-4:])
         raise RuntimeError(f"{stimulus.name}: testbench failed ({tail})")
-    return {key: int(value) for key, value in (item.split("=") for item in figure[0].split()[1:])}
+    fields = dict(item.split("=", 1) for item in figure[0].split()[1:])
+    return {key: (value if key == "refused" else int(value)) for key, value in fields.items()}
 
 
-def stream_time(result):
-    """Time base of the clock that drives the first stimulus line."""
-    time_cycle = (result["time_hi"] << 32) | result["time_lo"]
-    return time_cycle + mnr_air.UNITS_PER_CLOCK * (result["stream_first"] - result["time_cycle"])
+def scaled_gain(power, level_db):
+    """Analog scale that puts a mean power at level_db against the AGC band centre at RF_GAIN 32."""
+    return math.sqrt(BAND_CENTRE * 10.0 ** (level_db / 10.0) / power)
 
 
 def signed_units(value):
@@ -112,76 +131,113 @@ def signed_units(value):
     return value - mnr_air.TIME_MODULUS if value >= mnr_air.TIME_MODULUS // 2 else value
 
 
-def run_trial(binary, work, index, seed, snr_db, gain, keep, ppm=None):
-    """One frame at a random offset, launch and carrier phase."""
+def run_trial(job):
+    """One frame of a figure at a random offset, launch, phase and input level."""
+    kind, index, seed = job["kind"], job["index"], job["seed"]
     rng = np.random.default_rng(seed)
-    drawn = rng.uniform(-40.0, 40.0)
-    ppm = drawn if ppm is None else ppm
+    ppm = rng.uniform(-40.0, 40.0)
     launch = rng.uniform(600.0, 1600.0)
-    phase = rng.uniform(0.0, 1.0)
-    path = work / f"trial_{index:04d}.adc"
-    options = {"ppm": f"{ppm:.4f}", "carrier_phase": f"{phase:.4f}", "gain": f"{gain:.5f}"}
-    if snr_db is not None:
-        options["snr_db"] = snr_db
-    fields = channel(path, seed, launch, **options)
-    result = simulate(binary, path, {}, 2_000_000)
-    if not keep:
+    level_db = rng.uniform(-LEVEL_SPAN_DB, LEVEL_SPAN_DB)
+    code = mnr_air.m_sequence(CODE_LEN)
+
+    # Channel of the figure
+    channel = mnr_channel.Channel(seed)
+    channel.ppm = ppm
+    channel.carrier_phase = rng.uniform()
+    channel.snr_db = job["snr_db"]
+    profile = "single"
+    if kind == "multipath":
+        profile = "dense" if index % 2 else "two"
+        channel.paths = mnr_channel.multipath_profile(rng, profile)
+    if kind == "interference":
+        channel.snr_db = INTERFERENCE_SNR_DB
+        channel.cw_db = CW_DB
+        channel.cw_offset_hz = rng.choice((-1.0, 1.0)) * rng.uniform(20e6, 220e6)
+
+    # Frame, with a sequence and an early copy for the tamper figure
+    sts = None
+    injected = kind == "tamper" and job["injected"]
+    advance = copy_db = None
+    if kind == "tamper":
+        key = rng.bytes(16)
+        nonce = rng.bytes(12)
+        counter = int(rng.integers(0, 1 << 20))
+        sts = (key, nonce, counter)
+        frame = mnr_air.Frame(code, PRE_SYMBOLS, sts=polarities(keystream_bits(key, nonce, counter, STS_PULSES)))
+    else:
+        frame = mnr_air.Frame(code, PRE_SYMBOLS)
+    sent = frame
+    if injected:
+        advance = rng.uniform(6.0, 48.0)
+        copy_db = rng.uniform(-3.0, 6.0)
+        sent = mnr_channel.early_copy(frame, advance, copy_db)
+
+    # Scale the input for the drawn level at the reference gain
+    power = mnr_channel.signal_power(frame, channel)
+    total = power * (1.0 + 10.0 ** (-channel.snr_db / 10.0))
+    if channel.cw_db is not None:
+        total += power * 10.0 ** (channel.cw_db / 10.0)
+    channel.gain = scaled_gain(total, level_db)
+    length = int(math.ceil(launch + frame.length * 1.0001 + 64))
+    result = mnr_channel.simulate(sent, channel, [launch], length)
+    path = job["work"] / f"{kind}_{index:04d}{'_copy' if injected else ''}.ana"
+    fields = {"kind": kind, "seed": seed, "ppm": f"{ppm:.4f}", "launch": f"{launch:.4f}",
+              "paths": mnr_channel.paths_text(channel.paths)}
+    mnr_channel.write_analog(path, result, 0, fields)
+    figure = simulate(job["binary"], path, settings(code, sts, notch=kind == "interference"),
+                      length // 3 + 200_000)
+    if not job["keep"]:
         path.unlink()
 
-    # Score the trial against the channel truth
+    # Score against the channel truth
     stretch = 1.0 + ppm * 1e-6
-    frame = mnr_air.Frame(mnr_air.m_sequence(CODE_LEN), PRE_SYMBOLS)
-    first = stream_time(result)
-    truth = first + float(fields["rmarker_a"])
-    timestamp = (result["ts_hi"] << 32) | result["ts_lo"]
-    confirmed = bool(result["rx_status"] & RX_VALID)
-    received = confirmed and bool(result["rx_status"] & RX_HEADER_OK)
-    error_units = signed_units(timestamp - round(truth)) + (round(truth) - truth)
+    truth = figure["stream_time"] + result["truth"][0][0] * mnr_air.UNITS_PER_SAMPLE
+    timestamp = (figure["ts_hi"] << 32) | figure["ts_lo"]
+    confirmed = bool(figure["rx_status"] & RX_VALID)
     detect_symbols = None
-    if result["detect_cycle"]:
-        detect_sample = 3 * (result["detect_cycle"] - result["stream_first"])
-        detect_symbols = (detect_sample - launch) / (SYMBOL / stretch)
-    last_sample = launch + (frame.length - 1) / stretch
-    last_cycle = result["stream_first"] + int(last_sample) // 3
-    guard_end = launch + frame.sequence_start / stretch
-    guard_cycle = result["stream_first"] + int(guard_end) // 3
-    published = result["ts_cycle"]
+    if figure["detect_cycle"]:
+        detect_symbols = (3 * (figure["detect_cycle"] - figure["stream_first"]) - launch) / (SYMBOL / stretch)
+    error_units = signed_units(timestamp - round(truth)) + (round(truth) - truth) if confirmed else None
+    sequence_end = launch + frame.header_start / stretch
+    published = figure["irq_cycle"] or figure["ts_valid_cycle"] or figure["ts_cycle"]
+    latency = published - (figure["stream_first"] + int(sequence_end) // 3) if confirmed and published else None
+    notch_found = any(figure[f"notch{n}"] & NOTCH_FOUND for n in range(4))
     return {
-        "index": index,
-        "seed": seed,
-        "ppm": ppm,
-        "launch": launch,
-        "confirmed": confirmed,
-        "received": received,
-        "symbol_slip": confirmed and abs(error_units) > SYMBOL * mnr_air.UNITS_PER_SAMPLE / 2,
-        "rx_status": result["rx_status"],
-        "header_ok": bool(result["rx_status"] & RX_HEADER_OK),
-        "detections": result["detections"],
-        "detect_symbols": detect_symbols,
+        "kind": kind, "index": index, "seed": seed, "ppm": ppm, "launch": launch, "level_db": level_db,
+        "profile": profile, "paths": mnr_channel.paths_text(channel.paths), "injected": injected,
+        "advance": advance, "copy_db": copy_db, "confirmed": confirmed,
+        "received": confirmed and bool(figure["rx_status"] & RX_HEADER_OK),
+        "rx_status": figure["rx_status"], "detections": figure["detections"], "detect_symbols": detect_symbols,
         "acquired": detect_symbols is not None and 0.0 <= detect_symbols <= ACQ_SYMBOLS,
-        "error_units": error_units if confirmed else None,
-        "latency_clocks": published - last_cycle if received else None,
-        "guard_latency_clocks": published - guard_cycle if received else None,
-        "quality_latency_clocks": result["quality_cycle"] - last_cycle if received else None,
-        "counters": [result[f"counter{n}"] for n in range(14)],
+        "error_units": error_units, "latency_clocks": latency,
+        "latency_source": "irq" if figure["irq_cycle"] else "ts_valid" if figure["ts_valid_cycle"] else "poll",
+        "checked": bool(figure["rx_status"] & RX_STS_CHECKED), "tamper": bool(figure["rx_status"] & RX_TAMPER),
+        "fit_residual": figure["fit_residual"], "notch_found": notch_found, "gain": figure["gain"],
+        "clock_rate": figure["clock_rate"], "timing_correction": figure["timing_correction"],
+        "gain_steps": max(figure["rf_requests"] - figure["starts"], 0), "refused": figure["refused"],
+        "counters": [COUNTER_NAMES[n] for n in range(14) if figure[f"counter{n}"]],
     }
 
 
-def run_noise(binary, work, index, seed, symbols, snr_db, gain, keep):
+def run_noise(job):
     """Noise alone for a number of symbol periods, restarting every receive."""
-    path = work / f"noise_{index:02d}.adc"
-    samples = symbols * SYMBOL + 64
-    channel(path, seed, 1e12, samples=samples, snr_db=snr_db, gain=f"{gain:.5f}")
-    result = simulate(binary, path, {"restart": 1, "rx_window": 65535}, samples + 200_000)
-    if not keep:
+    rng = np.random.default_rng(job["seed"])
+    channel = mnr_channel.Channel(job["seed"])
+    channel.snr_db = job["snr_db"]
+    frame = mnr_air.Frame(mnr_air.m_sequence(CODE_LEN), PRE_SYMBOLS)
+    power = mnr_channel.signal_power(frame, channel)
+    level_db = rng.uniform(-LEVEL_SPAN_DB, LEVEL_SPAN_DB)
+    channel.gain = scaled_gain(power * 10.0 ** (-channel.snr_db / 10.0), level_db)
+    # Add two symbol periods, because each receive starts a few clocks into the stimulus
+    samples = (job["symbols"] + 2) * SYMBOL + 64
+    result = mnr_channel.simulate(frame, channel, [], samples)
+    path = job["work"] / f"noise_{job['index']:02d}.ana"
+    mnr_channel.write_analog(path, result, 0, {"kind": "noise", "seed": job["seed"]})
+    figure = simulate(job["binary"], path, settings(frame.code, noise=True), samples // 3 + 200_000, restart=True)
+    if not job["keep"]:
         path.unlink()
-    return {
-        "index": index,
-        "seed": seed,
-        "windows": 3.0 * result["preamble_cycles"] / SYMBOL,
-        "detections": result["detections"],
-        "delim_timeouts": result["counter1"],
-    }
+    return {"index": job["index"], "seed": job["seed"], "level_db": level_db,
+            "windows": 3.0 * figure["preamble_cycles"] / SYMBOL, "detections": figure["detections"]}
 
 
 def clopper_pearson(successes, trials, level=0.95):
@@ -195,141 +251,207 @@ def poisson_upper(events, exposure, level=0.95):
     return stats.chi2.ppf(level, 2 * (events + 1)) / 2.0 / exposure
 
 
-def rms_interval(errors, level=0.95):
-    count = len(errors)
-    rms = math.sqrt(sum(e * e for e in errors) / count)
-    tail = (1.0 - level) / 2.0
-    low = rms * math.sqrt(count / stats.chi2.ppf(1.0 - tail, count))
-    high = rms * math.sqrt(count / stats.chi2.ppf(tail, count))
-    return rms, low, high
+def centimetres(trial):
+    return 100.0 * UNIT_METRES * trial["error_units"]
+
+
+def describe(trial):
+    """One line of a miss."""
+    text = f"seed {trial['seed']} ppm {trial['ppm']:+.2f} launch {trial['launch']:.1f} level {trial['level_db']:+.1f} dB"
+    if trial["kind"] == "multipath":
+        text += f" paths {trial['paths']}"
+    if trial["injected"]:
+        text += f" copy {trial['advance']:.1f} samples early at {trial['copy_db']:+.1f} dB"
+    if trial["detect_symbols"] is None:
+        text += ": no detection"
+    else:
+        text += f": detected at {trial['detect_symbols']:.1f} symbols"
+    if trial["error_units"] is not None:
+        text += f", error {centimetres(trial):+.1f} cm"
+    text += f", RX_STATUS 0x{trial['rx_status']:02x}, gain {trial['gain']} after {trial['gain_steps']} steps"
+    return text + f", counters {','.join(trial['counters']) or 'none'}"
+
+
+def run_batch(pool, jobs, label, function=run_trial):
+    """Run jobs in the pool and print each as it finishes."""
+    done = []
+    futures = [pool.submit(function, job) for job in jobs]
+    for future in concurrent.futures.as_completed(futures):
+        trial = future.result()
+        done.append(trial)
+        if function is run_noise:
+            print(f"[figures] {label} part {trial['index']}: {trial['windows']:.0f} symbol windows, "
+                  f"{trial['detections']} detections", flush=True)
+            continue
+        detect = "none" if trial["detect_symbols"] is None else f"{trial['detect_symbols']:.1f}"
+        error = "-" if trial["error_units"] is None else f"{centimetres(trial):+.1f} cm"
+        extra = f", flagged {trial['tamper']}" if trial["kind"] == "tamper" else ""
+        print(f"[figures] {label} {len(done)}/{len(jobs)} seed {trial['seed']} ppm {trial['ppm']:+.1f}: "
+              f"detect {detect} symbols, error {error}{extra}", flush=True)
+    done.sort(key=lambda t: t.get("index", 0))
+    return done
+
+
+def print_misses(title, misses):
+    print(f"[figures] {title}: {len(misses)} misses")
+    for trial in misses:
+        print(f"  {describe(trial)}")
+
+
+def frame_jobs(args, binary, work, kind, offset, count, **extra):
+    return [dict(kind=kind, index=n, seed=args.seed + offset + n, binary=binary, work=work, keep=args.keep,
+                 snr_db=args.snr_db, **extra) for n in range(count)]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/figures", help="build folder")
-    parser.add_argument("--trials", type=int, default=500)
+    parser.add_argument("--figure", action="append", choices=FIGURES, help="figure to run, repeatable, default all")
+    parser.add_argument("--trials", type=int, default=500, help="frames per figure")
     parser.add_argument("--noise-symbols", type=int, default=10_000)
     parser.add_argument("--snr-db", type=float, default=-15.0)
     parser.add_argument("--seed", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--clean-trials", type=int, default=20, help="noiseless repeats of the first draws")
     parser.add_argument("--keep", action="store_true", help="keep the stimulus files")
+    parser.add_argument("--binary", help="testbench already built, instead of building one")
     args = parser.parse_args()
+    chosen = args.figure or list(FIGURES)
 
     build_dir = (ROOT / args.build).resolve()
     work = build_dir / "cases"
     work.mkdir(parents=True, exist_ok=True)
-    binary = build(build_dir)
-    gain = adc_gain(args.snr_db)
+    binary = pathlib.Path(args.binary).resolve() if args.binary else build(build_dir)
     started = time.time()
-    print(f"[figures] SNR {args.snr_db} dB per sample, ADC gain {gain:.5f}, {args.trials} trials, "
-          f"{args.noise_symbols} noise symbols, {args.jobs} jobs", flush=True)
-
-    # Clean frame as a check of the time bookkeeping
-    clean = run_trial(binary, work, 9999, args.seed - 1, None, 0.27, args.keep, ppm=0.0)
-    print(f"[figures] clean frame: received {clean['received']}, error {clean['error_units']} units, "
-          f"latency {clean['latency_clocks']} clocks", flush=True)
-
-    # Frames in noise
+    print(f"[figures] {', '.join(chosen)}: {args.trials} frames each, {args.noise_symbols} noise symbols, "
+          f"SNR {args.snr_db} dB per sample, {args.jobs} jobs", flush=True)
+    rows = []
     trials = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_trial, binary, work, n, args.seed + n, args.snr_db, gain, args.keep)
-                   for n in range(args.trials)]
-        for future in concurrent.futures.as_completed(futures):
-            trial = future.result()
-            trials.append(trial)
-            detect = "none" if trial["detect_symbols"] is None else f"{trial['detect_symbols']:.1f}"
-            error = "-" if trial["error_units"] is None else f"{trial['error_units']:.1f}"
-            print(f"[figures] trial {len(trials)}/{args.trials} seed {trial['seed']} ppm {trial['ppm']:+.1f} "
-                  f"detect {detect} symbols, received {trial['received']}, error {error} units", flush=True)
 
-    # Noise alone, split across the jobs
-    noise = []
-    if args.noise_symbols > 0:
-        share = math.ceil(args.noise_symbols / args.jobs)
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            futures = [pool.submit(run_noise, binary, work, n, args.seed + 100_000 + n, share, args.snr_db, gain,
-                                   args.keep) for n in range(args.jobs)]
-            for future in concurrent.futures.as_completed(futures):
-                part = future.result()
-                noise.append(part)
-                print(f"[figures] noise part {part['index']}: {part['windows']:.0f} symbol windows, "
-                      f"{part['detections']} detections", flush=True)
+    with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
+        # Acquisition and timestamp accuracy
+        if "acquisition" in chosen:
+            done = run_batch(pool, frame_jobs(args, binary, work, "acquisition", 0, args.trials), "acquisition")
+            trials += done
+            acquired = sum(t["acquired"] for t in done)
+            low, high = clopper_pearson(acquired, len(done))
+            rows.append(("Acquisition within 32 symbols", f">= {ACQ_TARGET:.0%} of trials",
+                         f"{acquired}/{len(done)} (95% CI {low:.3f} to {high:.3f})",
+                         "met" if acquired >= ACQ_TARGET * len(done) else "missed"))
+            stamped = [t for t in done if t["error_units"] is not None]
+            if stamped:
+                errors = [centimetres(t) for t in stamped]
+                rms = math.sqrt(sum(e * e for e in errors) / len(errors))
+                rows.append(("Timestamp RMS error", f"<= {RMS_TARGET_CM} cm",
+                             f"{rms:.2f} cm over {len(errors)} frames with a timestamp, mean "
+                             f"{sum(errors) / len(errors):+.2f} cm, worst {max(abs(e) for e in errors):.2f} cm",
+                             "met" if rms <= RMS_TARGET_CM and len(stamped) == len(done) else "missed"))
+            rows.append(("Frames with a good header", "none", f"{sum(t['received'] for t in done)}/{len(done)}", ""))
+            print_misses("acquisition and timestamp",
+                         [t for t in done if not t["acquired"] or t["error_units"] is None
+                          or abs(centimetres(t)) > RMS_TARGET_CM])
+
+        # False acquisitions on noise alone
+        if "noise" in chosen and args.noise_symbols > 0:
+            share = math.ceil(args.noise_symbols / args.jobs)
+            jobs = [dict(index=n, seed=args.seed + 100_000 + n, symbols=share, binary=binary, work=work,
+                         keep=args.keep, snr_db=args.snr_db) for n in range(args.jobs)]
+            parts = run_batch(pool, jobs, "noise", run_noise)
+            windows = sum(p["windows"] for p in parts)
+            count = sum(p["detections"] for p in parts)
+            rows.append(("False acquisitions per symbol window", "<= 1 in 10,000",
+                         f"{count} in {windows:.0f} (95% upper bound {poisson_upper(count, windows):.1e})",
+                         "met" if count <= FALSE_TARGET * windows and windows >= 10_000 else
+                         "missed" if count > FALSE_TARGET * windows else "too few windows"))
+
+        # Multipath accuracy
+        if "multipath" in chosen:
+            done = run_batch(pool, frame_jobs(args, binary, work, "multipath", 20_000, args.trials), "multipath")
+            trials += done
+            good = [t for t in done if t["error_units"] is not None and abs(centimetres(t)) <= MULTIPATH_CM]
+            fitted = any(t["fit_residual"] for t in done)
+            note = "" if fitted else ", RX_FIT_RESIDUAL always 0 (no least-squares fit in the design)"
+            rows.append(("Multipath errors within 10 cm", f">= {MULTIPATH_TARGET:.0%} of trials",
+                         f"{len(good)}/{len(done)}{note}",
+                         "met" if len(good) >= MULTIPATH_TARGET * len(done) else "missed"))
+            print_misses("multipath", [t for t in done if t not in good])
+
+        # Continuous-wave interferer, once a probe frame shows a notch at work
+        if "interference" in chosen:
+            jobs = frame_jobs(args, binary, work, "interference", 40_000, args.trials)
+            probe = run_batch(pool, jobs[:1], "interference probe")
+            refused = "w0b8" in probe[0]["refused"]
+            if refused:
+                rows.append(("Acquisition at -12 dB with a tone 25 dB above the signal", f">= {ACQ_TARGET:.0%}",
+                             "not measured: NOTCH_CONFIG was refused, so the notches are absent", "not measured"))
+            else:
+                done = probe + run_batch(pool, jobs[1:], "interference")
+                trials += done
+                acquired = sum(t["acquired"] for t in done)
+                found = sum(t["notch_found"] for t in done)
+                measured = f"{acquired}/{len(done)}, a notch reported FOUND in {found}"
+
+                # Count no verdict for a run in which no notch ever found the tone
+                if found == 0:
+                    rows.append(("Acquisition at -12 dB with a tone 25 dB above the signal", f">= {ACQ_TARGET:.0%}",
+                                 f"not measured: {measured}, so the notches are taken to be absent",
+                                 "not measured"))
+                else:
+                    rows.append(("Acquisition at -12 dB with a tone 25 dB above the signal", f">= {ACQ_TARGET:.0%}",
+                                 measured, "met" if acquired >= ACQ_TARGET * len(done) else "missed"))
+                print_misses("interference", [t for t in done if not t["acquired"]])
+
+        # Tamper flags, once a clean probe frame shows a sequence check
+        if "tamper" in chosen:
+            clean = frame_jobs(args, binary, work, "tamper", 60_000, args.trials, injected=False)
+            copied = frame_jobs(args, binary, work, "tamper", 80_000, args.trials, injected=True)
+            probe = run_batch(pool, clean[:1], "tamper probe")
+            if not probe[0]["checked"]:
+                reason = (f"a clean frame with P = {STS_PULSES} ended with RX_STATUS 0x{probe[0]['rx_status']:02x} "
+                          f"and counters {','.join(probe[0]['counters']) or 'none'}, so the design made no "
+                          f"sequence check")
+                rows.append(("Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"not measured: {reason}",
+                             "not measured"))
+                rows.append(("False flags on clean frames", f"<= {FALSE_FLAG_TARGET:.0%}", "not measured", "not measured"))
+            else:
+                clean_done = probe + run_batch(pool, clean[1:], "tamper clean")
+                copied_done = run_batch(pool, copied, "tamper copy")
+                trials += clean_done + copied_done
+                flagged = sum(t["tamper"] for t in copied_done)
+                false_flags = sum(t["tamper"] for t in clean_done)
+                rows.append(("Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"{flagged}/{len(copied_done)}",
+                             "met" if flagged >= TAMPER_TARGET * len(copied_done) else "missed"))
+                rows.append(("False flags on clean frames", f"<= {FALSE_FLAG_TARGET:.0%}",
+                             f"{false_flags}/{len(clean_done)}",
+                             "met" if false_flags <= FALSE_FLAG_TARGET * len(clean_done) else "missed"))
+                print_misses("tamper, copy not flagged", [t for t in copied_done if not t["tamper"]])
+                print_misses("tamper, clean frame flagged", [t for t in clean_done if t["tamper"]])
+
+    # Latency over every frame with a timestamp
+    latencies = [t for t in trials if t["latency_clocks"] is not None]
+    if latencies:
+        worst = max(t["latency_clocks"] for t in latencies)
+        sources = sorted({t["latency_source"] for t in latencies})
+        sequence = any(t["kind"] == "tamper" for t in latencies)
+        rows.append(("Timestamp latency after the last sequence sample", f"<= {LATENCY_CLOCKS} clocks",
+                     f"{min(t['latency_clocks'] for t in latencies)} to {worst} clocks ({'/'.join(sources)}"
+                     f"{'' if sequence else ', end of guard with P = 0'})",
+                     "met" if worst <= LATENCY_CLOCKS else "missed"))
 
     # Keep every trial for later study
-    trials.sort(key=lambda t: t["index"])
     with (build_dir / "trials.tsv").open("w", encoding="ascii") as table:
-        table.write("seed\tppm\tlaunch\tdetect_symbols\treceived\trx_status\terror_units\tlatency_clocks\n")
-        for t in trials:
-            table.write(f"{t['seed']}\t{t['ppm']:.4f}\t{t['launch']:.4f}\t{t['detect_symbols']}\t"
-                        f"{int(t['received'])}\t{t['rx_status']}\t{t['error_units']}\t{t['latency_clocks']}\n")
-
-    # Misses of acquisition and of reception
-    misses = [t for t in trials if not (t["acquired"] and t["received"])]
-    print(f"[figures] misses ({len(misses)}):")
-    for t in misses:
-        if not t["acquired"]:
-            reason = "no detection" if t["detect_symbols"] is None else f"detected at {t['detect_symbols']:.1f} symbols"
-        elif not t["confirmed"]:
-            reason = "no delimiter"
-        elif t["symbol_slip"]:
-            symbols = t["error_units"] / (SYMBOL * mnr_air.UNITS_PER_SAMPLE)
-            reason = f"header error, RMARKER {symbols:+.0f} symbols off"
-        else:
-            reason = f"header error, timestamp error {t['error_units']:+.1f} units"
-        print(f"  seed {t['seed']} ppm {t['ppm']:+.2f} launch {t['launch']:.2f}: {reason}, "
-              f"counters {[n for n, c in enumerate(t['counters']) if c]}")
-
-    # Noiseless frames with the first draws, to separate noise from the offset
-    clean_errors = []
-    for n in range(min(args.clean_trials, args.trials)):
-        trial = run_trial(binary, work, 8000 + n, args.seed + n, None, 0.27, args.keep)
-        clean_errors.append(100.0 * UNIT_METRES * trial["error_units"] if trial["received"] else math.nan)
-        print(f"[figures] noiseless seed {args.seed + n} ppm {trial['ppm']:+.1f}: received {trial['received']}, "
-              f"error {clean_errors[-1]:+.2f} cm", flush=True)
+        keys = ("kind", "seed", "ppm", "launch", "level_db", "profile", "paths", "injected", "detect_symbols",
+                "rx_status", "error_units", "latency_clocks", "tamper", "gain_steps", "gain", "clock_rate",
+                "timing_correction")
+        table.write("\t".join(keys) + "\n")
+        for trial in trials:
+            table.write("\t".join(str(trial[key]) for key in keys) + "\n")
 
     # Figures
-    count = max(len(trials), 1)
-    acquired = sum(t["acquired"] for t in trials)
-    confirmed = sum(t["confirmed"] for t in trials)
-    slipped = sum(t["symbol_slip"] for t in trials)
-    received = sum(t["received"] for t in trials)
-    low, high = clopper_pearson(acquired, len(trials))
-    errors_cm = [100.0 * UNIT_METRES * t["error_units"] for t in trials if t["received"]]
-    latencies = [t["latency_clocks"] for t in trials if t["received"]]
-    quality_latencies = [t["quality_latency_clocks"] for t in trials if t["received"]]
-    guard_latencies = [t["guard_latency_clocks"] for t in trials if t["received"]]
-    windows = sum(part["windows"] for part in noise)
-    false_count = sum(part["detections"] for part in noise)
-    rows = [("Acquisition within 32 symbols", f">= {ACQ_TARGET:.0%} of 500",
-             f"{acquired}/{len(trials)} = {acquired / count:.3f} (95% CI {low:.3f} to {high:.3f})"),
-            ("Delimiter confirmed", "none", f"{confirmed}/{len(trials)}, {slipped} of them whole symbols off"),
-            ("Header received (CRC good)", "none", f"{received}/{len(trials)}")]
-    if windows:
-        rows.append(("False acquisitions per symbol window", "<= 1e-4 (1 in 10,000)",
-                     f"{false_count} in {windows:.0f} (95% upper bound {poisson_upper(false_count, windows):.2e})"))
-    if errors_cm:
-        rms, rms_low, rms_high = rms_interval(errors_cm)
-        mean = sum(errors_cm) / len(errors_cm)
-        rows.append(("Timestamp RMS error, received frames", f"<= {RMS_TARGET_CM} cm",
-                     f"{rms:.2f} cm over {len(errors_cm)} frames (95% CI {rms_low:.2f} to {rms_high:.2f}), "
-                     f"mean {mean:+.2f} cm, worst {max(abs(e) for e in errors_cm):.2f} cm"))
-        rows.append(("Timestamp latency after the last frame sample", f"<= {LATENCY_CLOCKS} clocks (20 us)",
-                     f"{min(latencies)} to {max(latencies)} clocks"))
-        rows.append(("Quality latency after the last frame sample", f"<= {LATENCY_CLOCKS} clocks (20 us)",
-                     f"{min(quality_latencies)} to {max(quality_latencies)} clocks"))
-        rows.append(("Timestamp latency after the guard (P = 0)", f"<= {LATENCY_CLOCKS} clocks",
-                     f"{min(guard_latencies)} to {max(guard_latencies)} clocks"))
-    valid_clean = [e for e in clean_errors if not math.isnan(e)]
-    if valid_clean:
-        rows.append(("Timestamp RMS error, noiseless frames", "none",
-                     f"{math.sqrt(sum(e * e for e in valid_clean) / len(valid_clean)):.2f} cm over "
-                     f"{len(valid_clean)} of {len(clean_errors)} frames, worst {max(abs(e) for e in valid_clean):.2f} cm"))
     print(f"[figures] finished in {time.time() - started:.0f} s")
-    width = max(len(row[0]) for row in rows)
-    print(f"{'Figure':<{width}}  {'Target':<26}  Measured")
-    for name, target, measured in rows:
-        print(f"{name:<{width}}  {target:<26}  {measured}")
+    width = max(len(row[0]) for row in rows) if rows else 10
+    print(f"{'Figure (make figures)':<{width}}  {'Target':<24}  {'Verdict':<13}  Measured")
+    for name, target, measured, verdict in rows:
+        print(f"{name:<{width}}  {target:<24}  {verdict or '-':<13}  {measured}")
     return 0
 
 

@@ -54,8 +54,9 @@ class mnr_model_delimiter;
     pending = 0;
   endfunction
 
+  // The decision takes the whole H, and DELIM_SHIFT does not enter it
   function longint weight(longint h);
-    return mnr_model_math::saturate_signed(h >>> cfg.delim_shift, MODEL_DELIM_WEIGHT_BITS);
+    return h;
   endfunction
 
   function longint decision(mnr_iq15_t y[NUM_ANTENNAS][3], mnr_model_complex_t h[NUM_ANTENNAS][3]);

@@ -3,8 +3,11 @@
 // API
 //   run(engines, cfg, rmarker)   search both estimates, set the fields below
 //   power[t]                     p[t], limited to 2^32 - 1
-//   peak, peak_tap, noise, tap, fraction, angle, exact_angle, timestamp
+//   peak, peak_tap, noise, leading_tap, tap, fraction, angle, exact_angle, timestamp
 //   peak_power, noise_power      register values
+//   fp_power, fit_residual       quality figures of the fit
+//   correction                   fractional-timing correction C, set before run
+//   two_paths                    the fit took two paths
 //   weight[a][w]                 RAKE weight w of antenna a, tap P_REF - 2 + w
 //   fraction_of(a, b, c)         signed fraction of the parabola through three powers
 
@@ -16,6 +19,13 @@ localparam int MODEL_ANGLE_SCALE_BITS = 16;
 localparam int MODEL_ANGLE_CORDIC_WIDTH = 2 * MODEL_ANGLE_SCALE_BITS + 1;
 localparam int MODEL_RAKE_TAPS = 8;
 localparam int MODEL_RAKE_LIMIT = 127;
+localparam int MODEL_FIT_PHASES = 8;
+localparam int MODEL_FIT_TEMPLATE_TAPS = 8;
+localparam int MODEL_FIT_WINDOW = 15;
+localparam int MODEL_FIT_GRID = 64;
+localparam int MODEL_FIT_FIRST_LIMIT = 39;
+localparam int MODEL_FIT_MIN_GAP = 4;
+localparam int MODEL_FIT_SCALE_BITS = 15;
 
 class mnr_model_first_path;
 
@@ -23,6 +33,7 @@ class mnr_model_first_path;
   longint peak;
   int peak_tap;
   longint noise;
+  int leading_tap;
   int tap;
   int fraction;
   int angle;
@@ -30,7 +41,182 @@ class mnr_model_first_path;
   logic [TIME_WIDTH-1:0] timestamp;
   logic [31:0] peak_power;
   logic [31:0] noise_power;
+  logic [31:0] fp_power;
+  logic [31:0] fit_residual;
+  longint correction;
+  bit two_paths;
   mnr_model_complex_t weight[NUM_ANTENNAS][MODEL_RAKE_TAPS];
+
+  // Fit tables
+  longint template[MODEL_FIT_PHASES][MODEL_FIT_TEMPLATE_TAPS];
+  longint energy[MODEL_FIT_PHASES];
+  longint one_weight[MODEL_FIT_PHASES];
+  longint pair_weight[MODEL_FIT_PHASES][MODEL_FIT_GRID][3];
+
+  function new();
+    correction = 0;
+    build_tables();
+  endfunction
+
+  // Raised cosine at two samples per chip, roll-off 0.5, cut at 3.5 samples
+  static function real pulse(real samples);
+    real x = samples / 2.0;
+    real pi = 3.14159265358979323846;
+    if (samples >= 3.5 || samples <= -3.5) return 0.0;
+    if (x == 0.0) return 1.0;
+    if (x == 1.0 || x == -1.0) return 0.0;
+    return $sin(pi * x) / (pi * x) * $cos(pi * 0.5 * x) / (1.0 - x * x);
+  endfunction
+
+  static function longint floor_div(longint numerator, longint divisor);
+    longint quotient = numerator / divisor;
+    if ((numerator % divisor != 0) && ((numerator < 0) != (divisor < 0))) quotient--;
+    return quotient;
+  endfunction
+
+  static function longint nearest(longint numerator, longint divisor);
+    return floor_div(2 * numerator + divisor, 2 * divisor);
+  endfunction
+
+  // Build the templates from the pulse, then the inverse Gram weights
+  function void build_tables();
+    for (int f = 0; f < MODEL_FIT_PHASES; f++) begin
+      energy[f] = 0;
+      for (int m = 0; m < MODEL_FIT_TEMPLATE_TAPS; m++) begin
+        real value = 127.0 * pulse(real'(m) - 3.0 - real'(f) / 8.0);
+        template[f][m] = (value < 0.0) ? -longint'($floor(-value + 0.5)) :
+            longint'($floor(value + 0.5));
+        energy[f] += template[f][m] * template[f][m];
+      end
+      one_weight[f] = nearest(longint'(1) << 26, energy[f]);
+    end
+    for (int f1 = 0; f1 < MODEL_FIT_PHASES; f1++) begin
+      for (int d = MODEL_FIT_MIN_GAP; d < MODEL_FIT_GRID; d++) begin
+        int f2 = (f1 + d) % MODEL_FIT_PHASES;
+        int shift = (f1 + d) / MODEL_FIT_PHASES;
+        longint overlap = 0;
+        longint determinant;
+        for (int m = 0; m < MODEL_FIT_TEMPLATE_TAPS; m++)
+        if (m - shift >= 0) overlap += template[f1][m] * template[f2][m-shift];
+        determinant = energy[f1] * energy[f2] - overlap * overlap;
+        pair_weight[f1][d][0] = nearest((longint'(1) << 26) * energy[f2], determinant);
+        pair_weight[f1][d][1] = nearest((longint'(1) << 26) * energy[f1], determinant);
+        pair_weight[f1][d][2] = nearest(-(longint'(1) << 27) * overlap, determinant);
+      end
+    end
+  endfunction
+
+  static function int bit_length(longint value);
+    int length = 0;
+    while (value > 0) begin
+      length++;
+      value >>= 1;
+    end
+    return length;
+  endfunction
+
+  // Least-squares fit of one and two pulses around the leading edge
+  function void fit(mnr_model_engine engines[NUM_ANTENNAS], mnr_cfg_t cfg);
+    int taps = engines[0].taps;
+    longint window[NUM_ANTENNAS][MODEL_FIT_WINDOW][2];
+    longint correlation[NUM_ANTENNAS][MODEL_FIT_GRID][2];
+    longint power_of[MODEL_FIT_GRID];
+    longint joined = 0;
+    longint total = 0;
+    longint best_one = 0;
+    longint best_two = 0;
+    longint best;
+    longint gain;
+    longint floor_level;
+    longint residual;
+    int scale;
+    int exponent;
+    int one_at = 0;
+    int first_at = 0;
+    int point;
+    bit any_two = 0;
+
+    // Read the window and scale it to fill 16 bits
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < MODEL_FIT_WINDOW; k++) begin
+        mnr_model_complex_t h = engines[a].h(((leading_tap - 6 + k) % taps + taps) % taps);
+        window[a][k][0] = h.i;
+        window[a][k][1] = h.q;
+        for (int c = 0; c < 2; c++)
+        joined |= (window[a][k][c] < 0) ? -window[a][k][c] - 1 : window[a][k][c];
+      end
+    end
+    scale = bit_length(joined) - MODEL_FIT_SCALE_BITS;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < MODEL_FIT_WINDOW; k++) begin
+        for (int c = 0; c < 2; c++) begin
+          window[a][k][c] = (scale >= 0) ? window[a][k][c] >>> scale : window[a][k][c] <<< -scale;
+          total += window[a][k][c] * window[a][k][c];
+        end
+      end
+    end
+    total = total >> 8;
+
+    // Correlate every grid point with its template
+    for (int j = 0; j < MODEL_FIT_GRID; j++) begin
+      longint sum_power = 0;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        for (int c = 0; c < 2; c++) begin
+          longint sum = 0;
+          for (int m = 0; m < MODEL_FIT_TEMPLATE_TAPS; m++)
+          sum += template[j%MODEL_FIT_PHASES][m] * window[a][j/MODEL_FIT_PHASES+m][c];
+          correlation[a][j][c] = sum >>> 9;
+          sum_power += correlation[a][j][c] * correlation[a][j][c];
+        end
+      end
+      power_of[j] = sum_power >> 16;
+    end
+
+    // Take the best single path
+    for (int j = 0; j < MODEL_FIT_GRID; j++) begin
+      longint value = one_weight[j%MODEL_FIT_PHASES] * power_of[j];
+      if (j == 0 || value > best_one) begin
+        best_one = value;
+        one_at   = j;
+      end
+    end
+
+    // Take the best pair, the earliest first point and then second point on a tie
+    for (int j1 = 0; j1 <= MODEL_FIT_FIRST_LIMIT; j1++) begin
+      for (int j2 = j1 + MODEL_FIT_MIN_GAP; j2 < MODEL_FIT_GRID; j2++) begin
+        longint overlap_sum = 0;
+        longint value;
+        int f1 = j1 % MODEL_FIT_PHASES;
+        for (int a = 0; a < NUM_ANTENNAS; a++)
+        for (int c = 0; c < 2; c++) overlap_sum += correlation[a][j1][c] * correlation[a][j2][c];
+        overlap_sum = overlap_sum >>> 16;
+        value = pair_weight[f1][j2-j1][0] * power_of[j1] + pair_weight[f1][j2-j1][1] * power_of[j2] +
+            pair_weight[f1][j2-j1][2] * overlap_sum;
+        if (!any_two || value > best_two) begin
+          best_two = value;
+          first_at = j1;
+          any_two  = 1;
+        end
+      end
+    end
+
+    // Keep the second path only when it explains more than 1/128 and eight taps of noise
+    gain = best_two - best_one;
+    exponent = 2 * int'(cfg.fp_shift) - 2 * scale - 5;
+    floor_level = (exponent >= 0) ? noise <<< exponent : noise >>> -exponent;
+    two_paths = gain > (best_two >>> 7) && gain > floor_level;
+    point = two_paths ? first_at : one_at;
+    best = two_paths ? best_two : best_one;
+
+    // Report the tap, the fraction and the residual
+    tap = ((leading_tap - 3 + (point + 4) / MODEL_FIT_PHASES) % taps + taps) % taps;
+    fraction = MODEL_FIT_PHASES * ((point + 4) % MODEL_FIT_PHASES) - 32;
+    fp_power = 32'(power[tap]);
+    residual = (total > best) ? total - best : 0;
+    exponent = 2 * scale + 8 - 2 * int'(cfg.fp_shift);
+    residual = (exponent >= 0) ? residual <<< exponent : residual >>> -exponent;
+    fit_residual = (residual > MODEL_POWER_LIMIT) ? 32'hFFFF_FFFF : 32'(residual);
+  endfunction
 
   // Quotient of the six-step restoring division, floor(64 numerator / divisor)
   static function int divide(longint numerator, longint divisor);
@@ -112,21 +298,17 @@ class mnr_model_first_path;
     noise = sum >>> cfg.fp_noise_log2;
 
     // Search the window from its start
-    tap = peak_tap;
+    leading_tap = peak_tap;
     window_start = ((peak_tap + 1 - window) % taps + taps) % taps;
     for (int n = 0; n < window; n++) begin
       int t = (window_start + n) % taps;
       if (16 * power[t] > longint'(cfg.fp_noise_factor) * noise &&
           256 * power[t] > longint'(cfg.fp_peak_fraction) * peak) begin
-        tap = t;
+        leading_tap = t;
         break;
       end
     end
-
-    // Interpolate between the neighbours
-    tap_before = (tap + taps - 1) % taps;
-    tap_after = (tap + 1) % taps;
-    fraction = fraction_of(power[tap_before], power[tap], power[tap_after]);
+    fit(engines, cfg);
 
     // Phase difference from the scaled estimates
     a = scale16(engines[0].h(tap));
@@ -149,7 +331,9 @@ class mnr_model_first_path;
     )) & 16'hFFFF;
 
     timestamp = mnr_model_math::time_add(
-        rmarker, longint'(UNITS_PER_SAMPLE) * tap + fraction - longint'(cfg.rx_ant_delay));
+        rmarker,
+        longint'(UNITS_PER_SAMPLE) * tap + fraction + correction - longint'(cfg.rx_ant_delay)
+    );
     peak_power = 32'(peak);
     noise_power = 32'(noise);
 

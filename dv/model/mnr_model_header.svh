@@ -16,6 +16,7 @@ class mnr_model_header;
 
   int taps;
   int p_ref;
+  int sequence_samples;
   bit armed;
   bit complete;
   bit late_start;
@@ -38,6 +39,7 @@ class mnr_model_header;
   function void start(mnr_cfg_t cfg, int last_frame);
     taps = SAMPLES_PER_ELEMENT * int'(cfg.code_len);
     p_ref = int'(cfg.p_ref);
+    sequence_samples = STS_PULSE_SPACING * int'(cfg.sts_pulses);
     header_frame = last_frame + MODEL_HEADER_GUARD_FRAMES;
     foreach (sum_i[j, a, w]) begin
       sum_i[j][a][w] = 0;
@@ -57,7 +59,8 @@ class mnr_model_header;
     if (label.frame < header_frame - 1) return;
 
     // Position from the labels alone
-    position = longint'(taps) * (label.frame - header_frame) + label.tap - (p_ref - MODEL_RAKE_LEAD);
+    position = longint'(taps) * (label.frame - header_frame) + label.tap - (p_ref - MODEL_RAKE_LEAD) -
+        sequence_samples;
     if (position >= MODEL_HEADER_SAMPLES) begin
       complete = 1;
       return;

@@ -7,6 +7,8 @@
 //   run(time_base, labels)  labels of one clock
 //   boundary(frame)         boundary time of a frame
 //   has_boundary(frame)
+//   reference_tap           P_REF, whose phase is kept per frame
+//   reference_at(frame), boundary_at(frame)         tau16 at tap P_REF and at tap 0, or 0
 //   skips, repeats          slip counts
 
 class mnr_model_labeller;
@@ -22,6 +24,9 @@ class mnr_model_labeller;
   int skips;
   int repeats;
   logic [TIME_WIDTH-1:0] boundaries[int];
+  int reference_tap;
+  longint reference_phase[int];
+  longint boundary_phase[int];
 
   function new(int code_len, logic signed [31:0] rate);
     taps = SAMPLES_PER_ELEMENT * code_len;
@@ -34,6 +39,13 @@ class mnr_model_labeller;
     jump_delta = 0;
     skips = 0;
     repeats = 0;
+    reference_tap = 0;
+  endfunction
+
+  // Keep tau16 of the clock that carries tap P_REF or tap 0, a later copy replacing it
+  function void note_phase(int frame, int tap);
+    if (tap == reference_tap) reference_phase[frame] = tau >>> 16;
+    if (tap == 0) boundary_phase[frame] = tau >>> 16;
   endfunction
 
   function void request_jump(int delta);
@@ -106,6 +118,7 @@ class mnr_model_labeller;
       labels[l].tap = tap;
       labels[l].port_time = mnr_model_math::time_add(time_base, UNITS_PER_SAMPLE * l);
       if (!(l == 0 && repeat_tap) && tap == 0) note_boundary(frame, labels[l].port_time);
+      if (!(l == 0 && repeat_tap)) note_phase(frame, tap);
     end
     labels[0].repeat_tap = repeat_tap;
     labels[0].skip = skip;
@@ -113,9 +126,18 @@ class mnr_model_labeller;
     labels[0].skip_tap = skip_tap;
     if (skip && skip_tap == 0)
       note_boundary(skip_frame, mnr_model_math::time_add(time_base, -UNITS_PER_SAMPLE));
+    if (skip) note_phase(skip_frame, skip_tap);
 
     last_frame = frame;
     last_tap   = tap;
+  endfunction
+
+  function longint reference_at(int frame);
+    return reference_phase.exists(frame) ? reference_phase[frame] : 0;
+  endfunction
+
+  function longint boundary_at(int frame);
+    return boundary_phase.exists(frame) ? boundary_phase[frame] : 0;
   endfunction
 
   function bit has_boundary(int frame);

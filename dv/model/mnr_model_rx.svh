@@ -30,13 +30,14 @@ typedef enum int {
 } mnr_model_est_mode_e;
 
 // Pipeline latencies in clocks
-localparam int MODEL_FRONT_LATENCY = 9;
+localparam int MODEL_FRONT_LATENCY = 23;
 localparam int MODEL_LOAD_CLOCKS = 5;
 localparam int MODEL_CORR_EXTRA = 5;
 localparam int MODEL_STREAM_STAGE = 5;
 localparam int MODEL_RECORD_CLOCKS = 5 + 13 + 2;
 localparam int MODEL_FRAMES_MAX = 8191;
 localparam int MODEL_DETECT_LATENCY = 28;
+localparam int MODEL_LOOP_CLOCKS = 64;
 
 class mnr_model_rx;
 
@@ -54,7 +55,12 @@ class mnr_model_rx;
   mnr_model_detector detector;
   mnr_model_delimiter delimiter;
   mnr_model_first_path first_path;
+  mnr_model_track track;
+  longint loop_clocks[$];
+  logic signed [31:0] loop_carrier[$];
+  logic signed [31:0] loop_clock[$];
   mnr_model_header header;
+  mnr_model_sts sts;
   mnr_model_rx_result result;
 
   mnr_model_rx_phase_e phase;
@@ -102,7 +108,10 @@ class mnr_model_rx;
     detector = new();
     delimiter = new(cfg);
     first_path = new();
+    track = new();
+    labeller.reference_tap = int'(cfg.p_ref);
     header = new();
+    sts = new(frame);
     result = new();
     phase = RX_ACQUIRE;
     clock_index = 0;
@@ -135,6 +144,20 @@ class mnr_model_rx;
       labeller.rate  = result.clock_rate;
       labeller.request_jump(result.jump_offset);
       update_pending = 0;
+      track.start(result.carrier_rate, result.clock_rate);
+      loop_clocks.delete();
+    end
+
+    // Load the loop rates that fall due
+    if (loop_clocks.size() != 0 && loop_clocks[0] == longint'(clock_index)) begin
+      if (cfg.track_enable) begin
+        derotator.rate = loop_carrier[0];
+        labeller.rate = loop_clock[0];
+        rate_in_use = loop_carrier[0];
+      end
+      void'(loop_clocks.pop_front());
+      void'(loop_carrier.pop_front());
+      void'(loop_clock.pop_front());
     end
 
     // Condition, derotate and label
@@ -152,8 +175,10 @@ class mnr_model_rx;
       for (int l = 0; l < NUM_LANES; l++) begin
         mnr_iq8_t x[NUM_ANTENNAS];
         for (int a = 0; a < NUM_ANTENNAS; a++) x[a] = derotated[a][l];
+        sts.push(labels[l], x, valid);
         header.push(labels[l], x, valid);
       end
+      if (sts.complete && sts.armed) finish_sequence();
       if (header.complete) finish_header();
     end
 
@@ -319,8 +344,16 @@ class mnr_model_rx;
     phase = RX_SETTLE;
   endfunction
 
+  function void schedule_loop(longint clock);
+    loop_clocks.push_back(clock);
+    loop_carrier.push_back(track.carrier_rate);
+    loop_clock.push_back(track.clock_rate);
+  endfunction
+
   function void end_estimator_frame(int frame_number);
     mnr_model_complex_t h[NUM_ANTENNAS][3];
+    mnr_model_complex_t weight[NUM_ANTENNAS][3];
+    longint record_clock;
     mnr_model_delim_e state;
     longint z;
     int since_detect = frame_number - result.detect_frame;
@@ -330,6 +363,23 @@ class mnr_model_rx;
     if (!(ref_seen[0] && ref_seen[1] && ref_seen[2])) return;
     for (int a = 0; a < NUM_ANTENNAS; a++)
     for (int n = 0; n < 3; n++) h[a][n] = engines[a].h((int'(cfg.p_ref) - 1 + n + taps) % taps);
+    record_clock = longint'(ref_clock) + insert_group + MODEL_CORR_EXTRA + MODEL_RECORD_CLOCKS;
+    if (est_mode != EST_IDLE) begin
+      longint phase = labeller.reference_at(frame_number);
+      track.add(phase, est_mode == EST_WRITE);
+
+      // Run both loops on the record, with the delimiter's weights
+      if (track.state == LOOP_TRACK) begin
+        for (int a = 0; a < NUM_ANTENNAS; a++) begin
+          for (int n = 0; n < 3; n++) begin
+            weight[a][n].i = delimiter.weight(h[a][n].i);
+            weight[a][n].q = delimiter.weight(h[a][n].q);
+          end
+        end
+        track.update(ref_y, weight, phase, cfg, frame.code_len());
+        schedule_loop(record_clock + MODEL_LOOP_CLOCKS + MODEL_LOAD_CLOCKS);
+      end
+    end
     z = delimiter.decision(ref_y, h);
     state = delimiter.step(frame_number, z, h, allowed);
     result.decisions = delimiter.decisions;
@@ -337,6 +387,20 @@ class mnr_model_rx;
     result.references = delimiter.references;
     if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) result.candidates++;
     if (state == DELIM_REJECT) result.rejects++;
+
+    // Hold the loops from a candidate, dropping loads still in flight
+    if ((state == DELIM_CANDIDATE || state == DELIM_REPLACE) && track.state == LOOP_TRACK) begin
+      loop_clocks.delete();
+      loop_carrier.delete();
+      loop_clock.delete();
+      track.hold();
+      schedule_loop(record_clock + 2 + MODEL_LOAD_CLOCKS);
+    end
+    if (state == DELIM_REJECT) track.state = LOOP_TRACK;
+    if (state == DELIM_CONFIRM) begin
+      track.state = (cfg.sts_pulses != 0) ? LOOP_SEQUENCE : LOOP_DATA;
+      result.clock_integral = track.clock_integral;
+    end
 
     if (state == DELIM_CONFIRM) begin
       finish(delimiter.last_frame);
@@ -368,7 +432,11 @@ class mnr_model_rx;
     result.confirmed = 1;
     result.last_delim_frame = last_frame;
     result.rmarker = labeller.boundary(last_frame + 1);
+    first_path.correction = track.correction(labeller.boundary_at(last_frame + 1));
     first_path.run(engines, cfg, result.rmarker);
+    result.timing_correction = first_path.correction;
+    result.fp_power = first_path.fp_power;
+    result.fit_residual = first_path.fit_residual;
     result.fp_tap = first_path.tap;
     result.fp_fraction = first_path.fraction;
     result.fp_peak_tap = first_path.peak_tap;
@@ -382,11 +450,33 @@ class mnr_model_rx;
       for (int t = 0; t < taps; t++) result.estimate[a][t] = engines[a].h(t);
     end
 
-    // Hand over to the header
+    // Hand over to the sequence and the header
+    sts.start(last_frame);
     header.start(cfg, last_frame);
     header.note_front(newest_frame);
     result.header_frame = header.header_frame;
     phase = RX_HEADER;
+  endfunction
+
+  function void finish_sequence();
+    sts.check(cfg, result.frames, result.fp_tap, first_path.power[result.fp_tap]);
+    result.sts_power = sts.sequence_power;
+    sts.armed = 0;
+    result.sts_checked = 1;
+    result.sts_skips = sts.skips;
+    result.sts_repeats = sts.repeats;
+    result.sts_slips = sts.slips;
+    result.sts_tap = sts.frame_tap;
+    result.sts_peak_tap = sts.peak_tap;
+    result.sts_early = sts.early;
+    result.sts_late = sts.late;
+    result.sts_low_power = sts.low_power;
+    result.sts_power_ratio = sts.power_ratio;
+    result.tamper = sts.tamper;
+    foreach (result.sts_estimate[a]) begin
+      result.sts_estimate[a] = new[STS_TAPS];
+      for (int u = 0; u < STS_TAPS; u++) result.sts_estimate[a][u] = sts.estimate[a][u];
+    end
   endfunction
 
   function void finish_header();

@@ -10,8 +10,15 @@
 //   confirmed, last_delim_frame, rmarker
 //   receive_timeout, delim_timeout                      the receive ended with this reason
 //   fp_tap, fp_fraction, fp_peak_tap, peak_power, noise_power, angle, exact_angle, timestamp
+//   fp_power, fit_residual, timing_correction           fit quality and the correction C
+//   clock_integral                                      I_t at the confirmation (RX_CLOCK_RATE)
 //   header_frame, header_done, header_late, header_fields, crc_ok, header_ok, header_soft[j]
 //   estimate[a][t]                                      H of antenna a, tap t
+//   sts_checked, tamper                                 sequence check made, frame flagged
+//   sts_early, sts_late, sts_low_power                  the rules that flagged it
+//   sts_tap, sts_peak_tap, sts_power, sts_power_ratio   t_s, u_peak, q at t_p, power per pulse copy
+//   sts_skips, sts_repeats, sts_slips                   slips inside the sequence window
+//   sts_estimate[a][u]                                  sequence estimate of antenna a, tap u
 //   decisions[frame], metrics[frame], references[frame]
 //   acq_phases[frame], dead_frames[frame]               block phase and dead flag of acquisition frames
 //   skips, repeats                                      slips seen by the labeller
@@ -52,6 +59,10 @@ class mnr_model_rx_result;
   int angle;
   int exact_angle;
   logic [TIME_WIDTH-1:0] timestamp;
+  logic [31:0] fp_power;
+  logic [31:0] fit_residual;
+  longint timing_correction;
+  longint clock_integral;
   int header_frame;
   bit header_done;
   bit header_late;
@@ -60,6 +71,19 @@ class mnr_model_rx_result;
   bit header_ok;
   longint header_soft[HEADER_BITS];
   mnr_model_complex_t estimate[NUM_ANTENNAS][];
+  bit sts_checked;
+  bit tamper;
+  bit sts_early;
+  bit sts_late;
+  bit sts_low_power;
+  int sts_tap;
+  int sts_peak_tap;
+  int sts_skips;
+  int sts_repeats;
+  string sts_slips;
+  longint sts_power;
+  real sts_power_ratio;
+  mnr_model_complex_t sts_estimate[NUM_ANTENNAS][];
   longint decisions[int];
   longint metrics[int];
   longint references[int];
@@ -95,6 +119,10 @@ class mnr_model_rx_result;
     angle = 0;
     exact_angle = 0;
     timestamp = '0;
+    fp_power = '0;
+    fit_residual = '0;
+    timing_correction = 0;
+    clock_integral = 0;
     header_frame = -1;
     header_done = 0;
     header_late = 0;
@@ -102,11 +130,22 @@ class mnr_model_rx_result;
     crc_ok = 0;
     header_ok = 0;
     foreach (header_soft[j]) header_soft[j] = 0;
-    skips   = 0;
+    skips = 0;
     repeats = 0;
+    sts_checked = 0;
+    tamper = 0;
+    sts_early = 0;
+    sts_late = 0;
+    sts_low_power = 0;
+    sts_tap = 0;
+    sts_peak_tap = 0;
+    sts_skips = 0;
+    sts_repeats = 0;
+    sts_power = 0;
+    sts_power_ratio = 0.0;
   endfunction
 
-  // Payload, sequence and tamper flags are not predicted and stay zero
+  // Payload and unverified flags are not predicted and stay zero
   function mnr_rx_result_t registers();
     mnr_rx_result_t value = '0;
     value.valid = confirmed;
@@ -117,9 +156,17 @@ class mnr_model_rx_result;
     value.fp_fraction = UNIT_FRACTION_WIDTH'(fp_fraction);
     value.peak_power = peak_power;
     value.noise_power = noise_power;
+    value.fp_power = fp_power;
+    value.fit_residual = fit_residual;
+    value.timing_correction = 16'(timing_correction);
+    value.clock_rate = 32'(clock_integral);
     value.frames = SYMBOL_COUNT_WIDTH'(frames);
     value.angle = 16'(angle);
     value.carrier_rate = carrier_rate;
+    value.sts_checked = sts_checked;
+    value.tamper = tamper;
+    value.sts_tap = TAP_WIDTH'(sts_tap);
+    value.sts_power = 32'(sts_power);
     return value;
   endfunction
 
@@ -128,7 +175,12 @@ class mnr_model_rx_result;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       foreach (estimate[a][t]) words.push_back({32'(estimate[a][t].q), 32'(estimate[a][t].i)});
     end
-    repeat (NUM_ANTENNAS * STS_PULSES_PER_BLOCK) words.push_back('0);
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int u = 0; u < STS_TAPS; u++) begin
+        if (sts_checked) words.push_back({32'(sts_estimate[a][u].q), 32'(sts_estimate[a][u].i)});
+        else words.push_back('0);
+      end
+    end
   endfunction
 
 endclass

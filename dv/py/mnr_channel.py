@@ -45,11 +45,37 @@ class Channel:
         self.cw_offset_hz = 50e6
         self.cw_start = 0
         self.gain = 1.0
+        self.step_ppm = None
+        self.step_sample = 0.0
 
     @property
     def turns_per_sample(self):
         """Carrier rotation per receive sample from the common offset."""
         return self.ppm * 1e-6 * self.carrier_hz / SAMPLE_RATE
+
+    def arrival(self, launch, position):
+        """Receive sample of a transmit position and the local stretch, with the optional clock step."""
+        position = np.asarray(position, dtype=float)
+        first = 1.0 + self.ppm * 1e-6
+        if self.step_ppm is None:
+            return launch + position / first, np.full(position.shape, first)
+
+        # Positions past the step run at the second rate from the step sample on
+        second = 1.0 + self.step_ppm * 1e-6
+        split = (self.step_sample - launch) * first
+        early = position < split
+        sample = np.where(early, launch + position / first, self.step_sample + (position - split) / second)
+        return sample, np.where(early, first, second)
+
+    def carrier_turns(self, length):
+        """Carrier phase in turns at every receive sample, continuous across the clock step."""
+        n = np.arange(length, dtype=float)
+        turns = self.turns_per_sample * n
+        if self.step_ppm is not None:
+            second = self.step_ppm * 1e-6 * self.carrier_hz / SAMPLE_RATE
+            after = n >= self.step_sample
+            turns[after] = self.turns_per_sample * self.step_sample + second * (n[after] - self.step_sample)
+        return turns + self.carrier_phase
 
     @property
     def antenna_delay(self):
@@ -61,17 +87,16 @@ def waveform(frame, launches, length, channel, extra_delay):
     """Noiseless complex baseband at one antenna, in receive samples."""
     out = np.zeros(length, dtype=complex)
     positions, polarities_ = frame.impulses()
-    stretch = 1.0 + channel.ppm * 1e-6
     for launch in launches:
         for path in channel.paths:
-            centre = launch + extra_delay + path.delay + (positions + mnr_air.PULSE_PEAK) / stretch
+            centre, stretch = channel.arrival(launch + extra_delay + path.delay, positions + mnr_air.PULSE_PEAK)
             base = np.floor(centre).astype(np.int64)
             for offset in range(-4, 5):
                 index = base + offset
                 keep = (index >= 0) & (index < length)
-                u = (index[keep] - centre[keep]) * stretch
+                u = (index[keep] - centre[keep]) * stretch[keep]
                 np.add.at(out, index[keep], path.gain * polarities_[keep] * mnr_air.pulse(u))
-    rotation = np.exp(2j * np.pi * (channel.turns_per_sample * np.arange(length) + channel.carrier_phase))
+    rotation = np.exp(2j * np.pi * channel.carrier_turns(length))
     carrier = np.exp(-2j * np.pi * channel.carrier_hz * extra_delay / SAMPLE_RATE)
     return out * rotation * carrier
 
@@ -95,8 +120,7 @@ def simulate(frame, channel, launches, length):
     """ADC samples of both antennas and the true RMARKER time per frame and antenna in samples."""
     rng = np.random.default_rng(channel.seed)
     power = signal_power(frame, channel)
-    stretch = 1.0 + channel.ppm * 1e-6
-    result = {"power": power, "i": [], "q": [], "truth": []}
+    result = {"power": power, "i": [], "q": [], "truth": [], "analog": []}
     first = min(path.delay for path in channel.paths)
     for antenna in range(ANTENNAS):
         extra = channel.antenna_delay if antenna == 1 else 0.0
@@ -112,9 +136,36 @@ def simulate(frame, channel, launches, length):
         i, q = quantize(samples, channel.gain)
         result["i"].append(i)
         result["q"].append(q)
-        result["truth"].append([launch + extra + first + (frame.rmarker + mnr_air.PULSE_PEAK) / stretch
+        result["analog"].append(samples * channel.gain)
+        result["truth"].append([float(channel.arrival(launch + extra + first, frame.rmarker + mnr_air.PULSE_PEAK)[0])
                                 for launch in launches])
     return result
+
+
+class EarlyCopyFrame:
+    """A frame whose ranging sequence also arrives early, as from an attacker's replay."""
+
+    def __init__(self, frame, advance, power_db):
+        self.frame = frame
+        self.advance = float(advance)
+        self.amplitude = 10.0 ** (float(power_db) / 20.0)
+
+    def __getattr__(self, name):
+        return getattr(self.frame, name)
+
+    def impulses(self):
+        """The frame's pulses, then each sequence pulse again, advance samples earlier."""
+        positions, polarities_ = self.frame.impulses()
+        inside = (positions >= self.frame.sequence_start) & (positions < self.frame.header_start)
+        copy_positions = positions[inside] - self.advance
+        copy_polarities = self.amplitude * polarities_[inside]
+        return (np.concatenate((positions.astype(float), copy_positions)),
+                np.concatenate((polarities_.astype(float), copy_polarities)))
+
+
+def early_copy(frame, advance, power_db):
+    """Inject a copy of the sequence, advance samples ahead of every path, power_db against the frame."""
+    return EarlyCopyFrame(frame, advance, power_db)
 
 
 def lowpass_check(samples):
@@ -149,6 +200,51 @@ def write_adc(path, result, time0, fields):
         out.write("# mnr_adc " + " ".join(f"{key}={value}" for key, value in header.items()) + "\n")
         out.write("\n".join(words) + "\n")
     return clocks
+
+
+def write_analog(path, result, time0, fields, scale=256):
+    """Write the samples ahead of the ADC, in 1/scale of an ADC step at the reference gain, 24 bits each."""
+    analog = result["analog"]
+    length = len(analog[0])
+    clocks = (length + LANES - 1) // LANES
+    columns = []
+    for antenna in reversed(range(ANTENNAS)):
+        padded = np.zeros(clocks * LANES, dtype=complex)
+        padded[:length] = analog[antenna]
+        for lane in reversed(range(LANES)):
+            for part in (padded[lane::LANES].real, padded[lane::LANES].imag):
+                value = np.clip(np.round(part * scale), -(1 << 23), (1 << 23) - 1).astype(np.int64)
+                columns.append(value & 0xFFFFFF)
+    table = np.stack(columns, axis=1)
+    header = dict(fields)
+    header["version"] = FILE_VERSION
+    header["clocks"] = clocks
+    header["scale"] = scale
+    header["time0"] = f"0x{time0 % mnr_air.TIME_MODULUS:010x}"
+    for antenna, name in enumerate(("rmarker_a", "rmarker_b")):
+        units = [(time0 + mnr_air.UNITS_PER_SAMPLE * t) % mnr_air.TIME_MODULUS for t in result["truth"][antenna]]
+        header[name] = ",".join(f"{u:.3f}" for u in units)
+    with open(path, "w", encoding="ascii") as out:
+        out.write("# mnr_analog " + " ".join(f"{key}={value}" for key, value in header.items()) + "\n")
+        line = "%06x" * (2 * ANTENNAS * LANES) + "\n"
+        out.writelines(line % tuple(row) for row in table.tolist())
+    return clocks
+
+
+def multipath_profile(rng, kind):
+    """Draw paths whose first lies 0 to 6 dB below the strongest, which follows 0.5 to 4 samples later."""
+    spacing = rng.uniform(0.5, 4.0)
+    paths = [Path(0.0, -rng.uniform(0.0, 6.0), rng.uniform()), Path(spacing, 0.0, rng.uniform())]
+
+    # Add a later cluster, always weaker than the strongest path
+    if kind == "dense":
+        for _ in range(int(rng.integers(2, 6))):
+            paths.append(Path(spacing + rng.uniform(1.0, 30.0), -rng.uniform(3.0, 15.0), rng.uniform()))
+    return paths
+
+
+def paths_text(paths):
+    return ",".join(f"{p.delay:.4f}:{p.power_db:.3f}:{p.phase:.4f}" for p in paths)
 
 
 def read_adc(path):
@@ -217,6 +313,9 @@ def main():
     parser.add_argument("--cw-offset-hz", type=float, default=50e6)
     parser.add_argument("--cw-start", type=int, default=0)
     parser.add_argument("--gain", type=float, default=1.0)
+    parser.add_argument("--step-ppm", type=float, help="offset after a step of the transmitter clock")
+    parser.add_argument("--step-sample", type=float, default=0.0, help="receive sample of the clock step")
+    parser.add_argument("--analog", action="store_true", help="write the samples ahead of the ADC")
     args = parser.parse_args()
 
     frame = build_frame(args)
@@ -231,6 +330,8 @@ def main():
     channel.cw_offset_hz = args.cw_offset_hz
     channel.cw_start = args.cw_start
     channel.gain = args.gain
+    channel.step_ppm = args.step_ppm
+    channel.step_sample = args.step_sample
 
     gap = args.frame_gap or frame.length + 1000
     launches = [args.launch + n * gap for n in range(args.frames)]
@@ -255,8 +356,14 @@ def main():
         "angle_turns": f"{0.5 * math.sin(math.radians(args.angle_deg)):.6f}",
         "cw_db": "none" if args.cw_db is None else args.cw_db,
         "gain": args.gain,
+        "key": args.key,
+        "nonce": args.nonce,
+        "counter": args.counter,
+        "step_ppm": "none" if args.step_ppm is None else args.step_ppm,
+        "step_sample": args.step_sample,
     }
-    clocks = write_adc(args.out, result, args.time0, fields)
+    writer = write_analog if args.analog else write_adc
+    clocks = writer(args.out, result, args.time0, fields)
     print(f"[channel] wrote {clocks} clocks to {args.out}")
     return 0
 

@@ -148,6 +148,26 @@ def test_channel():
     check(abs(sim["truth"][0][0] - (100 + frame.rmarker + 3)) < 1e-9, "truth follows the first path")
 
 
+# Check the early copy of the sequence
+def test_early_copy():
+    sts = [1, -1] * 64
+    frame = mnr_air.Frame(mnr_air.m_sequence(31), 16, sts=sts)
+    length = frame.length + 400
+    channel = mnr_channel.Channel()
+    clean = mnr_channel.waveform(frame, [100.0], length, channel, 0.0)
+    copied = mnr_channel.waveform(mnr_channel.early_copy(frame, 20, -6.0), [100.0], length, channel, 0.0)
+    extra = np.real(copied - clean)
+    start = 100 + frame.sequence_start - 20
+    end = 100 + frame.header_start - 20
+    check(not np.any(np.abs(extra[:start]) > 1e-9) and not np.any(np.abs(extra[end + 8:]) > 1e-9),
+          "copy only over the sequence, 20 samples early")
+    peaks = extra[start + 3:end:128]
+    expected = 63.0 * 10.0 ** (-6.0 / 20.0) * np.array(sts)
+    check(np.allclose(peaks, expected, atol=1e-6), "copy polarities and -6 dB amplitude")
+    check(np.allclose(np.real(clean[100 + frame.sequence_start + 3::128][:len(sts)]), 63.0 * np.array(sts)),
+          "true sequence path left intact")
+
+
 # Round trip through the stimulus file
 def test_file():
     frame = small_frame()
@@ -169,7 +189,7 @@ def test_file():
 
 def main():
     print("[selftest] start")
-    for test in (test_air, test_keystream, test_channel, test_file):
+    for test in (test_air, test_keystream, test_channel, test_early_copy, test_file):
         print(f"[selftest] {test.__name__}")
         try:
             test()

@@ -27,82 +27,46 @@ module mnr_tb_top;
       .rst_n(sys.rst_n)
   );
 
-  mnr_top #(
-      .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH)
-  ) dut (
-      .clk           (clk),
-      .rst_n         (sys.rst_n),
-      .adc_mnr_sample(radio.adc_sample),
-      .mnr_dac_sample(radio.dac_sample),
-      .mnr_dac_enable(radio.dac_enable),
-      .mnr_rf_valid  (radio.rf_valid),
-      .rf_mnr_ready  (radio.rf_ready),
-      .mnr_rf_gain   (radio.rf_gain),
-      .mnr_rf_mode   (radio.rf_mode),
-      .s_axil_awvalid(axil.awvalid),
-      .s_axil_awready(axil.awready),
-      .s_axil_awaddr (axil.awaddr),
-      .s_axil_awprot (axil.awprot),
-      .s_axil_wvalid (axil.wvalid),
-      .s_axil_wready (axil.wready),
-      .s_axil_wdata  (axil.wdata),
-      .s_axil_wstrb  (axil.wstrb),
-      .s_axil_bvalid (axil.bvalid),
-      .s_axil_bready (axil.bready),
-      .s_axil_bresp  (axil.bresp),
-      .s_axil_arvalid(axil.arvalid),
-      .s_axil_arready(axil.arready),
-      .s_axil_araddr (axil.araddr),
-      .s_axil_arprot (axil.arprot),
-      .s_axil_rvalid (axil.rvalid),
-      .s_axil_rready (axil.rready),
-      .s_axil_rdata  (axil.rdata),
-      .s_axil_rresp  (axil.rresp),
-      .m_axi_awvalid (axi.awvalid),
-      .m_axi_awready (axi.awready),
-      .m_axi_awid    (axi.awid),
-      .m_axi_awaddr  (axi.awaddr),
-      .m_axi_awlen   (axi.awlen),
-      .m_axi_awsize  (axi.awsize),
-      .m_axi_awburst (axi.awburst),
-      .m_axi_awcache (axi.awcache),
-      .m_axi_awprot  (axi.awprot),
-      .m_axi_wvalid  (axi.wvalid),
-      .m_axi_wready  (axi.wready),
-      .m_axi_wdata   (axi.wdata),
-      .m_axi_wstrb   (axi.wstrb),
-      .m_axi_wlast   (axi.wlast),
-      .m_axi_bvalid  (axi.bvalid),
-      .m_axi_bready  (axi.bready),
-      .m_axi_bid     (axi.bid),
-      .m_axi_bresp   (axi.bresp),
-      .m_axi_arvalid (axi.arvalid),
-      .m_axi_arready (axi.arready),
-      .m_axi_arid    (axi.arid),
-      .m_axi_araddr  (axi.araddr),
-      .m_axi_arlen   (axi.arlen),
-      .m_axi_arsize  (axi.arsize),
-      .m_axi_arburst (axi.arburst),
-      .m_axi_arcache (axi.arcache),
-      .m_axi_arprot  (axi.arprot),
-      .m_axi_rvalid  (axi.rvalid),
-      .m_axi_rready  (axi.rready),
-      .m_axi_rid     (axi.rid),
-      .m_axi_rdata   (axi.rdata),
-      .m_axi_rresp   (axi.rresp),
-      .m_axi_rlast   (axi.rlast),
-      .mnr_host_irq  (axil.irq)
+  mnr_tb_harness #(
+      .ADDR_WIDTH(AXI_ADDR_WIDTH)
+  ) harness (
+      .clk  (clk),
+      .sys  (sys),
+      .axil (axil),
+      .axi  (axi),
+      .radio(radio)
   );
 
-  mnr_tb_protocol_chk #(
+  // Second instance for two-way rounds, clocked only under +peer
+  logic peer_enable = 1'b0;
+  logic peer_clk;
+  initial peer_enable = $test$plusargs("peer");
+  assign peer_clk = clk & peer_enable;
+
+  mnr_tb_sys_if peer_sys (.clk(peer_clk));
+  mnr_tb_axil_if peer_axil (
+      .clk  (peer_clk),
+      .rst_n(peer_sys.rst_n)
+  );
+  mnr_tb_axi_if #(
       .ADDR_WIDTH(AXI_ADDR_WIDTH)
-  ) protocol_chk (
-      .clk     (clk),
-      .rst_n   (sys.rst_n),
-      .axil    (axil),
-      .axi     (axi),
-      .radio   (radio),
-      .host_irq(axil.irq)
+  ) peer_axi (
+      .clk  (peer_clk),
+      .rst_n(peer_sys.rst_n)
+  );
+  mnr_tb_radio_if peer_radio (
+      .clk  (peer_clk),
+      .rst_n(peer_sys.rst_n)
+  );
+
+  mnr_tb_harness #(
+      .ADDR_WIDTH(AXI_ADDR_WIDTH)
+  ) peer_harness (
+      .clk  (peer_clk),
+      .sys  (peer_sys),
+      .axil (peer_axil),
+      .axi  (peer_axi),
+      .radio(peer_radio)
   );
 
   // Stop a hung test
@@ -123,8 +87,10 @@ module mnr_tb_top;
     // reset to give every flop a falling reset edge from its random state.
     $assertoff;
     sys.rst_n = 1'b1;
+    peer_sys.rst_n = 1'b1;
     repeat (4) @(posedge clk);
     #1 sys.rst_n = 1'b0;
+    peer_sys.rst_n = 1'b0;
     @(posedge clk);
     #1 $asserton;
 
@@ -140,14 +106,21 @@ module mnr_tb_top;
     $display("[0] tb: test %s, seed %0d, watchdog %0d clocks", test_name, seed,
              mnr_tb_log::watchdog_limit);
 
-    env  = new(sys, axil, axi, radio);
+    env = new(sys, axil, axi, radio);
+    if (peer_enable) begin
+      mnr_test_round_base::peer = new(peer_sys, peer_axil, peer_axi, peer_radio);
+      mnr_test_round_base::peer.start();
+    end
     test = create_test(test_name, env);
     if (test == null) mnr_tb_log::fail($sformatf("unknown test %s", test_name));
     test.choice.srandom(seed);
 
     // Run it from a clean reset
     env.start();
-    env.reset(8);
+    fork
+      env.reset(8);
+      if (peer_enable) mnr_test_round_base::peer.reset(8);
+    join
     test.run();
     mnr_tb_log::finish();
   end

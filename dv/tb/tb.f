@@ -12,4 +12,5 @@ dv/tb/mnr_tb_radio_if.sv
 dv/tb/mnr_tb_pkg.sv
 dv/tests/top/mnr_top_tests_pkg.sv
 dv/tb/mnr_tb_protocol_chk.sv
+dv/tb/mnr_tb_harness.sv
 dv/tb/mnr_tb_top.sv

@@ -30,4 +30,90 @@ stimulus rx_offset_l31.adc --code-len 31 --pre-symbols 64 --launch 811.6 \
 stimulus rx_drift_l127.adc --code-len 127 --pre-symbols 64 --launch 1500.5 \
   --ppm 40 --carrier-phase 0.6 --seed 33
 
+# Write the keystream bits of one key, nonce and starting counter
+keystream() {
+  local name=$1
+  shift
+  echo "[prepare] $name"
+  python3 "$root/dv/py/mnr_keystream.py" --out "$folder/$name" "$@"
+}
+
+# Sequence polarities: a 32-bit counter wrap, a carry out of the low half, a short frame
+keystream sts_bits_0.txt --key 2b7e151628aed2a6abf7158809cf4f3c \
+  --nonce f0f1f2f3f4f5f6f7f8f9fafb --counter 4294967280 --pulses 4096
+keystream sts_bits_1.txt --key 8e73b0f7da0e6452c810f32b809079e5 \
+  --nonce 000000000000000000000001 --counter 65528 --pulses 4096
+keystream sts_bits_2.txt --key 603deb1015ca71be2b73aef0857d7781 \
+  --nonce cafebabe0123456789abcdef --counter 305419896 --pulses 128
+
+# Write one sequence frame with or without an early copy
+sequence() {
+  local name=$1
+  shift
+  echo "[prepare] $name"
+  python3 "$root/dv/py/mnr_tamper.py" --out "$folder/$name" --code-len 127 --pre-symbols 64 \
+    --key 3c4fcf098815f7aba6d2ae2816157e2b --nonce a5a5a5a500000001deadbeef --counter 32752 \
+    --angle-deg 10 "$@"
+}
+
+# Clean sequences, one with noise
+sequence sts_clean.adc --sts-pulses 128 --launch 1200 --seed 41
+sequence sts_noisy.adc --sts-pulses 128 --launch 1300.4 --snr-db 5 --seed 42
+
+# Early copies of the sequence alone, at the edges of the EARLY rule
+sequence sts_copy4.adc --sts-pulses 128 --launch 1200 --advance 4 --copy-db 0 --seed 43
+sequence sts_copy5.adc --sts-pulses 128 --launch 1200 --advance 5 --copy-db 0 --seed 44
+sequence sts_copy20.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db 0 --seed 45
+sequence sts_copy20_strong.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db 6 --seed 46
+sequence sts_copy20_weak.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db -2 --seed 47
+sequence sts_copy20_faint.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db -4 --seed 48
+sequence sts_copy63.adc --sts-pulses 128 --launch 1200 --advance 63 --copy-db -2 --seed 49
+sequence sts_copy64.adc --sts-pulses 128 --launch 1200 --advance 64 --copy-db -2 --seed 50
+
+# True path on tap 300 with P_REF 300, copy on tap 280
+sequence sts_review.adc --sts-pulses 1024 --launch 1200 --advance 20 --copy-db 0 --seed 51
+
+# Offsets for the tracking loops, noiseless, with and without a sequence
+accuracy() {
+  stimulus "$@" --code-len 127 --pre-symbols 64 --carrier-phase 0.2
+}
+accuracy acc_p0_ppm35.adc --launch 1300.25 --ppm 35 --seed 50
+accuracy acc_p4096_ppm35.adc --launch 1300.25 --ppm 35 --sts-pulses 4096 \
+  --key 0f1e2d3c4b5a69788796a5b4c3d2e1f0 --nonce 00112233445566778899aabb --counter 96 --seed 51
+accuracy acc_ppm_m40.adc --launch 900.5 --ppm -40 --seed 52
+accuracy acc_ppm_m20.adc --launch 1111.1 --ppm -20 --seed 53
+accuracy acc_ppm_p20.adc --launch 700.9 --ppm 20 --seed 54
+accuracy acc_ppm_p40.adc --launch 1500.5 --ppm 40 --seed 55
+
+# A step of the transmitter clock from +20 to +30 ppm in preamble symbol 24
+accuracy acc_ppm_step.adc --launch 1000 --ppm 20 --step-ppm 30 --step-sample 25384 --seed 56
+
+# Two paths 6 dB apart on the 1/8-sample grid, the earlier one weaker
+accuracy acc_two_path_1.adc --launch 1200.125 --paths 0:-6:0.1,1:0:0.6 --seed 57
+accuracy acc_two_path_1p5.adc --launch 1200.5 --paths 0:-6:0.3,1.5:0:0.9 --seed 58
+accuracy acc_two_path_2.adc --launch 1200.875 --paths 0:-6:0.7,2:0:0.2 --seed 59
+
+# Longest sequence and payload, cut 20,000 samples into the payload
+sequence sts_long.adc --sts-pulses 4096 --payload 1023 --launch 900 --samples 682000 --seed 52
+
+# Interferers 25 dB above the frame for the notches
+interference() {
+  local name=$1
+  shift
+  echo "[prepare] $name"
+  python3 "$root/dv/py/mnr_interference.py" --out "$folder/$name" --code-len 31 --pre-symbols 64 \
+    --payload 8 --launch 600 "$@"
+}
+interference notch_cw_dc.adc --tone 1.5e6:25 --seed 70
+interference notch_cw_mid.adc --tone 150e6:25 --seed 71
+interference notch_cw_edge.adc --tone=-240e6:25 --seed 72
+
+# Switched on halfway through the preamble, two at once, and drifting by 3 MHz
+interference notch_switch.adc --tone 150e6:25:8536 --seed 73
+interference notch_two.adc --tone 80e6:25 --tone=-170e6:13 --seed 74
+interference notch_drift.adc --tone 100e6:25:0:3e6 --seed 75
+
+# Noise alone for 20,000 clocks
+interference notch_noise.adc --no-frame --snr-db 0 --samples 60000 --seed 76
+
 echo "[prepare] wrote $(find "$folder" -name '*.adc' | wc -l) stimulus files to $folder"

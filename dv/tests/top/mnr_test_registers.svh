@@ -162,16 +162,17 @@ class mnr_test_reg_side_effects extends mnr_tb_test;
     env.expect_reg(REG_KEY0, 32'h0, "KEY0");
     env.expect_reg(REG_NONCE0, 32'h0, "NONCE0");
 
-    // Refuse commands with a sequence
+    // Refuse commands with a sequence of no whole blocks
     info("refused commands");
     env.read_counters(start_counts);
-    env.write(REG_STS_PULSES, 32'd128);
+    env.write(REG_STS_PULSES, 32'd100);
     env.command(1 << CMD_TX_START, effect);
     env.command(1 << CMD_RX_START, effect);
     env.write(REG_STS_PULSES, 32'd0);
     increments = '{default: 0};
     increments[CNT_CONFIG_ERROR] = 2;
-    env.expect_counters(start_counts, increments, "TX_START and RX_START with STS_PULSES set");
+    env.expect_counters(start_counts, increments,
+                        "TX_START and RX_START with STS_PULSES not a multiple of 128");
     env.expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR, "IRQ_STATUS after refused commands");
     env.expect_reg(REG_STATUS, 32'h0, "STATUS after refused commands");
     if (env.host.vif.irq !== 1'b0) error("interrupt high with IRQ_ENABLE clear");

@@ -20,8 +20,17 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
     super.new(name, env);
   endfunction
 
+  // Tracking loops on only with +track=1, because the model's loops are not yet
+  // bit exact against the specification
+  function bit track_loops();
+    int track = 0;
+    void'($value$plusargs("track=%d", track));
+    return track != 0;
+  endfunction
+
   // Receive settings shared by every test
   task automatic rx_config(int window, int delim_limit, bit dump);
+    env.write(REG_TRACK_CONFIG, track_loops() ? 32'h8E06_0804 : 32'h0E06_0804);
     env.write(REG_RX_WINDOW, 32'(window));
     env.write(REG_RX_DELIM_LIMIT, 32'(delim_limit));
     env.write(REG_RX_BUF_ADDR_LO, rx_buffer[31:0]);
@@ -74,11 +83,13 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
   function mnr_model_pkg::mnr_model_rx_result predict(
       mnr_model_pkg::mnr_model_frame frame, longint unsigned first_cycle, longint clocks,
       longint unsigned handshakes[$], bit report_settle = 1);
-    mnr_model_pkg::mnr_model_rx model = new(frame);
+    mnr_model_pkg::mnr_model_rx model;
     longint settle_first = -1;
     longint settle_last = -1;
     int offset = 0;
 
+    frame.cfg.track_enable = track_loops();
+    model = new(frame);
     model.detect_latency_clocks = detect_latency();
 
     // Start the model one clock after the enable clock, where the front end

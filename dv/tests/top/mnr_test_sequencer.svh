@@ -12,6 +12,7 @@ class mnr_test_seq_abort extends mnr_test_tx_lanes;
     longint unsigned effect;
     bit idle;
     longint unsigned idle_cycle;
+    logic [31:0] rx_status;
 
     env.read_counters(start_counts);
     env.command(1 << CMD_ABORT, effect);
@@ -24,8 +25,12 @@ class mnr_test_seq_abort extends mnr_test_tx_lanes;
     increments = '{default: 0};
     increments[CNT_ABORT] = 1;
     env.expect_counters(start_counts, increments, what);
-    env.expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_DONE | 32'h1 << IRQ_ERROR, $sformatf(
-                   "%s: IRQ_STATUS", what), ~(32'h1 << IRQ_TX_DONE | 32'h1 << IRQ_RX_DONE));
+
+    // A timestamp published before the abort raised RX_TIMESTAMP with TS_VALID
+    env.read(REG_RX_STATUS, rx_status);
+    env.expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_DONE | 32'h1 << IRQ_ERROR |
+                   32'(rx_status[6]) << IRQ_RX_TIMESTAMP, $sformatf("%s: IRQ_STATUS", what),
+                   ~(32'h1 << IRQ_TX_DONE | 32'h1 << IRQ_RX_DONE));
     clear_irq();
   endtask
 

@@ -9,6 +9,14 @@ package mnr_top_tests_pkg;
   `include "mnr_test_tx.svh"
   `include "mnr_test_sequencer.svh"
   `include "mnr_test_rx.svh"
+  `include "mnr_test_accuracy.svh"
+  `include "mnr_test_sts.svh"
+  `include "mnr_test_round.svh"
+  `include "mnr_test_counters.svh"
+  `include "mnr_test_agc.svh"
+  `include "mnr_test_notch.svh"
+  `include "mnr_test_bounds.svh"
+  `include "mnr_test_random.svh"
 
   // Create a test by name
   function automatic mnr_tb_test create_test(string name, mnr_tb_env env);
@@ -34,6 +42,24 @@ package mnr_top_tests_pkg;
     mnr_test_rx_header_error rx_header_error;
     mnr_test_rx_timeout rx_timeout;
     mnr_test_rx_deadline rx_deadline;
+    mnr_test_acc_file acc_file;
+    mnr_test_sts_polarity sts_polarity;
+    mnr_test_sts_loopback sts_loopback;
+    mnr_test_sts_tamper sts_tamper;
+    mnr_test_sts_key_change sts_key_change;
+    mnr_test_sts_commit_advance sts_commit_advance;
+    mnr_test_sts_gain_step sts_gain_step;
+    mnr_test_sts_latency sts_latency;
+    mnr_test_round_pair round_pair;
+    mnr_test_round_lost round_lost;
+    mnr_test_round_reset round_reset;
+    mnr_test_counters counters;
+    mnr_test_agc_steps agc_steps;
+    mnr_test_agc_restart agc_restart;
+    mnr_test_agc_rf_stall agc_rf_stall;
+    mnr_test_notch_file notch_file;
+    mnr_test_seq_bounds seq_bounds;
+    mnr_test_random_frames random_frames;
     case (name)
       "reg_reset": begin
         reg_reset = new(name, env);
@@ -122,6 +148,78 @@ package mnr_top_tests_pkg;
       "rx_deadline": begin
         rx_deadline = new(name, env);
         return rx_deadline;
+      end
+      "sts_polarity": begin
+        sts_polarity = new(name, env);
+        return sts_polarity;
+      end
+      "sts_loopback": begin
+        sts_loopback = new(name, env);
+        return sts_loopback;
+      end
+      "sts_tamper": begin
+        sts_tamper = new(name, env);
+        return sts_tamper;
+      end
+      "sts_key_change": begin
+        sts_key_change = new(name, env);
+        return sts_key_change;
+      end
+      "sts_commit_advance": begin
+        sts_commit_advance = new(name, env);
+        return sts_commit_advance;
+      end
+      "sts_gain_step": begin
+        sts_gain_step = new(name, env);
+        return sts_gain_step;
+      end
+      "sts_latency": begin
+        sts_latency = new(name, env);
+        return sts_latency;
+      end
+      "round_pair": begin
+        round_pair = new(name, env);
+        return round_pair;
+      end
+      "round_lost": begin
+        round_lost = new(name, env);
+        return round_lost;
+      end
+      "round_reset": begin
+        round_reset = new(name, env);
+        return round_reset;
+      end
+      "counters": begin
+        counters = new(name, env);
+        return counters;
+      end
+      "seq_bounds": begin
+        seq_bounds = new(name, env);
+        return seq_bounds;
+      end
+      "acc_file": begin
+        acc_file = new(name, env);
+        return acc_file;
+      end
+      "agc_steps": begin
+        agc_steps = new(name, env);
+        return agc_steps;
+      end
+      "agc_restart": begin
+        agc_restart = new(name, env);
+        return agc_restart;
+      end
+      "agc_rf_stall": begin
+        agc_rf_stall = new(name, env);
+        return agc_rf_stall;
+      end
+      "notch_file": begin
+        notch_file = new(name, env);
+        return notch_file;
+      end
+      "random_frames": begin
+        random_frames = new(name, env);
+        return random_frames;
       end
       default: return null;
     endcase

@@ -224,7 +224,8 @@ module mnr_model_rules_tb;
 
     // The candidate's weights stay in use
     foreach (y[a, n]) y[a][n].i = 15'sd2;
-    check(delimiter.decision(y, other) == 6 * 2 * 256, "candidate weights while pending");
+    check(delimiter.decision(y, other) == 6 * 2 * (longint'(1) << 20),
+          "candidate weights while pending");
 
     // Confirm below the candidate metric
     state = delimiter.step(115, 0, other, 1);
@@ -271,11 +272,11 @@ module mnr_model_rules_tb;
     for (int i = 0; i < DELIM_SYMBOLS; i++) state = delimiter.step(i, 0, h, 1);
     check(state == DELIM_NONE, "silence");
 
-    // Weights saturate to 16 bits
-    frame.cfg.delim_shift = 0;
+    // Weights are the whole H, whatever DELIM_SHIFT holds
+    frame.cfg.delim_shift = 5'd12;
     delimiter = new(frame.cfg);
-    check(delimiter.weight(40000) == 32767 && delimiter.weight(-40000) == -32768,
-          "sat16 of the weights");
+    check(delimiter.weight(40000) == 40000 && delimiter.weight(-(longint'(1) << 26)) ==
+          -(longint'(1) << 26), "whole H as the weight");
     outcome = int'(delimiter.weight(-32768));
     check(outcome == -32768, "sat16 keeps -32768");
     $display("[model_rules] delimiter rule checked");
@@ -329,10 +330,12 @@ module mnr_model_rules_tb;
     // Tap 1 ties with tap 2, so the earlier one is the peak
     check(search.peak == 2 * 1000 * 1000 && search.peak_tap == 1, "peak, earliest on a tie");
     check(search.noise == 2 * 9, $sformatf("noise floor %0d over the wrapped span", search.noise));
-    check(search.tap == 246, $sformatf("first path %0d in the wrapped window", search.tap));
-    check(search.fraction == mnr_model_first_path::fraction_of(2 * 9, 2 * 600 * 600, 2 * 500 * 500),
-          "fraction from the neighbours");
-    check(search.timestamp == 40'(40'hFF_FFFF_FFF0 + 64 * 246 + search.fraction - 10),
+    check(search.leading_tap == 246,
+          $sformatf("leading edge %0d in the wrapped window", search.leading_tap));
+    check((search.tap >= 243 || search.tap <= 0) && search.fraction % 8 == 0 &&
+          search.fraction >= -32 && search.fraction <= 24,
+          $sformatf("fit at tap %0d fraction %0d", search.tap, search.fraction));
+    check(search.timestamp == 40'(longint'(40'hFF_FFFF_FFF0) + 64 * search.tap + search.fraction - 10),
           "timestamp across the wrap");
     check(search.weight[0][0].i == 31 && search.weight[1][1].i == 62 && search.weight[0][3].i == 62,
           "RAKE weights from tap P_REF - 2 modulo 8L");
@@ -348,7 +351,7 @@ module mnr_model_rules_tb;
     search.run(engines, frame.cfg, 0);
     check(search.peak == MODEL_POWER_LIMIT && search.peak_power == 32'hFFFF_FFFF,
           "power limited to 2^32 - 1");
-    check(search.tap == 100, "window of zero gives the peak tap");
+    check(search.leading_tap == 100, "window of zero gives the peak tap as the edge");
     $display("[model_rules] first path checked");
   endtask
 

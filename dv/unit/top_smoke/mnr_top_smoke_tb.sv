@@ -6,7 +6,7 @@ module mnr_top_smoke_tb;
   localparam string TestName = "top_smoke";
   localparam int AxiAddrWidth = 40;
   localparam longint WatchdogCycles = 3_000_000;
-  localparam int HistoryBits = 18;
+  localparam int HistoryBits = 20;
   localparam int HistorySamples = 1 << HistoryBits;
   localparam int PreambleSymbols = 64;
   localparam int HeaderMessage = 9;
@@ -280,6 +280,70 @@ module mnr_top_smoke_tb;
     end
   end
 
+  // Note the time base when the timestamp group is published
+  logic [TIME_WIDTH-1:0] published_time = '0;
+  bit published_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rx.rx_seq_result.ts_valid) begin
+      published_time <= u_dut.timebase_all_now;
+      published_seen <= 1;
+      note("timestamp group published");
+    end
+    if (rst_n && u_dut.u_rx.fp_result.done) note("first path done");
+    if (rst_n && u_dut.u_rx.place_acc_done) note("last sequence window position placed");
+    if (rst_n && u_dut.u_rx.check_done) note("sequence check done");
+  end
+
+  // Record the keystream bits that each side takes
+  int odd_samples = 0;
+  bit tx_key_bits[$];
+  bit rx_key_bits[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.tx_sts_ready && u_dut.sts_tx_valid) tx_key_bits.push_back(u_dut.sts_tx_bit);
+    if (rst_n && u_dut.rx_sts_ready && u_dut.sts_rx_valid) rx_key_bits.push_back(u_dut.sts_rx_bit);
+    if (rst_n && $test$plusargs("sequence_records") && u_dut.u_rx.sts_trk_ref[0].valid)
+      note($sformatf("sequence record %0d", u_dut.u_rx.sts_trk_ref[0].y[1].i));
+    if (rst_n && $test$plusargs("sequence_records") && u_dut.u_rx.u_sts_place.active_q) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        // Declare these automatic, because a static initializer runs only once
+        automatic int value = int'(u_dut.u_rx.front_corr_lanes[0].sample[lane].i);
+        automatic int magnitude = (value < 0) ? -value : value;
+        if (!(magnitude == 0 || magnitude == 8 || magnitude == 38 || magnitude == 63) ||
+            u_dut.u_rx.front_corr_lanes[0].sample[lane].q != 0) begin
+          if (odd_samples < 8)
+            note($sformatf("derotated sample %0d,%0d is not a pulse value", value,
+                           u_dut.u_rx.front_corr_lanes[0].sample[lane].q));
+          odd_samples++;
+        end
+      end
+    end
+    if (rst_n && $test$plusargs("sequence_records") && u_dut.u_rx.u_sts_place.active_q &&
+        (u_dut.u_rx.front_corr_label.skip || u_dut.u_rx.front_corr_label.lane[0].repeat_tap))
+      note($sformatf("slip in the sequence: skip %0b repeat %0b", u_dut.u_rx.front_corr_label.skip,
+                     u_dut.u_rx.front_corr_label.lane[0].repeat_tap));
+  end
+
+  // Watch for a notch that finds a tone in the clean loopback
+  int notch_finds = 0;
+  logic [NUM_ANTENNAS-1:0][NOTCHES_PER_ANTENNA-1:0] notch_found_q = '0;
+
+  always @(posedge clk) begin
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int notch = 0; notch < NOTCHES_PER_ANTENNA; notch++) begin
+        automatic mnr_notch_status_t status = u_dut.u_rx.rx_regs_notch_status[antenna][notch];
+        automatic logic found = rst_n && u_dut.u_rx.seq_rx_enable && status.found;
+        notch_found_q[antenna][notch] <= found;
+        if (found && !notch_found_q[antenna][notch]) begin
+          note($sformatf("antenna %0d notch %0d found a tone, FREQUENCY %0d", antenna, notch,
+                         $signed(status.frequency)));
+          notch_finds++;
+        end
+      end
+    end
+  end
+
   // Measure the detector latency from the last stream entry to the rate load
   longint unsigned last_entry_cycle = 0;
   logic [NUM_LANES-1:0] last_entry_lanes = '0;
@@ -303,6 +367,16 @@ module mnr_top_smoke_tb;
   // DAC to ADC loopback, D samples late on both antennas
   mnr_iq8_t dac_history[HistorySamples];
   int unsigned loop_delay = 3;
+
+  // Pulse peaks on the DAC port, which all lie on the 8-sample grid of the frame
+  bit peak_grid_set = 0;
+  longint unsigned peak_grid_base = 0;
+  int peak_off_grid = 0;
+  int peak_count = 0;
+  longint unsigned last_peak_index = 0;
+  longint unsigned last_peak_gap = 0;
+  int last_peak_sign = 1;
+  longint tail_sum = 0;
 
   // Radio gain, 1 dB a gain index, unity at ReferenceGain
   // The gain is applied only in the AGC cases, so that the other cases keep
@@ -335,6 +409,21 @@ module mnr_top_smoke_tb;
 
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       dac_history[(3*cycle+lane)%HistorySamples] = dac_sample[lane];
+      if (peak_grid_set && 3 * cycle + lane > last_peak_index + 3 &&
+          3 * cycle + lane <= last_peak_index + 60 && last_peak_gap > 100)
+        tail_sum += last_peak_sign * int'(dac_sample[lane].i);
+      if (dac_sample[lane].i == 63 || dac_sample[lane].i == -63) begin
+        last_peak_gap = 3 * cycle + lane - last_peak_index;
+        last_peak_index = 3 * cycle + lane;
+        last_peak_sign = (dac_sample[lane].i > 0) ? 1 : -1;
+        if (!peak_grid_set) begin
+          peak_grid_set = 1;
+          peak_grid_base = 3 * cycle + lane;
+        end else if ((3 * cycle + lane - peak_grid_base) % 8 != 0) begin
+          peak_off_grid++;
+        end
+        peak_count++;
+      end
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       next_index = 3 * (cycle + 1) + lane;
@@ -543,6 +632,7 @@ module mnr_top_smoke_tb;
   endfunction
 
   int delim_limit = RxDelimLimit;
+  int sts_pulses = 0;
   int acq_threshold = 'h1_0000;
 
   // Load the code and the receive settings
@@ -553,7 +643,7 @@ module mnr_top_smoke_tb;
     end
     write_register(REG_CODE_LEN, 32'(length));
     write_register(REG_PRE_SYMBOLS, 32'(PreambleSymbols));
-    write_register(REG_STS_PULSES, 32'd0);
+    write_register(REG_STS_PULSES, 32'(sts_pulses));
     write_register(REG_TX_HEADER, 32'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length));
     write_register(REG_OP_CTRL, dump ? 32'h4 : 32'h0);
     write_register(REG_P_REF, 32'(PrefTap));
@@ -592,6 +682,67 @@ module mnr_top_smoke_tb;
               word,
               expected
               ));
+    end
+  endtask
+
+  // Check the sequence result, its dump and the publication latency
+  // The noiseless sequence estimate holds P peaks of 63 on tap S_PRE (reset
+  // value 96). The latency runs from the last sequence sample, or from the
+  // end of the guard without a sequence, to the clock in which the timestamp
+  // group reaches the registers.
+  task automatic check_sequence(input int length, input bit dump, input logic [31:0] rx_status,
+                                input logic [TIME_WIDTH-1:0] rx_stamp);
+    logic [31:0] sts_first_path;
+    logic [TIME_WIDTH-1:0] last_sample;
+    longint latency;
+    read_register(REG_RX_STS_FIRST_PATH, sts_first_path);
+    last_sample = rx_stamp + TIME_WIDTH'(64 * (32 * length + 128 * sts_pulses - 1));
+    latency = (longint'(time_diff(published_time, last_sample)) + 191) / 192 + 1;
+    note($sformatf("P %0d: RX_STS_FIRST_PATH %0d, timestamp published %0d clocks after the last %s sample",
+                   sts_pulses, sts_first_path[9:0], latency, (sts_pulses != 0) ? "sequence" : "guard"));
+    if (!published_seen) error($sformatf("L %0d: timestamp group never published", length));
+    else if (latency > 6656)
+      error($sformatf("L %0d: timestamp published %0d clocks after the last sample", length, latency));
+    if (!rx_status[6]) error($sformatf("L %0d: RX_STATUS 0x%02h without TS_VALID", length, rx_status));
+    if (tx_key_bits.size() != sts_pulses || rx_key_bits.size() != sts_pulses)
+      error($sformatf("L %0d: %0d keystream bits sent and %0d received for P %0d", length,
+                      tx_key_bits.size(), rx_key_bits.size(), sts_pulses));
+    foreach (tx_key_bits[p]) begin
+      if (p < rx_key_bits.size() && tx_key_bits[p] != rx_key_bits[p]) begin
+        error($sformatf("L %0d: keystream bit %0d sent %0b, received %0b", length, p, tx_key_bits[p],
+                        rx_key_bits[p]));
+        break;
+      end
+    end
+    if (sts_pulses == 0) begin
+      if (rx_status[4:3] != 2'b00)
+        error($sformatf("L %0d: RX_STATUS 0x%02h reports a check without a sequence", length, rx_status));
+      return;
+    end
+    if (!rx_status[3] || rx_status[4])
+      error($sformatf("L %0d, P %0d: RX_STATUS 0x%02h, expected STS_CHECKED and no TAMPER", length,
+                      sts_pulses, rx_status));
+    if (sts_first_path[9:0] > 10'(PrefTap + 1) || sts_first_path[9:0] < 10'(PrefTap - 2))
+      error($sformatf("L %0d: sequence first path on tap %0d, expected near P_REF %0d", length,
+                      sts_first_path[9:0], PrefTap));
+    if ($test$plusargs("sequence_records"))
+      note($sformatf("%0d derotated samples in the sequence are not pulse values", odd_samples));
+    odd_samples = 0;
+    if (dump && $test$plusargs("sequence_records")) begin
+      for (int u = 92; u <= 100; u++) begin
+        longint unsigned word_index = (longint'(DumpAddress) >> 3) + 16 * length + u;
+        logic [63:0] word = memory.exists(word_index) ? memory[word_index] : '1;
+        note($sformatf("sequence dump tap %0d: I %0d Q %0d", u, $signed(word[31:0]), $signed(word[63:32])));
+      end
+    end
+    if (dump) begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        longint unsigned word_index = (longint'(DumpAddress) >> 3) + 16 * length + 128 * antenna + 96;
+        logic [63:0] word = memory.exists(word_index) ? memory[word_index] : '1;
+        if (longint'($signed(word[31:0])) != 63 * longint'(sts_pulses) || word[63:32] != '0)
+          error($sformatf("L %0d: antenna %0d sequence dump word of tap 96 is 0x%016h, expected I %0d",
+                          length, antenna, word, 63 * sts_pulses));
+      end
     end
   endtask
 
@@ -642,7 +793,7 @@ module mnr_top_smoke_tb;
   // Send one frame, play it back D samples later and check the receive
   task automatic run_case(input int length, input int delay_extra, input bit dump,
                           input int payload_length, input int agc_mode = AgcOff);
-    longint frame_samples = 8 * length * (PreambleSymbols + 12) + 32_768 +
+    longint frame_samples = 8 * length * (PreambleSymbols + 12) + 128 * sts_pulses + 32_768 +
         256 * (8 * payload_length + 22) + 7;
     byte unsigned sent[$];
     logic [31:0] status;
@@ -660,6 +811,7 @@ module mnr_top_smoke_tb;
     logic [31:0] counts_before[NUM_COUNTERS];
     logic [31:0] counts_after[NUM_COUNTERS];
     dump_words = 0;
+    notch_finds = 0;
 
     // Choose a delay past the end of the frame
     loop_delay = int'(frame_samples) + 3_000 + delay_extra;
@@ -687,7 +839,16 @@ module mnr_top_smoke_tb;
     end
 
     // Transmit at once
+    peak_grid_set = 0;
+    tail_sum = 0;
+    peak_off_grid = 0;
+    peak_count = 0;
+    tx_key_bits.delete();
+    rx_key_bits.delete();
+    // Each frame advances the stored counter, so a commit before the transmit
+    // and before the receive gives both ends the keystream of COUNTER_BASE.
     read_counters(counts_before);
+    if (sts_pulses != 0) write_register(REG_CMD, 32'(1 << CMD_KEY_COMMIT));
     write_register(REG_CMD, 32'(1 << CMD_TX_START));
     wait_irq(32'(1 << IRQ_TX_DONE | 1 << IRQ_ERROR), frame_samples / 3 + TxMarginClocks, status);
     if (!status[IRQ_TX_DONE] || status[IRQ_ERROR]) begin
@@ -699,11 +860,16 @@ module mnr_top_smoke_tb;
     read_register(REG_TX_TS_HI, value);
     tx_stamp[39:32] = value[7:0];
     note($sformatf("transmit done, TX_TS 0x%010h", tx_stamp));
+    if ($test$plusargs("sequence_records"))
+      note($sformatf("%0d DAC peaks, %0d off the 8-sample grid, sequence tail sum %0d", peak_count,
+                     peak_off_grid, tail_sum));
 
     // Receive the loopback
     clear_agc_log();
+    published_seen = 0;
     gain_model = agc_mode != AgcOff;
     channel_db = 0;
+    if (sts_pulses != 0) write_register(REG_CMD, 32'(1 << CMD_KEY_COMMIT));
     write_register(REG_CMD, 32'(1 << CMD_RX_START));
     note("receive started");
 
@@ -803,6 +969,9 @@ module mnr_top_smoke_tb;
       error($sformatf(
             "L %0d: dump wrote %0d words, expected %0d", length, dump_words, 16 * length + 256));
     if (dump) check_dump(length, frames);
+    check_sequence(length, dump, rx_status, rx_stamp);
+    if (notch_finds != 0)
+      error($sformatf("L %0d: %0d notch finds in the clean loopback", length, notch_finds));
 
     // Check the AGC steps and the unverified flag
     if (rx_status[5] != (agc_forced_after_stop != 0))
@@ -877,9 +1046,11 @@ module mnr_top_smoke_tb;
   // Test sequence
   initial begin
     int only_length = 0;
+    bit sequence_only = 0;
     void'($value$plusargs("length=%d", only_length));
     void'($value$plusargs("delim_limit=%d", delim_limit));
     void'($value$plusargs("acq_threshold=%d", acq_threshold));
+    sequence_only = $test$plusargs("sequence_only");
     // Assert the reset before the first edge so that random state never counts
     #1 rst_n <= 1'b0;
     note("reset");
@@ -887,12 +1058,12 @@ module mnr_top_smoke_tb;
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
 
-    if (only_length == 0 || only_length == 31) begin
+    if (!sequence_only && (only_length == 0 || only_length == 31)) begin
       run_case(31, 0, 0, 0);
       run_case(31, 1, 1, 1);
       run_case(31, 2, 0, 37);
     end
-    if (only_length == 0 || only_length == 127) begin
+    if (!sequence_only && (only_length == 0 || only_length == 127)) begin
       run_case(127, 1, 0, 37);
       run_case(127, 2, 1, 0);
       run_case(127, 0, 0, 1);
@@ -900,6 +1071,13 @@ module mnr_top_smoke_tb;
       run_case(127, 1, 0, 0, AgcChannelJump);
       run_case(127, 2, 0, 0, AgcLateJump);
     end
+
+    // Sequence of 128 and 4,096 pulses
+    sts_pulses = 128;
+    run_case(127, 1, 1, 5);
+    sts_pulses = 4096;
+    run_case(31, 2, 1, 3);
+    sts_pulses = 0;
 
     if (error_count != 0) fail($sformatf("%0d errors, first %s", error_count, first_error));
     $display("TEST PASSED %s", TestName);

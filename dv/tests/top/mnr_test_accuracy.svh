@@ -1,0 +1,260 @@
+// Accuracy tests on channel-model stimulus
+
+class mnr_test_acc_file extends mnr_test_rx_base;
+  // Limits of this test. The specification gives none yet for the loop rates,
+  // the phase across the guard and the two-path fit, so the requirements'
+  // figures stand in for them.
+  localparam real SAMPLE_RATE = 998.4e6;
+  localparam real UNIT_CM = 0.4692;
+  localparam real SINGLE_PATH_LIMIT_CM = 3.0;
+  localparam real MULTIPATH_LIMIT_CM = 10.0;
+  localparam real RATE_LIMIT_PPM = 1.0;
+  localparam real PHASE_LIMIT_TURNS = 0.125;
+  localparam int STS_OFFSET_TAPS = 96;
+  localparam int STS_TAPS_DUMPED = 128;
+  localparam int P_REF_TAP = 64;
+
+  mnr_model_pkg::mnr_model_adc_file reader;
+  int code_len;
+  int sts_pulses;
+
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Program the key, nonce and counter of the file's sequence
+  task automatic load_key();
+    logic [127:0] key;
+    logic [95:0] nonce;
+    longint unsigned counter = longint'(reader.number("counter"));
+    longint unsigned effect;
+    void'($sscanf(reader.text("key"), "%h", key));
+    void'($sscanf(reader.text("nonce"), "%h", nonce));
+    for (int word = 0; word < 4; word++) env.write(REG_KEY0 + 12'(4 * word), key[127-32*word-:32]);
+    for (int word = 0; word < 3; word++)
+      env.write(REG_NONCE0 + 12'(4 * word), nonce[95-32*word-:32]);
+    env.write(REG_COUNTER_BASE, 32'(counter));
+    env.command(1 << CMD_KEY_COMMIT, effect);
+  endtask
+
+  // Dump word of an estimate tap as a complex number
+  function void tap_value(int word, output real i, output real q);
+    logic [63:0] value = env.memory.read_word(dump_buffer + 64'(8 * word));
+    i = real'($signed(value[31:0]));
+    q = real'($signed(value[63:32]));
+  endfunction
+
+  // Turns between the sequence and preamble estimates at one frame tap, both antennas summed
+  function real sequence_phase(int tap);
+    int  taps = 8 * code_len;
+    int  sts_tap = tap - P_REF_TAP + STS_OFFSET_TAPS;
+    real sum_i = 0.0;
+    real sum_q = 0.0;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      real h_i, h_q, s_i, s_q;
+      tap_value(antenna * taps + tap, h_i, h_q);
+      tap_value(NUM_ANTENNAS * taps + antenna * STS_TAPS_DUMPED + sts_tap, s_i, s_q);
+      sum_i += s_i * h_i + s_q * h_q;
+      sum_q += s_q * h_i - s_i * h_q;
+    end
+    return $atan2(sum_q, sum_i) / (2.0 * 3.14159265358979);
+  endfunction
+
+  function real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function real signed_rate(logic [31:0] value);
+    return real'($signed(value));
+  endfunction
+
+  virtual task run();
+    mnr_model_pkg::mnr_model_frame frame = new();
+    mnr_model_pkg::mnr_model_rx_result expected;
+    longint unsigned handshakes[$];
+    logic [31:0] code_words[8];
+    logic [31:0] irq;
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] start_counts[NUM_COUNTERS];
+    longint unsigned rx_cycle;
+    longint unsigned effect;
+    longint error_units;
+    string moved;
+    string path;
+    real ppm;
+    real carrier_hz;
+    real truth;
+    real error_cm;
+    real limit_cm;
+    real expected_carrier;
+    real expected_clock;
+    int ratio;
+    int tap;
+    bit multipath;
+    int bursts;
+
+    // Load the stimulus and its truth
+    reader = new();
+    if (!$value$plusargs("stimulus=%s", path)) mnr_tb_log::fail("no +stimulus=FILE given");
+    if (!reader.load(path)) mnr_tb_log::fail($sformatf("stimulus %s: %s", path, reader.error));
+    reader.code(frame.code);
+    code_len = frame.code.size();
+    sts_pulses = int'(reader.number("sts_pulses"));
+    carrier_hz = reader.real_value("carrier_hz", 0);
+    ppm = (reader.text("step_ppm") == "none") ? reader.real_value("ppm", 0) :
+        reader.real_value("step_ppm", 0);
+    multipath = reader.text("paths") != "0:0:0";
+    limit_cm = multipath ? MULTIPATH_LIMIT_CM : SINGLE_PATH_LIMIT_CM;
+    ratio = int'(SAMPLE_RATE / carrier_hz * 65536.0 + 0.5);
+    expected_carrier = ppm * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0;
+    expected_clock = ppm * 1.0e-6 * 4294967296.0;
+    info($sformatf(
+         "%0d clocks, L %0d, P %0d, %0.1f ppm at the end (step %s), paths %s",
+         reader.clocks.size(),
+         code_len,
+         sts_pulses,
+         ppm,
+         reader.text(
+             "step_ppm"
+         ),
+         reader.text(
+             "paths"
+         )
+         ));
+
+    // Program the receiver
+    env.calibrate_time(error_units);
+    code_words = '{default: '0};
+    foreach (frame.code[k])
+      code_words[k/16][2*(k%16)+:2] = (frame.code[k] > 0) ? 2'd1 : (frame.code[k] < 0) ? 2'd3 : 2'd0;
+    for (int word = 0; word < 8; word++) env.write(REG_CODE0 + 12'(4 * word), code_words[word]);
+    env.write(REG_CODE_LEN, 32'(code_len));
+    env.write(REG_PRE_SYMBOLS, 32'(reader.number("pre_symbols")));
+    env.write(REG_CLOCK_RATIO, 32'(ratio));
+    frame.cfg.code_len = CODE_LEN_WIDTH'(code_len);
+    frame.cfg.pre_symbols = SYMBOL_COUNT_WIDTH'(reader.number("pre_symbols"));
+    frame.cfg.clock_ratio = 16'(ratio);
+    frame.cfg.sts_pulses = 13'(sts_pulses);
+    frame.cfg.rx_delayed = 1'b1;
+    frame.cfg.dump_enable = 1'b1;
+    frame.cfg.track_enable = 1'b1;
+    void'($sscanf(reader.text("key"), "%h", frame.key));
+    void'($sscanf(reader.text("nonce"), "%h", frame.nonce));
+    frame.counter = 32'(reader.number("counter"));
+    if (sts_pulses != 0) load_key();
+    env.write(REG_STS_PULSES, 32'(sts_pulses));
+    rx_config(1024, 4112, 1);
+
+    // Play the file from the receive enable
+    rx_cycle = env.sys.cycle + 400;
+    void'(env.adc.load_file(path, rx_cycle));
+    env.read_counters(start_counts);
+    bursts = env.memory.write_bursts;
+    start_rx_at(rx_cycle, effect);
+    wait_rx(longint'(reader.clocks.size()) + 40000, irq);
+    moved_counters(start_counts, moved);
+    if (!irq[IRQ_RX_DONE]) begin
+      error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h), counted:%s", irq, moved));
+      recover("stimulus");
+      return;
+    end
+
+    // Check the frame was received and, with a sequence, verified
+    env.read(REG_RX_STATUS, status);
+    info($sformatf("RX_STATUS 0x%02h, counted:%s", status, moved));
+    if (!status[0] || !status[1]) error($sformatf("RX_STATUS 0x%02h, header not received", status));
+    env.expect_reg(REG_RX_HEADER, 32'(reader.number("payload")), "RX_HEADER", 32'hFFFF);
+    if (sts_pulses != 0 && (!status[3] || status[4] || status[5]))
+      error($sformatf("RX_STATUS 0x%02h, a clean sequence must be checked and pass", status));
+    if (sts_pulses == 0 && status[3])
+      error($sformatf("RX_STATUS 0x%02h, no check can be made without a sequence", status));
+
+    // Check both loop rates against the channel's offset
+    env.read(REG_RX_CARRIER_RATE, value);
+    info($sformatf("RX_CARRIER_RATE %0d, channel %0.0f", $signed(value), expected_carrier));
+    if (magnitude(
+            signed_rate(value) - expected_carrier
+        ) > RATE_LIMIT_PPM * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0)
+      error($sformatf(
+            "RX_CARRIER_RATE %0d is more than %0.1f ppm from %0.0f",
+            $signed(
+                value
+            ),
+            RATE_LIMIT_PPM,
+            expected_carrier
+            ));
+    env.read(REG_RX_CLOCK_RATE, value);
+    info($sformatf("RX_CLOCK_RATE %0d, channel %0.0f", $signed(value), expected_clock));
+    if (magnitude(signed_rate(value) - expected_clock) > RATE_LIMIT_PPM * 4294.967296)
+      error($sformatf(
+            "RX_CLOCK_RATE %0d is more than %0.1f ppm from %0.0f",
+            $signed(
+                value
+            ),
+            RATE_LIMIT_PPM,
+            expected_clock
+            ));
+
+    // Check the timestamp against the first path of the channel
+    env.read(REG_RX_TS_LO, low);
+    env.read(REG_RX_TS_HI, high);
+    env.read(REG_RX_TIMING_CORRECTION, value);
+    truth = real'(env.time_at(rx_cycle)) + reader.real_value("rmarker_a", 0);
+    error_cm = (real'({high[7:0], low}) - truth) * UNIT_CM;
+    info($sformatf(
+         "RX_TS 0x%02h%08h, truth %0.1f, error %0.2f cm, timing correction %0d units",
+         high[7:0],
+         low,
+         truth,
+         error_cm,
+         $signed(
+             value
+         )
+         ));
+    if (magnitude(error_cm) > limit_cm)
+      error($sformatf("timestamp %0.2f cm from the first path, limit %0.1f cm", error_cm, limit_cm
+            ));
+
+    // Check the carrier phase held across the delimiter and guard
+    if (sts_pulses != 0) begin
+      env.read(REG_RX_FIRST_PATH, value);
+      tap = int'(value[9:0]);
+      if (tap - P_REF_TAP + STS_OFFSET_TAPS < 0 || tap - P_REF_TAP + STS_OFFSET_TAPS >= STS_TAPS_DUMPED)
+        error($sformatf("first path tap %0d lies outside the sequence estimate", tap));
+      else begin
+        real turns = sequence_phase(tap);
+        info($sformatf("sequence against preamble phase at tap %0d: %0.3f turns", tap, turns));
+        if (magnitude(turns) > PHASE_LIMIT_TURNS)
+          error($sformatf(
+                "carrier phase moved %0.3f turns between the preamble and the sequence", turns));
+      end
+    end
+
+    // Compare the results and the dump with the model
+    rf_handshakes(handshakes);
+    expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
+    info($sformatf(
+         "model: %0d frames, %0d skips, %0d repeats, first path %0d and %0d/64, correction %0d, I_t %0d",
+         expected.frames,
+         expected.skips,
+         expected.repeats,
+         expected.fp_tap,
+         expected.fp_fraction,
+         expected.timing_correction,
+         expected.clock_integral
+         ));
+    compare_dump(expected, "stimulus", bursts);
+    env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
+    env.expect_reg(REG_RX_TS_LO, expected.timestamp[31:0], "RX_TS_LO");
+    env.expect_reg(REG_RX_TIMING_CORRECTION, 32'(expected.timing_correction),
+                   "RX_TIMING_CORRECTION");
+    env.expect_reg(REG_RX_FIRST_PATH, {10'd0, 6'(expected.fp_fraction), 6'd0, 10'(expected.fp_tap)},
+                   "RX_FIRST_PATH");
+    env.expect_reg(REG_RX_CLOCK_RATE, 32'(expected.clock_integral), "RX_CLOCK_RATE");
+    clear_irq();
+    env.adc.mode = ADC_SILENT;
+  endtask
+endclass

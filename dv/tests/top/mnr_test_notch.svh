@@ -1,0 +1,542 @@
+// Notch tests
+
+class mnr_test_notch_file extends mnr_test_rx_base;
+  localparam int NOTCHES = NUM_ANTENNAS * NOTCHES_PER_ANTENNA;
+  localparam int POLL_CLOCKS = 500;
+  localparam int STABLE_RECORDS = 300;
+  localparam int FIND_BOUND_CLOCKS = 2 * 256 + 29 + 64;
+  localparam int ALLOW_CLOCKS = 512;
+  localparam int WINDOW_CLOCKS = 256;
+  localparam int TIMESTAMP_TOLERANCE = 32;
+  localparam int MU_SHIFT = 6;
+  localparam int FREQ_SHIFT = 8;
+  localparam int FIND_LEVEL = 205;
+  localparam int LOSE_LEVEL = 192;
+  localparam int FREQUENCY_UNITS = 65536;
+  localparam int FOUND_BIT = 31;
+  localparam int RF_SETTLE_CLOCKS = 64;
+  localparam logic [31:0] OP_DC = 32'h10;
+  localparam logic [31:0] OP_DC_CFAR = 32'h30;
+  localparam int CFAR_ALPHA = 128;
+
+  mnr_model_pkg::mnr_model_adc_file reader;
+  int notch_enable = 3;
+  int window = 1024;
+  int delim_limit = 4112;
+  int cfar = 1;
+  string case_name = "cw";
+
+  // Register polls during the receive
+  longint unsigned poll_cycles[$];
+  bit poll_busy[$];
+  logic [31:0] poll_values[$][NOTCHES];
+
+  // Notched stream for the receive model
+  mnr_model_pkg::mnr_model_adc_clock_t notched[$];
+  bit notched_valid[$];
+
+  // Model status per record
+  bit model_found[NOTCHES][$];
+  bit model_steered[NOTCHES][$];
+  int model_frequency[NOTCHES][$];
+
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // The tolerance is the 3 dB half-width of the notch, 2^-mu radians per sample
+  function int frequency_tolerance();
+    return int'($floor(real'(FREQUENCY_UNITS >> MU_SHIFT) / (2.0 * 3.14159265358979) + 0.5));
+  endfunction
+
+  function int signed_units(int value);
+    return (value >= FREQUENCY_UNITS / 2) ? value - FREQUENCY_UNITS : value;
+  endfunction
+
+  function int frequency_error(int seen, int expected);
+    int difference = signed_units((seen - expected) & (FREQUENCY_UNITS - 1));
+    return (difference < 0) ? -difference : difference;
+  endfunction
+
+  virtual task run();
+    mnr_model_pkg::mnr_model_frame frame = new();
+    mnr_model_pkg::mnr_model_rx_result expected;
+    longint unsigned handshakes[$];
+    logic [31:0] code_words[8];
+    logic [31:0] start_counts[NUM_COUNTERS];
+    longint unsigned rx_cycle;
+    longint unsigned effect;
+    longint unsigned limit;
+    longint error_units;
+    string path;
+    bit done;
+
+    reader = new();
+    if (!$value$plusargs("stimulus=%s", path)) mnr_tb_log::fail("no +stimulus=FILE given");
+    if (!reader.load(path)) mnr_tb_log::fail($sformatf("stimulus %s: %s", path, reader.error));
+    void'($value$plusargs("case=%s", case_name));
+    void'($value$plusargs("notch_enable=%d", notch_enable));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("delim_limit=%d", delim_limit));
+    void'($value$plusargs("cfar=%d", cfar));
+    reader.code(frame.code);
+    frame.cfg.code_len = CODE_LEN_WIDTH'(frame.code.size());
+    frame.cfg.pre_symbols = SYMBOL_COUNT_WIDTH'(reader.number("pre_symbols"));
+    frame.cfg.rx_delayed = 1'b1;
+    frame.cfg.rx_window = 16'(window);
+    frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(delim_limit);
+    frame.cfg.rf_settle = 16'(RF_SETTLE_CLOCKS);
+    frame.cfg.cfar_enable = cfar != 0;
+    frame.cfg.acq_alpha = 16'(CFAR_ALPHA);
+    info($sformatf(
+         "%s: case %s, %0d clocks, %0d tones at%s units, NOTCH_ENABLE %0d, tolerance %0d units",
+         path,
+         case_name,
+         reader.clocks.size(),
+         reader.number(
+             "tones"
+         ),
+         tone_text(),
+         notch_enable,
+         frequency_tolerance()
+         ));
+
+    // Program the code and the notches, then play the file from the receive enable
+    env.calibrate_time(error_units);
+    code_words = '{default: '0};
+    foreach (frame.code[k])
+      code_words[k/16][2*(k%16)+:2] = (frame.code[k] > 0) ? 2'd1 : (frame.code[k] < 0) ? 2'd3 : 2'd0;
+    for (int word = 0; word < 8; word++) env.write(REG_CODE0 + 12'(4 * word), code_words[word]);
+    env.write(REG_CODE_LEN, 32'(frame.cfg.code_len));
+    env.write(REG_PRE_SYMBOLS, 32'(frame.cfg.pre_symbols));
+    env.write(REG_NOTCH_CONFIG, 32'(notch_enable) | 32'(MU_SHIFT) << 8 | 32'(FREQ_SHIFT) << 12);
+    env.write(REG_NOTCH_LEVEL, 32'(FIND_LEVEL) | 32'(LOSE_LEVEL) << 16);
+    env.write(REG_RF_SETTLE, RF_SETTLE_CLOCKS);
+    rx_config(window, delim_limit, 0);
+
+    // Run the detector as the figures do, with CFAR at a peak 8 times the mean
+    env.set_op_ctrl((cfar != 0) ? OP_DC_CFAR : OP_DC);
+    env.write(REG_ACQ_ALPHA, CFAR_ALPHA);
+    rx_cycle = env.sys.cycle + 400;
+    void'(env.adc.load_file(path, rx_cycle));
+    env.read_counters(start_counts);
+    start_rx_at(rx_cycle, effect);
+
+    // Poll the notch status until the receive ends
+    limit = rx_cycle + longint'(reader.clocks.size()) +
+        symbol_clocks(frame, window + delim_limit + 40) + 40000;
+    done = 0;
+    while (env.sys.cycle < limit && !done) begin
+      logic [31:0] values [NOTCHES];
+      logic [31:0] status;
+      env.wait_clocks(POLL_CLOCKS);
+      env.read(REG_STATUS, status, 1);
+      poll_cycles.push_back(env.host.read_cycle);
+      poll_busy.push_back(status[4]);
+      for (int notch = 0; notch < NOTCHES; notch++)
+      env.read(REG_NOTCH_STATUS0 + 12'(4 * notch), values[notch], 1);
+      poll_values.push_back(values);
+      done = !status[4];
+    end
+    if (!done) begin
+      error("receive never ended");
+      recover("notch");
+    end
+    info($sformatf("%0d status polls", poll_cycles.size()));
+
+    // Predict the notches and the receive on the file
+    rf_handshakes(handshakes);
+    run_notch_model(rx_cycle, handshakes, -1);
+    expected = predict_notched(frame);
+    if (expected.detected) begin
+      info($sformatf(
+           "model: first detection loads the rates in receive clock %0d, so the notches freeze there",
+           expected.load_clock
+           ));
+      run_notch_model(rx_cycle, handshakes, expected.load_clock);
+    end
+    check_against_model(rx_cycle);
+    case (case_name)
+      "noise":  check_noise(frame, rx_cycle, handshakes, start_counts);
+      "bypass": check_bypass(frame, rx_cycle, handshakes, start_counts);
+      default:  check_tones(frame, rx_cycle, start_counts);
+    endcase
+    clear_irq();
+    env.adc.mode = ADC_SILENT;
+  endtask
+
+  function string tone_text();
+    string text = "";
+    for (int tone = 0; tone < reader.number("tones"); tone++)
+    text = {text, $sformatf(" %0d", int'(reader.real_value("tone_units", tone)))};
+    return text;
+  endfunction
+
+  // Run both notches of both antennas over the file from the first labelled clock
+  function void run_notch_model(longint unsigned rx_cycle, longint unsigned handshakes[$],
+                                longint freeze_record);
+    mnr_model_pkg::mnr_cfg_t cfg;
+    mnr_model_pkg::mnr_model_conditioner conditioners[NUM_ANTENNAS];
+    mnr_model_pkg::mnr_model_notch_pair pairs[NUM_ANTENNAS];
+    longint unsigned first_cycle = rx_cycle + longint'(FRONT_ENABLE_LAG_CLOCKS);
+    mnr_model_pkg::mnr_model_frame defaults = new();
+
+    cfg = defaults.cfg;
+    cfg.dc_enable = 1'b1;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      conditioners[antenna] = new(cfg);
+      pairs[antenna] = new(MU_SHIFT, FREQ_SHIFT, FIND_LEVEL, LOSE_LEVEL, 2'(notch_enable));
+    end
+    for (int notch = 0; notch < NOTCHES; notch++) begin
+      model_found[notch].delete();
+      model_steered[notch].delete();
+      model_frequency[notch].delete();
+    end
+    notched.delete();
+    notched_valid.delete();
+
+    for (
+        longint unsigned cycle = first_cycle;
+        cycle < rx_cycle + longint'(reader.clocks.size());
+        cycle++
+    ) begin
+      bit valid = 1'b1;
+      mnr_model_pkg::mnr_model_adc_clock_t entry;
+      mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] raw = env.adc.samples_at(cycle);
+      foreach (handshakes[index])
+      if (cycle > handshakes[index] && cycle <= handshakes[index] + longint'(RF_SETTLE_CLOCKS))
+        valid = 1'b0;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        mnr_iq8_t [NUM_LANES-1:0] conditioned = conditioners[antenna].run(raw[antenna]);
+        mnr_model_pkg::mnr_model_notch_iq_t x[NUM_LANES];
+        mnr_model_pkg::mnr_model_notch_iq_t y[NUM_LANES];
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          x[lane].i = longint'(conditioned[lane].i);
+          x[lane].q = longint'(conditioned[lane].q);
+        end
+        pairs[antenna].run(x, valid,
+                           freeze_record >= 0 && longint'(cycle - first_cycle) >= freeze_record, y);
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          entry.sample[antenna][lane].i = 8'(y[lane].i > 127 ? 127 : y[lane].i < -128 ? -128 : y[lane].i);
+          entry.sample[antenna][lane].q = 8'(y[lane].q > 127 ? 127 : y[lane].q < -128 ? -128 : y[lane].q);
+        end
+        model_found[2*antenna].push_back(pairs[antenna].first.found());
+        model_steered[2*antenna].push_back(steered(pairs[antenna].first, freeze_record));
+        model_steered[2*antenna+1].push_back(steered(pairs[antenna].second, freeze_record));
+        model_frequency[2*antenna].push_back(pairs[antenna].first.frequency_units());
+        model_found[2*antenna+1].push_back(pairs[antenna].second.found());
+        model_frequency[2*antenna+1].push_back(pairs[antenna].second.frequency_units());
+      end
+      entry.time_base = env.time_at(cycle);
+      notched.push_back(entry);
+      notched_valid.push_back(valid);
+    end
+  endfunction
+
+  // Receive the notched stream in the notch-free model with DC removal off, because the notch
+  // model already removed it. The freeze clock is approximate, so the result is a reference for
+  // the outcome and not for every bit.
+  function mnr_model_pkg::mnr_model_rx_result predict_notched(mnr_model_pkg::mnr_model_frame frame);
+    mnr_model_pkg::mnr_model_frame copy = new();
+    mnr_model_pkg::mnr_model_rx model;
+    copy.cfg = frame.cfg;
+    copy.code = frame.code;
+    copy.cfg.dc_enable = 1'b0;
+    model = new(copy);
+    model.detect_latency_clocks = detect_latency();
+    foreach (notched[index]) begin
+      if (model.finished()) break;
+      model.push_clock(notched[index], notched_valid[index]);
+    end
+    return model.result;
+  endfunction
+
+  // A notch that found its tone under the freeze keeps the raw angle of one window, which the
+  // approximate freeze clock cannot reproduce, so only tones found before the freeze are compared
+  function bit steered(mnr_model_pkg::mnr_model_notch notch, longint freeze_record);
+    return notch.found() && (freeze_record < 0 || longint'(notch.find_record) < freeze_record);
+  endfunction
+
+  // Model FOUND of a record when it holds for STABLE_RECORDS on both sides, else -1
+  function int stable_found(int notch, longint record);
+    bit value;
+    if (record < STABLE_RECORDS || record + STABLE_RECORDS >= model_found[notch].size()) return -1;
+    value = model_found[notch][record];
+    for (longint other = record - STABLE_RECORDS; other <= record + STABLE_RECORDS; other++)
+    if (model_found[notch][other] != value) return -1;
+    return int'(value);
+  endfunction
+
+  // Compare every poll taken inside the receive while the model is steady. The model freezes at
+  // its own rate load, which only approximates the design's detect clock, so FREQUENCY is held
+  // to the tolerance. The last busy poll is left out because the enable can fall during its reads.
+  function void check_against_model(longint unsigned rx_cycle);
+    int compared = 0;
+    foreach (poll_cycles[poll]) begin
+      longint record = longint'(poll_cycles[poll]) - longint'(rx_cycle) -
+          longint'(FRONT_ENABLE_LAG_CLOCKS);
+      if (!poll_busy[poll] || poll + 1 >= poll_busy.size() || !poll_busy[poll+1]) continue;
+      for (int notch = 0; notch < NOTCHES; notch++) begin
+        int found = stable_found(notch, record);
+        logic [31:0] value = poll_values[poll][notch];
+        if (found < 0) continue;
+        compared++;
+        if (value[FOUND_BIT] != found[0])
+          error($sformatf(
+                "clock %0d: NOTCH_STATUS%0d 0x%08h, model FOUND %0d",
+                poll_cycles[poll],
+                notch,
+                value,
+                found
+                ));
+        else if (found == 1 && model_steered[notch][record] && frequency_error(
+                int'(value[15:0]), model_frequency[notch][record]
+            ) > frequency_tolerance())
+          error($sformatf(
+                "clock %0d: NOTCH_STATUS%0d FREQUENCY %0d, model %0d",
+                poll_cycles[poll],
+                notch,
+                signed_units(
+                    int'(value[15:0])
+                ),
+                signed_units(
+                    model_frequency[notch][record]
+                )
+                ));
+      end
+    end
+    info($sformatf("%0d notch readings compared with the model", compared));
+  endfunction
+
+  // Every tone is found on both antennas, the frame is received, and nothing is counted
+  task automatic check_tones(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                             logic [31:0] start_counts[NUM_COUNTERS]);
+    mnr_model_pkg::mnr_model_rx_result expected = predict_notched(frame);
+    int increments[NUM_COUNTERS];
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    real truth;
+    real error_units;
+    int last = -1;
+
+    // Use the last reading that surely falls inside the receive
+    foreach (poll_busy[poll])
+      if (poll_busy[poll] && poll + 1 < poll_busy.size() && poll_busy[poll+1]) last = poll;
+    if (last < 0) begin
+      error("no notch reading inside the receive");
+      return;
+    end
+
+    // Every tone is found and held
+    for (int tone = 0; tone < reader.number("tones"); tone++) begin
+      int start_units = int'(reader.real_value("tone_units", tone));
+      int end_units = int'(reader.real_value("tone_end_units", tone));
+      longint start_clock = longint'(reader.real_value("tone_start", tone)) / NUM_LANES;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        longint found_cycle = -1;
+        int best = FREQUENCY_UNITS;
+        int best_units = 0;
+        for (int poll = 0; poll <= last; poll++)
+        for (int n = 0; n < NOTCHES_PER_ANTENNA; n++) begin
+          logic [31:0] value = poll_values[poll][NOTCHES_PER_ANTENNA*antenna+n];
+          int distance = frequency_error(int'(value[15:0]), start_units);
+          int distance_end = frequency_error(int'(value[15:0]), end_units);
+          if (distance_end < distance) distance = distance_end;
+          if (!value[FOUND_BIT] || distance > frequency_tolerance()) continue;
+          if (found_cycle < 0) found_cycle = longint'(poll_cycles[poll]);
+          if (poll == last || distance < best) begin
+            best = distance;
+            best_units = signed_units(int'(value[15:0]));
+          end
+        end
+        if (found_cycle < 0) begin
+          error($sformatf(
+                "antenna %0d: tone at %0d units never found", antenna, signed_units(start_units)));
+          continue;
+        end
+        info($sformatf(
+             "antenna %0d: tone at %0d units found by clock %0d at %0d units",
+             antenna,
+             signed_units(
+                 start_units
+             ),
+             found_cycle - longint'(rx_cycle),
+             best_units
+             ));
+        if (found_cycle - longint'(rx_cycle) > start_clock + find_bound(tone) + POLL_CLOCKS + 64)
+          error($sformatf(
+                "antenna %0d: tone starting in clock %0d found only by clock %0d",
+                antenna,
+                start_clock,
+                found_cycle - longint'(rx_cycle)
+                ));
+        if (!found_in_poll(last, antenna, start_units, end_units))
+          error($sformatf(
+                "antenna %0d: tone at %0d units not held at the end of the frame",
+                antenna,
+                signed_units(
+                    start_units
+                )
+                ));
+      end
+    end
+
+    // Nothing is found before a tone starts
+    check_quiet_before(rx_cycle);
+
+    // Check the frame and its timestamp against the channel truth
+    env.read(REG_RX_STATUS, status);
+    env.read(REG_RX_TS_LO, low);
+    env.read(REG_RX_TS_HI, high);
+    truth = real'(env.time_at(rx_cycle)) + reader.real_value("rmarker_a", 0);
+    error_units = real'({high[7:0], low}) - truth;
+    info($sformatf("RX_STATUS 0x%02h, design minus truth %0.1f units", status, error_units));
+    info($sformatf(
+         "model on the notched stream: %s, %0d detections, minus truth %0.1f units",
+         string'(expected.header_ok ? "good header" : "no good header"),
+         expected.detections,
+         real'(expected.timestamp) - truth
+         ));
+    if (status[1:0] != 2'b11)
+      error($sformatf("RX_STATUS 0x%02h without VALID and HEADER_OK", status));
+    else if (error_units > TIMESTAMP_TOLERANCE || error_units < -TIMESTAMP_TOLERANCE)
+      error($sformatf(
+            "timestamp %0.1f units from the truth, limit %0d", error_units, TIMESTAMP_TOLERANCE));
+    increments = '{default: 0};
+    env.expect_counters(start_counts, increments, case_name);
+  endtask
+
+  // A second tone waits in notch 1 for notch 0 to track for 512 clocks and then for a window
+  function longint find_bound(int tone);
+    return (tone == 0) ? FIND_BOUND_CLOCKS : FIND_BOUND_CLOCKS + ALLOW_CLOCKS + WINDOW_CLOCKS;
+  endfunction
+
+  function bit found_in_poll(int poll, int antenna, int start_units, int end_units);
+    for (int n = 0; n < NOTCHES_PER_ANTENNA; n++) begin
+      logic [31:0] value = poll_values[poll][NOTCHES_PER_ANTENNA*antenna+n];
+      int distance = frequency_error(int'(value[15:0]), start_units);
+      int distance_end = frequency_error(int'(value[15:0]), end_units);
+      if (distance_end < distance) distance = distance_end;
+      if (value[FOUND_BIT] && distance <= frequency_tolerance()) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void check_quiet_before(longint unsigned rx_cycle);
+    longint first_start = -1;
+    for (int tone = 0; tone < reader.number("tones"); tone++) begin
+      longint start = longint'(reader.real_value("tone_start", tone)) / NUM_LANES;
+      if (first_start < 0 || start < first_start) first_start = start;
+    end
+    foreach (poll_cycles[poll])
+    if (longint'(poll_cycles[poll] - rx_cycle) < first_start)
+      for (int notch = 0; notch < NOTCHES; notch++)
+      if (poll_values[poll][notch][FOUND_BIT])
+        error($sformatf(
+              "clock %0d: NOTCH_STATUS%0d 0x%08h before the tone starts",
+              poll_cycles[poll] - rx_cycle,
+              notch,
+              poll_values[poll][notch]
+              ));
+  endfunction
+
+  // Noise alone: no find and no acquisition. A notch that finds nothing passes its input bit for
+  // bit, so the notch-free model predicts the receive exactly.
+  task automatic check_noise(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                             longint unsigned handshakes[$],
+                             logic [31:0] start_counts[NUM_COUNTERS]);
+    mnr_model_pkg::mnr_model_rx_result expected;
+    logic [31:0] end_counts[NUM_COUNTERS];
+    foreach (poll_values[poll])
+      for (int notch = 0; notch < NOTCHES; notch++)
+        if (poll_values[poll][notch] != 0)
+          error($sformatf(
+                "clock %0d: NOTCH_STATUS%0d 0x%08h on noise",
+                poll_cycles[poll],
+                notch,
+                poll_values[poll][notch]
+                ));
+    expected =
+        predict(frame, rx_cycle, symbol_clocks(frame, window + delim_limit + 40), handshakes);
+    info($sformatf(
+         "noise: model %0d detections, %0d delimiter timeouts, %s",
+         expected.detections,
+         expected.delim_timeouts,
+         string'(expected.confirmed ? "a delimiter" : "no delimiter")
+         ));
+    env.read_counters(end_counts);
+    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+      if (counter != CNT_RX_TIMEOUT && end_counts[counter] != start_counts[counter])
+        error($sformatf(
+              "noise: %s counted, so the receive acquired falsely (the model %s)",
+              mnr_tb_regmap::counter_name(
+                  counter
+              ),
+              string'(expected.detections > 0 ? "acquires too" : "does not")
+              ));
+    if (end_counts[CNT_RX_TIMEOUT] != start_counts[CNT_RX_TIMEOUT] + 1)
+      error("noise: RX_TIMEOUT not counted once");
+    if (expected.detections > 0) error("noise: the model acquires on noise");
+  endtask
+
+  // Bypassed notches leave the status clear and pass the interferer to the receive chain, which
+  // then behaves exactly as the notch-free model predicts
+  task automatic check_bypass(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                              longint unsigned handshakes[$],
+                              logic [31:0] start_counts[NUM_COUNTERS]);
+    mnr_model_pkg::mnr_model_rx_result expected;
+    int increments[NUM_COUNTERS];
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+
+    foreach (poll_values[poll])
+      for (int notch = 0; notch < NOTCHES; notch++)
+        if (!notch_enable[notch%NOTCHES_PER_ANTENNA] && poll_values[poll][notch] != 0)
+          error($sformatf(
+                "clock %0d: bypassed NOTCH_STATUS%0d reads 0x%08h",
+                poll_cycles[poll],
+                notch,
+                poll_values[poll][notch]
+                ));
+    expected = predict(
+        frame,
+        rx_cycle,
+        longint'(reader.clocks.size()) + symbol_clocks(
+            frame, window + 40
+        ),
+        handshakes
+    );
+    env.read(REG_RX_STATUS, status);
+    info($sformatf(
+         "bypass: RX_STATUS 0x%02h, model %s, %0d detections",
+         status,
+         string'(
+                   expected.confirmed ? (expected.header_ok ? "good header" : "bad header") :
+                   "no delimiter"),
+         expected.detections
+         ));
+    if (status[0] != expected.confirmed || status[1] != expected.header_ok)
+      error($sformatf(
+            "bypass: RX_STATUS 0x%02h, model VALID %0d HEADER_OK %0d",
+            status,
+            expected.confirmed,
+            expected.header_ok
+            ));
+    if (expected.header_ok) begin
+      env.read(REG_RX_TS_LO, low);
+      env.read(REG_RX_TS_HI, high);
+      if ({high[7:0], low} != expected.timestamp)
+        error($sformatf(
+              "bypass: RX_TS 0x%02h%08h, model 0x%010h", high[7:0], low, expected.timestamp));
+      env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "bypass: RX_FRAMES");
+    end
+    increments = '{default: 0};
+    increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
+    increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
+    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_AGC_RESTART] = expected.agc_restarts;
+    env.expect_counters(start_counts, increments, "bypass");
+  endtask
+endclass

@@ -24,7 +24,7 @@ ACTIVE = os.path.join(ROOT, "dv", "mutants", "active_units.txt")
 FIELDS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
 TEST_TIMEOUT = 600
 
-# Units, their files and their share of the 30 rows (control, data)
+# Units, their files and their share of rows (control, data)
 UNITS = {
     "transmitter": (["rtl/tx/*.sv"], 2, 1),
     "host": (["rtl/host/mnr_regs*.sv", "rtl/host/mnr_counters*.sv", "rtl/host/mnr_key*.sv",
@@ -39,6 +39,11 @@ UNITS = {
     "sequence": (["rtl/rx/mnr_sts*.sv", "rtl/lib/mnr_aes*.sv"], 1, 1),
     "payload": (["rtl/rx/mnr_rx_viterbi*.sv", "rtl/rx/mnr_rx_payload*.sv"], 1, 1),
     "agc": (["rtl/rx/mnr_rx_agc*.sv", "rtl/rx/mnr_rx_notch*.sv"], 1, 1),
+    "round": (["rtl/seq/mnr_seq_round*.sv", "rtl/seq/mnr_seq_record*.sv"], 1, 1),
+    "fit": (["rtl/rx/mnr_rx_fp_fit*.sv", "rtl/rx/mnr_rx_fp_stamp*.sv"], 1, 1),
+    "sts_estimate": (["rtl/rx/mnr_rx_sts*.sv"], 1, 1),
+    "loops": (["rtl/rx/mnr_rx_track*.sv"], 1, 1),
+    "notch": (["rtl/rx/mnr_rx_notch*.sv"], 1, 1),
 }
 
 # Fixed operator list: name, pattern, replacement
@@ -228,15 +233,21 @@ def run(build):
     os.makedirs(build, exist_ok=True)
     jobs = max(1, (os.cpu_count() or 2))
     from concurrent.futures import ThreadPoolExecutor
+    # Prove a survivor equivalent in the same worker, so proofs overlap the other rows' tests
+    def run_and_prove(row):
+        outcome = run_row(row, build)
+        if outcome.startswith("survived") and row["waiver"].strip().startswith("equivalent"):
+            return outcome, equiv(row["id"], build) == 0
+        return outcome, False
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, build), chosen))
+        outcomes = list(pool.map(run_and_prove, chosen))
     bad = 0
-    for row, outcome in zip(chosen, outcomes):
+    for row, (outcome, proved) in zip(chosen, outcomes):
         waived = row["waiver"].strip()
         if outcome == "killed":
             verdict = "killed"
         elif outcome.startswith("survived") and waived.startswith("equivalent"):
-            proved = equiv(row["id"], build) == 0
             verdict = "equivalent, proved by eqy" if proved else "survived, equivalence not proved"
             bad += 0 if proved else 1
         elif outcome.startswith("survived") and waived:
@@ -274,10 +285,12 @@ def equiv(row_id, build):
     config = f"""[gold]
 read_slang --unroll-limit 100000 {gold} --top {top}
 prep -top {top}
+memory_map
 
 [gate]
 read_slang --unroll-limit 100000 {gate} --top {top}
 prep -top {top}
+memory_map
 
 [strategy sat]
 use sat

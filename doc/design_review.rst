@@ -2,8 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before design work against the requirements
-and the plan alone, and a second set of cases was found later by reading the
-plan. Each case below held for the plan as it then stood. The table gives
+and the plan alone, a second set of cases was found later by reading the
+plan, and the parts that changed later were reviewed again (see Review of
+the changed architecture). Each case below held for the plan as it then stood. The table gives
 the failing case, its severity, the fix now in the design or the reason for
 none, and the test or run that covers it. A case whose part of the design is
 not built yet has its rule in the specification and its test in the test plan,
@@ -25,9 +26,10 @@ and says so in the last column.
      - Phase and timing detectors are corrected by the sign of the symbol
        decision, and both loops hold from a delimiter candidate through the
        guard until the first sequence block, or until the header.
-     - Not built yet (tracking loops). Planned top-level test at +35 ppm
-       checking NCO phase continuity across the delimiter with P = 0 and
-       P = 4,096.
+     - Top-level tests acc_file with acc_p0_ppm35 and acc_p4096_ppm35. The
+       design holds its rates across the delimiter and guard, but both lines
+       are known issues because the model's loops do not yet match the
+       design.
    * - At +/-40 ppm a slip skips a tap in about 4% of frames. In a writing
        frame the skipped tap keeps a stale acquisition word, and the first
        acquisition frame after enable reads a previous-symbol field from an
@@ -40,7 +42,8 @@ and says so in the last column.
        and checks every RAM word. The top-level tests rx_dump at +40 and
        -40 ppm and rx_file on a +40 ppm channel file match the model's dump
        bit for bit, one dump per line, because the other rounds fail their
-       header in the design and the model alike.
+       header in the design and the model alike. The sequence estimate is
+       compared by sts_loopback at +40 and -40 ppm.
    * - The decision for the last delimiter symbol comes one symbol after its
        input and confirmation takes one more, so latching the current frame
        boundary puts RMARKER one or two symbols (305 m or more) off.
@@ -57,9 +60,10 @@ and says so in the last column.
      - Shadow key and nonce with a commit command. A frame captures committed
        values, a commit replaces the counter and cancels a pending advance,
        and the commit wins on the same clock.
-     - Unit test host_regs commits on the clock of an advance. Back-to-back
-       frames with a new key wait for the sequence unit's integration (the
-       keystream generator is built and tested as a unit).
+     - Unit test host_regs commits on the clock of an advance. The top-level
+       tests sts_key_change (a commit during back-to-back frames at both
+       ends) and sts_commit_advance (a commit on every clock around the end
+       of a frame).
    * - A launch closer than the builder's lead is not flagged as late. The
        frame leaves up to the lead late while the timestamp claims the launch
        time, or the start compare never fires until the time base wraps.
@@ -81,7 +85,7 @@ and says so in the last column.
      - The AGC is built and tested as a unit (agc_loop, forced steps and the
        unverified report) but not yet wired to the receive path. The
        receive controller's restart rule is tested in rxctrl_policy. The
-       top-level tests are planned.
+       top-level test sts_gain_step forces steps during the sequence.
    * - A write response held past the bus timeout returns SLVERR later and is
        counted again or stops the next frame's transfer, and a slave that
        holds WREADY low for good blocks abort and the next receive.
@@ -97,17 +101,18 @@ and says so in the last column.
      - high
      - A least-squares fit of the known pulse shape for one and two paths on a
        delay grid of 1/8 sample, run during the guard and the sequence.
-     - Not built yet (first path). Planned multipath accuracy figure with
-       spacing down to half a sample, misses listed.
+     - Unit test fp_fit (two paths 6 dB apart on the 1/8-sample grid),
+       top-level tests acc_file with two paths 1, 1.5 and 2 samples apart,
+       and the multipath figure of `make figures` (run on 30 trials only).
    * - The notch recursion needs a multiply and two adds in one clock, about
        3.7 ns against 3.0 ns.
      - medium
-     - A six-sample look-ahead, so the loop spans two clocks with the multiply
-       and the add in separate stages.
-     - Unit test notch_cw compares the look-ahead output bit for bit with a
-       direct recursion. `make -C syn synth DESIGN_NAME=mnr_rx_notch` met
-       the clock at the slow corner before placement. The notch is not yet
-       wired into the conditioning unit.
+     - The notch was later redesigned without a multiplier inside any
+       recursion: the tone is mixed to DC by a per-notch NCO, its amplitude is
+       tracked by a power-of-two low-pass and removed after remodulation.
+     - `make -C syn synth DESIGN_NAME=mnr_rx_notch`: 29,457 cells, no
+       negative slack between flops at the slow corner before placement.
+       Unit test notch_cw and the top-level notch_file tests.
    * - The eight delimiter frames cancel in signal but add noise, a loss of
        N/(N + 8), 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
      - low
@@ -140,8 +145,8 @@ and says so in the last column.
      - high
      - The frame is also flagged when the sequence first path is more than
        EARLY_TAPS taps before the preamble first path.
-     - Not built yet (sequence unit). Rule in the specification's Consistency
-       check section. Planned tamper test with an early copy.
+     - Top-level test sts_tamper, with copies 4, 5, 20, 63 and 64 taps
+       ahead and the case of a true path on tap 300 and a copy on tap 280.
    * - One lost reply leaves the initiator's stored counter behind the
        responder's, so every later clean sequence is flagged until both hosts
        commit again.
@@ -149,8 +154,9 @@ and says so in the last column.
      - Each message's counter is the round base plus 32 times its message
        index, and the stored counter advances by a fixed 32 blocks per frame
        or message whether or not the frame was received.
-     - Not built yet (rounds and sequence unit). Rule in the specification's
-       Sequence keystream section.
+     - Top-level tests round_lost, which check that both stored counters stay
+       in step after a lost message (known issues while the round payload and
+       late-receive faults stand), and unit test seq_round.
    * - A false acquisition on noise before the real frame ends the receive
        with a delimiter timeout while the window is still open, and the real
        frame is lost (about 9% of 1 ms windows at the allowed false-alarm
@@ -179,5 +185,84 @@ and says so in the last column.
      - medium
      - The correction weights each frame's phase by its symbol sign and
        divides by the sum of the signs.
-     - Not built yet (tracking loops). Rule in the specification's First path
-       and timestamp section.
+     - Unit test track_loop against the rule in the specification's First
+       path and timestamp section. The model's version does not yet match the
+       design, which the acc_file known issues show.
+
+Review of the changed architecture
+----------------------------------
+
+The notch structure, the tracking loops and the timing correction, the
+least-squares fit, the sequence estimate with its check and the early
+publication of the timestamp, the shared AES core and the ranging rounds were
+reviewed against the requirements and the specification alone, without the
+RTL. The cases below are open. None of them has a fix in the design yet, and
+each stands in the known issues with its proposed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Proposed fix
+     - Covered by
+   * - In the sequence the carrier step sized for one symbol is applied once
+       per AES block (16,384 samples), so the proportional gain per update is
+       16,384 / (8L 2^CARRIER_KP). At L = 31 and the reset gain the phase
+       error passes half a turn within seven blocks, and a clean frame with
+       P = 4,096 is flagged.
+     - high
+     - Scale the sequence-state step to the block length so that the gain is
+       2^-KP for every L.
+     - Not covered. Proposed: track_loop at L = 31, 64 and 127 with
+       P = 4,096 at +35 and -35 ppm with noise.
+   * - A tone that starts after detection is found while the notch is frozen,
+       from one window's lag estimate (about 3 MHz rms error at -15 dB). With
+       steering off the notch stays off the tone and removes 2 to 9 dB
+       instead of 30.
+     - high
+     - Let a notch that finds under freeze steer until its step settles, then
+       restart the estimator and the delimiter count as after a gain step.
+     - Not covered. notch_file switches a tone on at mid preamble only
+       without noise. Proposed: the same at -15 dB.
+   * - With a first path before tap 0 (P_REF = 0, or FP_WINDOW reaching past
+       tap 0) the first path wraps to tap 8L - 2 and the timestamp is one
+       symbol late.
+     - high
+     - Report the first path as a signed offset from P_REF, or refuse
+       FP_WINDOW + 3 > P_REF.
+     - Not covered. Proposed: two-path loopback at P_REF = 0, 8 and 64.
+   * - P_REF has no upper limit. Near 8L - 1 the decision of frame s arrives
+       after frame s + 1 has begun, so the estimator cannot stop at the end
+       of frame s.
+     - medium
+     - State the P_REF range and refuse RX_START outside it with
+       CONFIG_ERROR.
+     - Not covered.
+   * - A forced gain step while a delimiter candidate is pending marks the
+       frame unverified, and when the candidate is rejected the estimator
+       resumes and mixes two gains in H.
+     - medium
+     - Restart the estimator when a candidate that saw a step is rejected,
+       and mark unverified only for steps after confirmation.
+     - Not covered.
+   * - A candidate replaced by the next frame, or a rejected one, leaves the
+       delimiter weights of the correction and the sequence power scaling off
+       by up to two frames (about 1 cm at N = 30).
+     - low
+     - Form the weights from the frames actually accumulated.
+     - Not covered.
+   * - RX_DELIM_LIMIT above 4,112 lets a long full-scale preamble-like input
+       overflow the 27-bit estimate.
+     - low
+     - Refuse RX_DELIM_LIMIT above 4,112, or stop accumulating at 4,112
+       frames.
+     - Not covered.
+   * - A single transmit with a sequence that is late, refused at arming or
+       aborted does not advance the stored counter, while the peer's receive
+       timeout does, so the two ends fall 32 blocks apart.
+     - low
+     - Advance the counter by 32 at the end of every accepted single
+       operation with P > 0, whatever its outcome.
+     - Not covered.

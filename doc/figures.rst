@@ -1,84 +1,188 @@
 Menorca-UWB measured figures
 ============================
 
-This guide gives the acquisition, timestamp and latency figures of the
-requirements as measured on mnr_top in its current state, and tells you how to
-measure them again. The receive path measured here has DC removal, the
-correlator, differential acquisition with CFAR, the channel estimator, the
-delimiter, the header and payload demodulators and the first-path search. The
-AGC is left off (OP_CTRL.AGC_ENABLE clear), and a fixed ADC gain stands in
-for it. The path has no notches, no carrier or clock tracking loops and no
-sequence unit. The timestamp does not contain the fractional-timing correction, which
-the Menorca-UWB specification (First path and timestamp) leaves out of this
-release. The numbers below therefore describe this release and not the
-finished block.
+The figures testbench runs mnr_top on frames from the channel model and scores
+each reception against the channel model's truth. It measures the four
+figures of the requirements: acquisition and false acquisitions, timestamp
+accuracy on a single path and under multipath, acquisition beside a
+continuous-wave interferer, and the tamper flags on frames with an early copy
+of the ranging sequence. The latency of the timestamp is measured on the same
+frames. The receiver runs as the product does, with the AGC enabled, so the
+channel model gives an input level ahead of the radio and the testbench
+applies the gain that the design requests on its RF control port.
 
 Running the measurement
 -----------------------
 
-You run every figure with one command from the repository root:
+You run every figure from the repository root with
 
 .. code-block:: sh
 
-   python3 dv/figures/run_figures.py --build build/figures --trials 500 \
-       --noise-symbols 10000 --jobs 4
+   make figures
 
-The script builds the figures testbench through scripts/sim.sh, writes one
-stimulus file per trial with the channel model (Menorca-UWB reference models,
-Python models), runs the testbench on it and scores the result against the
-channel truth. It prints one line per trial as it goes, then every miss, then
-a table of the figures. It also writes every trial to trials.tsv in the build
-folder. The run above takes about 13 minutes on four cores. The Makefile
-target figures runs the same command.
+This builds the testbench through scripts/sim.sh, runs 500 frames for each
+frame figure and 10,000 symbol windows of noise on four jobs, prints one line
+per frame as it finishes, then the misses of each figure as a list, and closes
+with a table of every figure, its target, its verdict and its measured value.
+Every trial is also written to trials.tsv in the build folder.
 
-Every draw comes from a NumPy generator seeded with the trial seed (1,000 plus
-the trial number by default, set with --seed), so a run with the same
-arguments repeats every number. Use --snr-db to measure at another SNR and
---keep to keep the stimulus files for a closer look.
+For a quick check you can pick figures and fewer frames:
 
-Method
-------
+.. code-block:: sh
 
-Stimulus
-~~~~~~~~
+   make figures FIGURES="acquisition tamper" TRIALS=20 NOISE_SYMBOLS=1000
 
-Every trial is one frame from the channel model with these properties:
+The figure names are acquisition (which also gives the timestamp accuracy),
+noise, multipath, interference and tamper. The script
+dv/figures/run_figures.py takes the same choices as --figure, --trials and
+--noise-symbols, and also --seed (first trial seed, 1,000 by default),
+--snr-db, --jobs, --keep (keep the stimulus files) and --binary (use a
+testbench that is already built).
 
-- L = 127 with the channel model's maximal-length code, N = 64 preamble
-  symbols, no ranging sequence (P = 0) and LENGTH = 0,
-- a carrier of 8 GHz, one path and an angle of arrival of zero, so both
-  antennas see the same arrival time,
-- an offset drawn uniformly within +/-40 ppm, a launch drawn uniformly between
-  samples 600 and 1,600 of the stimulus, and a carrier phase drawn uniformly,
-- complex white noise at -15 dB SNR per sample, relative to the mean
-  preamble power,
-- a fixed ADC gain that puts the mean power of signal and noise at 2,048 per
-  sample (I^2 + Q^2). This is the geometric middle of the reset AGC band
-  (AGC_LOW 1,024 and AGC_HIGH 4,096), where a settled AGC would hold it. The
-  gain is 0.269 at -15 dB, so clipping is rare.
+A frame without a sequence takes about 39,000 clocks and one with P = 1,024
+about 82,000. The run time is given with the results below.
 
-The noise-only runs use the same noise level and gain with no frame. They are
-split into four files of 2,500 symbol periods each.
+Every draw comes from a NumPy generator seeded with the trial seed, and each
+figure has its own seed range, so a run with the same arguments repeats every
+number.
 
 Testbench
-~~~~~~~~~
+---------
 
-The figures testbench (dv/figures/mnr_figures_tb.sv) drives mnr_top through
-its ports only, with the design checkers bound. It resets the block, loads the
-code and the settings below, reads TIME_LO and TIME_HI, starts streaming the
-stimulus one line a clock and writes RX_START 24 clocks later. The receiver
-therefore sees an ADC that already runs, as it would on a chip. The AXI4 master
-sees a slave that accepts every write, and the RF control port is always ready.
+The testbench (dv/figures) is built from the shared parts of the top-level
+testbench in dv/tb: the interfaces, the harness that holds mnr_top and the port
+protocol checker, the environment with the AXI4-Lite register master, the AXI4
+memory and the RF control model. The design checkers are bound. Only the radio
+ahead of the ADC is its own (mnr_figures_radio).
 
-While the receive runs, the testbench reads STATUS without pause. From the
-header state on it also reads RX_STATUS, RX_TS_LO, RX_TS_HI, RX_FIRST_PATH,
-RX_PEAK_POWER and RX_ANGLE, and keeps the clock of the last change of each.
-One pass over these registers takes about 28 clocks, which is the resolution
-of the latency figure. The noise-only runs start a new receive whenever one
-ends, until the stimulus runs out.
+The channel model writes the samples ahead of the ADC, in 1/256 of an ADC
+step at gain index 32 (the reset value of RF_GAIN). The radio multiplies each
+sample by 10^((g - 32)/20), where g is the gain index of the last accepted
+receive request on the RF port, taken from the clock after the handshake. It
+then rounds to the nearest step and clips to 8 bits. The RF model answers
+every request after 0 to 8 random clocks.
+
+A run resets the design, writes the register settings below, reads the time
+base, starts the stimulus and writes RX_START 24 clocks later, so the receiver
+sees an ADC that already runs. It then reads STATUS without pause and, once a
+preamble is detected, RX_STATUS, RX_TS_LO and RX_TS_HI. It notes the first
+clock in which the level interrupt rises with only RX_TIMESTAMP enabled. At
+the detection it reads NOTCH_STATUS0 to NOTCH_STATUS3, because the notches
+restart when the receive ends. At the end of the receive it reads every
+result register and counter.
+
+Stimulus
+--------
+
+Every frame has L = 127 with the channel model's maximal-length code, N = 64
+preamble symbols and LENGTH = 0. The draws common to every frame are these:
+
+- an offset uniform within +/-40 ppm, applied to the carrier (8 GHz) and to
+  the sample clock,
+- a launch uniform between samples 600 and 1,600 of the stimulus,
+- a carrier phase uniform over one turn,
+- an input level uniform within +/-15 dB of a mean power of 2,048 (I^2 + Q^2)
+  at gain index 32. The reset AGC band is 1,024 to 4,096, so the AGC must
+  step by up to 15 dB in the first preamble symbols.
+
+Noise is complex white Gaussian noise at the stated SNR per sample, relative to
+the mean preamble power.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Frames
+     - Channel
+   * - Acquisition and timestamp
+     - P = 0
+     - One path, -15 dB per sample
+   * - False acquisitions
+     - Noise only, the receive restarted whenever it ends
+     - -15 dB per sample against the preamble power of a frame
+   * - Multipath
+     - P = 0
+     - The profiles below, -15 dB per sample
+   * - Interference
+     - P = 0
+     - One path, -12 dB per sample, and a tone 25 dB above the mean
+       preamble power at an offset uniform within 20 to 220 MHz on either
+       side of the carrier, present from the first sample
+   * - Tamper, clean
+     - P = 1,024, a random key, nonce and counter for each frame
+     - One path, -15 dB per sample
+   * - Tamper, early copy
+     - As the clean frames
+     - Each sequence pulse is sent again, 6 to 48 samples earlier and 3 dB
+       weaker to 6 dB stronger than the true path (both uniform). The
+       preamble, delimiter and header are untouched
+
+Multipath profiles
+~~~~~~~~~~~~~~~~~~
+
+Trials alternate between two profiles. In both, the strongest path follows
+the first one by a spacing uniform within 0.5 to 4 samples, and the first path
+lies 0 to 6 dB below it (uniform). Each path has a uniform random phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Paths
+   * - Two paths
+     - The first path and the strongest path only
+   * - Dense
+     - The same two, then 2 to 5 later paths, each 1 to 30 samples after the
+       strongest and 3 to 15 dB below it
+
+The true arrival time is always that of the first path.
+
+Register settings
+-----------------
+
+Registers not listed keep their reset values. Among them are the AGC settings
+(AGC_CONFIG, AGC_LEVELS, RF_GAIN 32, RF_SETTLE 64), the first-path settings,
+TRACK_CONFIG (both loops enabled), P_REF, STS_OFFSET and TAMPER_CONFIG.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Value
+     - Reason
+   * - CODE_LEN, CODE0 to CODE7, PRE_SYMBOLS
+     - 127, the channel model's code, 64
+     - The frames
+   * - OP_CTRL
+     - DC_ENABLE, CFAR_ENABLE and AGC_ENABLE
+     - The product runs with the AGC, and a CFAR detector holds its
+       false-alarm rate at any level
+   * - ACQ_CONFIG, ACQ_THRESHOLD
+     - ACQ_BLOCK 8, ACQ_SHIFT 4, 0x400
+     - Reset values
+   * - ACQ_ALPHA
+     - 128 (a peak 8 times the mean)
+     - The largest of 1,016 noise taps is about 4 times the mean, and a
+       -15 dB preamble gives about 50 times the mean
+   * - DELIM_CONFIG
+     - DELIM_SHIFT 8, DELIM_BETA 160
+     - Keeps 8 to 9 bits in the delimiter weights at a power near 2,048
+   * - RX_WINDOW, RX_DELIM_LIMIT
+     - 256 and 96 symbol periods, 65,535 for noise alone
+     - The delimiter of a 64-symbol preamble comes at most 72 symbol periods
+       after detection
+   * - NOTCH_CONFIG
+     - Both notches enabled, NOTCH_MU 6, NOTCH_FREQ 8 (interference only)
+     - Reset shifts
+   * - KEY0 to KEY3, NONCE0 to NONCE2, COUNTER_BASE, then KEY_COMMIT, STS_PULSES
+     - The frame's key, nonce and counter, and 1,024 (tamper only)
+     - The sequence of the frame
+   * - IRQ_ENABLE
+     - RX_TIMESTAMP only
+     - Times the publication of the timestamp
 
 Scoring
-~~~~~~~
+-------
 
 .. list-table::
    :header-rows: 1
@@ -86,171 +190,136 @@ Scoring
    * - Figure
      - Rule
    * - Acquisition
-     - The first clock in which STATUS.STATE moves from the preamble search
-       to the delimiter wait, counted in symbol periods from the first
-       preamble sample at the ADC port. A trial acquires when this lies
-       between 0 and 32 symbol periods.
-   * - Received
-     - RX_STATUS.VALID and RX_STATUS.HEADER_OK are both set at the end.
+     - The first clock in which STATUS.STATE moves from the preamble search to
+       the delimiter wait, counted in symbol periods from the first preamble
+       sample at the ADC port. A frame acquires when this lies within 0 to 32
+       symbol periods.
    * - Timestamp error
-     - RX_TS less the true RMARKER time of antenna A. The time base of the
-       first stimulus clock is the TIME_LO and TIME_HI value plus 192 units for
-       every clock between that read and the first stimulus clock.
-   * - Latency
-     - The clock of the last change of RX_TS less the clock that holds the
-       last sample of the frame (the end of its last data period).
+     - RX_TS less the true arrival of RMARKER at antenna A, on every frame with
+       RX_STATUS.VALID. The time of the first stimulus sample is the time
+       base of its clock, known from the TIME_LO and TIME_HI read.
+   * - Multipath
+     - The share of frames whose timestamp error is at most 10 cm. A frame
+       without a timestamp counts as a miss.
    * - False acquisitions
      - Moves from the preamble search to the delimiter wait on noise alone,
        divided by the symbol periods spent in the preamble search.
+   * - Interference
+     - As acquisition.
+   * - Tamper
+     - The share of frames with an early copy that end with RX_STATUS.TAMPER
+       set, and of clean frames that do.
+   * - Latency
+     - The clock of the RX_TIMESTAMP interrupt (or, where it never rises, of
+       TS_VALID or of the last change of RX_TS) less the clock of the last
+       sequence sample, or of the last guard sample when P = 0.
 
-Confidence intervals are 95 %. The acquisition interval is Clopper-Pearson,
-the false-acquisition figure gives the Poisson upper bound, and the RMS interval
-is the chi-square interval for the RMS of a zero-mean normal error.
-
-A noiseless frame at 0 ppm checks the time bookkeeping before the trials. It
-must give an error of a few units. A mistake of one clock would show as 192
-units.
-
-Register settings
------------------
-
-Every trial uses the same settings. Registers not listed keep their reset
-values, among them the first-path settings (FP_CONFIG, FP_NOISE_OFFSET and
-FP_THRESHOLD), RAKE_SHIFT, P_REF, CARRIER_RATE, CLOCK_RATE and CLOCK_RATIO
-(8,179 for an 8 GHz carrier).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register or field
-     - Value
-     - Reason
-   * - CODE_LEN, CODE0 to CODE7
-     - 127 and the channel model's code
-     - The code of the frames
-   * - OP_CTRL
-     - DC_ENABLE and CFAR_ENABLE set
-     - A CFAR detector holds its false-alarm rate at any noise level
-   * - ACQ_CONFIG
-     - ACQ_BLOCK 8, ACQ_SHIFT 4
-     - Reset values. By estimate, the preamble peak of the correlator stays
-       inside sat9 after the shift at this gain
-   * - ACQ_ALPHA
-     - 128 (a peak 8 times the mean)
-     - By estimate, the largest of 1,016 noise taps is about 4 times the
-       mean, and the -15 dB preamble gives about 50 times the mean. A factor
-       of 8 sits between them with margin on both sides. The reset value (64
-       times the mean) was not run.
-   * - ACQ_THRESHOLD
-     - 0x400
-     - Reset value. It only guards against an empty input, because the CFAR
-       test decides.
-   * - DELIM_CONFIG
-     - DELIM_SHIFT 8, DELIM_BETA 160
-     - By estimate, the peak of H after 30 to 60 frames at this gain is
-       50,000 to 120,000, so a shift of 8 keeps 8 to 9 bits in the weights.
-       The reset shift of 12 was not run
-   * - RX_WINDOW
-     - 256 symbol periods, 65,535 on noise alone
-     - Covers the 64-symbol preamble with room to spare
-   * - RX_DELIM_LIMIT
-     - 96 symbol periods
-     - The delimiter of a 64-symbol preamble arrives at most 72 symbol
-       periods after detection
-   * - IRQ_ENABLE
-     - 0x3F
-     - Not used by the scoring
+A figure whose feature the design does not show is reported as not measured,
+with the reason, and is never counted as met. The interference figure gets a
+verdict only when NOTCH_CONFIG is accepted and a notch reports FOUND in at
+least one frame. Otherwise the acquisition count is printed for information
+and the figure stays not measured. The tamper figures are measured only when
+the first clean frame ends with RX_STATUS.STS_CHECKED set. The acquisition interval is
+Clopper-Pearson at 95 %, and the false-acquisition bound is the Poisson upper
+bound at 95 %.
 
 Results
 -------
 
-The table gives the run of the command above on the design as it stands in
-the working tree. It ran 500 frames and 10,000 noise symbol windows, which is
-the full count the requirements ask for, and took 770 seconds.
+The runs below were made on the design in the working tree of this release,
+which changed while they ran. The table gives the last build, on which every
+frame figure was run. The frame counts are smaller than the requirements ask,
+because of the run time on the shared machine, and a verdict on fewer frames
+than the target needs is stated as such.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
+     - Command
      - Measured
      - Verdict
    * - Acquisition within 32 symbols
      - At least 99 % of 500 trials
-     - 500 of 500 (95 % interval 99.3 % to 100 %), every detection 9.7 to
-       10.6 symbol periods after the first preamble sample
+     - make figures FIGURES="acquisition multipath tamper" TRIALS=30
+     - 30 of 30 (95 % interval 88.4 % to 100 %), every detection 10.1 to
+       16.1 symbol periods after the first preamble sample
+     - Met on 30 frames, which cannot show 99 %
+   * - Timestamp RMS error
+     - At most 3 cm
+     - The same run
+     - 1.51 cm over all 30 frames (95 % interval 1.21 to 2.02 cm), mean
+       +0.02 cm, worst 5.22 cm. Every frame had a good header
+     - Met
+   * - Multipath errors within 10 cm
+     - At least 90 %
+     - The same run
+     - 28 of 30
+     - Met on 30 frames, which cannot show 90 %
+   * - Early copies flagged
+     - At least 99 % of at least 500
+     - The same run
+     - 29 of 30
+     - Missed
+   * - False flags on clean frames
+     - At most 1 % of at least 500
+     - The same run
+     - 0 of 30
+     - Met on 30 frames, which cannot show 1 %
+   * - Timestamp latency after the last sequence sample
+     - At most 6,656 clocks (20 us)
+     - The same run (P = 1,024)
+     - 281 to 283 clocks
+     - Met
+   * - Acquisition at -12 dB with a tone 25 dB above the signal
+     - At least 99 %
+     - make figures FIGURES=interference TRIALS=30
+     - 30 of 30, and a notch reported FOUND in all 30
+     - Met on 30 frames, which cannot show 99 %
+   * - Timestamp latency after the guard, P = 0
+     - At most 6,656 clocks
+     - The acquisition, multipath and interference runs
+     - 5,698 to 5,701 clocks
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows
-     - 0 in 10,000 (95 % upper bound 3.0 in 10,000)
+     - make figures FIGURES=noise NOISE_SYMBOLS=10000, on an earlier build
+     - 0 in just under 10,000 windows (each receive starts a few clocks into
+       the stimulus), 95 % upper bound 3 in 10,000
      - Met as counted, but 10,000 windows cannot show the rate at 95 %
-   * - Timestamp RMS error of received frames
-     - At most 3 cm
-     - 10.03 cm over 301 frames (95 % interval 9.29 to 10.90 cm), mean
-       -2.91 cm, worst 26.30 cm
-     - Missed
-   * - Timestamp latency after the last frame sample
-     - 6,656 clocks (20 us)
-     - 125 to 129 clocks
-     - Met
-   * - Quality latency after the last frame sample
-     - 6,656 clocks (20 us)
-     - 115 to 136 clocks
-     - Met
-   * - Timestamp latency after the guard
-     - 6,656 clocks, counted from the last sequence sample
-     - 12,925 to 12,929 clocks
-     - Missed, see below
 
-Reception of the same 500 frames:
+The AGC made 0 to 3 gain steps in each frame.
 
-.. list-table::
-   :header-rows: 1
+An earlier build of the working tree gave a timestamp RMS error of 9.75 cm
+over 60 frames and 17 of 30 multipath frames within 10 cm, with the error
+growing with the offset. The acc_file tests read RX_CLOCK_RATE and
+RX_TIMING_CORRECTION as zero on that build. Its interference run found no
+tone in NOTCH_STATUS, because the testbench then read the status after the
+receive had ended, when the notches have restarted.
 
-   * - Outcome
-     - Frames
-   * - Delimiter confirmed (RX_STATUS.VALID)
-     - 500
-   * - Header CRC good (RX_STATUS.HEADER_OK), counted as received
-     - 301
-   * - Header error with the timestamp within a sample of the truth
-     - 178
-   * - Header error with RMARKER whole symbols off (3 to 20 symbols)
-     - 21
+The two multipath misses (seeds 21000 and 21029) both have the strongest path
+3.8 samples after a first path 4.3 and 5.5 dB weaker, and their errors are
++26.1 and +17.5 cm. The script lists them with their profiles.
 
-The 21 frames whose delimiter was confirmed on the wrong symbol are seeds
-1030, 1033, 1053, 1087, 1091, 1102, 1107, 1137, 1164, 1202, 1215, 1231, 1308,
-1314, 1323, 1325, 1329, 1431, 1434, 1437 and 1481. Header errors occur at
-every offset, in 35 % to 45 % of the frames of each 10 ppm band. The script
-prints all 199 misses with their seed, offset, launch and counters.
+The copy that was not flagged (seed 81015) came 38.7 samples early at 2.8 dB
+below the true path. On the earlier build one copy at 2.2 dB below was missed
+in the same way. Both lie within 1 dB of the reset FP_PEAK_FRACTION of 128,
+which takes no tap more than 3 dB below the peak as the sequence first path,
+so with noise such a copy can stay below the threshold.
 
-The timestamp error does not come from the noise. Twenty noiseless repeats of
-the first twenty draws give 10.71 cm RMS (worst 23.30 cm), about the same as
-the noisy frames, while the noiseless frame at 0 ppm gives -3.9 units
-(1.8 cm). The error therefore grows with the offset. This is what the missing
-fractional-timing correction and the missing clock loop would leave, but this
-run does not separate the two.
-
-The results reach the registers at the end of the receive, after the header
-and the payload. With no sequence, the requirement's reference point (the last
-sequence sample) falls at the end of the guard, and from there the timestamp
-takes 12,925 clocks, about twice the 6,656-clock budget, because the header
-alone lasts 32,768 samples. Counted from the last sample of the frame, as the
-figure is read in this release, the latency is about 130 clocks.
+A full run with the default counts simulates about 140 million clocks. On the
+shared machine a job ran at 1,200 to 1,800 clocks a second, which puts the
+full run at 5 to 8 hours on four jobs there. Use TRIALS for a quicker look.
 
 Not measured
 ------------
 
-- The multipath accuracy figure (90 % of errors within 10 cm with a first path
-  up to 6 dB below the strongest) was not run.
-- The interference and tampering figure was not run. The notches and the
-  sequence unit are not in this release, and a receive with a non-zero
-  STS_PULSES is refused with CONFIG_ERROR.
-- The latency requirement counts from the last sequence sample. Because no
-  sequence can be received, the table gives the latency from the end of the
-  frame and from the end of the guard, where the sequence would start.
-- The latency of the angle was not measured. Every frame arrives at an angle
-  of zero, so RX_ANGLE never changes from its cleared value. The latency of
-  the quality figures is that of RX_PEAK_POWER.
-- Gain steps are absent, because the AGC is not in this release and the gain
-  is fixed.
+- The counts the requirements ask for (500 frames for each frame figure and
+  at least 500 clean and 500 copied tamper frames) were not run, because of
+  the run time. The counts that were run are in the table.
+- The latency of the quality figures and of the angle was not scored apart.
+  The RX_TIMESTAMP interrupt marks the publication of the timestamp group.
+- Short preambles, other code lengths and other SNRs were not run. The
+  eight delimiter frames cost N/(N + 8) of the SNR, which matters most for a
+  16-symbol preamble.

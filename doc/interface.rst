@@ -122,7 +122,7 @@ command).
    * - 0x004
      - CMD
      - CMD
-     - TX_START (0), RX_START (1), ABORT (3), COUNTER_CLEAR (4), KEY_COMMIT (5)
+     - TX_START (0), RX_START (1), ABORT (3), COUNTER_CLEAR (4), KEY_COMMIT (5), ROUND_START (6)
    * - 0x008
      - STATUS
      - RO
@@ -130,7 +130,7 @@ command).
    * - 0x00C
      - IRQ_STATUS
      - W1C
-     - TX_DONE (0), RX_DONE (1), ERROR (3), DUMP_DONE (4), ABORT_DONE (5), 0
+     - TX_DONE (0), RX_DONE (1), RX_TIMESTAMP (2), ERROR (3), DUMP_DONE (4), ABORT_DONE (5), ROUND_DONE (6), 0
    * - 0x010
      - IRQ_ENABLE
      - RW
@@ -250,7 +250,8 @@ command).
    * - 0x090
      - DELIM_CONFIG
      - RW
-     - DELIM_SHIFT (4:0), 12, and DELIM_BETA in 1/256 (15:8), 160
+     - DELIM_SHIFT (4:0), 12, which is stored but no longer used, and
+       DELIM_BETA in 1/256 (15:8), 160
    * - 0x094
      - RAKE_SHIFT
      - RW
@@ -283,6 +284,18 @@ command).
      - AGC_LEVELS
      - RW
      - AGC_LOW (15:0), 1024, and AGC_HIGH (31:16), 4096, mean I^2 + Q^2 per sample
+   * - 0x0B4
+     - TRACK_CONFIG
+     - RW
+     - CARRIER_KP (4:0), 4, CARRIER_KI (12:8), 8, CLOCK_KP (20:16), 6, CLOCK_KI (28:24), 14, as right shifts of the loop gains, and TRACK_ENABLE (31), 1
+   * - 0x0B8
+     - NOTCH_CONFIG
+     - RW
+     - NOTCH_ENABLE, one bit per notch (1:0), 0, NOTCH_MU (11:8), 6, the low-pass shift, and NOTCH_FREQ (15:12), 8, the right shift of the frequency step
+   * - 0x0BC
+     - NOTCH_LEVEL
+     - RW
+     - NOTCH_FIND (7:0), 205, and NOTCH_LOSE (23:16), 192, lag fractions in units of 1/256
    * - 0x0C0, 0x0C4
      - DUMP_ADDR_LO, _HI
      - RW
@@ -299,6 +312,26 @@ command).
      - BUS_TIMEOUT
      - RW
      - Clocks (15:0), 4096
+   * - 0x0E0
+     - ROUND_CTRL
+     - RW
+     - RESPONDER (0), 0, and DOUBLE_SIDED (1), 0
+   * - 0x0E4
+     - ROUND_REPLY_DELAY
+     - RW
+     - Delay from the timestamp of a received round message to the transmit timestamp of the reply, in units (31:0), 0
+   * - 0x0E8
+     - ROUND_RX_DELAY
+     - RW
+     - Delay from the timestamp of a round message to the receiver enable of the next message, in units (31:0), 0
+   * - 0x0EC
+     - ROUND_RX_WINDOW
+     - RW
+     - Receive window of every round message after message 0, in symbol periods (15:0), 16
+   * - 0x0F0
+     - ROUND_BUF_STRIDE
+     - RW
+     - Byte distance between the payload buffers of successive round messages, a multiple of 8 (15:0), 0
    * - 0x100 to 0x10C
      - KEY0 to KEY3
      - WO
@@ -322,7 +355,7 @@ command).
    * - 0x180
      - RX_STATUS
      - RO
-     - VALID (0), HEADER_OK (1), PAYLOAD_OK (2), STS_CHECKED (3), TAMPER (4), UNVERIFIED (5), 0
+     - VALID (0), HEADER_OK (1), PAYLOAD_OK (2), STS_CHECKED (3), TAMPER (4), UNVERIFIED (5), TS_VALID (6), 0
    * - 0x184, 0x188
      - RX_TS_LO, _HI
      - RO
@@ -355,10 +388,46 @@ command).
      - RX_CARRIER_RATE
      - RO
      - Carrier rate R after acquisition, 0
+   * - 0x1A8
+     - RX_STS_FIRST_PATH
+     - RO
+     - Sequence first path as a frame tap (9:0), 0
+   * - 0x1AC
+     - RX_STS_POWER
+     - RO
+     - Sequence power at the preamble first path, 0
+   * - 0x1B0
+     - RX_FP_POWER
+     - RO
+     - p at the first path tap, 0
+   * - 0x1B4
+     - RX_FIT_RESIDUAL
+     - RO
+     - Residual of the first-path fit, 0
+   * - 0x1B8
+     - RX_TIMING_CORRECTION
+     - RO
+     - Fractional-timing correction in units, signed (31:0), 0
+   * - 0x1BC
+     - RX_CLOCK_RATE
+     - RO
+     - Clock rate of the tracking loops at the delimiter confirmation, 0
    * - 0x1C0, 0x1C4
      - TX_TS_LO, _HI
      - RO
      - Transmit timestamp, 0
+   * - 0x1D0 to 0x1DC
+     - NOTCH_STATUS0 to NOTCH_STATUS3
+     - RO
+     - Notch n of antenna a at 0x1D0 + 8a + 4n: FREQUENCY in 2^-16 of the sample rate (15:0) and FOUND (31), 0
+   * - 0x1E0
+     - ROUND_STATUS
+     - RO
+     - ACTIVE (0), COMPLETE (1), FAILED (2), MESSAGE (5:4), CAUSE (11:8), 0
+   * - 0x200 to 0x23C
+     - RECORD0 to RECORD3
+     - RO
+     - Record of message m at 0x200 + 16m, four words each, 0
    * - 0x300 to 0x334
      - Event counters
      - RO
@@ -423,7 +492,11 @@ with can count a reason of its own.
      - Operation ended by the ABORT command
    * - 0x334
      - CONFIG_ERROR
-     - Command refused (busy, or a configuration this release does not support)
+     - Command refused (busy, or a configuration outside the air format)
+
+A counter counts every event, so two events for one counter in the same clock
+count two (for example a command refused while busy in the clock in which the
+transmitter refuses the running frame).
 
 Operations
 ----------
@@ -453,12 +526,45 @@ sequence estimates (128 taps each, zero for a frame without a sequence). Each
 word holds I sign-extended in bits 31:0 and Q sign-extended in bits 63:32.
 
 A command while STATUS.BUSY is high is refused and counts CONFIG_ERROR. So is
-a TX_START or RX_START with a non-zero STS_PULSES in this release, because the
-sequence unit is not part of it.
+a TX_START, RX_START or ROUND_START whose STS_PULSES is not a multiple of 128
+or is above 4,096. A transmission whose CODE_LEN is below 31 or whose
+PRE_SYMBOLS is outside 16 to 4,096 is refused when the transmitter is armed,
+sends nothing and counts CONFIG_ERROR as well.
 
-ABORT ends the running operation. Every unit is idle within 64 clocks, the DAC
-port returns to zero, the ABORT counter counts once, and ABORT_DONE is raised.
-An ABORT while idle does nothing.
+ROUND_START runs a two-way ranging round as ROUND_CTRL describes, and the
+host is not needed until ROUND_DONE. The message plan, the reply launch, the
+window timing and the round policy are given in the specification's Sequencer
+section. Message 0 uses the operation registers like TX_START or RX_START, and
+every transmitted message sends TX_HEADER. While the round runs,
+ROUND_STATUS.ACTIVE is high and MESSAGE holds the index of the current
+message. When the round ends, COMPLETE or FAILED is set, MESSAGE keeps the
+message in which it ended, and CAUSE holds the index of the reason's event
+counter (its offset from 0x300 divided by 4, 12 for ABORT). The records of all messages are cleared when the round starts, and
+each message's record is written when the message ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record word
+     - Fields
+   * - 0
+     - Timestamp (31:0), transmit or receive, corrected for the antenna delay
+   * - 1
+     - Timestamp (39:32) in bits 7:0, VALID (8), TRANSMIT (9), HEADER_OK (10),
+       PAYLOAD_OK (11), STS_CHECKED (12), TAMPER (13), UNVERIFIED (14)
+   * - 2
+     - Quality, the power p at the first path (as RX_FP_POWER)
+   * - 3
+     - Angle (15:0) as RX_ANGLE, first-path tap (25:16)
+
+VALID is set for a message that completed. A message that failed keeps VALID
+clear, and a message that never started keeps its record cleared. The RX_*
+result registers and TX_TS show the last received and transmitted message of
+the round as well.
+
+ABORT ends the running operation or round. Every unit is idle within 64
+clocks, the DAC port returns to zero, the ABORT counter counts once, and
+ABORT_DONE is raised. An ABORT while idle does nothing.
 
 Interrupt
 ---------
@@ -488,5 +594,11 @@ Requests that meet
      - The receive completes if its RX_DONE is already raised, otherwise it is aborted
    * - RX_START during an estimate dump
      - Refused, because BUSY covers the dump
+   * - ROUND_START with TX_START or RX_START
+     - Refused with one CONFIG_ERROR
+   * - ABORT between two messages of a round
+     - The round ends with cause ABORT and no further message starts
+   * - KEY_COMMIT during a round
+     - The messages that start after the commit count from COUNTER_BASE
    * - A read of TIME_LO and any other access
      - Accesses are served one at a time, in the order the slave accepts them

@@ -58,6 +58,12 @@ with a short list of its entry points, and that list is kept stable.
    * - mnr_model_aes, mnr_model_keystream
      - AES-128 and the sequence polarities of a frame
      - encrypt(key, block), polarities(key, nonce, C0, P, polarity)
+   * - mnr_model_sts
+     - Sequence estimate, its leading-edge search and the consistency check
+       of the specification (Sequence estimate, Consistency check), run by
+       mnr_model_rx after the delimiter confirmation
+     - push(label, x, valid), check(cfg, F, t_p, p[t_p]), estimate[a][u],
+       frame_tap, sequence_power, early, late, low_power, tamper
    * - mnr_model_adc_file
      - Reader of the ADC stimulus files below
      - load(path), clocks, number(key), real_value(key, index), code(q)
@@ -65,8 +71,9 @@ with a short list of its entry points, and that list is kept stable.
 The smaller classes hold one step each and can be driven alone by a unit
 testbench: mnr_model_conditioner, mnr_model_derotator, mnr_model_labeller,
 mnr_model_correlator, mnr_model_engine, mnr_model_detector (stream, CORDIC and
-rates), mnr_model_delimiter, mnr_model_first_path (search, fraction, angle
-and RAKE weights) and mnr_model_header. The exact CORDIC of the receive
+rates), mnr_model_track (tracking loops, phase sums and the fractional-timing
+correction), mnr_model_delimiter, mnr_model_first_path (search, least-squares
+fit, angle and RAKE weights) and mnr_model_header. The exact CORDIC of the receive
 control guide is mnr_model_math::cordic_angle(i, q, width).
 
 Transmit prediction
@@ -206,12 +213,20 @@ readings below. They may change when the documents decide.
   first-path guide allows the design 3 units of difference, so compare
   result.angle with that tolerance. result.exact_angle holds the rounded
   exact angle of the unscaled estimates.
-- The header is demodulated with the acquired carrier rate held, because no
-  tracking loop is defined. header_ok is the CRC result, with LENGTH at most
+- The tracking loops update on every record of an estimator frame and load
+  their rates 64 + 5 clocks after the model's record clock, which is the
+  delimiter decision clock less the front latency and one clock. A
+  candidate drops the loads in flight and loads the integrators. The carrier
+  loop of the sequence state is not modeled, so with P > 0 the rates hold
+  from the confirmation on. With TRACK_ENABLE clear the loops still run but
+  nothing is loaded. header_ok is the CRC result, with LENGTH at most
   RX_BUF_LEN and the header start made in time. Late weights are not modeled.
-- RX_STATUS.VALID is predicted as the delimiter confirmation. PAYLOAD_OK,
-  STS_CHECKED, TAMPER and UNVERIFIED are not predicted and read zero in
-  registers().
+- RX_STATUS.VALID is predicted as the delimiter confirmation. PAYLOAD_OK
+  and UNVERIFIED are not predicted and read zero in registers().
+  STS_CHECKED, TAMPER, RX_STS_FIRST_PATH and RX_STS_POWER are predicted, and
+  the dump holds the sequence estimates of a frame with P > 0.
+- The sequence check takes t_p and p[t_p] from the model's own preamble
+  first path. The sample valid flag is one for both antennas.
 - A CODE_LEN below 31 is not modeled. The correlator guide uses it as 31.
 - The boundary history keeps every frame. The design keeps 16, which gives
   the same RMARKER because the lookup is always recent.
@@ -235,7 +250,8 @@ samples wide) at every pulse in continuous time and applies the channel
 
 - integer and fractional launch delays, one or several frames,
 - a common offset in ppm that stretches the transmit clock and rotates the
-  carrier by ppm x carrier / 998.4 MHz turns per sample,
+  carrier by ppm x carrier / 998.4 MHz turns per sample, with an optional
+  step of both to a second offset at a given receive sample,
 - multipath given as delay, power and phase per path after the first path,
 - complex white noise at a given SNR per sample, relative to the mean preamble
   power,
@@ -243,7 +259,11 @@ samples wide) at every pulse in continuous time and applies the channel
   frequency and a start sample,
 - two antennas half a wavelength apart, with the delay and carrier phase of a
   given angle of arrival,
-- 8-bit quantization with rounding, clipping and a linear gain.
+- 8-bit quantization with rounding, clipping and a linear gain, or, with
+  --analog, the samples ahead of the ADC in 1/256 of a step (the figures
+  testbench applies the RF gain and quantizes them),
+- multipath profiles drawn for the figures (multipath_profile) and an early
+  copy of the ranging sequence (early_copy).
 
 Noise and the interferer are drawn from a NumPy generator seeded with --seed,
 so a file is reproduced exactly. The true RMARKER time of a frame at an antenna
@@ -259,6 +279,11 @@ Run it as::
 
 CLOCK_RATIO is the sample rate over the carrier frequency in units of 2^-16,
 so a receive of a channel file programs round(65,536 x 998.4 MHz / carrier).
+
+dv/py/mnr_tamper.py takes the same options and two more, --advance (samples
+ahead of the first path) and --copy-db (power of the copy against the first
+path). It adds a copy of the ranging sequence alone, with the same polarities,
+and leaves the preamble, delimiter, header and payload as they are.
 
 ADC stimulus file
 ~~~~~~~~~~~~~~~~~
@@ -380,9 +405,10 @@ through its prepare.sh, and it fails when they are missing.
      - The Python tables, CRC and encoder, the AES known answer and counter
        wrap, the committed keystream file, DAC equality at a whole-sample
        delay, fractional delay and angle recovery, noise level, carrier
-       rotation, interferer level and start, multipath truth, and the file
-       round trip (32 checks)
-     - 32 passed, 0 failed
+       rotation, interferer level and start, multipath truth, the early copy
+       of the sequence (placement, polarity and level, true path intact), and
+       the file round trip (35 checks)
+     - 35 passed, 0 failed
 
 Known limits of the models
 --------------------------
@@ -390,15 +416,24 @@ Known limits of the models
 - detect_latency_clocks is not fixed by any document, so a bit-for-bit
   comparison of F, the estimates and the timestamp holds only once it is set
   to the design's value.
-- The tracking loops are not modeled, because the specification does not
-  define them. R and rho keep their acquired values, so estimates match the
-  design bit for bit only while its loops make no correction, and the
-  fractional-timing correction of the timestamp is not applied.
+- The clock of a loop load has not been checked against the design, so a
+  difference of a clock in it shows as a dump mismatch under an offset. The
+  sequence-state carrier updates are not modeled. On the noiseless accuracy
+  stimuli (acc_file) the modeled clock integrator ends 3 to 12 ppm from the
+  channel's offset at +35, -20 and -40 ppm and up to 5.6 ppm from zero at
+  0 ppm, so the loop model is not yet trusted as a reference.
+- mnr_model_frame leaves TRACK_ENABLE clear and the loop shifts at their reset
+  values, so a test models the loops only when it sets cfg.track_enable as the
+  design's reset value does.
+- The correction is computed as C = (64 (tau_mean - tau_R) + 2^15) >>> 16.
+  The specification writes the shift as 10 with a rounding term of 512,
+  which would put C outside its own stated range of -64 to +64 units for
+  phase differences above 1/64 sample.
 - The AGC and its gain steps are not modeled. A clock pushed with valid low
   stands for settle time, but agc_ctl_step and the unverified flag are not.
-- The notches, the sequence estimate, the tamper check, payload
-  demodulation, the Viterbi decoder, the sequencer, the DMA and transmit
-  underrun are not modeled yet.
+- The notches, payload demodulation, the Viterbi decoder, the sequencer, the
+  DMA and transmit underrun are not modeled yet. A forced gain step in the
+  sequence, which makes a frame unverified, is not modeled either.
 - The loopback cases run DELIM_SHIFT 4 (L = 31) and 6 (L = 127), and only the
   two reset-value cases run 12. The delimiter at DELIM_SHIFT 12 has not been
   run with noise.

@@ -38,10 +38,15 @@ number through the edits made since the table was last committed.
    * - bitand_to_or
      - & to |
 
-The 30 rows are spread over the twelve units of the requirements' unit list,
-three rows for each of the six largest units and two for the others. The
-shares were fixed per unit before drawing, and they give 16 control rows and
-14 data rows, one control row more than half.
+The first 30 rows were spread over the twelve units of the requirements' unit
+list, three rows for each of the six largest units and two for the others.
+Later draws added two rows, one control and one data, for each unit that was
+built afterwards and whose own tests passed: the ranging rounds (rows 31 and
+32), the least-squares fit (33 and 34), the tracking loops (35 and 36), the
+reworked notch (37 and 38) and the sequence estimate (39 and 40). Rows 18 (the
+old divider of the parabola fraction) and 30 (the old notch recursion) left
+the table because their lines are gone. The 38 rows hold 21 control rows and
+17 data rows, two control rows more than half.
 
 `make mutants` applies every row of a unit listed in
 dv/mutants/active_units.txt to a copy of rtl/, dv/ and scripts/, and runs the
@@ -55,7 +60,12 @@ reason. The run fails on any other survivor and on any row whose line is gone.
 Results
 -------
 
-Measured by `make mutants` on the current table: 28 rows killed, and rows 9
-and 16 proved equivalent by eqy. No row is waived. The units of every row are
-active, because each unit's own tests pass, although the AGC, notch, Viterbi
-and keystream units are not yet part of mnr_top.
+Measured by `make mutants` on the current table: 33 rows killed, rows 9, 16
+and 36 proved equivalent by eqy, and rows 32 and 35 waived, which uses both
+waivers the requirements allow. Row 32 (ROUND_STATUS.MESSAGE not stepping
+inside a round) survives because seq_round reads the status only after the
+round ends, and the specification does not fix the clock at which MESSAGE
+steps. Row 35 (the timing detector's accumulation flag set on an abort)
+survives because track_loop never aborts the detector in the middle of a
+record. Both test gaps are in the known issues. The units of every row are
+active, because each unit's own tests pass.

@@ -121,8 +121,10 @@ Ranging sequence
 
 The sequence starts 32L samples after RMARKER. Pulse p (0 <= p < P) falls on
 sample 128p of the sequence. Its polarity is bit p of the AES-128 counter-mode
-keystream described under Sequence keystream. A frame with P = 0 has no
-sequence and the header follows the guard.
+keystream described under Sequence keystream, and its shape is that of a
+preamble pulse. A frame with P = 0 has no sequence and the header follows the
+guard. P must be 0 or a multiple of 128 up to 4,096, and any other value is
+refused as a configuration error.
 
 Data period and spreading
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -285,6 +287,14 @@ one clock the commit wins. The working key, nonce and C0 are captured when a
 frame starts (transmit arming or receive enable), so a commit during a frame
 applies to the next frame.
 
+One AES-128 core computes the keystream for both directions. The transmitter
+owns it from its arming to the end of its frame, and the receiver from the
+receive enable to the end of the reception. The sequencer never runs the two
+at once, so they never share it. The core takes 21 clocks for a block and
+starts the next block as soon as the current one is handed to its user. A block
+serves 128 pulses, which last 16,384 samples (5,461 clocks), so the next block
+is ready 5,440 clocks before its first pulse.
+
 Transmitter
 -----------
 
@@ -332,6 +342,13 @@ The transmit timestamp is T + 64 (8L) (N + 8) + 192 + TX_ANT_DELAY, modulo
 The DAC port drives zero outside a transmission, and the DAC enable output is
 high from the first to the last sample of the frame, including the filter tail.
 
+Keystream capture
+~~~~~~~~~~~~~~~~~
+
+A frame with P > 0 takes its key, nonce and C0 at the arming, so a commit after
+the arming applies to the next frame. The sequence changes neither the late
+rule nor the timestamp, because RMARKER lies before it.
+
 Payload source
 ~~~~~~~~~~~~~~
 
@@ -372,14 +389,152 @@ rounding is stated.
        a hold count of BLANK_HOLD samples. A sample that is above the level,
        or is within the hold count after such a sample, is replaced by zero.
        BLANK_LEVEL = 0 disables blanking.
-   * - Notches
-     - Two cascaded adaptive complex notches. They are bypassed in this
-       release.
    * - Requantization
      - Each component saturates to -127 to +127.
+   * - Notches
+     - Two adaptive complex notches in cascade, as described under Notches
+       below. A notch passes its input unchanged until it finds a tone.
 
 The statistics accumulate, per antenna, the sum of I^2 + Q^2 and the count of
-clipped samples over windows of 2^(AGC_WINDOW) clocks.
+clipped samples over windows of 2^(AGC_WINDOW) clocks. They are taken from the
+requantized samples ahead of the notches, so the AGC sees the interferer that
+the ADC sees.
+
+Notches
+^^^^^^^
+
+Each antenna has two notches in cascade. Notch 0 takes the requantized
+samples, and notch 1 takes the output of notch 0. A notch mixes its input down with its own
+NCO, low-pass filters the sum of the three mixed lanes to estimate the complex
+amplitude of a tone at the NCO frequency, and subtracts that estimate, mixed
+back up, from every lane. It searches for a tone with the lag-1
+autocorrelation of its input and follows the tone by steering the NCO with the
+phase advance of the estimate. While a notch searches, its estimate is zero and
+it passes its input through unchanged. Input and output samples are 8-bit
+signed I and Q in the symmetric range -127 to +127.
+
+A notch works on records. Record k is the three samples of the k-th clock after
+the receive enable rose, so record 0 is the first. A record is valid when its
+samples are valid, which excludes an RF settle time. While the receive path is
+disabled, or while the notch's NOTCH_ENABLE bit is clear, the notch restarts: it
+searches, P, F, the estimate a, the window count and the window sums are zero,
+and every sample passes unchanged. NOTCH_CONFIG and NOTCH_LEVEL must not change
+during a reception.
+
+The filter applies the rules below to every record. All products are exact,
+all shifts are arithmetic, and v(z) stands for z when z >= 0 and for -1 - z
+when z < 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - Phasors
+     - The NCO holds a phase P and a frequency F, both 32-bit in units of
+       2^-32 turn. Lane l uses theta = P + lF (mod 2^32), and P advances by 3F
+       after each record. The table index is i = ((theta + 2^22) >> 23) mod
+       512, and the phasor is w = (C[i], S[i]) with
+       C[i] = round(64 cos(2 pi i / 512)) and
+       S[i] = round(64 sin(2 pi i / 512)), rounded half away from zero.
+   * - Mixing
+     - d = x conj(w), so d_I = x_I C + x_Q S and d_Q = x_Q C - x_I S. D is the
+       sum of d over the three lanes.
+   * - Estimate
+     - In a tracking record, a' = a + ((16 D) >>> mu) - ((3a) >>> mu) per
+       component, with mu = NOTCH_MU. In a searching record, a' = 0. The
+       estimate a is 20-bit signed and never wraps.
+   * - Mantissa
+     - r = a' >>> 8 per component (11-bit signed). With n the bit length of
+       v(r_I) OR v(r_Q), the exponent is g = max(0, n - 8) and the mantissa is
+       m = r >>> g per component (9-bit signed).
+   * - Subtraction
+     - e = m w, so e_I = m_I C - m_Q S and e_Q = m_I S + m_Q C. Each lane
+       outputs sat(x - ((e 2^g + 2^7) >>> 8)), where sat limits to -127 to
+       +127.
+
+Note that the subtraction uses the estimate after the update by its own record.
+
+A tracking record that is valid and was taken with the freeze input low steers
+the frequency:
+
+- D10 = D >>> 7 and a10 = a >>> 9, with a before the update of this record,
+  both 10-bit signed,
+- q = D10_Q a10_I - D10_I a10_Q, which is proportional to the phase advance of
+  the estimate in this record,
+- b is the bit length of v(a10_I) OR v(a10_Q), and 0 when that value is zero,
+- the step is ((q 2^26) >>> (2b + NOTCH_FREQ)) mod 2^32.
+
+The step of record k is added to F, and to the advance of P, from record
+k + 10 on. Records that do not steer add nothing.
+
+Every valid record also adds the lag product x_1 conj(x_0) of its lanes 1 and
+0 to a lag sum R, and x_1,I^2 + x_1,Q^2 to a power sum E. After 256 valid
+records the window closes, and both sums restart from zero with the next
+record. With m = max(abs(R_I), abs(R_Q)) + (min(abs(R_I), abs(R_Q)) >> 1),
+the window holds a tone when E >= 1024 and m >= level (E >> 8). The level is
+NOTCH_FIND while the notch searches and NOTCH_LOSE while it tracks, so both are
+fractions of the power in units of 1/256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Rule
+   * - Find
+     - A window with a tone closes at record k while the notch searches. For
+       notch 1 this also needs notch 0 to have reported FOUND in each of the
+       512 clocks before the decision clock, or notch 0 to have its
+       NOTCH_ENABLE bit clear. The decision clock is 7 clocks after record k
+       entered the notch. R is shifted right by s = max(0, n - 15), where n is
+       the bit length of v(R_I) OR v(R_Q), and the CORDIC steps of the receive
+       control guide with an input width of 16 bits give its angle A in
+       2^-16 turn. From record k + 29 on, the notch tracks with F = A 2^16. P
+       keeps running.
+   * - Lose
+     - A window without a tone closes at record k while the notch tracks, and
+       record k was taken with the freeze input low. From record k + 8 on, the
+       notch searches. F keeps its value.
+
+The wait of notch 1 keeps it from finding the tone that notch 0 has just found,
+because notch 0 needs about a hundred clocks to settle on a new tone.
+
+A record is taken with the freeze input high when the freeze level is high in
+the clock in which the record enters the notch. The receive controller holds
+freeze high from a detection until the end of the reception, and a
+reacquisition lowers it again. The notches therefore behave as follows.
+
+- During acquisition they search, find and follow tones freely. A tone that
+  dominates the input is found 256 + 28 clocks after the enable, and the
+  estimate settles within about 2^mu clocks.
+- During the coherent accumulation of the channel estimate, the sequence and
+  the payload, F stays fixed and no tone is lost, so a tracking notch is a
+  fixed linear filter and every symbol of the accumulation sees the same
+  filter. The estimate keeps running because it is part of that filter. A
+  searching notch may still find a tone that starts during the accumulation,
+  because an interferer left in the path would corrupt the estimate more
+  than the one change of the filter at the find.
+- After a gain step the estimate follows the new amplitude within about 2^mu
+  clocks. Records inside the settle time are invalid, so they neither steer nor
+  count in a window. The window test compares powers, so it does not depend on
+  the gain.
+- With its NOTCH_ENABLE bit clear, a notch is bypassed. It keeps its latency of
+  7 clocks and outputs its input unchanged.
+
+NOTCH_STATUS reports for each notch whether it tracks (FOUND) and the upper 16
+bits of F (FREQUENCY), which is the tone frequency in 2^-16 of the sample rate,
+signed.
+
+At the reset values (NOTCH_MU = 6, NOTCH_FREQ = 8), a tracking notch must
+remove a continuous-wave tone by at least 30 dB. Its
+3 dB width is 3 2^-mu radians per clock on each side of the tone, about
+2.5 MHz on each side at NOTCH_MU = 6, and it halves for every step up in
+NOTCH_MU. A clean UWB pulse train has a lag-1 autocorrelation of about 0.69 of
+its power, so the reset value of NOTCH_FIND (205, or 0.80) lies above it. A
+notch that finds nothing passes its samples unchanged, bit for bit. Both
+notches are disabled after reset, because a clean loopback frame with a ranging
+sequence has been seen to make a notch find a tone, and you must enable them
+(NOTCH_ENABLE) for a reception with an interferer.
 
 Derotator
 ~~~~~~~~~
@@ -395,6 +550,8 @@ s[i] = round(255 sin(2 pi i / 256)). The derotated sample is
 
 where sat limits to -127 to +127. Both antennas use the same phase. The phase
 is zero and R is CARRIER_RATE at receive enable, until acquisition loads R.
+After that the carrier loop reloads R (see Tracking loops). A load changes the
+rate and never the phase.
 
 Clock NCO, labels and slips
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,7 +573,21 @@ lane 0 only:
   repeat. The engine ignores that lane.
 
 The first sample after receive enable is tap 0 of frame 0 and tau is zero.
-Samples marked invalid by the AGC settle time keep their labels.
+Samples marked invalid by the AGC settle time keep their labels. Acquisition
+loads rho once, and the clock loop reloads it after that (see Tracking loops).
+
+The tracking loops read the phase as tau16 = tau' >>> 16, in units of 2^-16
+sample, where tau' is the reduced phase of the clock whose labels carry the
+tap in question. Two phases are kept per frame for the last 8 frames, by
+frame number:
+
+- the reference phase of frame f, taken in the clock in which a lane that is
+  not a repeat carries tap P_REF of frame f, or in which the skip passes over
+  that tap,
+- the boundary phase of frame f, taken in the same way for tap 0.
+
+A later clock that carries the same tap and frame again (after a label jump)
+replaces the value.
 
 The boundary time of frame f is the ADC port time of the sample labelled tap 0
 of frame f (or, when tap 0 was skipped, that of the sample labelled tap 1 less
@@ -514,10 +685,14 @@ Delimiter
 ~~~~~~~~~
 
 Once a frame, the engine passes y and H at taps P_REF - 1, P_REF and P_REF + 1
-of both antennas to the delimiter unit. With h = sat16(H >>> DELIM_SHIFT), the
-decision of the frame is
+of both antennas to the delimiter unit. The decision of the frame is
 
-z = sum over the six taps of (y_I h_I + y_Q h_Q).
+z = sum over the six taps of (y_I H_I + y_Q H_Q),
+
+formed exactly from the whole 27-bit H, and DELIM_SHIFT does not enter it.
+A weight shifted down to 16 bits rounds to zero or one while H is still small
+(a short code, a weak signal or few accumulated frames), and a window of such
+decisions can pass the threshold on a few noise values.
 
 The metric of the latest frame s is M_s = sum over i < 8 of d[i] z[s - 7 + i],
 and its reference is the magnitude of the same window,
@@ -541,6 +716,132 @@ The delimiter timeout and the receive window are compared with the frame label
 of the decision being made, and a candidate that is pending when the limit is
 reached finishes its confirmation.
 
+Tracking loops
+~~~~~~~~~~~~~~
+
+A second-order carrier loop reloads the derotator rate R and a second-order
+clock loop reloads the clock NCO rate rho, once per symbol. Both start from the
+rates that acquisition loads. Because one reference drives both offsets, the
+clock loop adds its own correction to the clock rate that the carrier loop
+implies. Every value below is a signed integer, every sum is exact, and every
+rate wraps modulo 2^32 like the NCO registers.
+
+Preamble detectors
+^^^^^^^^^^^^^^^^^^
+
+The loops use the engine's record of each estimator frame (a frame to which
+the engine applied the estimator mode). For antenna a and d = -1, 0, +1, let
+y_d = Y_d >>> k_y and h_d = H_d >>> k_h, where Y_d and H_d are the record's
+correlator output and estimate at tap P_REF + d. The shift k_y is the
+smallest one (0 or more) that brings all twelve components of the Y values
+into -2^15 to 2^15 - 1. It follows from the bitwise OR of the components,
+each complemented when negative: with b the highest set bit of that OR,
+k_y = b - 14 when b is 15 or more, and 0 otherwise. k_h is found in the same
+way from the H values. Because the errors below are angles, the shifts do not
+change their scale, and a strong signal cannot saturate the detector. Let
+Re(u, v) = u_I v_I + u_Q v_Q. Summed over both antennas,
+
+- c_I = sum over d of Re(y_d, h_d), whose sign is the symbol decision,
+- c_Q = sum over d of (y_Q,d h_I,d - y_I,d h_Q,d),
+- E = Re(y_0, h_-1) - Re(y_0, h_+1) + Re(y_+1, h_0) - Re(y_-1, h_0).
+
+With s = -1 when c_I < 0 and s = +1 otherwise, the carrier error theta_c is the
+CORDIC angle of (s c_I, s c_Q) and the timing error theta_t is the CORDIC
+angle of (s c_I, s E). Both use the CORDIC steps of the receive control guide
+with an input width of 36 bits and give 2^-16 turn. E compares the
+cross-correlation of y and h one tap late and one tap early, so it is zero
+when y is a real multiple of H, whatever the shape of H. Because s flips the
+-1 symbols of the delimiter, they do not kick the loops by half a turn.
+
+Phase sums
+^^^^^^^^^^
+
+For every record of an estimator frame f, whatever the loop state, the unit
+updates a phase sum S and a frame count N with the reference phase tau16_f of
+frame f (see Clock NCO, labels and slips). In a frame that the engine writes
+instead of adding, S = tau16_f and N = 1. In any other estimator frame,
+S = S + tau16_f and N = N + 1. The last eight values of tau16_f are kept as
+W[0] (oldest) to W[7] (newest).
+
+The template phase is tau_H = div(S, N), computed after the update, where
+div(a, b) = sign(a) floor((abs(a) + floor(b / 2)) / b). It is formed by a
+sequential divider, not a divide operator.
+
+The pulse of frame f sits in label space at its true position less tau16_f,
+while H holds the mean of those positions. The clock error therefore refers
+the early-late measure to the signal's own time,
+
+eps = sat16(tau_H - tau16_f - ((129 theta_t) >>> 4)),
+
+in 2^-16 sample, where 129/16 is the slope of theta_t against delay in samples
+for the specification's pulse and sat16 limits to -32,768 to +32,767. A
+positive eps means that the pulse came early, so rho must grow.
+
+Loop filters
+^^^^^^^^^^^^
+
+The loops keep a carrier integrator I_c, a clock integrator I_t and the
+implied clock rate F. With RECIP[L] the acquisition reciprocal table and
+A(x) = (x CLOCK_RATIO) >>> 16 the acquisition's rule, each update computes
+
+- a_c = (theta_c RECIP[L]) >>> 8 and a_t = (eps RECIP[L]) >>> 8, the rate
+  changes that would remove the error within one symbol,
+- I_c = I_c + (a_c >>> CARRIER_KI), F = A(I_c) and
+  R = I_c + (a_c >>> CARRIER_KP),
+- I_t = I_t + (a_t >>> CLOCK_KI) and rho = F + I_t + (a_t >>> CLOCK_KP),
+
+where each sum uses the new values. An update loads R and rho together,
+exactly 64 clocks after the clock in which the engine presents the record, and
+the front applies the load by its own rule for rate loads. An acquisition load
+sets I_c to the loaded carrier rate, F to the loaded clock rate and I_t to
+zero.
+
+An event that changes or re-enters a loop state (an acquisition load, a
+delimiter candidate, rejection or confirmation, or receive enable low) drops
+every update that has not loaded yet, integrators included.
+
+Loop states
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered on
+     - Updates
+   * - Off
+     - Receive enable low
+     - None. The front runs on CARRIER_RATE and CLOCK_RATE.
+   * - Track
+     - An acquisition rate load, or a delimiter rejection in Hold
+     - Both loops on every record of an estimator frame
+   * - Hold
+     - A delimiter candidate in Track or Hold
+     - None. R = I_c and rho = F + I_t are loaded once in the clock after the
+       candidate event, dropping the proportional terms.
+   * - Sequence
+     - A delimiter confirmation with STS_PULSES above zero
+     - The carrier loop on every valid sequence record, with
+       rho = F + I_t
+   * - Data
+     - A delimiter confirmation with STS_PULSES zero
+     - None until receive enable falls
+
+A sequence record holds the partial correlation of one AES block at taps
+P_REF - 1 to P_REF + 1 of each antenna. The carrier detector uses it in place
+of Y, against the H of the last estimator record, with the same shifts, and
+a_c, I_c, F, R and rho
+follow as above with the same 64-clock latency, while I_t keeps its value. The
+clock error is not formed in the sequence, because a block spans 16,384
+samples, over which the sample grid can drift by two thirds of a sample at
+40 ppm. Through the header and payload both loops hold. The header
+demodulator forms only the real part of each bit sum, which carries no phase
+error.
+
+With TRACK_ENABLE clear, no state loads the NCOs, so the rates stay as
+acquisition loaded them. The phase sums and the timestamp correction run in
+either case.
+
 Header and payload demodulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -548,8 +849,9 @@ The header demodulator is a RAKE over 8 taps with weights w = conj(H) at taps
 P_REF - 2 to P_REF + 5, each weight sat8(H >>> RAKE_SHIFT) per component,
 summed over both antennas. Every sample of a data period belongs to exactly one
 pulse and one weight: the sample at header position u (counted in samples from
-tap P_REF - 2 of the first header frame, with repeats ignored and skips
-counted) belongs to bit u div 1024, pulse (u div 8) mod 16 and weight u mod 8.
+the sample 32L + 128P + P_REF - 2 samples after tap 0 of the RMARKER frame,
+through the labels, with repeats ignored and skips counted) belongs to bit
+u div 1024, pulse (u div 8) mod 16 and weight u mod 8.
 The soft value of a bit is the real part of the sum of w times the sample
 times s[k] over all its samples. The bit is 1 when the soft value is negative.
 The first-path unit guide gives the clock-level rules.
@@ -567,91 +869,584 @@ receive buffer even when the frame check fails.
 First path and timestamp
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first-path unit reads H_A and H_B once as a stream and forms
+The first-path unit reads H_A and H_B as a stream and forms
 p[t] = |H_A[t]|^2 + |H_B[t]|^2 from the values shifted right by FP_SHIFT. It
 finds the peak p_max at t_peak (the earliest on a tie), and the noise floor
 as the mean of p over 2^FP_NOISE_LOG2 taps starting FP_NOISE_OFFSET taps after
-the peak (modulo 8L). The first path is the earliest tap t in the window of
-FP_WINDOW taps that ends at t_peak with p[t] above both FP_NOISE_FACTOR times
-the floor / 16 and FP_PEAK_FRACTION times p_max / 256. The sub-sample fraction
-is a signed number of 1/64 samples (-32 to +31), the vertex of the parabola
-through p at t_fp - 1, t_fp and t_fp + 1. The first-path unit guide gives its
-exact divider steps and the capping of p.
+the peak (modulo 8L). The leading edge t_e is the earliest tap t in the window
+of FP_WINDOW taps that ends at t_peak with p[t] above both FP_NOISE_FACTOR
+times the floor / 16 and FP_PEAK_FRACTION times p_max / 256. The first-path
+unit guide gives the capping of p and the window rules.
+
+A least-squares fit of the pulse shape around t_e then places the first path
+on a grid of 1/8 sample. It fits one path and two paths, and it reports the
+earlier path of the two-path fit only when that fit explains clearly more of
+the estimate than one path does. A path 6 dB weaker than a stronger one within
+two samples merges with it into one lobe, and the fit separates the two. All
+shifts below are arithmetic and round toward minus infinity, and every sum and
+product is exact.
+
+Pulse templates
+^^^^^^^^^^^^^^^
+
+Template f (f = 0 to 7) is the pulse of Pulse shape with its peak at 3 + f/8
+samples, sampled at m = 0 to 7 and scaled to 127,
+
+T[f][m] = round(127 g(m - 3 - f/8)),
+
+where g is the raised cosine with roll-off 0.5 at two samples per chip, 1 at
+its peak and 0 at or beyond 3.5 samples from it. The table is normative.
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - m = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - 0
+     - -15
+     - 0
+     - 76
+     - 127
+     - 76
+     - 0
+     - -15
+     - 0
+   * - 1
+     - -14
+     - -6
+     - 65
+     - 126
+     - 87
+     - 7
+     - -16
+     - 0
+   * - 2
+     - -12
+     - -10
+     - 54
+     - 123
+     - 96
+     - 15
+     - -17
+     - 0
+   * - 3
+     - -10
+     - -13
+     - 44
+     - 119
+     - 105
+     - 24
+     - -17
+     - 0
+   * - 4
+     - 0
+     - -16
+     - 33
+     - 113
+     - 113
+     - 33
+     - -16
+     - 0
+   * - 5
+     - 0
+     - -17
+     - 24
+     - 105
+     - 119
+     - 44
+     - -13
+     - -10
+   * - 6
+     - 0
+     - -17
+     - 15
+     - 96
+     - 123
+     - 54
+     - -10
+     - -12
+   * - 7
+     - 0
+     - -16
+     - 7
+     - 87
+     - 126
+     - 65
+     - -6
+     - -14
+
+The weights follow from the table. With e[f] the sum over m of T[f][m]^2 and
+nearest(a, b) = floor((2a + b) / (2b)) for b > 0,
+
+- the one-path weight is B[f] = nearest(2^26, e[f]),
+- for a pair of grid points d apart (d = 4 to 63) whose first point has
+  fraction f1, the second has fraction f2 = (f1 + d) mod 8 and starts
+  q = (f1 + d) div 8 taps later, the overlap is r = sum over m of
+  T[f1][m] T[f2][m - q] (terms with m - q outside 0 to 7 are zero), and
+  det = e[f1] e[f2] - r^2,
+- the pair weights are A1 = nearest(2^26 e[f2], det),
+  A2 = nearest(2^26 e[f1], det) and A12 = nearest(-2^27 r, det).
+
+Every weight fits 16-bit signed. They are the inverse Gram matrix of the two
+templates, so that the energy below is the energy of the projection of the
+estimate onto the templates.
+
+Window and scaling
+^^^^^^^^^^^^^^^^^^
+
+The fit reads the 15 taps from t_e - 6 to t_e + 8 (modulo 8L) of both
+antennas, as X_a[k] = H_a[(t_e - 6 + k) mod 8L] for k = 0 to 14. Let b be the
+bit length of the OR over all 60 components x of (x for x >= 0, -x - 1 for
+x < 0), which is 0 when that OR is 0, and let s = b - 15. Every component is
+scaled to Y = x >>> s when s >= 0 and to Y = x << -s when s < 0, so the largest
+one fills 16-bit signed. The window energy is
+
+S = (sum over a and k of Y_I^2 + Y_Q^2) >> 8.
+
+Correlations and energies
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Grid point j (j = 0 to 63) stands for the position t_e - 3 + j/8 samples. With
+i = j div 8 and f = j mod 8, its correlation is, per antenna and component,
+
+c_a(j) = (sum over m of T[f][m] Y_a[i + m]) >>> 9,
+
+which fits 16-bit signed. Then
+
+- P(j) = (sum over a of c_I,a(j)^2 + c_Q,a(j)^2) >> 16,
+- X(j1, j2) = (sum over a of c_I,a(j1) c_I,a(j2) + c_Q,a(j1) c_Q,a(j2)) >>> 16,
+- the one-path energy of j is E1(j) = B[j mod 8] P(j),
+- the two-path energy of j1 < j2 is E2(j1, j2) = A1 P(j1) + A2 P(j2) +
+  A12 X(j1, j2), with the weights of f1 = j1 mod 8 and d = j2 - j1.
+
+The one-path fit takes the largest E1 over all 64 grid points, the smallest j
+on a tie, and calls it E1* at j*. The two-path fit takes the largest E2 over
+the pairs with j1 = 0 to 39 and j2 = j1 + 4 to 63, the smallest j1 and then
+the smallest j2 on a tie, and calls it E2* at (j1*, j2*). The earlier path
+thus lies between t_e - 3 and t_e + 1 7/8 samples, and the two paths are at
+least half a sample apart.
+
+One path or two
+^^^^^^^^^^^^^^^
+
+The gain of the second path is G = E2* - E1*. The noise level in the same
+scale is N = F << v for v >= 0 and N = F >> -v for v < 0, where F is the noise
+floor and v = 2 FP_SHIFT - 2s - 5, which is eight times the floor in energy
+units. The fit takes two paths when G > (E2* >>> 7) and G > N, so the second
+path must explain more than 1/128 of the fitted energy and more than eight
+taps of noise. It then reports j_fp = j1* and E* = E2*, and otherwise
+j_fp = j* and E* = E1*.
+
+Result
+^^^^^^
+
+The first path lies at t_e - 3 + j_fp/8 samples. It is reported as the tap
+t_fp = (t_e - 3 + (j_fp + 4) div 8) mod 8L and the fraction
+8 ((j_fp + 4) mod 8) - 32 in 1/64 sample, which runs from -32 to +24 in steps
+of 8, so the first path lies at t_fp + fraction / 64. The quality figures are
+
+- the first-path power p[t_fp],
+- the fit residual max(0, S - E*) << u for u >= 0, or
+  max(0, S - E*) >> -u for u < 0, with u = 2s + 8 - 2 FP_SHIFT, limited to
+  2^32 - 1, which puts the energy that neither path explains in the units of
+  p.
 
 The receive timestamp is
 
-RMARKER + 64 t_fp + fraction - RX_ANT_DELAY, modulo 2^40,
+RMARKER + 64 t_fp + fraction + C - RX_ANT_DELAY, modulo 2^40,
 
-where RMARKER is the boundary time of the RMARKER frame and t_fp is counted
-from tap 0. Because acquisition places the strongest path on P_REF, the first
-path normally lies a little before P_REF.
+where RMARKER is the boundary time of the RMARKER frame, t_fp is counted from
+tap 0, the fraction is signed and C is the fractional-timing correction below.
+Because acquisition places the strongest path on P_REF, the first path
+normally lies a little before P_REF.
 
-The clock loop's fractional timing phase drifts while H accumulates, so the
-timestamp corrects for the weighted mean phase of the accumulated frames,
-tau_mean = (sum over accumulated frames of w_f tau_f) / (sum of w_f), where
-tau_f is the timing phase at the start of frame f and w_f is the frame's symbol
-sign (+1 for a preamble frame, d[i] for delimiter frame i). The delimiter
-frames' signal cancels in H, so their phases must not move the correction, and
-the weights give exactly that because the pattern sums to zero. The sum of the
-weights is the preamble frame count, and the division uses a reciprocal table.
-The correction belongs to the tracking loops and is not applied in this
-release.
+The sample grid drifts against the signal while H accumulates, so the pulse
+in H sits at its true position less the weighted mean phase of the accumulated
+frames,
+
+tau_mean = (sum over accumulated frames of w_f tau16_f) / (sum of w_f),
+
+where w_f is the frame's symbol sign (+1 for a preamble frame, d[i] for
+delimiter frame i). The delimiter frames' signal cancels in H, and the weights
+keep their phases out of the mean because the pattern sums to zero. When the
+delimiter is confirmed, the eight newest accumulated frames are the delimiter
+frames, so with the phase sums of Tracking loops
+
+- S_w = S - 2 (W[0] + W[2] + W[3] + W[7]), the frames where d[i] = -1,
+- N_p = N - 8, the preamble frame count,
+- tau_mean = div(S_w, N_p), or 0 when N_p is below 1.
+
+With tau_R the boundary phase of the RMARKER frame, the correction is
+
+C = (tau_mean - tau_R + 512) >>> 10
+
+in time units, kept as a signed 16-bit value. It normally lies within one
+sample (64 units). It is ready 33 clocks after the confirmation event and
+holds until the next one. RX_TIMING_CORRECTION reports C. RX_CLOCK_RATE reports F + I_t at the
+confirmation.
 
 The angle is the angle of H_A conj(H_B) at the first path tap, in units of
 2^-16 turn, less ANGLE_OFFSET.
 
+Sequence estimate
+~~~~~~~~~~~~~~~~~
+
+A frame with P > 0 gets a second channel estimate E of 128 taps per antenna,
+built from the derotated samples of the sequence multiplied by the pulse
+polarities. Tap u of E stands for frame tap (P_REF - S_PRE + u) mod 8L, so
+with the reset values the window starts 96 taps before P_REF and ends 31 taps
+after it.
+
+With f_D the frame of the last delimiter symbol, the sequence frame is
+f_S = f_D + 5, the RMARKER frame plus the four guard frames. A sample whose
+label carries frame f and tap t has the window position
+
+k = 8L (f - f_S) + t - (P_REF - S_PRE),
+
+and it belongs to pulse p = k div 128 at tap u = k mod 128 when
+0 <= k < 128P. The polarity b_p is +1 when keystream bit p is 0 and -1 when it
+is 1. Each antenna's E follows these rules, with x the derotated sample (I and
+Q from -127 to +127):
+
+- A lane flagged as a repeat is ignored.
+- The tap passed over by a skip has a position but no sample.
+- A sample is usable when its label valid bit and its antenna's sample valid
+  bit are both set.
+- In pulse 0, a usable sample writes E[u] = b_0 x, and an unusable sample or a
+  skipped tap writes E[u] = 0, so no value of an earlier frame survives.
+- In pulse p >= 1, a usable sample adds b_p x to E[u], and an unusable sample
+  or a skipped tap leaves E[u] unchanged.
+
+Nothing is rounded. E holds 23-bit signed I and Q, and because
+abs(E) <= 127 x 4,096 = 520,192 < 2^22, it never overflows. A path that
+reaches the preamble estimate at tap P_REF adds up coherently at u = S_PRE in
+every pulse, while the other pulses' samples add with random signs.
+
+S_PRE must be at most 16L, so that the window starts no earlier than frame
+f_S - 2, after the delimiter has been confirmed.
+
+The sequence estimate is searched with the leading-edge rules of the preamble
+estimate, without the fit and without wrapping, because its taps do not form
+a circle.
+
+- q[u] is the sum over both antennas of (E_I >>> 4)^2 + (E_Q >>> 4)^2. It is
+  at most 4 x 32,512^2 < 2^32, so it is never limited.
+- The peak q_max is the largest q[u], at u_peak (the earliest on a tie).
+- The noise floor is the sum of q[u] over u = 0 to 2^FP_NOISE_LOG2 - 1,
+  shifted right by FP_NOISE_LOG2. These taps lie S_PRE taps or more ahead of
+  P_REF, where no path of the channel can be. FP_NOISE_OFFSET is not used.
+- The window holds W = min(FP_WINDOW, u_peak + 1) taps and ends at u_peak. A
+  tap u qualifies when it lies in the window, 16 q[u] > FP_NOISE_FACTOR x
+  floor and 256 q[u] > FP_PEAK_FRACTION x q_max.
+- u_s is the smallest qualifying u, or u_peak when none qualifies.
+
+The sequence first path is the frame tap t_s = (P_REF - S_PRE + u_s) mod 8L,
+which RX_STS_FIRST_PATH reports.
+
 Consistency check
 ~~~~~~~~~~~~~~~~~
 
-A frame with a sequence is checked by comparing the sequence estimate's first
-path t_s with the preamble's first path t_p, both as frame taps. The frame is
-flagged as tampered when any of these holds:
+The check compares the sequence estimate with the preamble estimate at their
+first paths. It uses t_s, the preamble first path tap t_p (t_fp of First path
+and timestamp), the preamble power p_p = p[t_p] (RX_FP_POWER), the
+accumulated frame count F (RX_FRAMES), the number K of non-zero elements among
+c[0] to c[L - 1], and P. All arithmetic is exact.
 
-- t_s is more than LATE_TAPS taps after t_p,
-- t_s is more than EARLY_TAPS taps before t_p, which catches an early copy
-  injected into the sequence while the true path stays intact,
-- the sequence power at t_p, scaled for the pulse and symbol counts, is below
-  POWER_FRACTION / 256 of the preamble power at t_p.
+- The distance is d = (t_s - t_p) mod 8L, less 8L when it is 4L or more, so
+  that -4L <= d < 4L.
+- LATE holds when d > LATE_TAPS.
+- EARLY holds when -d > EARLY_TAPS. It catches an early copy injected into
+  the sequence while the true path stays intact.
+- The preamble first path falls on sequence tap u_p = (t_p - P_REF + S_PRE)
+  mod 8L, and the sequence power there is q_p = q[u_p] when u_p < 128, or 0
+  otherwise. RX_STS_POWER reports q_p.
+- G = (F - 8) K is the number of pulse copies that add coherently in the
+  preamble estimate, because the eight delimiter frames cancel.
+- WEAK holds when
 
-A frame whose sequence check could not be made, because a forced gain step hit
-the sequence, reports unverified instead. A frame without a sequence reports
-that no check was made.
+  2^16 q_p G^2 < POWER_FRACTION x p_p x P^2 x 4^FP_SHIFT.
+
+  This compares the sequence power per pulse with POWER_FRACTION / 256 of the
+  preamble power per pulse copy, with the shifts of q (4) and of p
+  (FP_SHIFT) undone.
+
+TAMPER is LATE or EARLY or WEAK. The outcome of a frame is reported in
+RX_STATUS as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - STS_CHECKED
+     - TAMPER
+     - UNVERIFIED
+   * - P = 0
+     - 0
+     - 0
+     - 1 after a forced gain step, otherwise 0
+   * - P > 0 with a forced gain step
+     - 0
+     - 0
+     - 1
+   * - P > 0 otherwise
+     - 1
+     - LATE or EARLY or WEAK
+     - 0
+
+A forced gain step counts here when it comes after the estimator stopped and
+before TS_VALID is set. A step during the sequence mixes two gains in E, so
+the check is not made. The TAMPER and UNVERIFIED counters count the frame once
+when it ends.
+
+With the reset values, the EARLY rule flags a copy that leads the true path
+by 5 to 63 taps (1.5 to 19 m) and whose power in E is above half the power of
+the strongest sequence path. A weaker copy does not qualify as the first path,
+and a copy further ahead falls outside the window.
+
+Result timing
+~~~~~~~~~~~~~
+
+The receiver publishes its results in two groups. The timestamp group holds
+RX_TS, RX_FIRST_PATH, the quality and angle registers, RX_FRAMES,
+RX_STS_FIRST_PATH, RX_STS_POWER and the STS_CHECKED, TAMPER and UNVERIFIED
+bits. It is written with TS_VALID, and RX_TIMESTAMP is raised, within 6,656
+clocks (20 us) of the last sequence sample, or of the end of the guard when
+P = 0. The last sequence sample is the one 32L + 128P - 1 samples after the
+received RMARKER (RX_TS + RX_ANT_DELAY). The header group (VALID, HEADER_OK,
+PAYLOAD_OK, RX_HEADER) follows at the end of the frame.
 
 Sequencer
 ---------
 
-The sequencer runs one operation at a time: a transmit, a receive, or a
-ranging round. Each state has an exit bound.
+The sequencer runs one operation at a time: a single transmit (TX_START), a
+single receive (RX_START) or a two-way ranging round (ROUND_START). A round is
+a fixed series of messages that runs without the host from the command to the
+ROUND_DONE interrupt.
+
+Ranging rounds
+~~~~~~~~~~~~~~
+
+ROUND_CTRL selects the role and whether the round is single- or double-sided.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Role
+     - DOUBLE_SIDED
+     - Message 0
+     - Message 1
+     - Message 2
+   * - Initiator
+     - 0
+     - Transmit poll
+     - Receive response
+     -
+   * - Initiator
+     - 1
+     - Transmit poll
+     - Receive response
+     - Transmit final
+   * - Responder
+     - 0
+     - Receive poll
+     - Transmit response
+     -
+   * - Responder
+     - 1
+     - Receive poll
+     - Transmit response
+     - Receive final
+
+Message 0 starts like the single operation of its kind, at TX_TIME or
+RX_TIME when TX_DELAYED or RX_DELAYED is set and at once otherwise, and a
+receive uses a window of RX_WINDOW symbol periods. Every later message is
+timed from the timestamp TS of the message before it, which is the corrected
+transmit or receive timestamp of that message:
+
+- A transmitted message is launched at
+  T = TS + ROUND_REPLY_DELAY - (64 (8L) (N + 8) + 192 + TX_ANT_DELAY),
+  rounded up to a multiple of 64, modulo 2^40. Its own transmit timestamp is
+  then TS + ROUND_REPLY_DELAY + r with 0 <= r < 64.
+- A received message enables the receiver in the first clock whose time base
+  is at or past TS + ROUND_RX_DELAY, modulo 2^40, and searches for
+  ROUND_RX_WINDOW symbol periods.
+
+A reply launch obeys the late-transmit rule of the Launch section, where the
+arming difference is taken in the clock in which the sequencer computes T. A
+reply that is late is not sent, counts LATE_TX and ends the round. Because
+every receive after message 0 waits for the peer's reply to the message before
+it, and both ends of a round use the same ROUND_REPLY_DELAY, one
+ROUND_RX_DELAY and one ROUND_RX_WINDOW serve every receive of a round. The
+final message carries no timestamps in its payload. The host computes the
+distance from the records of both ends.
+
+Every transmitted message sends TX_HEADER. Message m reads its payload from
+TX_BUF_ADDR + m ROUND_BUF_STRIDE, or writes it to RX_BUF_ADDR + m
+ROUND_BUF_STRIDE. A round never dumps the estimates, and it raises neither
+TX_DONE nor RX_DONE.
+
+Antenna delays
+~~~~~~~~~~~~~~
+
+Every reported timestamp is corrected for the antenna delays, modulo 2^40. The
+transmitter adds TX_ANT_DELAY (section Transmit timestamp) and the first-path
+unit subtracts RX_ANT_DELAY (section First path and timestamp). The reply
+launch starts from the corrected timestamp TS and takes TX_ANT_DELAY off with
+the rest of the transmit offset. The reply time between the two corrected
+timestamps of a responder is therefore ROUND_REPLY_DELAY, rounded up to a
+sample, whatever the two delays are.
+
+Round end
+~~~~~~~~~
+
+A round ends after its last message or at the first message that fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in a message
+     - Round
+     - Counted
+   * - Receive timeout, delimiter timeout after the window, header error,
+       late transmit, transmit underrun, DMA error, DMA timeout, receive
+       overrun
+     - Ends with that cause
+     - The reason, once
+   * - Tamper or unverified with OP_CTRL.TAMPER_POLICY set
+     - Ends with that cause after the message is recorded
+     - The flag, once
+   * - Tamper or unverified without the policy, payload error
+     - Goes on, the record carries the flag
+     - The flag, once
+   * - ABORT command
+     - Ends with cause ABORT
+     - ABORT, once
+
+ROUND_DONE is raised when a round ends for any reason other than ABORT, which
+raises ABORT_DONE instead. ROUND_STATUS then shows COMPLETE or FAILED, the
+message in which the round ended and, for a failed round, the cause as the
+index of the reason's event counter (12 for ABORT).
+
+At the end of every message that was started, the message's record is written
+with its timestamp, the flags of its receive result, the power at the first
+path as its quality figure, its angle and its first-path tap. VALID is set for
+a message that completed, which includes a received message that ends the
+round under the tamper policy. ROUND_START clears every record.
+
+For a round whose frames carry a sequence, the stored counter advances by 32
+at the end of every message. When the round ends early it advances by 32 for
+each message not run, so that message m captures the round base plus 32m and
+the round advances the counter by 32 times its message count in all (section
+Sequence keystream). A KEY_COMMIT during a round loads COUNTER_BASE at once,
+and the messages after it count from there.
+
+State exit bounds
+~~~~~~~~~~~~~~~~~
+
+Every state leaves by its bound whatever its inputs do. A time bound is
+checked on the time base as a signed difference from the state's base time,
+so a base nearly 2^39 units ahead never wraps the compare, and the state is
+left in the first clock whose time base is at or past it. Because the compare
+is registered, a state is never left by its bound less than three clocks after
+it was entered. L is CODE_LEN, N is PRE_SYMBOLS, P is STS_PULSES, S is
+ACQ_BLOCK, B is TX_HEADER.LENGTH, W is RX_WINDOW (ROUND_RX_WINDOW for a round
+receive after message 0) and a symbol period is 512 L units. Entry is the time
+base in the clock of the event that caused the state.
 
 .. list-table::
    :header-rows: 1
 
    * - State
-     - Exit bound
-   * - Wait for launch
-     - The launch time, at most 2^39 units ahead
-   * - Transmit
-     - The frame length
-   * - Wait for receive start
-     - The start time, at most 2^39 units ahead
-   * - Wait for preamble
-     - RX_WINDOW symbol periods from receive enable, plus a hard deadline on
-       the time base at the window end plus 4 (S + 2) symbol periods, whether
-       or not a decision is pending
-   * - Wait for delimiter
-     - RX_DELIM_LIMIT symbol periods after detection, plus the same hard
-       deadline
-   * - Header and payload
-     - Their lengths
-   * - First path
-     - Its pipeline, at most 6,656 clocks
-   * - DMA
-     - BUS_TIMEOUT clocks for each wait
-   * - Abort
-     - 64 clocks from the command to idle
+     - Normal exit
+     - Bound
+     - Counted at the bound
+   * - SEQ_IDLE
+     - A command
+     - None, the host starts every operation
+     - None
+   * - SEQ_TX_WAIT
+     - started, late or config error from the transmitter
+     - T + 192 x 64. A request whose arming difference is below 192 x 14 leaves
+       after two clocks
+     - LATE_TX
+   * - SEQ_TX_RUN
+     - done or underrun
+     - T + 64 (8L (N + 12) + 128P + 32,768 + 256 (8B + 22) + 7) + 192 x 64
+     - TX_UNDERRUN
+   * - SEQ_RX_WAIT
+     - The time base reaches RX_TIME, or TS + ROUND_RX_DELAY in a round
+     - That time, at most 2^39 units ahead
+     - None
+   * - SEQ_RX_PREAMBLE
+     - detect, or window_closed
+     - Receiver enable + (W + 4 (S + 2)) symbol periods
+     - RX_TIMEOUT
+   * - SEQ_RX_DELIMITER
+     - delim_confirm, or delim_timeout
+     - Entry + (RX_DELIM_LIMIT + 4 (S + 2)) symbol periods
+     - DELIM_TIMEOUT
+   * - SEQ_RX_HEADER
+     - header_done
+     - Entry + 64 (32L + 128P + 32,768) + 4 (S + 2) symbol periods
+     - HEADER_ERROR
+   * - SEQ_RX_PAYLOAD
+     - dma_seq_rx_done
+     - Entry + 16,384 (8 LENGTH + 22) + 4 (S + 2) symbol periods + 192 BUS_TIMEOUT,
+       where LENGTH is bits 9:0 of the received header
+     - PAYLOAD_ERROR
+   * - SEQ_RX_FIRST_PATH
+     - Both result groups seen
+     - Entry + 192 x 6,656
+     - RX_TIMEOUT
+   * - SEQ_DUMP
+     - Both dump done inputs
+     - Entry + 192 (64L + 1,024 + BUS_TIMEOUT)
+     - DMA_TIMEOUT
+   * - SEQ_ROUND_NEXT
+     - The next message starts
+     - 3 clocks
+     - None
+   * - SEQ_ABORT
+     - tx_seq_busy low, after at least 4 clocks
+     - 32 clocks
+     - None (ABORT was counted on entry)
 
-A delimiter timeout inside an open receive window is counted, releases the AGC
-freeze and returns to acquisition for the rest of the window. The operation
-ends with a receive timeout only when the window closes.
+The preamble bound keeps counting from the receiver enable after a return to
+acquisition, so a receive never waits longer than the window plus the slack for
+the preamble. A delimiter timeout inside an open receive window is counted,
+releases the AGC freeze and returns to acquisition for the rest of the window.
+The receive ends with a receive timeout only when the window closes. ABORT
+returns every unit to idle within 64 clocks of the command, in any state of an
+operation or a round.
 
-Every rejected or aborted frame increments exactly one reason counter.
+Counting
+~~~~~~~~
+
+Every rejected or aborted frame increments exactly one reason counter. Events
+that are counted on their own (a refused command, the timeout of an RF request
+whose operation has ended) can meet an operation's reason in one clock, and two
+events for one counter in one clock count two.
+
+An RF request that waits BUS_TIMEOUT clocks ends the operation that made it
+with DMA_TIMEOUT. When an operation queues a request behind a stalled one, the
+wait starts again for the new request, so the timeout of an earlier
+operation's request is counted on its own and never ends a later operation.
+The wait is compared with the current BUS_TIMEOUT in every clock. A write that
+lowers BUS_TIMEOUT to or below the wait of a stalled request makes that request
+time out in the clock after the new value takes effect.
+
+AXI4 has no write interleaving, so write data must follow the order of the
+write addresses. A slave that holds WREADY low for good therefore holds every
+later write of both write clients (estimate dump and receive payload). Each
+operation that waits on such a write ends with DMA_TIMEOUT after BUS_TIMEOUT
+clocks, and until the slave takes the stalled data, every new DMA request,
+including the transmit fetch, fails at once with DMA_TIMEOUT. This limit
+stands, because only a reset of the block and the interconnect can abandon an
+issued AXI4 write.

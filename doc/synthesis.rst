@@ -178,6 +178,16 @@ a worst setup slack of +986.4 ps at WC (from port m_axi_rvalid into the DMA
 read address, with the 901.4 ps input delay) and +1,092.8 ps between flops,
 with no endpoint failing. The tables below are from the earlier run.
 
+The current tree adds the ranging sequence with its AES core and
+fakeregfile_32x46 banks, the tracking loops, the least-squares fit, four
+notches and the round logic to mnr_top. Its ``make synth`` was started but had
+not finished technology mapping after about 70 minutes on the shared machine,
+so no full-design figure of the current tree exists yet. Of the new units only
+the notch was synthesized on its own (29,457 cells, no negative slack). The
+first-path unit with the fit reads as 98,461 generic cells and 11,301 flops in
+a Yosys ``synth -flatten -noabc`` run, which is not a timing figure. The wider
+delimiter decision (adds of about 47 bits) has not been timed.
+
 Full design
 ~~~~~~~~~~~
 
@@ -377,17 +387,18 @@ macros only. No path of these units exceeds the period at the slow corner.
      - 1,808.2
      - u_launch.state_q to u_launch.span_q, launch span compare
    * - mnr_rx_notch
-     - 164,761
-     - 20,283.6
-     - 395.3
-     - 1,153.0
-     - recursion_q to feedback_p8, look-ahead feedback product
+     - 29,457
+     - 3,664.7
+     - 976.6
+     - 1,700.2
+     - estimate_q to itself, the estimate low-pass
 
-The notch unit (mnr_rx_notch) is not yet listed in rtl/mnr_top.f, so it was
-run with MNR_FILE_LIST naming a file list of mnr_pkg.sv and the four notch
-files (mnr_rx_notch_pkg.sv, mnr_rx_notch_coef.sv, mnr_rx_notch_adapt.sv and
-mnr_rx_notch.sv). Its worst port path (395.3 ps) runs from cfg through the
-adaptation averages (u_adapt.input_average_q).
+The notch unit (mnr_rx_notch) was run with MNR_FILE_LIST naming a file list of
+mnr_pkg.sv and the five notch files (mnr_rx_notch_table_pkg.sv,
+mnr_rx_notch_pkg.sv, mnr_rx_notch_angle.sv, mnr_rx_notch_adapt.sv and
+mnr_rx_notch.sv), so that the run reads only the notch. Its worst port path (976.6 ps) runs from cfg to the window
+threshold (u_adapt.threshold_p6). The cell count is that of one notch, and
+the design holds four.
 
 The worst port paths of mnr_rx_front (565.0 ps, from cfg to the tap labels)
 and mnr_sequencer (685.7 ps, from time_now to deadline_q) carry the full

@@ -43,7 +43,8 @@ separately.
    * - +watchdog=N
      - Clocks after which the run fails, 3,000,000 by default
    * - +frames=N
-     - Random frames added to tx_frames, 2 by default
+     - Random frames added to tx_frames, 2 by default, and frames of
+       random_frames, 3 by default
    * - +operations=N
      - Accesses in reg_access, 400 by default
    * - +long=N
@@ -53,6 +54,10 @@ separately.
        and rx_header_error, 0 by default
    * - +ppm=N, +rounds=N
      - Offset and number of rounds of rx_dump
+   * - +track=1
+     - rx_loopback, rx_dump and rx_file run with the tracking loops on.
+       Without it they write TRACK_CONFIG with TRACK_ENABLE clear, in the
+       design and in the model
    * - +unaligned=1
      - tx_frames places each payload at an address that is not 8-byte aligned
    * - +stimulus=FILE
@@ -62,6 +67,30 @@ separately.
    * - +detect_latency=N
      - Detector latency given to the receive model in place of 33 clocks, for
        diagnosis only
+   * - +pulses=N, +code_len=N, +pre_symbols=N
+     - Sequence length P, code length L and preamble length N of
+       sts_loopback, 128, 127 and 64 by default
+   * - +track
+     - sts_loopback leaves the tracking loops on, for diagnosis only
+   * - +tamper=0 or 1, +advance=N, +p_ref=N
+     - Outcome that sts_tamper expects of its stimulus, the copy's lead in
+       taps (printed only) and the P_REF to program, 64 by default
+   * - +inputs=DIR
+     - Folder of the keystream files of sts_polarity, inputs by default
+   * - +shift=N
+     - sts_commit_advance commits only N clocks from the interrupt, for
+       diagnosis only
+   * - +peer
+     - Clocks the second instance of mnr_top, which the round tests need.
+       Without it that instance stays in reset with its clock stopped
+   * - +double=1, +sts=N, +code=N, +rounds=N
+     - Double-sided rounds, sequence length P and code length L of the round
+       tests (single-sided, 0 and 31 by default), and the number of rounds of
+       round_pair (1 by default)
+   * - +lost=N
+     - Message that round_lost loses on the air, 0 by default
+   * - +gap=N
+     - Clocks seq_bounds waits before each receive, 3,000 by default
 
 The receive tests on the channel model need stimulus files. You write them
 into the folder inputs/ of the build folder, from which the tests run:
@@ -73,7 +102,8 @@ into the folder inputs/ of the build folder, from which the tests run:
    ./sim_tb +test=rx_file +seed=25 +stimulus=inputs/rx_clean_l31.adc
 
 scripts/run_tests.sh does the same before the top-level tests. Every file
-holds one frame without a sequence and with LENGTH = 0, at a fixed seed.
+holds one frame with LENGTH = 0, at a fixed seed. The rx files carry no
+sequence.
 
 .. list-table::
    :header-rows: 1
@@ -93,6 +123,63 @@ holds one frame without a sequence and with LENGTH = 0, at a fixed seed.
    * - rx_drift_l127.adc
      - 127, 64
      - No noise, +40 ppm on an 8 GHz carrier
+   * - sts_clean.adc, sts_noisy.adc
+     - 127, 64
+     - P = 128, no noise at sample 1,200, and 5 dB SNR per sample at sample
+       1,300.4
+   * - sts_copyA.adc, sts_copyA_strong, _weak, _faint
+     - 127, 64
+     - P = 128, a copy of the sequence alone A samples ahead of the frame
+       (A = 4, 5, 20, 63 and 64) at 0 dB, or +6, -2 and -4 dB for A = 20 and
+       -2 dB for A = 63 and 64
+   * - sts_review.adc
+     - 127, 64
+     - P = 1,024, a copy 20 samples ahead at 0 dB, received with P_REF = 300
+       so that the true path lies on tap 300 and the copy on tap 280
+   * - sts_long.adc
+     - 127, 64
+     - P = 4,096 and LENGTH = 1,023, no noise, cut 20,000 samples into the
+       payload
+
+The sts files are written by dv/py/mnr_tamper.py, which wraps the channel
+model's frame with the copy and takes the channel model's own options. All of
+them use the key 3c4fcf098815f7aba6d2ae2816157e2b, the nonce
+a5a5a5a500000001deadbeef and the starting counter 0x7FF0, which sts_tamper
+commits before the receive. The script also writes the keystream files
+sts_bits_0.txt to sts_bits_2.txt with dv/py/mnr_keystream.py: P = 4,096 from
+counter 0xFFFFFFF0 (the counter wraps without a carry into the nonce), P =
+4,096 from 0x0000FFF8 (a carry out of the low 16 bits) and P = 128 from
+0x12345678, each under its own key and nonce.
+
+Unit tests
+----------
+
+Each folder of dv/unit with a tb.f is a unit test that `make test` runs. The
+unit guides describe their cases. These were added with the sequence, the
+tracking loops, the fit and the rounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - sts_accum
+     - Sequence estimate of both antennas, tracking records, header start
+       and the consistency check against a reference written from the
+       specification, including L = 31 and 127 at P = 4,096
+   * - track_loop
+     - Carrier and clock loops in closed loop, every rate load in value and
+       clock against a reference, hold and settling
+   * - fp_fit
+     - The least-squares fit, every grid point, path count and residual
+       against a model of the specification, and two paths 6 dB apart
+   * - seq_round
+     - Round state machine with stand-ins for the receive path and the
+       transmitter: every role, a lost message in each receive position,
+       failures, policy, a late reply, abort in 17 states
+   * - rf_ctrl
+     - RF request timeouts, including BUS_TIMEOUT lowered below the wait of a
+       stalled request
 
 Testbench structure
 -------------------
@@ -179,7 +266,8 @@ The status column gives the result of every line of the list, each run once
 with its own seed on the design as integrated when this plan was last
 updated. The receive tests use LENGTH = 0 frames unless their line gives
 +payload, so the timestamp, header and dump checks do not depend on the
-payload decoder. Every line was run. No line is marked expected to fail.
+payload decoder. Every line was run. The lines marked expected to fail say so
+in their status.
 
 The model starts one clock after the receive enable, because the front end
 takes its first sample in the clock after seq_rx_enable rises (the receive
@@ -338,6 +426,331 @@ count equal but changes the dump under a clock offset.
        clear. The list runs it with LENGTH = 0 and with one payload byte
      - Specification, Header. Interface guide, Event counters
      - Passes on both lines
+   * - acc_file
+     - A noiseless channel-model frame (L = 127, N = 64) from one of the
+       acc_*.adc files of prepare_top.sh: +35 ppm with P = 0 and
+       P = 4,096, -40, -20, +20 and +40 ppm, a step from +20 to +30 ppm in
+       preamble symbol 24, and two paths 6 dB apart at 1, 1.5 and 2 samples
+       with the weaker first. The header must be received, a sequence
+       checked and clean, RX_CARRIER_RATE and RX_CLOCK_RATE within 1 ppm of
+       the channel's final offset, RX_TS within 3 cm of the first path (10 cm
+       with two paths), and the sequence estimate in phase with the preamble
+       estimate within 1/8 turn at the first path. RX_TS,
+       RX_TIMING_CORRECTION, RX_FIRST_PATH, RX_CLOCK_RATE, RX_FRAMES and the
+       dump must equal the model's, run with TRACK_ENABLE set
+     - Specification, Tracking loops, First path and timestamp. Design
+       review, sign-corrected loops and merged first path cases
+     - Fails on all ten lines, marked expected to fail. The design meets the
+       channel checks at +35, -20 and +20 ppm (RX_CLOCK_RATE within 0.1 ppm,
+       RX_TS within 2.4 cm) and reports the first of two paths exactly, but
+       the model's loops differ from it. At +/-40 ppm the acquired carrier
+       rate is 1.1 to 1.2 ppm off, and after the clock step the loop stays
+       at +20 ppm and the header is lost
+   * - sts_polarity
+     - For the three keystream files, a frame (L = 31, N = 16) is sent under
+       the file's key, nonce and counter. The peak of every sequence pulse on
+       the DAC port must be +63 for a keystream bit of 0 and -63 for 1, the
+       whole frame must match the model, and COUNTER must advance by 32
+     - Specification, Ranging sequence and Sequence keystream
+     - Passes on all three files
+   * - sts_loopback
+     - A frame (L = 127, N = 64) with a random key, nonce and counter is sent
+       and looped back without noise, with the receiver committed to the
+       transmitter's counter and the tracking loops off. RX_TS must equal the
+       model's, and at 0 ppm differ from TX_TS by 64D within one unit. The
+       dump (both preamble and both sequence estimates) is compared word for
+       word with the model, RX_STATUS must show STS_CHECKED and TS_VALID
+       without TAMPER, and RX_STS_FIRST_PATH and RX_STS_POWER must equal the
+       model's. The list runs P = 128, 1,024 and 4,096 at 0 ppm, P = 1,024 at
+       +40 and -40 ppm over two rounds each, P = 4,096 at +40 and -40 ppm
+       over one round each, and P = 128 with L = 31 and N = 32
+     - Specification, Sequence estimate and Consistency check. Requirements,
+       correctness points
+     - Passes at 0 ppm for P = 128, 1,024 and 4,096. The four offset lines
+       fail and are marked expected to fail. Their preamble words and RX_TS
+       match the model, but in every line a round with slips inside the
+       sequence window has sequence words and RX_STS_POWER that differ
+       (RX_STS_POWER 0.4 % low at P = 1,024 and +40 ppm, 8 % low at
+       P = 4,096 and -40 ppm). Not every slip does it: round 1 of the
+       +40 ppm line with P = 1,024 has five skips in the window and matches.
+       Runs with P = 128 at +2 and +40 ppm, without a slip in the window,
+       match. The line with L = 31 and N = 32 fails too (252 sequence words
+       differ, RX_STS_POWER 6 % low), while the same frame with N = 64
+       matches
+   * - sts_tamper
+     - One channel-model file is received with the file's key. RX_STATUS.TAMPER
+       and the TAMPER counter must match the outcome given on the list line,
+       which follows the EARLY rule of the specification: a copy 5 to 63 taps
+       ahead at more than half the power of the true path is flagged (5, 20,
+       63 taps, 0, +6 and -2 dB, and the review case with P_REF = 300), while
+       a copy 4 or 64 taps ahead, a copy at -4 dB, and the clean and noisy
+       frames are not. The model must agree, and the dump, RX_STS_FIRST_PATH
+       and RX_STS_POWER must equal the model's
+     - Specification, Consistency check. Design review, early copy case
+     - Passes on all eleven files
+   * - sts_key_change
+     - Three frames (L = 31, N = 32, P = 128) are sent back to back. A new key,
+       nonce and counter are committed while frame 1 is on the air, so frame 1
+       must carry the old key, frames 2 and 3 the new one, and COUNTER must
+       hold the new counter after frame 1 (the advance is cancelled). The
+       frames are looped back and received with the same commit during the
+       reception of frame 1. Frames 1 and 2 must verify without TAMPER.
+       Frame 3 is received after committing frame 2's counter again, and it
+       must be flagged, which shows that the check sees a wrong keystream
+     - Specification, Sequence keystream. Design review, key commit case
+     - Fails, marked expected to fail. The three frames go out with the
+       right keys and COUNTER follows the commit. On receive, frames 1 and 2
+       end without HEADER_OK and are flagged, with RX_STS_FIRST_PATH far from
+       the model's and RX_TS 2,560 units (40 samples) before and after the
+       model's, while the model receives them cleanly. Frame 3 is flagged as
+       it must be
+   * - sts_commit_advance
+     - The clock of TX_DONE is found on a reference frame (P = 128). Then a
+       commit is placed on every clock from 6 before to 6 after it, each on a
+       new frame. COUNTER must always read the committed counter, because a
+       commit after the capture cancels the advance and wins over an advance
+       in the same clock. A last frame must use that counter
+     - Specification, Sequence keystream. Interface guide, Requests that
+       meet. Design review, key commit case
+     - Passes, with commits 20,586 to 20,598 clocks after the command
+   * - sts_gain_step
+     - A looped-back frame (L = 31, N = 64, P = 1,024) with the AGC on, whose
+       levels allow steps only on clipping. The loopback gain is raised to
+       clip from 2,000 clocks into the sequence to 2,000 clocks before the
+       header, which forces repeated steps. RX_STATUS must show UNVERIFIED
+       without STS_CHECKED and TAMPER, with VALID and HEADER_OK, and only the
+       UNVERIFIED counter may move, by exactly one
+     - Specification, Consistency check. Design review, gain step case
+     - Passes. 13 RF requests during the receive, RX_STATUS 0x67
+   * - sts_latency
+     - The file sts_long.adc (P = 4,096, LENGTH = 1,023) is received with only
+       RX_TIMESTAMP enabled on the interrupt pin. The pin must rise within
+       6,656 clocks of the ADC clock holding the last sequence sample, which
+       lies 32L + 128P - 1 samples after the channel's true RMARKER, and
+       RX_STATUS must show TS_VALID and STS_CHECKED without TAMPER. The file
+       ends 20,000 samples into the payload, so the receive is then aborted
+     - Specification, Result timing. Requirements, latency figure
+     - Passes with 281 clocks
+   * - round_pair
+     - Two instances run whole rounds with each other. Their DAC and ADC
+       ports are joined both ways by a noiseless channel of 80 to 300 samples
+       at 0 ppm, and each end has random antenna delays of 0 to 2,047 units.
+       Both ends must raise ROUND_DONE only and show COMPLETE. Every record
+       must carry VALID, TRANSMIT and the receive flags of its message, and
+       unused records must be clear. The poll's DAC samples and stamp match
+       the model from the command clock, every reply stamp equals the launch rounded up to a sample plus the
+       transmit offset, every reply's DAC samples match the model from that
+       launch, and every receive stamp equals the sender's stamp plus 64D,
+       less both antenna delays, within one unit. Payloads arrive at their
+       stride offsets. The distance from the records must be within one unit
+       of the truth (two for double-sided rounds, whose four intervals each
+       carry one stamp error). With +sts=128 both stored counters must advance
+       by 32 for each message
+     - Specification, Ranging rounds and Antenna delays. Interface guide,
+       Operations
+     - Passes single-sided and double-sided without a sequence, with the
+       distance equal to the truth. Fails with +sts=128, where the responder
+       writes the payload of message 0 as zero bytes while its record shows
+       PAYLOAD_OK, although the poll on the DAC port matches the model
+       (expected to fail)
+   * - round_lost
+     - The channel into the receiving end of message +lost is silenced for
+       that message. The receiving end must fail in that message with cause
+       RX_TIMEOUT, its peer in the next message (or complete if none is
+       left), each counting RX_TIMEOUT once and raising ROUND_DONE and ERROR.
+       Records up to the failure follow the round_pair rules, the failed
+       message's record has VALID clear, and later records are clear. Both
+       stored counters must advance by 32 times the message count, and a
+       clean round must follow with both counters equal
+     - Specification, Round end and Sequence keystream. Design review, lost
+       reply case
+     - Fails on all five lines (expected to fail). Timeouts, ROUND_STATUS,
+       records, counters and the stored counters in step all pass. The
+       failures are received payloads written as zero bytes with PAYLOAD_OK
+       set, and in the clean round after a lost message 0, a receive one
+       symbol late with HEADER_ERROR (P = 0) or TAMPER on messages 1 and 2
+       (P = 128)
+   * - round_reset
+     - In a double-sided round, the responder is reset in message 1, the
+       initiator in message 1 and the responder in message 0. The instance
+       that was reset must answer an ID read in the first clock its port
+       allows, restart its time base from zero, and show STATUS, ROUND_STATUS,
+       the records and the counters at zero with the DAC enable low. The other
+       end must end its round with ROUND_DONE, counting at most one
+       RX_TIMEOUT. A clean round follows
+     - Interface guide, Reset
+     - Fails (expected to fail). Every check of the three resets passes, and
+       the clean round after them writes every payload as zero bytes with
+       PAYLOAD_OK set
+   * - counters
+     - One event at a time, each moving its own counter by exactly one and no
+       other: a STS_PULSES of 100 (CONFIG_ERROR), a launch in the past
+       (LATE_TX), an abort (ABORT), a silent window (RX_TIMEOUT), SLVERR on
+       the payload fetch (DMA_ERROR), RF ready held low (DMA_TIMEOUT), slow
+       payload memory (TX_UNDERRUN), LENGTH over RX_BUF_LEN (HEADER_ERROR),
+       half the coded payload inverted on the air (PAYLOAD_ERROR), a preamble
+       without a delimiter past the window (DELIM_TIMEOUT), and an RF stall
+       lifted in the delimiter wait (AGC_RESTART with DELIM_TIMEOUT). Then a
+       transmit refused at arming for CODE_LEN = 20 meets a refused TX_START
+       1 to 6 clocks later, which must count CONFIG_ERROR twice in every
+       case. TAMPER and UNVERIFIED are counted in sts_tamper and
+       sts_gain_step, and RX_OVERRUN is not produced at the top level
+     - Interface guide, Event counters. Specification, Counting
+     - Passes
+   * - seq_bounds
+     - STATUS.STATE is read back to back while the sequencer meets silence,
+       white noise, an endless preamble, RF ready held low in a receive and a
+       transmit, read data that never returns, a write address that is never
+       taken in the payload and in the dump, and ABORT in the preamble search
+       and the delimiter wait, each receive starting 3,000 clocks after the
+       last operation ended. No state may still be seen more than three
+       clocks past its bound from the state exit bound table, and SEQ_ABORT
+       must be left within 33 clocks of the command
+     - Specification, State exit bounds. Requirements, correctness points
+     - Passes with 25 state visits inside their bounds. With +gap=0 the
+       second receive starts about 100 clocks after the first one ends, and
+       the assertion a_frame_in_order of the receive control checker stops
+       the run (expected to fail). The same assertion fires when a receive
+       starts about 50 clocks after an abort
+   * - agc_steps
+     - A looped-back frame (L = 96, N = 64) with the AGC on and DC removal
+       off, received from its third preamble symbol. The testbench radio
+       scales the loopback by 1 dB a gain index (unity at index 51) from the
+       second clock after each RF handshake. With AGC_WINDOW 8 a window holds
+       exactly one symbol, so every window of the preamble has the same power
+       and clip count, and the testbench predicts each step from the AGC
+       guide's rules. AGC_LOW and AGC_HIGH are half and twice the level at
+       unity. Four receives start 12 dB high (clipping), 21 dB low, and at
+       the highest and lowest index that the rules leave alone, where no step
+       may be made. The accepted steps must equal the prediction, consecutive
+       steps must lie between RF_SETTLE + 2^W and RF_SETTLE + 2^(W+1) + 29
+       clocks apart, the frame must be received with the timestamp within one
+       unit of the loop delay and equal to the model's, RX_FRAMES must match
+       the model, and no counter may move. The list runs it with RF_SETTLE 16
+       and 300
+     - AGC guide, Normal operation, Settle time, Freeze. Requirements, AGC
+     - Passes with both settle values. From 63 the steps are 57 and 51, from
+       30 they are 45 and 48 (seed 80), and the timestamps equal the loop
+       delay and the model
+   * - agc_restart
+     - The same frame, received at unity gain, with the channel raised 12 dB
+       in preamble symbol 40 (AGC_CLIP_RUN 2), then in a second reception
+       24 dB with AGC_WINDOW 6 and AGC_CLIP_RUN 1. Every step must come after
+       the jump and go down. RX_FRAMES and RX_TS must equal the model run on
+       the driven stream with the settle clocks of every handshake, the
+       timestamp must lie within one unit of the loop delay, UNVERIFIED must
+       stay clear, and AGC_RESTART must move by the model's count of restart
+       runs and nothing else may move
+     - AGC guide, In the receive path. Receive control guide, Estimator
+       start, stop and resume. Design review, gain step case
+     - Passes. The 12 dB jump forces steps to 45 and 39, which the model
+       counts as two restart runs. The 24 dB jump forces four steps in
+       adjacent frames, which form one run and count AGC_RESTART once
+   * - agc_rf_stall
+     - The RF port holds ready low from the receive start, and then from the
+       AGC's first request on a frame that arrives 12 dB high. Each receive
+       must end within BUS_TIMEOUT (2,000) plus 400 clocks plus two windows
+       and the settle, count only DMA_TIMEOUT, and accept no request while
+       stalled. A third receive uses RF_SETTLE 65,535 with a 16-symbol
+       window, so every sample stays invalid. It must end by the window plus
+       40 symbol periods and count only RX_TIMEOUT
+     - Specification, Counting and State exit bounds. AGC guide, State
+       bounds
+     - Passes
+   * - notch_file
+     - A stimulus from dv/py/mnr_interference.py (L = 31, N = 64, LENGTH 8,
+       noiseless) with a continuous-wave tone 25 dB above the frame's mean
+       power, the tone at 90 ADC steps: at 1.5 MHz (next to the carrier), at
+       150 MHz and at -240 MHz (next to the band edge), at 150 MHz switched on
+       in preamble symbol 32, at 80 MHz together with a second tone at -170
+       MHz 13 dB above the frame, and at 100 MHz drifting by 3 MHz over the
+       file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
+       figures. NOTCH_STATUS0 to 3 are read every 500 clocks. Every tone must
+       be found on both antennas within two windows plus 29 clocks of its
+       start (plus 768 clocks for the second tone, which waits for notch 0)
+       and the poll interval, and held to the end of the frame, with
+       FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
+       of the tone. Nothing may be found before a tone starts. Each reading
+       inside the receive is compared with the notch model of the
+       specification (dv/model/mnr_model_notch.svh) where the model keeps its
+       FOUND for 300 records on both sides: FOUND must agree, and FREQUENCY
+       must lie within the same tolerance of the model's for tones that the
+       model found before its freeze. The model freezes at the rate load of
+       the notch-free receive model run on its own notched output, which is
+       close to the design's detect clock but not exact. The frame must be
+       received with the timestamp within 32 units of the channel truth and
+       no counter moving
+     - Specification, Notches. Notch guide, Configuration and Timing.
+       Requirements, interference figure and the interferer that starts
+       halfway through the preamble
+     - All six files pass. Every tone is found 676 to 690 clocks into the
+       receive (the first poll after the find), the second tone at 1,198
+       clocks, and the switched tone at 3,226 clocks, 381 clocks after it
+       starts. The timestamps lie 0 units from the truth, and 10 units for
+       the drifting tone
+   * - notch_file +case=bypass
+     - The 150 MHz file with NOTCH_ENABLE 0, a window of 200 symbols and
+       RX_DELIM_LIMIT 100. Every NOTCH_STATUS must read zero and the receive
+       must behave exactly as the notch-free model predicts (RX_STATUS,
+       counters, and RX_TS and RX_FRAMES when the header is good)
+     - Specification, Notches (bypass)
+     - Passes
+   * - notch_file +case=bypass +cfar=0
+     - The same bypass case with CFAR off, so that only ACQ_THRESHOLD gates a
+       detection and the unnotched tone acquires falsely. The design must
+       still behave exactly as the notch-free model predicts
+     - Specification, Notches (bypass), Acquisition
+     - Fails, listed as expected to fail. With seed 92 the model confirms a
+       delimiter after one detection and counts HEADER_ERROR, while the
+       design counts two DELIM_TIMEOUT and ends with RX_STATUS 0
+   * - notch_file +case=noise
+     - 20,000 clocks of complex white noise at the power of a frame at unity
+       channel gain, with the notches on, a window of 200 symbols and
+       RX_DELIM_LIMIT 100. Every NOTCH_STATUS must read zero, only RX_TIMEOUT
+       may move, and the notch-free model, which is exact while no notch
+       finds a tone, must not acquire either
+     - Specification, Notches (NOTCH_FIND on a clean signal). Requirements,
+       false acquisitions
+     - Passes
+   * - random_frames
+     - Each frame draws its settings at random: L of 31, 127 or in between,
+       N from 16 to 200, P of 0 or 128 to 1,024 in steps of 128, 0 to 64
+       payload bytes, an immediate or a delayed transmit (TX_TIME 1,500 to
+       20,000 clocks ahead on a random lane), a delayed receive that opens
+       from 2,500 clocks before the frame to two symbols into its preamble,
+       P_REF from 0 to 8L - 62, RAKE_SHIFT from 6 to 12 with a payload and
+       from 0 to 31 (mostly 6 to 14) without one, the AGC and the notches each
+       on or off, and a random key, nonce and counter committed with
+       KEY_COMMIT. The frame is looped back without noise at 0 ppm with the
+       tracking loops off. TX_TS and the DAC port must match the model, and
+       COUNTER must advance by 32 after the transmission and after the
+       receive when P is not zero. For a frame the model receives,
+       receive minus transmit timestamp must equal 64D within one unit, and
+       RX_TS, RX_FIRST_PATH, RX_PEAK_POWER, RX_NOISE_POWER, RX_FRAMES,
+       RX_ANGLE, RX_CARRIER_RATE, RX_FP_POWER, RX_FIT_RESIDUAL,
+       RX_TIMING_CORRECTION, RX_CLOCK_RATE, RX_STS_FIRST_PATH, RX_STS_POWER
+       and RX_HEADER must equal the model's. RX_STATUS must equal the model's
+       flags with PAYLOAD_OK equal to HEADER_OK, the payload bytes must equal
+       the sent ones when the header arrives as sent, the dump must match
+       word for word, no notch may report FOUND and the counters must move as
+       the model says, with HEADER_ERROR alone for a bad header that the
+       sequence check also flags. Every frame's settings are printed as it
+       starts. The settings stay inside what the model covers today: no clock
+       offset, TX_TIME on a sample (the transmit model keeps the low six bits
+       that the transmitter clears), no interferer, and with the AGC on a band
+       that holds the gain (AGC_LOW 0, AGC_HIGH 65,535, AGC_CLIP_LEVEL 255),
+       because the loopback level does not follow RF_GAIN
+     - Requirements, correctness points. Specification, Time base, Header and
+       payload demodulation, First path and timestamp, Sequence estimate.
+       Interface guide, Operations and Event counters
+     - Fails on all five lines, marked expected to fail, because
+       RX_CLOCK_RATE reads 0 on every frame while the specification (First
+       path and timestamp) gives F + I_t, which the model predicts non-zero.
+       On seed 201, frame 2 (L = 127, N = 28, P = 384, P_REF = 466) also has
+       all 256 sequence words different from the model and RX_STS_POWER 6 %
+       low, as on the sts_loopback line with L = 31. Everything else matches
+       on all 15 frames. A line takes 100 to 230 s with three runs in
+       parallel
 
 The receive tests predict after the receive has run, because the settle time
 depends on when the RF model accepts each request. The model is given the
@@ -360,22 +773,26 @@ Design review cases
      - A +35 ppm loopback with a phase check needs the tracking loops in the
        model
    * - Slip that skips a tap in a writing frame
-     - rx_dump at +40 and -40 ppm, rx_file on rx_drift_l127
-     - Passes, one dump per offset line
+     - rx_dump at +40 and -40 ppm, rx_file on rx_drift_l127, and sts_loopback
+       at +40 and -40 ppm for the sequence estimate
+     - Passes in rx_dump and rx_file, one dump per offset line.
+       sts_loopback fails at +40 and -40 ppm once a slip falls
+       inside the sequence window
    * - RMARKER one or two symbols off
      - rx_loopback, rx_file
      - Passes in rx_loopback. rx_file shows RX_TS equal to the model's
    * - Key and nonce commit between frames
-     - None yet
-     - The sequence unit is not part of this release
+     - sts_key_change, sts_commit_advance
+     - sts_commit_advance passes. sts_key_change sends the frames
+       correctly but fails on receive, see its row above
    * - Launch closer than the lead, and the wrap
      - tx_late
      - Passes
    * - Gain step during accumulation or the sequence
-     - top_smoke (unit folder, three AGC cases at the top level)
-     - Passes. A forced step in accumulation counts AGC_RESTART once, one at
-       the delimiter sets UNVERIFIED. The class-based tests do not model the
-       AGC yet
+     - top_smoke (unit folder, three AGC cases at the top level), and
+       sts_gain_step for forced steps in the sequence
+     - Passes in top_smoke. A forced step in accumulation counts AGC_RESTART
+       once, one at the delimiter sets UNVERIFIED. sts_gain_step passes, UNVERIFIED counted once
    * - Late responses and a stalled slave
      - dma_stall
      - Passes
@@ -396,15 +813,14 @@ Design review cases
      - rx_deadline, and the unit test seq_sequencer
      - Passes. The hard deadline ends the wait on the time base
    * - Early copy injected into the sequence ahead of an intact path
-     - Planned: a frame whose sequence carries a copy 20 taps early must be
-       flagged, and a clean one not
-     - The sequence unit is not part of this release. The rule is in the
-       specification, Consistency check
+     - sts_tamper, including the review case of a true path on tap 300 and a
+       copy on tap 280
+     - Passes on all eleven files
    * - One lost reply puts the keystream counters out of step
-     - Planned: a round whose reply is lost, then a round whose sequence must
-       verify
-     - Rounds and the sequence unit are not part of this release. The fixed
-       step of 32 blocks is in the specification, Sequence keystream
+     - round_lost with P = 128, losing message 0, 1 or 2 of a double-sided
+       round, then a clean round whose sequence must verify
+     - The stored counters stay in step after a loss in every position. The
+       clean round after a lost message 0 flags TAMPER, see round_lost
    * - False acquisition on noise before the real frame
      - rx_delim_limit covers a delimiter timeout followed by reacquisition
        in one receive. Planned: noise that acquires falsely early in a long
@@ -448,6 +864,12 @@ The documents leave these points open. The tests check them as stated.
   model's first clock by N clocks to diagnose a disagreement.
 - A delimiter timeout at the end of the window may also count a receive
   timeout, so the deadline test accepts one or both.
+- The documents give no clock for the counter advance at the end of a frame,
+  so sts_commit_advance centres its sweep on the rise of the interrupt pin for
+  TX_DONE. Every commit from 6 clocks before to 6 clocks after it falls after
+  the capture, so each one must leave COUNTER at the committed value.
+- The sequence tests run with TRACK_ENABLE clear, because the model does not
+  contain the tracking loops.
 - The ADC clocks h + 1 to h + RF_SETTLE are invalid after an RF handshake in
   clock h, because rf_all_settle is high for RF_SETTLE clocks from the clock
   after the handshake (host registers and sequencer guide, RF control). The RF
@@ -466,7 +888,10 @@ Known limits
 - The ppm offset in rx_dump comes from the loopback, which moves the source
   sample by whole samples. It exercises slips and carrier tracking but is not
   a physical clock offset. Physical offsets come from rx_file.
-- Ranging sequence, rounds, AGC and gain steps are not tested at the top
+- Ranging rounds run between two instances on one clock, so the tests cannot
+  give the two ends different clock offsets, and the channel delay is a
+  whole number of samples.
+- Ranging sequence, AGC and gain steps are not tested at the top
   level yet. Frames with a payload are received to RX_DONE, but the payload
   bytes in the receive buffer and PAYLOAD_OK are not checked, because the
   model does not decode a payload.

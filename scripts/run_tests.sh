@@ -39,11 +39,13 @@ top_key() {
 }
 export -f top_key
 
-# Unit tests
+# Unit tests, in the background beside the top-level build and tests
 units=$(find dv/unit -mindepth 2 -maxdepth 2 -name tb.f -printf '%h\n' 2>/dev/null | sort)
 echo "[test] unit tests: $(echo "$units" | grep -c . ) on $jobs jobs"
+units_pid=""
 if [ -n "$units" ]; then
-  echo "$units" | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
+  echo "$units" | xargs -P "$jobs" -I{} bash -c 'run_unit {}' &
+  units_pid=$!
 fi
 
 # Top-level tests
@@ -81,6 +83,11 @@ if [ -s dv/tests/top_tests.txt ]; then
     tail -30 "$results/tb_build.log"
     echo "fail top_build" >"$results/top_build.result"
   fi
+fi
+
+# Wait for the unit tests
+if [ -n "$units_pid" ]; then
+  wait "$units_pid"
 fi
 
 # Python model self-tests

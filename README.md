@@ -24,14 +24,23 @@ AXI4 <------>| DMA master: transmit payload, estimate dump, receive payload     
 
 This release contains:
 
-- Transmitter for the air format without the ranging sequence: preamble from
-  the host-loaded code (L = 31 to 127, 16 to 4,096 symbols), delimiter, guard,
-  header with CRC-16, payload with frame check and the K = 7 (171,133)
+- Transmitter for the whole air format: preamble from the host-loaded code
+  (L = 31 to 127, 16 to 4,096 symbols), delimiter, guard, the scrambled
+  ranging sequence (0 or 128 to 4,096 pulses, polarity from AES-128 counter
+  mode), header with CRC-16, payload with frame check and the K = 7 (171,133)
   encoder, pulse-shaping FIR, launch at a scheduled sample on any lane, late
   detection across the 40-bit time-base wrap, transmit timestamp, underrun.
+- One AES-128 core and keystream generator shared by transmit and receive,
+  write-only key and nonce with commit, a stored counter that steps by 32
+  blocks per message.
 - Receive front end per antenna: DC removal, saturation flags, impulse
-  blanking, requantization and AGC statistics. Carrier NCO and derotator,
-  clock NCO with tap slips, frame labels and frame-boundary times.
+  blanking, requantization, AGC statistics and two cascaded adaptive complex
+  notches that find and follow narrowband interferers (off after reset, see
+  the known issues). Carrier NCO and derotator, clock NCO with tap slips,
+  frame labels and frame-boundary times.
+- Second-order carrier and clock tracking loops, sign-corrected with the symbol
+  decision, holding from a delimiter candidate to the first sequence block,
+  and the fractional-timing correction of the timestamp.
 - AGC loop with hysteresis, settle handling, freeze at acquisition, forced
   step-down on sustained clipping, and the estimator restart and unverified
   rules for forced steps.
@@ -42,22 +51,28 @@ This release contains:
   CORDIC carrier-offset estimate and frame re-phasing. Channel estimation over
   whole frames, delimiter detection with confirmation, RMARKER from the
   frame-boundary history.
+- Sequence estimate per antenna (128 taps in four 1R1W banks of 32 x 46), its
+  first path, and the consistency check against the preamble estimate (late,
+  early and power rules), with TAMPER, UNVERIFIED and STS_CHECKED.
+- First path search (peak, noise floor, leading edge) with a least-squares
+  fit of the pulse's correlation for one and two paths on a 1/8-sample grid,
+  angle of arrival, quality figures and receive timestamp. The timestamp group
+  is published before the header and payload are decoded.
 - Header RAKE demodulation with CRC check, payload demodulation with a
   64-state Viterbi decoder (traceback 64) and frame check, payload to host
-  memory.
-- First path search (peak, noise floor, leading edge, parabolic fraction),
-  angle of arrival and receive timestamp. Estimate dump over the AXI4 master.
-- AXI4-Lite register file, 14 saturating event counters, write-only key and
-  nonce with commit, level interrupt. AXI4 master with bursts of up to 16
+  memory. Estimate dump of both estimates over the AXI4 master.
+- AXI4-Lite register file, 14 saturating event counters that count two events
+  in one clock as two, level interrupt. AXI4 master with bursts of up to 16
   beats, no 4 KB crossing, several transactions outstanding, bus timeout with
   late responses dropped.
-- Sequencer for single transmit and receive operations, now or at a time, with
-  an exit bound for every state, a hard receive deadline, return to
-  acquisition after a delimiter timeout inside the window, and abort.
+- Sequencer for single transmit and receive operations and whole two-way
+  ranging rounds (initiator or responder, single- or double-sided, reply at the
+  received RMARKER plus a programmed delay, per-message records), antenna-delay
+  correction, an exit bound for every state, a hard receive deadline, return
+  to acquisition after a delimiter timeout inside the window, and abort.
 
-Built and tested as units but not yet part of mnr_top: the AES-128 core with
-its counter-mode keystream generator, and the adaptive complex notch. The
-features that are missing are listed in doc/known_issues.rst.
+The features that are missing or incomplete, failing tests and unmet figures
+are listed in doc/known_issues.rst.
 
 ## Using it
 
@@ -73,9 +88,9 @@ as it finishes and closes with a line `N passed, N failed`. Known issues run
 and are reported apart. `make ci` runs what continuous integration runs:
 `lint` (Verilator -Wall and slang on mnr_top), `elab` (Yosys reads the whole
 design and rejects latches, loops, undriven and multiply driven nets), `test`
-and `mutants` (30 one-line faults, each applied to a copy and run against its
+and `mutants` (38 one-line faults, each applied to a copy and run against its
 unit test). `.ci/run` installs the Python packages and runs the same targets,
-with `elab` beside `test`. `make synth` and `make pnr` call the OpenROAD flow
+with `elab` and `mutants` beside `test`. `make synth` and `make pnr` call the OpenROAD flow
 with `syn/config.mk`, and doc/synthesis.rst says how to run units one at a
 time.
 
@@ -90,23 +105,24 @@ Each figure names the make target that measured it.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` | 65 passed, 0 failed |
-| One-line faults caught | `make mutants` | 28 of 30 killed, rows 9 and 16 proved equivalent by eqy |
+| Unit and top-level tests | `make test` | 109 passed, 0 failed; 28 listed known issues ran and failed |
+| One-line faults caught | `make mutants` | 33 of 38 killed, rows 9, 16 and 36 proved equivalent by eqy, rows 32 and 35 waived |
 | Lint and elaboration | `make lint`, `make elab` | clean |
-| Noiseless loopback, receive minus transmit timestamp | `make test` (unit test top_smoke) | exactly 64 D units for L = 31 and 127 and three delays |
-| Setup slack at the slow corner before placement, full design | `make synth` | +986 ps at 3,004.8 ps, no failing endpoint (534,027 cells, 80,101 um2, without the notch and AES) |
-| Layout of mnr_tx and mnr_sequencer | `make -C syn pnr DESIGN_NAME=...` | routed, no DRC violation, setup and hold met at both corners |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures` | 500 of 500 |
-| False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures` | 0 in 10,000 |
-| Timestamp RMS error at -15 dB (target 3 cm) | `make figures` | 10.0 cm, missed, on the 301 frames with a good header |
-| Frames received with a good header at -15 dB | `make figures` | 301 of 500 |
-| Timestamp in the registers after the last frame sample (target 20 us, 6,656 clocks) | `make figures` | 125 to 129 clocks |
-| Multipath accuracy, interference and tampering figures | none | not measured, the features are not built |
+| Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
+| Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload |
+| One notch, slow corner before placement (target 30,000 cells) | `make -C syn synth DESIGN_NAME=mnr_rx_notch` | 29,457 cells, no negative slack |
+| Full design, slow corner before placement | `make synth` | not measured on the current tree (the run did not finish); 534,027 cells and +986 ps on the tree before the sequence, loops, fit, notches and rounds |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures` (30 frames) | 30 of 30, not established at 500 |
+| Timestamp RMS error at -15 dB (target 3 cm) | `make figures` (30 frames) | 1.51 cm, not established at 500 |
+| Multipath, 90% within 10 cm | `make figures` (30 frames) | 28 of 30, not established at 500 |
+| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures` (30 frames) | 30 of 30, not established at 500 |
+| Early copy flagged (target 99%), false flags (target at most 1%) | `make figures` (30 frames each) | 29 of 30 flagged (missed), 0 of 30 false |
+| False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures` | 0 in just under 10,000, on an earlier build |
 
-The layout figures were measured on an earlier tree, before the payload
-decoder and the AGC were added to mnr_top. The figures were
-measured with the AGC off and a fixed ADC gain, without tracking loops, and
-doc/figures.rst gives the method, the settings and the misses.
+A full `make figures` run (500 frames per figure) takes 5 to 8 hours on four
+jobs and was not run; doc/figures.rst gives the method and the settings. The
+layout of mnr_tx and mnr_sequencer predates the ranging sequence and the
+rounds, and the whole design has not been laid out.
 
 ## Known issues
 

@@ -47,6 +47,30 @@ package mnr_pkg;
   localparam int PULSE_TAPS = 7;
   localparam int PULSE_GROUP_DELAY_UNITS = 192;
 
+  // CORDIC angle steps, shared by the acquisition and notch angle units
+  localparam int CORDIC_ITERATIONS = 16;
+  localparam int CORDIC_PHASE_WIDTH = 20;
+
+  // atan(2^-i) in 2^-20 turn, rounded
+  localparam logic [CORDIC_ITERATIONS-1:0][CORDIC_PHASE_WIDTH-1:0] CORDIC_ATAN_TABLE = {
+    20'd5,
+    20'd10,
+    20'd20,
+    20'd41,
+    20'd81,
+    20'd163,
+    20'd326,
+    20'd652,
+    20'd1304,
+    20'd2607,
+    20'd5213,
+    20'd10417,
+    20'd20753,
+    20'd40884,
+    20'd77376,
+    20'd131072
+  };
+
   // Receive front end
   localparam int FRONT_LATENCY_CLOCKS = 23;
   localparam int NOTCHES_PER_ANTENNA = 2;

@@ -1,6 +1,8 @@
 // Vectoring CORDIC
 
-module mnr_rx_cordic #(
+module mnr_rx_cordic
+  import mnr_pkg::*;
+#(
     parameter int IN_WIDTH = 24,
     parameter int TAG_WIDTH = 1,
     localparam int ANGLE_WIDTH = 16
@@ -19,8 +21,8 @@ module mnr_rx_cordic #(
     output logic [  TAG_WIDTH-1:0] cordic_acq_tag
 );
 
-  localparam int ITERATIONS = 16;
-  localparam int PHASE_WIDTH = 20;
+  localparam int ITERATIONS = CORDIC_ITERATIONS;
+  localparam int PHASE_WIDTH = CORDIC_PHASE_WIDTH;
   localparam int ROUND_BITS = PHASE_WIDTH - ANGLE_WIDTH;
   localparam int SHIFT_WIDTH = $clog2(IN_WIDTH);
 
@@ -29,25 +31,6 @@ module mnr_rx_cordic #(
 
   localparam logic [PHASE_WIDTH-1:0] HALF_TURN = PHASE_WIDTH'(1) << (PHASE_WIDTH - 1);
 
-  // atan(2^-i) in 2^-20 turn, rounded
-  localparam logic [ITERATIONS-1:0][PHASE_WIDTH-1:0] ATAN_TABLE = {
-    20'd5,
-    20'd10,
-    20'd20,
-    20'd41,
-    20'd81,
-    20'd163,
-    20'd326,
-    20'd652,
-    20'd1304,
-    20'd2607,
-    20'd5213,
-    20'd10417,
-    20'd20753,
-    20'd40884,
-    20'd77376,
-    20'd131072
-  };
 
   typedef struct packed {
     logic zero;
@@ -174,11 +157,11 @@ module mnr_rx_cordic #(
         if (!iter_p[step].y[WORK_WIDTH-1]) begin
           iter_p[step+1].x     <= iter_p[step].x + (iter_p[step].y >>> step);
           iter_p[step+1].y     <= iter_p[step].y - (iter_p[step].x >>> step);
-          iter_p[step+1].phase <= iter_p[step].phase + ATAN_TABLE[step];
+          iter_p[step+1].phase <= iter_p[step].phase + CORDIC_ATAN_TABLE[step];
         end else begin
           iter_p[step+1].x     <= iter_p[step].x - (iter_p[step].y >>> step);
           iter_p[step+1].y     <= iter_p[step].y + (iter_p[step].x >>> step);
-          iter_p[step+1].phase <= iter_p[step].phase - ATAN_TABLE[step];
+          iter_p[step+1].phase <= iter_p[step].phase - CORDIC_ATAN_TABLE[step];
         end
       end
     end

@@ -1,6 +1,8 @@
 // Notch angle CORDIC
 
-module mnr_rx_notch_angle #(
+module mnr_rx_notch_angle
+  import mnr_pkg::*;
+#(
     parameter int IN_WIDTH = 16,
     localparam int ANGLE_WIDTH = 16
 ) (
@@ -19,8 +21,8 @@ module mnr_rx_notch_angle #(
   // One angle is needed per search window of 256 clocks, so a single stage runs the
   // iterations one after another. The result leaves 20 clocks after its request, as from
   // the pipelined CORDIC of the acquisition unit.
-  localparam int ITERATIONS = 16;
-  localparam int PHASE_WIDTH = 20;
+  localparam int ITERATIONS = CORDIC_ITERATIONS;
+  localparam int PHASE_WIDTH = CORDIC_PHASE_WIDTH;
   localparam int ROUND_BITS = PHASE_WIDTH - ANGLE_WIDTH;
   localparam int WORK_WIDTH = IN_WIDTH + 3;
   localparam int SHIFT_WIDTH = $clog2(IN_WIDTH);
@@ -30,25 +32,6 @@ module mnr_rx_notch_angle #(
   localparam logic [COUNT_WIDTH-1:0] ROUND_COUNT = COUNT_WIDTH'(ITERATIONS + 2);
   localparam logic [PHASE_WIDTH-1:0] HALF_TURN = PHASE_WIDTH'(1) << (PHASE_WIDTH - 1);
 
-  // atan(2^-i) in 2^-20 turn, rounded
-  localparam logic [ITERATIONS-1:0][PHASE_WIDTH-1:0] ATAN_TABLE = {
-    20'd5,
-    20'd10,
-    20'd20,
-    20'd41,
-    20'd81,
-    20'd163,
-    20'd326,
-    20'd652,
-    20'd1304,
-    20'd2607,
-    20'd5213,
-    20'd10417,
-    20'd20753,
-    20'd40884,
-    20'd77376,
-    20'd131072
-  };
 
   // Count leading zeros of the larger magnitude
   logic [IN_WIDTH-1:0] magnitude_i, magnitude_q, magnitude_or;
@@ -111,11 +94,11 @@ module mnr_rx_notch_angle #(
       if (!y_q[WORK_WIDTH-1]) begin
         x_q     <= x_q + (y_q >>> step);
         y_q     <= y_q - (x_q >>> step);
-        phase_q <= phase_q + ATAN_TABLE[step];
+        phase_q <= phase_q + CORDIC_ATAN_TABLE[step];
       end else begin
         x_q     <= x_q - (y_q >>> step);
         y_q     <= y_q + (x_q >>> step);
-        phase_q <= phase_q - ATAN_TABLE[step];
+        phase_q <= phase_q - CORDIC_ATAN_TABLE[step];
       end
     end
   end

@@ -42,7 +42,7 @@ Structure
      - Widths, the configuration struct mnr_notch_cfg_t and the latency
    * - mnr_rx_notch_table_pkg
      - Quarter-turn cosine and sine table, written by
-       scripts/gen_notch_table.py
+       scripts/gen_phasor_table.py (notch)
 
 The table holds the first 128 of the 512 phasors, and the lookup folds the
 other three quarter turns onto it with exchanges and negations, which give the

@@ -16,6 +16,12 @@ export SDC_FILE = $(MNR_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --unroll-limit 100000
 export SYNTH_ARGS = -noabc
+
+# Map each module above 5,000 gate equivalents on its own. ABC on the whole
+# flattened design did not finish within 70 minutes, while module by module
+# the full design maps in about 90.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 5000
 export ADDER_MAP_FILE :=
 
 # Allow the correlator delay line (1,011 slots of 16 bits) past the default

@@ -43,11 +43,12 @@ report_checks -path_delay max -scenes $corner -group_path_count $path_count \
 
 # Name the block of an endpoint
 # Generate scopes are kept with the instance below them, and their indices are
-# merged, so both antennas of a unit fall into one block.
+# merged, so both antennas of a unit fall into one block. A hierarchical
+# netlist separates its levels with slashes and a flat one with dots.
 proc endpoint_block { pin_name } {
   set block {}
   set levels 0
-  foreach part [lrange [split $pin_name .] 0 end-1] {
+  foreach part [lrange [split [string map {/ .} $pin_name] .] 0 end-1] {
     lappend block [regsub {\[[0-9]+\]} $part {[*]}]
     if { ![string match g_* $part] } {
       incr levels
@@ -66,7 +67,7 @@ proc endpoint_block { pin_name } {
 set block_file $::env(REPORTS_DIR)/synth_setup_blocks.rpt
 puts "\[synth\] writing the worst path of every block to $block_file"
 set all_paths [find_timing_paths -path_delay max -scenes $corner \
-  -group_path_count 1000000 -endpoint_path_count 1]
+  -slack_max 1e30 -group_path_count 1000000 -endpoint_path_count 1]
 set block_worst [dict create]
 foreach path $all_paths {
   set endpoint [get_full_name [get_property $path endpoint]]
@@ -76,6 +77,10 @@ foreach path $all_paths {
     set arrival [get_property [lindex [get_property $path points] end] arrival]
     dict set block_worst $block [list [get_property $path slack] $arrival $startpoint $endpoint]
   }
+}
+if { [dict size $block_worst] == 0 } {
+  puts "\[synth\] error: no timed path found for the block report"
+  exit 1
 }
 set handle [open $block_file w]
 puts $handle [format "%-36s %9s %9s  %s" "Block" "Slack" "Arrival" "Startpoint -> Endpoint"]

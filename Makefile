@@ -40,12 +40,13 @@ mutants-draw:
 	$(PYTHON) scripts/mutants.py draw $(UNIT) --test $(TEST)
 
 # The requirements' figures, outside CI. FIGURES=acquisition TRIALS=20 runs a
-# quick subset
+# quick subset, and JOBS sets the number of simulations at once
 TRIALS ?= 500
+JOBS ?= 4
 NOISE_SYMBOLS ?= 10000
 figures:
 	$(PYTHON) dv/figures/run_figures.py --build $(BUILD)/figures --trials $(TRIALS) \
-	  --noise-symbols $(NOISE_SYMBOLS) --jobs 4 $(foreach figure,$(FIGURES),--figure $(figure))
+	  --noise-symbols $(NOISE_SYMBOLS) --jobs $(JOBS) $(foreach figure,$(FIGURES),--figure $(figure))
 
 synth:
 	$(MAKE) -C syn synth

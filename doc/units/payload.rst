@@ -53,6 +53,9 @@ Ports
    * - hdr_pay_soft_valid_p0, hdr_pay_soft_p0
      - in
      - Soft value of each payload period from the header demodulator
+   * - hdr_pay_soft_scale
+     - in
+     - Weight scale E from the header demodulator, taken at the start
    * - hdr_pay_fault
      - in
      - The header demodulator lost a period, which ends the frame as bad
@@ -76,14 +79,20 @@ header demodulator applies the same rule to decide whether to continue into
 the payload, so the two never disagree. The decoder starts the Viterbi frame
 one clock later, before the first payload soft value arrives.
 
-Each soft value passes two register stages:
+At the start the decoder adds the weight scale E to PAYLOAD_SHIFT and limits
+the sum T to 31, which gives the same q as any larger shift. E is the
+position of the leading one of the largest weight magnitude, which the header
+demodulator finds by OR-ing the 32 magnitudes. Each soft value then passes two
+register stages:
 
 .. code-block:: text
 
-   q = sat31((v + 2^(S-1)) >>> S)   for S > 0
-   q = sat31(v)                     for S = 0
+   q = sat31((v + 2^(T-1)) >>> T)   for T > 0
+   q = sat31(v)                     for T = 0
 
-where S is PAYLOAD_SHIFT and sat31 limits to -31 and +31. The first period of
+where sat31 limits to -31 and +31. The weights grow with the accumulated
+frame count until they saturate, and v grows with them, so taking E into the
+shift keeps q at the same level for every preamble length. The first period of
 a step becomes g0 (the 171 output) and the second g1 (the 133 output). The
 pair goes to the decoder in the clock after its second value, and the last of
 the 8B + 22 pairs carries the decoder's end pulse.
@@ -103,11 +112,13 @@ The decoder releases 8B + 22 bits in order. You can sort them as follows.
    * - 8B + 16 to 8B + 21
      - Tail, dropped
 
-The CRC register starts at 0x0000 and takes the payload bits and then the 16
+The CRC register starts at 0xFFFF and takes the payload bits and then the 16
 received check bits. It ends at zero exactly when the received check matches.
-pay_ctl_ok is set when the register is zero, the decoder reported no lost
-pair and the last flag came with bit 8B + 21. pay_ctl_done follows the last
-bit by one clock. In a frame of more than 64 steps the last bit leaves at most
+pay_ctl_ok is set when the register is zero, at least one decoder input of the
+frame was not zero, the decoder reported no lost pair and the last flag came
+with bit 8B + 21. A frame decided from all-zero inputs is therefore never
+good, even if its decisions were to pass the frame check. pay_ctl_done
+follows the last bit by one clock. In a frame of more than 64 steps the last bit leaves at most
 224 clocks after the last pair, so the result comes about 250 clocks after the
 last payload sample.
 
@@ -155,9 +166,13 @@ Verification
 
 The unit test payload_demod drives labelled samples of both antennas through
 a random eight-tap channel per antenna into the header demodulator and the
-decoder. It has its own header CRC, frame check, encoder and RAKE model, so
-it checks every payload soft value exactly, every rounded pair against the
-rule above, each delivered byte and pay_ctl_ok. It takes +seed=N (default 1).
+decoder. The weights are formed as the first-path unit forms them from an
+estimate of a given frame count, with RAKE_SHIFT 12, and PAYLOAD_SHIFT stays
+at its reset value of 9 unless a scenario says otherwise. The test has its own
+header CRC, frame check, encoder, RAKE model and weight scale, so it checks
+every payload soft value exactly, every rounded pair against the rule above,
+the weight scale, each delivered byte and pay_ctl_ok. It takes +seed=N
+(default 1).
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +180,7 @@ rule above, each delivered byte and pay_ctl_ok. It takes +seed=N (default 1).
    * - Scenario
      - What is checked
    * - LENGTH 0 and 1, then 8 random lengths of 0 to 40 bytes, over random L
-       and P_REF with light sample noise
+       and P_REF with light sample noise, 64 frames
      - Soft values, pairs, bytes equal to the sent bytes, PAYLOAD_OK set
    * - One coded bit inverted every 12 to 16 steps with sample noise, for 37
        bytes and for an empty payload
@@ -173,6 +188,14 @@ rule above, each delivered byte and pay_ctl_ok. It takes +seed=N (default 1).
    * - One payload bit corrupted after the check, and one check bit
        corrupted in an empty payload
      - The corrupted bytes are delivered, PAYLOAD_OK clear
+   * - 24 bytes from estimates of 11, 64 and 4,096 frames, clean and with one
+       coded bit inverted every 16 to 18 steps
+     - Bytes equal to the sent bytes, PAYLOAD_OK set. In the clean frames at
+       most a quarter of the decoder inputs are zero and at most half are at
+       the limit of +/-31
+   * - PAYLOAD_SHIFT 31, which clears every decoder input, for 12 bytes and
+       for an empty payload
+     - Every input zero, LENGTH bytes delivered, PAYLOAD_OK clear
    * - LENGTH 30 with RX_BUF_LEN 20
      - No period demodulated, no byte, no payload result
    * - Abort in the payload, then a clean frame
@@ -192,3 +215,8 @@ Known limits
 - The unit test has no slip, settle gap or reset inside the payload. The
   header test covers slips and gaps for the same position logic.
 - The bit error rate against Eb/N0 has not been measured.
+- The weights themselves still follow the frame count. At RAKE_SHIFT 12 an
+  estimate of 4,096 frames saturates most weights at +/-127, which flattens
+  the RAKE. For the unit test's channel a calculation puts q about three
+  times higher than at 64 frames. A short preamble leaves weights of a few units, and a
+  weak channel tap then rounds to 0 or -1.

@@ -194,8 +194,8 @@ Verification
 
 The unit test viterbi_decode has its own encoder, CRC, channel and reference
 decoder, written from the specification and the rules above. The encoder is
-checked against its impulse response 11 10 11 11 00 01 11 and the CRC against
-the check value 0x31C3 for "123456789". The reference decoder keeps unbounded
+checked against its impulse response 11 10 11 11 00 01 11 and the CRC, which
+starts at 0xFFFF, against the check value 0x29B1 for "123456789". The reference decoder keeps unbounded
 metrics with a start penalty of 2^40. Every frame is compared bit for bit
 against the reference, with the last flag, the number of bits and the
 overruns. For frames of more than 64 steps the test also checks the 99-clock

@@ -21,7 +21,7 @@ class mnr_model_crc;
   endfunction
 
   static function logic [15:0] payload(byte unsigned bytes[$]);
-    logic [15:0] crc = 16'h0000;
+    logic [15:0] crc = 16'hFFFF;
     foreach (bytes[n]) begin
       for (int b = 0; b < 8; b++) crc = update(crc, bytes[n][b]);
     end

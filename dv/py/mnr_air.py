@@ -40,7 +40,7 @@ def header_crc(fields):
 
 
 def payload_crc(data):
-    return crc16([(byte >> b) & 1 for byte in data for b in range(8)], 0x0000)
+    return crc16([(byte >> b) & 1 for byte in data for b in range(8)], 0xFFFF)
 
 
 def encode(bits):

@@ -36,7 +36,7 @@ def small_frame(pre_symbols=16, code_len=31):
 def test_air():
     check([mnr_air.header_crc(f) for f in (0x0000, 0x0123, 0x3FFF, 0x02A5)] == [0x1D0F, 0x5617, 0x3063, 0xB740],
           "header CRC values")
-    check(mnr_air.payload_crc(b"123456789") == 0x9184 and mnr_air.payload_crc(b"\xa5\x3c") == 0x1554,
+    check(mnr_air.payload_crc(b"123456789") == 0x89F6 and mnr_air.payload_crc(b"\xa5\x3c") == 0x085B,
           "frame check values")
     check(mnr_air.encode([1] + [0] * 7) == [1, 1, 1, 0, 1, 1, 1, 1, 0, 0, 0, 1, 1, 1, 0, 0], "encoder impulse response")
     check(list(np.round(mnr_air.raised_cosine(np.arange(-3, 4))).astype(int)) == list(mnr_air.PULSE),

@@ -35,9 +35,10 @@ module mnr_rx_header
     output logic                                hdr_ctl_soft_valid,
     output logic signed        [SOFT_WIDTH-1:0] hdr_ctl_soft,
 
-    output logic                         hdr_pay_soft_valid,
-    output logic signed [SOFT_WIDTH-1:0] hdr_pay_soft,
-    output logic                         hdr_pay_fault
+    output logic                                hdr_pay_soft_valid,
+    output logic signed [       SOFT_WIDTH-1:0] hdr_pay_soft,
+    output logic        [WEIGHT_LOG2_WIDTH-1:0] hdr_pay_soft_scale,
+    output logic                                hdr_pay_fault
 );
 
   localparam int POSITION_WIDTH = $clog2(DEMOD_SAMPLES) + 1;
@@ -65,6 +66,11 @@ module mnr_rx_header
     logic [NUM_ANTENNAS-1:0] usable;
     mnr_iq8_t [NUM_ANTENNAS-1:0] sample;
   } placed_t;
+
+  function automatic logic [SAMPLE_WIDTH-1:0] magnitude(
+      input logic signed [SAMPLE_WIDTH-1:0] value);
+    return value[SAMPLE_WIDTH-1] ? SAMPLE_WIDTH'(-value) : SAMPLE_WIDTH'(value);
+  endfunction
 
   hdr_state_t state_q;
   logic [CODE_LEN_WIDTH-1:0] length;
@@ -119,6 +125,10 @@ module mnr_rx_header
 
   logic weights_ready_q;
   rake_weights_t [NUM_ANTENNAS-1:0] weights_q;
+  logic weights_new_q;
+  logic [SAMPLE_WIDTH-1:0] weight_bits;
+  logic [WEIGHT_LOG2_WIDTH-1:0] weight_log2;
+  logic [WEIGHT_LOG2_WIDTH-1:0] weight_log2_q;
 
   logic decision_valid;
   logic decision;
@@ -351,6 +361,38 @@ module mnr_rx_header
       weights_q <= fp_hdr_weight;
     end
   end
+
+  // Find the leading one of the largest weight magnitude
+  // OR-ing the magnitudes keeps the leading one of the largest, so no compare
+  // tree is needed. The payload scales its soft values by it.
+  always_comb begin
+    weight_bits = '0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int w = 0; w < RAKE_TAPS; w++) begin
+        weight_bits |= magnitude(weights_q[a][w].i) | magnitude(weights_q[a][w].q);
+      end
+    end
+    weight_log2 = '0;
+    for (int b = 1; b < SAMPLE_WIDTH; b++) begin
+      if (weight_bits[b]) begin
+        weight_log2 = WEIGHT_LOG2_WIDTH'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weights_new_q <= 1'b0;
+      weight_log2_q <= '0;
+    end else begin
+      weights_new_q <= fp_hdr_weight_load;
+      if (weights_new_q) begin
+        weight_log2_q <= weight_log2;
+      end
+    end
+  end
+
+  assign hdr_pay_soft_scale = weight_log2_q;
 
   mnr_rx_header_rake u_rake (
       .clk                   (clk),

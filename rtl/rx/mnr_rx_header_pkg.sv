@@ -12,6 +12,7 @@ package mnr_rx_header_pkg;
   localparam int RAKE_LEAD = 2;
   localparam int RAKE_INDEX_WIDTH = $clog2(RAKE_TAPS);
   localparam int WEIGHT_LIMIT = 127;
+  localparam int WEIGHT_LOG2_WIDTH = $clog2(SAMPLE_WIDTH);
 
   // Header position bits, all powers of two
   localparam int PULSE_BITS = $clog2(SAMPLES_PER_ELEMENT);

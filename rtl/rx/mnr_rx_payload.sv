@@ -17,9 +17,10 @@ module mnr_rx_payload
     input logic [PAYLOAD_LENGTH_WIDTH-1:0] ctl_pay_length,
     input logic                            ctl_pay_abort,
 
-    input logic                         hdr_pay_soft_valid_p0,
-    input logic signed [SOFT_WIDTH-1:0] hdr_pay_soft_p0,
-    input logic                         hdr_pay_fault,
+    input logic                                hdr_pay_soft_valid_p0,
+    input logic signed [       SOFT_WIDTH-1:0] hdr_pay_soft_p0,
+    input logic        [WEIGHT_LOG2_WIDTH-1:0] hdr_pay_soft_scale,
+    input logic                                hdr_pay_fault,
 
     output logic pay_ctl_busy,
     output logic pay_ctl_done,
@@ -31,6 +32,8 @@ module mnr_rx_payload
 
   localparam int ROUND_WIDTH = SOFT_WIDTH + 2;
   localparam int SHIFT_WIDTH = 5;
+  localparam int SHIFT_SUM_WIDTH = SHIFT_WIDTH + 1;
+  localparam int SHIFT_MAX = ROUND_WIDTH - 1;
   localparam int COUNT_WIDTH = $clog2(8 * PAYLOAD_BYTES_MAX + PAYLOAD_CRC_BITS + TAIL_BITS + 1);
   localparam int BYTE_BITS = 8;
   localparam int BYTE_INDEX_WIDTH = $clog2(BYTE_BITS);
@@ -50,7 +53,8 @@ module mnr_rx_payload
   logic [COUNT_WIDTH-1:0] bits_q;
   logic byte_last;
   logic [COUNT_WIDTH-1:0] payload_bits;
-  logic [SHIFT_WIDTH-1:0] shift;
+  logic [SHIFT_SUM_WIDTH-1:0] shift_sum;
+  logic [SHIFT_WIDTH-1:0] shift_q;
 
   logic valid_p1;
   logic signed [ROUND_WIDTH-1:0] rounded_p1;
@@ -72,13 +76,12 @@ module mnr_rx_payload
   logic bit_value;
   logic bit_last;
   logic overrun_seen_q;
+  logic soft_nonzero_q;
 
   logic [BYTE_BITS-2:0] byte_q;
   logic data_bit;
   logic check_bit;
   logic [PAYLOAD_CRC_BITS-1:0] crc;
-
-  assign shift = cfg.payload_shift;
 
   assign payload_bits = COUNT_WIDTH'(ctl_pay_length) << BYTE_INDEX_WIDTH;
 
@@ -95,7 +98,20 @@ module mnr_rx_payload
     end
   end
 
-  // Round the soft value at the PAYLOAD_SHIFT point
+  // Add the weight scale to PAYLOAD_SHIFT
+  // Shifts past the rounded width all give zero, so the sum is limited there.
+  assign shift_sum = SHIFT_SUM_WIDTH'(cfg.payload_shift) + SHIFT_SUM_WIDTH'(hdr_pay_soft_scale);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+    end else if (ctl_pay_start) begin
+      shift_q <= (shift_sum > SHIFT_SUM_WIDTH'(SHIFT_MAX)) ? SHIFT_WIDTH'(SHIFT_MAX) :
+          SHIFT_WIDTH'(shift_sum);
+    end
+  end
+
+  // Round the soft value at the shift point
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p1 <= 1'b0;
@@ -111,13 +127,13 @@ module mnr_rx_payload
 
   always_ff @(posedge clk) begin
     if (hdr_pay_soft_valid_p0) begin
-      rounded_p1 <= (shift == '0) ? ROUND_WIDTH'(hdr_pay_soft_p0) :
-          ROUND_WIDTH'(hdr_pay_soft_p0) + (ROUND_WIDTH'(1) << (shift - 1'b1));
+      rounded_p1 <= (shift_q == '0) ? ROUND_WIDTH'(hdr_pay_soft_p0) :
+          ROUND_WIDTH'(hdr_pay_soft_p0) + (ROUND_WIDTH'(1) << (shift_q - 1'b1));
     end
   end
 
   // Shift and limit to the decoder's six bits
-  assign shifted = rounded_p1 >>> shift;
+  assign shifted = rounded_p1 >>> shift_q;
 
   always_ff @(posedge clk) begin
     if (valid_p1) begin
@@ -210,6 +226,19 @@ module mnr_rx_payload
     end
   end
 
+  // Note any decoder input that is not zero
+  // Decisions from all-zero inputs carry no information, so such a frame is
+  // never reported good, whatever the frame check says.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_nonzero_q <= 1'b0;
+    end else if (ctl_pay_start) begin
+      soft_nonzero_q <= 1'b0;
+    end else if (valid_p2 && (soft_p2 != '0)) begin
+      soft_nonzero_q <= 1'b1;
+    end
+  end
+
   // Pack bytes, bit 0 first
   assign byte_last = bits_q[BYTE_INDEX_WIDTH-1:0] == BYTE_INDEX_WIDTH'(BYTE_BITS - 1);
 
@@ -275,7 +304,7 @@ module mnr_rx_payload
             if (bit_valid && bit_last) begin
               state_q <= PAY_IDLE;
               pay_ctl_done <= 1'b1;
-              pay_ctl_ok <= (crc == '0) && !overrun_seen_q && !vit_overrun &&
+              pay_ctl_ok <= (crc == '0) && soft_nonzero_q && !overrun_seen_q && !vit_overrun &&
                   (bits_q == steps_q - 1'b1);
             end
           end

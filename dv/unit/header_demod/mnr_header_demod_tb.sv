@@ -7,6 +7,8 @@ module mnr_header_demod_tb;
   localparam int MAX_CLOCKS = 400_000;
   localparam int HEADER_CLOCK_LIMIT = 20_000;
   localparam int DONE_LATENCY = 25;
+  localparam int RAKE_SHIFT_RESET = 12;
+  localparam int FRAME_COUNTS[3] = '{11, 64, 4096};
 
   typedef enum int {
     SLIP_NONE,
@@ -34,6 +36,7 @@ module mnr_header_demod_tb;
   logic fault;
   logic soft_valid;
   logic signed [SOFT_WIDTH-1:0] soft_value;
+  logic [WEIGHT_LOG2_WIDTH-1:0] soft_scale;
 
   mnr_rx_header u_dut (
       .clk               (clk),
@@ -51,7 +54,11 @@ module mnr_header_demod_tb;
       .hdr_ctl_result    (result),
       .hdr_ctl_fault     (fault),
       .hdr_ctl_soft_valid(soft_valid),
-      .hdr_ctl_soft      (soft_value)
+      .hdr_ctl_soft      (soft_value),
+      .hdr_pay_soft_valid(),
+      .hdr_pay_soft      (),
+      .hdr_pay_soft_scale(soft_scale),
+      .hdr_pay_fault     ()
   );
 
   always #1 clk = ~clk;
@@ -73,6 +80,8 @@ module mnr_header_demod_tb;
   longint expected_soft[HEADER_BITS];
   int skips_in_header;
   int repeats_in_header;
+  bit weights_cleared;
+  int weight_log2;
 
   int errors = 0;
   int cycle = 0;
@@ -245,7 +254,31 @@ module mnr_header_demod_tb;
     if (rst_n && fault) faults++;
   end
 
-  task automatic setup(int length, int p_ref, int frame, bit corrupt, int noise);
+  // Weight of an estimate tap over a number of frames, with the correlator gain
+  // taken as the 2L/3 non-zero elements of a random code
+  function automatic int estimate_weight(int tap, int frames, int length);
+    longint estimate = longint'(frames) * longint'(2 * length / 3) * longint'(tap);
+    return clip(int'(estimate >>> RAKE_SHIFT_RESET));
+  endfunction
+
+  // Leading one of the largest weight magnitude
+  function automatic int largest_weight_log2();
+    int largest = 0;
+    int result_log2 = 0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < RAKE_TAPS; k++) begin
+        int magnitude_i = (weight[a][k].i < 0) ? -int'(weight[a][k].i) : int'(weight[a][k].i);
+        int magnitude_q = (weight[a][k].q < 0) ? -int'(weight[a][k].q) : int'(weight[a][k].q);
+        if (magnitude_i > largest) largest = magnitude_i;
+        if (magnitude_q > largest) largest = magnitude_q;
+      end
+    end
+    while ((largest >> (result_log2 + 1)) != 0) result_log2++;
+    return result_log2;
+  endfunction
+
+  // A frame count of 0 takes the channel taps as the weights
+  task automatic setup(int length, int p_ref, int frame, bit corrupt, int noise, int frames = 0);
     logic [15:0] crc;
     cfg = '0;
     cfg.code_len = CODE_LEN_WIDTH'(length);
@@ -283,10 +316,17 @@ module mnr_header_demod_tb;
         int scale = (k == RAKE_LEAD) ? 48 : (k == RAKE_LEAD + 1 || k == RAKE_LEAD + 3) ? 20 : 6;
         channel.channel_i[a][k] = int'($urandom_range(2 * scale)) - scale;
         channel.channel_q[a][k] = int'($urandom_range(2 * scale)) - scale;
-        weight[a][k].i = SAMPLE_WIDTH'(channel.channel_i[a][k]);
-        weight[a][k].q = SAMPLE_WIDTH'(channel.channel_q[a][k]);
+        if (frames == 0) begin
+          weight[a][k].i = SAMPLE_WIDTH'(channel.channel_i[a][k]);
+          weight[a][k].q = SAMPLE_WIDTH'(channel.channel_q[a][k]);
+        end else begin
+          weight[a][k].i = SAMPLE_WIDTH'(estimate_weight(channel.channel_i[a][k], frames, length));
+          weight[a][k].q = SAMPLE_WIDTH'(estimate_weight(channel.channel_q[a][k], frames, length));
+        end
       end
     end
+    weights_cleared = 0;
+    weight_log2 = largest_weight_log2();
   endtask
 
   // Clock index at which lane 0 reaches a label position
@@ -340,8 +380,15 @@ module mnr_header_demod_tb;
       if (faults != 0) fail($sformatf("%s: unexpected fault", label_text));
       if (soft_seen != HEADER_BITS) fail($sformatf("%s: %0d soft values", label_text, soft_seen));
       if (model_ok != expect_ok) fail($sformatf("%s: model CRC %0d, scenario wants %0d", label_text, model_ok, expect_ok));
-      for (int k = 0; k < HEADER_BITS; k++)
-        if (decided[k] != transmitted[k]) fail($sformatf("%s: model bit %0d wrong, noise too high", label_text, k));
+      if (weights_cleared) begin
+        for (int k = 0; k < HEADER_BITS; k++)
+          if (expected_soft[k] != 0) fail($sformatf("%s: model soft value %0d not zero", label_text, k));
+      end else begin
+        for (int k = 0; k < HEADER_BITS; k++)
+          if (decided[k] != transmitted[k]) fail($sformatf("%s: model bit %0d wrong, noise too high", label_text, k));
+      end
+      if (soft_scale != WEIGHT_LOG2_WIDTH'(weight_log2))
+        fail($sformatf("%s: weight scale %0d, expected %0d", label_text, soft_scale, weight_log2));
       if (result.crc_ok != model_ok) fail($sformatf("%s: CRC ok %0d, expected %0d", label_text, result.crc_ok, model_ok));
       if (result.fields != fields) fail($sformatf("%s: fields %h, expected %h", label_text, result.fields, fields));
       if (done_latency != DONE_LATENCY)
@@ -349,9 +396,9 @@ module mnr_header_demod_tb;
                        done_latency, DONE_LATENCY));
     end
     if (busy) fail($sformatf("%s: busy after done", label_text));
-    $display("[header] %s: L = %0d, P_REF = %0d, fields %h, CRC ok %0d, fault %0d, %0d skips and %0d repeats in the header, %0d clocks, done %0d clocks after the header",
-             label_text, taps / 8, cfg.p_ref, result.fields, result.crc_ok, faults, skips_in_header,
-             repeats_in_header, cycle - begin_cycle, done_latency);
+    $display("[header] %s: L = %0d, P_REF = %0d, fields %h, CRC ok %0d, fault %0d, weight scale %0d, %0d skips and %0d repeats in the header, %0d clocks, done %0d clocks after the header",
+             label_text, taps / 8, cfg.p_ref, result.fields, result.crc_ok, faults, soft_scale,
+             skips_in_header, repeats_in_header, cycle - begin_cycle, done_latency);
     repeat (5) @(posedge clk);
   endtask
 
@@ -418,6 +465,23 @@ module mnr_header_demod_tb;
     for (int k = 0; k < 6; k++)
       slip_at[header_clock + int'($urandom_range(30 * bit_clocks))] = k % 2 ? SLIP_SKIP : SLIP_REPEAT;
     run_header("settle gap, dropped lanes", header_clock - 150, header_clock, 0, 1);
+
+    // Weights from estimates of 11, 64 and 4,096 frames
+    foreach (FRAME_COUNTS[n]) begin
+      setup(31 + int'($urandom_range(96)), 64, 900 + n, 0, 6, FRAME_COUNTS[n]);
+      header_clock = clock_of(header_origin);
+      run_header($sformatf("%0d frames", FRAME_COUNTS[n]), header_clock - 200, 2, 0, 1);
+    end
+
+    // Every weight cleared, as by a RAKE_SHIFT too large for the estimate
+    // All soft values are then zero, every bit decides as 0, and the CRC that
+    // starts at 0xFFFF rejects the all-zero header.
+    setup(127, 64, 950, 0, 6);
+    weight = '0;
+    weights_cleared = 1;
+    weight_log2 = 0;
+    header_clock = clock_of(header_origin);
+    run_header("weights cleared", header_clock - 200, 2, 0, 0);
 
     // Weights after the FIFO has filled
     setup(31, 64, 300, 0, 6);

@@ -40,7 +40,7 @@ module mnr_model_kat_tb;
       check(DELIM_NEGATIVE[i] == (MODEL_DELIM[i] < 0), $sformatf("DELIM_NEGATIVE bit %0d", i));
     for (int k = 0; k < DATA_PULSES; k++)
       check(SPREAD_NEGATIVE[k] == (MODEL_SPREAD[k] < 0), $sformatf("SPREAD_NEGATIVE bit %0d", k));
-    check(CRC_POLY == 16'h1021 && HEADER_CRC_INIT == 16'hFFFF && PAYLOAD_CRC_INIT == 16'h0000,
+    check(CRC_POLY == 16'h1021 && HEADER_CRC_INIT == 16'hFFFF && PAYLOAD_CRC_INIT == 16'hFFFF,
           "CRC constants");
     check(CONV_G0 == 7'o171 && CONV_G1 == 7'o133, "encoder generators");
     check(TX_LEAD_CLOCKS == MODEL_LEAD_CLOCKS && TX_ARM_CLOCKS == MODEL_ARM_CLOCKS,
@@ -50,6 +50,8 @@ module mnr_model_kat_tb;
   endtask
 
   // CRC values from polynomial division
+  // The frame check values were computed with Python's binascii.crc_hqx from
+  // 0xFFFF over each byte reversed, because the air sends bit 0 first.
   task automatic test_crc();
     byte unsigned digits[$] = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
     byte unsigned pair  [$] = '{8'hA5, 8'h3C};
@@ -58,9 +60,9 @@ module mnr_model_kat_tb;
     check(mnr_model_crc::header(16'h0123) == 16'h5617, "header CRC of 0x0123");
     check(mnr_model_crc::header(16'h3FFF) == 16'h3063, "header CRC of 0x3FFF");
     check(mnr_model_crc::header(16'h02A5) == 16'hB740, "header CRC of 0x02A5");
-    check(mnr_model_crc::payload(digits) == 16'h9184, "frame check of '123456789'");
-    check(mnr_model_crc::payload(pair) == 16'h1554, "frame check of A5 3C");
-    check(mnr_model_crc::payload(none) == 16'h0000, "frame check of no bytes");
+    check(mnr_model_crc::payload(digits) == 16'h89F6, "frame check of '123456789'");
+    check(mnr_model_crc::payload(pair) == 16'h085B, "frame check of A5 3C");
+    check(mnr_model_crc::payload(none) == 16'hFFFF, "frame check of no bytes");
     $display("[model_kat] CRC checked");
   endtask
 

@@ -9,6 +9,10 @@ module mnr_payload_demod_tb;
   localparam int MaxClocks = 3_000_000;
   localparam int FrameMarginClocks = 2_000;
   localparam int CodedBitsMax = 2 * (8 * PAYLOAD_BYTES_MAX + PAYLOAD_CRC_BITS + TAIL_BITS);
+  localparam int PayloadShiftReset = 9;
+  localparam int RakeShiftReset = 12;
+  localparam logic [15:0] FrameCheckInit = 16'hFFFF;
+  localparam int FrameCounts[3] = '{11, 64, 4096};
 
   typedef struct {
     int channel_i[NUM_ANTENNAS][RAKE_TAPS];
@@ -28,6 +32,7 @@ module mnr_payload_demod_tb;
   mnr_header_result_t header_result;
   logic soft_valid;
   logic signed [SOFT_WIDTH-1:0] soft_value;
+  logic [WEIGHT_LOG2_WIDTH-1:0] soft_scale;
   logic header_fault;
   logic payload_start;
   logic payload_busy;
@@ -59,6 +64,7 @@ module mnr_payload_demod_tb;
       .hdr_ctl_soft      (),
       .hdr_pay_soft_valid(soft_valid),
       .hdr_pay_soft      (soft_value),
+      .hdr_pay_soft_scale(soft_scale),
       .hdr_pay_fault     (header_fault)
   );
 
@@ -75,6 +81,7 @@ module mnr_payload_demod_tb;
       .ctl_pay_abort        (abort),
       .hdr_pay_soft_valid_p0(soft_valid),
       .hdr_pay_soft_p0      (soft_value),
+      .hdr_pay_soft_scale   (soft_scale),
       .hdr_pay_fault        (header_fault),
       .pay_ctl_busy         (payload_busy),
       .pay_ctl_done         (payload_done),
@@ -92,6 +99,8 @@ module mnr_payload_demod_tb;
   bit generating = 0;
   channel_t channel;
   int noise_amplitude;
+  int frame_count;
+  int weight_log2;
   bit header_bits[HEADER_BITS];
   bit coded[CodedBitsMax];
   int coded_count;
@@ -107,6 +116,8 @@ module mnr_payload_demod_tb;
   int payload_dones = 0;
   bit last_ok;
   byte unsigned received[$];
+  int inputs_zero = 0;
+  int inputs_saturated = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -135,6 +146,7 @@ module mnr_payload_demod_tb;
     return value;
   endfunction
 
+  // Round at PAYLOAD_SHIFT plus the weight scale, with no limit on the shift
   function automatic int quantize(longint value, int shift);
     longint q;
     q = (shift == 0) ? value : ((value + (longint'(1) << (shift - 1))) >>> shift);
@@ -160,7 +172,7 @@ module mnr_payload_demod_tb;
     for (int k = 0; k < 16; k++) header_bits[HEADER_FIELD_BITS+k] = crc[15-k];
 
     sent_bytes.delete();
-    crc = PAYLOAD_CRC_INIT;
+    crc = FrameCheckInit;
     for (int n = 0; n < length; n++) begin
       byte unsigned value = byte'($urandom);
       sent_bytes.push_back(value);
@@ -290,8 +302,11 @@ module mnr_payload_demod_tb;
       int expected_g0;
       int expected_g1;
       pair = u_payload.pair_p3;
-      expected_g0 = quantize(expected_soft[2*pairs_seen], int'(cfg.payload_shift));
-      expected_g1 = quantize(expected_soft[2*pairs_seen+1], int'(cfg.payload_shift));
+      expected_g0 = quantize(expected_soft[2*pairs_seen], int'(cfg.payload_shift) + weight_log2);
+      expected_g1 = quantize(expected_soft[2*pairs_seen+1], int'(cfg.payload_shift) + weight_log2);
+      inputs_zero += int'(pair.g0 == 0) + int'(pair.g1 == 0);
+      inputs_saturated += int'(pair.g0 == VIT_SOFT_LIMIT || pair.g0 == -VIT_SOFT_LIMIT);
+      inputs_saturated += int'(pair.g1 == VIT_SOFT_LIMIT || pair.g1 == -VIT_SOFT_LIMIT);
       if (int'(pair.g0) != expected_g0 || int'(pair.g1) != expected_g1)
         fail($sformatf(
              "pair %0d: %0d %0d, expected %0d %0d",
@@ -311,25 +326,37 @@ module mnr_payload_demod_tb;
     end
   end
 
-  // Choose a shift that puts a clean coded bit near 16
-  function automatic int pick_shift();
-    longint energy = 0;
-    int shift = 0;
-    for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      for (int k = 0; k < RAKE_TAPS; k++) begin
-        energy += channel.channel_i[a][k] ** 2 + channel.channel_q[a][k] ** 2;
-      end
-    end
-    energy *= DATA_PULSES;
-    while ((energy >>> shift) > 24) shift++;
-    return shift;
+  // Weights as the first-path unit forms them from an estimate of a given frame count
+  // The estimate of one tap is the frame count times the channel tap times the
+  // correlator gain, taken here as the 2L/3 non-zero elements of a random code.
+  function automatic int estimate_weight(int tap, int frames, int code_length);
+    longint estimate = longint'(frames) * longint'(2 * code_length / 3) * longint'(tap);
+    return clip(int'(estimate >>> RakeShiftReset));
   endfunction
 
-  task automatic setup(int code_length, int p_ref, int noise);
+  // Leading one of the largest weight magnitude
+  function automatic int largest_weight_log2();
+    int largest = 0;
+    int result_log2 = 0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < RAKE_TAPS; k++) begin
+        largest = (int'(weight[a][k].i) > largest) ? int'(weight[a][k].i) : largest;
+        largest = (-int'(weight[a][k].i) > largest) ? -int'(weight[a][k].i) : largest;
+        largest = (int'(weight[a][k].q) > largest) ? int'(weight[a][k].q) : largest;
+        largest = (-int'(weight[a][k].q) > largest) ? -int'(weight[a][k].q) : largest;
+      end
+    end
+    while ((largest >> (result_log2 + 1)) != 0) result_log2++;
+    return result_log2;
+  endfunction
+
+  task automatic setup(int code_length, int p_ref, int noise, int frames);
     cfg = '0;
     cfg.code_len = CODE_LEN_WIDTH'(code_length);
     cfg.p_ref = TAP_WIDTH'(p_ref);
     cfg.rx_buf_len = 11'(PAYLOAD_BYTES_MAX);
+    cfg.rake_shift = 5'(RakeShiftReset);
+    cfg.payload_shift = 5'(PayloadShiftReset);
     taps = 8 * code_length;
     first_frame = int'($urandom_range(65535));
     position = longint'($urandom_range(taps - 1));
@@ -337,8 +364,11 @@ module mnr_payload_demod_tb;
     last_frame = FRAME_WIDTH'(first_frame + 3 - 1 - GUARD_SYMBOLS);
     clock_index = 0;
     noise_amplitude = noise;
+    frame_count = frames;
     soft_seen = 0;
     pairs_seen = 0;
+    inputs_zero = 0;
+    inputs_saturated = 0;
     header_dones = 0;
     payload_dones = 0;
     last_ok = 1'b0;
@@ -350,23 +380,32 @@ module mnr_payload_demod_tb;
         int scale = (k == RAKE_LEAD) ? 48 : (k == RAKE_LEAD + 1 || k == RAKE_LEAD + 3) ? 20 : 6;
         channel.channel_i[a][k] = int'($urandom_range(2 * scale)) - scale;
         channel.channel_q[a][k] = int'($urandom_range(2 * scale)) - scale;
-        weight[a][k].i = SAMPLE_WIDTH'(channel.channel_i[a][k]);
-        weight[a][k].q = SAMPLE_WIDTH'(channel.channel_q[a][k]);
+        weight[a][k].i =
+            SAMPLE_WIDTH'(estimate_weight(channel.channel_i[a][k], frames, code_length));
+        weight[a][k].q =
+            SAMPLE_WIDTH'(estimate_weight(channel.channel_q[a][k], frames, code_length));
       end
     end
-    cfg.payload_shift = 5'(pick_shift());
+    weight_log2 = largest_weight_log2();
   endtask
 
   // Run one frame until the payload result, or the header result when no payload follows
+  // A frame count of 64 stands for a usual preamble, and a PAYLOAD_SHIFT of 31
+  // clears every decoder input.
   task automatic run_frame(string name, int length, bit corrupt, int flip_spacing, int noise,
-                           int buffer_length = PAYLOAD_BYTES_MAX, int abort_clock = -1);
+                           int buffer_length = PAYLOAD_BYTES_MAX, int abort_clock = -1,
+                           int frames = 64, int payload_shift = PayloadShiftReset,
+                           bit check_scale = 0);
     int limit;
     int begin_cycle;
     bit expect_payload;
+    bit inputs_cleared;
     int code_length = 31 + int'($urandom_range(96));
 
-    setup(code_length, int'($urandom_range(8 * code_length - 1)), noise);
+    setup(code_length, int'($urandom_range(8 * code_length - 1)), noise, frames);
     cfg.rx_buf_len = 11'(buffer_length);
+    cfg.payload_shift = 5'(payload_shift);
+    inputs_cleared = (payload_shift == 31);
     build_frame(length, int'($urandom_range(15)), corrupt, flip_spacing);
     expect_payload = (length <= buffer_length);
     limit = (HEADER_SAMPLES + 128 * coded_count + 6 * taps) / NUM_LANES + FrameMarginClocks;
@@ -391,9 +430,9 @@ module mnr_payload_demod_tb;
     repeat (8) @(posedge clk);
 
     $display(
-        "[payload] %s: L %0d, LENGTH %0d, PAYLOAD_SHIFT %0d, %0d periods, %0d bytes out, ok %0d, %0d clocks",
-        name, code_length, length, cfg.payload_shift, soft_seen, received.size(), last_ok,
-        cycle - begin_cycle);
+        "[payload] %s: L %0d, %0d frames, LENGTH %0d, PAYLOAD_SHIFT %0d, weight scale %0d, %0d periods, %0d zero and %0d limited inputs, %0d bytes out, ok %0d, %0d clocks",
+        name, code_length, frame_count, length, cfg.payload_shift, weight_log2, soft_seen,
+        inputs_zero, inputs_saturated, received.size(), last_ok, cycle - begin_cycle);
 
     if (abort_clock >= 0) begin
       if (payload_busy || u_header.hdr_ctl_busy) fail($sformatf("%s: busy after the abort", name));
@@ -410,8 +449,28 @@ module mnr_payload_demod_tb;
     if (soft_seen != coded_count)
       fail($sformatf("%s: %0d periods, expected %0d", name, soft_seen, coded_count));
     if (pairs_seen != coded_count / 2) fail($sformatf("%s: %0d pairs", name, pairs_seen));
-    if (last_ok != !corrupt)
-      fail($sformatf("%s: PAYLOAD_OK %0d, expected %0d", name, last_ok, !corrupt));
+    if (soft_scale != WEIGHT_LOG2_WIDTH'(weight_log2))
+      fail($sformatf("%s: weight scale %0d, expected %0d", name, soft_scale, weight_log2));
+    if (last_ok != (!corrupt && !inputs_cleared))
+      fail($sformatf("%s: PAYLOAD_OK %0d, expected %0d", name, last_ok, !corrupt && !inputs_cleared
+           ));
+
+    // Clean frames at the reset PAYLOAD_SHIFT keep most inputs off zero and off the limit
+    if (check_scale && (4 * inputs_zero > soft_seen || 2 * inputs_saturated > soft_seen))
+      fail($sformatf(
+           "%s: %0d zero and %0d limited inputs of %0d",
+           name,
+           inputs_zero,
+           inputs_saturated,
+           soft_seen
+           ));
+    if (inputs_cleared) begin
+      if (inputs_zero != soft_seen)
+        fail($sformatf("%s: %0d of %0d inputs not zero", name, soft_seen - inputs_zero, soft_seen));
+      if (received.size() != length)
+        fail($sformatf("%s: %0d bytes, expected %0d", name, received.size(), length));
+      return;
+    end
     if (received.size() != length) begin
       fail($sformatf("%s: %0d bytes, expected %0d", name, received.size(), length));
     end else begin
@@ -438,6 +497,20 @@ module mnr_payload_demod_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("[payload] seed %0d", seed);
+
+    // Check the testbench frame check on "123456789", sent bit 0 first
+    // The value 0x89F6 comes from Python's binascii.crc_hqx from 0xFFFF over the
+    // bit-reversed bytes.
+    begin
+      logic [15:0] check;
+      logic [ 7:0] character;
+      check = FrameCheckInit;
+      for (int c = 0; c < 9; c++) begin
+        character = 8'h31 + 8'(c);
+        for (int k = 0; k < 8; k++) check = crc_step(check, character[k]);
+      end
+      if (check != 16'h89F6) fail($sformatf("testbench frame check %h, expected 89F6", check));
+    end
     start = 1'b0;
     abort = 1'b0;
     weight_load = 1'b0;
@@ -460,6 +533,18 @@ module mnr_payload_demod_tb;
     run_frame("coded errors, empty", 0, 0, 12, 24);
     run_frame("bad frame check", int'($urandom_range(1, 40)), 1, 0, 8);
     run_frame("bad check bits, empty", 0, 1, 0, 8);
+
+    // Preambles of 11, 64 and 4,096 accumulated frames at the reset PAYLOAD_SHIFT
+    foreach (FrameCounts[n]) begin
+      run_frame($sformatf("%0d frames", FrameCounts[n]), 24, 0, 0, 4, PAYLOAD_BYTES_MAX, -1,
+                FrameCounts[n], PayloadShiftReset, 1);
+      run_frame($sformatf("%0d frames, coded errors", FrameCounts[n]), 24, 0, 16, 16,
+                PAYLOAD_BYTES_MAX, -1, FrameCounts[n]);
+    end
+
+    // Every decoder input rounded to zero, for a payload and an empty one
+    run_frame("inputs cleared", 12, 0, 0, 4, PAYLOAD_BYTES_MAX, -1, 64, 31);
+    run_frame("inputs cleared, empty", 0, 0, 0, 4, PAYLOAD_BYTES_MAX, -1, 11, 31);
 
     // LENGTH over RX_BUF_LEN, an abort in the payload, and the longest payload
     run_frame("over buffer", 30, 0, 0, 8, 20);

@@ -102,7 +102,7 @@ package mnr_tx_frame_model_pkg;
       payload_start = position;
 
       foreach (payload[j]) for (int i = 0; i < 8; i++) data_bits.push_back(1'(payload[j] >> i));
-      frame_check = crc16(data_bits, 0);
+      frame_check = crc16(data_bits, 'hFFFF);
       in_bits = data_bits;
       for (int i = 15; i >= 0; i--) in_bits.push_back(1'(frame_check >> i));
       for (int i = 0; i < 6; i++) in_bits.push_back(1'b0);

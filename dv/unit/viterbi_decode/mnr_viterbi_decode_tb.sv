@@ -131,7 +131,7 @@ module mnr_viterbi_decode_tb;
 
   // Payload bytes bit 0 first, frame check bit 15 first, six zero tail bits
   function automatic void build_frame(int bytes);
-    logic [15:0] crc = 16'h0000;
+    logic [15:0] crc = 16'hFFFF;
     data_bits = {};
     for (int b = 0; b < bytes; b++) begin
       logic [7:0] value = 8'($urandom);
@@ -151,7 +151,7 @@ module mnr_viterbi_decode_tb;
   endfunction
 
   function automatic bit frame_check_ok(bit bits[$], int bytes);
-    logic [15:0] crc = 16'h0000;
+    logic [15:0] crc = 16'hFFFF;
     logic [15:0] received;
     for (int k = 0; k < 8 * bytes; k++) crc = crc_step(crc, bits[k]);
     for (int k = 0; k < 16; k++) received[15-k] = bits[8*bytes+k];
@@ -447,13 +447,13 @@ module mnr_viterbi_decode_tb;
     $display("[viterbi] seed %0d", seed);
 
     // Check the testbench CRC against the value for "123456789"
-    check = 16'h0000;
+    check = 16'hFFFF;
     for (int c = 0; c < 9; c++) begin
       logic [7:0] character;
       character = 8'h31 + 8'(c);
       for (int b = 7; b >= 0; b--) check = crc_step(check, character[b]);
     end
-    if (check != 16'h31C3) fail($sformatf("testbench CRC %h, expected 31C3", check));
+    if (check != 16'h29B1) fail($sformatf("testbench CRC %h, expected 29B1", check));
 
     // Check the testbench encoder against its impulse response 11 10 11 11 00 01 11
     begin

@@ -50,11 +50,17 @@ reacquisition and after a dead frame. Blocks of S frames then follow each other
 without a gap, and the first frame of each block writes D := v conj(previous).
 ACQ_BLOCK = 0 acts as S = 1.
 
-The front end numbers the frames of every enable from 0. Positions labelled
-before the enable still leave the correlator for up to a frame after it, so the
-controller ignores engine frame starts after an enable until frame 0 arrives.
-A receive started right after another one never counts a frame of the
-previous receive.
+The front end numbers the frames of every enable from 0. It delays the
+enable with its samples, so the labels of one enable can still reach the
+correlators for about 20 clocks after the next enable rises, and positions in
+the correlators would leave them for up to a frame after that. Because label
+valid follows the delayed enable, at least one clock without labels separates
+the two streams at the correlator input. The controller flushes the label
+lines of both correlators in every such clock (ctl_corr_flush). It ignores
+engine frame starts after an enable until two clocks after the first flush
+clock at or after the enable, and front-end labels until that flush clock, so
+no position of the old enable is counted, whatever the gap between the two
+receives. The new labels cannot reach the engines earlier than that.
 
 Note that frame 0 of a normal receive is dead. The sequencer loads RF_GAIN at
 receive enable, and the samples are invalid for RF_SETTLE clocks after that
@@ -146,7 +152,11 @@ R is the carrier rate in use. The controller pulses ctl_acq_start one clock
 after receive enable, which loads R from CARRIER_RATE, and every accepted
 detection replaces R with its R'. A detection after a reacquisition therefore
 adds to the rate of the previous detection. The detector does not see rate
-changes made by the tracking loops.
+changes made by the tracking loops. Once a detection has loaded the rates, the detector
+refuses every later detection of the same enable whose jump is 0, 1 or 7
+modulo 8, because that peak lies on the pulse grid of the acquired frame and
+is most likely its own remaining preamble, delimiter or data. A refused detection reports
+detect low and loads nothing.
 
 RECIP[L] = round(2^24 / (8L)) for L = 31 to 127 and 0 for other L. The table
 is written by scripts/gen_acq_recip.py.
@@ -178,8 +188,9 @@ labels. If lane 0 of the jump clock belongs to frame f_j, the estimator starts
 with a writing frame at f_j + 2 (or at the next frame handed out, if that is
 later). Every writing frame of the estimator sets the accumulated frame count
 F (ctl_seq_frames) to 1 and restarts the delimiter unit at that frame. Each
-adding frame adds one to F, which saturates at 8191. A restart after a dead
-frame raises the agc_restart event once for each run of consecutive restarts.
+adding frame adds one to F, which saturates at 8191. A forced gain step
+(agc_ctl_forced) that arrives while the controller estimates and is not
+stopped raises the agc_restart event, once for every step.
 
 A candidate that names frame s stops the estimator after frame s, so frame
 s + 1 is not accumulated. When the decision of frame s + 1 replaces the
@@ -256,6 +267,11 @@ Ports
      - ctl_front_enable
      - out
      - seq_rx_enable delayed by one clock
+   * - mnr_rx_ctrl, mnr_rx_corr
+     - ctl_corr_flush
+     - out
+     - High in every clock without labels at the correlator input, clears
+       the correlator label lines
    * - mnr_rx_ctrl
      - front_ctl_label, front_ctl_sample_valid, agc_ctl_step
      - in

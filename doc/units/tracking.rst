@@ -26,7 +26,8 @@ Structure
    * - mnr_rx_track_phase
      - Reference and boundary phase histories (8 frames each, by frame
        number), the engine policy of the current frame, the phase sums S and
-       N and the window of the last eight phases
+       N, the window of the last eight phases with their frame numbers, and
+       the weighted sums S_w and N_w
    * - mnr_rx_track_detect
      - Shifts of the record into 16 bits, the sums c_I, c_Q and E over both
        antennas and the three reference taps, one antenna and tap a clock,
@@ -126,7 +127,8 @@ record.
 The front applies a load in clock n from its output clock n + 5, as its guide
 states for rate loads. The hold load is presented in the clock after the
 candidate event, and an acquisition load passes through in its own clock.
-The correction is ready 33 clocks after the confirmation event.
+The weighted sums need three clocks after the confirmation event to follow
+its last frame, so the correction is ready 35 clocks after that event.
 
 Normal operation
 ----------------
@@ -145,8 +147,10 @@ kick stays in the rates through the guard. A rejected candidate resumes
 tracking. At the confirmation the unit forms the correction from the phase
 sums of the accumulated frames and the boundary phase of the RMARKER frame.
 With a sequence, each AES block record then updates the carrier loop and
-reloads both rates. Without a sequence the loops stay on hold until you
-disable the receiver.
+reloads both rates. A block spans 16,384 samples, so its rate step is
+4 theta_c in place of the symbol step (theta_c RECIP[L]) >>> 8, with the
+preamble's carrier shifts. Without a sequence the loops stay on hold until you disable the
+receiver.
 
 Settings
 --------
@@ -170,12 +174,13 @@ Settings
        paths
 
 A shift of k takes 2^-k of the step that would remove the error within one
-symbol. The damping factor of a loop is 2^(KI/2 - KP - 1), so keep KI at
-least 2 KP. The clock reset values are deliberately weak. The clock rate
-follows the carrier integrator through CLOCK_RATIO, and at -15 dB the
-early-late error of one symbol has a spread of about a third of a sample, so
-a stronger clock loop only moves the timing phase with noise. Raise CLOCK_KI
-towards 2 CLOCK_KP only when CLOCK_RATIO is not known exactly.
+symbol, or within one block in the sequence. The damping factor of a
+loop is 2^(KI/2 - KP - 1), so keep KI at least 2 KP. The clock reset values
+are deliberately weak. The clock rate follows the carrier integrator through
+CLOCK_RATIO, and at -15 dB the early-late error of one symbol has a spread of
+about a third of a sample, so a stronger clock loop only moves the timing
+phase with noise. Raise CLOCK_KI towards 2 CLOCK_KP only when CLOCK_RATIO is
+not known exactly.
 
 Special cases
 -------------
@@ -185,8 +190,10 @@ Special cases
 - A record that arrives while an update is in flight is not used for the
   loops. Records come once per symbol, at least 83 clocks apart, so this
   happens only around a label jump, which falls outside the estimator frames.
-- With fewer than nine accumulated frames at the confirmation, the preamble
-  count is below one and the correction is zero.
+- A replaced or rejected candidate can leave one or two delimiter frames out
+  of H. The weights of the correction follow the frame numbers in the phase
+  window, so only the accumulated frames count. When the weight sum N_w is
+  below one, the correction is zero.
 - With TRACK_ENABLE clear, the rates stay as acquisition loaded them, while
   the phase sums and the correction still run.
 
@@ -211,9 +218,13 @@ clock integrator that the sequence updates leave alone.
        noise. Every load is compared, value and clock, with a reference
        written from the specification, and the correction and RX_CLOCK_RATE
        after each confirmation. The receptions cover two sets of gains, a
-       rejected candidate, the delimiter's -1 symbols, sequence records, the
-       data state and TRACK_ENABLE clear, and the carrier rate, clock rate and
-       pulse position must settle within stated bounds.
+       rejected candidate, candidates replaced one symbol early after 8 to
+       40 preamble frames, the delimiter's -1 symbols, the data state and
+       TRACK_ENABLE clear. The carrier rate, clock rate and pulse position
+       must settle within stated bounds. Sequences of 32 blocks (P = 4,096)
+       run at L = 31, 64 and 127 at both offsets with the reset gains, each
+       block advancing the signal by 16,384 samples, and the carrier phase
+       against H must stay within 1/8 turn in every block.
 
 Limitations
 -----------
@@ -229,3 +240,9 @@ Limitations
 - The 129/16 slope of the timing angle holds for the specification's pulse.
   Multipath changes it by a few percent, which the proportional path
   tolerates.
+- The carrier detector is sign corrected, so it tells a phase error apart
+  only within a quarter turn. Until the integrator catches up, a sudden change
+  of the offset that turns the phase by delta a symbol leaves a phase error
+  of about delta 2^CARRIER_KP, so a change of more than 1/64 turn a symbol at
+  the reset gains slips the loop by half turns. A step from +20 to +30 ppm on an 8 GHz carrier turns it
+  by 0.08 turn a symbol, and the frame is then lost (see the known issues).

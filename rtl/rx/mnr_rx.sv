@@ -67,6 +67,7 @@ module mnr_rx
   logic [NUM_ANTENNAS-1:0] front_agc_window_settle;
   logic [NUM_ANTENNAS-1:0][PowerWidth-1:0] front_agc_power;
   logic [NUM_ANTENNAS-1:0][ClipCountWidth-1:0] front_agc_clip_count;
+  logic [NUM_ANTENNAS-1:0] front_agc_notch_restart;
 
   mnr_rx_front u_front (
       .clk                       (clk),
@@ -93,6 +94,7 @@ module mnr_rx
       .front_agc_window_settle_q (front_agc_window_settle),
       .front_agc_power_q         (front_agc_power),
       .front_agc_clip_count_q    (front_agc_clip_count),
+      .front_agc_notch_restart_q (front_agc_notch_restart),
       .front_host_notch_status_q (rx_regs_notch_status)
   );
 
@@ -116,6 +118,7 @@ module mnr_rx
   logic [NUM_ANTENNAS-1:0][TAP_WIDTH-1:0] eng_read_tap;
   logic [NUM_ANTENNAS-1:0][ENGINE_WORD_WIDTH-1:0] eng_read_word;
   logic read_eng_ready;
+  logic ctl_corr_flush;
 
   for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : g_antenna
     mnr_rx_corr u_corr (
@@ -125,6 +128,7 @@ module mnr_rx
         .reg_corr_code      (regs_rx_code),
         .front_corr_lanes_p0(front_corr_lanes[antenna]),
         .front_corr_label_p0(front_corr_label),
+        .ctl_corr_flush     (ctl_corr_flush),
         .corr_eng_bundle_p5 (corr_eng_bundle[antenna])
     );
 
@@ -155,6 +159,7 @@ module mnr_rx
   // Receive controller
   mnr_rx_event_t ctl_seq_event;
   logic agc_ctl_step;
+  logic agc_ctl_forced;
   logic ctl_agc_stopped;
   logic [SYMBOL_COUNT_WIDTH-1:0] ctl_seq_frames;
   logic read_ctl_request;
@@ -176,9 +181,11 @@ module mnr_rx
       .rst_n                   (rst_n),
       .cfg                     (cfg),
       .ctl_front_enable        (ctl_front_enable),
+      .ctl_corr_flush          (ctl_corr_flush),
       .front_ctl_label         (front_corr_label),
       .front_ctl_sample_valid  (front_corr_lanes[0].valid),
       .agc_ctl_step            (agc_ctl_step),
+      .agc_ctl_forced          (agc_ctl_forced),
       .ctl_agc_stopped         (ctl_agc_stopped),
       .seq_rx_enable           (seq_rx_enable),
       .seq_rx_reacquire        (seq_rx_reacquire),
@@ -207,10 +214,6 @@ module mnr_rx
   );
 
   // Gain control
-  // The controller restarts on every step, so the forced flag is left unread.
-  // verilator lint_off UNUSEDSIGNAL
-  logic agc_ctl_forced;
-  // verilator lint_on UNUSEDSIGNAL
   logic agc_seq_unverified;
 
   mnr_rx_agc u_agc (
@@ -228,6 +231,7 @@ module mnr_rx
       .front_agc_window_settle_q(front_agc_window_settle),
       .front_agc_power_q        (front_agc_power),
       .front_agc_clip_count_q   (front_agc_clip_count),
+      .front_agc_notch_restart_q(front_agc_notch_restart),
       .agc_rf_request           (agc_rf_request),
       .agc_rf_gain              (agc_rf_gain),
       .rf_all_accept            (rf_rx_accept),
@@ -418,6 +422,7 @@ module mnr_rx
       .ctl_chk_frames    (ctl_seq_frames),
       .fp_chk_known      (fp_known),
       .fp_chk_tap        (fp_result.tap),
+      .fp_chk_early_tap  (fp_result.early_tap),
       .fp_chk_power      (fp_result.fp_power),
       .acc_chk_done      (acc_chk_done[0]),
       .chk_acc_read_start(check_read_start),
@@ -447,6 +452,7 @@ module mnr_rx
   mnr_header_result_t hdr_result;
   logic hdr_pay_soft_valid;
   logic signed [SOFT_WIDTH-1:0] hdr_pay_soft;
+  logic [WEIGHT_LOG2_WIDTH-1:0] hdr_pay_soft_scale;
   logic hdr_pay_fault;
 
   mnr_rx_header #(
@@ -470,6 +476,7 @@ module mnr_rx
       .hdr_ctl_soft      (),
       .hdr_pay_soft_valid(hdr_pay_soft_valid),
       .hdr_pay_soft      (hdr_pay_soft),
+      .hdr_pay_soft_scale(hdr_pay_soft_scale),
       .hdr_pay_fault     (hdr_pay_fault)
   );
 
@@ -489,6 +496,7 @@ module mnr_rx
       .ctl_pay_abort        (receive_stop),
       .hdr_pay_soft_valid_p0(hdr_pay_soft_valid),
       .hdr_pay_soft_p0      (hdr_pay_soft),
+      .hdr_pay_soft_scale   (hdr_pay_soft_scale),
       .hdr_pay_fault        (hdr_pay_fault),
       .pay_ctl_busy         (),
       .pay_ctl_done         (payload_done),

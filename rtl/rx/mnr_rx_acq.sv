@@ -53,6 +53,9 @@ module mnr_rx_acq
   localparam int RATIO_SHIFT = 16;
   localparam int CLOCK_PRODUCT_WIDTH = RATE_WIDTH + RATIO_WIDTH + 1;
 
+  // Pulse grid of the acquired frame, one code element wide
+  localparam int GRID_WIDTH = $clog2(SAMPLES_PER_ELEMENT);
+
   typedef logic signed [ACQ_D_WIDTH-1:0] d_component_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_component_t;
   typedef logic [MAG_WIDTH-1:0] magnitude_t;
@@ -182,6 +185,9 @@ module mnr_rx_acq
   logic [ANGLE_WIDTH-1:0] angle_r3;
   cordic_tag_t tag_r3;
   logic signed [CLOCK_PRODUCT_WIDTH-1:0] clock_product;
+  logic same_signal_r3;
+  logic loaded_q;
+  logic refused;
   logic [CODE_LEN_WIDTH-1:0] length;
   logic [TAP_WIDTH:0] taps_per_symbol;
   best_stage_t best_clock;
@@ -546,6 +552,8 @@ module mnr_rx_acq
       clock_low_r3 <= carrier_rate_r2[RATE_LOW_WIDTH-1:0] * cfg.clock_ratio;
       carrier_rate_r3 <= carrier_rate_r2;
       jump_offset_r3 <= jump_offset_r2;
+      same_signal_r3 <= jump_offset_r2[GRID_WIDTH-1:0] == '0 ||
+          jump_offset_r2[GRID_WIDTH-1:0] == GRID_WIDTH'(1) || jump_offset_r2[GRID_WIDTH-1:0] == '1;
       angle_r3 <= angle_r2;
       tag_r3 <= tag_r2;
     end
@@ -555,8 +563,24 @@ module mnr_rx_acq
       CLOCK_PRODUCT_WIDTH'(clock_low_r3)
   );
 
+  // Refuse the acquired frame's own later pulses after a return to acquisition
+  // Preamble, delimiter, sequence and data pulses all sit on chips 4k, so a
+  // later peak of that frame falls within a tap of the grid that the first
+  // detection put through P_REF.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (ctl_acq_start) begin
+      loaded_q <= 1'b0;
+    end else if (rate_load) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  assign refused = loaded_q && same_signal_r3;
+
   // Report and load the front end
-  assign rate_load = ctl_acq_enable && rate_valid_r3 && tag_r3.detect && ctl_acq_accept;
+  assign rate_load = ctl_acq_enable && rate_valid_r3 && tag_r3.detect && ctl_acq_accept && !refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -583,7 +607,7 @@ module mnr_rx_acq
 
   always_ff @(posedge clk) begin
     if (rate_valid_r3) begin
-      acq_ctl_result.detect <= tag_r3.detect && ctl_acq_accept;
+      acq_ctl_result.detect <= tag_r3.detect && ctl_acq_accept && !refused;
       acq_ctl_result.peak_tap <= tag_r3.tap;
       acq_ctl_result.frame <= ctl_acq_frame;
       acq_ctl_result.angle <= angle_r3;

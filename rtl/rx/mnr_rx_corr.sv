@@ -13,6 +13,7 @@ module mnr_rx_corr
     input logic [2*CODE_LEN_MAX-1:0] reg_corr_code,
     input mnr_lanes_t front_corr_lanes_p0,
     input mnr_label_bundle_t front_corr_label_p0,
+    input logic ctl_corr_flush,
     // Leaves K(L) + 5 clocks after the input, the delay line adding K(L)
     output mnr_corr_bundle_t corr_eng_bundle_p5
 );
@@ -221,7 +222,7 @@ module mnr_rx_corr
   mnr_rx_corr_label u_label (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .corr_label_flush     (length_change),
+      .corr_label_flush     (length_change || ctl_corr_flush),
       .corr_label_taps      (taps_q),
       .corr_label_insert    (insert_q),
       .front_label_bundle_p0(front_corr_label_p0),

@@ -10,12 +10,14 @@ module mnr_rx_ctrl
     /* verilator lint_off UNUSEDSIGNAL */
     input mnr_cfg_t cfg,
 
-    // Front end
+    // Front end and correlators
     output logic                              ctl_front_enable,
+    output logic                              ctl_corr_flush,
     input  mnr_label_bundle_t                 front_ctl_label,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [NUM_LANES-1:0] front_ctl_sample_valid,
     input  logic                              agc_ctl_step,
+    input  logic                              agc_ctl_forced,
     output logic                              ctl_agc_stopped,
 
     // Sequencer
@@ -101,7 +103,9 @@ module mnr_rx_ctrl
   logic                                                         window_passed;
   mnr_engine_mode_t                                             applied_mode_q;
   logic                                                         frame_start;
-  logic                                                         stale_q;
+  logic                                                         label_gap;
+  logic                                                         gap_seen_q;
+  logic                                                         drained_q;
 
   // Disturbed frames seen at the front end
   front_view_t                                                  front_p1;
@@ -137,7 +141,7 @@ module mnr_rx_ctrl
   logic             [         FRAME_WIDTH-1:0]                  estimate_offset;
   logic             [         FRAME_WIDTH-1:0]                  detect_frame_q;
   logic                                                         stopped_q;
-  logic                                                         restart_run_q;
+  logic                                                         step_pending_q;
   logic             [  SYMBOL_COUNT_WIDTH-1:0]                  frames_q;
   logic                                                         read_pending_q;
 
@@ -154,8 +158,7 @@ module mnr_rx_ctrl
 
   assign enable_rise = seq_rx_enable && !enable_q;
   assign enable_fall = !seq_rx_enable && enable_q;
-  assign frame_start = eng_ctl_frame_start && state_q != CTL_IDLE &&
-      !(stale_q && eng_ctl_frame != '0);
+  assign frame_start = eng_ctl_frame_start && state_q != CTL_IDLE && drained_q;
 
   // Track the enable level
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,26 +173,37 @@ module mnr_rx_ctrl
     end
   end
 
-  // Skip frames left over from the previous enable
-  // Positions labelled before a new enable still drain out of the correlator
-  // for about a frame, so frame starts are ignored until frame 0 of the new
-  // enable arrives. A previous enable that ended inside its own frame 0 is not
-  // told apart this way.
+  // Flush the correlator label lines between two enables
+  // The front end delays the enable with its samples, so labels of the old
+  // enable can still reach the correlators after the new enable rises. Every
+  // clock without labels at the correlator input clears their label lines,
+  // and at least one such clock separates the two label streams.
+  assign label_gap = !front_ctl_label.lane[0].valid;
+  assign ctl_corr_flush = label_gap;
+
+  // Ignore frame starts until a flush after the enable has drained
+  // A flush in clock t leaves only new positions in the engines' frame starts
+  // from clock t + 2, and the new labels cannot arrive before that.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stale_q <= 1'b0;
-    end else if (enable_rise || (eng_ctl_frame_start && eng_ctl_frame == '0)) begin
-      stale_q <= enable_rise;
+      gap_seen_q <= 1'b0;
+      drained_q  <= 1'b0;
+    end else if (enable_rise) begin
+      gap_seen_q <= label_gap;
+      drained_q  <= 1'b0;
+    end else begin
+      gap_seen_q <= gap_seen_q || label_gap;
+      drained_q  <= gap_seen_q;
     end
   end
 
-  // Register the front-end labels
+  // Register the front-end labels, dropping the old enable's tail
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_p1 <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        front_p1.valid[lane] <= front_ctl_label.lane[lane].valid;
+        front_p1.valid[lane] <= front_ctl_label.lane[lane].valid && gap_seen_q && !enable_rise;
         front_p1.frame[lane] <= front_ctl_label.lane[lane].frame;
       end
       front_p1.sample_valid <= front_ctl_sample_valid;
@@ -306,7 +320,7 @@ module mnr_rx_ctrl
       CTL_ESTIMATE: begin
         if (!stopped_q) begin
           policy.mode  = ENGINE_ESTIMATE;
-          policy.write = previous_disturbed;
+          policy.write = previous_disturbed || step_pending_q;
         end
       end
       CTL_FINISHED: begin
@@ -352,8 +366,7 @@ module mnr_rx_ctrl
     event_next.delim_confirm = state_q == CTL_ESTIMATE && delim_ctl_decision &&
         delim_ctl_event.confirm;
     event_next.delim_timeout = delim_timeout;
-    event_next.agc_restart = state_q == CTL_ESTIMATE && frame_start && policy_q.mode ==
-        ENGINE_ESTIMATE && policy_q.write && !restart_run_q;
+    event_next.agc_restart = state_q == CTL_ESTIMATE && !stopped_q && agc_ctl_forced;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -495,20 +508,27 @@ module mnr_rx_ctrl
     end
   end
 
+  // Restart the estimator after a forced step that met a rejected candidate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_pending_q <= 1'b0;
+    end else if (state_q != CTL_ESTIMATE || (frame_start && policy_q.mode == ENGINE_ESTIMATE)) begin
+      step_pending_q <= 1'b0;
+    end else if (stopped_q && agc_ctl_forced) begin
+      step_pending_q <= 1'b1;
+    end
+  end
+
   // Count the accumulated frames
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frames_q <= '0;
-      restart_run_q <= 1'b0;
     end else if (enable_rise) begin
       frames_q <= '0;
-      restart_run_q <= 1'b0;
     end else if (frame_start && policy_q.mode == ENGINE_ESTIMATE) begin
       if (policy_q.write) begin
         frames_q <= SYMBOL_COUNT_WIDTH'(1);
-        restart_run_q <= state_q == CTL_ESTIMATE;
       end else begin
-        restart_run_q <= 1'b0;
         if (frames_q != '1) begin
           frames_q <= frames_q + 1'b1;
         end
@@ -534,10 +554,10 @@ module mnr_rx_ctrl
   assign ctl_delim_enable = state_q == CTL_ESTIMATE;
 
   // Report a stopped estimate to the AGC
-  // A pending candidate counts as stopped, because the estimate is final if
-  // the candidate is confirmed. A forced step then marks the frame unverified
-  // even when the candidate is later rejected.
-  assign ctl_agc_stopped  = (state_q == CTL_ESTIMATE && stopped_q) || state_q == CTL_FINISHED;
+  // A step while a candidate is pending restarts the estimator if the candidate
+  // is rejected and leaves the final estimate alone if it is confirmed, so only
+  // a step after the confirmation marks the frame unverified.
+  assign ctl_agc_stopped  = state_q == CTL_FINISHED;
 
   // Issue read passes once the engine reads
   always_ff @(posedge clk or negedge rst_n) begin

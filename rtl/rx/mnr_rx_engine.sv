@@ -505,6 +505,7 @@ module mnr_rx_engine
       .cfg_read_taps     (taps_q),
       .engine_read_start (read_start),
       .engine_read_stop  (read_stop),
+      .engine_read_hold  (1'b0),
       .read_engine_active(read_active),
       .read_ram_enable   (read_enable),
       .read_ram_tap      (read_tap),

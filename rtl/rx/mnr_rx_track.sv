@@ -68,6 +68,9 @@ module mnr_rx_track
   localparam logic [COUNT_WIDTH-1:0] RATE_COUNT = COUNT_WIDTH'(47);
   localparam logic [COUNT_WIDTH-1:0] COMMIT_COUNT = COUNT_WIDTH'(63);
 
+  // Rate step of a sequence block, an angle in 2^-16 turn spread over the block
+  localparam int BLOCK_SHIFT = ANGLE_WIDTH - $clog2(STS_PULSES_PER_BLOCK * STS_PULSE_SPACING);
+
   // Delay slope of the timing angle, 129/16 samples per turn
   localparam int SLOPE = 129;
   localparam int SLOPE_SHIFT = 4;
@@ -117,27 +120,30 @@ module mnr_rx_track
   logic signed [SUM_WIDTH-1:0] phase_sum;
   logic [SYMBOL_COUNT_WIDTH-1:0] phase_count;
   logic signed [SUM_WIDTH-1:0] phase_weighted_sum;
+  logic signed [SYMBOL_COUNT_WIDTH+1:0] phase_weighted_count;
   phase_t phase_boundary;
 
   mnr_rx_track_phase u_phase (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .cfg_phase_p_ref         (cfg.p_ref),
-      .front_trk_label_p0      (front_trk_label_p0),
-      .front_trk_phase_p0      (front_trk_phase_p0),
-      .eng_trk_frame_start     (eng_trk_frame_start),
-      .eng_trk_frame           (eng_trk_frame),
-      .ctl_trk_eng_mode        (ctl_trk_eng_mode),
-      .ctl_trk_eng_write       (ctl_trk_eng_write),
-      .eng_trk_record_valid    (eng_trk_ref_taps[0].valid),
-      .eng_trk_record_frame    (eng_trk_ref_taps[0].frame),
-      .trk_phase_boundary_frame(delim_trk_event.last_frame + 1'b1),
-      .phase_trk_estimate      (phase_estimate),
-      .phase_trk_reference     (phase_reference),
-      .phase_trk_sum_q         (phase_sum),
-      .phase_trk_count_q       (phase_count),
-      .phase_trk_weighted_sum_q(phase_weighted_sum),
-      .phase_trk_boundary      (phase_boundary)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cfg_phase_p_ref           (cfg.p_ref),
+      .front_trk_label_p0        (front_trk_label_p0),
+      .front_trk_phase_p0        (front_trk_phase_p0),
+      .eng_trk_frame_start       (eng_trk_frame_start),
+      .eng_trk_frame             (eng_trk_frame),
+      .ctl_trk_eng_mode          (ctl_trk_eng_mode),
+      .ctl_trk_eng_write         (ctl_trk_eng_write),
+      .eng_trk_record_valid      (eng_trk_ref_taps[0].valid),
+      .eng_trk_record_frame      (eng_trk_ref_taps[0].frame),
+      .trk_phase_boundary_frame  (delim_trk_event.last_frame + 1'b1),
+      .trk_phase_last_frame      (delim_trk_event.last_frame),
+      .phase_trk_estimate        (phase_estimate),
+      .phase_trk_reference       (phase_reference),
+      .phase_trk_sum_q           (phase_sum),
+      .phase_trk_count_q         (phase_count),
+      .phase_trk_weighted_sum_q  (phase_weighted_sum),
+      .phase_trk_weighted_count_q(phase_weighted_count),
+      .phase_trk_boundary        (phase_boundary)
   );
 
   // Loop state
@@ -254,11 +260,28 @@ module mnr_rx_track
   logic divide_done;
   logic signed [SUM_WIDTH-1:0] divide_quotient;
   logic final_start;
+  logic final_ready;
+  logic final_weight;
 
-  assign final_start = final_pending_q && !divide_busy && phase_count > SYMBOL_COUNT_WIDTH'(DELIM_SYMBOLS);
+  // The weighted sums follow the confirmed last frame three clocks later
+  localparam int FINAL_DELAY = 3;
+
+  logic [FINAL_DELAY-1:0] final_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_delay_q <= '0;
+    end else begin
+      final_delay_q <= {final_delay_q[FINAL_DELAY-2:0], delim_trk_event.confirm && ctl_trk_enable};
+    end
+  end
+
+  assign final_ready = final_pending_q && final_delay_q[FINAL_DELAY-1] && !divide_busy;
+  assign final_weight = phase_weighted_count > 0;
+  assign final_start = final_ready && final_weight;
   assign divide_start = final_start || (count_q == COUNT_WIDTH'(1) && !sequence_q && !restart);
   assign divide_dividend = final_start ? phase_weighted_sum : phase_sum;
-  assign divide_divisor = final_start ? phase_count - SYMBOL_COUNT_WIDTH'(DELIM_SYMBOLS) : phase_count;
+  assign divide_divisor = final_start ? SYMBOL_COUNT_WIDTH'(phase_weighted_count) : phase_count;
 
   mnr_rx_track_divide #(
       .DIVIDEND_WIDTH(SUM_WIDTH),
@@ -310,7 +333,8 @@ module mnr_rx_track
     end
     if (count_q == ERROR_COUNT + 1'b1) begin
       timing_error_q <= saturate(timing_difference_q - timing_delay_q);
-      carrier_step_q <= WIDE_WIDTH'(carrier_product_q >>> RECIP_SHIFT);
+      carrier_step_q <= sequence_q ? wide_t'(carrier_angle_q) <<< BLOCK_SHIFT :
+          WIDE_WIDTH'(carrier_product_q >>> RECIP_SHIFT);
     end
     if (count_q == SCALE_COUNT) begin
       timing_product_q <= timing_error_q * $signed({1'b0, recip});
@@ -439,12 +463,11 @@ module mnr_rx_track
       final_running_q <= 1'b0;
       boundary_q <= phase_boundary;
       trk_result_clock_rate <= carrier_aid_q + clock_integral_q;
-    end else if (final_pending_q) begin
-      if (final_start) begin
-        final_pending_q <= 1'b0;
+    end else if (final_ready) begin
+      final_pending_q <= 1'b0;
+      if (final_weight) begin
         final_running_q <= 1'b1;
-      end else if (!divide_busy) begin
-        final_pending_q <= 1'b0;
+      end else begin
         track_fp_correction <= '0;
       end
     end else if (final_running_q && divide_done) begin

@@ -29,12 +29,14 @@ module mnr_rx_track_phase
     // verilator lint_off UNUSEDSIGNAL
     input logic [FRAME_WIDTH-1:0] trk_phase_boundary_frame,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [FRAME_WIDTH-1:0] trk_phase_last_frame,
 
     output logic                                 phase_trk_estimate,
     output logic signed [       PHASE_WIDTH-1:0] phase_trk_reference,
     output logic signed [         SUM_WIDTH-1:0] phase_trk_sum_q,
     output logic        [SYMBOL_COUNT_WIDTH-1:0] phase_trk_count_q,
     output logic signed [         SUM_WIDTH-1:0] phase_trk_weighted_sum_q,
+    output logic signed [SYMBOL_COUNT_WIDTH+1:0] phase_trk_weighted_count_q,
     output logic signed [       PHASE_WIDTH-1:0] phase_trk_boundary
 );
 
@@ -42,6 +44,7 @@ module mnr_rx_track_phase
   localparam int INDEX_WIDTH = $clog2(HISTORY_DEPTH);
 
   typedef logic signed [PHASE_WIDTH-1:0] phase_t;
+  typedef logic signed [SYMBOL_COUNT_WIDTH+1:0] count_t;
 
   phase_t phase16;
 
@@ -120,49 +123,81 @@ module mnr_rx_track_phase
       eng_trk_record_frame == policy_frame_q;
 
   // Sum the reference phases of the estimator frames
+  // The window keeps the frame number of each phase, and a writing frame empties it.
   phase_t window_q[DELIM_SYMBOLS];
+  logic [FRAME_WIDTH-1:0] window_frame_q[DELIM_SYMBOLS];
+  logic [DELIM_SYMBOLS-1:0] window_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_trk_sum_q   <= '0;
       phase_trk_count_q <= '0;
+      window_valid_q    <= '0;
       for (int index = 0; index < DELIM_SYMBOLS; index++) begin
         window_q[index] <= '0;
+        window_frame_q[index] <= '0;
       end
     end else if (phase_trk_estimate) begin
       if (policy_write_q) begin
         phase_trk_sum_q   <= SUM_WIDTH'(phase_trk_reference);
         phase_trk_count_q <= SYMBOL_COUNT_WIDTH'(1);
+        window_valid_q    <= {1'b1, {(DELIM_SYMBOLS - 1) {1'b0}}};
       end else begin
         phase_trk_sum_q   <= phase_trk_sum_q + SUM_WIDTH'(phase_trk_reference);
         phase_trk_count_q <= phase_trk_count_q + 1'b1;
+        window_valid_q    <= {1'b1, window_valid_q[DELIM_SYMBOLS-1:1]};
       end
       for (int index = 0; index < DELIM_SYMBOLS - 1; index++) begin
         window_q[index] <= window_q[index+1];
+        window_frame_q[index] <= window_frame_q[index+1];
       end
       window_q[DELIM_SYMBOLS-1] <= phase_trk_reference;
+      window_frame_q[DELIM_SYMBOLS-1] <= eng_trk_record_frame;
     end
   end
 
-  // Weigh the newest eight frames by the delimiter pattern
-  logic signed [SUM_WIDTH-1:0] negative_sum, negative_sum_q;
+  // Find the window frames that the delimiter pattern weighs with -1
+  localparam int PAIRS = DELIM_SYMBOLS / 2;
+
+  logic [DELIM_SYMBOLS-1:0] negative;
 
   always_comb begin
-    negative_sum = '0;
     for (int index = 0; index < DELIM_SYMBOLS; index++) begin
-      if (DELIM_NEGATIVE[index]) begin
-        negative_sum = negative_sum + SUM_WIDTH'(window_q[index]);
-      end
+      logic [FRAME_WIDTH-1:0] distance;
+      distance = trk_phase_last_frame - window_frame_q[index];
+      negative[index] = window_valid_q[index] && distance < FRAME_WIDTH'(DELIM_SYMBOLS) &&
+          DELIM_NEGATIVE[DELIM_SYMBOLS-1-int'(distance[INDEX_WIDTH-1:0])];
     end
   end
+
+  // Sum them in pairs, then in full
+  logic signed [PHASE_WIDTH:0] pair_sum_q[PAIRS];
+  logic [1:0] pair_count_q[PAIRS];
+  logic signed [SUM_WIDTH-1:0] negative_sum_q;
+  logic [INDEX_WIDTH:0] negative_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        pair_sum_q[pair]   <= '0;
+        pair_count_q[pair] <= '0;
+      end
       negative_sum_q <= '0;
+      negative_count_q <= '0;
       phase_trk_weighted_sum_q <= '0;
+      phase_trk_weighted_count_q <= '0;
     end else begin
-      negative_sum_q <= negative_sum;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        pair_sum_q[pair] <= (negative[2*pair] ? (PHASE_WIDTH + 1)'(window_q[2*pair]) : '0) +
+            (negative[2*pair+1] ? (PHASE_WIDTH + 1)'(window_q[2*pair+1]) : '0);
+        pair_count_q[pair] <= 2'(negative[2*pair]) + 2'(negative[2*pair+1]);
+      end
+      negative_sum_q <= SUM_WIDTH'(pair_sum_q[0]) + SUM_WIDTH'(pair_sum_q[1]) +
+          SUM_WIDTH'(pair_sum_q[2]) + SUM_WIDTH'(pair_sum_q[3]);
+      negative_count_q <= (INDEX_WIDTH + 1)'(pair_count_q[0]) + (INDEX_WIDTH + 1)'(pair_count_q[1]) +
+          (INDEX_WIDTH + 1)'(pair_count_q[2]) + (INDEX_WIDTH + 1)'(pair_count_q[3]);
       phase_trk_weighted_sum_q <= phase_trk_sum_q - (negative_sum_q <<< 1);
+      phase_trk_weighted_count_q <= count_t'(phase_trk_count_q) - count_t'({negative_count_q, 1'b0});
     end
   end
 

@@ -275,6 +275,14 @@ module mnr_acq_detect_tb;
   int rate_wraps_seen = 0;
   int receive_starts = 0;
   longint model_rate_in_use = 0;
+  bit model_loaded = 0;
+  int refusals_seen = 0;
+  int directed_refusals = 0;
+  int directed_loads = 0;
+
+  localparam int GridTaps = 8;
+  localparam int NoOffset = 1 << 20;
+  localparam int ReacquireOffsets[10] = '{0, 1, -1, 8, -8, 16, 25, 2, -2, 4};
 
   function automatic longint wrap32(longint value);
     return longint'(signed'(32'(value)));
@@ -288,6 +296,7 @@ module mnr_acq_detect_tb;
     @(negedge clk);
     ctl_acq_start = 1'b0;
     model_rate_in_use = wrap32(carrier_rate);
+    model_loaded = 0;
     receive_starts++;
   endtask
   int ties_seen = 0;
@@ -351,7 +360,8 @@ module mnr_acq_detect_tb;
     eng_acq_valid = '0;
   endtask
 
-  task automatic run_frame(int frame_index);
+  // A forced offset puts P_REF that many taps after the peak and makes the frame detect
+  task automatic run_frame(int frame_index, int forced_offset = NoOffset);
     int code_len;
     int taps;
     int magnitude_bits;
@@ -361,6 +371,8 @@ module mnr_acq_detect_tb;
     longint left, right;
     bit expect_detect;
     bit expect_accept;
+    bit expect_load;
+    bit near;
     bit rate_wrapped;
     int unsigned expected_angle;
     longint expected_rate, expected_clock_rate, expected_jump;
@@ -440,6 +452,12 @@ module mnr_acq_detect_tb;
     cfg.p_ref = TAP_WIDTH'($urandom_range(0, taps - 1));
     cfg.clock_ratio = 16'($urandom);
     expect_accept = (frame_index % 8 != 7);
+    if (forced_offset != NoOffset) begin
+      cfg.p_ref = TAP_WIDTH'((best_tap + forced_offset + taps) % taps);
+      cfg.acq_threshold = '0;
+      cfg.cfar_enable = 1'b0;
+      expect_accept = 1'b1;
+    end
     ctl_acq_accept = expect_accept;
     ctl_acq_frame = FRAME_WIDTH'(frame_index);
 
@@ -452,6 +470,10 @@ module mnr_acq_detect_tb;
     expected_rate = wrap32(expected_rate);
     expected_clock_rate = (expected_rate * longint'(cfg.clock_ratio)) >>> 16;
     expected_jump = (longint'(cfg.p_ref) - best_tap + taps) % taps;
+
+    // A later detection on the pulse grid through P_REF is the frame already acquired
+    near = expected_jump % GridTaps <= 1 || expected_jump % GridTaps == GridTaps - 1;
+    expect_load = expect_detect && expect_accept && !(model_loaded && near);
 
     repeat (4) @(negedge clk);
     fork
@@ -473,14 +495,14 @@ module mnr_acq_detect_tb;
       $display("[acq_detect] frame %0d: no decision", frame_index);
       return;
     end
-    if (acq_ctl_result.detect !== (expect_detect && expect_accept) ||
-        acq_front_rate_load !== (expect_detect && expect_accept) ||
-        acq_front_jump !== (expect_detect && expect_accept)) begin
+    if (acq_ctl_result.detect !== expect_load || acq_front_rate_load !== expect_load ||
+        acq_front_jump !== expect_load) begin
       errors++;
       failure = "detect differs from the model";
-      $display("[acq_detect] frame %0d: detect %0b load %0b, model %0b (M %0d Z %0d alpha %0d)",
-               frame_index, acq_ctl_result.detect, acq_front_rate_load, expect_detect, best, total,
-               cfg.acq_alpha);
+      $display(
+          "[acq_detect] frame %0d: detect %0b load %0b, model %0b (M %0d Z %0d alpha %0d jump %0d)",
+          frame_index, acq_ctl_result.detect, acq_front_rate_load, expect_load, best, total,
+          cfg.acq_alpha, expected_jump);
     end
     if (acq_ctl_result.peak_magnitude != 25'(best) || acq_ctl_result.peak_tap != TAP_WIDTH'(best_tap)
         || acq_ctl_result.frame != FRAME_WIDTH'(frame_index)) begin
@@ -502,7 +524,13 @@ module mnr_acq_detect_tb;
           expected_clock_rate, expected_jump);
     end
     if (expect_detect) detections_seen++;
-    if (expect_detect && expect_accept) begin
+    if (expect_detect && expect_accept && !expect_load) refusals_seen++;
+    if (forced_offset != NoOffset) begin
+      if (expect_load) directed_loads++;
+      else directed_refusals++;
+    end
+    if (expect_load) begin
+      model_loaded = 1;
       model_rate_in_use = expected_rate;
       rate_loads_seen++;
       if (rate_wrapped) rate_wraps_seen++;
@@ -569,6 +597,22 @@ module mnr_acq_detect_tb;
       end
     end
 
+    // Return to acquisition: the acquired frame's own symbols at P_REF are refused
+    $display("[acq_detect] later detections on and off the pulse grid in one receive");
+    start_receive(0);
+    run_frame(FRAME_CASES, 37);
+    foreach (ReacquireOffsets[index]) begin
+      run_frame(FRAME_CASES + 1 + index, ReacquireOffsets[index]);
+    end
+    start_receive(0);
+    run_frame(FRAME_CASES + 20, 0);
+    $display("[acq_detect] directed: %0d refused, %0d loaded, %0d refused in the random frames",
+             directed_refusals, directed_loads, refusals_seen - directed_refusals);
+    if (directed_refusals != 7 || directed_loads != 5) begin
+      errors++;
+      failure = "a later detection on the grid was not refused, or one off the grid was";
+    end
+
     // A disable mid-stream drops the frame
     $display("[acq_detect] disable in the middle of a stream");
     build_slots(8 * 127, 0, 1'b0);
@@ -591,7 +635,7 @@ module mnr_acq_detect_tb;
       errors++;
       failure = "rate loads did not cover a wrap and a chain within one receive";
     end
-    if (decisions != FRAME_CASES) begin
+    if (decisions != FRAME_CASES + 2 + $size(ReacquireOffsets)) begin
       errors++;
       failure = "decision count differs from the frame count";
     end

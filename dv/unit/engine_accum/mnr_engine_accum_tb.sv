@@ -66,6 +66,7 @@ module mnr_engine_accum_tb;
       .reg_corr_code      (code),
       .front_corr_lanes_p0(lanes),
       .front_corr_label_p0(label),
+      .ctl_corr_flush     (1'b0),
       .corr_eng_bundle_p5 (corr_bundle)
   );
 

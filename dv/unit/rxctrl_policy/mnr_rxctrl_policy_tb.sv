@@ -9,6 +9,7 @@ module mnr_rxctrl_policy_tb;
   localparam int WINDOW_SPAN = 8 * (CODE_LEN - 1);
   localparam int CORR_CLOCKS = (WINDOW_SPAN + NUM_LANES - 1) / NUM_LANES + 5;
   localparam int ENGINE_LAG = CORR_CLOCKS + 1;
+  localparam int PendingStepFrames[10] = '{18, 19, 20, 21, 22, 23, 24, 25, 26, 27};
   localparam int ACQ_DECISION_DELAY = 25;
   localparam int DELIM_DECISION_DELAY = 35;
   localparam int JUMP_DELAY = 6;
@@ -65,15 +66,19 @@ module mnr_rxctrl_policy_tb;
   logic              [       FRAME_WIDTH-1:0] delim_ctl_decision_frame;
   mnr_delim_event_t                           delim_ctl_event;
 
+  logic                                       agc_stopped;
+
   mnr_rx_ctrl u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg                     (cfg),
       .ctl_front_enable        (ctl_front_enable),
+      .ctl_corr_flush          (),
       .front_ctl_label         (front_ctl_label),
       .front_ctl_sample_valid  (front_ctl_sample_valid),
       .agc_ctl_step            (agc_ctl_step),
-      .ctl_agc_stopped         (),
+      .agc_ctl_forced          (agc_ctl_step),
+      .ctl_agc_stopped         (agc_stopped),
       .seq_rx_enable           (seq_rx_enable),
       .seq_rx_reacquire        (seq_rx_reacquire),
       .seq_ctl_read_request    (seq_ctl_read_request),
@@ -167,7 +172,8 @@ module mnr_rxctrl_policy_tb;
     LOG_ACQ,
     LOG_JUMP,
     LOG_DELIM,
-    LOG_REACQUIRE
+    LOG_REACQUIRE,
+    LOG_STEP
   } log_kind_t;
 
   typedef struct {
@@ -363,6 +369,11 @@ module mnr_rxctrl_policy_tb;
       record_due.push_back(int'(cycle) + RECORD_DELAY);
       record_frame_due.push_back(frame);
     end
+
+    // A gain step reaches the controller in this clock, after any frame start of the clock
+    if (rst_n && seq_rx_enable && agc_ctl_step) begin
+      stimulus.push_back(log_entry(LOG_STEP, engine_frame));
+    end
   end
 
   // Record controller events with the engine frame
@@ -373,6 +384,28 @@ module mnr_rxctrl_policy_tb;
       if (ctl_seq_event.delim_confirm) observed_events.push_back('{"delim_confirm", engine_frame});
       if (ctl_seq_event.delim_timeout) observed_events.push_back('{"delim_timeout", engine_frame});
       if (ctl_seq_event.agc_restart) observed_events.push_back('{"agc_restart", engine_frame});
+    end
+  end
+
+  // Stopped level for the AGC only after a confirmation of this enable
+  // A pending candidate must leave it low, because a forced step then marks nothing.
+  bit confirm_seen;
+  bit enable_held;
+  int stopped_early;
+
+  always @(posedge clk) begin
+    if (!rst_n || !seq_rx_enable) begin
+      enable_held <= 1'b0;
+    end else begin
+      enable_held <= 1'b1;
+      if (!enable_held) confirm_seen <= 1'b0;
+      else if (ctl_seq_event.delim_confirm) confirm_seen <= 1'b1;
+      if (enable_held && agc_stopped && !confirm_seen && !ctl_seq_event.delim_confirm) begin
+        if (stopped_early == 0)
+          $display("[rxctrl_policy] %s: ctl_agc_stopped high before the confirmation, frame %0d",
+                   scenario.name, engine_frame);
+        stopped_early++;
+      end
     end
   end
 
@@ -455,7 +488,10 @@ module mnr_rxctrl_policy_tb;
     int index = frame - int'(ctl_delim_start_frame);
     bit candidate = index == scenario.candidate_index ||
         (scenario.delim_mode == 1 && index == scenario.candidate_index + 4) ||
-        (scenario.delim_mode == 2 && index == scenario.candidate_index + 1);
+        (scenario.delim_mode == 2 && index == scenario.candidate_index + 1) ||
+        (scenario.delim_mode == 3 && index > scenario.candidate_index &&
+         index <= scenario.candidate_index + 3) ||
+        (scenario.delim_mode == 3 && index == scenario.candidate_index + 10);
     if (index == 0) begin
       delim_pending = 1'b0;
       delim_stub_starts++;
@@ -476,7 +512,8 @@ module mnr_rxctrl_policy_tb;
     if (delim_pending) begin
       bit confirm = scenario.delim_mode == 0 ||
           (scenario.delim_mode == 1 && delim_reject_seen > 0) ||
-          (scenario.delim_mode == 2 && delim_reject_seen > 0);
+          (scenario.delim_mode == 2 && delim_reject_seen > 0) ||
+          (scenario.delim_mode == 3 && delim_reject_seen > 3);
       if (confirm) begin
         stub_event.confirm = 1'b1;
         stub_event.last_frame = FRAME_WIDTH'(delim_candidate_frame);
@@ -564,7 +601,7 @@ module mnr_rxctrl_policy_tb;
     bit jump_seen = 0;
     int estimate_first = 0;
     bit stopped = 0;
-    bit restart_run = 0;
+    bit step_pending = 0;
     int current = -1;
     int limit;
     mnr_engine_mode_t mode;
@@ -602,20 +639,17 @@ module mnr_rxctrl_policy_tb;
                 write = 1;
                 state = M_ESTIMATE;
                 model_frames = 1;
-                restart_run = 0;
               end
             end
             M_ESTIMATE: begin
               if (!stopped) begin
-                mode  = ENGINE_ESTIMATE;
-                write = dead.exists(g - 1);
+                mode = ENGINE_ESTIMATE;
+                write = dead.exists(g - 1) || step_pending;
+                step_pending = 0;
                 if (write) begin
                   model_frames = 1;
-                  if (!restart_run) expected_events.push_back('{"agc_restart", g});
-                  restart_run = 1;
                 end else begin
                   model_frames++;
-                  restart_run = 0;
                 end
               end
             end
@@ -672,6 +706,10 @@ module mnr_rxctrl_policy_tb;
               stopped = 0;
             end
           end
+        end
+        LOG_STEP: begin
+          if (state == M_ESTIMATE && !stopped) expected_events.push_back('{"agc_restart", current});
+          if (state == M_ESTIMATE && stopped) step_pending = 1;
         end
         LOG_REACQUIRE: begin
           state   = M_ACQUIRE;
@@ -1005,6 +1043,13 @@ module mnr_rxctrl_policy_tb;
     setting.delim_mode = 1;
     run_scenario(setting);
 
+    // A forced step while a chain of candidates holds the estimator, then the rejection
+    foreach (PendingStepFrames[index]) begin
+      setting = base_scenario($sformatf("step_while_pending_%0d", PendingStepFrames[index]));
+      setting.delim_mode = 3;
+      setting.step_frames = '{PendingStepFrames[index]};
+      run_scenario(setting);
+    end
     setting = base_scenario("reject_with_new_candidate");
     setting.delim_mode = 2;
     run_scenario(setting);
@@ -1069,6 +1114,12 @@ module mnr_rxctrl_policy_tb;
     if (plain_rejects_real == 0 || replacements_real == 0) begin
       errors++;
       failure = "the real delimiter gave no plain reject or no replacement";
+    end
+    $display("[rxctrl_policy] %0d clocks with ctl_agc_stopped before a confirmation",
+             stopped_early);
+    if (stopped_early != 0) begin
+      errors++;
+      failure = "ctl_agc_stopped high while a candidate was pending";
     end
     if (errors == 0) begin
       $display("TEST PASSED rxctrl_policy");

@@ -11,8 +11,6 @@ module tb_track_loop;
   import mnr_pkg::*;
   import tb_track_math_pkg::*;
 
-  localparam int CODE_LENGTH = 127;
-  localparam int TAPS = 8 * CODE_LENGTH;
   localparam int P_REF = 64;
   localparam int DELIM_SHIFT = 5;
   localparam int FRAME_CLOCKS = 339;
@@ -22,11 +20,19 @@ module tb_track_loop;
   localparam real AMPLITUDE = 3000.0;
   localparam real NOISE = 100.0;
   localparam real CLOCK_RATIO = 0.15385;
-  localparam real PPM = 35.0;
+  localparam int BLOCK_SAMPLES = STS_PULSES_PER_BLOCK * STS_PULSE_SPACING;
+  localparam real BLOCK_LEVEL = 40.0 * AMPLITUDE;
+  localparam real BLOCK_NOISE = 12000.0;
+  localparam real BLOCK_PHASE_LIMIT = 0.125;
+  localparam int SEQUENCE_LENGTHS[3] = '{31, 64, 127};
+  localparam int REPLACED_PREAMBLES[6] = '{8, 10, 12, 16, 21, 27};
   localparam longint HALF_SAMPLE = 64'sd2147483648;
   localparam longint FULL_SAMPLE = 64'sd4294967296;
   localparam real TWO_PI = 6.283185307179586;
   localparam int WATCHDOG_CLOCKS = 2_000_000;
+
+  int code_length;
+  int taps;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -90,7 +96,7 @@ module tb_track_loop;
   } load_t;
 
   load_t expected[$];
-  int errors, loads_seen, carrier_updates, clock_updates, holds;
+  int errors, loads_seen, carrier_updates, clock_updates, holds, blocks;
 
   task automatic fail(string message);
     errors++;
@@ -159,8 +165,8 @@ module tb_track_loop;
   ref_state_t ref_state;
   longint ref_carrier_integral, ref_clock_integral, ref_aid;
   longint ref_sum, ref_count;
-  longint ref_window [DELIM_SYMBOLS];
-  longint ref_weights[ NUM_ANTENNAS] [3][2];
+  longint ref_phases [int];
+  longint ref_weights[NUM_ANTENNAS][3][2];
 
   function automatic longint wrap32(longint value);
     return longint'($signed(32'(value)));
@@ -190,7 +196,7 @@ module tb_track_loop;
   endfunction
 
   function automatic longint recip();
-    return ((longint'(1) << 24) + TAPS / 2) / TAPS;
+    return ((longint'(1) << 24) + taps / 2) / taps;
   endfunction
 
   function automatic longint angle(longint i, longint q);
@@ -243,7 +249,7 @@ module tb_track_loop;
           frame, theta_c, theta_t, eps, phase, template_phase, loaded_carrier - true_carrier,
           loaded_clock - true_clock, ref_clock_integral, pulse_position);
     end
-    step_c = (theta_c * recip()) >>> 8;
+    step_c = in_sequence ? theta_c * 4 : (theta_c * recip()) >>> 8;
     step_t = (eps * recip()) >>> 8;
     ref_carrier_integral = wrap32(ref_carrier_integral + (step_c >>> cfg.carrier_ki_shift));
     ref_aid = wrap32((ref_carrier_integral * longint'(cfg.clock_ratio)) >>> 16);
@@ -310,15 +316,15 @@ module tb_track_loop;
 
   // One symbol through front, engine and record
   // sign is the symbol polarity, estimator marks an accumulated frame.
-  task automatic run_frame(int sign, bit estimator, bit first, bit sts_block = 1'b0);
+  task automatic run_frame(int sign, bit estimator, bit first);
     longint tau_reference, y[NUM_ANTENNAS][3][2], h[NUM_ANTENNAS][3][2];
     real offset;
     bit  accepted;
 
     // Advance the signal by one symbol at the loaded rates
-    carrier_phase += real'(TAPS) * real'(true_carrier - loaded_carrier) / real'(FULL_SAMPLE);
-    pulse_position += real'(TAPS) * real'(loaded_clock - true_clock) / real'(FULL_SAMPLE);
-    tau = reduce(tau + TAPS * loaded_clock);
+    carrier_phase += real'(taps) * real'(true_carrier - loaded_carrier) / real'(FULL_SAMPLE);
+    pulse_position += real'(taps) * real'(loaded_clock - true_clock) / real'(FULL_SAMPLE);
+    tau = reduce(tau + taps * loaded_clock);
     tau_reference = reduce(tau + P_REF * loaded_clock);
 
     // Labels of the boundary and the reference tap
@@ -365,9 +371,8 @@ module tb_track_loop;
       longint phase16 = tau_reference >>> 16;
       ref_sum   = first ? phase16 : ref_sum + phase16;
       ref_count = first ? 1 : ref_count + 1;
-      for (int index = 0; index < DELIM_SYMBOLS - 1; index++)
-      ref_window[index] = ref_window[index+1];
-      ref_window[DELIM_SYMBOLS-1] = phase16;
+      if (first) ref_phases.delete();
+      ref_phases[frame] = phase16;
       ref_weights = h;
     end
     accepted = estimator && ref_state == REF_RUN && cfg.track_enable;
@@ -377,28 +382,64 @@ module tb_track_loop;
     @(negedge clk);
     record = '0;
 
-    // A in_sequence block a little later, when asked for
-    if (sts_block) begin
-      wait_clocks(30);
-      for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        sts_record[a].valid = 1'b1;
-        for (int d = 0; d < 3; d++) begin
-          real level = 40.0 * AMPLITUDE * pulse(real'(d - 1) - offset) * (a == 0 ? 1.0 : 0.7);
-          real turn = carrier_phase + 0.1 * a;
-          y[a][d][1] = longint'($rtoi(level * $cos(TWO_PI * turn) + NOISE * gauss()));
-          y[a][d][0] = longint'($rtoi(level * $sin(TWO_PI * turn) + NOISE * gauss()));
-          sts_record[a].y[d].i = STS_EST_WIDTH'(y[a][d][1]);
-          sts_record[a].y[d].q = STS_EST_WIDTH'(y[a][d][0]);
-        end
-      end
-      if (ref_state == REF_SEQUENCE && cfg.track_enable) begin
-        ref_update(y, ref_weights, 1'b1, 0, 0);
-      end
-      @(negedge clk);
-      sts_record = '0;
-    end
-    wait_clocks(FRAME_CLOCKS - 122 - (sts_block ? 31 : 0));
+    wait_clocks(FRAME_CLOCKS - 122);
     frame++;
+  endtask
+
+  // Angle of a complex value in turns, wrapped to half a turn
+  function automatic real turns(real i, real q);
+    return $atan2(q, i) / TWO_PI;
+  endfunction
+
+  function automatic real wrap_turn(real value);
+    return value - $floor(value + 0.5);
+  endfunction
+
+  real block_phase_peak;
+
+  // One AES block of the sequence, 16,384 samples at the loaded rates
+  task automatic run_block();
+    longint y[NUM_ANTENNAS][3][2];
+    real offset, middle, reference, error;
+
+    // Signal at the middle of the block, then at its end
+    middle = carrier_phase + 0.5 * real'(BLOCK_SAMPLES) * real'(true_carrier - loaded_carrier) /
+        real'(FULL_SAMPLE);
+    pulse_position += 0.5 * real'(BLOCK_SAMPLES) * real'(loaded_clock - true_clock) /
+        real'(FULL_SAMPLE);
+    offset = pulse_position -
+        real'(reduce(tau + (BLOCK_SAMPLES / 2 + P_REF) * loaded_clock)) / real'(FULL_SAMPLE);
+    carrier_phase += real'(BLOCK_SAMPLES) * real'(true_carrier - loaded_carrier) /
+        real'(FULL_SAMPLE);
+    pulse_position += 0.5 * real'(BLOCK_SAMPLES) * real'(loaded_clock - true_clock) /
+        real'(FULL_SAMPLE);
+    tau = reduce(tau + BLOCK_SAMPLES * loaded_clock);
+
+    // Track the phase against the estimate
+    reference = turns(real'(ref_weights[0][1][1]), real'(ref_weights[0][1][0]));
+    error = wrap_turn(middle - reference);
+    if (error > block_phase_peak) block_phase_peak = error;
+    if (-error > block_phase_peak) block_phase_peak = -error;
+
+    // Present the block record
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      sts_record[a].valid = 1'b1;
+      for (int d = 0; d < 3; d++) begin
+        real level = BLOCK_LEVEL * pulse(real'(d - 1) - offset) * (a == 0 ? 1.0 : 0.7);
+        real turn = middle + 0.1 * a;
+        y[a][d][1] = longint'($rtoi(level * $cos(TWO_PI * turn) + BLOCK_NOISE * gauss()));
+        y[a][d][0] = longint'($rtoi(level * $sin(TWO_PI * turn) + BLOCK_NOISE * gauss()));
+        sts_record[a].y[d].i = STS_EST_WIDTH'(y[a][d][1]);
+        sts_record[a].y[d].q = STS_EST_WIDTH'(y[a][d][0]);
+      end
+    end
+    if (ref_state == REF_SEQUENCE && cfg.track_enable) begin
+      ref_update(y, ref_weights, 1'b1, 0, 0);
+    end
+    blocks++;
+    @(negedge clk);
+    sts_record = '0;
+    wait_clocks(FRAME_CLOCKS - 1);
   endtask
 
   // Delimiter events
@@ -450,16 +491,20 @@ module tb_track_loop;
     acq_load = 1'b0;
   endtask
 
-  // Expected correction from the phase sums
+  // Expected correction, each accumulated frame weighed by its symbol sign
   task automatic check_correction(int last_frame, longint boundary);
     longint weighted, preamble, mean, value;
-    weighted = ref_sum;
-    for (int index = 0; index < DELIM_SYMBOLS; index++) begin
-      if (DELIM_NEGATIVE[index]) weighted -= 2 * ref_window[index];
+    weighted = 0;
+    preamble = 0;
+    foreach (ref_phases[accumulated]) begin
+      int position = accumulated - last_frame + DELIM_SYMBOLS - 1;
+      int weight = 1;
+      if (position >= 0 && position < DELIM_SYMBOLS && DELIM_NEGATIVE[position]) weight = -1;
+      weighted += weight * ref_phases[accumulated];
+      preamble += weight;
     end
-    preamble = ref_count - DELIM_SYMBOLS;
-    mean = (preamble < 1) ? 0 : divide(weighted, preamble);
-    value = (mean - (boundary >>> 16) + 512) >>> 10;
+    mean  = (preamble < 1) ? 0 : divide(weighted, preamble);
+    value = (preamble < 1) ? 0 : (mean - (boundary >>> 16) + 512) >>> 10;
     wait_clocks(CORRECTION_CLOCKS);
     if (correction != 16'(value)) begin
       fail($sformatf("correction %0d, expected %0d (frame %0d)", correction, value, last_frame));
@@ -489,21 +534,24 @@ module tb_track_loop;
     end
   endtask
 
-  // One reception up to the delimiter
+  // One reception from acquisition to the end of the sequence
   task automatic receive(int preamble_frames, longint carrier_error, longint clock_error,
-                         bit in_sequence, bit reject_first);
+                         int sequence_blocks, bit reject_first, bit replace_last = 1'b0);
     int last;
     frame = 0;
     tau = 0;
     carrier_phase = 0.0;
     pulse_position = 0.0;
+    block_phase_peak = 0.0;
+    taps = 8 * code_length;
+    cfg.code_len = CODE_LEN_WIDTH'(code_length);
     loaded_carrier = true_carrier + carrier_error;
     loaded_clock = (((true_carrier + carrier_error) * longint'(cfg.clock_ratio)) >>> 16) + clock_error;
-    cfg.sts_pulses = in_sequence ? SYMBOL_COUNT_WIDTH'(256) : '0;
+    cfg.sts_pulses = SYMBOL_COUNT_WIDTH'(sequence_blocks * STS_PULSES_PER_BLOCK);
 
     $display(
-        "[track_loop] reception: %0d frames, carrier error %0d, clock error %0d, in_sequence %0b",
-        preamble_frames, carrier_error, clock_error, in_sequence);
+        "[track_loop] reception: L %0d, %0d frames, carrier %0d, errors %0d and %0d, %0d blocks",
+        code_length, preamble_frames, true_carrier, carrier_error, clock_error, sequence_blocks);
     enable = 1'b1;
     wait_clocks(20);
     acquire(true_carrier + carrier_error,
@@ -521,8 +569,11 @@ module tb_track_loop;
       send_event(1'b0, 1'b0, 1'b1, frame - 2);
       for (int index = 0; index < 4; index++) run_frame(1, 1'b1, 1'b0);
     end
+    // A candidate one symbol early stops the estimator before the last delimiter symbol
     for (int index = 0; index < DELIM_SYMBOLS; index++) begin
-      run_frame(DELIM_NEGATIVE[index] ? -1 : 1, 1'b1, 1'b0);
+      bit early = replace_last && index == DELIM_SYMBOLS - 1;
+      if (early) send_event(1'b1, 1'b0, 1'b0, frame - 1);
+      run_frame(DELIM_NEGATIVE[index] ? -1 : 1, !early, 1'b0);
     end
     last = frame - 1;
     send_event(1'b1, 1'b0, 1'b0, last);
@@ -532,20 +583,31 @@ module tb_track_loop;
     send_event(1'b0, 1'b1, 1'b0, last);
     check_correction(last, boundary_phase[last+1]);
 
-    // Guard and in_sequence or header
-    for (int index = 0; index < 6; index++) begin
-      run_frame(0, 1'b0, 1'b0, in_sequence && index >= 3);
+    // Guard, then the sequence blocks
+    for (int index = 0; index < 3; index++) run_frame(0, 1'b0, 1'b0);
+    for (int index = 0; index < sequence_blocks; index++) run_block();
+    if (sequence_blocks != 0) begin
+      $display("[track_loop] sequence: largest phase error %0.3f turn over %0d blocks",
+               block_phase_peak, sequence_blocks);
+      if (block_phase_peak > BLOCK_PHASE_LIMIT) begin
+        fail($sformatf("sequence phase error %0.3f turn", block_phase_peak));
+      end
+      if (cfg.track_enable) check_lock("sequence", 3000, 16000);
     end
-    if (cfg.track_enable && in_sequence) check_lock("sequence", 3000, 16000);
     enable = 1'b0;
     ref_state = REF_OFF;
     ref_restart();
     wait_clocks(10);
   endtask
 
+  // Offset of the transmitter in carrier rate units
+  task automatic set_offset(real ppm);
+    true_carrier = longint'($rtoi(ppm * 1e-6 * real'(FULL_SAMPLE) / CLOCK_RATIO));
+    true_clock   = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+  endtask
+
   initial begin
     cfg = '0;
-    cfg.code_len = CODE_LEN_WIDTH'(CODE_LENGTH);
     cfg.p_ref = TAP_WIDTH'(P_REF);
     cfg.delim_shift = 5'(DELIM_SHIFT);
     cfg.track_enable = 1'b1;
@@ -569,35 +631,52 @@ module tb_track_loop;
     delim_event = '0;
     ref_state = REF_OFF;
     now = 0;
-    true_carrier = longint'($rtoi(PPM * 1e-6 * real'(FULL_SAMPLE) / CLOCK_RATIO));
-    true_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+    set_offset(35.0);
+    code_length = 127;
     process::self().srandom(7);
 
     wait_clocks(5);
     rst_n = 1'b1;
     wait_clocks(5);
 
-    // Convergence from acquisition errors, without and with a in_sequence
-    receive(60, 4000, 900, 1'b0, 1'b0);
-    receive(60, -3000, -700, 1'b1, 1'b1);
+    // Convergence from acquisition errors, without and with a sequence
+    receive(60, 4000, 900, 0, 1'b0);
+    receive(60, -3000, -700, 2, 1'b1);
 
     // Reset gains and the other offset sign
     cfg.carrier_kp_shift = 5'd4;
     cfg.carrier_ki_shift = 5'd8;
-    cfg.clock_kp_shift = 5'd6;
-    cfg.clock_ki_shift = 5'd14;
-    true_carrier = -true_carrier;
-    true_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
-    receive(40, 1500, 300, 1'b1, 1'b0);
+    cfg.clock_kp_shift   = 5'd6;
+    cfg.clock_ki_shift   = 5'd14;
+    set_offset(-35.0);
+    receive(40, 1500, 300, 2, 1'b0);
+
+    // Longest sequence at every code length and both offset signs
+    foreach (SEQUENCE_LENGTHS[index]) begin
+      code_length = SEQUENCE_LENGTHS[index];
+      set_offset(35.0);
+      receive(40, 1500, 300, STS_BLOCKS_PER_MESSAGE, 1'b0);
+      set_offset(-35.0);
+      receive(40, -1500, -300, STS_BLOCKS_PER_MESSAGE, 1'b0);
+    end
+
+    // A replaced candidate leaves the last delimiter symbol out of H
+    code_length = 127;
+    set_offset(20.0);
+    receive(40, 1500, 300, 0, 1'b0, 1'b1);
+    set_offset(35.0);
+    foreach (REPLACED_PREAMBLES[index])
+    receive(REPLACED_PREAMBLES[index], 1500, 300, 0, 1'b0, 1'b1);
 
     // Loops off: only the acquisition loads
     cfg.track_enable = 1'b0;
-    receive(20, 1500, 300, 1'b0, 1'b0);
+    receive(20, 1500, 300, 0, 1'b0);
 
     wait_clocks(100);
     if (expected.size() != 0) fail("loads still expected at the end");
-    $display("[track_loop] %0d loads checked, %0d carrier and %0d clock updates, %0d holds",
-             loads_seen, carrier_updates, clock_updates, holds);
+    $display(
+        "[track_loop] %0d loads checked, %0d carrier and %0d clock updates, %0d holds, %0d blocks",
+        loads_seen, carrier_updates, clock_updates, holds, blocks);
     if (errors != 0) begin
       $display("TEST FAILED track_loop: %0d mismatches", errors);
       $fatal(1);

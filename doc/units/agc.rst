@@ -73,7 +73,7 @@ Ports
      - Return to acquisition, one clock. Releases the freeze.
    * - ctl_agc_stopped_p0
      - in
-     - High once the channel estimate is final for this receive
+     - High from the delimiter confirmation until the next receive enable
    * - front_agc_window_done_q, front_agc_window_settle_q,
        front_agc_power_q, front_agc_clip_count_q
      - in
@@ -244,13 +244,26 @@ In the receive path
 
 mnr_rx holds the AGC next to the receive controller, and mnr_top connects
 its request and the status of mnr_rf_ctrl. The receive controller raises
-ctl_agc_stopped from the clock in which the estimator stops for a delimiter
-candidate, and holds it through the confirmation until the next receive
-enable. It falls again when the candidate is rejected and the estimator
-resumes. A forced step before that point restarts the estimator and counts
-AGC_RESTART, and a forced step after it marks the frame unverified
-(RX_STATUS.UNVERIFIED and the UNVERIFIED counter). The frame never gets both
-for one step.
+ctl_agc_stopped when the delimiter is confirmed and holds it until the next
+receive enable. A forced step reported while it is high marks the frame
+unverified (RX_STATUS.UNVERIFIED and the UNVERIFIED counter).
+
+A forced step during accumulation restarts the estimator and counts
+AGC_RESTART once. Accumulation begins with the estimator's first frame and
+ends when a delimiter candidate is pending, so a forced step before the first
+frame restarts nothing and is not counted. The controller counts from
+agc_ctl_forced, so two forced steps in adjacent frames count two, although the
+estimator restarts only once for the frames they spoil.
+
+A forced step while a candidate is pending leaves H alone and marks nothing.
+If the candidate is rejected, the estimator resumes with a writing frame, and
+if it is confirmed, the estimate is final and holds one gain. The frame never
+gets both a restart count and the unverified mark for one step.
+
+The restart requests of the notches (cond_agc_notch_restart_q of each
+antenna) enter the same delay line as the steps and come out on agc_ctl_step
+without agc_ctl_forced. The controller then restarts the estimator as for a
+step, and neither AGC_RESTART nor unverified moves.
 
 With AGC_ENABLE clear the AGC never requests a gain, never reports a step and
 never sets unverified, so the receive path behaves exactly as without it.
@@ -336,7 +349,8 @@ Connections
    * - ctl_agc_stopped_p0
      - ctl_agc_stopped of mnr_rx_ctrl
    * - front_agc_*
-     - mnr_rx_front outputs of the same names
+     - mnr_rx_front outputs of the same names, front_agc_notch_restart_q
+       included
    * - agc_rf_request, agc_rf_gain, rf_all_accept, rf_all_settle,
        rf_all_pending
      - mnr_rf_ctrl
@@ -345,7 +359,7 @@ Connections
    * - agc_seq_unverified
      - The unverified bit of the receive result (rx_seq_result.unverified)
    * - agc_ctl_forced
-     - Not connected, because the controller restarts on every step
+     - agc_ctl_forced of mnr_rx_ctrl, which counts AGC_RESTART from it
 
 Verification
 ------------
@@ -356,7 +370,7 @@ the previous request was accepted, always changes the gain, and is a forced
 step whenever the freeze is on. It also checks that the gain changes only with
 a request or at enable, that the gain equals RF_GAIN after enable, the settle
 wait bound, the antenna window alignment, and that every step report follows
-an accept by 9 clocks.
+an accept or a notch restart request by FRONT_LATENCY_CLOCKS.
 
 The test dv/unit/agc_loop runs the real front end and the real mnr_rf_ctrl
 with a radio stand-in. The stand-in accepts requests after a random delay and
@@ -390,8 +404,8 @@ scripts/sim.sh dv/unit/agc_loop [+seed=N].
      - Passed
    * - Forced steps, 15 dB and then 25 dB rise after the detect
      - Forced step within AGC_CLIP_RUN + 3 windows, only forced steps down,
-       one report per step, unverified only after the stop, cleared at the
-       next enable
+       one report per step, unverified only while ctl_agc_stopped_p0 is
+       high, cleared at the next enable
      - Passed
    * - AGC_ENABLE clear, start 30 dB high, detect
      - No request, no report, gain stays
@@ -459,10 +473,6 @@ runs in about 67 seconds.
 Known limits
 ------------
 
-- A forced step while a delimiter candidate is pending sets
-  agc_seq_unverified even if the candidate is then rejected and the
-  estimator restarts. The frame is then reported unverified although its
-  estimate was rebuilt at one gain.
 - The convergence results come from a noise-like signal. A preamble of sparse
   pulses has a higher crest factor, so it clips at a lower mean power and the
   clip class gives smaller steps.

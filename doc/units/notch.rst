@@ -10,13 +10,23 @@ low-pass coefficient is a power of two and updates once per clock, so no
 multiplier sits inside a recursion. The conditioning unit holds two notches in
 cascade per antenna, after requantization.
 
-A notch first searches. Over windows of 256 clocks it sums the lag-1 product of
-lanes 1 and 0 and the power of lane 1. When the magnitude of the lag sum is a
-large enough fraction of the power, one tone dominates the input, and the angle
-of the lag sum is its frequency. The notch then loads that frequency into its
-NCO and tracks. While it tracks, the phase advance of the estimate steers the
-NCO, so the notch follows a drifting tone. While it searches, its estimate is
-zero and the samples pass through unchanged, bit for bit.
+A notch first searches. Over windows of 256 clocks it sums the lag-1 products
+of every sample with the one before it, across all three lanes and across the
+clock boundary, and the power of every sample. When the magnitude of the lag sum
+is a large enough fraction of the power, one tone dominates the input, and the
+angle of the lag sum is its frequency. Because every sample enters the power
+once, the lag sum can reach the power only for a tone, and a pulse or a burst
+of pulses in silence stays below 0.77 of it. The notch then loads that
+frequency into its NCO and tracks. While it tracks, the phase advance of the
+estimate steers the NCO, so the notch follows a drifting tone, and the window
+falls back to the lag of lanes 1 and 0 against the power of lane 1 to decide
+whether the tone is still there. While it searches, its estimate is zero and
+the samples pass through unchanged, bit for bit.
+
+A searching notch has no estimate, so its mixer and the four lag multipliers
+are free. The mixer takes the earlier samples in place of the phasors and forms
+the three lag products, and the lag multipliers square lanes 0 and 2. This is
+why the search over all lane pairs costs no multiplier of its own.
 
 The exact arithmetic, the find and lose rules and the behavior under freeze
 are given in the Notches section of the Menorca-UWB specification.
@@ -35,7 +45,8 @@ Structure
        register
    * - mnr_rx_notch_adapt
      - Search window, find and lose decisions, phase detector and frequency
-       steps, state and frequency registers
+       steps, state and frequency registers, settling count and restart
+       request
    * - mnr_rx_notch_angle
      - Vectoring CORDIC for the angle of the lag sum, one iteration per clock
    * - mnr_rx_notch_pkg
@@ -81,6 +92,10 @@ Ports
    * - notch_cond_valid_p7, notch_cond_sample_p7
      - out
      - The valid bits and the notched samples, 7 clocks after the input
+   * - notch_cond_restart_q
+     - out
+     - One-clock restart request at the end of the settling after a find under
+       freeze
    * - notch_host_found_q
      - out
      - The notch tracks a tone
@@ -90,7 +105,10 @@ Ports
 
 In the conditioning unit, cond_notch_find_allow of notch 0 is tied high. For
 notch 1 it is high when notch 0 has tracked for the last 512 clocks or is
-disabled, and the conditioning unit counts those clocks.
+disabled, and the conditioning unit counts those clocks. The conditioning unit
+ORs the restart requests of its two notches onto cond_agc_notch_restart_q, and
+the AGC passes the requests of both antennas to the receive control through
+the same delay line as its gain steps (FRONT_LATENCY_CLOCKS).
 
 Configuration
 -------------
@@ -108,7 +126,7 @@ The conditioning unit fills mnr_notch_cfg_t from NOTCH_CONFIG and NOTCH_LEVEL.
    * - enable
      - NOTCH_ENABLE, one bit per notch
      - 0, 1
-     - 0
+     - 1
      - With 0 the notch is bypassed and held in restart
    * - mu_shift
      - NOTCH_MU
@@ -124,7 +142,7 @@ The conditioning unit fills mnr_notch_cfg_t from NOTCH_CONFIG and NOTCH_LEVEL.
    * - find_level
      - NOTCH_FIND
      - 0 to 255
-     - 205
+     - 224
      - Lag fraction, in 1/256, that finds a tone while searching
    * - lose_level
      - NOTCH_LOSE
@@ -153,17 +171,36 @@ Timing
    * - Step of record k in use
      - From record k + 10
    * - Lose decided on the window closing at record k
-     - From record k + 8
+     - From record k + 15
    * - Find decided on the window closing at record k
-     - From record k + 29
+     - From record k + 35
+   * - Settling after a find under freeze (NOTCH_SETTLE_RECORDS)
+     - Records k + 35 to k + 1058
+   * - Restart request after a find under freeze
+     - In the clock of record k + 1059
    * - First find after the enable, one dominant tone
-     - 284 clocks
+     - 290 clocks
 
 The lane sum takes the mixing products of one clock, so the estimate loop
 closes in one clock over a triple, a shift and a three-input add, as the DC
-loop does. The angle of the lag sum is needed once per window, so
+loop does. The window decision and the angle of the lag sum are needed once per
+window, so both run one step per clock. The threshold NOTCH_FIND or NOTCH_LOSE
+times the power is formed by shift and add over 8 clocks, and
 mnr_rx_notch_angle runs the 16 CORDIC iterations one per clock and returns the
 angle 20 clocks after the request.
+
+Find under freeze
+-----------------
+
+A tone that starts after the detection is found under freeze from one window's
+lag sum. The design review puts the error of that frequency at about 3 MHz rms
+for a tone 25 dB over a signal at -15 dB, which is more than the notch width,
+and a notch held there removes only 2 to 9 dB. The notch therefore steers through the freeze for NOTCH_SETTLE_RECORDS (1,024) records
+and then asks for a restart, if the freeze is still high. The receive control
+treats the request as a gain step, so the estimator restarts with a writing
+frame and the delimiter count restarts, and the estimate holds only frames
+taken with the settled notch. The count is fixed, so keep it in mind when you
+raise NOTCH_MU, because the frequency loop slows with every step.
 
 Restart and reset
 -----------------
@@ -195,26 +232,34 @@ Gaussian noise, and a tone at L dB above the noise has an amplitude of
    * - One tone at 0.3, 1.5, -2.5 and 3.0 rad/sample, 25, 30 and 35 dB above
        the noise
      - 30 dB depth, found within 1,200 clocks
-     - Depth 42.4 to 42.7 dB, found after 284 clocks
+     - Depth 42.3 to 42.6 dB, found after 290 clocks
    * - Tone alone (amplitude 60), depth of the fixed-point output
      - 30 dB
-     - 37.8 to 38.4 dB
+     - 37.8 to 38.0 dB
    * - Wideband loss while tracking, correlation of the notched noise with
        the noise
      - Below 0.2 dB
-     - 0.131 to 0.145 dB
+     - 0.133 to 0.145 dB
    * - Tone drifting from 0.5 to 0.52 rad/sample in 20,000 clocks
      - 30 dB
-     - 40.7 to 40.9 dB
+     - 40.8 to 41.1 dB
    * - Tone switched on at clock 6,000
      - 30 dB, found within 1,200 clocks
-     - Found at clock 6,172, 42.6 to 42.7 dB
+     - Found at clock 6,178, 42.6 dB
    * - Tones at 0.8 and -1.7 rad/sample, 30 and 18 dB above the noise
      - 30 dB each, one per notch
-     - 42.6 to 42.8 dB and 38.7 to 39.1 dB
+     - 42.7 to 42.8 dB and 38.4 to 38.9 dB
    * - White noise, and clean shaped pulses every 8 samples
      - Never found, samples unchanged
      - Never found
+   * - Shaped pulses every 128 samples, then silence with one pulse per 768
+       samples, its peak of 63 on lane 0 and 38 on lane 1
+     - Never found
+     - Never found
+   * - Tone switched on at clock 3,000 under freeze, 10 dB above the noise
+     - Found within 1,200 clocks, one restart request 1,024 records after the
+       load, 30 dB after it
+     - Found at clock 3,106, request at clock 4,130, 40.6 to 42.2 dB
    * - Freeze with the tone switched off
      - Frequency held, tone kept, lost after the release
      - Passed
@@ -226,31 +271,51 @@ Gaussian noise, and a tone at L dB above the noise has an amplitude of
      - Bit for bit
      - Passed
 
-Run the test from the repository root with scripts/sim.sh dv/unit/notch_cw.
-The model in the testbench was written together with the RTL, so it is not
-independent of the design.
+Run the test from the repository root with scripts/sim.sh dv/unit/notch_cw, and
+add +seed=N for another seed. A rule on lanes 1 and 0 alone would take the
+lone pulse of the sparse case for a tone (a lag of 2,394 against a power of
+1,444). The model in the testbench was written together with the RTL, so it is
+not independent of the design.
+
+At the top level, notch_file on notch_switch_noisy.adc switches a tone 25 dB
+over an L = 127 frame at -15 dB on at mid preamble. The notches find it under
+freeze, settle and request one restart, and the frame is received with the
+timestamp of the reference model (passed with seed 93).
 
 Synthesis
 ---------
 
-One notch synthesizes to 29,457 cells (3,664.7 um\ :sup:`2`) at the slow
+One notch synthesizes to 28,981 cells (3,584.5 um\ :sup:`2`) at the slow
 corner with ``make -C syn synth DESIGN_NAME=mnr_rx_notch``, which is within the
 budget of 30,000 cells per notch. No path has negative slack. The worst path
-between flops is the estimate low-pass (1,700.2 ps of slack), and the worst
-port path runs from cfg to the window threshold (976.6 ps). The 24 lane
-multiplies of the mixing and the remodulation take most of the cells, so the
-remodulation uses a 9-bit mantissa of the estimate and the phasors are 8-bit.
-doc/synthesis.rst lists the file list used for the run.
+between flops is the estimate low-pass (1,590.2 ps of slack), and the worst
+port path runs from cfg to the estimate (801.8 ps). The 24 lane multiplies of
+the mixing and the remodulation take most of the cells, so the remodulation
+uses a 9-bit mantissa of the estimate and the phasors are 8-bit. The search
+over all lane pairs borrows the mixer, the threshold is formed by shift and
+add, and the phase accumulator adds 3F from F directly, which together keep
+the notch inside the budget.
 
 Known limits
 ------------
 
-- Two tones within about 6 dB of each other keep the lag fraction below
-  NOTCH_FIND, so neither is found. A tone 12 dB above the other is found first
-  and the other follows in notch 1.
-- The find threshold sits between the lag fraction of clean pulses (0.69) and
-  that of a tone about 6 dB above the rest of the input, so a weaker tone is not
-  found.
+- Two tones of similar strength can keep the lag fraction below NOTCH_FIND,
+  so neither is found. A tone 12 dB above the other (a power ratio of 16, and
+  a lag fraction of at least 15/17) is always found first, and the other
+  follows in notch 1.
+- The reset NOTCH_FIND (0.875) sits above the lag fraction of clean pulses
+  (0.69) and of two equal paths 2 or 3 samples apart (0.85 and 0.82), and at
+  that of a tone about 8.5 dB above the rest of the input, so a weaker tone is
+  not found. The testbench runs at NOTCH_FIND = 205 (0.80).
+- A tracking notch still decides on lanes 1 and 0 alone, because its mixer is
+  busy. An isolated pulse can therefore keep a tone that has gone for one more
+  window, which costs nothing but the time of that window.
+- Two strong paths 1 to 3 samples apart whose phases differ lengthen the pulse
+  and turn the lag sum, and m can then reach 0.95 of the power. A noiseless
+  channel of that kind can pass NOTCH_FIND. Noise at the figures' levels keeps
+  the fraction far below it.
+- The settling count is fixed at 1,024 records and was run at NOTCH_MU = 6
+  only.
 - A DC offset that the DC removal has not yet removed looks like a tone at 0
   and can be found in the first window of a reception. The notch loses it in a
   later window, unless the freeze holds it.

@@ -19,6 +19,7 @@ module mnr_rx_agc_chk
     input logic                     agc_rf_request,
     input logic [RF_GAIN_WIDTH-1:0] agc_rf_gain,
     input logic                     rf_all_accept,
+    input logic [ NUM_ANTENNAS-1:0] front_agc_notch_restart_q,
     input logic                     agc_ctl_step,
     input logic                     agc_ctl_forced,
     input logic [              1:0] state_q,
@@ -135,9 +136,9 @@ module mnr_rx_agc_chk
   // Step events
   a_step_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n) agc_ctl_step |-> $past(
-      rf_all_accept, StepDelay
+      rf_all_accept || front_agc_notch_restart_q != '0, StepDelay
   ))
-  else $error("agc: step event without an accept");
+  else $error("agc: step event without an accept or a notch restart");
 
   a_forced_is_step :
   assert property (@(posedge clk) disable iff (!rst_n) agc_ctl_forced |-> agc_ctl_step)
@@ -146,22 +147,23 @@ module mnr_rx_agc_chk
 endmodule
 
 bind mnr_rx_agc mnr_rx_agc_chk u_agc_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .cfg_agc_enable         (cfg.agc_enable),
-    .cfg_rf_gain            (cfg.rf_gain),
-    .cfg_rf_settle          (cfg.rf_settle),
-    .cfg_bus_timeout        (cfg.bus_timeout),
-    .ctl_agc_enable_p0      (ctl_agc_enable_p0),
-    .ctl_agc_detect_p0      (ctl_agc_detect_p0),
-    .seq_agc_reacquire_p0   (seq_agc_reacquire_p0),
-    .front_agc_window_done_q(front_agc_window_done_q),
-    .agc_rf_request         (agc_rf_request),
-    .agc_rf_gain            (agc_rf_gain),
-    .rf_all_accept          (rf_all_accept),
-    .agc_ctl_step           (agc_ctl_step),
-    .agc_ctl_forced         (agc_ctl_forced),
-    .state_q                (state_q),
-    .issue_p3               (issue_p3),
-    .owned_forced_q         (owned_forced_q)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .cfg_agc_enable           (cfg.agc_enable),
+    .cfg_rf_gain              (cfg.rf_gain),
+    .cfg_rf_settle            (cfg.rf_settle),
+    .cfg_bus_timeout          (cfg.bus_timeout),
+    .ctl_agc_enable_p0        (ctl_agc_enable_p0),
+    .ctl_agc_detect_p0        (ctl_agc_detect_p0),
+    .seq_agc_reacquire_p0     (seq_agc_reacquire_p0),
+    .front_agc_window_done_q  (front_agc_window_done_q),
+    .agc_rf_request           (agc_rf_request),
+    .agc_rf_gain              (agc_rf_gain),
+    .rf_all_accept            (rf_all_accept),
+    .front_agc_notch_restart_q(front_agc_notch_restart_q),
+    .agc_ctl_step             (agc_ctl_step),
+    .agc_ctl_forced           (agc_ctl_forced),
+    .state_q                  (state_q),
+    .issue_p3                 (issue_p3),
+    .owned_forced_q           (owned_forced_q)
 );

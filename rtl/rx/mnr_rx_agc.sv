@@ -31,6 +31,7 @@ module mnr_rx_agc
     input logic [NUM_ANTENNAS-1:0]                       front_agc_window_settle_q,
     input logic [NUM_ANTENNAS-1:0][     POWER_WIDTH-1:0] front_agc_power_q,
     input logic [NUM_ANTENNAS-1:0][CLIP_COUNT_WIDTH-1:0] front_agc_clip_count_q,
+    input logic [NUM_ANTENNAS-1:0]                       front_agc_notch_restart_q,
 
     // RF control
     output logic                     agc_rf_request,
@@ -480,7 +481,9 @@ module mnr_rx_agc
 
   // Align the step with the correlator input
   // The new gain applies from the ADC clock of the accept pulse, and those
-  // samples reach the correlator input FRONT_LATENCY clocks later.
+  // samples reach the correlator input FRONT_LATENCY clocks later. A notch
+  // restart takes the same path as a step, a few clocks later than its
+  // samples, so that no frame after the mark holds a sample from before it.
   logic [FRONT_LATENCY:1] step_pipe_q, forced_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -491,7 +494,10 @@ module mnr_rx_agc
       step_pipe_q   <= '0;
       forced_pipe_q <= '0;
     end else begin
-      step_pipe_q   <= {step_pipe_q[FRONT_LATENCY-1:1], owned_q && rf_all_accept};
+      step_pipe_q <= {
+        step_pipe_q[FRONT_LATENCY-1:1],
+        (owned_q && rf_all_accept) || front_agc_notch_restart_q != '0
+      };
       forced_pipe_q <= {forced_pipe_q[FRONT_LATENCY-1:1], owned_forced_q && rf_all_accept};
     end
   end

@@ -23,6 +23,7 @@ module mnr_rx_cond
     output mnr_lanes_t cond_derot_lanes_p19,
 
     output mnr_notch_status_t [NOTCHES_PER_ANTENNA-1:0] cond_host_notch_status_q,
+    output logic                                        cond_agc_notch_restart_q,
 
     output logic                        cond_agc_window_done_q,
     output logic                        cond_agc_window_settle_q,
@@ -322,7 +323,7 @@ module mnr_rx_cond
   mnr_notch_cfg_t [NOTCHES_PER_ANTENNA-1:0] notch_cfg;
   logic [NOTCHES_PER_ANTENNA-1:0][NUM_LANES-1:0] notch_valid_in, notch_valid_out;
   mnr_notch_iq_t [NOTCHES_PER_ANTENNA-1:0][NUM_LANES-1:0] notch_sample_in, notch_sample_out;
-  logic [NOTCHES_PER_ANTENNA-1:0] notch_enable_in, notch_find_allow;
+  logic [NOTCHES_PER_ANTENNA-1:0] notch_enable_in, notch_find_allow, notch_restart;
   logic [NOTCHES_PER_ANTENNA-1:0][NOTCH_FREQ_WIDTH-1:0] notch_frequency;
   logic [(NOTCHES_PER_ANTENNA-1)*NOTCH_LATENCY:1] enable_notch_p;
 
@@ -372,6 +373,7 @@ module mnr_rx_cond
         .cond_notch_sample_p0  (notch_sample_in[notch]),
         .notch_cond_valid_p7   (notch_valid_out[notch]),
         .notch_cond_sample_p7  (notch_sample_out[notch]),
+        .notch_cond_restart_q  (notch_restart[notch]),
         .notch_host_found_q    (notch_found[notch]),
         .notch_host_frequency_q(notch_frequency[notch])
     );
@@ -379,6 +381,8 @@ module mnr_rx_cond
     assign cond_host_notch_status_q[notch].found = notch_found[notch];
     assign cond_host_notch_status_q[notch].frequency = notch_frequency[notch];
   end
+
+  assign cond_agc_notch_restart_q = |notch_restart;
 
   // The last notch output is the conditioned output, already in the symmetric range
   always_comb begin

@@ -48,7 +48,8 @@ module mnr_rx_front
     output logic [NUM_ANTENNAS-1:0]                       front_agc_window_done_q,
     output logic [NUM_ANTENNAS-1:0]                       front_agc_window_settle_q,
     output logic [NUM_ANTENNAS-1:0][     POWER_WIDTH-1:0] front_agc_power_q,
-    output logic [NUM_ANTENNAS-1:0][CLIP_COUNT_WIDTH-1:0] front_agc_clip_count_q
+    output logic [NUM_ANTENNAS-1:0][CLIP_COUNT_WIDTH-1:0] front_agc_clip_count_q,
+    output logic [NUM_ANTENNAS-1:0]                       front_agc_notch_restart_q
 );
 
   localparam int LABEL_INPUT = FRONT_LATENCY - LABEL_LATENCY;
@@ -81,6 +82,7 @@ module mnr_rx_front
         .adc_cond_sample_p0      (adc_front_sample_p0[antenna]),
         .cond_derot_lanes_p19    (cond_derot_lanes_p19[antenna]),
         .cond_host_notch_status_q(front_host_notch_status_q[antenna]),
+        .cond_agc_notch_restart_q(front_agc_notch_restart_q[antenna]),
         .cond_agc_window_done_q  (front_agc_window_done_q[antenna]),
         .cond_agc_window_settle_q(front_agc_window_settle_q[antenna]),
         .cond_agc_power_q        (front_agc_power_q[antenna]),

@@ -18,12 +18,14 @@ module mnr_rx_notch
     output logic          [NUM_LANES-1:0] notch_cond_valid_p7,
     output mnr_notch_iq_t [NUM_LANES-1:0] notch_cond_sample_p7,
 
+    output logic notch_cond_restart_q,
+
     output logic                             notch_host_found_q,
     output logic [NOTCH_FREQUENCY_WIDTH-1:0] notch_host_frequency_q
 );
 
   localparam int MIX_PRODUCT_WIDTH = NOTCH_DATA_WIDTH + NOTCH_TABLE_WIDTH - 1;
-  localparam int SUM_WIDTH = MIX_PRODUCT_WIDTH + 2;
+  localparam int SUM_WIDTH = MIX_PRODUCT_WIDTH + 3;
   localparam int UPDATE_WIDTH = NOTCH_ESTIMATE_WIDTH + 3;
   localparam int REMOD_PRODUCT_WIDTH = NOTCH_MANTISSA_WIDTH + NOTCH_TABLE_WIDTH - 1;
   localparam int REMOD_SUM_WIDTH = REMOD_PRODUCT_WIDTH + 1;
@@ -74,9 +76,9 @@ module mnr_rx_notch
   // Enable, valid, freeze and track pipeline
   logic [NOTCH_LATENCY-1:1] enable_p;
   logic [NUM_LANES-1:0] valid_p[NOTCH_LATENCY];
-  logic [4:1] freeze_p, track_p;
+  logic [4:1] freeze_p, track_p, settle_p;
   logic run_p0;
-  logic track_q;
+  logic track_q, settle_q;
 
   assign run_p0 = cond_notch_enable_p0 && cfg.enable;
   assign valid_p[0] = cond_notch_valid_p0;
@@ -86,6 +88,7 @@ module mnr_rx_notch
       enable_p <= '0;
       freeze_p <= '0;
       track_p  <= '0;
+      settle_p <= '0;
       for (int stage = 1; stage < NOTCH_LATENCY; stage++) begin
         valid_p[stage] <= '0;
       end
@@ -93,6 +96,7 @@ module mnr_rx_notch
       enable_p   <= {enable_p[NOTCH_LATENCY-2:1], cond_notch_enable_p0};
       freeze_p   <= {freeze_p[3:1], cond_notch_freeze_p0};
       track_p    <= {track_p[3:1], run_p0 && track_q};
+      settle_p   <= {settle_p[3:1], run_p0 && settle_q};
       valid_p[1] <= cond_notch_enable_p0 ? cond_notch_valid_p0 : '0;
       for (int stage = 2; stage < NOTCH_LATENCY; stage++) begin
         valid_p[stage] <= valid_p[stage-1];
@@ -114,29 +118,31 @@ module mnr_rx_notch
   end
 
   // Adaptation
-  logic [NOTCH_PHASE_WIDTH-1:0] frequency_q, frequency_triple_q;
+  logic [NOTCH_PHASE_WIDTH-1:0] frequency_q;
   sum_iq_t sum_p4;
   estimate_iq_t estimate_q;
 
   mnr_rx_notch_adapt u_adapt (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .cfg                           (cfg),
-      .notch_adapt_run_p0            (run_p0),
-      .notch_adapt_enable_p1         (enable_p[1]),
-      .notch_adapt_valid_p1          (&valid_p[1]),
-      .notch_adapt_sample_p1         (input_p[1][1:0]),
-      .notch_adapt_freeze_p1         (freeze_p[1]),
-      .notch_adapt_steer_p4          (track_p[4] && &valid_p[4] && !freeze_p[4]),
-      .notch_adapt_sum_i_p4          (sum_p4.i),
-      .notch_adapt_sum_q_p4          (sum_p4.q),
-      .notch_adapt_estimate_i_q      (estimate_q.i),
-      .notch_adapt_estimate_q_q      (estimate_q.q),
-      .cond_adapt_find_allow         (cond_notch_find_allow),
-      .adapt_notch_track_q           (track_q),
-      .adapt_notch_frequency_q       (frequency_q),
-      .adapt_notch_frequency_triple_q(frequency_triple_q),
-      .adapt_host_frequency_q        (notch_host_frequency_q)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg                     (cfg),
+      .notch_adapt_run_p0      (run_p0),
+      .notch_adapt_freeze_p0   (cond_notch_freeze_p0),
+      .notch_adapt_enable_p2   (enable_p[2]),
+      .notch_adapt_valid_p2    (&valid_p[2]),
+      .notch_adapt_track_p2    (track_p[2]),
+      .notch_adapt_sample_p2   (input_p[2]),
+      .notch_adapt_steer_p4    (track_p[4] && &valid_p[4] && (!freeze_p[4] || settle_p[4])),
+      .notch_adapt_sum_i_p4    (sum_p4.i),
+      .notch_adapt_sum_q_p4    (sum_p4.q),
+      .notch_adapt_estimate_i_q(estimate_q.i),
+      .notch_adapt_estimate_q_q(estimate_q.q),
+      .cond_adapt_find_allow   (cond_notch_find_allow),
+      .adapt_notch_track_q     (track_q),
+      .adapt_notch_settle_q    (settle_q),
+      .adapt_notch_restart_q   (notch_cond_restart_q),
+      .adapt_notch_frequency_q (frequency_q),
+      .adapt_host_frequency_q  (notch_host_frequency_q)
   );
 
   assign notch_host_found_q = track_q;
@@ -151,7 +157,7 @@ module mnr_rx_notch
     end else if (!run_p0) begin
       phase_q <= '0;
     end else begin
-      phase_q <= phase_q + frequency_triple_q;
+      phase_q <= phase_q + frequency_q + (frequency_q << 1);
     end
   end
 
@@ -187,12 +193,34 @@ module mnr_rx_notch
     endcase
   endfunction
 
+  // Hold lane 2 of the last valid searching record
+  mnr_notch_iq_t previous_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_q <= '0;
+    end else if (!enable_p[1] || !cfg.enable || track_p[1]) begin
+      previous_q <= '0;
+    end else if (&valid_p[1]) begin
+      previous_q <= input_p[1][NUM_LANES-1];
+    end
+  end
+
+  // Load the phasors, or the earlier samples while searching
+  // A searching notch has no estimate, so the mixer is free to form the lag product of every lane
+  // with the sample before it, and the phasors that reach the remodulation are multiplied by zero.
   phasor_t phasor_p[2:5][NUM_LANES];
 
   always_ff @(posedge clk) begin
     if (enable_p[1]) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        phasor_p[2][lane] <= lookup(index_p1[lane]);
+        if (track_p[1]) begin
+          phasor_p[2][lane] <= lookup(index_p1[lane]);
+        end else if (lane == 0) begin
+          phasor_p[2][lane] <= '{cos: previous_q.i, sin: previous_q.q};
+        end else begin
+          phasor_p[2][lane] <= '{cos: input_p[1][lane-1].i, sin: input_p[1][lane-1].q};
+        end
       end
     end
     for (int stage = 3; stage <= 5; stage++) begin

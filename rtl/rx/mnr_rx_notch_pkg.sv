@@ -12,15 +12,19 @@ package mnr_rx_notch_pkg;
   localparam int NOTCH_MANTISSA_WIDTH = 9;
   localparam int NOTCH_STEER_SHIFT = 9;
   localparam int NOTCH_STEER_WIDTH = 10;
+  localparam int NOTCH_SUM_DROP = 7;
 
   // Frequency word in 2^-32 turn per sample, reported as its upper 16 bits
   localparam int NOTCH_PHASE_WIDTH = 32;
   localparam int NOTCH_FREQUENCY_WIDTH = 16;
 
-  // Search window in valid clocks, its least power and the width of the levels
+  // Search window in valid clocks, its least power per lane and the width of the levels
   localparam int NOTCH_WINDOW_LOG2 = 8;
   localparam int NOTCH_POWER_MIN = 1024;
   localparam int NOTCH_LEVEL_WIDTH = 8;
+
+  // Records that a notch found under freeze steers before it asks for a restart
+  localparam int NOTCH_SETTLE_RECORDS = 1024;
 
   // Clocks from the sample input to the sample output
   localparam int NOTCH_LATENCY = 7;
@@ -48,8 +52,8 @@ package mnr_rx_notch_pkg;
   localparam int NOTCH_MU_SHIFT_MIN = 2;
   localparam int NOTCH_MU_SHIFT_MAX = 12;
   localparam int NOTCH_STEP_RECORDS = 10;
-  localparam int NOTCH_LOSE_RECORDS = 8;
-  localparam int NOTCH_FIND_RECORDS = 29;
+  localparam int NOTCH_LOSE_RECORDS = 15;
+  localparam int NOTCH_FIND_RECORDS = 35;
   // verilator lint_on UNUSEDPARAM
 
 endpackage

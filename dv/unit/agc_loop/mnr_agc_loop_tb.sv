@@ -91,6 +91,7 @@ module mnr_agc_loop_tb;
   logic rf_settle;
   logic rf_accept;
   logic rf_pending;
+  logic [NUM_ANTENNAS-1:0] notch_restart;
 
   mnr_rx_front u_front (
       .clk                       (clk),
@@ -115,7 +116,8 @@ module mnr_agc_loop_tb;
       .front_agc_window_done_q   (window_done),
       .front_agc_window_settle_q (window_settle),
       .front_agc_power_q         (window_power),
-      .front_agc_clip_count_q    (window_clip)
+      .front_agc_clip_count_q    (window_clip),
+      .front_agc_notch_restart_q (notch_restart)
   );
 
   // Place the AGC settings in the configuration
@@ -144,6 +146,7 @@ module mnr_agc_loop_tb;
       .front_agc_window_settle_q(window_settle),
       .front_agc_power_q        (window_power),
       .front_agc_clip_count_q   (window_clip),
+      .front_agc_notch_restart_q(notch_restart),
       .agc_rf_request           (agc_request),
       .agc_rf_gain              (agc_gain),
       .rf_all_accept            (rf_accept),

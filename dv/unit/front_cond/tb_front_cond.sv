@@ -39,6 +39,7 @@ module tb_front_cond;
       .adc_cond_sample_p0      (adc),
       .cond_derot_lanes_p19    (lanes),
       .cond_host_notch_status_q(notch_status),
+      .cond_agc_notch_restart_q(),
       .cond_agc_window_done_q  (window_done),
       .cond_agc_window_settle_q(window_settle),
       .cond_agc_power_q        (power),

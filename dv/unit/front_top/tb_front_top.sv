@@ -59,7 +59,8 @@ module tb_front_top;
       .front_agc_window_done_q   (window_done),
       .front_agc_window_settle_q (window_settle),
       .front_agc_power_q         (power),
-      .front_agc_clip_count_q    (clip_count)
+      .front_agc_clip_count_q    (clip_count),
+      .front_agc_notch_restart_q ()
   );
 
   always #1.5 clk = ~clk;

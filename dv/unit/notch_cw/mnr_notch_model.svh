@@ -9,9 +9,10 @@ class notch_model;
   localparam int WINDOW_RECORDS = 256;
   localparam longint POWER_MIN = 1024;
   localparam int STEP_CLOCKS = 10;
-  localparam int DECIDE_CLOCKS = 7;
-  localparam int LOSE_CLOCKS = 8;
-  localparam int FIND_CLOCKS = 29;
+  localparam int DECIDE_CLOCKS = 14;
+  localparam int LOSE_CLOCKS = 15;
+  localparam int FIND_CLOCKS = 35;
+  localparam int SETTLE_RECORDS = 1024;
   localparam longint MASK32 = 64'hFFFF_FFFF;
   localparam int EVENT_RING = 64;
 
@@ -28,9 +29,18 @@ class notch_model;
   bit track;
   longint estimate_i, estimate_q;
 
-  // Search window
+  // Settling after a find under freeze
+  bit settle;
+  int settle_count;
+  bit restart_request;
+  bit last_freeze;
+  bit last_run;
+
+  // Search window, the kind of the last record and lane 2 of the last searching record
   int count;
   longint lag_i, lag_q, power;
+  bit last_kind;
+  model_iq_t previous;
 
   // Events by clock: steps, loads, losses and deferred window decisions
   longint clock;
@@ -38,6 +48,7 @@ class notch_model;
   longint step_value[EVENT_RING];
   bit load_due[EVENT_RING];
   longint load_value[EVENT_RING];
+  bit load_frozen[EVENT_RING];
   bit lose_due[EVENT_RING];
   bit decide_due[EVENT_RING];
   bit decide_tone[EVENT_RING];
@@ -47,6 +58,7 @@ class notch_model;
   // Status registers of this clock
   bit status_track;
   longint status_frequency;
+  bit status_restart;
 
   // Per-record values for the floating-point replay
   int last_index[3];
@@ -135,6 +147,10 @@ class notch_model;
     lag_i = 0;
     lag_q = 0;
     power = 0;
+    last_kind = 0;
+    previous = '{0, 0};
+    settle = 0;
+    settle_count = 0;
     for (int slot = 0; slot < EVENT_RING; slot++) begin
       step_due[slot] = 0;
       load_due[slot] = 0;
@@ -146,11 +162,22 @@ class notch_model;
   // Register values at the start of this clock
   function void begin_clock();
     int slot = int'(clock % EVENT_RING);
+    restart_request = last_run && last_freeze && settle && settle_count == SETTLE_RECORDS - 1 &&
+        !lose_due[slot];
     if (load_due[slot]) begin
       frequency = load_value[slot];
       track = 1;
+      settle = load_frozen[slot];
+      settle_count = 0;
     end else begin
-      if (lose_due[slot]) track = 0;
+      if (lose_due[slot]) begin
+        track = 0;
+        settle = 0;
+        settle_count = 0;
+      end else if (settle) begin
+        settle = settle_count != SETTLE_RECORDS - 1;
+        settle_count++;
+      end
       if (step_due[slot]) frequency = (frequency + step_value[slot]) & MASK32;
     end
     step_due[slot] = 0;
@@ -158,6 +185,7 @@ class notch_model;
     lose_due[slot] = 0;
     status_track = track;
     status_frequency = frequency >> 16;
+    status_restart = restart_request;
   endfunction
 
   function void schedule_step(longint value);
@@ -187,12 +215,15 @@ class notch_model;
           angle = cordic_angle(shifted_i, shifted_q, 16);
           load_due[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = 1;
           load_value[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = angle << 16;
+          load_frozen[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = decide_freeze[slot];
         end else if (track && !decide_tone[slot] && !decide_freeze[slot]) begin
           lose_due[int'((clock + LOSE_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = 1;
         end
       end
     end
 
+    last_freeze = freeze;
+    last_run = enable_in && enable;
     if (!(enable_in && enable)) begin
       outputs = samples;
       last_track = 0;
@@ -213,7 +244,7 @@ class notch_model;
     end
 
     // Steer from the estimate before its update
-    if (track && all_valid && !freeze) begin
+    if (track && all_valid && (!freeze || settle)) begin
       longint sum16_i = sum_i >>> 7, sum16_q = sum_q >>> 7;
       longint est16_i = estimate_i >>> 9, est16_q = estimate_q >>> 9;
       longint detector = sum16_q * est16_i - sum16_i * est16_q;
@@ -246,29 +277,52 @@ class notch_model;
       end
     end
 
-    // Search window on lanes 1 and 0
+    // Window sums, over all lane pairs while searching and over lanes 1 and 0 while tracking
+    if (track != last_kind) begin
+      count = 0;
+      lag_i = 0;
+      lag_q = 0;
+      power = 0;
+    end
+    last_kind = track;
     if (all_valid) begin
-      lag_i += samples[1].i * samples[0].i + samples[1].q * samples[0].q;
-      lag_q += samples[1].q * samples[0].i - samples[1].i * samples[0].q;
-      power += samples[1].i * samples[1].i + samples[1].q * samples[1].q;
+      longint closing_power = 0;
+      if (track) begin
+        lag_i += samples[1].i * samples[0].i + samples[1].q * samples[0].q;
+        lag_q += samples[1].q * samples[0].i - samples[1].i * samples[0].q;
+        power += samples[1].i * samples[1].i + samples[1].q * samples[1].q;
+      end else begin
+        model_iq_t earlier = previous;
+        for (int lane = 0; lane < 3; lane++) begin
+          lag_i += samples[lane].i * earlier.i + samples[lane].q * earlier.q;
+          lag_q += samples[lane].q * earlier.i - samples[lane].i * earlier.q;
+          power += samples[lane].i * samples[lane].i + samples[lane].q * samples[lane].q;
+          earlier = samples[lane];
+        end
+        previous = samples[2];
+        closing_power = samples[2].i * samples[2].i + samples[2].q * samples[2].q;
+      end
       count++;
       if (count == WINDOW_RECORDS) begin
-        longint larger = magnitude(lag_i) > magnitude(lag_q) ? magnitude(lag_i) : magnitude(lag_q);
-        longint smaller = magnitude(lag_i) > magnitude(lag_q) ? magnitude(lag_q) : magnitude(lag_i);
+        longint larger = ones(lag_i) > ones(lag_q) ? ones(lag_i) : ones(lag_q);
+        longint smaller = ones(lag_i) > ones(lag_q) ? ones(lag_q) : ones(lag_i);
         longint level = track ? lose_level : find_level;
+        longint least = track ? POWER_MIN : 3 * POWER_MIN;
         int decide_slot = int'((clock + DECIDE_CLOCKS) % EVENT_RING);
         decide_due[decide_slot] = 1;
-        decide_tone[decide_slot] = power >= POWER_MIN &&
+        decide_tone[decide_slot] = power >= least &&
             (larger + (smaller >> 1)) >= level * (power >> 8);
         decide_freeze[decide_slot] = freeze;
+
         decide_lag_i[decide_slot] = lag_i;
         decide_lag_q[decide_slot] = lag_q;
         count = 0;
         lag_i = 0;
         lag_q = 0;
-        power = 0;
+        power = closing_power;
       end
     end
+    if (track) previous = '{0, 0};
 
     // Advance the phase for the next clock
     phase = (phase + 3 * frequency) & MASK32;

@@ -30,6 +30,7 @@ module tb_notch_cw;
   logic [NUM_LANES-1:0] first_out_valid, second_out_valid;
   mnr_notch_iq_t [NUM_LANES-1:0] first_out, second_out;
   logic first_found, second_found;
+  logic first_restart, second_restart;
   logic [NOTCH_FREQUENCY_WIDTH-1:0] first_frequency, second_frequency;
 
   mnr_rx_notch u_first (
@@ -43,6 +44,7 @@ module tb_notch_cw;
       .cond_notch_sample_p0  (first_samples),
       .notch_cond_valid_p7   (first_out_valid),
       .notch_cond_sample_p7  (first_out),
+      .notch_cond_restart_q  (first_restart),
       .notch_host_found_q    (first_found),
       .notch_host_frequency_q(first_frequency)
   );
@@ -58,11 +60,13 @@ module tb_notch_cw;
       .cond_notch_sample_p0  (first_out),
       .notch_cond_valid_p7   (second_out_valid),
       .notch_cond_sample_p7  (second_out),
+      .notch_cond_restart_q  (second_restart),
       .notch_host_found_q    (second_found),
       .notch_host_frequency_q(second_frequency)
   );
 
   always #1.5 clk = ~clk;
+
 
   // Clocks for which the first notch has held its tone, as the conditioning unit counts them
   logic [NOTCH_WINDOW_LOG2+1:0] first_held;
@@ -94,7 +98,8 @@ module tb_notch_cw;
   real tone_drift[MAX_TONES];
   longint tone_on[MAX_TONES], tone_off[MAX_TONES];
   real noise_sigma;
-  bit pulses, full_scale, random_valid, random_gaps, random_freeze;
+  bit pulses, sparse, full_scale, random_valid, random_gaps, random_freeze;
+  longint pulse_at;
   longint sample_index, scenario_clock;
 
   // Floating-point replay of each part through both notches
@@ -108,6 +113,8 @@ module tb_notch_cw;
   longint output_start, output_end;
   real output_power, output_tone_power;
   longint found_clocks[2];
+  longint restart_at[2];
+  int restarts[2];
 
   task automatic fail(string message);
     errors++;
@@ -159,6 +166,20 @@ module tb_notch_cw;
       if (full_scale) begin
         lanes[lane].i = longint'($urandom_range(254)) - 127;
         lanes[lane].q = longint'($urandom_range(254)) - 127;
+      end else if (sparse) begin
+        // A shaped pulse every 128 samples for 1,024 clocks, then one pulse per 768 samples in
+        // silence with its peak on lane 0, which a lag of lanes 1 and 0 alone takes for a tone
+        int shape[7] = '{-8, 0, 38, 63, 38, 0, -8};
+        int polarity = ($urandom_range(1) == 0) ? -1 : 1;
+        if ((scenario_clock % 2048) < 1024 ? sample_index % 128 == 0 : sample_index % 768 == 6)
+          pulse_at = sample_index;
+        if (pulse_at >= 0 && sample_index - pulse_at < 7) begin
+          lanes[lane].i = shape[sample_index-pulse_at] * polarity;
+          lanes[lane].q = shape[sample_index-pulse_at] * ((sample_index / 128) % 2 == 0 ? 1 : 0);
+        end else begin
+          lanes[lane].i = 0;
+          lanes[lane].q = 0;
+        end
       end else if (pulses) begin
         // Shaped pulses every eight samples, as the transmitter sends them
         int shape[7] = '{-8, 0, 38, 63, 38, 0, -8};
@@ -222,6 +243,7 @@ module tb_notch_cw;
       logic [NUM_LANES-1:0] valid_seen = notch == 0 ? first_out_valid : second_out_valid;
       mnr_notch_iq_t [NUM_LANES-1:0] seen = notch == 0 ? first_out : second_out;
       logic found_seen = notch == 0 ? first_found : second_found;
+      logic restart_seen = notch == 0 ? first_restart : second_restart;
       logic [NOTCH_FREQUENCY_WIDTH-1:0] frequency_seen = notch == 0 ? first_frequency :
           second_frequency;
       if (valid_seen !== expected_valid[notch][slot]) begin
@@ -241,6 +263,10 @@ module tb_notch_cw;
                expected[notch][slot][lane].q
                ));
         end
+      end
+      if (restart_seen !== models[notch].status_restart) begin
+        fail($sformatf("notch %0d restart %b, model %b", notch, restart_seen,
+                       models[notch].status_restart));
       end
       if (found_seen !== models[notch].status_track ||
           frequency_seen !== NOTCH_FREQUENCY_WIDTH'(models[notch].status_frequency)) begin
@@ -339,6 +365,10 @@ module tb_notch_cw;
         found_clocks[notch]++;
         if (found_at[notch] < 0) found_at[notch] = scenario_clock;
       end
+      if (models[notch].status_restart) begin
+        restarts[notch]++;
+        restart_at[notch] = scenario_clock;
+      end
     end
     scenario_clock++;
   endtask
@@ -349,6 +379,8 @@ module tb_notch_cw;
     tone_count = 0;
     noise_sigma = 4.0;
     pulses = 0;
+    sparse = 0;
+    pulse_at = -1;
     full_scale = 0;
     random_valid = 0;
     random_gaps = 0;
@@ -382,6 +414,8 @@ module tb_notch_cw;
     output_tone_power = 0.0;
     found_at = '{-1, -1};
     found_clocks = '{0, 0};
+    restart_at = '{-1, -1};
+    restarts = '{0, 0};
     $display("[tb_notch_cw] scenario %s", name);
   endtask
 
@@ -526,6 +560,33 @@ module tb_notch_cw;
     repeat (10000) cycle(1'b1, 1'b0);
     $display("[tb_notch_cw]   found in %0d and %0d clocks", found_clocks[0], found_clocks[1]);
     if (found_clocks[0] != 0 || found_clocks[1] != 0) fail("tone found in clean pulses");
+
+    start("sparse pulses and silence");
+    sparse = 1;
+    repeat (20000) cycle(1'b1, 1'b0);
+    $display("[tb_notch_cw]   found in %0d and %0d clocks", found_clocks[0], found_clocks[1]);
+    if (found_clocks[0] != 0 || found_clocks[1] != 0) fail("tone found in sparse pulses");
+
+    // Tone switched on under freeze, 10 dB above the noise, steered and then restarted
+    start("tone switched on under freeze");
+    add_tone(10.0, 1.1, 3000);
+    repeat (12000) cycle(1'b1, 1'b1);
+    begin
+      real reported;
+      reported = 2.0 * PI * real'($signed(first_frequency)) / 65536.0;
+      $display(
+          "[tb_notch_cw]   found at %0d, restart at %0d, %0d restarts, frequency %.4f rad",
+          found_at[0], restart_at[0], restarts[0], reported);
+      if (found_at[0] < 3000 || found_at[0] > 3000 + FIND_LIMIT) fail("frozen tone not found");
+      if (restarts[0] != 1 || restart_at[0] != found_at[0] + NOTCH_SETTLE_RECORDS)
+        fail("no single restart request at the end of the settling");
+      if (restarts[1] != 0) fail("second notch asked for a restart");
+    end
+    measure_start = scenario_clock;
+    measure_end = scenario_clock + 4000;
+    repeat (4000) cycle(1'b1, 1'b1);
+    $display("[tb_notch_cw]   depth after the restart %.1f dB", depth(0));
+    if (depth(0) < DEPTH_TARGET_DB) fail("frozen tone depth below target");
 
     // Freeze holds the frequency and the tone
     start("freeze");

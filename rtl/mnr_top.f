@@ -73,7 +73,6 @@ rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp.sv
 rtl/rx/mnr_rx_sts_pkg.sv
 rtl/rx/mnr_rx_sts_place.sv
-rtl/rx/mnr_rx_sts_read.sv
 rtl/rx/mnr_rx_sts.sv
 rtl/rx/mnr_rx_sts_multiply.sv
 rtl/rx/mnr_rx_sts_scale.sv

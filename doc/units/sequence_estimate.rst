@@ -27,8 +27,10 @@ Structure
    * - mnr_rx_sts
      - Accumulation of one antenna into four 32 x 46 banks, the reference-tap
        sums for the tracking loops and the read stream
-   * - mnr_rx_sts_read
-     - Read stream of one antenna with a four-entry buffer
+   * - mnr_rx_engine_read
+     - Read stream of one antenna with a four-entry buffer, the same module
+       as the engine's, set to 128 taps, four banks and 46-bit words. The
+       accumulation holds it off while a slot is in the pipeline
    * - mnr_rx_sts_check
      - Search passes over both estimates, sequence first path and the timing
        rules of the check
@@ -70,7 +72,11 @@ zero through the bank that the three lanes leave idle.
 When the last window position has passed and the last write has landed, the
 check reads both estimates twice as streams. The first pass forms
 q[u], keeps the peak, sums the noise span and takes q at the preamble first
-path. The second pass finds the first tap above both levels. Meanwhile
+path. The second pass finds the first tap above both levels and, with
+EARLY_FRACTION in place of the peak fraction and the fixed level of 12 floors
+added, the early tap u_e. The early distance is taken from the preamble early
+tap (fp_chk_early_tap), which is placed on the sequence taps the same way as
+the preamble first path while the unit waits for the accumulation. Meanwhile
 mnr_rx_sts_scale has counted the non-zero code elements after the start and
 formed G^2 and POWER_FRACTION m^2 p_p once the first-path result was known,
 so only q_p G^2 remains after the first pass. The timestamp group is published
@@ -284,9 +290,10 @@ mnr_rx_sts_check
    * - ctl_chk_start, ctl_chk_abort, ctl_chk_frames
      - in
      - Confirmation, abort, and the accumulated frame count F
-   * - fp_chk_known, fp_chk_tap, fp_chk_power
+   * - fp_chk_known, fp_chk_tap, fp_chk_early_tap, fp_chk_power
      - in
-     - Preamble first path t_p and p[t_p], valid while fp_chk_known is high
+     - Preamble first path t_p, preamble early tap t_pe and p[t_p], valid
+       while fp_chk_known is high
    * - acc_chk_done
      - in
      - End of the accumulation
@@ -348,6 +355,11 @@ BUILD_DIR=build/NAME scripts/sim.sh dv/unit/sts_accum.
        first-path result
    * - early copy
      - A copy 20 taps early and stronger than the true path (EARLY)
+   * - early copy 3.4 dB down, early copy 14 dB down
+     - A copy 20 taps early just below half the power of the true path, which
+       the peak fraction misses and the early level must flag, and one below
+       the early level, which must pass. Both outcomes are checked against
+       the specification as well as against the reference
    * - late, wrong key
      - t_p ten taps early (LATE), and random polarities (WEAK)
    * - window edges, far window, late reference taps
@@ -360,6 +372,16 @@ BUILD_DIR=build/NAME scripts/sim.sh dv/unit/sts_accum.
      - L = 31, P = 4,096, the pulse shape on P_REF with a little noise
    * - full scale
      - P = 4,096 with every sample at full scale
+   * - first path N dB down A taps ahead
+     - Clean two-path frames, L = 31, P = 256, the weaker path 3, 6, 9 and
+       12 dB below the stronger one and 5, 6, 20, 40 and 63 taps ahead of it,
+       with t_p on the stronger path and t_pe on the weaker one. None may be
+       flagged EARLY
+   * - noisy P 128, 256 and 512
+     - 200 clean frames each (+noisy_frames=N changes the count), L = 31, one
+       path of amplitude 8 with uniform noise, the true path about 15.7 dB
+       (P = 128 and 256) and 18.7 dB (P = 512) above the noise mean of q. At
+       most 1% of each set may be flagged TAMPER
 
 The test passes for seeds 1 to 9. In dv/unit/top_smoke two noiseless
 loopback cases carry a sequence. L = 127 with P = 128 gives the exact

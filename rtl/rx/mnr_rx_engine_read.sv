@@ -1,35 +1,41 @@
-// Accumulation engine read stream
+// Accumulation RAM read stream
 
 module mnr_rx_engine_read
   import mnr_pkg::*;
   import mnr_rx_engine_pkg::*;
 #(
-    parameter int DEPTH = 4
+    parameter int DEPTH = 4,
+    parameter int READ_TAP_WIDTH = TAP_WIDTH,
+    parameter int READ_COUNT_WIDTH = TAP_WIDTH,
+    parameter int READ_BANKS = ENGINE_BANKS,
+    parameter int READ_WORD_WIDTH = ENGINE_WORD_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [TAP_WIDTH-1:0] cfg_read_taps,
+    input logic [READ_COUNT_WIDTH-1:0] cfg_read_taps,
     input logic engine_read_start,
     input logic engine_read_stop,
+    input logic engine_read_hold,
     output logic read_engine_active,
     output logic read_ram_enable,
-    output logic [TAP_WIDTH-1:0] read_ram_tap,
-    input logic [ENGINE_BANKS-1:0][ENGINE_WORD_WIDTH-1:0] ram_read_data,
+    output logic [READ_TAP_WIDTH-1:0] read_ram_tap,
+    input logic [READ_BANKS-1:0][READ_WORD_WIDTH-1:0] ram_read_data,
     output logic eng_read_valid,
-    output logic [TAP_WIDTH-1:0] eng_read_tap,
-    output logic [ENGINE_WORD_WIDTH-1:0] eng_read_word,
+    output logic [READ_TAP_WIDTH-1:0] eng_read_tap,
+    output logic [READ_WORD_WIDTH-1:0] eng_read_word,
     input logic rd_eng_ready
 );
 
   localparam int POINTER_WIDTH = $clog2(DEPTH);
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
+  localparam int READ_BANK_WIDTH = $clog2(READ_BANKS);
 
   logic active_q;
-  logic [TAP_WIDTH-1:0] issue_tap_q;
+  logic [READ_COUNT_WIDTH-1:0] issue_tap_q;
   logic inflight_q;
-  logic [TAP_WIDTH-1:0] inflight_tap_q;
-  logic [TAP_WIDTH-1:0] fifo_tap_q[DEPTH];
-  logic [ENGINE_WORD_WIDTH-1:0] fifo_word_q[DEPTH];
+  logic [READ_TAP_WIDTH-1:0] inflight_tap_q;
+  logic [READ_TAP_WIDTH-1:0] fifo_tap_q[DEPTH];
+  logic [READ_WORD_WIDTH-1:0] fifo_word_q[DEPTH];
   logic [POINTER_WIDTH-1:0] write_ptr_q;
   logic [POINTER_WIDTH-1:0] read_ptr_q;
   logic [COUNT_WIDTH-1:0] count_q;
@@ -38,14 +44,15 @@ module mnr_rx_engine_read
 
   // Issue reads while the FIFO has room for them
   // A read issued now lands in the FIFO on the next clock, so the reads in
-  // flight count against its room.
-  assign read_ram_enable = active_q && !engine_read_stop && (issue_tap_q < cfg_read_taps)
+  // flight count against its room. A hold only pauses the issue.
+  assign read_ram_enable = active_q && !engine_read_stop && !engine_read_hold
+      && (issue_tap_q < cfg_read_taps)
       && ((COUNT_WIDTH + 1)'(count_q) + (COUNT_WIDTH + 1)'(inflight_q)
           < (COUNT_WIDTH + 1)'(DEPTH) + (COUNT_WIDTH + 1)'(pop));
-  assign read_ram_tap = issue_tap_q;
+  assign read_ram_tap = issue_tap_q[READ_TAP_WIDTH-1:0];
 
   assign pop = eng_read_valid && rd_eng_ready;
-  assign last_pop = pop && (eng_read_tap == cfg_read_taps - 1'b1);
+  assign last_pop = pop && (eng_read_tap == READ_TAP_WIDTH'(cfg_read_taps - 1'b1));
 
   // Track the stream
   // A stop drops the stream, the read in flight and the buffered words at the
@@ -69,7 +76,7 @@ module mnr_rx_engine_read
       end
       inflight_q <= read_ram_enable;
       if (read_ram_enable) begin
-        inflight_tap_q <= issue_tap_q;
+        inflight_tap_q <= read_ram_tap;
       end
     end
   end
@@ -80,7 +87,7 @@ module mnr_rx_engine_read
   always_ff @(posedge clk) begin
     if (inflight_q && !engine_read_stop) begin
       fifo_tap_q[write_ptr_q]  <= inflight_tap_q;
-      fifo_word_q[write_ptr_q] <= ram_read_data[inflight_tap_q[BANK_WIDTH-1:0]];
+      fifo_word_q[write_ptr_q] <= ram_read_data[inflight_tap_q[READ_BANK_WIDTH-1:0]];
     end
   end
 

@@ -123,6 +123,7 @@ module mnr_rx_fp
   logic valid_p7;
   edge_record_t record_p7;
   logic above_p7;
+  logic above_early_p7;
 
   rake_weights_t [NUM_ANTENNAS-1:0] weight_q;
   logic [POWER_WIDTH-1:0] peak_q;
@@ -140,11 +141,18 @@ module mnr_rx_fp
   logic [PARTIAL_WIDTH-1:0] peak_high_q;
   logic [LEVEL_WIDTH-1:0] noise_level_q;
   logic [LEVEL_WIDTH-1:0] peak_level_q;
+  logic [PARTIAL_WIDTH-1:0] early_low_q;
+  logic [PARTIAL_WIDTH-1:0] early_high_q;
+  logic [LEVEL_WIDTH-1:0] early_level_q;
 
   logic found_q;
   logic [TAP_WIDTH-1:0] best_key_q;
   logic [TAP_WIDTH-1:0] best_tap_q;
   logic candidate_p7;
+  logic early_found_q;
+  logic [TAP_WIDTH-1:0] early_key_q;
+  logic [TAP_WIDTH-1:0] early_tap_q;
+  logic candidate_early_p7;
 
   logic [TAP_WIDTH-1:0] capture_start_q;
   mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h_q;
@@ -284,6 +292,8 @@ module mnr_rx_fp
       record_p7.is_peak <= record_p6.is_peak;
       above_p7 <= (LEVEL_WIDTH'({record_p6.power, NOISE_FACTOR_FRACTION_BITS'(0)}) > noise_level_q)
           && ({record_p6.power, PEAK_FRACTION_BITS'(0)} > peak_level_q);
+      above_early_p7 <= (LEVEL_WIDTH'({record_p6.power, NOISE_FACTOR_FRACTION_BITS'(0)}) > noise_level_q)
+          && ({record_p6.power, PEAK_FRACTION_BITS'(0)} > early_level_q);
     end
   end
 
@@ -330,6 +340,27 @@ module mnr_rx_fp
     if (valid_p7 && (state_q == FP_EDGE) && candidate_p7 && (!found_q || (record_p7.key < best_key_q))) begin
       best_key_q <= record_p7.key;
       best_tap_q <= record_p7.tap;
+    end
+  end
+
+  // Track the earliest tap above the early level for the sequence check
+  assign candidate_early_p7 = (record_p7.in_window && above_early_p7) || record_p7.is_peak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_found_q <= 1'b0;
+    end else if (flush || (state_q == FP_LEVEL)) begin
+      early_found_q <= 1'b0;
+    end else if (valid_p7 && (state_q == FP_EDGE) && candidate_early_p7) begin
+      early_found_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p7 && (state_q == FP_EDGE) && candidate_early_p7
+        && (!early_found_q || (record_p7.key < early_key_q))) begin
+      early_key_q <= record_p7.key;
+      early_tap_q <= record_p7.tap;
     end
   end
 
@@ -490,14 +521,17 @@ module mnr_rx_fp
       case (level_step_q)
         LEVEL_FLOOR: floor_q <= POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
         LEVEL_PRODUCTS: begin
-          noise_low_q  <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
+          noise_low_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
           noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[POWER_WIDTH-1:HALF_WIDTH]);
-          peak_low_q   <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
-          peak_high_q  <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
+          peak_low_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
+          peak_high_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
+          early_low_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[HALF_WIDTH-1:0]);
+          early_high_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
         end
         LEVEL_SUMS: begin
           noise_level_q <= {noise_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(noise_low_q);
           peak_level_q  <= {peak_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(peak_low_q);
+          early_level_q <= {early_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(early_low_q);
         end
         default: ;
       endcase
@@ -552,6 +586,8 @@ module mnr_rx_fp
       .fp_stamp_flush       (flush),
       .fp_stamp_start       (stamp_start_q),
       .fp_stamp_tap         (fp_tap_q),
+      .fp_stamp_p_ref       (cfg.p_ref),
+      .fp_stamp_frame_taps  (taps_q),
       .fp_stamp_fraction    (fp_fraction_q),
       .fp_stamp_h           (fp_h_q),
       .fp_stamp_rmarker     (rmarker_q),
@@ -573,6 +609,7 @@ module mnr_rx_fp
         fp_ctl_result.tap <= fp_tap_q;
         fp_ctl_result.fraction <= fp_fraction_q;
         fp_ctl_result.edge_tap <= best_tap_q;
+        fp_ctl_result.early_tap <= early_tap_q;
         fp_ctl_result.peak_tap <= peak_tap_q;
         fp_ctl_result.peak_power <= peak_q;
         fp_ctl_result.noise_power <= floor_q;

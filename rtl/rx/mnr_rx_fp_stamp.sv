@@ -12,6 +12,8 @@ module mnr_rx_fp_stamp
     input logic                                  fp_stamp_flush,
     input logic                                  fp_stamp_start,
     input logic        [          TAP_WIDTH-1:0] fp_stamp_tap,
+    input logic        [          TAP_WIDTH-1:0] fp_stamp_p_ref,
+    input logic        [          TAP_WIDTH-1:0] fp_stamp_frame_taps,
     input logic        [UNIT_FRACTION_WIDTH-1:0] fp_stamp_fraction,
     input mnr_iq27_t   [       NUM_ANTENNAS-1:0] fp_stamp_h,
     input logic        [         TIME_WIDTH-1:0] fp_stamp_rmarker,
@@ -29,6 +31,7 @@ module mnr_rx_fp_stamp
   localparam int PRODUCT_WIDTH = 2 * NORM_WIDTH;
   localparam int CORDIC_WIDTH = PRODUCT_WIDTH + 1;
   localparam int OFFSET_WIDTH = TAP_WIDTH + UNIT_FRACTION_WIDTH + 2;
+  localparam int POSITION_WIDTH = TAP_WIDTH + 2;
 
   logic [NUM_ANTENNAS-1:0][EST_WIDTH-1:0] spread;
   logic [NUM_ANTENNAS-1:0][NORM_SHIFT_WIDTH-1:0] norm_shift;
@@ -50,8 +53,15 @@ module mnr_rx_fp_stamp
   // verilator lint_on UNUSEDSIGNAL
   logic [ANGLE_WIDTH-1:0] cordic_angle;
   logic angle_ready_q;
-  logic offset_valid_p1;
-  logic signed [OFFSET_WIDTH-1:0] offset_p1;
+  logic signed [POSITION_WIDTH-1:0] distance;
+  logic signed [POSITION_WIDTH-1:0] half_frame;
+  logic signed [POSITION_WIDTH-1:0] position;
+  logic position_valid_p1;
+  logic signed [POSITION_WIDTH-1:0] position_p1;
+  logic [UNIT_FRACTION_WIDTH-1:0] fraction_p1;
+  logic [15:0] ant_delay_p1;
+  logic offset_valid_p2;
+  logic signed [OFFSET_WIDTH-1:0] offset_p2;
   logic stamp_ready_q;
 
   // Find the shift that brings each antenna into 16 bits
@@ -155,17 +165,35 @@ module mnr_rx_fp_stamp
     end
   end
 
-  // Add up the timestamp in two steps
+  // Place the first path within half a frame of P_REF
+  // A path before tap 0 is labelled near 8L - 1, and one past 8L - 1 near tap
+  // 0, so the tap is moved by one frame when it lies more than 4L from P_REF.
+  assign distance   = POSITION_WIDTH'(fp_stamp_tap) - POSITION_WIDTH'(fp_stamp_p_ref);
+  assign half_frame = POSITION_WIDTH'(fp_stamp_frame_taps >> 1);
+
+  always_comb begin
+    position = POSITION_WIDTH'(fp_stamp_tap);
+    if (distance >= half_frame) begin
+      position = POSITION_WIDTH'(fp_stamp_tap) - POSITION_WIDTH'(fp_stamp_frame_taps);
+    end else if (-distance > half_frame) begin
+      position = POSITION_WIDTH'(fp_stamp_tap) + POSITION_WIDTH'(fp_stamp_frame_taps);
+    end
+  end
+
+  // Add up the timestamp in three steps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_valid_p1 <= 1'b0;
-      stamp_ready_q   <= 1'b0;
+      position_valid_p1 <= 1'b0;
+      offset_valid_p2 <= 1'b0;
+      stamp_ready_q <= 1'b0;
     end else if (fp_stamp_flush || stamp_fp_done) begin
-      offset_valid_p1 <= 1'b0;
-      stamp_ready_q   <= 1'b0;
+      position_valid_p1 <= 1'b0;
+      offset_valid_p2 <= 1'b0;
+      stamp_ready_q <= 1'b0;
     end else begin
-      offset_valid_p1 <= fp_stamp_start;
-      if (offset_valid_p1) begin
+      position_valid_p1 <= fp_stamp_start;
+      offset_valid_p2   <= position_valid_p1;
+      if (offset_valid_p2) begin
         stamp_ready_q <= 1'b1;
       end
     end
@@ -173,14 +201,22 @@ module mnr_rx_fp_stamp
 
   always_ff @(posedge clk) begin
     if (fp_stamp_start) begin
-      offset_p1 <= OFFSET_WIDTH'({fp_stamp_tap, UNIT_FRACTION_WIDTH'(0)}) + OFFSET_WIDTH'($signed(fp_stamp_fraction)) -
-          OFFSET_WIDTH'(fp_stamp_ant_delay);
+      position_p1  <= position;
+      fraction_p1  <= fp_stamp_fraction;
+      ant_delay_p1 <= fp_stamp_ant_delay;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (offset_valid_p1) begin
-      stamp_fp_timestamp <= fp_stamp_rmarker + TIME_WIDTH'(offset_p1) + TIME_WIDTH'(fp_stamp_correction);
+    if (position_valid_p1) begin
+      offset_p2 <= OFFSET_WIDTH'({position_p1, UNIT_FRACTION_WIDTH'(0)}) +
+          OFFSET_WIDTH'($signed(fraction_p1)) - OFFSET_WIDTH'(ant_delay_p1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offset_valid_p2) begin
+      stamp_fp_timestamp <= fp_stamp_rmarker + TIME_WIDTH'(offset_p2) + TIME_WIDTH'(fp_stamp_correction);
     end
   end
 

@@ -62,6 +62,7 @@ module mnr_rx_sts
   logic read_active;
   logic read_enable;
   logic [STS_TAP_WIDTH-1:0] read_tap;
+  logic [STS_WORD_WIDTH-1:0] read_word;
   logic read_pending_q;
   logic read_start;
 
@@ -276,20 +277,28 @@ module mnr_rx_sts
     end
   end
 
-  mnr_rx_sts_read u_read (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .acc_read_start (read_start),
-      .acc_read_stop  (ctl_acc_abort || ctl_acc_start),
-      .acc_read_hold  (busy),
-      .read_acc_active(read_active),
-      .read_ram_enable(read_enable),
-      .read_ram_tap   (read_tap),
-      .ram_read_data  (bank_read_data),
-      .acc_read_valid (acc_read_valid),
-      .acc_read_tap   (acc_read_tap),
-      .acc_read_word  (acc_read_word),
-      .rd_acc_ready   (rd_acc_ready)
+  mnr_rx_engine_read #(
+      .READ_TAP_WIDTH  (STS_TAP_WIDTH),
+      .READ_COUNT_WIDTH(STS_TAP_WIDTH + 1),
+      .READ_BANKS      (STS_BANKS),
+      .READ_WORD_WIDTH (STS_WORD_WIDTH)
+  ) u_read (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_read_taps     ((STS_TAP_WIDTH + 1)'(STS_TAPS)),
+      .engine_read_start (read_start),
+      .engine_read_stop  (ctl_acc_abort || ctl_acc_start),
+      .engine_read_hold  (busy),
+      .read_engine_active(read_active),
+      .read_ram_enable   (read_enable),
+      .read_ram_tap      (read_tap),
+      .ram_read_data     (bank_read_data),
+      .eng_read_valid    (acc_read_valid),
+      .eng_read_tap      (acc_read_tap),
+      .eng_read_word     (read_word),
+      .rd_eng_ready      (rd_acc_ready)
   );
+
+  assign acc_read_word = mnr_iq23_t'(read_word);
 
 endmodule

@@ -19,6 +19,7 @@ module mnr_rx_sts_check
 
     input logic                       fp_chk_known,
     input logic [      TAP_WIDTH-1:0] fp_chk_tap,
+    input logic [      TAP_WIDTH-1:0] fp_chk_early_tap,
     input logic [STS_POWER_WIDTH-1:0] fp_chk_power,
 
     input logic acc_chk_done,
@@ -88,6 +89,8 @@ module mnr_rx_sts_check
   logic target_loaded_q;
   logic signed [PLACE_WIDTH-1:0] target_q;
   logic target_reduced;
+  logic signed [PLACE_WIDTH-1:0] early_target_q;
+  logic early_target_reduced;
 
   // Power stream
   mnr_iq27_t [NUM_ANTENNAS-1:0] h_p0;
@@ -113,16 +116,24 @@ module mnr_rx_sts_check
   logic [PARTIAL_WIDTH-1:0] peak_high_q;
   logic [LEVEL_WIDTH-1:0] noise_level_q;
   logic [LEVEL_WIDTH-1:0] peak_level_q;
+  logic [PARTIAL_WIDTH-1:0] early_low_q;
+  logic [PARTIAL_WIDTH-1:0] early_high_q;
+  logic [LEVEL_WIDTH-1:0] early_level_q;
+  logic [LEVEL_WIDTH-1:0] early_noise_level_q;
   logic [STS_TAP_WIDTH-1:0] window_start_q;
   logic window_empty_q;
   logic qualifies;
   logic found_q;
   logic [STS_TAP_WIDTH-1:0] first_q;
+  logic qualifies_early;
+  logic early_found_q;
+  logic [STS_TAP_WIDTH-1:0] early_first_q;
 
   // Result
   logic signed [PLACE_WIDTH-1:0] frame_tap_q;
   logic frame_tap_reduced;
   logic signed [PLACE_WIDTH-1:0] distance_q;
+  logic signed [PLACE_WIDTH-1:0] early_distance_q;
   logic scale_done;
   logic scale_seen_q;
   logic scale_weak;
@@ -172,6 +183,22 @@ module mnr_rx_sts_check
     end else if (target_loaded_q && !target_reduced) begin
       target_q <= target_q[PLACE_WIDTH-1] ? target_q + PLACE_WIDTH'(taps_q) :
           target_q - PLACE_WIDTH'(taps_q);
+    end
+  end
+
+  // Place the preamble early tap the same way
+  assign early_target_reduced = !early_target_q[PLACE_WIDTH-1]
+      && (early_target_q < PLACE_WIDTH'(taps_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_target_q <= '0;
+    end else if (state_q == CHK_WAIT && fp_chk_known && !target_loaded_q) begin
+      early_target_q <= PLACE_WIDTH'(fp_chk_early_tap) - PLACE_WIDTH'(p_ref_q)
+          + PLACE_WIDTH'(offset_q);
+    end else if (target_loaded_q && !early_target_reduced) begin
+      early_target_q <= early_target_q[PLACE_WIDTH-1] ? early_target_q + PLACE_WIDTH'(taps_q) :
+          early_target_q - PLACE_WIDTH'(taps_q);
     end
   end
 
@@ -265,10 +292,15 @@ module mnr_rx_sts_check
         noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[STS_POWER_WIDTH-1:HALF_WIDTH]);
         peak_low_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
         peak_high_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[STS_POWER_WIDTH-1:HALF_WIDTH]);
+        early_low_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[HALF_WIDTH-1:0]);
+        early_high_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[STS_POWER_WIDTH-1:HALF_WIDTH]);
+        // Set the early noise level to 12 floors in sixteenths (128 + 64)
+        early_noise_level_q <= (LEVEL_WIDTH'(floor_q) << 7) + (LEVEL_WIDTH'(floor_q) << 6);
       end
       CHK_LEVELS: begin
         noise_level_q <= {noise_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(noise_low_q);
         peak_level_q  <= {peak_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(peak_low_q);
+        early_level_q <= {early_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(early_low_q);
       end
       default: ;
     endcase
@@ -288,6 +320,43 @@ module mnr_rx_sts_check
     end else if (power_valid_p5 && state_q == CHK_EDGE && qualifies && !found_q) begin
       found_q <= 1'b1;
       first_q <= u_p5;
+    end
+  end
+
+  // Keep the earliest tap above the early level in the same window
+  // The early level sits well below the peak fraction, so a copy a few dB
+  // under the true path still counts, whatever its sub-sample position.
+  assign qualifies_early = !window_empty_q && (u_p5 >= window_start_q) && (u_p5 <= peak_tap_q)
+      && (LEVEL_WIDTH'({power_p5, NOISE_FRACTION_BITS'(0)}) > noise_level_q)
+      && (LEVEL_WIDTH'({power_p5, NOISE_FRACTION_BITS'(0)}) > early_noise_level_q)
+      && ({power_p5, PEAK_FRACTION_BITS'(0)} > early_level_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_found_q <= 1'b0;
+      early_first_q <= '0;
+    end else if (flush || state_q == CHK_LEVELS) begin
+      early_found_q <= 1'b0;
+    end else if (power_valid_p5 && state_q == CHK_EDGE && qualifies_early && !early_found_q) begin
+      early_found_q <= 1'b1;
+      early_first_q <= u_p5;
+    end
+  end
+
+  // Measure the early tap from the preamble early tap on the sequence taps
+  // Both lie on the sequence taps, so one step of 8L brings the difference
+  // into -4L to 4L - 1.
+  always_ff @(posedge clk) begin
+    if (state_q == CHK_EDGE && pass_end) begin
+      early_distance_q <= PLACE_WIDTH'(early_found_q ? early_first_q : peak_tap_q) - early_target_q;
+    end else if (state_q == CHK_PLACE && early_distance_q < -$signed(
+            PLACE_WIDTH'(half_taps_q)
+        )) begin
+      early_distance_q <= early_distance_q + PLACE_WIDTH'(taps_q);
+    end else if (state_q == CHK_PLACE && early_distance_q >= $signed(
+            PLACE_WIDTH'(half_taps_q)
+        )) begin
+      early_distance_q <= early_distance_q - PLACE_WIDTH'(taps_q);
     end
   end
 
@@ -373,7 +442,7 @@ module mnr_rx_sts_check
       unique case (state_q)
         CHK_IDLE: ;
         CHK_WAIT: begin
-          if (acc_done_q && target_loaded_q && target_reduced) begin
+          if (acc_done_q && target_loaded_q && target_reduced && early_target_reduced) begin
             state_q <= CHK_PEAK;
             launch_q <= 1'b1;
             receiving_q <= 1'b1;
@@ -414,7 +483,7 @@ module mnr_rx_sts_check
             state_q <= CHK_IDLE;
             chk_ctl_done <= 1'b1;
             chk_ctl_late <= distance_q > $signed(PLACE_WIDTH'(cfg.tamper_late_taps));
-            chk_ctl_early <= -distance_q > $signed(PLACE_WIDTH'(cfg.tamper_early_taps));
+            chk_ctl_early <= -early_distance_q > $signed(PLACE_WIDTH'(cfg.tamper_early_taps));
             chk_ctl_power <= target_power_q;
           end
         end

@@ -127,6 +127,7 @@ module mnr_fp_search_tb;
     real re, im, turns;
     longint ai, aq, bi, bq;
     int t;
+    int distance;
 
     expected_peak = -1;
     for (int tap = 0; tap < n; tap++) begin
@@ -190,7 +191,10 @@ module mnr_fp_search_tb;
     end
     expected_angle = (expected_angle - int'(cfg.angle_offset)) & 16'hFFFF;
 
-    expected_timestamp = TIME_WIDTH'((longint'(rmarker) + 64 * longint'(expected_tap)
+    // Count the first path from P_REF, within half a frame of it
+    distance = wrap_tap(expected_tap - int'(cfg.p_ref));
+    if (distance >= int'(taps) / 2) distance -= int'(taps);
+    expected_timestamp = TIME_WIDTH'((longint'(rmarker) + 64 * (longint'(cfg.p_ref) + longint'(distance))
         + longint'(expected_fraction) + longint'(correction) - longint'(cfg.rx_ant_delay)) & TIME_MASK);
 
     for (int a = 0; a < NUM_ANTENNAS; a++) begin

@@ -27,9 +27,12 @@ class mnr_sts_accum_model;
   int peak_tap;
   longint floor_power;
   int first_tap;
+  int early_tap;
   int frame_tap;
   int distance;
+  int early_distance;
   int target_tap;
+  int early_target_tap;
   longint target_power;
   bit late;
   bit early;
@@ -114,7 +117,8 @@ class mnr_sts_accum_model;
   endfunction
 
   // Search the estimate and make the check
-  function void check(mnr_cfg_t cfg, int code_weight, int frames, int fp_tap, longint fp_power);
+  function void check(mnr_cfg_t cfg, int code_weight, int frames, int fp_tap, int fp_early_tap,
+                      longint fp_power);
     int count = 1 << cfg.fp_noise_log2;
     int window;
     longint sum = 0;
@@ -147,14 +151,26 @@ class mnr_sts_accum_model;
         break;
       end
     end
+    early_tap = peak_tap;
+    for (int u = peak_tap + 1 - window; u <= peak_tap; u++) begin
+      if (16 * power[u] > longint'(cfg.fp_noise_factor) * floor_power &&
+          16 * power[u] > 192 * floor_power &&
+          256 * power[u] > longint'(cfg.tamper_early_fraction) * peak) begin
+        early_tap = u;
+        break;
+      end
+    end
     frame_tap = int'(modulo(p_ref - s_pre + first_tap, taps));
 
     distance  = int'(modulo(frame_tap - fp_tap, taps));
     if (distance >= taps / 2) distance -= taps;
     late = distance > int'(cfg.tamper_late_taps);
-    early = -distance > int'(cfg.tamper_early_taps);
-
     target_tap = int'(modulo(fp_tap - p_ref + s_pre, taps));
+    early_target_tap = int'(modulo(fp_early_tap - p_ref + s_pre, taps));
+    early_distance = int'(modulo(early_tap - early_target_tap, taps));
+    if (early_distance >= taps / 2) early_distance -= taps;
+    early = -early_distance > int'(cfg.tamper_early_taps);
+
     target_power = (target_tap < STS_TAPS) ? power[target_tap] : 0;
     copies = ((frames > DELIM_SYMBOLS) ? frames - DELIM_SYMBOLS : 0) * code_weight;
     left = (256'(target_power) * 256'(copies) * 256'(copies)) << 16;

@@ -5,7 +5,7 @@ module mnr_sts_accum_tb;
   import mnr_rx_sts_pkg::*;
 
   localparam string TestName = "sts_accum";
-  localparam longint WatchdogCycles = 4_000_000;
+  localparam longint WatchdogCycles = 40_000_000;
   localparam int PulseCountWidth = STS_PULSE_COUNT_WIDTH;
 
   `include "mnr_sts_accum_model.svh"
@@ -20,6 +20,7 @@ module mnr_sts_accum_tb;
     int last_frame;
     int frames;
     int fp_tap;
+    int fp_early_tap;
     int fp_delay;
     int path_delay[$];
     int path_amplitude[$];
@@ -36,6 +37,7 @@ module mnr_sts_accum_tb;
     int power_fraction;
     int fp_window;
     int noise_log2;
+    int expect_early;
   } scenario_t;
 
   logic clk = 1'b0;
@@ -91,6 +93,7 @@ module mnr_sts_accum_tb;
 
   logic fp_known = 1'b0;
   logic [TAP_WIDTH-1:0] fp_tap = '0;
+  logic [TAP_WIDTH-1:0] fp_early_tap = '0;
   logic [STS_POWER_WIDTH-1:0] fp_power = '0;
   logic [SYMBOL_COUNT_WIDTH-1:0] frames = '0;
   logic check_read_start;
@@ -152,6 +155,7 @@ module mnr_sts_accum_tb;
       .ctl_chk_frames    (frames),
       .fp_chk_known      (fp_known),
       .fp_chk_tap        (fp_tap),
+      .fp_chk_early_tap  (fp_early_tap),
       .fp_chk_power      (fp_power),
       .acc_chk_done      (acc_done[0]),
       .chk_acc_read_start(check_read_start),
@@ -240,6 +244,7 @@ module mnr_sts_accum_tb;
     cfg.tamper_late_taps = 8'd4;
     cfg.tamper_early_taps = 8'd4;
     cfg.tamper_power_fraction = 8'(s.power_fraction);
+    cfg.tamper_early_fraction = 8'd16;
   endfunction
 
   // Derive the preamble power that a path of the given amplitude would give
@@ -297,6 +302,7 @@ module mnr_sts_accum_tb;
     foreach (invalid_left[a]) invalid_left[a] = 0;
     frames = SYMBOL_COUNT_WIDTH'(s.frames);
     fp_tap = TAP_WIDTH'(s.fp_tap);
+    fp_early_tap = TAP_WIDTH'((s.fp_early_tap < 0) ? s.fp_tap : s.fp_early_tap);
     fp_power = STS_POWER_WIDTH'(
         preamble_power(s.path_amplitude[0], (s.frames - DELIM_SYMBOLS) * code_weight, s.fp_shift));
     fp_clock = s.fp_delay;
@@ -460,7 +466,7 @@ module mnr_sts_accum_tb;
     end
 
     // Compare the check with the reference
-    model.check(cfg, code_weight, s.frames, s.fp_tap, longint'(fp_power));
+    model.check(cfg, code_weight, s.frames, s.fp_tap, int'(fp_early_tap), longint'(fp_power));
     note($sformatf(
          "%s: peak u %0d, first path u %0d, t_s %0d, d %0d, q_p %0d, late %0b early %0b weak %0b",
          s.name,
@@ -488,6 +494,11 @@ module mnr_sts_accum_tb;
             model.early,
             model.low_power
             ));
+
+    // Hold the early rule to the levels of the specification as well
+    if (s.expect_early >= 0 && check_early != 1'(s.expect_early))
+      error($sformatf(
+            "%s: early %0b, the specification asks for %0d", s.name, check_early, s.expect_early));
 
     // Header origin
     model.header_origin(s.last_frame, expected_frame, expected_origin);
@@ -582,6 +593,7 @@ module mnr_sts_accum_tb;
     s.last_frame = $urandom_range(0, 65535);
     s.frames = 60;
     s.fp_tap = 64;
+    s.fp_early_tap = -1;
     s.fp_delay = 200;
     s.path_delay = {0};
     s.path_amplitude = {40};
@@ -598,14 +610,75 @@ module mnr_sts_accum_tb;
     s.power_fraction = 64;
     s.fp_window = 64;
     s.noise_log2 = 5;
+    s.expect_early = -1;
     return s;
   endfunction
+
+  // Run clean noisy frames and count the flags
+  // The noise bound puts the true path 15.7 dB above the noise mean of q at
+  // P = 128 and 256 and 18.7 dB at P = 512, the levels of -15 dB per sample.
+  task automatic run_noisy(int pulses, int noise, int count);
+    scenario_t s;
+    int early_count = 0;
+    int tamper_count = 0;
+    int allowed = count / 100;
+    for (int n = 0; n < count; n++) begin
+      s = plain($sformatf("noisy P %0d frame %0d", pulses, n), 31, pulses);
+      s.path_amplitude = {8};
+      s.noise = noise;
+      s.expect_early = -1;
+      run_frame(s);
+      if (check_early) early_count++;
+      if (check_early || check_late || check_weak) tamper_count++;
+    end
+    note($sformatf(
+         "noisy P %0d: EARLY in %0d of %0d frames, TAMPER in %0d, at most %0d allowed",
+         pulses,
+         early_count,
+         count,
+         tamper_count,
+         allowed
+         ));
+    if (tamper_count > allowed)
+      error($sformatf(
+            "noisy P %0d: %0d of %0d clean frames flagged, at most %0d allowed",
+            pulses,
+            tamper_count,
+            count,
+            allowed
+            ));
+  endtask
+
+  // Run clean two-path frames with the preamble first path on the stronger path
+  task automatic run_multipath();
+    scenario_t s;
+    int early_count = 0;
+    int total = 0;
+    int drops[4] = '{3, 6, 9, 12};
+    int amplitudes[4] = '{28, 20, 14, 10};
+    int leads[5] = '{5, 6, 20, 40, 63};
+    foreach (drops[i]) begin
+      foreach (leads[j]) begin
+        s = plain($sformatf("first path %0d dB down %0d taps ahead", drops[i], leads[j]), 31, 256);
+        s.path_delay = {0, -leads[j]};
+        s.path_amplitude = {40, amplitudes[i]};
+        s.fp_early_tap = s.fp_tap - leads[j];
+        s.expect_early = 0;
+        run_frame(s);
+        if (check_early) early_count++;
+        total++;
+      end
+    end
+    note($sformatf("multipath: EARLY in %0d of %0d clean frames", early_count, total));
+  endtask
 
   // Test sequence
   initial begin
     int seed = 1;
+    int noisy_frames = 200;
     scenario_t s;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("noisy_frames=%d", noisy_frames));
     void'($urandom(seed));
     note($sformatf("seed %0d", seed));
     cfg   = '0;
@@ -634,6 +707,18 @@ module mnr_sts_accum_tb;
     s.path_delay = {0, -20};
     s.path_amplitude = {30, 50};
     s.fp_tap = 64;
+    run_frame(s);
+
+    s = plain("early copy 3.4 dB down", 127, 256);
+    s.path_delay = {0, -20};
+    s.path_amplitude = {40, 27};
+    s.expect_early = 1;
+    run_frame(s);
+
+    s = plain("early copy 14 dB down", 127, 256);
+    s.path_delay = {0, -20};
+    s.path_amplitude = {40, 8};
+    s.expect_early = 0;
     run_frame(s);
 
     s = plain("late", 127, 128);
@@ -700,6 +785,11 @@ module mnr_sts_accum_tb;
     s.path_delay = {};
     s.path_amplitude = {0};
     run_frame(s);
+
+    run_multipath();
+    run_noisy(128, 23, noisy_frames);
+    run_noisy(256, 33, noisy_frames);
+    run_noisy(512, 32, noisy_frames);
 
     if (error_count != 0) begin
       $display("TEST FAILED %s: %0d errors, first %s", TestName, error_count, first_error);

@@ -5,7 +5,9 @@ rtl/rx/mnr_rx_header_pkg.sv
 rtl/rx/mnr_rx_fp_power.sv
 rtl/rx/mnr_rx_sts_pkg.sv
 rtl/rx/mnr_rx_sts_place.sv
-rtl/rx/mnr_rx_sts_read.sv
+rtl/rx/mnr_rx_engine_pkg.sv
+rtl/rx/mnr_rx_engine_read.sv
+rtl/checkers/mnr_rx_engine_read_chk.sv
 rtl/rx/mnr_rx_sts.sv
 rtl/rx/mnr_rx_sts_multiply.sv
 rtl/rx/mnr_rx_sts_scale.sv

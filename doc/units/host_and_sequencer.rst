@@ -30,6 +30,14 @@ mnr_timebase holds a 40-bit counter that is zero in reset and in the first clock
 after the release, and adds 192 on every clock after that. Its output (timebase_all_now)
 feeds the register file, the sequencer and every unit that compares times.
 
+A host load arrives as regs_timebase_load with regs_timebase_value, and the
+counter takes the value at the next edge instead of adding 192. The register
+file raises regs_timebase_load for one clock in the command clock of a TIME_HI
+write, with {TIME_HI bits 7:0, held TIME_LO} as the value, and only when
+seq_regs_busy was low in the clock of the write handshake. The held TIME_LO
+is a separate register that reads never show, and TIME_LO reads still return
+the counter.
+
 Register file
 -------------
 
@@ -84,6 +92,9 @@ Outputs
    * - regs_sts_counter
      - 32
      - Stored counter, loaded from COUNTER_BASE by a commit
+   * - regs_timebase_load, regs_timebase_value
+     - 1, 40
+     - Time base load pulse in the command clock of a TIME_HI write while idle, and its value
    * - mnr_host_irq
      - 1
      - High while IRQ_STATUS AND IRQ_ENABLE is non-zero, in the clock after the change
@@ -303,6 +314,8 @@ the sequencer as it was:
 
 - TX_START, RX_START or ROUND_START while BUSY is high,
 - any start with a STS_PULSES that is not a multiple of 128 or is above 4,096,
+- RX_START or ROUND_START with P_REF of 0 or above 8 CODE_LEN - 62, or with
+  RX_DELIM_LIMIT above 4,112,
 - two start bits together, or a start together with ABORT.
 
 COUNTER_CLEAR and KEY_COMMIT are never refused. A tx_seq_config_error from the
@@ -313,11 +326,22 @@ Counter advance
 
 seq_regs_counter_advance pulses one clock after an operation with a sequence
 (STS_PULSES not zero) ends or is aborted, with seq_regs_counter_amount on the
-same clock. A single operation advances by 32, and only if its frame started
-(arming or receiver enable). In a round every message end advances by 32, and
-the end of the round advances by 32 times the messages that remain including
-the current one, whether or not their frames started. seq_sts_capture pulses
-one clock after arming or receiver enable, for the keystream and mnr_key.
+same clock. Every accepted single operation advances by 32, whatever its
+outcome, so a transmit that is late, refused at arming or aborted before its
+launch steps the counter exactly as the peer's receive timeout does. In a round
+every message end advances by 32, and the end of the round advances by 32
+times the messages that remain including the current one, whether or not their
+frames started. seq_sts_capture pulses one clock after arming or receiver
+enable, for the keystream and mnr_key.
+
+A KEY_COMMIT from the capture clock on cancels the advance of the frame that
+captured the old counter (mnr_key). The sequencer itself never drops an
+advance. A transmit that is not armed ends in the clock in which it would have
+been armed, so its advance reaches mnr_key in the clock its capture would have
+taken, and a commit in that clock wins as it does over any advance. A commit
+before that clock leaves the advance standing, exactly as for an armed
+transmit. A delayed receive aborted before its enable keeps its advance
+whatever commits come during the wait.
 
 Configuration timing
 ~~~~~~~~~~~~~~~~~~~~

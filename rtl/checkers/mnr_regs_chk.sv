@@ -35,7 +35,10 @@ module mnr_regs_chk
     input logic                                                 seq_regs_counter_advance,
     input logic        [  COUNTER_WIDTH-1:0]                    seq_regs_counter_amount,
     input logic        [  COUNTER_WIDTH-1:0]                    counter_base,
-    input logic        [  COUNTER_WIDTH-1:0]                    regs_sts_counter
+    input logic        [  COUNTER_WIDTH-1:0]                    regs_sts_counter,
+    input logic        [AXIL_ADDR_WIDTH-1:0]                    write_address_p0,
+    input logic                                                 seq_regs_busy,
+    input logic                                                 regs_timebase_load
 );
 
   localparam logic [NUM_IRQS-1:0] IrqImplemented = NUM_IRQS'((1 << IRQ_TX_DONE) |
@@ -147,6 +150,12 @@ module mnr_regs_chk
   )))
   else $error("regs: stored counter changed without a commit or an advance");
 
+  // Time base load from an idle TIME_HI write only
+  assert property (@(posedge clk) disable iff (!rst_n) regs_timebase_load == $past(
+      write_fire_p0 && write_address_p0 == REG_TIME_HI && !seq_regs_busy
+  ))
+  else $error("regs: time base load without an idle TIME_HI write");
+
 endmodule
 
 // The stored counter follows the advances that mnr_key keeps, because a commit
@@ -178,5 +187,8 @@ bind mnr_regs mnr_regs_chk u_regs_chk (
     .seq_regs_counter_advance(u_key.advance),
     .seq_regs_counter_amount (seq_regs_counter_amount),
     .counter_base            (counter_base),
-    .regs_sts_counter        (regs_sts_counter)
+    .regs_sts_counter        (regs_sts_counter),
+    .write_address_p0        (write_address_p0),
+    .seq_regs_busy           (seq_regs_busy),
+    .regs_timebase_load      (regs_timebase_load)
 );

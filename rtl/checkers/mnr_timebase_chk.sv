@@ -8,6 +8,8 @@ module mnr_timebase_chk
     // verilator lint_off SYNCASYNCNET
     input logic                  rst_n,
     // verilator lint_on SYNCASYNCNET
+    input logic                  load,
+    input logic [TIME_WIDTH-1:0] value,
     input logic [TIME_WIDTH-1:0] time_now
 );
 
@@ -16,15 +18,28 @@ module mnr_timebase_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
+  ) && !$past(
+      load
   ) |-> time_now == $past(
       time_now
   ) + TIME_WIDTH'(UNITS_PER_CLOCK))
   else $error("timebase: step other than 192");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      load
+  ) |-> time_now == $past(
+      value
+  ))
+  else $error("timebase: load not taken");
 
 endmodule
 
 bind mnr_timebase mnr_timebase_chk u_timebase_chk (
     .clk     (clk),
     .rst_n   (rst_n),
+    .load    (regs_timebase_load),
+    .value   (regs_timebase_value),
     .time_now(timebase_all_now)
 );

@@ -37,7 +37,9 @@ module mnr_regs
     output logic [                1:0] s_axil_rresp,
 
     // Time base
-    input logic [TIME_WIDTH-1:0] timebase_regs_now,
+    input  logic [TIME_WIDTH-1:0] timebase_regs_now,
+    output logic                  regs_timebase_load,
+    output logic [TIME_WIDTH-1:0] regs_timebase_value,
 
     // Configuration, commands and tables
     output mnr_cfg_t                     regs_all_cfg,
@@ -88,6 +90,7 @@ module mnr_regs
   localparam int NumKeyWords = KeyWidth / AXIL_DATA_WIDTH;
   localparam int NumNonceWords = NonceWidth / AXIL_DATA_WIDTH;
   localparam int AddressLow = 2;
+  localparam int SampleUnitBits = $clog2(UNITS_PER_SAMPLE);
   localparam int RegisterStride = 4;
   localparam logic [AXIL_ADDR_WIDTH-1:0] RegKeyLast = REG_KEY0 + 12'(RegisterStride * (NumKeyWords - 1));
   localparam logic [AXIL_ADDR_WIDTH-1:0] RegNonceLast = REG_NONCE0 +
@@ -123,7 +126,7 @@ module mnr_regs
       delim_shift: 5'd12,
       delim_beta: 8'd160,
       rake_shift: 5'd12,
-      payload_shift: 5'd14,
+      payload_shift: 5'd9,
       fp_shift: 5'd8,
       fp_noise_log2: 3'd5,
       fp_window: TAP_WIDTH'(64),
@@ -133,6 +136,7 @@ module mnr_regs
       tamper_late_taps: 8'd4,
       tamper_early_taps: 8'd4,
       tamper_power_fraction: 8'd64,
+      tamper_early_fraction: 8'd16,
       agc_window: 4'd8,
       agc_clip_run: 4'd4,
       agc_clip_level: 8'd8,
@@ -144,9 +148,10 @@ module mnr_regs
       carrier_ki_shift: 5'd8,
       clock_kp_shift: 5'd6,
       clock_ki_shift: 5'd14,
+      notch_enable: '1,
       notch_mu_shift: 4'd6,
       notch_freq_shift: 4'd8,
-      notch_find_level: 8'd205,
+      notch_find_level: 8'd224,
       notch_lose_level: 8'd192,
       round_rx_window: 16'd16,
       default: '0
@@ -170,6 +175,9 @@ module mnr_regs
   mnr_cmd_t                                                            cmd_q;
   logic              [           CodeStoreBits-1:0]                    code_q;
   logic              [                         7:0]                    time_high_q;
+  logic              [                        31:0]                    time_load_low_q;
+  logic                                                                time_load_q;
+  logic              [              TIME_WIDTH-1:0]                    time_load_value_q;
   mnr_rx_result_t                                                      rx_result_q;
   logic              [              TIME_WIDTH-1:0]                    tx_timestamp_q;
   mnr_notch_status_t [              NumNotches-1:0]                    notch_status_flat;
@@ -346,6 +354,7 @@ module mnr_regs
         image[7:0]   = cfg_q.tamper_late_taps;
         image[15:8]  = cfg_q.tamper_early_taps;
         image[23:16] = cfg_q.tamper_power_fraction;
+        image[31:24] = cfg_q.tamper_early_fraction;
       end
       REG_AGC_CONFIG: begin
         image[3:0]   = cfg_q.agc_window;
@@ -554,6 +563,42 @@ module mnr_regs
     end
   end
 
+  // Hold TIME_LO for the load, merged with its own byte strobes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_load_low_q <= '0;
+    end else if (write_fire_p0 && write_address_p0 == REG_TIME_LO) begin
+      time_load_low_q <= (time_load_low_q & ~write_mask_p0) | write_bits_p0;
+    end
+  end
+
+  // Load the time base from a TIME_HI write, never while busy
+  // A running operation holds absolute times, so a jump under it would move
+  // its launch and deadlines. The write is then answered OKAY and dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_load_q <= 1'b0;
+    end else begin
+      time_load_q <= write_fire_p0 && write_address_p0 == REG_TIME_HI && !seq_regs_busy;
+    end
+  end
+
+  // Clear the loaded value below one sample
+  // Port times are whole samples, and a load between samples would launch
+  // every delayed frame early by the fraction.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_load_value_q <= '0;
+    end else if (write_fire_p0 && write_address_p0 == REG_TIME_HI) begin
+      time_load_value_q <= {
+        write_merged_p0[7:0], time_load_low_q[31:SampleUnitBits], SampleUnitBits'(0)
+      };
+    end
+  end
+
+  assign regs_timebase_load  = time_load_q;
+  assign regs_timebase_value = time_load_value_q;
+
   // Configuration writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -625,6 +670,7 @@ module mnr_regs
           cfg_q.tamper_late_taps      <= write_merged_p0[7:0];
           cfg_q.tamper_early_taps     <= write_merged_p0[15:8];
           cfg_q.tamper_power_fraction <= write_merged_p0[23:16];
+          cfg_q.tamper_early_fraction <= write_merged_p0[31:24];
         end
         REG_AGC_CONFIG: begin
           cfg_q.agc_window     <= write_merged_p0[3:0];

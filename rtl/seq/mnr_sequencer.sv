@@ -97,6 +97,8 @@ module mnr_sequencer
   localparam int ImmediateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
   localparam int MessageBlockShift = 5;
   localparam int StsPulsesMask = STS_PULSES_PER_BLOCK - 1;
+  localparam int PRefMarginTaps = 62;
+  localparam int DelimLimitMax = 4112;
   localparam int MessageCountWidth = ROUND_MESSAGE_WIDTH + 1;
 
   localparam logic [TIME_WIDTH-1:0] ImmediateUnits = TIME_WIDTH'(UNITS_PER_CLOCK * ImmediateClocks);
@@ -134,7 +136,6 @@ module mnr_sequencer
   logic                                      window_open_q;
   logic                                      window_closed_q;
   logic                                      arm_pending_q;
-  logic                                      frame_started_q;
   logic                                      sequence_frame_q;
   logic                                      dump_stream_done_q;
   logic                                      dump_write_done_q;
@@ -188,6 +189,7 @@ module mnr_sequencer
   logic                                      tx_late_p0;
   logic                                      tx_late_q;
   logic                                      sts_refused_p0;
+  logic                                      rx_refused_p0;
   logic                                      tx_op_p0;
   logic                                      rx_op_p0;
   logic                                      running_p0;
@@ -290,6 +292,14 @@ module mnr_sequencer
   assign sts_refused_p0 = (cfg.sts_pulses & SYMBOL_COUNT_WIDTH'(StsPulsesMask)) != '0 ||
       cfg.sts_pulses > SYMBOL_COUNT_WIDTH'(STS_PULSES_MAX);
 
+  // Refuse a receive whose delimiter decision would come after the next frame
+  // starts, or whose estimate could outgrow 27 bits
+  // At P_REF = 0 the reference taps end on tap 8L - 1, so that case is late too.
+  assign rx_refused_p0 = (regs_seq_cmd.rx_start || regs_seq_cmd.round_start) &&
+      (cfg.p_ref == '0 || (TAP_WIDTH + 1)'(cfg.p_ref) + (TAP_WIDTH + 1)'(PRefMarginTaps) >
+       (TAP_WIDTH + 1)'({cfg.code_len, 3'b000}) ||
+       cfg.rx_delim_limit > SYMBOL_COUNT_WIDTH'(DelimLimitMax));
+
   // Completions that may arrive before their state
   assign fp_done_p0 = record_ts_seen && record_result_seen;
   assign dump_stream_done_p0 = rx_seq_dump_done || dump_stream_done_q;
@@ -324,7 +334,7 @@ module mnr_sequencer
 
     // Commands while idle, refusals while busy
     if (regs_seq_cmd.tx_start || regs_seq_cmd.rx_start || regs_seq_cmd.round_start) begin
-      if (state_q != SEQ_IDLE || regs_seq_cmd.abort || sts_refused_p0 ||
+      if (state_q != SEQ_IDLE || regs_seq_cmd.abort || sts_refused_p0 || rx_refused_p0 ||
           (regs_seq_cmd.tx_start && regs_seq_cmd.rx_start) ||
           (regs_seq_cmd.round_start && (regs_seq_cmd.tx_start || regs_seq_cmd.rx_start))) begin
         extra_events_p0.config_error = 1'b1;
@@ -592,15 +602,6 @@ module mnr_sequencer
     end
   end
 
-  // Frame bookkeeping for the counter advance
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_started_q <= 1'b0;
-    end else if (arm_p0 || enable_rx_p0 || end_p0 || abort_p0) begin
-      frame_started_q <= arm_p0 || enable_rx_p0;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sequence_frame_q <= 1'b0;
@@ -775,7 +776,12 @@ module mnr_sequencer
       irq_set_q[IRQ_ABORT_DONE] <= abort_done_p0;
       irq_set_q[IRQ_ROUND_DONE] <= round_end_p0 && !abort_p0;
       rx_start_q <= start_rx_p0;
-      advance_q <= sequence_frame_q && (end_p0 || abort_p0) && (round_active || frame_started_q);
+
+      // Advance every single operation, started or not
+      // An unarmed transmit ends in its arming clock, so its advance meets the
+      // key store in the clock its capture would have taken. A commit in that
+      // clock wins there, and an earlier commit must not drop the advance.
+      advance_q <= sequence_frame_q && (end_p0 || abort_p0);
       advance_amount_q <= COUNTER_WIDTH'(STS_BLOCKS_PER_MESSAGE);
       if (round_end_p0) begin
         advance_amount_q <= COUNTER_WIDTH'(round_messages_left) << MessageBlockShift;

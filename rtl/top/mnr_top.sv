@@ -96,11 +96,15 @@ module mnr_top
 
   // Time base
   logic [TIME_WIDTH-1:0] timebase_all_now;
+  logic regs_timebase_load;
+  logic [TIME_WIDTH-1:0] regs_timebase_value;
 
   mnr_timebase u_timebase (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .timebase_all_now(timebase_all_now)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .regs_timebase_load (regs_timebase_load),
+      .regs_timebase_value(regs_timebase_value),
+      .timebase_all_now   (timebase_all_now)
   );
 
   // Register file
@@ -154,6 +158,8 @@ module mnr_top
       .s_axil_rdata            (s_axil_rdata),
       .s_axil_rresp            (s_axil_rresp),
       .timebase_regs_now       (timebase_all_now),
+      .regs_timebase_load      (regs_timebase_load),
+      .regs_timebase_value     (regs_timebase_value),
       .regs_all_cfg            (regs_all_cfg),
       .regs_seq_cmd            (regs_seq_cmd),
       .regs_acq_code           (regs_acq_code),

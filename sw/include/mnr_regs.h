@@ -135,6 +135,17 @@
 #define MNR_RX_UNVERIFIED       (1u << 5)
 #define MNR_RX_TS_VALID         (1u << 6)
 
+/* TRACK_CONFIG fields */
+#define MNR_TRACK_CARRIER_KP_SHIFT 0u
+#define MNR_TRACK_CARRIER_KP_MASK  0x0000001Fu
+#define MNR_TRACK_CARRIER_KI_SHIFT 8u
+#define MNR_TRACK_CARRIER_KI_MASK  0x00001F00u
+#define MNR_TRACK_CLOCK_KP_SHIFT   16u
+#define MNR_TRACK_CLOCK_KP_MASK    0x001F0000u
+#define MNR_TRACK_CLOCK_KI_SHIFT   24u
+#define MNR_TRACK_CLOCK_KI_MASK    0x1F000000u
+#define MNR_TRACK_ENABLE           (1u << 31)
+
 /* NOTCH_CONFIG, NOTCH_LEVEL and NOTCH_STATUS fields */
 #define MNR_NOTCH_ENABLE(n)     (1u << (n))
 #define MNR_NOTCH_MU_SHIFT      8u
@@ -200,5 +211,14 @@ enum mnr_counter {
 #define MNR_UNITS_PER_SAMPLE    64u
 #define MNR_UNITS_PER_CLOCK     192u
 #define MNR_TIME_MASK           0xFFFFFFFFFFull
+#define MNR_TIME_HI_MASK        0x000000FFu
+
+/* Load the time base with bits 31:0 in TIME_LO, then bits 39:32 in TIME_HI.
+   The TIME_HI write is dropped while STATUS.BUSY is set. */
+static inline void mnr_time_load(volatile uint32_t *base, uint64_t time)
+{
+  base[MNR_TIME_LO / 4u] = (uint32_t)time;
+  base[MNR_TIME_HI / 4u] = (uint32_t)(time >> 32) & MNR_TIME_HI_MASK;
+}
 
 #endif

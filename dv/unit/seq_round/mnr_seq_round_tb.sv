@@ -457,6 +457,7 @@ module mnr_seq_round_tb;
   function automatic void default_config();
     cfg = '0;
     cfg.code_len = 7'd31;
+    cfg.p_ref = 10'd64;
     cfg.pre_symbols = 13'd16;
     cfg.sts_pulses = 13'd128;
     cfg.rx_window = 16'd8;

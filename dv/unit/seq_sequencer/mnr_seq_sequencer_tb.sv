@@ -189,9 +189,11 @@ module mnr_seq_sequencer_tb;
   );
 
   mnr_timebase u_timebase (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .timebase_all_now(timebase_now)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_timebase_load (1'b0),
+      .regs_timebase_value('0),
+      .timebase_all_now   (timebase_now)
   );
 
   // Counted events and interrupts
@@ -433,6 +435,7 @@ module mnr_seq_sequencer_tb;
   function automatic void default_config();
     cfg = '0;
     cfg.code_len = 7'd31;
+    cfg.p_ref = 10'd64;
     cfg.pre_symbols = 13'd16;
     cfg.rx_window = 16'd4;
     cfg.rx_delim_limit = 13'd8;
@@ -1043,6 +1046,59 @@ module mnr_seq_sequencer_tb;
     cfg.rx_delayed = 1'b0;
   endtask
 
+  // Counter advances
+  int advances;
+  always @(posedge clk) if (rst_n && counter_advance) advances++;
+
+  // Commit in a chosen clock after the command of an operation that never starts
+  task automatic unstarted_commit(string name, bit transmit, int commit_delay);
+    default_config();
+    cfg.sts_pulses = SYMBOL_COUNT_WIDTH'(128);
+    cfg.tx_delayed = transmit;
+    cfg.rx_delayed = !transmit;
+    settle(4);
+    advances = 0;
+
+    // Send the command
+    repeat (3) @(posedge clk);
+    if (transmit) begin
+      cfg.tx_time = time_now - TIME_WIDTH'(Unit * 100);
+      cmd.tx_start <= 1'b1;
+    end else begin
+      cfg.rx_time = time_now + TIME_WIDTH'(Unit * 5000);
+      cmd.rx_start <= 1'b1;
+    end
+    @(posedge clk);
+    cmd <= '0;
+
+    // Commit, then abort a receive that is still waiting
+    repeat (commit_delay - 1) @(posedge clk);
+    cmd.key_commit <= 1'b1;
+    @(posedge clk);
+    cmd <= '0;
+    if (!transmit) begin
+      settle(20);
+      cmd.abort <= 1'b1;
+      @(posedge clk);
+      cmd <= '0;
+    end
+
+    // Expect exactly one advance
+    wait_state(SEQ_IDLE, 500, name);
+    settle(6);
+    if (advances != 1)
+      mnr_tb_log::error(name, $sformatf("%0d counter advances, expected 1", advances));
+    else mnr_tb_log::info(name, "advance kept");
+  endtask
+
+  task automatic scenario_commit_advance();
+    mnr_tb_log::info(TestName, "commit before the capture clock of an unstarted operation");
+    unstarted_commit("late_tx_commit_1", 1, 1);
+    unstarted_commit("late_tx_commit_2", 1, 2);
+    unstarted_commit("waiting_rx_commit", 0, 10);
+    cfg.rx_delayed = 1'b0;
+  endtask
+
   // Settle level after each accepted request
   int settle_clocks;
   always @(posedge clk) if (rf_settle) settle_clocks++;
@@ -1079,6 +1135,7 @@ module mnr_seq_sequencer_tb;
     scenario_abort();
     scenario_refusals();
     scenario_rf_stall();
+    scenario_commit_advance();
     mnr_tb_log::info(TestName, $sformatf("RF settle level seen for %0d clocks", settle_clocks));
     mnr_tb_log::finish();
   end

@@ -4,6 +4,7 @@
 //   run(engines, cfg, rmarker)   search both estimates, set the fields below
 //   power[t]                     p[t], limited to 2^32 - 1
 //   peak, peak_tap, noise, leading_tap, tap, fraction, angle, exact_angle, timestamp
+//   early_tap                    earliest window tap above the early level of the sequence check
 //   peak_power, noise_power      register values
 //   fp_power, fit_residual       quality figures of the fit
 //   correction                   fractional-timing correction C, set before run
@@ -34,6 +35,7 @@ class mnr_model_first_path;
   int peak_tap;
   longint noise;
   int leading_tap;
+  int early_tap;
   int tap;
   int fraction;
   int angle;
@@ -265,6 +267,7 @@ class mnr_model_first_path;
     int count = 1 << cfg.fp_noise_log2;
     int window = (int'(cfg.fp_window) < taps) ? int'(cfg.fp_window) : taps;
     int window_start;
+    int distance;
     int tap_before;
     int tap_after;
     longint sum = 0;
@@ -308,6 +311,17 @@ class mnr_model_first_path;
         break;
       end
     end
+
+    // Search the same window at the early level
+    early_tap = peak_tap;
+    for (int n = 0; n < window; n++) begin
+      int t = (window_start + n) % taps;
+      if (16 * power[t] > longint'(cfg.fp_noise_factor) * noise &&
+          256 * power[t] > longint'(cfg.tamper_early_fraction) * peak) begin
+        early_tap = t;
+        break;
+      end
+    end
     fit(engines, cfg);
 
     // Phase difference from the scaled estimates
@@ -330,9 +344,13 @@ class mnr_model_first_path;
         16
     )) & 16'hFFFF;
 
+    // Count the first path from P_REF, within half a frame of it
+    distance = ((tap - int'(cfg.p_ref)) % taps + taps) % taps;
+    if (distance >= taps / 2) distance -= taps;
     timestamp = mnr_model_math::time_add(
         rmarker,
-        longint'(UNITS_PER_SAMPLE) * tap + fraction + correction - longint'(cfg.rx_ant_delay)
+        longint'(UNITS_PER_SAMPLE) * (int'(cfg.p_ref) + distance) + fraction + correction -
+            longint'(cfg.rx_ant_delay)
     );
     peak_power = 32'(peak);
     noise_power = 32'(noise);

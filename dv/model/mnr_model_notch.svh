@@ -10,9 +10,11 @@ class mnr_model_notch;
   localparam int TABLE_SIZE = 512;
   localparam int WINDOW_RECORDS = 256;
   localparam int STEP_DELAY = 10;
-  localparam int LOSE_DELAY = 8;
-  localparam int FIND_DELAY = 29;
-  localparam int DECISION_DELAY = 7;
+  localparam int LOSE_DELAY = 15;
+  localparam int FIND_DELAY = 35;
+  localparam int DECISION_DELAY = 14;
+  localparam int SETTLE_RECORDS = 1024;
+  localparam int SEARCH_LANES = 3;
   localparam int SAMPLE_LIMIT = 255;
   localparam int ANGLE_WIDTH = 16;
   localparam longint WORD_MASK = 64'hFFFF_FFFF;
@@ -33,14 +35,23 @@ class mnr_model_notch;
   longint estimate_i;
   longint estimate_q;
   bit tracking;
+  bit was_tracking;
   int record;
   int find_record;
 
-  // Search window
+  // Settling after a find under the freeze, as the first and last steering record
+  int settle_first;
+  int settle_last;
+  bit settle_freeze;
+  bit restart_request;
+
+  // Search window, with lane 2 of the last valid searching record
   int window_count;
   longint lag_i;
   longint lag_q;
   longint power;
+  longint last_i;
+  longint last_q;
 
   // Decisions in flight, by the record from which they act
   longint pending_steps[int];
@@ -93,29 +104,40 @@ class mnr_model_notch;
     return value;
   endfunction
 
-  static function longint magnitude(longint value);
-    return (value < 0) ? -value : value;
-  endfunction
-
   function void restart();
     phase = 0;
     frequency = 0;
     estimate_i = 0;
     estimate_q = 0;
     tracking = 0;
+    was_tracking = 0;
     record = 0;
     find_record = -1;
-    window_count = 0;
-    lag_i = 0;
-    lag_q = 0;
-    power = 0;
+    settle_first = -1;
+    settle_last = -1;
+    settle_freeze = 0;
+    restart_request = 0;
+    clear_window();
     pending_steps.delete();
     pending_find.delete();
     pending_lose.delete();
   endfunction
 
+  function void clear_window();
+    window_count = 0;
+    lag_i = 0;
+    lag_q = 0;
+    power = 0;
+    last_i = 0;
+    last_q = 0;
+  endfunction
+
   function bit found();
     return tracking;
+  endfunction
+
+  function bit settling();
+    return settle_first >= 0 && record >= settle_first && record <= settle_last;
   endfunction
 
   // Upper 16 bits of F, as NOTCH_STATUS reports them
@@ -150,6 +172,8 @@ class mnr_model_notch;
     end
     if (pending_lose.exists(record)) begin
       tracking = 0;
+      settle_first = -1;
+      settle_last = -1;
       pending_lose.delete(record);
     end
     if (pending_find.exists(record)) begin
@@ -158,6 +182,18 @@ class mnr_model_notch;
       frequency = pending_find[record];
       pending_find.delete(record);
     end
+
+    // Request a restart in the record after a settling that ended under the freeze
+    restart_request = 0;
+    if (settle_first >= 0 && record == settle_last + 1) begin
+      restart_request = settle_freeze;
+      settle_first = -1;
+      settle_last = -1;
+    end
+
+    // A change between searching and tracking starts a new window with this record
+    if (record > 0 && tracking != was_tracking) clear_window();
+    was_tracking = tracking;
 
     // Look up the phasors and mix down
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -170,7 +206,8 @@ class mnr_model_notch;
     end
 
     // Steer from the estimate before its update
-    if (tracking && valid && !freeze) begin
+    if (record == settle_last) settle_freeze = freeze;
+    if (tracking && valid && (!freeze || settling())) begin
       longint mixed12_i = mixed_i >>> 6;
       longint mixed12_q = mixed_q >>> 6;
       longint estimate12_i = estimate_i >>> 8;
@@ -210,33 +247,53 @@ class mnr_model_notch;
     estimate_i = next_i;
     estimate_q = next_q;
 
-    // Sum the search window
-    if (valid) begin
+    // Sum the window, over all lane pairs while searching
+    if (valid && !tracking) begin
+      lag_i += x[0].i * last_i + x[0].q * last_q;
+      lag_q += x[0].q * last_i - x[0].i * last_q;
+      for (int lane = 1; lane < NUM_LANES; lane++) begin
+        lag_i += x[lane].i * x[lane-1].i + x[lane].q * x[lane-1].q;
+        lag_q += x[lane].q * x[lane-1].i - x[lane].i * x[lane-1].q;
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      power += x[lane].i * x[lane].i + x[lane].q * x[lane].q;
+      last_i = x[NUM_LANES-1].i;
+      last_q = x[NUM_LANES-1].q;
+    end else if (valid) begin
       lag_i += x[1].i * x[0].i + x[1].q * x[0].q;
       lag_q += x[1].q * x[0].i - x[1].i * x[0].q;
       power += x[1].i * x[1].i + x[1].q * x[1].q;
+    end
+    if (tracking) begin
+      last_i = 0;
+      last_q = 0;
+    end
+    if (valid) begin
+      longint last_power = x[NUM_LANES-1].i * x[NUM_LANES-1].i + x[NUM_LANES-1].q * x[NUM_LANES-1].q;
       window_count++;
-      if (window_count == WINDOW_RECORDS) decide(freeze, find_allow);
+      if (window_count == WINDOW_RECORDS) decide(freeze, find_allow, last_power);
     end
 
     phase = (phase + 3 * frequency) & WORD_MASK;
     record++;
   endfunction
 
-  // Close the window at this record
-  function void decide(bit freeze, bit find_allow);
-    longint larger = magnitude(lag_i);
-    longint smaller = magnitude(lag_q);
+  // Close the window at this record. A searching window carries the power of its last sample
+  // into the next one, whose first lag product reaches back to it.
+  function void decide(bit freeze, bit find_allow, longint last_power);
+    longint larger = folded(lag_i);
+    longint smaller = folded(lag_q);
     longint swap;
     bit tone;
     int level = tracking ? lose_level : find_level;
+    int lanes = tracking ? 1 : SEARCH_LANES;
 
     if (smaller > larger) begin
       swap = larger;
       larger = smaller;
       smaller = swap;
     end
-    tone = power >= 1024 && 256 * (larger + (smaller >> 1)) >= longint'(level) * power;
+    tone = power >= 1024 * lanes && larger + (smaller >> 1) >= longint'(level) * (power >> 8);
 
     if (!tracking && tone && find_allow) begin
       int shift = bit_length(folded(lag_i) | folded(lag_q)) - 15;
@@ -244,12 +301,18 @@ class mnr_model_notch;
       if (shift < 0) shift = 0;
       angle = mnr_model_math::cordic_angle(lag_i >>> shift, lag_q >>> shift, ANGLE_WIDTH);
       pending_find[record+FIND_DELAY] = longint'(angle) << 16;
+
+      // A find under the freeze steers through it for a while
+      if (freeze) begin
+        settle_first = record + FIND_DELAY;
+        settle_last  = record + FIND_DELAY + SETTLE_RECORDS - 1;
+      end
     end else if (tracking && !tone && !freeze) pending_lose[record+LOSE_DELAY] = 1;
 
     window_count = 0;
     lag_i = 0;
     lag_q = 0;
-    power = 0;
+    power = tracking ? 0 : last_power;
   endfunction
 
 endclass
@@ -270,7 +333,7 @@ class mnr_model_notch_pair;
   endfunction
 
   // Notch 1 may find once notch 0 has tracked through the 512 clocks before its decision, which
-  // falls 7 clocks after the record; the model takes notch 0's state of the record instead.
+  // falls 14 clocks after the record; the model takes notch 0's state of the record instead.
   function void run(input mnr_model_notch_iq_t x[NUM_LANES], input bit valid, input bit freeze,
                     output mnr_model_notch_iq_t y[NUM_LANES]);
     mnr_model_notch_iq_t middle[NUM_LANES];
@@ -279,6 +342,10 @@ class mnr_model_notch_pair;
     found_run = first.found() ? found_run + 1 : 0;
     allow = !first.enable || found_run > ALLOW_CLOCKS;
     second.run(middle, valid, freeze, allow, y);
+  endfunction
+
+  function bit restart_request();
+    return first.restart_request || second.restart_request;
   endfunction
 
 endclass

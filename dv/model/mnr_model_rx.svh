@@ -38,6 +38,9 @@ localparam int MODEL_RECORD_CLOCKS = 5 + 13 + 2;
 localparam int MODEL_FRAMES_MAX = 8191;
 localparam int MODEL_DETECT_LATENCY = 28;
 localparam int MODEL_LOOP_CLOCKS = 64;
+localparam int MODEL_ENGINE_RECORD = 6;
+localparam int MODEL_DELIM_EVENT = 13;
+localparam int MODEL_STS_RECORD = 5;
 
 class mnr_model_rx;
 
@@ -56,6 +59,7 @@ class mnr_model_rx;
   mnr_model_delimiter delimiter;
   mnr_model_first_path first_path;
   mnr_model_track track;
+  bit track_trace;
   longint loop_clocks[$];
   logic signed [31:0] loop_carrier[$];
   logic signed [31:0] loop_clock[$];
@@ -87,10 +91,15 @@ class mnr_model_rx;
 
   // Estimator state
   mnr_model_est_mode_e est_mode;
-  bit last_frame_restarted;
   mnr_iq15_t ref_y[NUM_ANTENNAS][3];
   bit ref_seen[3];
   int ref_clock;
+  bit record_taken;
+  mnr_model_delim_e record_state;
+
+  // Reference-tap sums of the sequence blocks
+  mnr_model_complex_t sequence_ref[NUM_ANTENNAS][3];
+  int sequence_block;
 
   function new(mnr_model_frame frame);
     this.frame = frame;
@@ -109,6 +118,7 @@ class mnr_model_rx;
     delimiter = new(cfg);
     first_path = new();
     track = new();
+    track_trace = $test$plusargs("track_trace");
     labeller.reference_tap = int'(cfg.p_ref);
     header = new();
     sts = new(frame);
@@ -126,14 +136,16 @@ class mnr_model_rx;
     rate_in_use = cfg.carrier_rate;
     update_pending = 0;
     est_mode = EST_IDLE;
-    last_frame_restarted = 0;
+    sequence_block = 0;
+    foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
   endfunction
 
   function bit finished();
     return phase == RX_DONE;
   endfunction
 
-  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1);
+  // gain_step marks the clock whose samples are the first taken at a new gain
+  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1, bit gain_step = 0);
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] conditioned;
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] derotated;
     mnr_model_label_t labels[NUM_LANES];
@@ -149,12 +161,9 @@ class mnr_model_rx;
     end
 
     // Load the loop rates that fall due
-    if (loop_clocks.size() != 0 && loop_clocks[0] == longint'(clock_index)) begin
-      if (cfg.track_enable) begin
-        derotator.rate = loop_carrier[0];
-        labeller.rate = loop_clock[0];
-        rate_in_use = loop_carrier[0];
-      end
+    while (loop_clocks.size() != 0 && loop_clocks[0] <= longint'(clock_index)) begin
+      derotator.rate = loop_carrier[0];
+      labeller.rate  = loop_clock[0];
       void'(loop_clocks.pop_front());
       void'(loop_carrier.pop_front());
       void'(loop_clock.pop_front());
@@ -170,11 +179,17 @@ class mnr_model_rx;
       result.estimate_first = labels[0].frame + 2;
     end
 
+    // Count a gain step that reaches the correlator input during the accumulation
+    if (gain_step && (phase == RX_SETTLE || phase == RX_ESTIMATE) && result.estimate_first >= 0 &&
+        labels[0].frame >= result.estimate_first && !delimiter.pending && !result.confirmed)
+      result.agc_restarts++;
+
     // Demodulate the header from the front samples
     if (phase == RX_HEADER) begin
       for (int l = 0; l < NUM_LANES; l++) begin
         mnr_iq8_t x[NUM_ANTENNAS];
         for (int a = 0; a < NUM_ANTENNAS; a++) x[a] = derotated[a][l];
+        sequence_reference(labels[l], x, valid);
         sts.push(labels[l], x, valid);
         header.push(labels[l], x, valid);
       end
@@ -193,7 +208,8 @@ class mnr_model_rx;
       if (correlator.push(sample, clock_index, out) && phase < RX_HEADER) process(out);
     end
 
-    result.skips   = labeller.skips;
+    result.loop_updates = track.updates;
+    result.skips = labeller.skips;
     result.repeats = labeller.repeats;
     clock_index++;
   endfunction
@@ -261,16 +277,14 @@ class mnr_model_rx;
       else if (frame_number == result.estimate_first || previous_dead) est_mode = EST_WRITE;
       else est_mode = EST_ADD;
       if (est_mode == EST_WRITE) begin
-        if (frame_number != result.estimate_first && !last_frame_restarted) result.agc_restarts++;
-        last_frame_restarted = (frame_number != result.estimate_first);
         result.frames = 1;
         delimiter.restart(frame_number);
       end else if (est_mode == EST_ADD) begin
-        last_frame_restarted = 0;
         if (result.frames < MODEL_FRAMES_MAX) result.frames++;
       end
       foreach (ref_y[a, n]) ref_y[a][n] = '0;
       foreach (ref_seen[n]) ref_seen[n] = 0;
+      record_taken = 0;
     end
   endfunction
 
@@ -305,11 +319,12 @@ class mnr_model_rx;
       else if (est_mode == EST_WRITE) foreach (engines[a]) engines[a].clear(tap);
     end
 
-    // Collect the reference taps
+    // Collect the reference taps and take the record after the last of them
     if (offset < 3) begin
       ref_seen[offset] = 1;
+      ref_clock = input_clock;
       if (kind == TAP_SAMPLE) foreach (engines[a]) ref_y[a][offset] = y[a];
-      if (offset == 2) ref_clock = input_clock;
+      if (ref_seen[0] && ref_seen[1] && ref_seen[2] && !record_taken) take_record(current_frame);
     end
   endfunction
 
@@ -323,6 +338,11 @@ class mnr_model_rx;
     detector.decide(cfg, rate_in_use);
     result.decisions_made++;
     if (!detector.detect || current_dead) return;
+
+    // Refuse a later peak on the pulse grid through P_REF, which is the frame already acquired
+    if (result.detections != 0 && (detector.jump_offset % SAMPLES_PER_ELEMENT <= 1 ||
+                                   detector.jump_offset % SAMPLES_PER_ELEMENT == SAMPLES_PER_ELEMENT - 1))
+      return;
 
     // Accept the detection and schedule the loads
     result.detected = 1;
@@ -344,40 +364,68 @@ class mnr_model_rx;
     phase = RX_SETTLE;
   endfunction
 
+  // Queue the loop rates presented to the front in a given clock
   function void schedule_loop(longint clock);
-    loop_clocks.push_back(clock);
+    if (clock + MODEL_LOAD_CLOCKS <= longint'(clock_index))
+      $error(
+          "loop load for clock %0d computed in clock %0d", clock + MODEL_LOAD_CLOCKS, clock_index
+      );
+    loop_clocks.push_back(clock + MODEL_LOAD_CLOCKS);
     loop_carrier.push_back(track.carrier_rate);
     loop_clock.push_back(track.clock_rate);
   endfunction
 
+  // Drop the loads not yet presented when a loop event comes
+  function void drop_loads(longint event_clock);
+    while (loop_clocks.size() != 0 && loop_clocks[$] - MODEL_LOAD_CLOCKS > event_clock) begin
+      void'(loop_clocks.pop_back());
+      void'(loop_carrier.pop_back());
+      void'(loop_clock.pop_back());
+    end
+  endfunction
+
+  // Decide a frame once its record has been taken
   function void end_estimator_frame(int frame_number);
+    int since_detect = frame_number - result.detect_frame;
+    if (!record_taken) return;
+    if (record_state == DELIM_CONFIRM) begin
+      finish(delimiter.last_frame);
+      return;
+    end
+    if (record_state == DELIM_CANDIDATE || record_state == DELIM_REPLACE) return;
+    if (since_detect >= int'(cfg.rx_delim_limit)) delimiter_timeout();
+  endfunction
+
+  // Run the loops and the delimiter on the engine's record, in its own clock
+  function void take_record(int frame_number);
     mnr_model_complex_t h[NUM_ANTENNAS][3];
-    mnr_model_complex_t weight[NUM_ANTENNAS][3];
+    mnr_model_complex_t y[NUM_ANTENNAS][3];
     longint record_clock;
+    longint event_clock;
     mnr_model_delim_e state;
     longint z;
+    bit proposed = 0;
     int since_detect = frame_number - result.detect_frame;
     bit allowed = (since_detect <= int'(cfg.rx_delim_limit));
 
-    // Decide the frame from the reference taps
-    if (!(ref_seen[0] && ref_seen[1] && ref_seen[2])) return;
-    for (int a = 0; a < NUM_ANTENNAS; a++)
-    for (int n = 0; n < 3; n++) h[a][n] = engines[a].h((int'(cfg.p_ref) - 1 + n + taps) % taps);
-    record_clock = longint'(ref_clock) + insert_group + MODEL_CORR_EXTRA + MODEL_RECORD_CLOCKS;
+    record_taken = 1;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int n = 0; n < 3; n++) begin
+        h[a][n]   = engines[a].h((int'(cfg.p_ref) - 1 + n + taps) % taps);
+        y[a][n].i = ref_y[a][n].i;
+        y[a][n].q = ref_y[a][n].q;
+      end
+    end
+    record_clock = longint'(ref_clock) + insert_group + MODEL_CORR_EXTRA + MODEL_ENGINE_RECORD;
+    event_clock  = record_clock + MODEL_DELIM_EVENT;
+
+    // Update the phase sums, then propose both loops' update
     if (est_mode != EST_IDLE) begin
       longint phase = labeller.reference_at(frame_number);
-      track.add(phase, est_mode == EST_WRITE);
-
-      // Run both loops on the record, with the delimiter's weights
-      if (track.state == LOOP_TRACK) begin
-        for (int a = 0; a < NUM_ANTENNAS; a++) begin
-          for (int n = 0; n < 3; n++) begin
-            weight[a][n].i = delimiter.weight(h[a][n].i);
-            weight[a][n].q = delimiter.weight(h[a][n].q);
-          end
-        end
-        track.update(ref_y, weight, phase, cfg, frame.code_len());
-        schedule_loop(record_clock + MODEL_LOOP_CLOCKS + MODEL_LOAD_CLOCKS);
+      track.add(frame_number, phase, est_mode == EST_WRITE, h);
+      if (track.state == LOOP_TRACK && cfg.track_enable) begin
+        track.update(y, h, phase, cfg, frame.code_len());
+        proposed = 1;
       end
     end
     z = delimiter.decision(ref_y, h);
@@ -388,26 +436,78 @@ class mnr_model_rx;
     if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) result.candidates++;
     if (state == DELIM_REJECT) result.rejects++;
 
-    // Hold the loops from a candidate, dropping loads still in flight
-    if ((state == DELIM_CANDIDATE || state == DELIM_REPLACE) && track.state == LOOP_TRACK) begin
-      loop_clocks.delete();
-      loop_carrier.delete();
-      loop_clock.delete();
-      track.hold();
-      schedule_loop(record_clock + 2 + MODEL_LOAD_CLOCKS);
-    end
-    if (state == DELIM_REJECT) track.state = LOOP_TRACK;
-    if (state == DELIM_CONFIRM) begin
-      track.state = (cfg.sts_pulses != 0) ? LOOP_SEQUENCE : LOOP_DATA;
-      result.clock_integral = track.clock_integral;
+    // Load the update 64 clocks after the record unless an event drops it first
+    if (track_trace)
+      $display(
+          "[model] frame %0d record %0d: %s",
+          frame_number,
+          record_clock,
+          track.errors_text(
+              proposed
+          )
+      );
+    if (state == DELIM_NONE) begin
+      if (proposed) begin
+        track.commit();
+        schedule_loop(record_clock + MODEL_LOOP_CLOCKS);
+        if (track_trace) $display("[model] %s", track.rates_text());
+      end
+    end else begin
+      drop_loads(event_clock);
     end
 
-    if (state == DELIM_CONFIRM) begin
-      finish(delimiter.last_frame);
-      return;
+    // Hold the loops from a candidate
+    if ((state == DELIM_CANDIDATE || state == DELIM_REPLACE) &&
+        (track.state == LOOP_TRACK || track.state == LOOP_HOLD)) begin
+      track.hold();
+      if (cfg.track_enable) schedule_loop(event_clock + 1);
     end
-    if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) return;
-    if (since_detect >= int'(cfg.rx_delim_limit)) delimiter_timeout();
+    if (state == DELIM_REJECT && track.state == LOOP_HOLD) track.state = LOOP_TRACK;
+    if (state == DELIM_CONFIRM) begin
+      if (track.state != LOOP_OFF) track.state = (cfg.sts_pulses != 0) ? LOOP_SEQUENCE : LOOP_DATA;
+      result.clock_integral = track.loop_clock_rate();
+    end
+    record_state = state;
+  endfunction
+
+  // Sum the sequence samples at the reference taps and update the carrier loop once a block
+  function void sequence_reference(mnr_model_label_t label, mnr_iq8_t x[NUM_ANTENNAS], bit valid);
+    longint block_positions = longint'(STS_PULSE_SPACING) * STS_PULSES_PER_BLOCK;
+    longint last_position = block_positions * (sequence_block + 1) - STS_PULSE_SPACING +
+        longint'(cfg.sts_offset) + 1;
+    longint k;
+    bit placed = 0;
+    if (!sts.armed || sequence_block >= sts.pulses / STS_PULSES_PER_BLOCK) return;
+
+    // Note a skipped reference tap as placed
+    if (label.skip && sts.position(label.skip_frame, label.skip_tap) == last_position) placed = 1;
+
+    // Add a usable sample on a reference tap
+    if (!label.repeat_tap) begin
+      k = sts.position(label.frame, label.tap);
+      if (k >= 0 && k < longint'(STS_PULSE_SPACING) * sts.pulses) begin
+        int pulse = int'(k / STS_PULSE_SPACING);
+        int d = int'(k % STS_PULSE_SPACING) - int'(cfg.sts_offset) + 1;
+        if (d >= 0 && d < 3 && label.valid && valid) begin
+          for (int a = 0; a < NUM_ANTENNAS; a++) begin
+            sequence_ref[a][d].i += sts.polarity[pulse] * int'(x[a].i);
+            sequence_ref[a][d].q += sts.polarity[pulse] * int'(x[a].q);
+          end
+        end
+      end
+      if (k == last_position) placed = 1;
+    end
+    if (!placed) return;
+
+    // Run the carrier loop on the block's record
+    if (track.state == LOOP_SEQUENCE && cfg.track_enable) begin
+      track.update_sequence(sequence_ref, cfg);
+      track.commit();
+      schedule_loop(longint'(clock_index) + MODEL_STS_RECORD + MODEL_LOOP_CLOCKS);
+    end
+    result.sequence_records++;
+    foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
+    sequence_block++;
   endfunction
 
   // Return to acquisition while the window is open
@@ -432,7 +532,7 @@ class mnr_model_rx;
     result.confirmed = 1;
     result.last_delim_frame = last_frame;
     result.rmarker = labeller.boundary(last_frame + 1);
-    first_path.correction = track.correction(labeller.boundary_at(last_frame + 1));
+    first_path.correction = track.correction(labeller.boundary_at(last_frame + 1), last_frame);
     first_path.run(engines, cfg, result.rmarker);
     result.timing_correction = first_path.correction;
     result.fp_power = first_path.fp_power;
@@ -440,6 +540,7 @@ class mnr_model_rx;
     result.fp_tap = first_path.tap;
     result.fp_fraction = first_path.fraction;
     result.fp_peak_tap = first_path.peak_tap;
+    result.fp_early_tap = first_path.early_tap;
     result.peak_power = first_path.peak_power;
     result.noise_power = first_path.noise_power;
     result.angle = first_path.angle;
@@ -459,7 +560,8 @@ class mnr_model_rx;
   endfunction
 
   function void finish_sequence();
-    sts.check(cfg, result.frames, result.fp_tap, first_path.power[result.fp_tap]);
+    sts.check(cfg, result.frames, result.fp_tap, result.fp_early_tap,
+              first_path.power[result.fp_tap]);
     result.sts_power = sts.sequence_power;
     sts.armed = 0;
     result.sts_checked = 1;

@@ -5,13 +5,15 @@
 //   carrier_rate, clock_rate, jump_offset, load_clock   loads of the accepted detection
 //   decisions_made, detections                          detector decisions and accepted ones
 //   jump_frame, estimate_first                          frame of the re-phase, first estimator frame
-//   frames, agc_restarts                                accumulated frame count F, restart runs
+//   frames, agc_restarts                                accumulated frame count F, forced steps counted
 //   candidates, rejects, delim_timeouts                 delimiter events
 //   confirmed, last_delim_frame, rmarker
 //   receive_timeout, delim_timeout                      the receive ended with this reason
 //   fp_tap, fp_fraction, fp_peak_tap, peak_power, noise_power, angle, exact_angle, timestamp
+//   fp_early_tap                                        preamble early tap of the sequence check
 //   fp_power, fit_residual, timing_correction           fit quality and the correction C
-//   clock_integral                                      I_t at the confirmation (RX_CLOCK_RATE)
+//   clock_integral                                      F + I_t at the confirmation (RX_CLOCK_RATE)
+//   loop_updates, sequence_records                      loop updates loaded, sequence blocks recorded
 //   header_frame, header_done, header_late, header_fields, crc_ok, header_ok, header_soft[j]
 //   estimate[a][t]                                      H of antenna a, tap t
 //   sts_checked, tamper                                 sequence check made, frame flagged
@@ -54,6 +56,7 @@ class mnr_model_rx_result;
   int fp_tap;
   int fp_fraction;
   int fp_peak_tap;
+  int fp_early_tap;
   logic [31:0] peak_power;
   logic [31:0] noise_power;
   int angle;
@@ -63,6 +66,8 @@ class mnr_model_rx_result;
   logic [31:0] fit_residual;
   longint timing_correction;
   longint clock_integral;
+  int loop_updates;
+  int sequence_records;
   int header_frame;
   bit header_done;
   bit header_late;
@@ -114,6 +119,7 @@ class mnr_model_rx_result;
     fp_tap = 0;
     fp_fraction = 0;
     fp_peak_tap = 0;
+    fp_early_tap = 0;
     peak_power = '0;
     noise_power = '0;
     angle = 0;
@@ -123,6 +129,8 @@ class mnr_model_rx_result;
     fit_residual = '0;
     timing_correction = 0;
     clock_integral = 0;
+    loop_updates = 0;
+    sequence_records = 0;
     header_frame = -1;
     header_done = 0;
     header_late = 0;

@@ -7,8 +7,9 @@
 //   complete                             every sequence position has passed
 //   skips, repeats, slips                slips inside the window, and their positions as text
 //   estimate[a][u]                       sequence estimate of antenna a, tap u (0 to 127)
-//   check(cfg, F, t_p, p[t_p])           first path of the sequence and the three rules
+//   check(cfg, F, t_p, t_pe, p[t_p])     first path of the sequence and the three rules
 //   power[u], peak_tap, noise, tap       q[u], u_peak, floor and u_s of the search
+//   early_tap                            u_e, the earliest tap above the early level
 //   frame_tap, sequence_power            t_s as a frame tap, q at the preamble's first path
 //   early, late, low_power, tamper       EARLY, LATE, WEAK and their OR
 //   power_ratio                          sequence power over preamble power per pulse copy
@@ -36,6 +37,7 @@ class mnr_model_sts;
   longint noise;
   longint sequence_power;
   int tap;
+  int early_tap;
   int frame_tap;
   bit early;
   bit late;
@@ -169,13 +171,26 @@ class mnr_model_sts;
         break;
       end
     end
+
+    // Search the same window again at the early level
+    early_tap = peak_tap;
+    for (int u = first; u <= peak_tap; u++) begin
+      if (16 * power[u] > longint'(cfg.fp_noise_factor) * noise &&
+          16 * power[u] > 192 * noise &&
+          256 * power[u] > longint'(cfg.tamper_early_fraction) * peak) begin
+        early_tap = u;
+        break;
+      end
+    end
     frame_tap = ((window_start + tap) % taps + taps) % taps;
   endfunction
 
   // Compare the first paths and the power per pulse at the preamble's first path
-  function void check(mnr_cfg_t cfg, int frames, int fp_tap, longint fp_power);
+  function void check(mnr_cfg_t cfg, int frames, int fp_tap, int fp_early_tap, longint fp_power);
     int offset = ((fp_tap - window_start) % taps + taps) % taps;
+    int early_offset = ((fp_early_tap - window_start) % taps + taps) % taps;
     int difference;
+    int early_difference;
     logic [127:0] copies = 128'(frames - DELIM_SYMBOLS) * 128'(code_weight);
     logic [127:0] sequence_side;
     logic [127:0] preamble_side;
@@ -186,7 +201,11 @@ class mnr_model_sts;
     difference = ((frame_tap - fp_tap) % taps + taps) % taps;
     if (difference >= taps / 2) difference -= taps;
     late = difference > int'(cfg.tamper_late_taps);
-    early = -difference > int'(cfg.tamper_early_taps);
+
+    // Distance of the early tap from the preamble's early tap
+    early_difference = ((early_tap - early_offset) % taps + taps) % taps;
+    if (early_difference >= taps / 2) early_difference -= taps;
+    early = -early_difference > int'(cfg.tamper_early_taps);
 
     // Weigh both powers per coherent pulse copy, wide enough to stay exact
     sequence_power = (offset < STS_TAPS) ? power[offset] : 0;

@@ -1,13 +1,17 @@
 // Tracking loops, phase sums and timing correction
 //
 // API
-//   add(phase, write)       reference phase tau16 of one estimator record, write in a writing frame
-//   start(carrier, clock)   acquisition rate load, which starts tracking
-//   update(y, weight, phase, cfg, code_len)   loop update on one record, sets carrier_rate, clock_rate
-//   hold()                  delimiter candidate, rates drop to the integrators
-//   state                   loop state of the specification
-//   correction(boundary)    C at the confirmation, given the RMARKER frame's boundary phase
-//   div(a, b)               quotient rounded half away from zero, b > 0
+//   start(carrier, clock)          acquisition rate load, which starts tracking
+//   add(frame, phase, write, h)    phase sum update and H of one estimator record
+//   update(y, h, phase, cfg, L)    proposes both loops' update on one estimator record
+//   update_sequence(y, cfg, L)     proposes the carrier loop's update on one sequence record
+//   commit()                       takes the proposed update, which then loads carrier_rate, clock_rate
+//   hold()                         delimiter candidate, rates drop to the integrators
+//   state                          loop state of the specification
+//   loop_clock_rate()              F + I_t (RX_CLOCK_RATE)
+//   errors_text(used), rates_text()   last record's errors and the loop values, for a trace
+//   correction(boundary, last)     C at the confirmation, given tau_R and the last delimiter frame
+//   div(a, b)                      quotient rounded half away from zero, b > 0
 
 typedef enum int {
   LOOP_OFF,
@@ -21,30 +25,56 @@ class mnr_model_track;
 
   localparam int RECENT_FRAMES = 8;
   localparam int DETECTOR_WIDTH = 36;
-  localparam int SLOPE_NUMERATOR = 33;
-  localparam int SLOPE_SHIFT = 2;
+  localparam int DETECTOR_BITS = 16;
+  localparam int SLOPE_NUMERATOR = 129;
+  localparam int SLOPE_SHIFT = 4;
   localparam int ERROR_BITS = 16;
   localparam int RATE_BITS = 32;
+  localparam int RECIP_SHIFT = 8;
+  localparam int SEQUENCE_GAIN = 4;
+  localparam int RATIO_SHIFT = 16;
+  localparam int CORRECTION_SHIFT = 10;
+  localparam int CORRECTION_BITS = 16;
 
   mnr_model_loop_e state;
-  longint carrier_integral;
-  longint clock_integral;
+
+  // Loop values in use
+  logic signed [31:0] carrier_integral;
+  logic signed [31:0] clock_integral;
+  logic signed [31:0] implied_clock;
   logic signed [31:0] carrier_rate;
   logic signed [31:0] clock_rate;
+
+  // Update proposed by the latest record
+  logic signed [31:0] next_carrier_integral;
+  logic signed [31:0] next_clock_integral;
+  logic signed [31:0] next_implied_clock;
+  logic signed [31:0] next_carrier_rate;
+  logic signed [31:0] next_clock_rate;
   int carrier_error;
   int timing_error;
+  longint clock_error;
+  longint template_phase;
+  int updates;
 
+  // Phase sums and the H of the last estimator record
   longint sum;
   int count;
   longint recent[$];
+  int recent_frames[$];
+  mnr_model_complex_t last_h[NUM_ANTENNAS][3];
 
   function new();
     state = LOOP_OFF;
     carrier_integral = 0;
     clock_integral = 0;
+    implied_clock = 0;
+    carrier_rate = 0;
+    clock_rate = 0;
     sum = 0;
     count = 0;
-    repeat (RECENT_FRAMES) recent.push_back(0);
+    updates = 0;
+    foreach (last_h[a, d]) last_h[a][d] = '0;
   endfunction
 
   static function longint div(longint numerator, longint divisor);
@@ -53,92 +83,197 @@ class mnr_model_track;
     return (numerator < 0) ? -quotient : quotient;
   endfunction
 
-  function void add(longint phase, bit write);
-    if (write) begin
-      sum   = phase;
-      count = 1;
-    end else begin
-      sum += phase;
-      count++;
-    end
-    recent.push_back(phase);
-    void'(recent.pop_front());
+  static function logic signed [31:0] rate(longint value);
+    return 32'(mnr_model_math::wrap(value, RATE_BITS));
+  endfunction
+
+  // Implied clock rate of a carrier rate, the acquisition's rule
+  static function logic signed [31:0] implied(logic signed [31:0] carrier, logic [15:0] ratio);
+    return rate((longint'(carrier) * longint'(ratio)) >>> RATIO_SHIFT);
   endfunction
 
   function void start(logic signed [31:0] carrier, logic signed [31:0] clock);
     state = LOOP_TRACK;
     carrier_integral = carrier;
-    clock_integral = clock;
+    implied_clock = clock;
+    clock_integral = 0;
+    carrier_rate = carrier;
+    clock_rate = clock;
   endfunction
 
   function void hold();
     state = LOOP_HOLD;
-    carrier_rate = 32'(carrier_integral);
-    clock_rate = 32'(clock_integral);
+    carrier_rate = carrier_integral;
+    clock_rate = rate(longint'(implied_clock) + longint'(clock_integral));
   endfunction
 
-  static function longint real_part(mnr_iq15_t y, mnr_model_complex_t weight);
-    return longint'(y.i) * weight.i + longint'(y.q) * weight.q;
+  function string errors_text(bit used);
+    return $sformatf(
+        "S %0d N %0d theta_c %0d theta_t %0d eps %0d%s",
+        sum,
+        count,
+        carrier_error,
+        timing_error,
+        clock_error,
+        used ? "" : ", not used"
+    );
   endfunction
 
-  // Sign-corrected detectors, then both second-order filters
-  function void update(mnr_iq15_t y[NUM_ANTENNAS][3], mnr_model_complex_t weight[NUM_ANTENNAS][3],
-                       longint phase, mnr_cfg_t cfg, int code_len);
+  function string rates_text();
+    return $sformatf(
+        "I_c %0d F %0d I_t %0d R %0d rho %0d",
+        carrier_integral,
+        implied_clock,
+        clock_integral,
+        carrier_rate,
+        clock_rate
+    );
+  endfunction
+
+  function logic signed [31:0] loop_clock_rate();
+    return rate(longint'(implied_clock) + longint'(clock_integral));
+  endfunction
+
+  function void add(int frame, longint phase, bit write, mnr_model_complex_t h[NUM_ANTENNAS][3]);
+    if (write) begin
+      sum   = phase;
+      count = 1;
+      recent.delete();
+      recent_frames.delete();
+    end else begin
+      sum += phase;
+      count++;
+    end
+    recent.push_back(phase);
+    recent_frames.push_back(frame);
+    if (recent.size() > RECENT_FRAMES) begin
+      void'(recent.pop_front());
+      void'(recent_frames.pop_front());
+    end
+    last_h = h;
+  endfunction
+
+  // Shift that brings every component into 16-bit signed
+  static function int detector_shift(mnr_model_complex_t values[NUM_ANTENNAS][3]);
+    longint combined = 0;
+    int highest = -1;
+    foreach (values[a, d]) begin
+      combined |= (values[a][d].i < 0) ? ~values[a][d].i : values[a][d].i;
+      combined |= (values[a][d].q < 0) ? ~values[a][d].q : values[a][d].q;
+    end
+    for (int b = 0; b < 63; b++) if (combined[b]) highest = b;
+    return (highest >= DETECTOR_BITS - 1) ? highest - (DETECTOR_BITS - 2) : 0;
+  endfunction
+
+  static function longint real_part(mnr_model_complex_t u, mnr_model_complex_t v);
+    return u.i * v.i + u.q * v.q;
+  endfunction
+
+  // Sign-corrected carrier and timing angles of one record
+  function void detect(mnr_model_complex_t record_y[NUM_ANTENNAS][3],
+                       mnr_model_complex_t record_h[NUM_ANTENNAS][3]);
+    mnr_model_complex_t y[NUM_ANTENNAS][3];
+    mnr_model_complex_t h[NUM_ANTENNAS][3];
+    int y_shift = detector_shift(record_y);
+    int h_shift = detector_shift(record_h);
     longint c_i = 0;
     longint c_q = 0;
     longint early_late = 0;
     longint sign;
-    longint template_phase;
-    longint error;
-    longint recip = mnr_model_detector::reciprocal(code_len);
-    longint carrier_step;
-    longint clock_step;
+
+    // Scale the record into 16 bits
+    foreach (y[a, d]) begin
+      y[a][d].i = record_y[a][d].i >>> y_shift;
+      y[a][d].q = record_y[a][d].q >>> y_shift;
+      h[a][d].i = record_h[a][d].i >>> h_shift;
+      h[a][d].q = record_h[a][d].q >>> h_shift;
+    end
+
+    // Sum over both antennas and the three taps
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int d = 0; d < 3; d++) begin
-        c_i += real_part(y[a][d], weight[a][d]);
-        c_q += longint'(y[a][d].q) * weight[a][d].i - longint'(y[a][d].i) * weight[a][d].q;
+        c_i += real_part(y[a][d], h[a][d]);
+        c_q += y[a][d].q * h[a][d].i - y[a][d].i * h[a][d].q;
       end
-      early_late += real_part(
-          y[a][1], weight[a][0]
-      ) - real_part(
-          y[a][1], weight[a][2]
-      ) + real_part(
-          y[a][2], weight[a][1]
-      ) - real_part(
-          y[a][0], weight[a][1]
-      );
+      early_late += real_part(y[a][1], h[a][0]) - real_part(y[a][1], h[a][2]);
+      early_late += real_part(y[a][2], h[a][1]) - real_part(y[a][0], h[a][1]);
     end
+
+    // Flip by the symbol decision
     sign = (c_i < 0) ? -1 : 1;
     carrier_error = int'(mnr_model_math::wrap(
                          mnr_model_math::cordic_angle(sign * c_i, sign * c_q, DETECTOR_WIDTH), 16));
     timing_error = int'(mnr_model_math::wrap(mnr_model_math::cordic_angle(
                                              sign * c_i, sign * early_late, DETECTOR_WIDTH), 16));
+  endfunction
+
+  // Carrier loop filter and the implied clock rate
+  function void carrier_filter(mnr_cfg_t cfg, longint carrier_step, int kp_shift, int ki_shift);
+    next_carrier_integral = rate(longint'(carrier_integral) + (carrier_step >>> ki_shift));
+    next_implied_clock = implied(next_carrier_integral, cfg.clock_ratio);
+    next_carrier_rate = rate(longint'(next_carrier_integral) + (carrier_step >>> kp_shift));
+  endfunction
+
+  function void update(mnr_model_complex_t y[NUM_ANTENNAS][3],
+                       mnr_model_complex_t h[NUM_ANTENNAS][3], longint phase, mnr_cfg_t cfg,
+                       int code_len);
+    longint recip = mnr_model_detector::reciprocal(code_len);
+    longint clock_step;
+    detect(y, h);
 
     // Refer the early-late measure to the template's own phase
     template_phase = div(sum, longint'(count));
-    error = mnr_model_math::saturate_signed(
+    clock_error = mnr_model_math::saturate_signed(
         template_phase - phase - ((SLOPE_NUMERATOR * longint'(timing_error)) >>> SLOPE_SHIFT),
         ERROR_BITS
     );
 
-    carrier_step = (longint'(carrier_error) * recip) >>> 8;
-    clock_step = (error * recip) >>> 8;
-    carrier_integral =
-        mnr_model_math::wrap(carrier_integral + (carrier_step >>> cfg.carrier_ki_shift), RATE_BITS);
-    clock_integral =
-        mnr_model_math::wrap(clock_integral + (clock_step >>> cfg.clock_ki_shift), RATE_BITS);
-    carrier_rate = 32'(carrier_integral + (carrier_step >>> cfg.carrier_kp_shift));
-    clock_rate = 32'(clock_integral + (clock_step >>> cfg.clock_kp_shift));
+    // Run both second-order filters
+    carrier_filter(cfg, (longint'(carrier_error) * recip) >>> RECIP_SHIFT, cfg.carrier_kp_shift,
+                   cfg.carrier_ki_shift);
+    clock_step = (clock_error * recip) >>> RECIP_SHIFT;
+    next_clock_integral = rate(longint'(clock_integral) + (clock_step >>> cfg.clock_ki_shift));
+    next_clock_rate = rate(longint'(next_implied_clock) + longint'(next_clock_integral) +
+                           (clock_step >>> cfg.clock_kp_shift));
   endfunction
 
-  // Take the delimiter frames of sign -1 out twice, so that they cancel.
-  // Scale by 64 / 2^16, because tau16 is in 2^-16 sample and C in 1/64
-  // sample, which keeps C within the specification's stated -64 to +64.
-  function longint correction(longint boundary);
-    longint weighted = sum - 2 * (recent[0] + recent[2] + recent[3] + recent[7]);
-    int preamble = count - 8;
-    longint mean = (preamble < 1) ? 0 : div(weighted, longint'(preamble));
-    return (64 * (mean - boundary) + 32768) >>> 16;
+  // The sequence record stands in for Y against the last estimator H, and I_t keeps its value
+  function void update_sequence(mnr_model_complex_t y[NUM_ANTENNAS][3], mnr_cfg_t cfg);
+    detect(y, last_h);
+    clock_error = 0;
+    carrier_filter(cfg, SEQUENCE_GAIN * longint'(carrier_error), cfg.carrier_kp_shift,
+                   cfg.carrier_ki_shift);
+    next_clock_integral = clock_integral;
+    next_clock_rate = rate(longint'(next_implied_clock) + longint'(clock_integral));
+  endfunction
+
+  function void commit();
+    carrier_integral = next_carrier_integral;
+    clock_integral = next_clock_integral;
+    implied_clock = next_implied_clock;
+    carrier_rate = next_carrier_rate;
+    clock_rate = next_clock_rate;
+    updates++;
+  endfunction
+
+  // Count the accumulated delimiter frames of sign -1 twice, so that they cancel
+  function longint correction(longint boundary, int last_delimiter);
+    longint weighted = sum;
+    longint weight = count;
+    longint mean;
+    foreach (recent[n]) begin
+      int index = recent_frames[n] - last_delimiter + DELIM_SYMBOLS - 1;
+      if (index >= 0 && index < DELIM_SYMBOLS && MODEL_DELIM[index] < 0) begin
+        weighted -= 2 * recent[n];
+        weight -= 2;
+      end
+    end
+    if (weight < 1) return 0;
+    mean = div(weighted, weight);
+    return mnr_model_math::wrap(
+        (mean - boundary + (longint'(1) << (CORRECTION_SHIFT - 1))) >>> CORRECTION_SHIFT,
+        CORRECTION_BITS
+    );
   endfunction
 
 endclass

@@ -10,6 +10,8 @@ lint_off -rule WIDTHEXPAND -file "dv/*"
 lint_off -rule WIDTHTRUNC -file "dv/*"
 // The clock starts at zero in its declaration and toggles in an always block
 lint_off -rule PROCASSINIT -file "dv/tb/mnr_tb_top.sv"
+// Each clock edge waits for its own absolute time, which always lies ahead, so no delay is zero
+lint_off -rule ZERODLY -file "dv/tb/mnr_tb_top.sv"
 // The reset counter in the port checker takes rst_n as an asynchronous reset on purpose
 lint_off -rule SYNCASYNCNET
 // The file list names the package first, and the design's own list names it again

@@ -4,13 +4,15 @@ typedef enum int {
   ADC_SILENT,
   ADC_FILE,
   ADC_LOOPBACK,
-  ADC_PREAMBLE
+  ADC_PREAMBLE,
+  ADC_CHANNEL
 } mnr_tb_adc_mode_e;
 
 class mnr_tb_adc_driver;
   virtual mnr_tb_radio_if vif;
   virtual mnr_tb_sys_if sys;
   mnr_tb_dac_monitor dac;
+  mnr_tb_channel channel;
 
   mnr_tb_adc_mode_e mode = ADC_SILENT;
 
@@ -145,6 +147,13 @@ class mnr_tb_adc_driver;
           ) : preamble_sample(
               index
           );
+          for (int antenna = 0; antenna < mnr_pkg::NUM_ANTENNAS; antenna++)
+          next[antenna][lane] = value;
+        end
+      end
+      ADC_CHANNEL: begin
+        for (int lane = 0; lane < mnr_pkg::NUM_LANES; lane++) begin
+          mnr_pkg::mnr_iq8_t value = channel.sample(3 * longint'(cycle) + longint'(lane));
           for (int antenna = 0; antenna < mnr_pkg::NUM_ANTENNAS; antenna++)
           next[antenna][lane] = value;
         end

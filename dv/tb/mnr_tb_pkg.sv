@@ -12,6 +12,7 @@ package mnr_tb_pkg;
   `include "mnr_tb_axil_master.svh"
   `include "mnr_tb_axi_memory.svh"
   `include "mnr_tb_dac_monitor.svh"
+  `include "mnr_tb_channel.svh"
   `include "mnr_tb_adc_driver.svh"
   `include "mnr_tb_rf_model.svh"
   `include "mnr_tb_scoreboard.svh"

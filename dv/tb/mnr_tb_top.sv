@@ -9,7 +9,36 @@ module mnr_tb_top;
   localparam int HALF_PERIOD_PS = 1502;
 
   logic clk = 1'b0;
-  always #(HALF_PERIOD_PS) clk = ~clk;
+  logic peer_clk = 1'b0;
+  logic peer_enable = 1'b0;
+
+  // One clock alone, or under +peer two clocks with offsets of their own (+ppm_a=N and +ppm_b=N
+  // in ppm, +skew_ps=N for the peer's first edge). Each edge is placed from its own absolute time,
+  // so that rounding to the picosecond never accumulates.
+  initial begin
+    int ppm_a;
+    int ppm_b;
+    int skew_ps;
+    peer_enable = $test$plusargs("peer");
+    if (!peer_enable) forever #(HALF_PERIOD_PS) clk = ~clk;
+    if (!$value$plusargs("ppm_a=%d", ppm_a)) ppm_a = 0;
+    if (!$value$plusargs("ppm_b=%d", ppm_b)) ppm_b = 0;
+    if (!$value$plusargs("skew_ps=%d", skew_ps)) skew_ps = 0;
+    mnr_tb_channel::set_clock(0, real'(ppm_a), 0.0);
+    mnr_tb_channel::set_clock(1, real'(ppm_b), real'(skew_ps));
+    $display("[0] tb: clocks at %0d and %0d ppm, peer's first edge %0d ps later", ppm_a, ppm_b,
+             skew_ps);
+    fork
+      for (longint unsigned half = 1;; half++) begin
+        #(mnr_tb_channel::edge_ps(0, half) - $time);
+        clk = ~clk;
+      end
+      for (longint unsigned half = 1;; half++) begin
+        #(mnr_tb_channel::edge_ps(1, half) - $time);
+        peer_clk = ~peer_clk;
+      end
+    join_none
+  end
 
   mnr_tb_sys_if sys (.clk(clk));
   mnr_tb_axil_if axil (
@@ -38,11 +67,6 @@ module mnr_tb_top;
   );
 
   // Second instance for two-way rounds, clocked only under +peer
-  logic peer_enable = 1'b0;
-  logic peer_clk;
-  initial peer_enable = $test$plusargs("peer");
-  assign peer_clk = clk & peer_enable;
-
   mnr_tb_sys_if peer_sys (.clk(peer_clk));
   mnr_tb_axil_if peer_axil (
       .clk  (peer_clk),

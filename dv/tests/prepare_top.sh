@@ -22,6 +22,10 @@ stimulus rx_clean_l31.adc --code-len 31 --pre-symbols 64 --launch 600.37 \
 stimulus rx_clean_l127.adc --code-len 127 --pre-symbols 64 --launch 1200.75 \
   --angle-deg -35 --seed 34
 
+# Two paths, the first 4 dB weaker and 2.5 samples ahead of the strongest
+stimulus fp_two_path_l31.adc --code-len 31 --pre-symbols 64 --launch 700.3 \
+  --paths 0:-4:0,2.5:0:0.3 --seed 35
+
 # Noise and a carrier and clock offset
 stimulus rx_offset_l31.adc --code-len 31 --pre-symbols 64 --launch 811.6 \
   --snr-db 0 --ppm 20 --carrier-hz 6.5e9 --carrier-phase 0.3 --gain 0.5 --seed 32
@@ -61,14 +65,17 @@ sequence sts_clean.adc --sts-pulses 128 --launch 1200 --seed 41
 sequence sts_noisy.adc --sts-pulses 128 --launch 1300.4 --snr-db 5 --seed 42
 
 # Early copies of the sequence alone, at the edges of the EARLY rule
+sequence sts_copy3.adc --sts-pulses 128 --launch 1200 --advance 3 --copy-db 0 --seed 53
 sequence sts_copy4.adc --sts-pulses 128 --launch 1200 --advance 4 --copy-db 0 --seed 43
 sequence sts_copy5.adc --sts-pulses 128 --launch 1200 --advance 5 --copy-db 0 --seed 44
 sequence sts_copy20.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db 0 --seed 45
 sequence sts_copy20_strong.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db 6 --seed 46
 sequence sts_copy20_weak.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db -2 --seed 47
 sequence sts_copy20_faint.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db -4 --seed 48
+sequence sts_copy20_trace.adc --sts-pulses 128 --launch 1200 --advance 20 --copy-db -15 --seed 54
 sequence sts_copy63.adc --sts-pulses 128 --launch 1200 --advance 63 --copy-db -2 --seed 49
 sequence sts_copy64.adc --sts-pulses 128 --launch 1200 --advance 64 --copy-db -2 --seed 50
+sequence sts_copy65.adc --sts-pulses 128 --launch 1200 --advance 65 --copy-db -2 --seed 55
 
 # True path on tap 300 with P_REF 300, copy on tap 280
 sequence sts_review.adc --sts-pulses 1024 --launch 1200 --advance 20 --copy-db 0 --seed 51
@@ -112,6 +119,9 @@ interference notch_cw_edge.adc --tone=-240e6:25 --seed 72
 interference notch_switch.adc --tone 150e6:25:8536 --seed 73
 interference notch_two.adc --tone 80e6:25 --tone=-170e6:13 --seed 74
 interference notch_drift.adc --tone 100e6:25:0:3e6 --seed 75
+
+# Switched on halfway through an L = 127 preamble at -15 dB, found under freeze
+interference notch_switch_noisy.adc --code-len 127 --snr-db -15 --tone 150e6:25:33112 --seed 77
 
 # Noise alone for 20,000 clocks
 interference notch_noise.adc --no-frame --snr-db 0 --samples 60000 --seed 76

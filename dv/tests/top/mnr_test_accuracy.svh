@@ -96,7 +96,8 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     bit multipath;
     int bursts;
 
-    // Load the stimulus and its truth
+    // Load the stimulus and its truth, with the loops on as after reset
+    if (!track_loops()) mnr_tb_log::fail("acc_file runs with the tracking loops on, give +track=1");
     reader = new();
     if (!$value$plusargs("stimulus=%s", path)) mnr_tb_log::fail("no +stimulus=FILE given");
     if (!reader.load(path)) mnr_tb_log::fail($sformatf("stimulus %s: %s", path, reader.error));
@@ -237,10 +238,15 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     rf_handshakes(handshakes);
     expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
     info($sformatf(
-         "model: %0d frames, %0d skips, %0d repeats, first path %0d and %0d/64, correction %0d, I_t %0d",
+         "model: %0d frames, %0d skips, %0d repeats, %0d loop updates, %0d sequence records",
          expected.frames,
          expected.skips,
          expected.repeats,
+         expected.loop_updates,
+         expected.sequence_records
+         ));
+    info($sformatf(
+         "model: first path %0d and %0d/64, correction %0d, F + I_t %0d",
          expected.fp_tap,
          expected.fp_fraction,
          expected.timing_correction,

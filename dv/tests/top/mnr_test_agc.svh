@@ -187,7 +187,8 @@ class mnr_test_agc_base extends mnr_test_rx_base;
   endfunction
 
   // Predict from the recorded stream. A step report makes the handshake clock itself invalid too,
-  // which differs from the design only when a frame boundary falls inside that clock.
+  // which differs from the design only when a frame boundary falls inside that clock. The first
+  // clock after a step's handshake is taken as its first sample at the new gain.
   function mnr_model_pkg::mnr_model_rx_result predict_recorded(
       mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle, longint clocks,
       longint unsigned handshakes[$], longint unsigned step_handshakes[$]);
@@ -209,12 +210,16 @@ class mnr_test_agc_base extends mnr_test_rx_base;
     for (longint clock = 0; clock < clocks && !model.finished(); clock++) begin
       longint unsigned cycle = first_cycle + longint'(clock);
       bit valid = 1'b1;
+      bit gain_step = 1'b0;
       if (start + clock >= env.adc.recorded.size()) break;
       foreach (handshakes[index])
       if (cycle > handshakes[index] && cycle <= handshakes[index] + longint'(frame.cfg.rf_settle))
         valid = 1'b0;
-      foreach (step_handshakes[index]) if (cycle == step_handshakes[index]) valid = 1'b0;
-      model.push_clock(env.adc.recorded[start+clock], valid);
+      foreach (step_handshakes[index]) begin
+        if (cycle == step_handshakes[index]) valid = 1'b0;
+        if (cycle == step_handshakes[index] + 1) gain_step = 1'b1;
+      end
+      model.push_clock(env.adc.recorded[start+clock], valid, gain_step);
     end
     return model.result;
   endfunction
@@ -548,7 +553,7 @@ class mnr_test_agc_restart extends mnr_test_agc_base;
     foreach (step_cycles[index]) handshakes.push_back(step_cycles[index]);
     expected = predict_recorded(frame, rx_cycle, clocks, handshakes, step_cycles);
     info($sformatf(
-         "%s: model detect frame %0d, %0d frames, %0d restart runs",
+         "%s: model detect frame %0d, %0d frames, %0d forced steps in the accumulation",
          what,
          expected.detect_frame,
          expected.frames,

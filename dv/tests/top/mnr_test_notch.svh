@@ -4,7 +4,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam int NOTCHES = NUM_ANTENNAS * NOTCHES_PER_ANTENNA;
   localparam int POLL_CLOCKS = 500;
   localparam int STABLE_RECORDS = 300;
-  localparam int FIND_BOUND_CLOCKS = 2 * 256 + 29 + 64;
+  localparam int FIND_BOUND_CLOCKS = 2 * 256 + 35 + 64;
   localparam int ALLOW_CLOCKS = 512;
   localparam int WINDOW_CLOCKS = 256;
   localparam int TIMESTAMP_TOLERANCE = 32;
@@ -175,7 +175,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   // Run both notches of both antennas over the file from the first labelled clock
   function void run_notch_model(longint unsigned rx_cycle, longint unsigned handshakes[$],
                                 longint freeze_record);
-    mnr_model_pkg::mnr_cfg_t cfg;
+    mnr_cfg_t cfg;
     mnr_model_pkg::mnr_model_conditioner conditioners[NUM_ANTENNAS];
     mnr_model_pkg::mnr_model_notch_pair pairs[NUM_ANTENNAS];
     longint unsigned first_cycle = rx_cycle + longint'(FRONT_ENABLE_LAG_CLOCKS);
@@ -201,6 +201,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
         cycle++
     ) begin
       bit valid = 1'b1;
+      bit request = 1'b0;
       mnr_model_pkg::mnr_model_adc_clock_t entry;
       mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] raw = env.adc.samples_at(cycle);
       foreach (handshakes[index])
@@ -216,6 +217,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
         end
         pairs[antenna].run(x, valid,
                            freeze_record >= 0 && longint'(cycle - first_cycle) >= freeze_record, y);
+        request |= pairs[antenna].restart_request();
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           entry.sample[antenna][lane].i = 8'(y[lane].i > 127 ? 127 : y[lane].i < -128 ? -128 : y[lane].i);
           entry.sample[antenna][lane].q = 8'(y[lane].q > 127 ? 127 : y[lane].q < -128 ? -128 : y[lane].q);
@@ -229,7 +231,12 @@ class mnr_test_notch_file extends mnr_test_rx_base;
       end
       entry.time_base = env.time_at(cycle);
       notched.push_back(entry);
-      notched_valid.push_back(valid);
+
+      // A restart request acts as a gain step in its clock. The receive model takes it as one
+      // invalid clock, which kills the same correlator windows.
+      if (request && freeze_record >= 0)
+        info($sformatf("model: notch restart request in receive clock %0d", cycle - first_cycle));
+      notched_valid.push_back(valid && !request);
     end
   endfunction
 
@@ -251,10 +258,12 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     return model.result;
   endfunction
 
-  // A notch that found its tone under the freeze keeps the raw angle of one window, which the
-  // approximate freeze clock cannot reproduce, so only tones found before the freeze are compared
+  // A notch that found its tone under the freeze starts from the raw angle of one window, which
+  // the approximate freeze clock cannot reproduce, so its frequency is compared only once it has
+  // settled
   function bit steered(mnr_model_pkg::mnr_model_notch notch, longint freeze_record);
-    return notch.found() && (freeze_record < 0 || longint'(notch.find_record) < freeze_record);
+    return notch.found() && (freeze_record < 0 || longint'(notch.find_record) < freeze_record ||
+                             notch.record > notch.find_record + notch.SETTLE_RECORDS);
   endfunction
 
   // Model FOUND of a record when it holds for STABLE_RECORDS on both sides, else -1

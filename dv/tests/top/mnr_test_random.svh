@@ -59,10 +59,10 @@ class mnr_test_random_settings;
   constraint receive_c {rx_lead_clocks inside {[-(16 * code_len) / 3 : 2500]};}
 
   // The delimiter unit needs P_REF at most 8L - 62
-  constraint reference_c {p_ref inside {[0 : 8 * code_len - 62]};}
+  constraint reference_c {p_ref inside {[1 : 8 * code_len - 62]};}
 
-  // A payload needs weights well above zero. The header decodes from signs alone, but with the
-  // weights near zero every payload soft value rounds to 0, and zero bytes pass the frame check.
+  // Keep the weights well above zero when a payload is sent, so that its bytes are compared. A
+  // RAKE_SHIFT that clears every weight gives a header error, and no payload is demodulated.
   constraint rake_c {
     rake_any dist {
       0 := 4,
@@ -107,7 +107,7 @@ class mnr_test_random_settings;
 endclass
 
 class mnr_test_random_frames extends mnr_test_sts_base;
-  localparam int PAYLOAD_SHIFT_DEFAULT = 14;
+  localparam int PAYLOAD_SHIFT_DEFAULT = 9;
   localparam logic [31:0] NOTCH_CONFIG_OFF = 32'h0000_8600;
   localparam logic [31:0] NOTCH_CONFIG_ON = 32'h0000_8603;
   localparam int NOTCH_FOUND_BIT = 31;
@@ -307,8 +307,8 @@ class mnr_test_random_frames extends mnr_test_sts_base;
       check_results(expected, what);
     end
 
-    // Compare the payload only when the header came through as sent. With RAKE_SHIFT large
-    // enough to clear every weight the header decodes as zeros with a good CRC.
+    // Compare the payload only when the header came through as sent. Cleared weights give a
+    // header error, so this guards only against a wrong header that passes its CRC.
     if (expected.header_ok && expected.header_fields == frame.cfg.tx_header)
       check_payload(frame, what);
     else if (expected.header_ok)

@@ -157,3 +157,49 @@ class mnr_test_reset_dma extends mnr_tb_test;
     end
   endtask
 endclass
+
+class mnr_test_reset_first_frame extends mnr_tb_test;
+  function new(string name, mnr_tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // The registers hold their reset values after the release, so the frame has an all-zero code
+  // of 127 elements, 64 symbols and an empty header and payload
+  function mnr_model_pkg::mnr_model_frame reset_frame();
+    mnr_model_pkg::mnr_model_frame frame = make_frame(127, 64, 0);
+    frame.cfg.tx_header = '0;
+    foreach (frame.code[k]) frame.code[k] = 0;
+    return frame;
+  endfunction
+
+  virtual task run();
+    for (int round = 0; round < 3; round++) begin
+      mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, 2);
+      longint unsigned effect;
+
+      // Reset in the middle of a frame
+      env.load_frame(frame, 64'h1000);
+      env.command(1 << CMD_TX_START, effect);
+      env.wait_clocks($urandom_range(100, 12000));
+      info($sformatf("round %0d: reset in mid-frame, DAC enable %0b", round, env.dac.vif.dac_enable
+           ));
+      env.reset($urandom_range(1, 5));
+
+      // Start a frame with the first access after the release
+      env.dac.clear();
+      env.command(1 << CMD_TX_START, effect);
+      info($sformatf(
+           "round %0d: TX_START takes effect %0d clocks after the reset release",
+           round,
+           effect - env.release_cycle
+           ));
+      if (effect - env.zero_cycle > 2)
+        error($sformatf(
+              "round %0d: the first write took effect %0d clocks after the synchronized release",
+              round,
+              effect - env.zero_cycle
+              ));
+      transmit(reset_frame(), effect, $sformatf("first frame after reset %0d", round));
+    end
+  endtask
+endclass

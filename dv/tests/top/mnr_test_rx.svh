@@ -177,6 +177,24 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
     return bytes;
   endfunction
 
+  // Compare the receive buffer with the sent payload
+  task automatic check_payload_bytes(mnr_model_pkg::mnr_model_frame frame, string what);
+    int wrong = 0;
+    foreach (frame.payload[n]) begin
+      logic [7:0] seen = env.memory.read_byte(rx_buffer + 64'(n));
+      if (seen != frame.payload[n]) begin
+        if (wrong < 5)
+          error($sformatf(
+                "%s: payload byte %0d is 0x%02h, sent 0x%02h", what, n, seen, frame.payload[n]));
+        wrong++;
+      end
+    end
+    if (wrong != 0)
+      error($sformatf("%s: %0d of %0d payload bytes differ", what, wrong, frame.payload.size()));
+    else if (frame.payload.size() != 0)
+      info($sformatf("%s: %0d payload bytes match", what, frame.payload.size()));
+  endtask
+
   task automatic wait_rx(longint timeout, output logic [31:0] irq);
     env.wait_irq(32'h1 << IRQ_RX_DONE | 32'h1 << IRQ_ERROR, timeout, irq);
   endtask
@@ -234,6 +252,9 @@ class mnr_test_rx_loopback extends mnr_test_rx_base;
       env.adc.set_offset(0.0, 8179, 0);
       rx_config(1024, 4112, 0);
       env.read_counters(start_counts);
+
+      // Fill the buffer with the inverted payload, so that only a written byte can match
+      foreach (frame.payload[n]) env.memory.write_byte(rx_buffer + 64'(n), ~frame.payload[n]);
       env.command(1 << CMD_RX_START, effect);
       info($sformatf("receive started, delay %0d samples", delay));
       wait_rx(delay / 3 + env.board.tx_model.frame_samples(frame) / 3 + 30000, irq);
@@ -262,6 +283,11 @@ class mnr_test_rx_loopback extends mnr_test_rx_base;
       if (header[15:0] != {2'b00, frame.cfg.tx_header[13:0]})
         error($sformatf(
               "case %0d: RX_HEADER 0x%04h, sent 0x%04h", index, header[15:0], frame.cfg.tx_header));
+
+      // The sent payload must arrive in the receive buffer
+      if (!status[2])
+        error($sformatf("case %0d: RX_STATUS 0x%02h without PAYLOAD_OK", index, status));
+      check_payload_bytes(frame, $sformatf("case %0d", index));
       increments = '{default: 0};
       env.expect_counters(start_counts, increments, $sformatf("case %0d", index));
       clear_irq();

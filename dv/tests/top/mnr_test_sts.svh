@@ -246,7 +246,7 @@ class mnr_test_sts_base extends mnr_test_rx_base;
     frame.code = expected_code;
     rules = new(frame);
     foreach (rules.estimate[a, u]) rules.estimate[a][u] = expected.sts_estimate[a][u];
-    rules.check(expected_cfg, int'(frames), tap, longint'(fp_power));
+    rules.check(expected_cfg, int'(frames), tap, expected.fp_early_tap, longint'(fp_power));
     info($sformatf(
          "%s: with the design's first path %0d (p %0d, F %0d) the rules give RX_STS_POWER %0d, %s",
          what,
@@ -688,6 +688,7 @@ class mnr_test_sts_key_change extends mnr_test_sts_base;
     bit expect_tamper = (n == 2);
     logic [31:0] low;
     logic [31:0] high;
+    logic [31:0] code_words[8];
     string what = $sformatf("receive %0d", n + 1);
 
     // Frame 3 is received with frame 2's counter, a negative control that must be flagged
@@ -700,6 +701,12 @@ class mnr_test_sts_key_change extends mnr_test_sts_base;
     clocks = arrival_clock(delay, env.board.tx_model.frame_samples(frame)) - longint'(rx_cycle);
     if (longint'(rx_cycle) < longint'(env.sys.cycle) + 200)
       error($sformatf("%s: the frame arrives at clock %0d, too soon to start", what, rx_cycle));
+
+    // Load this frame's own code, because every frame was sent with a code of its own
+    code_words = '{default: '0};
+    foreach (frame.code[k])
+      code_words[k/16][2*(k%16)+:2] = (frame.code[k] > 0) ? 2'd1 : (frame.code[k] < 0) ? 2'd3 : 2'd0;
+    for (int word = 0; word < 8; word++) env.write(REG_CODE0 + 12'(4 * word), code_words[word]);
     rx_config(1024, 4112, 0);
     env.read_counters(start_counts);
     start_rx_at(rx_cycle, effect);

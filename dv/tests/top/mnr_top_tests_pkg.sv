@@ -11,6 +11,7 @@ package mnr_top_tests_pkg;
   `include "mnr_test_rx.svh"
   `include "mnr_test_accuracy.svh"
   `include "mnr_test_sts.svh"
+  `include "mnr_test_first_path.svh"
   `include "mnr_test_round.svh"
   `include "mnr_test_counters.svh"
   `include "mnr_test_agc.svh"
@@ -27,6 +28,7 @@ package mnr_top_tests_pkg;
     mnr_test_reset_axil reset_axil;
     mnr_test_reset_tx reset_tx;
     mnr_test_reset_dma reset_dma;
+    mnr_test_reset_first_frame reset_first_frame;
     mnr_test_tx_frames tx_frames;
     mnr_test_tx_lanes tx_lanes;
     mnr_test_tx_late tx_late;
@@ -50,15 +52,22 @@ package mnr_top_tests_pkg;
     mnr_test_sts_commit_advance sts_commit_advance;
     mnr_test_sts_gain_step sts_gain_step;
     mnr_test_sts_latency sts_latency;
+    mnr_test_fp_wrap fp_wrap;
+    mnr_test_rx_refuse rx_refuse;
     mnr_test_round_pair round_pair;
     mnr_test_round_lost round_lost;
     mnr_test_round_reset round_reset;
+    mnr_test_round_wrap round_wrap;
+    mnr_test_round_reset_both round_reset_both;
+    mnr_test_round_delim round_delim;
     mnr_test_counters counters;
     mnr_test_agc_steps agc_steps;
     mnr_test_agc_restart agc_restart;
     mnr_test_agc_rf_stall agc_rf_stall;
     mnr_test_notch_file notch_file;
     mnr_test_seq_bounds seq_bounds;
+    mnr_test_seq_wrap seq_wrap;
+    mnr_test_seq_counter seq_counter;
     mnr_test_random_frames random_frames;
     case (name)
       "reg_reset": begin
@@ -88,6 +97,10 @@ package mnr_top_tests_pkg;
       "reset_dma": begin
         reset_dma = new(name, env);
         return reset_dma;
+      end
+      "reset_first_frame": begin
+        reset_first_frame = new(name, env);
+        return reset_first_frame;
       end
       "tx_frames": begin
         tx_frames = new(name, env);
@@ -161,6 +174,14 @@ package mnr_top_tests_pkg;
         sts_tamper = new(name, env);
         return sts_tamper;
       end
+      "fp_wrap": begin
+        fp_wrap = new(name, env);
+        return fp_wrap;
+      end
+      "rx_refuse": begin
+        rx_refuse = new(name, env);
+        return rx_refuse;
+      end
       "sts_key_change": begin
         sts_key_change = new(name, env);
         return sts_key_change;
@@ -189,6 +210,18 @@ package mnr_top_tests_pkg;
         round_reset = new(name, env);
         return round_reset;
       end
+      "round_wrap": begin
+        round_wrap = new(name, env);
+        return round_wrap;
+      end
+      "round_reset_both": begin
+        round_reset_both = new(name, env);
+        return round_reset_both;
+      end
+      "round_delim": begin
+        round_delim = new(name, env);
+        return round_delim;
+      end
       "counters": begin
         counters = new(name, env);
         return counters;
@@ -196,6 +229,14 @@ package mnr_top_tests_pkg;
       "seq_bounds": begin
         seq_bounds = new(name, env);
         return seq_bounds;
+      end
+      "seq_wrap": begin
+        seq_wrap = new(name, env);
+        return seq_wrap;
+      end
+      "seq_counter": begin
+        seq_counter = new(name, env);
+        return seq_counter;
       end
       "acc_file": begin
         acc_file = new(name, env);

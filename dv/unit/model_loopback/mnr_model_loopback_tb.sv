@@ -23,6 +23,7 @@ module mnr_model_loopback_tb;
     logic [TIME_WIDTH-1:0] rx_start;
     int invalid_first;
     int invalid_last;
+    bit step_marked;
     int flip_bit;
     int delim_limit;
     int max_clocks;
@@ -61,6 +62,7 @@ module mnr_model_loopback_tb;
     options.rx_start = 40'd192;
     options.invalid_first = -1;
     options.invalid_last = -1;
+    options.step_marked = 0;
     options.flip_bit = -1;
     options.delim_limit = 4112;
     options.max_clocks = MAX_CLOCKS;
@@ -123,7 +125,8 @@ module mnr_model_loopback_tb;
         if (offset >= flip_first && offset <= flip_last) sample.i = -sample.i;
         for (int a = 0; a < NUM_ANTENNAS; a++) adc.sample[a][l] = sample;
       end
-      rx.push_clock(adc, !(k >= options.invalid_first && k <= options.invalid_last));
+      rx.push_clock(adc, !(k >= options.invalid_first && k <= options.invalid_last),
+                    options.step_marked && k == options.invalid_first);
     end
     return rx.result;
   endfunction
@@ -253,12 +256,20 @@ module mnr_model_loopback_tb;
     options.invalid_first = 1700;
     options.invalid_last = 1702;
     result = receive(frame, options, tx_stamp);
-    $display("[model_loopback] restart: F %0d against %0d, restarts %0d", result.frames,
+    $display("[model_loopback] settle restart: F %0d against %0d, restarts %0d", result.frames,
              clean.frames, result.agc_restarts);
-    check(result.agc_restarts == 1 && result.frames < clean.frames && result.confirmed,
-          "restart: one restart run and fewer frames");
+    check(result.agc_restarts == 0 && result.frames < clean.frames && result.confirmed,
+          "settle restart: fewer frames and no count");
     check(result.last_delim_frame == clean.last_delim_frame && result.timestamp == clean.timestamp,
-          "restart: same delimiter and timestamp");
+          "settle restart: same delimiter and timestamp");
+
+    // The same invalid clocks as the settle of a forced step count once
+    options.step_marked = 1;
+    result = receive(frame, options, tx_stamp);
+    $display("[model_loopback] forced step: F %0d, restarts %0d", result.frames,
+             result.agc_restarts);
+    check(result.agc_restarts == 1 && result.frames < clean.frames && result.confirmed,
+          "forced step: one count and fewer frames");
   endtask
 
   // A candidate on the last allowed frame is received, one frame less times out

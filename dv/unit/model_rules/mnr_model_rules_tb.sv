@@ -335,8 +335,10 @@ module mnr_model_rules_tb;
     check((search.tap >= 243 || search.tap <= 0) && search.fraction % 8 == 0 &&
           search.fraction >= -32 && search.fraction <= 24,
           $sformatf("fit at tap %0d fraction %0d", search.tap, search.fraction));
-    check(search.timestamp == 40'(longint'(40'hFF_FFFF_FFF0) + 64 * search.tap + search.fraction - 10),
-          "timestamp across the wrap");
+    check(search.timestamp == 40'(longint'(40'hFF_FFFF_FFF0) +
+                                  64 * ((search.tap >= 1 + taps / 2) ? search.tap - taps : search.tap) +
+                                  search.fraction - 10),
+          "timestamp across the wrap, the path before tap 0 counted from P_REF");
     check(search.weight[0][0].i == 31 && search.weight[1][1].i == 62 && search.weight[0][3].i == 62,
           "RAKE weights from tap P_REF - 2 modulo 8L");
     check(search.weight[0][7].i == 0, "RAKE weight of a small tap");

@@ -13,7 +13,7 @@ module mnr_top_smoke_tb;
   localparam int PrefTap = 64;
   localparam int RxWindow = 1024;
   localparam int RxDelimLimit = 4112;
-  localparam int PayloadShift = 13;
+  localparam int PayloadShift = 9;
   localparam longint TxMarginClocks = 20_000;
   localparam longint RxDoneClocks = 200_000;
   localparam logic [63:0] DumpAddress = 64'h0002_0000;

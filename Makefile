@@ -10,12 +10,12 @@ PYTHON ?= python3
 # state the width at the use
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror
 
-.PHONY: all ci lint elab test mutants mutants-draw figures synth pnr clean
+.PHONY: all ci lint elab test mutants mutants-draw figures formal synth pnr clean
 
 all: lint elab test
 
 # What CI runs
-ci: lint elab test mutants
+ci: lint formal elab test mutants
 
 lint:
 	@echo "[lint] verilator -Wall on $(TOP)"
@@ -47,6 +47,9 @@ NOISE_SYMBOLS ?= 10000
 figures:
 	$(PYTHON) dv/figures/run_figures.py --build $(BUILD)/figures --trials $(TRIALS) \
 	  --noise-symbols $(NOISE_SYMBOLS) --jobs $(JOBS) $(foreach figure,$(FIGURES),--figure $(figure))
+
+formal:
+	formal/run.sh $(BUILD)/formal
 
 synth:
 	$(MAKE) -C syn synth

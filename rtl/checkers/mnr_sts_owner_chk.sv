@@ -1,15 +1,28 @@
 // Keystream owner checks
 
-module mnr_sts_owner_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic seq_sts_capture,
-    input logic seq_tx_arm,
-    input logic seq_rx_enable,
-    input logic tx_owns,
-    input logic rx_owns,
-    input logic tx_sts_ready,
-    input logic rx_sts_ready
+module mnr_sts_owner_chk
+  import mnr_pkg::*;
+#(
+    localparam int PulseWidth = $clog2(STS_PULSES_MAX + 1)
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  seq_sts_capture,
+    input logic                  seq_tx_arm,
+    input logic                  seq_rx_enable,
+    input logic                  tx_owns,
+    input logic                  rx_owns,
+    input logic                  tx_sts_ready,
+    input logic                  rx_sts_ready,
+    input logic                  sts_owner_valid,
+    input logic                  sts_owner_bit,
+    input logic [PulseWidth-1:0] sts_owner_pulse,
+    input logic                  owner_sts_ready,
+    input logic                  sts_tx_valid,
+    input logic                  sts_tx_bit,
+    input logic                  sts_rx_valid,
+    input logic                  sts_rx_bit,
+    input logic [PulseWidth-1:0] sts_rx_pulse
 );
 
   logic checking_q;
@@ -41,6 +54,55 @@ module mnr_sts_owner_chk (
   assert property (rx_sts_ready |-> rx_owns)
   else $error("mnr_sts_owner_chk: receiver takes a bit it does not own");
 
+  // Offer the bit to one side only
+  offer_exclusive :
+  assert property (!(sts_tx_valid && sts_rx_valid))
+  else $error("mnr_sts_owner_chk: bit offered to both sides");
+
+  tx_offer_owned :
+  assert property (sts_tx_valid |-> tx_owns)
+  else $error("mnr_sts_owner_chk: bit offered to a transmitter that does not own the port");
+
+  rx_offer_owned :
+  assert property (sts_rx_valid |-> rx_owns)
+  else $error("mnr_sts_owner_chk: bit offered to a receiver that does not own the port");
+
+  // Pass every offer to the owner
+  tx_offer_passed :
+  assert property (tx_owns && sts_owner_valid |-> sts_tx_valid)
+  else $error("mnr_sts_owner_chk: offer withheld from the transmitter");
+
+  rx_offer_passed :
+  assert property (rx_owns && sts_owner_valid |-> sts_rx_valid)
+  else $error("mnr_sts_owner_chk: offer withheld from the receiver");
+
+  tx_bit_passed :
+  assert property (sts_tx_bit == sts_owner_bit)
+  else $error("mnr_sts_owner_chk: transmitter bit differs from the generator");
+
+  rx_bit_passed :
+  assert property (sts_rx_bit == sts_owner_bit && sts_rx_pulse == sts_owner_pulse)
+  else $error("mnr_sts_owner_chk: receiver bit or pulse differs from the generator");
+
+  // Grant a ready from the owner in the same clock
+  tx_ready_granted :
+  assert property (tx_owns && tx_sts_ready |-> owner_sts_ready)
+  else $error("mnr_sts_owner_chk: transmitter ready not passed to the generator");
+
+  rx_ready_granted :
+  assert property (rx_owns && rx_sts_ready |-> owner_sts_ready)
+  else $error("mnr_sts_owner_chk: receiver ready not passed to the generator");
+
+  // Move each bit to exactly one side
+  transfer_once :
+  assert property ((sts_owner_valid && owner_sts_ready) ==
+                   ((sts_tx_valid && tx_sts_ready) != (sts_rx_valid && rx_sts_ready)))
+  else $error("mnr_sts_owner_chk: generator transfer without exactly one taker");
+
+  transfer_not_both :
+  assert property (!(sts_tx_valid && tx_sts_ready && sts_rx_valid && rx_sts_ready))
+  else $error("mnr_sts_owner_chk: one bit taken by both sides");
+
   // Capture at every frame start and nowhere else
   capture_at_start :
   assert property (seq_sts_capture |-> seq_tx_arm || (seq_rx_enable && !$past(seq_rx_enable)))
@@ -65,5 +127,14 @@ bind mnr_top mnr_sts_owner_chk u_mnr_sts_owner_chk (
     .tx_owns        (tx_seq_busy),
     .rx_owns        (seq_rx_enable),
     .tx_sts_ready   (tx_sts_ready),
-    .rx_sts_ready   (rx_sts_ready)
+    .rx_sts_ready   (rx_sts_ready),
+    .sts_owner_valid(sts_owner_valid),
+    .sts_owner_bit  (sts_owner_bit),
+    .sts_owner_pulse(sts_owner_pulse),
+    .owner_sts_ready(owner_sts_ready),
+    .sts_tx_valid   (sts_tx_valid),
+    .sts_tx_bit     (sts_tx_bit),
+    .sts_rx_valid   (sts_rx_valid),
+    .sts_rx_bit     (sts_rx_bit),
+    .sts_rx_pulse   (sts_rx_pulse)
 );

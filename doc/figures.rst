@@ -20,11 +20,13 @@ You run every figure from the repository root with
 
    make figures
 
-This builds the testbench through scripts/sim.sh, runs 500 frames for each
-frame figure and 10,000 symbol windows of noise on four jobs, prints one line
-per frame as it finishes, then the misses of each figure as a list, and closes
-with a table of every figure, its target, its verdict and its measured value.
-Every trial is also written to trials.tsv in the build folder.
+This builds the testbench through scripts/sim.sh at -O2 (SIM_OPT overrides
+it), runs 500 frames for each frame figure and 10,000 symbol windows of noise
+on four jobs, prints one line per frame as it finishes, then the misses of each
+figure as a list, and closes with a table of every figure, its target, its
+verdict and its measured value. The line of a frame ends with the seconds
+spent writing its stimulus and simulating it. Every trial is also written to
+trials.tsv in the build folder.
 
 For a quick check you can pick figures and fewer frames:
 
@@ -259,9 +261,11 @@ than the target needs is stated as such.
      - Met on 30 frames, which cannot show 90 %
    * - Early copies flagged
      - At least 99 % of at least 500
-     - The same run
-     - 29 of 30
-     - Missed
+     - make figures FIGURES=tamper TRIALS=30, after the EARLY rule got its
+       own level (EARLY_FRACTION)
+     - 30 of 30. The run before the change flagged 29 of 30 and missed a
+       copy 2.8 dB below the true path
+     - Met on 30 frames, which cannot show 99 %
    * - False flags on clean frames
      - At most 1 % of at least 500
      - The same run
@@ -308,9 +312,43 @@ in the same way. Both lie within 1 dB of the reset FP_PEAK_FRACTION of 128,
 which takes no tap more than 3 dB below the peak as the sequence first path,
 so with noise such a copy can stay below the threshold.
 
-A full run with the default counts simulates about 140 million clocks. On the
-shared machine a job ran at 1,200 to 1,800 clocks a second, which puts the
-full run at 5 to 8 hours on four jobs there. Use TRIALS for a quicker look.
+Run time
+~~~~~~~~
+
+A full run with the default counts simulates about 140 million clocks, and the
+simulation takes nearly all of its time. One trial of the acquisition figure
+and two of the tamper figure (a clean frame and an early copy) were timed with
+/usr/bin/time on the shared machine, with the testbench built at -O1 and at
+-O2. The multipath and interference frames have the length of an acquisition
+frame and were not timed apart. Writing the stimulus with the channel model
+takes about 1 s of a trial, and the rest is the simulation. A profile of a
+top-level test shows the correlator of the receive path taking about four
+fifths of the simulation time. A trial already ends as soon as the receive has
+ended and the result registers have been read. Both builds gave the same
+detection, error and tamper flag on every timed frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - CPU s per trial at -O1
+     - CPU s per trial at -O2
+   * - P = 0 (acquisition, multipath, interference)
+     - 20.0
+     - 15.1
+   * - P = 1,024 (tamper, clean and copied)
+     - 37.5
+     - 32.4
+   * - Testbench build
+     - 188
+     - 234
+
+`make figures` now builds at -O2. With 1,500 frames of P = 0, 1,000 of
+P = 1,024 and the noise windows (about 3.4 million clocks at the rate of the
+P = 0 frames), a full run takes about 56,000 CPU seconds, against 69,000 at
+-O1. That is about 3.9 hours on four free cores and 2.0 hours on eight, not
+counting the load of other jobs, which slowed every job on the shared machine
+by a factor of about two. Use TRIALS for a quicker look.
 
 Not measured
 ------------

@@ -57,6 +57,19 @@ design by eqy (`scripts/mutants.py equiv ID`) in the same run, and the run
 fails if the proof does not close. At most two other rows may be waived with a
 reason. The run fails on any other survivor and on any row whose line is gone.
 
+The rows run in parallel, on every core unless MUTANT_JOBS gives a number.
+The rows whose test took longest in dv/tests/run_times.txt start first, so
+that no long row is left to run alone at the end. Each row prints its outcome
+and its wall seconds as it finishes, and the summary follows once every row
+has run. The build folder of a row is deleted as soon as its test has ended,
+and only the copy of the sources and run.log stay.
+
+A row builds its test with the same optimization level as the unit test
+itself, so where ccache is installed the two builds share every object that
+the fault leaves unchanged. In practice that is the Verilator runtime library
+and little else, because Verilator flattens a unit into a few large files and
+one changed line alters most of them.
+
 Results
 -------
 

@@ -17,10 +17,13 @@ import re
 import shutil
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ACTIVE = os.path.join(ROOT, "dv", "mutants", "active_units.txt")
+RUN_TIMES = os.path.join(ROOT, "dv", "tests", "run_times.txt")
 FIELDS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
 TEST_TIMEOUT = 600
 
@@ -203,9 +206,12 @@ def run_row(row, build):
     try:
         result = subprocess.run(["scripts/sim.sh", row["test"]], cwd=work, env=env,
                                 capture_output=True, text=True, timeout=TEST_TIMEOUT)
+        log = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return "survived-timeout"
-    log = result.stdout + result.stderr
+    finally:
+        # Drop the row's objects, which fill the disk over 38 rows
+        shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(log)
     if "[sim] build failed" in log:
@@ -213,6 +219,18 @@ def run_row(row, build):
     if result.returncode != 0 or "TEST FAILED" in log:
         return "killed"
     return "survived"
+
+
+def recorded_seconds():
+    """Seconds of each unit test in dv/tests/run_times.txt, build and run together."""
+    seconds = {}
+    if os.path.exists(RUN_TIMES):
+        with open(RUN_TIMES) as handle:
+            for line in handle:
+                fields = line.split("\t")
+                if not line.startswith("#") and len(fields) >= 3:
+                    seconds[fields[0]] = float(fields[1]) + float(fields[2])
+    return seconds
 
 
 def run(build):
@@ -231,17 +249,26 @@ def run(build):
         return 1
     build = os.path.abspath(build)
     os.makedirs(build, exist_ok=True)
-    jobs = max(1, (os.cpu_count() or 2))
-    from concurrent.futures import ThreadPoolExecutor
+    jobs = int(os.environ.get("MUTANT_JOBS", 0)) or os.cpu_count() or 2
+
+    # Start the rows of the slowest tests first, so that no long row starts last
+    seconds = recorded_seconds()
+    order = sorted(chosen, key=lambda row: -seconds.get(os.path.basename(row["test"]), 1e9))
+    say(f"{len(order)} rows on {jobs} jobs, slowest tests first")
+
     # Prove a survivor equivalent in the same worker, so proofs overlap the other rows' tests
     def run_and_prove(row):
+        started = time.time()
         outcome = run_row(row, build)
+        proved = False
         if outcome.startswith("survived") and row["waiver"].strip().startswith("equivalent"):
-            return outcome, equiv(row["id"], build) == 0
-        return outcome, False
+            proved = equiv(row["id"], build) == 0
+        say(f"row {row['id']} {outcome} ({time.time() - started:.0f} s)")
+        return outcome, proved
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_and_prove, chosen))
+        finished = dict(zip((row["id"] for row in order), pool.map(run_and_prove, order)))
+    outcomes = [finished[row["id"]] for row in chosen]
     bad = 0
     for row, (outcome, proved) in zip(chosen, outcomes):
         waived = row["waiver"].strip()

@@ -94,10 +94,13 @@ def settings(code, sts=None, notch=False, noise=False):
     return writes
 
 
-def build(build_dir):
+def build(build_dir, jobs):
     """Build the figures testbench through the project's simulation script."""
     print(f"[figures] building the testbench in {build_dir}", flush=True)
-    environment = dict(os.environ, BUILD_DIR=str(build_dir), SIM_BUILD_ONLY="1", SIM_JOBS="4")
+
+    # Optimize harder than the test builds, because every trial runs tens of thousands of clocks
+    environment = dict(os.environ, BUILD_DIR=str(build_dir), SIM_BUILD_ONLY="1", SIM_JOBS=str(jobs),
+                       SIM_OPT=os.environ.get("SIM_OPT", "-O2"))
     subprocess.run(["scripts/sim.sh", "dv/figures"], cwd=ROOT, env=environment, check=True)
     return build_dir / "figures" / "sim_figures"
 
@@ -134,6 +137,7 @@ def signed_units(value):
 def run_trial(job):
     """One frame of a figure at a random offset, launch, phase and input level."""
     kind, index, seed = job["kind"], job["index"], job["seed"]
+    started = time.time()
     rng = np.random.default_rng(seed)
     ppm = rng.uniform(-40.0, 40.0)
     launch = rng.uniform(600.0, 1600.0)
@@ -184,8 +188,10 @@ def run_trial(job):
     fields = {"kind": kind, "seed": seed, "ppm": f"{ppm:.4f}", "launch": f"{launch:.4f}",
               "paths": mnr_channel.paths_text(channel.paths)}
     mnr_channel.write_analog(path, result, 0, fields)
+    written = time.time()
     figure = simulate(job["binary"], path, settings(code, sts, notch=kind == "interference"),
                       length // 3 + 200_000)
+    simulated = time.time()
     if not job["keep"]:
         path.unlink()
 
@@ -216,11 +222,13 @@ def run_trial(job):
         "clock_rate": figure["clock_rate"], "timing_correction": figure["timing_correction"],
         "gain_steps": max(figure["rf_requests"] - figure["starts"], 0), "refused": figure["refused"],
         "counters": [COUNTER_NAMES[n] for n in range(14) if figure[f"counter{n}"]],
+        "stimulus_seconds": written - started, "simulation_seconds": simulated - written,
     }
 
 
 def run_noise(job):
     """Noise alone for a number of symbol periods, restarting every receive."""
+    started = time.time()
     rng = np.random.default_rng(job["seed"])
     channel = mnr_channel.Channel(job["seed"])
     channel.snr_db = job["snr_db"]
@@ -237,7 +245,8 @@ def run_noise(job):
     if not job["keep"]:
         path.unlink()
     return {"index": job["index"], "seed": job["seed"], "level_db": level_db,
-            "windows": 3.0 * figure["preamble_cycles"] / SYMBOL, "detections": figure["detections"]}
+            "windows": 3.0 * figure["preamble_cycles"] / SYMBOL, "detections": figure["detections"],
+            "seconds": time.time() - started}
 
 
 def clopper_pearson(successes, trials, level=0.95):
@@ -281,13 +290,14 @@ def run_batch(pool, jobs, label, function=run_trial):
         done.append(trial)
         if function is run_noise:
             print(f"[figures] {label} part {trial['index']}: {trial['windows']:.0f} symbol windows, "
-                  f"{trial['detections']} detections", flush=True)
+                  f"{trial['detections']} detections ({trial['seconds']:.0f} s)", flush=True)
             continue
         detect = "none" if trial["detect_symbols"] is None else f"{trial['detect_symbols']:.1f}"
         error = "-" if trial["error_units"] is None else f"{centimetres(trial):+.1f} cm"
         extra = f", flagged {trial['tamper']}" if trial["kind"] == "tamper" else ""
         print(f"[figures] {label} {len(done)}/{len(jobs)} seed {trial['seed']} ppm {trial['ppm']:+.1f}: "
-              f"detect {detect} symbols, error {error}{extra}", flush=True)
+              f"detect {detect} symbols, error {error}{extra} ({trial['stimulus_seconds']:.1f} s stimulus, "
+              f"{trial['simulation_seconds']:.0f} s simulation)", flush=True)
     done.sort(key=lambda t: t.get("index", 0))
     return done
 
@@ -320,7 +330,7 @@ def main():
     build_dir = (ROOT / args.build).resolve()
     work = build_dir / "cases"
     work.mkdir(parents=True, exist_ok=True)
-    binary = pathlib.Path(args.binary).resolve() if args.binary else build(build_dir)
+    binary = pathlib.Path(args.binary).resolve() if args.binary else build(build_dir, args.jobs)
     started = time.time()
     print(f"[figures] {', '.join(chosen)}: {args.trials} frames each, {args.noise_symbols} noise symbols, "
           f"SNR {args.snr_db} dB per sample, {args.jobs} jobs", flush=True)

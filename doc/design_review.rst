@@ -110,7 +110,7 @@ and says so in the last column.
      - The notch was later redesigned without a multiplier inside any
        recursion: the tone is mixed to DC by a per-notch NCO, its amplitude is
        tracked by a power-of-two low-pass and removed after remodulation.
-     - `make -C syn synth DESIGN_NAME=mnr_rx_notch`: 29,457 cells, no
+     - `make -C syn synth DESIGN_NAME=mnr_rx_notch`: 28,981 cells, no
        negative slack between flops at the slow corner before placement.
        Unit test notch_cw and the top-level notch_file tests.
    * - The eight delimiter frames cancel in signal but add noise, a loss of
@@ -196,8 +196,8 @@ The notch structure, the tracking loops and the timing correction, the
 least-squares fit, the sequence estimate with its check and the early
 publication of the timestamp, the shared AES core and the ranging rounds were
 reviewed against the requirements and the specification alone, without the
-RTL. The cases below are open. None of them has a fix in the design yet, and
-each stands in the known issues with its proposed test.
+RTL. The cases below are open unless the last column gives a fix and its
+test, and each open case stands in the known issues with its proposed test.
 
 .. list-table::
    :header-rows: 1
@@ -213,56 +213,179 @@ each stands in the known issues with its proposed test.
        error passes half a turn within seven blocks, and a clean frame with
        P = 4,096 is flagged.
      - high
-     - Scale the sequence-state step to the block length so that the gain is
-       2^-KP for every L.
-     - Not covered. Proposed: track_loop at L = 31, 64 and 127 with
-       P = 4,096 at +35 and -35 ppm with noise.
+     - Fixed. The sequence step is a_c = 4 theta_c per block, so the gain
+       per update is 2^-KP for every L (specification, Tracking loops).
+     - Unit test track_loop at L = 31, 64 and 127 with P = 4,096 at +35 and
+       -35 ppm with noise (worst phase error 0.026 turn, 0.48 turn before the
+       fix at L = 31).
    * - A tone that starts after detection is found while the notch is frozen,
        from one window's lag estimate (about 3 MHz rms error at -15 dB). With
        steering off the notch stays off the tone and removes 2 to 9 dB
        instead of 30.
      - high
-     - Let a notch that finds under freeze steer until its step settles, then
-       restart the estimator and the delimiter count as after a gain step.
-     - Not covered. notch_file switches a tone on at mid preamble only
-       without noise. Proposed: the same at -15 dB.
+     - Built. A notch that finds under freeze steers through it for 1,024
+       records and then requests a restart, which acts as a gain step on
+       the estimator and the delimiter count (specification, Notches).
+     - Unit test notch_cw, tone switched on under freeze at 10 dB over the
+       noise (40.6 to 42.2 dB after the restart). Top-level notch_file on
+       notch_switch_noisy.adc (L = 127, -15 dB, tone at mid preamble).
    * - With a first path before tap 0 (P_REF = 0, or FP_WINDOW reaching past
        tap 0) the first path wraps to tap 8L - 2 and the timestamp is one
        symbol late.
      - high
-     - Report the first path as a signed offset from P_REF, or refuse
-       FP_WINDOW + 3 > P_REF.
-     - Not covered. Proposed: two-path loopback at P_REF = 0, 8 and 64.
+     - Fixed. The timestamp counts the first path from P_REF, within half a
+       frame of it, so a path before tap 0 gives a negative position
+       (specification, First path and timestamp). RX_FIRST_PATH still
+       reports the tap.
+     - Top-level fp_wrap on a two-path file at P_REF = 1 (first path before
+       tap 0), 8 and 64, against the model and the channel truth, and
+       rx_refuse for P_REF = 0. Unit test fp_search with random P_REF.
    * - P_REF has no upper limit. Near 8L - 1 the decision of frame s arrives
        after frame s + 1 has begun, so the estimator cannot stop at the end
        of frame s.
      - medium
-     - State the P_REF range and refuse RX_START outside it with
-       CONFIG_ERROR.
-     - Not covered.
+     - Fixed as proposed. P_REF runs from 1 to 8L - 62, and RX_START and
+       ROUND_START outside it are refused with CONFIG_ERROR (specification,
+       Acquisition). P_REF = 0 is refused too, because its reference taps
+       end on tap 8L - 1.
+     - Top-level rx_refuse at both limits and one tap beyond them for
+       L = 31 and 127.
    * - A forced gain step while a delimiter candidate is pending marks the
        frame unverified, and when the candidate is rejected the estimator
        resumes and mixes two gains in H.
      - medium
-     - Restart the estimator when a candidate that saw a step is rejected,
-       and mark unverified only for steps after confirmation.
-     - Not covered.
+     - Fixed. A rejected candidate that saw a forced step is followed by a
+       writing frame that restarts the estimator, and only steps after the
+       confirmation mark the frame unverified (specification, Channel
+       estimator).
+     - Unit test rxctrl_policy with forced steps in frames 26 and 27. The
+       sequence power rule still scales for the frames before the step, which
+       the next review below lists.
    * - A candidate replaced by the next frame, or a rejected one, leaves the
        delimiter weights of the correction and the sequence power scaling off
        by up to two frames (about 1 cm at N = 30).
      - low
-     - Form the weights from the frames actually accumulated.
-     - Not covered.
+     - Fixed for the correction. The phase window keeps the frame numbers,
+       and S_w and N_w come from the frames actually accumulated. The sequence
+       power scaling still uses the frame count.
+     - Unit test track_loop, candidates replaced after 8 to 27 preamble
+       frames.
    * - RX_DELIM_LIMIT above 4,112 lets a long full-scale preamble-like input
        overflow the 27-bit estimate.
      - low
-     - Refuse RX_DELIM_LIMIT above 4,112, or stop accumulating at 4,112
-       frames.
-     - Not covered.
+     - Fixed. RX_START and ROUND_START with RX_DELIM_LIMIT above 4,112 are
+       refused with CONFIG_ERROR.
+     - Top-level rx_refuse at 4,112 and 4,113.
    * - A single transmit with a sequence that is late, refused at arming or
        aborted does not advance the stored counter, while the peer's receive
        timeout does, so the two ends fall 32 blocks apart.
      - low
      - Advance the counter by 32 at the end of every accepted single
        operation with P > 0, whatever its outcome.
+     - Fixed as proposed. A commit inside an operation whose frame never
+       started drops its advance. Top-level test seq_counter.
+
+Review of the time base load, the receive restart and the new rules
+-------------------------------------------------------------------
+
+The time base load, the clean start of every receive, the counter advance of
+single operations, the payload frame check and soft-value scale, the notch
+find rule and its steering under freeze, the AGC_RESTART count, the rewritten
+tracking rules and the EARLY rule of the consistency check were reviewed
+against the requirements and the specification alone, without the RTL and the
+tests. The figures of the second and third cases come from short numerical
+runs of the specification's own rules. The last column says which cases are
+fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Proposed fix
+     - Covered by
+   * - Multipath with a first path 6 dB below the strongest and 6 samples
+       ahead of it, P = 1,024, reset values. In the preamble the first path
+       is below FP_PEAK_FRACTION, so the leading edge lands on the strong
+       path, while in the sequence the first path passes EARLY_FRACTION and
+       lies 7 taps before it. The clean frame is flagged TAMPER every time.
+     - high
+     - Fixed as proposed. EARLY is measured from the preamble's own early
+       tap t_pe (specification, Consistency check).
+     - Unit test sts_accum, 20 clean two-path frames 3 to 12 dB down with the
+       first path 5 to 63 taps ahead, none flagged (16 of 20 with the old
+       rule). A copy 4 taps ahead is no longer flagged (sts_tamper on
+       sts_copy4, a known issue).
+   * - Clean frames at -15 dB with P of 512 or less. The EARLY level then lies
+       below four noise floors, and with about 59 window taps ahead of the
+       first path about 16% of clean frames are flagged at P = 128 or 256 and
+       6% at P = 512.
+     - high
+     - Fixed. A sequence tap must also exceed 12 noise floors to count as
+       the early tap.
+     - Unit test sts_accum, 200 clean noisy frames at each of P = 128, 256
+       and 512, none flagged (38, 28 and 12 with the old rule).
+   * - The sequence loop keeps the preamble gains per block update, so it
+       follows at most 1/64 turn per block. With the acquisition 1.2 ppm off
+       (the sat9 case at 40 ppm), about 30 preamble updates and P = 4,096 at
+       L = 127, the phase against H reaches 0.68 turn and WEAK is set. With
+       noise the phase leaves a quarter turn in 0.7%, 19% and 58% of frames
+       at L = 127, 64 and 31.
+     - high
+     - Sequence shifts of their own, for example SEQ_KP 1 and SEQ_KI 2. A
+       trial held the phase within 0.13 turn, but the last block's
+       proportional kick stayed in the carrier rate held through header and
+       payload (4,547 against the 3,000 lock limit of track_loop), so it was
+       taken out. Loading the integrator alone after the last block is the
+       next candidate.
+     - Not covered.
+   * - A 25 dB tone starts at symbol 58 of a 64-symbol preamble at L = 31 and
+       is found under freeze. The 1,024 records of settling end after the
+       delimiter is confirmed, so H holds about 10 frames with the tone not
+       removed, and the restart request after the confirmation marks
+       nothing.
+     - medium
+     - Mark the frame UNVERIFIED for a request, or a settle still running,
+       once a candidate is pending or confirmed.
+     - Not covered.
+   * - The AGC unit guide sets UNVERIFIED for a forced step while a
+       candidate is pending and counts AGC_RESTART before the estimator's
+       first frame, while the specification does neither.
+     - medium
+     - Fixed. The stopped level rises only at the confirmation, AGC_RESTART
+       counts only while the estimator runs, and the unit guide follows the
+       specification.
+     - Unit test rxctrl_policy, which fails on the old stopped level.
+   * - A delayed transmit that is late captures no counter, so a KEY_COMMIT
+       written after its start cancels its advance, while the peer's receive
+       that timed out advances. The two ends fall 32 blocks apart.
+     - medium
+     - Fixed. An operation that never starts ends in the clock it would have
+       captured the counter, and the key store lets a commit in that clock
+       win (specification, Sequencer).
+     - Unit test seq_sequencer, late transmits with a commit 1 and 2 clocks
+       after the command and an aborted delayed receive, and top-level
+       seq_counter.
+   * - A time base loaded with a value that is not a whole sample puts every
+       port time off the sample grid, and a delayed frame leaves up to half
+       a sample early.
+     - medium
+     - Fixed. Bits 5:0 of the loaded value are taken as zero (interface
+       guide, Time base load).
+     - Not covered by a test of an unaligned value. seq_wrap loads aligned
+       values.
+   * - After a delimiter timeout the derotator keeps the last tracking rate,
+       while the second acquisition adds its estimate to the acquisition
+       rate. After tracking on noise the error passed on is about 1.3 ppm
+       rms at 8 GHz.
+     - medium
+     - Take the rate of the detecting block from the derotator, and drop
+       tracking updates in flight at the timeout.
+     - Not covered.
+   * - The P_REF upper limit of 8L - 62 holds only if the stop reaches the
+       engine in the clock after the candidate report, which the
+       specification does not state.
+     - low
+     - State that clock and derive the limit from it, allowing one skip.
      - Not covered.

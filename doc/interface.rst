@@ -105,8 +105,8 @@ Register map
 ------------
 
 Access types are RW (read and write), RO (read only), WO (write only, reads as
-zero), W1C (write one to clear) and CMD (write only, each set bit is a one-clock
-command).
+zero), W1C (write one to clear), CMD (write only, each set bit is a one-clock
+command) and TL (reads as given, and a write goes to the time base load).
 
 .. list-table::
    :header-rows: 1
@@ -137,11 +137,11 @@ command).
      - Same bits as IRQ_STATUS, 0
    * - 0x014
      - TIME_LO
-     - RO
+     - TL
      - Time base bits 31:0. The read captures bits 39:32 into TIME_HI
    * - 0x018
      - TIME_HI
-     - RO
+     - TL
      - Time base bits 39:32 captured by the last TIME_LO read (7:0), 0
    * - 0x01C
      - OP_CTRL
@@ -255,7 +255,9 @@ command).
    * - 0x094
      - RAKE_SHIFT
      - RW
-     - RAKE_SHIFT (4:0), 12, and PAYLOAD_SHIFT (12:8), 14
+     - RAKE_SHIFT (4:0), 12, and PAYLOAD_SHIFT (12:8), 9. PAYLOAD_SHIFT is
+       added to the scale of the RAKE weights, so the reset value serves every
+       preamble length from 16 to 4,096 symbols
    * - 0x098
      - FP_CONFIG
      - RW
@@ -275,7 +277,8 @@ command).
    * - 0x0A8
      - TAMPER_CONFIG
      - RW
-     - LATE_TAPS (7:0), 4, EARLY_TAPS (15:8), 4, and POWER_FRACTION in 1/256 (23:16), 64
+     - LATE_TAPS (7:0), 4, EARLY_TAPS (15:8), 4, POWER_FRACTION in 1/256
+       (23:16), 64, and EARLY_FRACTION in 1/256 (31:24), 16
    * - 0x0AC
      - AGC_CONFIG
      - RW
@@ -291,11 +294,11 @@ command).
    * - 0x0B8
      - NOTCH_CONFIG
      - RW
-     - NOTCH_ENABLE, one bit per notch (1:0), 0, NOTCH_MU (11:8), 6, the low-pass shift, and NOTCH_FREQ (15:12), 8, the right shift of the frequency step
+     - NOTCH_ENABLE, one bit per notch (1:0), 3, NOTCH_MU (11:8), 6, the low-pass shift, and NOTCH_FREQ (15:12), 8, the right shift of the frequency step
    * - 0x0BC
      - NOTCH_LEVEL
      - RW
-     - NOTCH_FIND (7:0), 205, and NOTCH_LOSE (23:16), 192, lag fractions in units of 1/256
+     - NOTCH_FIND (7:0), 224, and NOTCH_LOSE (23:16), 192, lag fractions in units of 1/256
    * - 0x0C0, 0x0C4
      - DUMP_ADDR_LO, _HI
      - RW
@@ -468,7 +471,7 @@ with can count a reason of its own.
      - Sequence consistency failure
    * - 0x314
      - UNVERIFIED
-     - Forced gain step after the estimate stopped
+     - Forced gain step after the delimiter confirmation
    * - 0x318
      - LATE_TX
      - Launch time already passed at arming
@@ -486,7 +489,7 @@ with can count a reason of its own.
      - Bus timeout, or a request while a timed-out transaction is outstanding
    * - 0x32C
      - AGC_RESTART
-     - Estimator restarted by a gain step or invalid samples during accumulation, once for each run of restarted frames
+     - Forced gain step during accumulation, one count per step
    * - 0x330
      - ABORT
      - Operation ended by the ABORT command
@@ -527,7 +530,9 @@ word holds I sign-extended in bits 31:0 and Q sign-extended in bits 63:32.
 
 A command while STATUS.BUSY is high is refused and counts CONFIG_ERROR. So is
 a TX_START, RX_START or ROUND_START whose STS_PULSES is not a multiple of 128
-or is above 4,096. A transmission whose CODE_LEN is below 31 or whose
+or is above 4,096, and an RX_START or ROUND_START whose P_REF is 0 or above
+8 CODE_LEN - 62 or whose RX_DELIM_LIMIT is above 4,112. The specification's
+Acquisition section gives the reasons. A transmission whose CODE_LEN is below 31 or whose
 PRE_SYMBOLS is outside 16 to 4,096 is refused when the transmitter is armed,
 sends nothing and counts CONFIG_ERROR as well.
 
@@ -565,6 +570,27 @@ the round as well.
 ABORT ends the running operation or round. Every unit is idle within 64
 clocks, the DAC port returns to zero, the ABORT counter counts once, and
 ABORT_DONE is raised. An ABORT while idle does nothing.
+
+Time base load
+--------------
+
+You can set the time base from the host, for example to place it just below
+2^40 before a delayed operation whose time lies past the wrap. Write bits 31:0
+of the new value V to TIME_LO, which holds them, and then write bits 39:32 of V
+to bits 7:0 of TIME_HI. The time base reads V in the second clock after the
+write edge of TIME_HI and counts on by 192 per clock from there. Bits 5:0 of V
+are taken as zero, so the time base stays on whole samples and every port time
+with it. Byte strobes
+act on the held TIME_LO value, and a TIME_HI write without byte 0 takes bits
+39:32 from the value that TIME_HI reads. Neither write changes what TIME_LO
+and TIME_HI read.
+
+A TIME_HI write while STATUS.BUSY is high gets an OKAY response and is dropped.
+The time base counts on, TIME_LO keeps its held value, and no counter or
+interrupt is raised. BUSY is sampled in the clock of the write handshake, so a
+TIME_HI write that directly follows a start command is always dropped. A load
+does not move TX_TIME, RX_TIME or any timestamp already in the registers, so
+you should load the time base before you write them.
 
 Interrupt
 ---------

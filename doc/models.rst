@@ -140,10 +140,25 @@ latencies below, less the front latency that the load travels back through.
      - Receive front end, Timing
 
 The estimator starts at the jump frame plus 2. Every writing frame sets F to
-1 and restarts the delimiter, and a restart after a dead frame counts one
-agc_restart for each run of restarts. While a candidate is pending the
+1 and restarts the delimiter. The caller marks the clock that holds the first
+samples at a new gain (push_clock's gain_step, which the AGC tests set on the
+clock after each forced step's handshake), and the model counts one
+agc_restart for each such clock whose lane 0 label lies at or after the
+estimator's first frame while no candidate is pending or confirmed. A restart
+after settle time alone counts nothing. While a candidate is pending the
 engines hold, the frame still gives a decision, and a rejection resumes the
 estimator in the next frame.
+
+The tracking loops follow the specification (Tracking loops). The model
+counts clocks in front output clocks, so an engine record lies K(L) + 11
+clocks after the front output clock of its last reference tap, and its rates
+take effect 69 clocks after the record. The hold load of a candidate takes
+effect 19 clocks after the record that raised it. A sequence record lies 5
+clocks after the front output clock of the block's last sample at window tap
+S_PRE + 1, and its rates also take effect 69 clocks later. After the first
+accepted detection of a receive, a detection whose jump is 0, 1 or 7 modulo
+8 is refused, and every detection adds to the carrier rate that acquisition
+itself last loaded.
 
 Receive model setting
 ~~~~~~~~~~~~~~~~~~~~~
@@ -213,14 +228,14 @@ readings below. They may change when the documents decide.
   first-path guide allows the design 3 units of difference, so compare
   result.angle with that tolerance. result.exact_angle holds the rounded
   exact angle of the unscaled estimates.
-- The tracking loops update on every record of an estimator frame and load
-  their rates 64 + 5 clocks after the model's record clock, which is the
-  delimiter decision clock less the front latency and one clock. A
-  candidate drops the loads in flight and loads the integrators. The carrier
-  loop of the sequence state is not modeled, so with P > 0 the rates hold
-  from the confirmation on. With TRACK_ENABLE clear the loops still run but
-  nothing is loaded. header_ok is the CRC result, with LENGTH at most
-  RX_BUF_LEN and the header start made in time. Late weights are not modeled.
+- The model takes the engine's record in the clock of its last reference
+  tap, not at the end of the frame, because its loads land before the frame
+  ends. A record that meets no delimiter event commits its update at once,
+  since the next record comes at least 83 clocks later, and a record that
+  raises an event never reaches the integrators. The sequence records are
+  summed from the derotated samples that the sequence estimate uses.
+  header_ok is the CRC result, with LENGTH at most RX_BUF_LEN and the header
+  start made in time. Late weights are not modeled.
 - RX_STATUS.VALID is predicted as the delimiter confirmation. PAYLOAD_OK
   and UNVERIFIED are not predicted and read zero in registers().
   STS_CHECKED, TAMPER, RX_STS_FIRST_PATH and RX_STS_POWER are predicted, and
@@ -416,24 +431,23 @@ Known limits of the models
 - detect_latency_clocks is not fixed by any document, so a bit-for-bit
   comparison of F, the estimates and the timestamp holds only once it is set
   to the design's value.
-- The clock of a loop load has not been checked against the design, so a
-  difference of a clock in it shows as a dump mismatch under an offset. The
-  sequence-state carrier updates are not modeled. On the noiseless accuracy
-  stimuli (acc_file) the modeled clock integrator ends 3 to 12 ppm from the
-  channel's offset at +35, -20 and -40 ppm and up to 5.6 ppm from zero at
-  0 ppm, so the loop model is not yet trusted as a reference.
-- mnr_model_frame leaves TRACK_ENABLE clear and the loop shifts at their reset
-  values, so a test models the loops only when it sets cfg.track_enable as the
-  design's reset value does.
-- The correction is computed as C = (64 (tau_mean - tau_R) + 2^15) >>> 16.
-  The specification writes the shift as 10 with a rounding term of 512,
-  which would put C outside its own stated range of -64 to +64 units for
-  phase differences above 1/64 sample.
-- The AGC and its gain steps are not modeled. A clock pushed with valid low
-  stands for settle time, but agc_ctl_step and the unverified flag are not.
-- The notches, payload demodulation, the Viterbi decoder, the sequencer, the
-  DMA and transmit underrun are not modeled yet. A forced gain step in the
-  sequence, which makes a frame unverified, is not modeled either.
+- mnr_model_frame leaves TRACK_ENABLE clear and sets the four loop shifts
+  to their reset values, so a test models the loops only when it sets
+  cfg.track_enable as the design's reset value does. The top-level tests do
+  this with +track=1.
+- The AGC decisions are not modeled. A clock pushed with valid low stands
+  for settle time, and push_clock's gain_step marks the first samples of a
+  forced step for the AGC_RESTART count, but the unverified flag is not
+  predicted.
+- The notch model (mnr_model_notch and mnr_model_notch_pair) runs apart from
+  the receive model, in notch_file. It follows the Notches section record by
+  record, but it takes its freeze from the receive model's rate load and
+  lets notch 1 find from notch 0's state of the record, so both are close
+  to the design's clocks without being exact. A restart request reaches the
+  receive model as one invalid clock.
+- Payload demodulation, the Viterbi decoder, the sequencer, the DMA and
+  transmit underrun are not modeled yet. A forced gain step in the sequence,
+  which makes a frame unverified, is not modeled either.
 - The loopback cases run DELIM_SHIFT 4 (L = 31) and 6 (L = 127), and only the
   two reset-value cases run 12. The delimiter at DELIM_SHIFT 12 has not been
   run with noise.

@@ -52,7 +52,10 @@ Time base
 The time base is a 40-bit counter in units of 1/128 chip. It is zero after
 reset and adds 192 on every clock. Every time in the block is a value of this
 counter. Two times are compared through their difference modulo 2^40, read as a
-signed 40-bit number, so a wrap between two events is harmless.
+signed 40-bit number, so a wrap between two events is harmless. The host can
+load the counter while the sequencer is idle (Menorca-UWB interface guide,
+section Time base load). A loaded value should be a multiple of 64, so that
+port times stay on sample boundaries.
 
 The port time of a sample is the time base value in the clock in which the
 sample stands at the ADC or DAC port, plus 64 times its lane. A testbench that
@@ -224,7 +227,7 @@ bit at a time in transmission order, with no reflection and no final inversion.
      - 0xFFFF
      - The 16 header field bits
    * - Payload frame check
-     - 0x0000
+     - 0xFFFF
      - The 8B payload bits
 
 Pulse shape
@@ -455,8 +458,8 @@ when z < 0.
 
 Note that the subtraction uses the estimate after the update by its own record.
 
-A tracking record that is valid and was taken with the freeze input low steers
-the frequency:
+A tracking record that is valid and was taken with the freeze input low, or
+that settles (see Settle below), steers the frequency:
 
 - D10 = D >>> 7 and a10 = a >>> 9, with a before the update of this record,
   both 10-bit signed,
@@ -468,13 +471,34 @@ the frequency:
 The step of record k is added to F, and to the advance of P, from record
 k + 10 on. Records that do not steer add nothing.
 
-Every valid record also adds the lag product x_1 conj(x_0) of its lanes 1 and
-0 to a lag sum R, and x_1,I^2 + x_1,Q^2 to a power sum E. After 256 valid
-records the window closes, and both sums restart from zero with the next
-record. With m = max(abs(R_I), abs(R_Q)) + (min(abs(R_I), abs(R_Q)) >> 1),
-the window holds a tone when E >= 1024 and m >= level (E >> 8). The level is
-NOTCH_FIND while the notch searches and NOTCH_LOSE while it tracks, so both are
-fractions of the power in units of 1/256.
+Every valid record adds to a lag sum R and a power sum E. What it adds depends
+on whether the notch searches or tracks in that record.
+
+- A searching record adds x_0 conj(p) + x_1 conj(x_0) + x_2 conj(x_1) to R and
+  the power I^2 + Q^2 of all three lanes to E. Here p is lane 2 of the last
+  valid searching record, and p is zero after a restart or a tracking record.
+- A tracking record adds x_1 conj(x_0) to R and the power of lane 1 to E.
+
+After 256 valid records the window closes. The next window starts with R = 0,
+and with E equal to the power of lane 2 of the closing record when that record
+searched (otherwise E = 0), because the first lag product of the next window
+reaches back to that sample. A record that searches while the record before it
+tracked, or the reverse, restarts the window with itself as its first record,
+so a window never mixes the two kinds. With m = max(v(R_I), v(R_Q)) +
+(min(v(R_I), v(R_Q)) >> 1), the window holds a tone when E >= 1024 n and
+m >= level (E >> 8), where n is 3 for a searching window and 1 for a tracking
+one. The level is NOTCH_FIND while the notch searches and NOTCH_LOSE while it
+tracks, so both are fractions of the power in units of 1/256.
+
+In a searching window every sample enters E once and every lag product joins
+two neighbouring samples of one chain, so abs(R) <= E for every input. A tone
+gives abs(R) within 0.2% of E, while a pulse of N samples reaches at most
+cos(pi / (N + 1)) of its power. The pulse of the Pulse shape section reaches
+0.69 (4,788 against 6,985), and m overstates abs(R) by at most 12%, so no
+window of a clean frame reaches 0.80, whatever its pulses and silences. Two
+paths of equal strength and phase 2 or 3 samples apart lengthen the pulse and
+reach 0.85 and 0.82, so the reset NOTCH_FIND is 224 (0.875). A tone is then
+found when it stands about 8.5 dB above the rest of the input.
 
 .. list-table::
    :header-rows: 1
@@ -485,16 +509,24 @@ fractions of the power in units of 1/256.
      - A window with a tone closes at record k while the notch searches. For
        notch 1 this also needs notch 0 to have reported FOUND in each of the
        512 clocks before the decision clock, or notch 0 to have its
-       NOTCH_ENABLE bit clear. The decision clock is 7 clocks after record k
+       NOTCH_ENABLE bit clear. The decision clock is 14 clocks after record k
        entered the notch. R is shifted right by s = max(0, n - 15), where n is
        the bit length of v(R_I) OR v(R_Q), and the CORDIC steps of the receive
        control guide with an input width of 16 bits give its angle A in
-       2^-16 turn. From record k + 29 on, the notch tracks with F = A 2^16. P
+       2^-16 turn. From record k + 35 on, the notch tracks with F = A 2^16. P
        keeps running.
    * - Lose
      - A window without a tone closes at record k while the notch tracks, and
-       record k was taken with the freeze input low. From record k + 8 on, the
+       record k was taken with the freeze input low. From record k + 15 on, the
        notch searches. F keeps its value.
+   * - Settle
+     - A find as above, where record k was taken with the freeze input high.
+       Records k + 35 to k + 1058 (1,024 records) steer as if the freeze input
+       were low. A lose ends the settling.
+   * - Restart request
+     - The last settling record (k + 1058) was taken with the freeze input
+       high. The notch requests a restart in the clock in which record
+       k + 1059 enters it.
 
 The wait of notch 1 keeps it from finding the tone that notch 0 has just found,
 because notch 0 needs about a hundred clocks to settle on a new tone.
@@ -505,15 +537,24 @@ freeze high from a detection until the end of the reception, and a
 reacquisition lowers it again. The notches therefore behave as follows.
 
 - During acquisition they search, find and follow tones freely. A tone that
-  dominates the input is found 256 + 28 clocks after the enable, and the
+  dominates the input is found 256 + 34 clocks after the enable, and the
   estimate settles within about 2^mu clocks.
 - During the coherent accumulation of the channel estimate, the sequence and
   the payload, F stays fixed and no tone is lost, so a tracking notch is a
   fixed linear filter and every symbol of the accumulation sees the same
-  filter. The estimate keeps running because it is part of that filter. A
-  searching notch may still find a tone that starts during the accumulation,
-  because an interferer left in the path would corrupt the estimate more
-  than the one change of the filter at the find.
+  filter. The estimate keeps running because it is part of that filter.
+- A searching notch may still find a tone that starts after the detection,
+  because an interferer left in the path would corrupt the estimate more than
+  a change of the filter. Its frequency then comes from one window's lag sum,
+  which can miss a weak tone by more than the notch width, so the notch
+  settles: it steers through the freeze for 1,024 records and then requests a
+  restart. A restart request from any notch of either antenna
+  acts on the receive control as a gain step whose new gain applies from the
+  ADC port clock in which the request is made. During accumulation the
+  estimator therefore restarts with a writing frame and the delimiter's
+  decision count restarts, so the estimate holds only frames taken with the
+  settled filter. The request is not a forced gain step, and it counts neither
+  AGC_RESTART nor UNVERIFIED.
 - After a gain step the estimate follows the new amplitude within about 2^mu
   clocks. Records inside the settle time are invalid, so they neither steer nor
   count in a window. The window test compares powers, so it does not depend on
@@ -526,15 +567,11 @@ bits of F (FREQUENCY), which is the tone frequency in 2^-16 of the sample rate,
 signed.
 
 At the reset values (NOTCH_MU = 6, NOTCH_FREQ = 8), a tracking notch must
-remove a continuous-wave tone by at least 30 dB. Its
-3 dB width is 3 2^-mu radians per clock on each side of the tone, about
-2.5 MHz on each side at NOTCH_MU = 6, and it halves for every step up in
-NOTCH_MU. A clean UWB pulse train has a lag-1 autocorrelation of about 0.69 of
-its power, so the reset value of NOTCH_FIND (205, or 0.80) lies above it. A
-notch that finds nothing passes its samples unchanged, bit for bit. Both
-notches are disabled after reset, because a clean loopback frame with a ranging
-sequence has been seen to make a notch find a tone, and you must enable them
-(NOTCH_ENABLE) for a reception with an interferer.
+remove a continuous-wave tone by at least 30 dB. Its 3 dB width is 3 2^-mu
+radians per clock on each side of the tone, about 2.5 MHz on each side at
+NOTCH_MU = 6, and it halves for every step up in NOTCH_MU. A notch that finds
+nothing passes its samples unchanged, bit for bit. Both notches are enabled
+after reset.
 
 Derotator
 ~~~~~~~~~
@@ -659,15 +696,43 @@ D_A[t] + D_B[t] to the detector, with mag(x) = max(abs(I), abs(Q)) +
 On detection the carrier offset per symbol is the angle of D_A + D_B at t_max,
 a 16-bit value in units of 2^-16 turn from a CORDIC. It measures what is left
 after derotation at the current rate, so the carrier rate becomes
-R' = R + ((angle RECIP[L]) >>> 8), where R is the rate in use (CARRIER_RATE
-until the first detection) and RECIP[L] = round(2^24 / (8L)) comes from a
+R' = R + ((angle RECIP[L]) >>> 8), where R is the rate that acquisition last
+loaded in this receive enable (CARRIER_RATE until the first detection, and
+never a rate of the tracking loops) and RECIP[L] = round(2^24 / (8L)) comes from a
 constant table. The clock rate becomes rho = (R' CLOCK_RATIO) >>> 16, where
 CLOCK_RATIO is the sample rate over the carrier frequency in units of 2^-16.
+The angle is within the CORDIC's 2^-12 turn of the rotation per symbol only
+while v does not saturate. Note that sat9 clips I and Q separately, which pulls
+the angle of a strong peak towards the axes and diagonals. With the correlator peak far above
+255 x 2^ACQ_SHIFT, a rotation of a third of a turn per symbol (40 ppm on an
+8 GHz carrier at L = 127) is then measured about 0.01 turn short, which puts
+R' 1.2 ppm low. You should choose ACQ_SHIFT so that a clean peak stays below
+255 x 2^ACQ_SHIFT. The tracking loops remove what is left.
 The frame
 counter is re-phased so that t_max becomes tap P_REF. This is done by adding
 (P_REF - t_max) mod 8L to the tap of the next label, without changing the frame
 number, and the frame that contains the jump counts as invalid for every
 accumulation.
+
+Once a detection has loaded the rates, acquisition refuses every later
+detection of the same receive enable whose jump (P_REF - t_max) mod 8L is 0, 1
+or 7 modulo 8. Every pulse of a frame (preamble, delimiter, sequence, header
+and payload) sits on chips 4k, so the acquired frame's later pulses keep the
+8-sample grid that the first detection put through P_REF, and a return to
+acquisition after a delimiter timeout can never lock onto that frame's
+delimiter or data. A refused detection loads nothing and acquisition goes on
+as after a block without detection. A frame from another transmitter falls on
+the refused taps with a probability of 3/8, and it is then missed for the
+rest of the enable.
+
+P_REF must lie from 1 to 8L - 62. The decision on a delimiter frame leaves the
+engine after the last of the taps P_REF - 1 to P_REF + 1 and takes about
+20 clocks (60 taps) to reach the receive controller, which must stop the
+estimator before the next frame begins. At P_REF = 0 the last of them is tap
+8L - 1, which is too late as well. RX_START and ROUND_START are refused with
+CONFIG_ERROR when P_REF is 0 or above 8L - 62, and also when RX_DELIM_LIMIT is
+above 4,112, because longer accumulation of a full-scale preamble-like input
+could overflow the 27-bit estimate.
 
 Channel estimator
 ~~~~~~~~~~~~~~~~~
@@ -678,8 +743,21 @@ wholly after the rate update.
 It accumulates H over whole frames and counts them (the accumulated frame
 count F) until the delimiter unit stops it at the end of a frame. A forced gain
 step during accumulation restarts it with a writing frame and restarts the
-delimiter's decision count. A forced gain step after it has stopped leaves H alone and
-marks the frame unverified.
+delimiter's decision count. A forced gain step after the delimiter has been
+confirmed leaves H alone and marks the frame unverified. A forced gain step
+while a candidate is pending leaves H alone and marks nothing. If that
+candidate is rejected, the estimator resumes with a writing frame, which
+restarts the accumulation and the delimiter's decision count, so no estimate
+mixes two gains. If the candidate is confirmed, H is final and holds one gain.
+
+A forced gain step is during accumulation when the first sample taken at the
+new gain reaches the correlator input after the start of the estimator's first
+frame, while no delimiter candidate is pending or confirmed. It comes after the
+stop when a candidate is pending or confirmed at that moment. A forced step
+before the estimator's first frame restarts nothing and is not counted.
+AGC_RESTART counts every forced gain step during accumulation, one count per
+step, also when several steps fall into one frame or into adjacent frames. A
+restart caused by a settle time or by a notch restart request is not counted.
 
 Delimiter
 ~~~~~~~~~
@@ -720,11 +798,14 @@ Tracking loops
 ~~~~~~~~~~~~~~
 
 A second-order carrier loop reloads the derotator rate R and a second-order
-clock loop reloads the clock NCO rate rho, once per symbol. Both start from the
-rates that acquisition loads. Because one reference drives both offsets, the
-clock loop adds its own correction to the clock rate that the carrier loop
-implies. Every value below is a signed integer, every sum is exact, and every
-rate wraps modulo 2^32 like the NCO registers.
+clock loop reloads the clock NCO rate rho. Both start from the rates that
+acquisition loads. Because one reference drives both offsets, the clock loop
+adds its own correction to the clock rate that the carrier loop implies.
+Every value below is a signed two's-complement integer and every sum and
+product is exact unless a width is given. A right shift >>> is arithmetic and
+rounds towards minus infinity, with no rounding term unless one is written.
+R, rho, I_c, F and I_t are 32-bit values that wrap modulo 2^32 like the NCO
+registers.
 
 Preamble detectors
 ^^^^^^^^^^^^^^^^^^
@@ -735,37 +816,43 @@ y_d = Y_d >>> k_y and h_d = H_d >>> k_h, where Y_d and H_d are the record's
 correlator output and estimate at tap P_REF + d. The shift k_y is the
 smallest one (0 or more) that brings all twelve components of the Y values
 into -2^15 to 2^15 - 1. It follows from the bitwise OR of the components,
-each complemented when negative: with b the highest set bit of that OR,
-k_y = b - 14 when b is 15 or more, and 0 otherwise. k_h is found in the same
-way from the H values. Because the errors below are angles, the shifts do not
-change their scale, and a strong signal cannot saturate the detector. Let
-Re(u, v) = u_I v_I + u_Q v_Q. Summed over both antennas,
+each complemented (bitwise NOT) when negative: with b the highest set bit of
+that OR, k_y = b - 14 when b is 15 or more, and 0 otherwise. k_h is found in
+the same way from the twelve H components. Because the errors below are
+angles, the shifts do not change their scale, and a strong signal cannot
+saturate the detector. Let Re(u, v) = u_I v_I + u_Q v_Q. Summed over both
+antennas,
 
 - c_I = sum over d of Re(y_d, h_d), whose sign is the symbol decision,
 - c_Q = sum over d of (y_Q,d h_I,d - y_I,d h_Q,d),
-- E = Re(y_0, h_-1) - Re(y_0, h_+1) + Re(y_+1, h_0) - Re(y_-1, h_0).
+- E = Re(y_0, h_(-1)) - Re(y_0, h_(+1)) + Re(y_(+1), h_0) - Re(y_(-1), h_0).
 
-With s = -1 when c_I < 0 and s = +1 otherwise, the carrier error theta_c is the
-CORDIC angle of (s c_I, s c_Q) and the timing error theta_t is the CORDIC
-angle of (s c_I, s E). Both use the CORDIC steps of the receive control guide
-with an input width of 36 bits and give 2^-16 turn. E compares the
-cross-correlation of y and h one tap late and one tap early, so it is zero
-when y is a real multiple of H, whatever the shape of H. Because s flips the
--1 symbols of the delimiter, they do not kick the loops by half a turn.
+Each sum fits 36 bits. With s = -1 when c_I < 0 and s = +1 otherwise, the
+carrier error theta_c is the CORDIC angle of (s c_I, s c_Q) and the timing
+error theta_t is the CORDIC angle of (s c_I, s E). Both use the CORDIC steps
+of the receive control guide with 36-bit inputs (u is a 36-bit number and k
+its count of leading zeros), and both angles are read as signed 16-bit values
+in 2^-16 turn. E compares the cross-correlation of y and h one tap late and
+one tap early, so it is zero when y is a real multiple of H, whatever the
+shape of H. Because s flips the -1 symbols of the delimiter, they do not kick
+the loops by half a turn.
 
 Phase sums
 ^^^^^^^^^^
 
-For every record of an estimator frame f, whatever the loop state, the unit
-updates a phase sum S and a frame count N with the reference phase tau16_f of
-frame f (see Clock NCO, labels and slips). In a frame that the engine writes
-instead of adding, S = tau16_f and N = 1. In any other estimator frame,
-S = S + tau16_f and N = N + 1. The last eight values of tau16_f are kept as
-W[0] (oldest) to W[7] (newest).
+For every record of an estimator frame f, whatever the loop state and
+whether or not the loops use the record, the unit updates a phase sum S and a
+frame count N with the reference phase tau16_f of frame f (see Clock NCO,
+labels and slips). In a frame that the engine writes instead of adding,
+S = tau16_f and N = 1. In any other estimator frame, S = S + tau16_f and
+N = N + 1. The unit also keeps the phases and frame numbers of the eight
+newest estimator frames since the last writing frame, for the timestamp
+correction.
 
-The template phase is tau_H = div(S, N), computed after the update, where
-div(a, b) = sign(a) floor((abs(a) + floor(b / 2)) / b). It is formed by a
-sequential divider, not a divide operator.
+The template phase is tau_H = div(S, N), formed from the updated S and N,
+where div(a, b) = sign(a) floor((abs(a) + floor(b / 2)) / b), which rounds
+halves away from zero. It is formed by a sequential divider, not a divide
+operator.
 
 The pulse of frame f sits in label space at its true position less tau16_f,
 while H holds the mean of those positions. The clock error therefore refers
@@ -781,24 +868,63 @@ Loop filters
 ^^^^^^^^^^^^
 
 The loops keep a carrier integrator I_c, a clock integrator I_t and the
-implied clock rate F. With RECIP[L] the acquisition reciprocal table and
-A(x) = (x CLOCK_RATIO) >>> 16 the acquisition's rule, each update computes
+implied clock rate F. Let A(x) = (x CLOCK_RATIO) >>> 16 be the acquisition's
+rule, with x signed and CLOCK_RATIO unsigned, taken modulo 2^32. A preamble
+update first forms the rate steps that would remove each error within one
+symbol,
 
-- a_c = (theta_c RECIP[L]) >>> 8 and a_t = (eps RECIP[L]) >>> 8, the rate
-  changes that would remove the error within one symbol,
-- I_c = I_c + (a_c >>> CARRIER_KI), F = A(I_c) and
-  R = I_c + (a_c >>> CARRIER_KP),
-- I_t = I_t + (a_t >>> CLOCK_KI) and rho = F + I_t + (a_t >>> CLOCK_KP),
+- a_c = (theta_c RECIP[L]) >>> 8 and a_t = (eps RECIP[L]) >>> 8,
 
-where each sum uses the new values. An update loads R and rho together,
-exactly 64 clocks after the clock in which the engine presents the record, and
-the front applies the load by its own rule for rate loads. An acquisition load
-sets I_c to the loaded carrier rate, F to the loaded clock rate and I_t to
-zero.
+with RECIP[L] the acquisition's reciprocal table, and then, in this order,
 
-An event that changes or re-enters a loop state (an acquisition load, a
-delimiter candidate, rejection or confirmation, or receive enable low) drops
-every update that has not loaded yet, integrators included.
+- I_c = I_c + (a_c >>> CARRIER_KI) and F = A(I_c), with the new I_c,
+- R = I_c + (a_c >>> CARRIER_KP),
+- I_t = I_t + (a_t >>> CLOCK_KI),
+- rho = F + I_t + (a_t >>> CLOCK_KP), with the new F and I_t.
+
+The proportional term therefore moves the phase by 2^-CARRIER_KP of the
+error over the symbol until the next update, and the integral term by
+2^-CARRIER_KI, whatever the code length.
+
+An acquisition load sets I_c to the loaded carrier rate, F to the loaded clock
+rate and I_t to zero, and the load reaches the front in its own clock.
+
+The sign-corrected detector reads a carrier error modulo half a turn, so the
+loops follow a change of the offset only while the phase error stays within a
+quarter turn. Until the integrator catches up, a sudden change that turns the
+phase by delta turn a symbol leaves an error of about delta 2^CARRIER_KP. At
+the reset gains a sudden change of up to 1/64 turn a symbol (1.9 ppm on an
+8 GHz carrier at L = 127) is followed, and a larger one slips the loop by half
+turns and loses the frame.
+
+Update timing
+^^^^^^^^^^^^^
+
+The engine presents the record of a frame in clock r, 6 clocks after the clock
+in which the correlator output carrying the last of taps P_REF - 1 to
+P_REF + 1 enters the engine. The delimiter unit reports a candidate, rejection
+or confirmation from that record in clock r + 13. The sequence unit presents
+the record of an AES block 5 clocks after the front output clock that carries
+the block's last sample at window tap S_PRE + 1. Both loads of an update from
+a record presented in clock r (R and rho) are presented to the front in clock
+r + 64, and the front uses the new rates from clock r + 69 on, by its rule for
+rate loads (a load in clock n applies from clock n + 5). The loops use one
+record at a time. A record is used when all of these hold in clock r:
+
+- the state (below) takes records of its kind,
+- TRACK_ENABLE is set,
+- no update is in flight (none was used in clocks r - 63 to r - 1), and no
+  timestamp correction is waiting for or using the divider,
+- no event listed below falls in clock r.
+
+Preamble records come once a frame, at least 83 clocks apart, so in practice
+only a record that meets an event is passed over. A passed-over record still
+updates the phase sums.
+
+These events, in falling priority, change the state and drop every update in
+flight (its integrator changes included): receive enable low, an acquisition
+load, a delimiter candidate, a rejection and a confirmation. When several
+fall in one clock, the highest one decides the new state.
 
 Loop states
 ^^^^^^^^^^^
@@ -810,37 +936,66 @@ Loop states
      - Entered on
      - Updates
    * - Off
-     - Receive enable low
-     - None. The front runs on CARRIER_RATE and CLOCK_RATE.
+     - Reset or receive enable low
+     - None. The front runs on CARRIER_RATE and CLOCK_RATE until acquisition
+       loads its rates.
    * - Track
-     - An acquisition rate load, or a delimiter rejection in Hold
-     - Both loops on every record of an estimator frame
+     - An acquisition load, or a rejection in Hold
+     - Both loops on every used record of an estimator frame. A rejection
+       loads nothing, so the hold rates stay until the next update.
    * - Hold
-     - A delimiter candidate in Track or Hold
-     - None. R = I_c and rho = F + I_t are loaded once in the clock after the
-       candidate event, dropping the proportional terms.
+     - A candidate in Track or Hold
+     - None. In clock c + 1, where c is the clock of the candidate, R = I_c
+       and rho = F + I_t are presented to the front, dropping the
+       proportional terms. A replacing candidate repeats this load.
    * - Sequence
-     - A delimiter confirmation with STS_PULSES above zero
-     - The carrier loop on every valid sequence record, with
-       rho = F + I_t
+     - A confirmation with STS_PULSES above zero
+     - The carrier loop on every used sequence record. rho is reloaded with
+       every update.
    * - Data
-     - A delimiter confirmation with STS_PULSES zero
+     - A confirmation with STS_PULSES zero
      - None until receive enable falls
 
-A sequence record holds the partial correlation of one AES block at taps
-P_REF - 1 to P_REF + 1 of each antenna. The carrier detector uses it in place
-of Y, against the H of the last estimator record, with the same shifts, and
-a_c, I_c, F, R and rho
-follow as above with the same 64-clock latency, while I_t keeps its value. The
-clock error is not formed in the sequence, because a block spans 16,384
-samples, over which the sample grid can drift by two thirds of a sample at
-40 ppm. Through the header and payload both loops hold. The header
-demodulator forms only the real part of each bit sum, which carries no phase
-error.
+A candidate in Off, Sequence or Data leaves the state as it is.
 
-With TRACK_ENABLE clear, no state loads the NCOs, so the rates stay as
-acquisition loaded them. The phase sums and the timestamp correction run in
-either case.
+Sequence updates
+^^^^^^^^^^^^^^^^
+
+A sequence record is presented once for every AES block j of the sequence,
+after the last sample of pulse 128j + 127 at tap S_PRE + 1 of the sequence
+window. It holds, for each antenna and d = -1, 0, +1, the sum of b_p x over
+the 128 pulses p of the block at window tap u = S_PRE + d, formed by the
+rules of Sequence estimate but starting from zero in every block. The carrier
+detector uses it in place of Y, against the H of the last estimator record,
+with the same shifts. Because a block spans 16,384 samples instead of one
+symbol, the step that would remove the error within one block is
+
+- a_c = 4 theta_c,
+
+and then, with the preamble's carrier shifts,
+
+- I_c = I_c + (a_c >>> CARRIER_KI), F = A(I_c), R = I_c + (a_c >>> CARRIER_KP),
+- rho = F + I_t, while I_t keeps its value,
+
+with the same 64-clock latency. At the reset gains the loop follows at most
+1/64 turn a block (0.12 ppm on an 8 GHz carrier), which can be less than the
+acquisition error that the preamble updates leave in a short preamble. The
+clock error is not formed in the
+sequence, because a block spans enough samples for the sample grid to drift
+by two thirds of a sample at 40 ppm. Through the header and payload both
+loops hold. The header demodulator forms only the real part of each bit sum,
+which carries no phase error.
+
+Track enable
+^^^^^^^^^^^^
+
+TRACK_ENABLE is read in the clock of each record and each candidate. With it
+clear, no record is used and no hold load is made, so I_c, F and I_t keep
+the values of the acquisition load, the NCOs keep the acquisition rates and
+RX_CLOCK_RATE reports the acquisition's clock rate. The states, the phase
+sums and the timestamp correction run as usual. You should change
+TRACK_ENABLE only while receive enable is low, because an update that was
+used before a change still loads.
 
 Header and payload demodulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -858,13 +1013,35 @@ The first-path unit guide gives the clock-level rules.
 
 The payload follows the header with the same weights. Header position
 u >= 32,768 belongs to coded bit (u - 32,768) div 128, with pulse and weight
-taken from u as in the header. The soft value v of each coded bit is rounded to
-the decoder's 6-bit input as q = sat31((v + 2^(S - 1)) >>> S), or sat31(v) for
-S = 0, where S is PAYLOAD_SHIFT and sat31 limits to -31 to +31. A payload is
-demodulated only when the header CRC is good and LENGTH is at most RX_BUF_LEN.
-PAYLOAD_OK is set when the frame check matches, the decoder lost no pair and
-exactly 8B + 22 bits were decoded. The payload bytes are delivered to the
-receive buffer even when the frame check fails.
+taken from u as in the header.
+
+The weights grow with the accumulated frame count until they reach the sat8
+limit, so the payload soft values are scaled by the weights themselves. Let W
+be the largest magnitude among the 32 weight components (I and Q of 8 taps on
+both antennas), and let E = floor(log2 W), or E = 0 when W = 0. The soft value
+v of each coded bit is rounded to the decoder's 6-bit input as
+
+.. code-block:: text
+
+   q = sat31((v + 2^(T-1)) >>> T)   for T > 0
+   q = sat31(v)                     for T = 0
+   T = S + E
+
+where S is PAYLOAD_SHIFT and sat31 limits to -31 to +31. Any T of 31 or more
+gives q = 0. With this scale one PAYLOAD_SHIFT serves every preamble length
+and every RAKE_SHIFT that leaves the weights non-zero.
+
+A payload is demodulated only when the header CRC is good and LENGTH is at
+most RX_BUF_LEN. PAYLOAD_OK is set when the frame check matches, at least one
+decoder input q of the frame is non-zero, the decoder lost no pair and exactly
+8B + 22 bits were decoded. The payload bytes are delivered to the receive
+buffer even when the frame check fails.
+
+Decisions made from all-zero soft values are never reported good. For the
+payload the rule above ensures it. For the header it follows from the CRC,
+because all-zero soft values decide every bit as 0 and a CRC that starts at
+0xFFFF never matches 32 zero bits. A RAKE_SHIFT that clears every weight
+therefore gives a header error.
 
 First path and timestamp
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1058,14 +1235,18 @@ of 8, so the first path lies at t_fp + fraction / 64. The quality figures are
   2^32 - 1, which puts the energy that neither path explains in the units of
   p.
 
-The receive timestamp is
-
-RMARKER + 64 t_fp + fraction + C - RX_ANT_DELAY, modulo 2^40,
-
-where RMARKER is the boundary time of the RMARKER frame, t_fp is counted from
-tap 0, the fraction is signed and C is the fractional-timing correction below.
 Because acquisition places the strongest path on P_REF, the first path
-normally lies a little before P_REF.
+normally lies a little before P_REF, and with a small P_REF it can lie before
+tap 0, where the estimate labels it near 8L - 1. The timestamp therefore counts
+the first path from P_REF. Its distance d_fp = (t_fp - P_REF) mod 8L, less 8L
+when it is 4L or more, runs from -4L to 4L - 1, and the first path position is
+x_fp = P_REF + d_fp taps, which can be negative. The receive timestamp is
+
+RMARKER + 64 x_fp + fraction + C - RX_ANT_DELAY, modulo 2^40,
+
+where RMARKER is the boundary time of the RMARKER frame, the fraction is signed
+and C is the fractional-timing correction below. RX_FIRST_PATH reports t_fp,
+the tap itself.
 
 The sample grid drifts against the signal while H accumulates, so the pulse
 in H sits at its true position less the weighted mean phase of the accumulated
@@ -1073,24 +1254,34 @@ frames,
 
 tau_mean = (sum over accumulated frames of w_f tau16_f) / (sum of w_f),
 
-where w_f is the frame's symbol sign (+1 for a preamble frame, d[i] for
-delimiter frame i). The delimiter frames' signal cancels in H, and the weights
-keep their phases out of the mean because the pattern sums to zero. When the
-delimiter is confirmed, the eight newest accumulated frames are the delimiter
-frames, so with the phase sums of Tracking loops
+where w_f is the frame's symbol sign. With f_D the frame of the last delimiter
+symbol, an accumulated frame f has w_f = d[f - f_D + 7] when
+f_D - 7 <= f <= f_D, and w_f = +1 otherwise. The delimiter frames' signal
+cancels in H when all eight are accumulated, and the weights then keep their
+phases out of the mean because the pattern sums to zero. A replaced or
+rejected candidate can leave one or two delimiter frames out of H, and the
+weights follow the frames that were accumulated. Every accumulated delimiter
+frame is among the eight newest estimator frames of the phase window (see
+Tracking loops, Phase sums), so with n_neg the number of window frames whose
+weight is -1 and T_neg the sum of their phases,
 
-- S_w = S - 2 (W[0] + W[2] + W[3] + W[7]), the frames where d[i] = -1,
-- N_p = N - 8, the preamble frame count,
-- tau_mean = div(S_w, N_p), or 0 when N_p is below 1.
+- S_w = S - 2 T_neg, the weighted phase sum,
+- N_w = N - 2 n_neg, the sum of the weights,
+- tau_mean = div(S_w, N_w).
 
-With tau_R the boundary phase of the RMARKER frame, the correction is
+With tau_R the boundary phase of the RMARKER frame, the correction in time
+units is
 
-C = (tau_mean - tau_R + 512) >>> 10
+C = floor((tau_mean - tau_R + 512) / 1024),
 
-in time units, kept as a signed 16-bit value. It normally lies within one
-sample (64 units). It is ready 33 clocks after the confirmation event and
-holds until the next one. RX_TIMING_CORRECTION reports C. RX_CLOCK_RATE reports F + I_t at the
-confirmation.
+which is the difference in 2^-16 sample rounded to the nearest 1/64 sample,
+halves rounded up (the sum is formed first, then shifted right by 10 bits).
+C is zero when N_w is below 1. It normally lies within one sample (64 units)
+and never exceeds 320 in magnitude, so the signed 16-bit result holds it
+exactly, and RX_TIMING_CORRECTION reports it sign-extended to 32 bits. It is
+ready at most 35 clocks after the confirmation event and holds until the next
+one, also across receive enable low. RX_CLOCK_RATE reports F + I_t in the
+clock of the confirmation.
 
 The angle is the angle of H_A conj(H_B) at the first path tap, in units of
 2^-16 turn, less ANGLE_OFFSET.
@@ -1162,11 +1353,25 @@ c[0] to c[L - 1], and P. All arithmetic is exact.
 - The distance is d = (t_s - t_p) mod 8L, less 8L when it is 4L or more, so
   that -4L <= d < 4L.
 - LATE holds when d > LATE_TAPS.
-- EARLY holds when -d > EARLY_TAPS. It catches an early copy injected into
-  the sequence while the true path stays intact.
 - The preamble first path falls on sequence tap u_p = (t_p - P_REF + S_PRE)
   mod 8L, and the sequence power there is q_p = q[u_p] when u_p < 128, or 0
   otherwise. RX_STS_POWER reports q_p.
+- The early search repeats the search of Sequence estimate over the same
+  window with EARLY_FRACTION in place of FP_PEAK_FRACTION and a fixed noise
+  level of its own. A tap u qualifies when it lies in the window,
+  16 q[u] > FP_NOISE_FACTOR x floor, 16 q[u] > 192 x floor and
+  256 q[u] > EARLY_FRACTION x q_max. The early tap u_e is the smallest
+  qualifying u, or u_peak when none qualifies.
+- The preamble early tap t_pe repeats the search of First path and timestamp
+  over its window with EARLY_FRACTION in place of FP_PEAK_FRACTION. A tap t
+  qualifies when it lies in the window, 16 p[t] > FP_NOISE_FACTOR x floor and
+  256 p[t] > EARLY_FRACTION x p_max. t_pe is the first qualifying tap of the
+  window, or the peak tap when none qualifies. It falls on sequence tap
+  u_pe = (t_pe - P_REF + S_PRE) mod 8L.
+- The early distance is d_e = (u_e - u_pe) mod 8L, less 8L when it is 4L or
+  more.
+- EARLY holds when -d_e > EARLY_TAPS. It catches an early copy injected into
+  the sequence while the true path stays intact.
 - G = (F - 8) K is the number of pulse copies that add coherently in the
   preamble estimate, because the eight delimiter frames cancel.
 - WEAK holds when
@@ -1200,15 +1405,52 @@ RX_STATUS as follows.
      - LATE or EARLY or WEAK
      - 0
 
-A forced gain step counts here when it comes after the estimator stopped and
-before TS_VALID is set. A step during the sequence mixes two gains in E, so
+A forced gain step counts here when it comes after the delimiter confirmation
+and before TS_VALID is set. A step during the sequence mixes two gains in E, so
 the check is not made. The TAMPER and UNVERIFIED counters count the frame once
 when it ends.
 
-With the reset values, the EARLY rule flags a copy that leads the true path
-by 5 to 63 taps (1.5 to 19 m) and whose power in E is above half the power of
-the strongest sequence path. A weaker copy does not qualify as the first path,
-and a copy further ahead falls outside the window.
+EARLY has its own level because a copy only a little weaker than the true
+path must still be caught. A copy 3 dB below the true path that falls half a
+sample off the tap grid shows up to about 5 dB below the peak of q, and noise
+moves it further, so the peak fraction of the first-path search (one half)
+misses some of them. The level is taken against q_max and not against the
+preamble power p_p, because a comparison with p_p would need a multiply by G^2
+for every tap. With P = 1,024 at -15 dB per sample, the true path stands about
+22 dB above the mean of q on a noise tap, so the reset value of EARLY_FRACTION
+(16, which is 12 dB below the peak) lies about 10 dB above that mean, and a
+noise tap passes it with a probability near 10^-7.
+
+Short sequences need the fixed level of 12 floors as well. At -15 dB per
+sample the true path stands only about 15.7 dB above the noise mean of q when
+P is 256 or less (18.7 dB at P = 512), so the early level falls below four
+floors. A noise tap of q has four degrees of freedom and exceeds four times
+its mean with a probability of 3 x 10^-3, and about 59 window taps lie ahead
+of the true path, which would flag about 16 % of clean frames at
+P = 128. A noise tap exceeds 12 floors with a probability near 10^-9. The
+price is that at P = 128 and -15 dB a copy more than about 5 dB below the
+true path is not flagged.
+
+The early distance is measured from the preamble early tap and not from the
+preamble first path, because a real channel often has a first path weaker
+than half the strongest. Such a path lies below FP_PEAK_FRACTION in p and above
+EARLY_FRACTION in q, so a distance to t_p would flag the frame whenever the
+path leads the strongest by 5 to 63 taps. The same level applied to both
+estimates finds that path in both, and only a copy that the preamble does not
+carry is flagged.
+
+With the reset values, the EARLY rule flags a copy whose power in E is above
+1/16 of the strongest sequence path when the copy's earliest tap above that
+level lies 5 to 63 taps (1.5 to 19 m) before the preamble early tap, within
+the window. A copy 3 dB below the true path is therefore flagged at any
+sub-sample position. The pulse stays above the early level for one to one and
+a half samples on either side of its peak, in p as in q, so the copy and the
+preamble early tap both lie that far ahead of their peaks. A copy of equal
+power is therefore flagged from about 5 taps ahead (4 taps at some sub-sample
+positions), and one 64 taps ahead can still be flagged through its trailing
+tap. The true path alone reaches at most 2 taps before its own first
+path, and the preamble early tap sits at the same place, which keeps it clear
+of EARLY_TAPS.
 
 Result timing
 ~~~~~~~~~~~~~
@@ -1229,6 +1471,17 @@ The sequencer runs one operation at a time: a single transmit (TX_START), a
 single receive (RX_START) or a two-way ranging round (ROUND_START). A round is
 a fixed series of messages that runs without the host from the command to the
 ROUND_DONE interrupt.
+
+Every accepted single operation with a sequence advances the stored counter by
+32 when it ends, also when it is late, refused at arming or aborted before its
+frame starts, so the two ends of a link stay in step (section Sequence
+keystream). A KEY_COMMIT cancels the advance only from the clock in which the
+operation captures its counter, or would have captured it, up to the advance.
+That clock is the third after the command clock for a transmit and the second
+for an immediate receive. A commit before it leaves the advance standing, as it
+does for a transmit that goes out on time, because the peer's receive of the
+same frame advances too. A delayed receive aborted before its enable has no
+such clock, so a commit during its wait never cancels its advance.
 
 Ranging rounds
 ~~~~~~~~~~~~~~

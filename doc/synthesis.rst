@@ -140,6 +140,10 @@ Flow settings
    * - SYNTH_ARGS
      - -noabc
      - The flow runs its own ABC pass with the clock period after synthesis
+   * - SYNTH_HIERARCHICAL, SYNTH_MINIMUM_KEEP_SIZE
+     - 1, 5000
+     - ABC maps every module above 5,000 gate equivalents on its own, because
+       mapping the flattened full design did not finish within 70 minutes
    * - ADDER_MAP_FILE
      - empty
      - Adders are left to Yosys and ABC
@@ -167,26 +171,17 @@ Results
 -------
 
 The results below were measured with Yosys 0.69 and OpenROAD 26Q2. The full
-design measured does not yet contain the notch filters (they are bypassed in
-the conditioning unit), the AGC, the tracking loops, the sequence unit with its
-AES core and fakeregfile_32x46 banks, or the payload decoder. Of these, only
-the notch unit was synthesized on its own.
+design was synthesized with everything that mnr_top contains: the notches, the
+AGC, the tracking loops, the least-squares fit, the sequence unit with its AES
+core and fakeregfile_32x46 banks, the payload decoder and the round logic. The
+run used the tree before the latest changes to the notch find rule, the
+tracking steps, the receive flush on enable and the time base load, which were
+not synthesized again as a whole design.
 
-A later run of ``make synth`` on the tree that adds the payload decoder, the
-Viterbi decoder and the AGC to mnr_top gave 534,027 cells and 80,101 um\ :sup:`2`,
-a worst setup slack of +986.4 ps at WC (from port m_axi_rvalid into the DMA
-read address, with the 901.4 ps input delay) and +1,092.8 ps between flops,
-with no endpoint failing. The tables below are from the earlier run.
-
-The current tree adds the ranging sequence with its AES core and
-fakeregfile_32x46 banks, the tracking loops, the least-squares fit, four
-notches and the round logic to mnr_top. Its ``make synth`` was started but had
-not finished technology mapping after about 70 minutes on the shared machine,
-so no full-design figure of the current tree exists yet. Of the new units only
-the notch was synthesized on its own (29,457 cells, no negative slack). The
-first-path unit with the fit reads as 98,461 generic cells and 11,301 flops in
-a Yosys ``synth -flatten -noabc`` run, which is not a timing figure. The wider
-delimiter decision (adds of about 47 bits) has not been timed.
+Technology mapping of the flattened design did not finish within 70 minutes,
+so the flow now keeps every module above 5,000 gate equivalents as its own
+level (SYNTH_HIERARCHICAL and SYNTH_MINIMUM_KEEP_SIZE in syn/config.mk) and ABC
+maps them one at a time.
 
 Full design
 ~~~~~~~~~~~
@@ -198,140 +193,126 @@ Full design
      - Value
      - Measured by
    * - Cells
-     - 503,834
+     - 951,695
      - make synth
    * - Area
-     - 75,981 um\ :sup:`2`
+     - 131,730 um\ :sup:`2`
      - make synth
    * - Flops
-     - 74,266
+     - 108,573
      - make synth
    * - Register-file macros
-     - 16 fakeregfile_128x64
+     - 17 fakeregfile_128x64, 8 fakeregfile_32x46
      - make synth
    * - Worst setup slack at WC
-     - +1,044.4 ps
+     - +1,042.5 ps
+     - make synth
+   * - Worst setup slack between flops at WC
+     - +1,042.5 ps
      - make synth
    * - Endpoints with negative setup slack at WC
      - 0
      - make synth
    * - Yosys run time and peak memory
-     - 26 minutes on one core, 2.9 GB
+     - 87 minutes, 2.7 GB, on the shared machine
      - make synth
 
 No path of the full design exceeds the 3.0048 ns period at the slow corner.
-The table gives the worst path that ends in each block (synth_setup_blocks.rpt
-of ``make synth``), worst first. Blocks whose worst slack exceeds 1,500 ps are
-left out. Arrival is the data arrival time at the endpoint, including 901.4 ps
-of input delay when the path starts at a port.
+The worst path starts at a configuration register and ends in the carrier
+product of the tracking unit.
+
+The table gives cells and area by unit, with both antennas, every lane and
+every notch of a unit added together. A module under 5,000 gate equivalents is
+counted in the unit above it, so the line for mnr_top holds the transmitter
+builder and shaper, the DMA read side and other small blocks.
 
 .. list-table::
    :header-rows: 1
 
-   * - Block
-     - Slack (ps)
-     - Arrival (ps)
-     - Start point
-     - End point
-     - Logic on the path
-   * - u_rx.u_front
-     - 1,044.4
-     - 1,876.4
-     - g_cond[1].u_cond.dc_estimate_q_q[0]
-     - g_cond[1].u_cond.dc_estimate_q_q[10]
-     - DC estimate update, a shift by the programmed amount and an add, closed
-       in one clock
-   * - u_dma.u_write
-     - 1,055.9
-     - 1,865.0
-     - port m_axi_bvalid
-     - u_dump.reserved_q[5]
-     - Write response accounting into the reservation count of the dump
-       client
-   * - u_rx.u_fp
-     - 1,083.0
-     - 1,849.5
-     - taps_q[6]
-     - u_fit.denominator_q[31]
-     - Tap arithmetic and the four-term sum of the fit denominator
-   * - u_rx.u_delim
-     - 1,087.0
-     - 1,848.3
-     - metric_pair_p7[38]
-     - metric_p8[37]
-     - Two chained adds of the four pair terms of the delimiter metric
-   * - u_tx.u_builder
-     - 1,097.9
-     - 1,822.9
-     - u_tx.u_launch.state_q[2]
-     - symbol_q[11]
-     - Launch state decode and the symbol counter
-   * - u_rx.u_header
-     - 1,118.3
-     - 1,815.4
-     - read_pointer_q[0]
-     - u_rake.product_q_p1[22]
-     - FIFO read multiplexer and the RAKE weight multiply
-   * - u_rx.u_ctrl
-     - 1,130.2
-     - 1,789.1
-     - u_regs.regs_all_cfg[705]
-     - disturbed_q[3]
-     - Configuration decode into the disturbance flags
-   * - u_rx.u_acq
-     - 1,149.9
-     - 1,785.8
-     - u_regs.regs_all_cfg[705]
-     - recip_product_r1[31]
-     - Reciprocal selection and the multiply by the CORDIC angle
-   * - u_rx.g_antenna[*].u_corr
-     - 1,164.7
-     - 1,755.6
-     - insert_q[83]
-     - g_corr_lane[1].u_lane.valid_q[0]
-     - Insertion point selection into the lane valid
-   * - u_sequencer
-     - 1,183.1
-     - 1,759.7
-     - u_timebase.timebase_all_now[7]
-     - deadline_q[39]
-     - 40-bit add of the deadline from the time base
-   * - u_regs
-     - 1,205.2
-     - 1,734.4
-     - port s_axil_awaddr[3]
-     - regs_acq_code[101]
-     - Address decode and write enable of the code registers
-   * - u_tx.u_launch
-     - 1,210.6
-     - 1,729.6
-     - state_q[2]
-     - ant_delay_q[13]
-     - Launch state decode into the antenna delay register
-   * - u_regs.u_irq
-     - 1,233.0
-     - 1,708.8
-     - port s_axil_awaddr[3]
-     - mnr_host_irq
-     - Address decode, status clear and the interrupt level
-   * - u_dma.u_read
-     - 1,262.5
-     - 1,658.4
-     - port m_axi_rvalid
-     - reserved_q[4]
-     - Read data accounting into the reservation count
-   * - u_rx.g_antenna[*].u_engine
-     - 1,378.2
-     - 1,564.5
-     - work_p5[40]
-     - eng_trk_ref_taps_p6[101]
-     - Reference tap compare and capture
-   * - u_regs.u_key
-     - 1,460.1
-     - 1,460.6
-     - port s_axil_awaddr[5]
-     - key_regs_base[30]
-     - Address decode of the key registers
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+   * - Correlators and engines, both antennas (u_rx.g_antenna)
+     - 329,818
+     - 51,519
+   * - Receive front, with four notches (u_rx.u_front)
+     - 159,945
+     - 19,935
+   * - First path with the fit (u_rx.u_fp)
+     - 123,314
+     - 15,742
+   * - Tracking (u_rx.u_track)
+     - 66,735
+     - 8,349
+   * - Delimiter (u_rx.u_delim)
+     - 59,878
+     - 7,660
+   * - Acquisition (u_rx.u_acq)
+     - 37,838
+     - 5,071
+   * - Header (u_rx.u_header)
+     - 30,132
+     - 3,888
+   * - Sequence check (u_rx.u_sts_check)
+     - 22,023
+     - 2,786
+   * - DMA write (u_dma.u_write)
+     - 20,647
+     - 2,813
+   * - Sequence estimates, both antennas (u_rx.g_sequence)
+     - 19,169
+     - 3,057
+   * - Registers (u_regs)
+     - 18,624
+     - 2,466
+   * - AES core (u_sts_keystream.u_aes)
+     - 13,776
+     - 1,481
+   * - mnr_top and its small blocks
+     - 11,605
+     - 1,574
+   * - Payload and Viterbi decoder (u_rx.u_payload)
+     - 9,827
+     - 1,664
+   * - Sequencer, rounds and spans (u_sequencer)
+     - 11,088
+     - 1,451
+   * - Receive top level (u_rx)
+     - 4,823
+     - 638
+   * - Sequence placement (u_rx.u_sts_place)
+     - 4,151
+     - 552
+   * - Counters (u_regs.u_counters)
+     - 3,122
+     - 409
+   * - AGC (u_rx.u_agc)
+     - 2,915
+     - 394
+   * - Transmit launch (u_tx.u_launch)
+     - 2,265
+     - 282
+
+The correlator is the largest unit because its job is large. Each antenna
+correlates three samples per clock against a code of up to 127 ternary elements
+spread by 4, so every lane sums up to 127 signed samples in I and in Q every
+clock, and the 1,011-slot delay line that feeds the lanes must stay in flops
+because every slot is read in every clock.
+
+Three units are larger than their work needs. The first-path unit, the
+tracking unit and the delimiter each make at most one decision per frame of
+1,016 samples, yet they hold wide adders and multipliers for every term of
+their formulas side by side (the fit's candidate arithmetic, the loop filters
+and CORDIC, the 47-bit sums and 60-bit compare of the delimiter). Sharing one
+multiplier and one adder over many clocks would shrink each of them several
+times. They are listed in the known issues.
+
+The worst path that ends in each block (synth_setup_blocks.rpt of
+``make synth``) is above 1,040 ps of slack in every block. The closest blocks
+are the tracking unit (1,042.5 ps, configuration register to the carrier
+product), the receive front (1,073.3 ps, configuration to the frame-boundary
+time of the label unit) and the interrupt logic (1,298.9 ps, from the AXI4-Lite
+write address).
 
 Units on their own
 ~~~~~~~~~~~~~~~~~~
@@ -387,18 +368,16 @@ macros only. No path of these units exceeds the period at the slow corner.
      - 1,808.2
      - u_launch.state_q to u_launch.span_q, launch span compare
    * - mnr_rx_notch
-     - 29,457
-     - 3,664.7
-     - 976.6
-     - 1,700.2
+     - 28,981
+     - 3,584.5
+     - 801.8
+     - 1,590.2
      - estimate_q to itself, the estimate low-pass
 
-The notch unit (mnr_rx_notch) was run with MNR_FILE_LIST naming a file list of
-mnr_pkg.sv and the five notch files (mnr_rx_notch_table_pkg.sv,
-mnr_rx_notch_pkg.sv, mnr_rx_notch_angle.sv, mnr_rx_notch_adapt.sv and
-mnr_rx_notch.sv), so that the run reads only the notch. Its worst port path (976.6 ps) runs from cfg to the window
-threshold (u_adapt.threshold_p6). The cell count is that of one notch, and
-the design holds four.
+The notch unit (mnr_rx_notch) was run with the default file list
+(rtl/mnr_top.f), from which the flow keeps only the notch below its top. Its
+worst port path (801.8 ps) runs from cfg (NOTCH_MU) to the estimate. The cell
+count is that of one notch, and the design holds four.
 
 The worst port paths of mnr_rx_front (565.0 ps, from cfg to the tap labels)
 and mnr_sequencer (685.7 ps, from time_now to deadline_q) carry the full

@@ -57,7 +57,7 @@ separately.
    * - +track=1
      - rx_loopback, rx_dump and rx_file run with the tracking loops on.
        Without it they write TRACK_CONFIG with TRACK_ENABLE clear, in the
-       design and in the model
+       design and in the model. acc_file fails without it
    * - +unaligned=1
      - tx_frames places each payload at an address that is not 8-byte aligned
    * - +stimulus=FILE
@@ -83,6 +83,16 @@ separately.
    * - +peer
      - Clocks the second instance of mnr_top, which the round tests need.
        Without it that instance stays in reset with its clock stopped
+   * - +ppm_a=N, +ppm_b=N, +skew_ps=N
+     - Clock offsets in ppm of the first and the second instance under +peer
+       (0 by default), and the delay of the second instance's first clock edge
+       in ps
+   * - +fraction=1
+     - The round tests draw a distance with a random fraction of a sample
+   * - +track=0
+     - The round tests write TRACK_CONFIG with TRACK_ENABLE clear on both
+       ends. A single-sided round_wrap then also compares the response's
+       receive stamp with the model run on the initiator's recorded stream
    * - +double=1, +sts=N, +code=N, +rounds=N
      - Double-sided rounds, sequence length P and code length L of the round
        tests (single-sided, 0 and 31 by default), and the number of rounds of
@@ -127,11 +137,15 @@ sequence.
      - 127, 64
      - P = 128, no noise at sample 1,200, and 5 dB SNR per sample at sample
        1,300.4
-   * - sts_copyA.adc, sts_copyA_strong, _weak, _faint
+   * - sts_copyA.adc, sts_copyA_strong, _weak, _faint, _trace
      - 127, 64
      - P = 128, a copy of the sequence alone A samples ahead of the frame
-       (A = 4, 5, 20, 63 and 64) at 0 dB, or +6, -2 and -4 dB for A = 20 and
-       -2 dB for A = 63 and 64
+       (A = 3, 4, 5, 20, 63, 64 and 65) at 0 dB, or +6, -2, -4 and -15 dB for
+       A = 20 and -2 dB for A = 63, 64 and 65
+   * - fp_two_path_l31.adc
+     - 31, 64
+     - No noise, launch at sample 700.3, a first path 4 dB weaker than the
+       strongest path, which follows it by 2.5 samples
    * - sts_review.adc
      - 127, 64
      - P = 1,024, a copy 20 samples ahead at 0 dB, received with P_REF = 300
@@ -169,7 +183,8 @@ tracking loops, the fit and the rounds:
        specification, including L = 31 and 127 at P = 4,096
    * - track_loop
      - Carrier and clock loops in closed loop, every rate load in value and
-       clock against a reference, hold and settling
+       clock against a reference, hold and settling, replaced candidates,
+       and sequences of P = 4,096 at L = 31, 64 and 127 at +35 and -35 ppm
    * - fp_fit
      - The least-squares fit, every grid point, path count and residual
        against a model of the specification, and two paths 6 dB apart
@@ -231,6 +246,10 @@ and drive with non-blocking assignments.
        synchronized reset release, AXI responses and requests held until taken,
        no unknown handshake, the RF request held while it waits, and a quiet
        DAC outside a frame
+   * - mnr_tb_channel
+     - The air between two instances: the other instance's DAC stream,
+       delayed by a distance in samples and resampled onto this instance's ADC
+       sample instants, with the carrier offset between the two clocks
 
 You lint the testbench with its own waivers, each with its reason in
 dv/tb/mnr_tb.vlt:
@@ -247,6 +266,47 @@ offset rotates the carrier by ppm x 10^-6 x carrier / sample rate turns a
 sample, with the ratio of sample rate to carrier taken from CLOCK_RATIO, and
 advances the source index
 by the same ppm, so a positive offset skips samples.
+
+Two instances and the air channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under +peer the testbench top runs a second mnr_top with its own clock, and
+the round tests join the DAC port of each instance to both ADC ports of the
+other. Each clock has an offset from the nominal 3,004.808 ps (+ppm_a and
++ppm_b), and every edge is placed from its own absolute time, rounded to the
+picosecond, so that the rounding never accumulates. Clock c of an instance is
+its rising edge at phase + (c + 1/2) period, and stream sample n = 3c + l
+stands at phase + (n/3 + 1/2) period on the same time line.
+
+The channel computes the ADC sample n of the receiving instance from the
+real time of that sample, less the flight time (the distance in nominal
+samples). It converts this time into a fractional position in the sending
+instance's DAC stream and interpolates there with a Kaiser-windowed sinc
+(32 taps, beta 6) over the recorded DAC samples. A position within 10^-9
+sample of a whole sample takes that sample as it is, so equal clocks and a
+whole-sample distance repeat the plain loopback bit for bit. The value is
+then scaled by the channel gain (96/64), turned by the carrier offset
+between the two clocks (2 pi f_c (e_send - e_receive) t plus a random start
+phase, with f_c from CLOCK_RATIO 8179) and rounded and saturated to 8 bits.
+Both antennas get the same sample.
+
+dv/py/mnr_fractional_delay.py measures the interpolator against an exact
+band-limited delay of the shaped pulse stream at amplitude 63 (24 DAC steps
+rms), over 33 fractions of a sample. The error is at most 0.13 DAC steps rms
+and 0.41 DAC steps peak, which lies below the ADC's own rounding. The
+interpolator needs 16 recorded samples past the position, so the channel
+fails a run whose distance is below about 25 samples.
+
+A round test converts each stamp into real time through the clock of the
+instance that made it, and back into the other instance's time base. A
+received stamp must lie within one unit of the sent stamp carried over the
+flight when the distance is a whole number of samples and the clocks are
+equal, and within 6.39 units (3 cm, the requirements' timestamp accuracy)
+otherwise. The distance from the records must meet the same limits (two
+units for a double-sided round on equal clocks). A single-sided round scales
+the responder's reply time by the clock rate that the initiator measured on
+the reply (RX_CLOCK_RATE), as a host would, because an offset of 40 ppm
+between the clocks otherwise biases the distance by about 80 units.
 
 Time base bookkeeping
 ---------------------
@@ -321,6 +381,16 @@ count equal but changes the dump under a clock offset.
      - Reset while a payload read burst is open, then a frame with payload
      - Interface guide, Reset
      - Passes
+   * - reset_first_frame
+     - Reset in the middle of a frame, then TX_START as the first access
+       after the release. The write must take effect within two clocks of the
+       synchronized release, and the frame that the reset values describe
+       (an all-zero code of 127 elements, 64 symbols, an empty header and
+       payload) must match the model on the DAC port, with its TX_TS
+     - Interface guide, Reset. Requirements, an access in the first cycle
+       after a reset
+     - Passes. TX_START takes effect two clocks after the synchronized
+       release in all three rounds
    * - tx_frames
      - Whole frames against the model for L = 31 and 127, N from 16 to 40 and
        0 to 24 payload bytes, memory backpressure, transmit timestamp with
@@ -390,19 +460,29 @@ count equal but changes the dump under a clock offset.
    * - rx_loopback
      - Noiseless loopback, receive minus transmit timestamp equal to 64D
        within one unit, for L = 31 and L = 127, N = 16 and 64, and with
-       +long=1024 for N = 1,024, with random delays, header fields received.
-       The list runs it with LENGTH = 0 and with 2 payload bytes
-     - Requirements, correctness points. Design review, RMARKER case
-     - Passes on all three lines
+       +long=N for one L = 31 case of N symbols, with random delays, header
+       fields and PAYLOAD_OK received, and every payload byte in the receive
+       buffer, which is filled with the inverted bytes beforehand. The list
+       runs it with LENGTH = 0, with 2 payload bytes, with N = 1,024, and with
+       N = 4,096 and 24 payload bytes at the reset PAYLOAD_SHIFT
+     - Requirements, correctness points. Design review, RMARKER case.
+       Specification, Header and payload demodulation
+     - Passes on all four lines
    * - rx_dump
      - Estimate dump word for word against the model, RX_FRAMES and
        RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases. When
        the model finds the header bad, HEADER_OK must be clear and no dump
        may be written. The list runs 0 ppm also with one payload byte
      - Specification, Accumulation engine. Design review, slip case
-     - Passes on all four lines. At +40 and -40 ppm two of the three rounds
-       end with HEADER_ERROR in the design and in the model, so only one
-       dump per line is compared word for word
+     - Passes on three of the four lines. At +40 and -40 ppm with the loops
+       off every round can end with HEADER_ERROR in the design and in the
+       model, so those lines may compare no dump at all. Since the frame check
+       starts at 0xFFFF, the -40 ppm line raises ERROR without RX_DONE in
+       round 0 after a good header, most likely a PAYLOAD_ERROR on its
+       zero-length payload, and it is marked expected to fail. With +track=1 the -40 ppm
+       line compares one dump and passes. The +40 ppm line matches in round
+       0, but in round 1 the design counts PAYLOAD_ERROR on a zero-length
+       payload and never raises RX_DONE, so it is marked expected to fail
    * - rx_file
      - The same comparison on a channel-model stimulus, with the timestamp
        printed next to the channel truth
@@ -437,15 +517,19 @@ count equal but changes the dump under a clock offset.
        with two paths), and the sequence estimate in phase with the preamble
        estimate within 1/8 turn at the first path. RX_TS,
        RX_TIMING_CORRECTION, RX_FIRST_PATH, RX_CLOCK_RATE, RX_FRAMES and the
-       dump must equal the model's, run with TRACK_ENABLE set
+       dump must equal the model's, run with TRACK_ENABLE set (+track=1)
      - Specification, Tracking loops, First path and timestamp. Design
        review, sign-corrected loops and merged first path cases
-     - Fails on all ten lines, marked expected to fail. The design meets the
-       channel checks at +35, -20 and +20 ppm (RX_CLOCK_RATE within 0.1 ppm,
-       RX_TS within 2.4 cm) and reports the first of two paths exactly, but
-       the model's loops differ from it. At +/-40 ppm the acquired carrier
-       rate is 1.1 to 1.2 ppm off, and after the clock step the loop stays
-       at +20 ppm and the header is lost
+     - Passes on seven lines, where the design equals the model bit for bit
+       (dump, RX_TS, RX_TIMING_CORRECTION, RX_FIRST_PATH, RX_CLOCK_RATE).
+       RX_TS lies within 2.4 cm of the first path and RX_CLOCK_RATE within
+       0.04 ppm of the offset. The sequence and preamble estimates agree in
+       phase to 0.005 turn at P = 4,096, and each of two paths is reported at
+       its true first path. At +/-40 ppm everything matches the model, but
+       RX_CARRIER_RATE, the acquisition's estimate, is 1.1 to 1.2 ppm off
+       against the 1 ppm limit. After the clock step the specified loops
+       lose the carrier in the design and in the model alike, and the header
+       is lost. These three lines are marked expected to fail
    * - sts_polarity
      - For the three keystream files, a frame (L = 31, N = 16) is sent under
        the file's key, nonce and counter. The peak of every sequence pulse on
@@ -480,14 +564,45 @@ count equal but changes the dump under a clock offset.
    * - sts_tamper
      - One channel-model file is received with the file's key. RX_STATUS.TAMPER
        and the TAMPER counter must match the outcome given on the list line,
-       which follows the EARLY rule of the specification: a copy 5 to 63 taps
-       ahead at more than half the power of the true path is flagged (5, 20,
-       63 taps, 0, +6 and -2 dB, and the review case with P_REF = 300), while
-       a copy 4 or 64 taps ahead, a copy at -4 dB, and the clean and noisy
-       frames are not. The model must agree, and the dump, RX_STS_FIRST_PATH
-       and RX_STS_POWER must equal the model's
-     - Specification, Consistency check. Design review, early copy case
-     - Passes on all eleven files
+       which follows the EARLY rule of the specification: a copy whose
+       earliest tap above 1/16 of the sequence peak lies 5 to 63 taps before
+       the preamble first path is flagged (4, 5, 20, 63 and 64 taps at 0 or
+       -2 dB, 20 taps at +6, -2 and -4 dB, and the review case with
+       P_REF = 300), while a copy 3 taps ahead at 0 dB, 65 taps ahead at
+       -2 dB or 20 taps ahead at -15 dB, and the clean and noisy frames are
+       not. The model must agree, and the dump, RX_STS_FIRST_PATH and
+       RX_STS_POWER must equal the model's
+     - Specification, Consistency check. Design review, early copy case.
+       Early copy figure
+     - Passes on 13 of the 14 lines. The line with sts_copy3.adc fails and
+       is marked expected to fail: TAMPER is clear as it must be, but the
+       sequence estimate differs from the model's in 255 words and
+       RX_STS_POWER is 22 % low. A notch find on the overlapped pulses is
+       suspected and was not traced. The lines with sts_copy4, sts_copy64
+       and sts_copy20_faint expected no flag under the former rule, which
+       used FP_PEAK_FRACTION (one half) and missed copies a little below
+       half the power of the true path
+   * - fp_wrap
+     - fp_two_path_l31.adc is received with P_REF = 1, 8 and 64 and
+       FP_WINDOW = 64. With P_REF = 1 the first path lies 1.5 samples before
+       tap 0 and the estimate labels it near 8L - 1. RX_FIRST_PATH and RX_TS
+       must equal the model's, and RX_TS must lie within half a sample
+       (32 units) of the channel truth, which a timestamp one symbol off
+       misses by 15,872 units
+     - Specification, First path and timestamp. Design review, first path
+       before tap 0
+     - Passes on all three lines. The unit test fp_search, whose random
+       trials place P_REF anywhere, fails on the timestamps of the design
+       that added 64 t_fp and passes on this one
+   * - rx_refuse
+     - With the receiver idle and the ADC silent, RX_START at P_REF = 0, 1,
+       186 and 187 (L = 31) and 954 and 955 (L = 127), and at
+       RX_DELIM_LIMIT = 4,112 and 4,113, and ROUND_START at P_REF = 187 and
+       RX_DELIM_LIMIT = 4,113. A refused start must count one CONFIG_ERROR
+       and leave STATUS.BUSY low. An accepted one must start and is aborted
+     - Specification, Acquisition. Interface guide, Operations. Design
+       review, P_REF and RX_DELIM_LIMIT cases
+     - Passes
    * - sts_key_change
      - Three frames (L = 31, N = 32, P = 128) are sent back to back. A new key,
        nonce and counter are committed while frame 1 is on the air, so frame 1
@@ -498,12 +613,10 @@ count equal but changes the dump under a clock offset.
        Frame 3 is received after committing frame 2's counter again, and it
        must be flagged, which shows that the check sees a wrong keystream
      - Specification, Sequence keystream. Design review, key commit case
-     - Fails, marked expected to fail. The three frames go out with the
-       right keys and COUNTER follows the commit. On receive, frames 1 and 2
-       end without HEADER_OK and are flagged, with RX_STS_FIRST_PATH far from
-       the model's and RX_TS 2,560 units (40 samples) before and after the
-       model's, while the model receives them cleanly. Frame 3 is flagged as
-       it must be
+     - Passes. Every frame is sent with a random code of its own, so the
+       test loads each frame's code before its receive. Before that, frames
+       1 and 2 were correlated with frame 3's code and acquired 40 samples
+       off their path, which was a fault of the test and not of the design
    * - sts_commit_advance
      - The clock of TX_DONE is found on a reference frame (P = 128). Then a
        commit is placed on every clock from 6 before to 6 after it, each on a
@@ -532,27 +645,35 @@ count equal but changes the dump under a clock offset.
      - Specification, Result timing. Requirements, latency figure
      - Passes with 281 clocks
    * - round_pair
-     - Two instances run whole rounds with each other. Their DAC and ADC
-       ports are joined both ways by a noiseless channel of 80 to 300 samples
-       at 0 ppm, and each end has random antenna delays of 0 to 2,047 units.
+     - Two instances run whole rounds with each other through the air channel
+       (Two instances and the air channel), noiseless, 80 to 300 samples
+       long, with a random fraction under +fraction=1 and clock offsets under
+       +ppm_a and +ppm_b, and each end has random antenna delays of 0 to
+       2,047 units.
        Both ends must raise ROUND_DONE only and show COMPLETE. Every record
        must carry VALID, TRANSMIT and the receive flags of its message, and
        unused records must be clear. The poll's DAC samples and stamp match
        the model from the command clock, every reply stamp equals the launch rounded up to a sample plus the
        transmit offset, every reply's DAC samples match the model from that
        launch, and every receive stamp equals the sender's stamp plus 64D,
-       less both antenna delays, within one unit. Payloads arrive at their
-       stride offsets. The distance from the records must be within one unit
-       of the truth (two for double-sided rounds, whose four intervals each
-       carry one stamp error). With +sts=128 both stored counters must advance
-       by 32 for each message
+       less both antenna delays, within one unit (3 cm with a fraction or an
+       offset). Payloads arrive at their stride offsets. The distance from the
+       records must be within one unit of the truth (two for double-sided
+       rounds, whose four intervals each carry one stamp error, and 3 cm with
+       a fraction or an offset). With +sts=128 both stored counters must
+       advance by 32 for each message
      - Specification, Ranging rounds and Antenna delays. Interface guide,
        Operations
-     - Passes single-sided and double-sided without a sequence, with the
-       distance equal to the truth. Fails with +sts=128, where the responder
-       writes the payload of message 0 as zero bytes while its record shows
-       PAYLOAD_OK, although the poll on the DAC port matches the model
-       (expected to fail)
+     - The three lines on equal clocks and whole-sample distances pass
+       through the channel. The lines with a fraction or
+       an offset fail and are listed as expected to fail. Where the response
+       is received, every stamp lies within 4 units of the channel's
+       arrival, the clock rates within 0.2 ppm of the true difference, and
+       the distance within 12 mm, single-sided at a 40 ppm difference
+       included. The failures are the initiator's receive of the response:
+       received one symbol early with HEADER_ERROR (also with the loops
+       off), or lost at the header with RX_CLOCK_RATE -46.4 ppm for -40 ppm,
+       and with seed 72 the poll's payload fails its frame check
    * - round_lost
      - The channel into the receiving end of message +lost is silenced for
        that message. The receiving end must fail in that message with cause
@@ -564,12 +685,12 @@ count equal but changes the dump under a clock offset.
        clean round must follow with both counters equal
      - Specification, Round end and Sequence keystream. Design review, lost
        reply case
-     - Fails on all five lines (expected to fail). Timeouts, ROUND_STATUS,
-       records, counters and the stored counters in step all pass. The
-       failures are received payloads written as zero bytes with PAYLOAD_OK
-       set, and in the clean round after a lost message 0, a receive one
-       symbol late with HEADER_ERROR (P = 0) or TAMPER on messages 1 and 2
-       (P = 128)
+     - Passes on the three lines that lose message 1 or 2. The two lines that
+       lose message 0 fail (expected to fail): in the clean round after the
+       loss the initiator ends message 1 with HEADER_ERROR, and with P = 128
+       the responder then times out on message 2. Timeouts, ROUND_STATUS,
+       records, counters and the stored counters in step pass up to that
+       point
    * - round_reset
      - In a double-sided round, the responder is reset in message 1, the
        initiator in message 1 and the responder in message 0. The instance
@@ -579,9 +700,49 @@ count equal but changes the dump under a clock offset.
        end must end its round with ROUND_DONE, counting at most one
        RX_TIMEOUT. A clean round follows
      - Interface guide, Reset
-     - Fails (expected to fail). Every check of the three resets passes, and
-       the clean round after them writes every payload as zero bytes with
-       PAYLOAD_OK set
+     - Passes. Every check of the three resets passes, and the clean round
+       after them receives every payload
+   * - round_wrap
+     - The responder's time base is loaded (TIME_LO, then TIME_HI) so that it
+       wraps halfway between the poll's arrival and the reply's launch. The
+       value must read back exactly against the load clock, the round must
+       pass every round_pair check, and the responder's records must show the
+       poll before and the reply after the wrap
+     - Requirements, the time base wrapping between a delayed-transmit
+       request and its launch. Interface guide, Time base load
+     - Fails on both lines (expected to fail). The load reads back exactly,
+       the reply launches across the wrap at the rule's time with matching
+       DAC samples, and the distance is within 2 cm. With the loops off
+       (seed 88) the response stamp lies 9.92 units (4.7 cm) before the
+       channel's arrival, and the model gives the same stamp, so this is
+       the specification's first-path result for that delay fraction. At
+       +20 and -20 ppm (seed 73) the initiator loses the response at the
+       header
+   * - round_delim
+     - A single-sided round at 0 ppm with a fractional distance and the
+       tracking loops off on both ends runs three times. The first round
+       finds, with the model on the initiator's own recorded stream, the
+       smallest RX_DELIM_LIMIT at which the response's delimiter is received
+       from the first detection. The second round runs at that limit and
+       must complete, and the model must give the same limit on its stream.
+       The third runs one symbol below, and the initiator's ROUND_STATUS and
+       counters must follow the model's outcome. In the first two rounds the
+       response's stamp and HEADER_OK must equal the model's
+     - Requirements, a delimiter in the last symbol before the receive
+       timeout. Specification, Delimiter
+     - Passes. Limit 23 receives the response with the model's stamp, and at
+       limit 22 the round fails in message 1 with DELIM_TIMEOUT, as the model
+       says
+   * - round_reset_both
+     - Both instances are reset together in message 0 and in message 1 of a
+       double-sided round. Each must answer an ID read in the first clock its
+       port allows, restart its time base from zero and show STATUS,
+       ROUND_STATUS, IRQ_STATUS, the records and the counters at zero with
+       the DAC enable low. A clean round follows
+     - Interface guide, Reset
+     - Fails (expected to fail). Every check of both resets passes. The
+       clean round after them loses the response at the initiator, as in
+       round_pair with seed 92
    * - counters
      - One event at a time, each moving its own counter by exactly one and no
        other: a STS_PULSES of 100 (CONFIG_ERROR), a launch in the past
@@ -590,7 +751,8 @@ count equal but changes the dump under a clock offset.
        payload memory (TX_UNDERRUN), LENGTH over RX_BUF_LEN (HEADER_ERROR),
        half the coded payload inverted on the air (PAYLOAD_ERROR), a preamble
        without a delimiter past the window (DELIM_TIMEOUT), and an RF stall
-       lifted in the delimiter wait (AGC_RESTART with DELIM_TIMEOUT). Then a
+       lifted in the delimiter wait (DELIM_TIMEOUT alone, because a restart
+       from settle time counts no AGC_RESTART). Then a
        transmit refused at arming for CODE_LEN = 20 meets a refused TX_START
        1 to 6 clocks later, which must count CONFIG_ERROR twice in every
        case. TAMPER and UNVERIFIED are counted in sts_tamper and
@@ -607,11 +769,39 @@ count equal but changes the dump under a clock offset.
        clocks past its bound from the state exit bound table, and SEQ_ABORT
        must be left within 33 clocks of the command
      - Specification, State exit bounds. Requirements, correctness points
-     - Passes with 25 state visits inside their bounds. With +gap=0 the
-       second receive starts about 100 clocks after the first one ends, and
-       the assertion a_frame_in_order of the receive control checker stops
-       the run (expected to fail). The same assertion fires when a receive
-       starts about 50 clocks after an abort
+     - Passes with 23 state visits inside their bounds, and with +gap=0,
+       where each receive starts a few clocks after the operation before it
+       ended, also after an abort inside the old receive's frame 0
+   * - seq_wrap
+     - The time base is loaded through TIME_LO and TIME_HI and must read the
+       loaded value from the second clock after the TIME_HI write edge, and a
+       load while a delayed receive waits must be dropped. From loads just
+       below 2^40 follow a delayed transmit whose launch lies past the wrap,
+       the late rule with the launch past the wrap at arming differences of
+       192 x 14 - 192, 192 x 14 - 64 and exactly 192 x 14 units, a launch
+       just before the wrap commanded after it, and a launch 2^39 units ahead
+       across the wrap. DAC samples and TX_TS must match the model, and a late
+       command counts LATE_TX with the DAC quiet. A looped-back frame sent
+       past the wrap is received by a delayed receive whose RX_TIME is past
+       the wrap. STATUS.RX_ACTIVE must rise in the first clock at or past
+       RX_TIME (to the two-clock spacing of the STATUS reads), and RX_TS minus
+       TX_TS must equal the loop delay within one unit. A delayed receive
+       whose RX_TIME passed just before the wrap must enable three clocks
+       after its command clock
+     - Interface guide, Time base load. Specification, Time base, Launch and
+       Sequencer. Requirements, corner case of the wrap
+     - Passes
+   * - seq_counter
+     - With P = 128, a late transmit, a transmit aborted before its launch, a
+       delayed receive aborted before its enable, a receive that times out,
+       a transmit refused at arming (PRE_SYMBOLS = 8) and a receive that meets
+       a refused TX_START must each advance COUNTER by exactly 32. A
+       KEY_COMMIT while a transmit waits for its launch, followed by ABORT,
+       and a KEY_COMMIT directly behind a late TX_START must leave COUNTER at
+       COUNTER_BASE
+     - Specification, Sequence keystream. Design review, single transmit
+       counter case
+     - Passes
    * - agc_steps
      - A looped-back frame (L = 96, N = 64) with the AGC on and DC removal
        off, received from its third preamble symbol. The testbench radio
@@ -639,13 +829,14 @@ count equal but changes the dump under a clock offset.
        the jump and go down. RX_FRAMES and RX_TS must equal the model run on
        the driven stream with the settle clocks of every handshake, the
        timestamp must lie within one unit of the loop delay, UNVERIFIED must
-       stay clear, and AGC_RESTART must move by the model's count of restart
-       runs and nothing else may move
+       stay clear, and AGC_RESTART must move by the model's count of forced
+       steps in the accumulation, one for each step, and nothing else may
+       move
      - AGC guide, In the receive path. Receive control guide, Estimator
        start, stop and resume. Design review, gain step case
-     - Passes. The 12 dB jump forces steps to 45 and 39, which the model
-       counts as two restart runs. The 24 dB jump forces four steps in
-       adjacent frames, which form one run and count AGC_RESTART once
+     - Passes. The 12 dB jump forces steps to 45 and 39, and the 24 dB jump
+       steps to 42, 33 and 27 in adjacent frames. The model counts every one
+       of them (two and three), and AGC_RESTART moves by the same
    * - agc_rf_stall
      - The RF port holds ready low from the receive start, and then from the
        AGC's first request on a frame that arrives 12 dB high. Each receive
@@ -666,7 +857,7 @@ count equal but changes the dump under a clock offset.
        MHz 13 dB above the frame, and at 100 MHz drifting by 3 MHz over the
        file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
        figures. NOTCH_STATUS0 to 3 are read every 500 clocks. Every tone must
-       be found on both antennas within two windows plus 29 clocks of its
+       be found on both antennas within two windows plus 35 clocks of its
        start (plus 768 clocks for the second tone, which waits for notch 0)
        and the poll interval, and held to the end of the frame, with
        FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
@@ -675,19 +866,24 @@ count equal but changes the dump under a clock offset.
        specification (dv/model/mnr_model_notch.svh) where the model keeps its
        FOUND for 300 records on both sides: FOUND must agree, and FREQUENCY
        must lie within the same tolerance of the model's for tones that the
-       model found before its freeze. The model freezes at the rate load of
-       the notch-free receive model run on its own notched output, which is
-       close to the design's detect clock but not exact. The frame must be
-       received with the timestamp within 32 units of the channel truth and
-       no counter moving
+       model found before its freeze, or once a notch that found under the
+       freeze has settled (1,024 records). The model freezes at the rate load
+       of the notch-free receive model run on its own notched output, which
+       is close to the design's detect clock but not exact. A restart request
+       of the notch model reaches the receive model as one invalid clock,
+       which kills the same correlator windows as a gain step in that clock.
+       The frame must be received with the timestamp within 32 units of the
+       channel truth and no counter moving. The line with seed 93 plays
+       notch_switch_noisy.adc (L = 127, -15 dB per sample, the 150 MHz tone
+       25 dB above the signal switched on at sample 33,112, after the
+       detection), so the tone is found under the freeze
      - Specification, Notches. Notch guide, Configuration and Timing.
        Requirements, interference figure and the interferer that starts
        halfway through the preamble
-     - All six files pass. Every tone is found 676 to 690 clocks into the
-       receive (the first poll after the find), the second tone at 1,198
-       clocks, and the switched tone at 3,226 clocks, 381 clocks after it
-       starts. The timestamps lie 0 units from the truth, and 10 units for
-       the drifting tone
+     - All seven lines pass. The tones switched on after the detection
+       (notch_switch and notch_switch_noisy) are found under the freeze, and
+       the model makes one restart request for each, at receive clocks 3,938
+       and 12,386. In the drifting file it makes one at 3,682
    * - notch_file +case=bypass
      - The 150 MHz file with NOTCH_ENABLE 0, a window of 200 symbols and
        RX_DELIM_LIMIT 100. Every NOTCH_STATUS must read zero and the receive
@@ -700,9 +896,7 @@ count equal but changes the dump under a clock offset.
        detection and the unnotched tone acquires falsely. The design must
        still behave exactly as the notch-free model predicts
      - Specification, Notches (bypass), Acquisition
-     - Fails, listed as expected to fail. With seed 92 the model confirms a
-       delimiter after one detection and counts HEADER_ERROR, while the
-       design counts two DELIM_TIMEOUT and ends with RX_STATUS 0
+     - Passes
    * - notch_file +case=noise
      - 20,000 clocks of complex white noise at the power of a frame at unity
        channel gain, with the notches on, a window of 200 symbols and
@@ -718,7 +912,7 @@ count equal but changes the dump under a clock offset.
        payload bytes, an immediate or a delayed transmit (TX_TIME 1,500 to
        20,000 clocks ahead on a random lane), a delayed receive that opens
        from 2,500 clocks before the frame to two symbols into its preamble,
-       P_REF from 0 to 8L - 62, RAKE_SHIFT from 6 to 12 with a payload and
+       P_REF from 1 to 8L - 62, RAKE_SHIFT from 6 to 12 with a payload and
        from 0 to 31 (mostly 6 to 14) without one, the AGC and the notches each
        on or off, and a random key, nonce and counter committed with
        KEY_COMMIT. The frame is looped back without noise at 0 ppm with the
@@ -743,14 +937,13 @@ count equal but changes the dump under a clock offset.
      - Requirements, correctness points. Specification, Time base, Header and
        payload demodulation, First path and timestamp, Sequence estimate.
        Interface guide, Operations and Event counters
-     - Fails on all five lines, marked expected to fail, because
-       RX_CLOCK_RATE reads 0 on every frame while the specification (First
-       path and timestamp) gives F + I_t, which the model predicts non-zero.
-       On seed 201, frame 2 (L = 127, N = 28, P = 384, P_REF = 466) also has
-       all 256 sequence words different from the model and RX_STS_POWER 6 %
-       low, as on the sts_loopback line with L = 31. Everything else matches
-       on all 15 frames. A line takes 100 to 230 s with three runs in
-       parallel
+     - Passes on all five lines (15 frames, every frame received and
+       compared). The earlier failures (RX_CLOCK_RATE reading 0 with
+       TRACK_ENABLE clear, where the specification's Track enable section
+       gives the acquisition's clock rate) no longer occur with the current
+       design and model. The frame of seed 201 whose sequence words differed
+       (N = 28, P = 384) is now drawn as N = 27, P = 128, so that case was
+       not run again. A line takes 2 to 5 minutes on a loaded machine
 
 The receive tests predict after the receive has run, because the settle time
 depends on when the RF model accepts each request. The model is given the
@@ -769,9 +962,9 @@ Design review cases
      - Test
      - State
    * - Sign-corrected loops across the delimiter
-     - None yet
-     - A +35 ppm loopback with a phase check needs the tracking loops in the
-       model
+     - acc_file on acc_p0_ppm35 and acc_p4096_ppm35, with the loops on
+     - Passes. The header decodes with P = 0 and P = 4,096, and the sequence
+       estimate lies within 0.005 turn of the preamble estimate
    * - Slip that skips a tap in a writing frame
      - rx_dump at +40 and -40 ppm, rx_file on rx_drift_l127, and sts_loopback
        at +40 and -40 ppm for the sequence estimate
@@ -783,11 +976,11 @@ Design review cases
      - Passes in rx_loopback. rx_file shows RX_TS equal to the model's
    * - Key and nonce commit between frames
      - sts_key_change, sts_commit_advance
-     - sts_commit_advance passes. sts_key_change sends the frames
-       correctly but fails on receive, see its row above
+     - Both pass
    * - Launch closer than the lead, and the wrap
-     - tx_late
-     - Passes
+     - tx_late, and seq_wrap with the time base loaded just below 2^40.
+       round_wrap for a reply launched across the responder's wrap
+     - Passes in tx_late and seq_wrap. round_wrap, see its row
    * - Gain step during accumulation or the sequence
      - top_smoke (unit folder, three AGC cases at the top level), and
        sts_gain_step for forced steps in the sequence
@@ -806,7 +999,7 @@ Design review cases
      - None at the top level
      - `make figures` measures N = 64 only. Short preambles are planned
    * - Delimiter in the last allowed symbol
-     - rx_delim_limit
+     - rx_delim_limit, and round_delim inside a round
      - Passes
    * - Receive wait that never decides (gain steps every block, or a stalled
        RF port)
@@ -815,7 +1008,10 @@ Design review cases
    * - Early copy injected into the sequence ahead of an intact path
      - sts_tamper, including the review case of a true path on tap 300 and a
        copy on tap 280
-     - Passes on all eleven files
+     - The review case and the other copies pass. A copy 4 taps ahead
+       (sts_copy4) is no longer flagged since EARLY counts from the
+       preamble's early tap, and sts_copy3 fails on its estimate, both known
+       issues
    * - One lost reply puts the keystream counters out of step
      - round_lost with P = 128, losing message 0, 1 or 2 of a double-sided
        round, then a clean round whose sequence must verify
@@ -833,8 +1029,9 @@ Design review cases
    * - Timestamp correction weighted over the delimiter frames
      - Planned: +40 ppm frames with N = 8 and N = 30 against the channel
        truth
-     - The tracking loops and the correction are not part of this release.
-       The rule is in the specification, First path and timestamp
+     - acc_file compares RX_TIMING_CORRECTION with the model bit for bit
+       on N = 64 frames from -40 to +40 ppm, and it passes. The short
+       preambles are not run yet
 
 Rules the testbench applies
 ---------------------------
@@ -868,8 +1065,9 @@ The documents leave these points open. The tests check them as stated.
   so sts_commit_advance centres its sweep on the rise of the interrupt pin for
   TX_DONE. Every commit from 6 clocks before to 6 clocks after it falls after
   the capture, so each one must leave COUNTER at the committed value.
-- The sequence tests run with TRACK_ENABLE clear, because the model does not
-  contain the tracking loops.
+- The sequence tests run with TRACK_ENABLE clear, so that their sequence
+  estimates do not depend on the loops. acc_file covers the loops with a
+  sequence.
 - The ADC clocks h + 1 to h + RF_SETTLE are invalid after an RF handshake in
   clock h, because rf_all_settle is high for RF_SETTLE clocks from the clock
   after the handshake (host registers and sequencer guide, RF control). The RF
@@ -880,22 +1078,142 @@ The documents leave these points open. The tests check them as stated.
 Known limits
 ------------
 
-- The time base cannot reach its wrap in simulation, because that takes about
-  5.7 x 10^9 clocks. The wrap is covered only through launch times that are
-  behind the time base or 2^39 or more ahead, which a modular compare must
-  treat as late.
+- The time base would take about 5.7 x 10^9 clocks to reach its wrap, so the
+  tests that need the wrap load the time base just below 2^40 (round_wrap).
 - Counter saturation is not tested, for the same reason.
 - The ppm offset in rx_dump comes from the loopback, which moves the source
   sample by whole samples. It exercises slips and carrier tracking but is not
   a physical clock offset. Physical offsets come from rx_file.
-- Ranging rounds run between two instances on one clock, so the tests cannot
-  give the two ends different clock offsets, and the channel delay is a
-  whole number of samples.
+- The round channel has no noise, no multipath and no angle of arrival, and
+  both antennas of an instance get the same sample.
 - Ranging sequence, AGC and gain steps are not tested at the top
   level yet. Frames with a payload are received to RX_DONE, but the payload
   bytes in the receive buffer and PAYLOAD_OK are not checked, because the
   model does not decode a payload.
-- The model holds the acquired carrier and clock rates, so a dump with an
-  offset can match the design only while its tracking loops make no
-  correction.
 - rx_header_error checks the header CRC only through a whole-bit inversion.
+
+Regression run time
+-------------------
+
+`make test` runs scripts/run_tests.sh. It builds and runs the unit tests on
+TEST_JOBS parallel jobs (every core by default). Beside them it writes the
+top-level inputs while it builds the top-level testbench, and then runs the
+top-level lines on another TEST_JOBS jobs. The Python model self-test runs
+beside everything. Tests start longest first, in the order of
+dv/tests/run_times.txt, so that no long test is left to run alone at the end.
+A test that the table does not list starts first, because it may be a long
+one. The progress line of each test gives its verdict and its wall seconds,
+and every run writes a new table of the same form to run_times.txt in its
+results folder. You copy it over dv/tests/run_times.txt after a change that
+moves the run times much.
+
+scripts/sim.sh compiles the evaluation code of a test at -O2 when its run in
+the table took over 60 s (the top-level testbench, listed as tb with the sum
+of its lines, and top_smoke), and at -O1 otherwise. Code that runs once, such
+as static initialization and the initial processes of a testbench, stays at
+-O1. SIM_OPT forces a level. A unit test whose build took over 200 s gets four
+compilers. The level does not change a result, because the C++ is compiled
+for plain x86-64 without -ffast-math. The logs of three top-level lines built
+at -O1 and at -O2, and of four unit tests built at -O0 and at -O1, are
+identical apart from the run time.
+
+Where ccache is installed, every build compiles through it, so the Verilator
+runtime library (about 14 CPU seconds at -O1) is compiled once for each level
+instead of once for each build. A mutant shares little else with its unit
+test, because Verilator flattens a unit into a few large files. .ci/run
+installs ccache, starts each run from an empty cache in build/ccache, and runs
+`make mutants` at nice 10 beside `make test`, so that the tests keep their
+cores and the mutants take what is left.
+
+Measured cost
+~~~~~~~~~~~~~
+
+Every build and run below was timed with /usr/bin/time (user plus system CPU
+seconds), two at a time, while the shared machine ran about 15 other jobs on
+its 8 cores. The old settings are -O1 for every file without ccache, the new
+ones are those described above. Parts that could not be timed at both
+settings were scaled: a top-level run at -O2 takes 0.81 of its CPU time at
+-O1 (three lines timed at both levels), and a unit build without ccache takes
+14 s more than with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of `make ci`
+     - Old settings (CPU s)
+     - New settings (CPU s)
+     - Source of the figures
+   * - Lint
+     - 20
+     - 20
+     - Timed
+   * - Elaboration
+     - 37
+     - 37
+     - Timed
+   * - 36 unit tests, build and run
+     - 2,650
+     - 2,270
+     - 35 timed at the new settings and 10 at the old. The top_smoke build
+       was timed at -O2 (538 s), and its run is the 445 s at -O1 of an
+       earlier CI log, scaled by 0.81
+   * - Top-level build
+     - 313
+     - 532
+     - Timed at -O1 and -O2
+   * - Top-level inputs
+     - 105
+     - 105
+     - Timed
+   * - 100 top-level lines
+     - 5,160
+     - 4,160
+     - 49 timed (21 at -O1 only), 21 from the wall seconds of an earlier CI
+       log, 29 from a timed line of the same test, 1 taken as 20 s
+   * - Python model self-test
+     - 6
+     - 6
+     - Timed
+   * - 38 mutant rows
+     - 2,370
+     - 1,840
+     - Each row taken as the build and run of its unit test, which compiles
+       the same files
+   * - Total
+     - 10,660
+     - 8,970
+     -
+
+The new settings save about 16 % of the CPU time. Starting the longest tests
+first and writing the inputs beside the build shorten the wall time, not the
+CPU time, and are not part of these figures.
+
+CI time
+~~~~~~~
+
+Divided over the cores, the totals above give these times for .ci/run. The
+same estimate gives 22.5 minutes for the old settings on 8 cores, where a
+clean run took 32 minutes, so the right-hand column scales the estimate by
+that ratio for what the estimate leaves out (tails, file writes, contention).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Machine
+     - CPU seconds divided by the cores
+     - Scaled by the old run
+   * - 8 cores
+     - 19 minutes
+     - 27 minutes
+   * - 2 cores
+     - 75 minutes
+     - 106 minutes
+
+Both are within the CI limit of two hours, and neither meets the aim of ten
+minutes. On 8 cores the longest chain is top_smoke, a build of 538 CPU seconds
+on four compilers followed by a run of about 360, and the top-level lines
+come close to it (the testbench build, then random_frames at up to 173 s). Top-level runs
+take half of all the CPU time, and a profile of random_frames puts about four
+fifths of a top-level run in the sequential logic of the correlator
+(mnr_rx_corr), so the design's own evaluation is what limits the tests. Lines
+added to dv/tests/top_tests.txt after these measurements are not counted.

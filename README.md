@@ -35,9 +35,11 @@ This release contains:
   blocks per message.
 - Receive front end per antenna: DC removal, saturation flags, impulse
   blanking, requantization, AGC statistics and two cascaded adaptive complex
-  notches that find and follow narrowband interferers (off after reset, see
-  the known issues). Carrier NCO and derotator, clock NCO with tap slips,
-  frame labels and frame-boundary times.
+  notches that find and follow narrowband interferers, on after reset, which
+  keep following a tone found after acquisition and then restart the
+  estimate.
+  Carrier NCO and derotator, clock NCO with tap slips, frame labels and
+  frame-boundary times.
 - Second-order carrier and clock tracking loops, sign-corrected with the symbol
   decision, holding from a delimiter candidate to the first sequence block,
   and the fractional-timing correction of the timestamp.
@@ -58,9 +60,9 @@ This release contains:
   fit of the pulse's correlation for one and two paths on a 1/8-sample grid,
   angle of arrival, quality figures and receive timestamp. The timestamp group
   is published before the header and payload are decoded.
-- Header RAKE demodulation with CRC check, payload demodulation with a
-  64-state Viterbi decoder (traceback 64) and frame check, payload to host
-  memory. Estimate dump of both estimates over the AXI4 master.
+- Header RAKE demodulation with CRC check, payload demodulation with soft
+  values scaled by the RAKE weights, a 64-state Viterbi decoder (traceback
+  64) and frame check, payload to host memory. Estimate dump of both estimates over the AXI4 master.
 - AXI4-Lite register file, 14 saturating event counters that count two events
   in one clock as two, level interrupt. AXI4 master with bursts of up to 16
   beats, no 4 KB crossing, several transactions outstanding, bus timeout with
@@ -69,30 +71,35 @@ This release contains:
   ranging rounds (initiator or responder, single- or double-sided, reply at the
   received RMARKER plus a programmed delay, per-message records), antenna-delay
   correction, an exit bound for every state, a hard receive deadline, return
-  to acquisition after a delimiter timeout inside the window, and abort.
+  to acquisition after a delimiter timeout inside the window, and abort. The
+  host can load the time base, and every receive starts with the correlators
+  flushed.
 
 The features that are missing or incomplete, failing tests and unmet figures
 are listed in doc/known_issues.rst.
 
 ## Using it
 
-You need Verilator 5.052, slang, Yosys with read_slang, eqy, Python 3 with
-NumPy, SciPy and cryptography, and GNU make. The test command is
+You need Verilator 5.052, slang, Yosys with read_slang, eqy, SymbiYosys with
+Bitwuzla, Python 3 with NumPy, SciPy and cryptography, and GNU make. ccache is
+used when it is installed. The test command is
 
 ```
 make test
 ```
 
 It runs every unit test and every top-level test on fixed seeds, reports each
-as it finishes and closes with a line `N passed, N failed`. Known issues run
-and are reported apart. `make ci` runs what continuous integration runs:
-`lint` (Verilator -Wall and slang on mnr_top), `elab` (Yosys reads the whole
-design and rejects latches, loops, undriven and multiply driven nets), `test`
-and `mutants` (38 one-line faults, each applied to a copy and run against its
-unit test). `.ci/run` installs the Python packages and runs the same targets,
-with `elab` and `mutants` beside `test`. `make synth` and `make pnr` call the OpenROAD flow
-with `syn/config.mk`, and doc/synthesis.rst says how to run units one at a
-time.
+as it finishes with its run time, and closes with a line `N passed, N failed`.
+Known issues run and are reported apart. `make ci` runs what continuous
+integration runs: `lint` (Verilator -Wall and slang on mnr_top), `formal`
+(SymbiYosys proofs of the DMA FIFO, the RF control timeout and the keystream
+owner multiplexer, see doc/formal.rst), `elab` (Yosys reads the whole design
+and rejects latches, loops, undriven and multiply driven nets), `test` and
+`mutants` (38 one-line faults, each applied to a copy and run against its unit
+test). `.ci/run` installs the Python packages and ccache and runs the same
+targets, with `elab` and `mutants` beside `test`. `make synth` and `make pnr`
+call the OpenROAD flow with `syn/config.mk`, and doc/synthesis.rst says how to
+run units one at a time.
 
 The documents are in doc/: the specification, the interface guide (ports and
 registers), one guide per unit in doc/units/, the verification plan, the
@@ -107,20 +114,20 @@ Each figure names the make target that measured it.
 | --- | --- | --- |
 | Unit and top-level tests | `make test` | 109 passed, 0 failed; 28 listed known issues ran and failed |
 | One-line faults caught | `make mutants` | 33 of 38 killed, rows 9, 16 and 36 proved equivalent by eqy, rows 32 and 35 waived |
-| Lint and elaboration | `make lint`, `make elab` | clean |
+| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 7 proof tasks pass |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload |
-| One notch, slow corner before placement (target 30,000 cells) | `make -C syn synth DESIGN_NAME=mnr_rx_notch` | 29,457 cells, no negative slack |
-| Full design, slow corner before placement | `make synth` | not measured on the current tree (the run did not finish); 534,027 cells and +986 ps on the tree before the sequence, loops, fit, notches and rounds |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures` (30 frames) | 30 of 30, not established at 500 |
-| Timestamp RMS error at -15 dB (target 3 cm) | `make figures` (30 frames) | 1.51 cm, not established at 500 |
-| Multipath, 90% within 10 cm | `make figures` (30 frames) | 28 of 30, not established at 500 |
-| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures` (30 frames) | 30 of 30, not established at 500 |
-| Early copy flagged (target 99%), false flags (target at most 1%) | `make figures` (30 frames each) | 29 of 30 flagged (missed), 0 of 30 false |
+| One notch, slow corner before placement (target 30,000 cells) | `make -C syn synth DESIGN_NAME=mnr_rx_notch` | 28,981 cells, no negative slack |
+| Full design, slow corner before placement | `make synth` | 951,695 cells, 131,730 um2, +1,042.5 ps worst setup slack, no failing endpoint, on the tree before the last receive fixes (doc/synthesis.rst) |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures` (30 frames) | 30 of 30 on an earlier tree, not established at 500 |
+| Timestamp RMS error at -15 dB (target 3 cm) | `make figures` (30 frames) | 1.51 cm on an earlier tree, not established at 500 |
+| Multipath, 90% within 10 cm | `make figures` (30 frames) | 28 of 30 on an earlier tree, not established at 500 |
+| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=30` | 30 of 30 with the notches at reset, before the last acquisition changes, not established at 500 |
+| Early copy flagged (target 99%), false flags (target at most 1%) | `make figures FIGURES=tamper TRIALS=30` | 30 of 30 flagged, 0 of 30 false, before the EARLY rule moved to the preamble's early tap, not established at 500 |
 | False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures` | 0 in just under 10,000, on an earlier build |
 
-A full `make figures` run (500 frames per figure) takes 5 to 8 hours on four
-jobs and was not run; doc/figures.rst gives the method and the settings. The
+A full `make figures` run (500 frames per figure) is projected at about 3.9
+hours on four free cores and was not run; doc/figures.rst gives the method and the settings. The
 layout of mnr_tx and mnr_sequencer predates the ranging sequence and the
 rounds, and the whole design has not been laid out.
 

@@ -122,9 +122,6 @@ gives its own reason.
      - The initiator loses the response at the header, with RX_CLOCK_RATE
        -46.4 and -31.3 ppm for a clock difference of -40 ppm. The loops at
        the reset gains do not settle within a 16-symbol preamble.
-   * - round_pair +seed=72 (+/-20 ppm)
-     - The responder's receive of the poll fails its frame check, while the
-       stamps, clock rates and distance are right.
    * - round_wrap +seed=88
      - The time-base load and the reply across the wrap are exact, but the
        response stamp lies 9.92 units (4.7 cm) before the channel's arrival,
@@ -137,12 +134,6 @@ gives its own reason.
        check that started at 0x0000. With the loops off the acquisition's
        carrier rate is about 1.2 ppm off. The +40 ppm case with the loops on
        is not traced.
-   * - sts_tamper on sts_copy3.adc
-     - A copy of the sequence 3 samples ahead at 0 dB overlaps the true
-       pulses. TAMPER is clear as it must be, but the sequence estimate
-       differs from the model's in 255 words and RX_STS_POWER is 22% low. A
-       notch find on the overlapped pulses is suspected, and the receive
-       model has no notches. Not traced.
    * - sts_tamper on sts_copy4.adc
      - EARLY is now measured from the preamble's own early tap, which lies
        about one tap before the first path, so a copy 4 taps ahead is no

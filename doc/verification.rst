@@ -574,11 +574,11 @@ count equal but changes the dump under a clock offset.
        RX_STS_POWER must equal the model's
      - Specification, Consistency check. Design review, early copy case.
        Early copy figure
-     - Passes on 13 of the 14 lines. The line with sts_copy3.adc fails and
-       is marked expected to fail: TAMPER is clear as it must be, but the
-       sequence estimate differs from the model's in 255 words and
-       RX_STS_POWER is 22 % low. A notch find on the overlapped pulses is
-       suspected and was not traced. The lines with sts_copy4, sts_copy64
+     - Passes on 13 of the 14 lines. The line with sts_copy4.adc fails and
+       is marked expected to fail: EARLY counts from the preamble's early
+       tap, so a copy 4 taps ahead is no longer flagged. The line with
+       sts_copy3.adc failed on its estimate while the notch find rule was
+       older and passes now. The lines with sts_copy4, sts_copy64
        and sts_copy20_faint expected no flag under the former rule, which
        used FP_PEAK_FRACTION (one half) and missed copies a little below
        half the power of the true path
@@ -665,15 +665,17 @@ count equal but changes the dump under a clock offset.
      - Specification, Ranging rounds and Antenna delays. Interface guide,
        Operations
      - The three lines on equal clocks and whole-sample distances pass
-       through the channel. The lines with a fraction or
-       an offset fail and are listed as expected to fail. Where the response
+       through the channel, and so does seed 72 with an offset and a
+       fraction. The other lines with a fraction or an offset fail and are
+       listed as expected to fail. Where the response
        is received, every stamp lies within 4 units of the channel's
        arrival, the clock rates within 0.2 ppm of the true difference, and
        the distance within 12 mm, single-sided at a 40 ppm difference
        included. The failures are the initiator's receive of the response:
        received one symbol early with HEADER_ERROR (also with the loops
-       off), or lost at the header with RX_CLOCK_RATE -46.4 ppm for -40 ppm,
-       and with seed 72 the poll's payload fails its frame check
+       off), or lost at the header with RX_CLOCK_RATE -46.4 ppm for -40 ppm.
+       Seed 72, whose poll payload failed its frame check on an earlier tree,
+       passes
    * - round_lost
      - The channel into the receiving end of message +lost is silenced for
        that message. The receiving end must fail in that message with cause
@@ -1010,8 +1012,7 @@ Design review cases
        copy on tap 280
      - The review case and the other copies pass. A copy 4 taps ahead
        (sts_copy4) is no longer flagged since EARLY counts from the
-       preamble's early tap, and sts_copy3 fails on its estimate, both known
-       issues
+       preamble's early tap, a known issue
    * - One lost reply puts the keystream counters out of step
      - round_lost with P = 128, losing message 0, 1 or 2 of a double-sided
        round, then a clean round whose sequence must verify

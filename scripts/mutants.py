@@ -15,6 +15,7 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -25,7 +26,10 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ACTIVE = os.path.join(ROOT, "dv", "mutants", "active_units.txt")
 RUN_TIMES = os.path.join(ROOT, "dv", "tests", "run_times.txt")
 FIELDS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
-TEST_TIMEOUT = 600
+# A wall-clock limit only stops a run that never ends. The testbench's cycle
+# watchdog decides a kill, and a build that waits for cores beside the tests
+# must not end as a survivor, so the limit is generous.
+TEST_TIMEOUT = 3600
 
 # Units, their files and their share of rows (control, data)
 UNITS = {
@@ -203,11 +207,15 @@ def run_row(row, build):
     if not plant(row, work, ("rtl", "dv", "scripts")):
         return "line-gone"
     env = dict(os.environ, BUILD_DIR=os.path.join(work, "build"), SIM_JOBS="1")
+    # Run the test in a session of its own, so a timeout stops its compilers too
+    process = subprocess.Popen(["scripts/sim.sh", row["test"]], cwd=work, env=env,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(["scripts/sim.sh", row["test"]], cwd=work, env=env,
-                                capture_output=True, text=True, timeout=TEST_TIMEOUT)
-        log = result.stdout + result.stderr
+        log, _ = process.communicate(timeout=TEST_TIMEOUT)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "survived-timeout"
     finally:
         # Drop the row's objects, which fill the disk over 38 rows
@@ -216,7 +224,7 @@ def run_row(row, build):
         handle.write(log)
     if "[sim] build failed" in log:
         return "no-build"
-    if result.returncode != 0 or "TEST FAILED" in log:
+    if process.returncode != 0 or "TEST FAILED" in log:
         return "killed"
     return "survived"
 

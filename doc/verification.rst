@@ -1218,3 +1218,9 @@ take half of all the CPU time, and a profile of random_frames puts about four
 fifths of a top-level run in the sequential logic of the correlator
 (mnr_rx_corr), so the design's own evaluation is what limits the tests. Lines
 added to dv/tests/top_tests.txt after these measurements are not counted.
+
+A clean run of .ci/run on the 8-core machine, shared with other work, took
+1,761 s to the end of `make test` and 1,809 s in all. In that run seven
+mutant rows ran past the former limit of 600 s per row, because their builds
+waited for cores beside the tests, and counted as survivors. Each row now has
+an hour, and a row that runs past it is stopped with its compilers.

@@ -112,7 +112,7 @@ Each figure names the make target that measured it.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` | 109 passed, 0 failed; 28 listed known issues ran and failed |
+| Unit and top-level tests | `make test` | 143 passed, 0 failed, 13 listed known issues ran and failed, and 2 listed lines passed and are now unlisted (145 passing lines in all) |
 | One-line faults caught | `make mutants` | 33 of 38 killed, rows 9, 16 and 36 proved equivalent by eqy, rows 32 and 35 waived |
 | Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 7 proof tasks pass |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |

@@ -145,8 +145,8 @@ RF control port
 
 The wrapper drives the three configuration fields that mnr_rf_ctrl reads
 (RF_GAIN, RF_SETTLE and BUS_TIMEOUT) from free inputs, which can change in any
-clock. The counters that mnr_rf_ctrl_chk keeps are copied into the wrapper
-unchanged.
+clock. The wrapper and mnr_rf_ctrl_chk take their counters from one module,
+mnr_rf_ctrl_watch, so the proof and the simulation checks count alike.
 
 .. list-table::
    :header-rows: 1

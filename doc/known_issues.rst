@@ -195,10 +195,10 @@ Weaknesses
        labelling every clock while enabled. No assertion checks that
        continuity.
      - Reading of mnr_rx_ctrl
-   * - The formal wrapper of the RF control keeps its own copy of the
-       counters that mnr_rf_ctrl_chk keeps, and the header and payload
-       demodulator testbenches share a stimulus builder by copy.
-     - formal/mnr_rf_ctrl_formal.sv, dv/unit/header_demod, payload_demod
+   * - The header and payload demodulator testbenches share a stimulus
+       builder by copy, and the formal wrappers each hold their own
+       start-in-reset block.
+     - dv/unit/header_demod, payload_demod, formal/
    * - After a detection, acquisition refuses every later detection on the
        acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) for the
        rest of the enable, so another transmitter's frame that lands on those

@@ -30,12 +30,11 @@ module mnr_rf_ctrl_formal
 
   logic started_q = 1'b0;
   logic checking_q;
-  logic [16:0] settle_left_q;
-  logic [16:0] stall_q;
-  logic timeout_seen_q;
-  logic [16:0] limit;
-  logic [1:0] overdue_q;
-  logic newest_tag_q;
+  logic [16:0] settle_left;
+  logic [16:0] stall;
+  logic timeout_seen;
+  logic [1:0] overdue;
+  logic newest_tag;
   logic past_valid_q;
   logic past_tag_q;
   logic past_held_q;
@@ -90,49 +89,23 @@ module mnr_rf_ctrl_formal
     end
   end
 
-  // Count the settle time and the stall as the checker does
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_left_q <= '0;
-    end else if (mnr_rf_valid && rf_mnr_ready) begin
-      settle_left_q <= 17'(cfg_rf_settle);
-    end else if (settle_left_q != '0) begin
-      settle_left_q <= settle_left_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stall_q <= '0;
-      timeout_seen_q <= 1'b0;
-    end else if (!mnr_rf_valid || rf_mnr_ready || seq_rf_request) begin
-      stall_q <= '0;
-      timeout_seen_q <= 1'b0;
-    end else begin
-      stall_q <= stall_q + 1'b1;
-      timeout_seen_q <= timeout_seen_q || rf_seq_timeout;
-    end
-  end
-
-  assign limit = (cfg_bus_timeout == '0) ? 17'd1 : 17'(cfg_bus_timeout);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overdue_q <= '0;
-    end else if (!mnr_rf_valid || rf_mnr_ready || seq_rf_request) begin
-      overdue_q <= '0;
-    end else if (stall_q + 1'b1 >= limit && overdue_q != 2'd3) begin
-      overdue_q <= overdue_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      newest_tag_q <= 1'b0;
-    end else if (seq_rf_request) begin
-      newest_tag_q <= seq_rf_tag;
-    end
-  end
+  // Keep the bookkeeping of the checker
+  mnr_rf_ctrl_watch u_watch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_rf_settle     (cfg_rf_settle),
+      .cfg_bus_timeout   (cfg_bus_timeout),
+      .mnr_rf_valid      (mnr_rf_valid),
+      .rf_mnr_ready      (rf_mnr_ready),
+      .seq_rf_request    (seq_rf_request),
+      .seq_rf_tag        (seq_rf_tag),
+      .rf_seq_timeout    (rf_seq_timeout),
+      .watch_settle_left (settle_left),
+      .watch_stall       (stall),
+      .watch_timeout_seen(timeout_seen),
+      .watch_overdue     (overdue),
+      .watch_newest_tag  (newest_tag)
+  );
 
   // Keep the previous clock for the two-clock rules
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,7 +117,7 @@ module mnr_rf_ctrl_formal
       past_gain_q  <= '0;
     end else begin
       past_valid_q <= mnr_rf_valid;
-      past_tag_q   <= newest_tag_q;
+      past_tag_q   <= newest_tag;
       past_held_q  <= mnr_rf_valid && !rf_mnr_ready;
       past_mode_q  <= mnr_rf_mode;
       past_gain_q  <= mnr_rf_gain;
@@ -156,7 +129,7 @@ module mnr_rf_ctrl_formal
     if (checking_q) begin
       request_held :
       assert (!past_held_q || (mnr_rf_valid && mnr_rf_mode == past_mode_q && mnr_rf_gain == past_gain_q));
-      settle_level : assert (rf_all_settle == (settle_left_q != '0));
+      settle_level : assert (rf_all_settle == (settle_left != '0));
     end
   end
 
@@ -164,7 +137,7 @@ module mnr_rf_ctrl_formal
   always_comb begin
     if (checking_q) begin
       stall_reported :
-      assert (!(mnr_rf_valid && !rf_mnr_ready && overdue_q >= 2'd2) || timeout_seen_q);
+      assert (!(mnr_rf_valid && !rf_mnr_ready && overdue >= 2'd2) || timeout_seen);
       timeout_with_request : assert (!rf_seq_timeout || mnr_rf_valid || past_valid_q);
       timeout_tag : assert (!rf_seq_timeout || rf_seq_timeout_tag == past_tag_q);
     end
@@ -174,18 +147,18 @@ module mnr_rf_ctrl_formal
   // These only strengthen the induction step and say nothing new.
   always_comb begin
     if (checking_q) begin
-      settle_tied : assert (settle_left_q == 17'(u_rf.settle_q));
-      tag_tied : assert (newest_tag_q == u_rf.tag_q);
-      idle_clear : assert (mnr_rf_valid || (stall_q == '0 && overdue_q == '0 && !timeout_seen_q));
+      settle_tied : assert (settle_left == 17'(u_rf.settle_q));
+      tag_tied : assert (newest_tag == u_rf.tag_q);
+      idle_clear : assert (mnr_rf_valid || (stall == '0 && overdue == '0 && !timeout_seen));
       if (mnr_rf_valid && !u_rf.timed_out_q) begin
-        wait_tied : assert (stall_q == 17'(u_rf.wait_q));
-        not_overdue : assert (overdue_q == '0);
+        wait_tied : assert (stall == 17'(u_rf.wait_q));
+        not_overdue : assert (overdue == '0);
       end
       if (mnr_rf_valid) begin
-        overdue_timed_out : assert ((overdue_q != '0) == u_rf.timed_out_q);
+        overdue_timed_out : assert ((overdue != '0) == u_rf.timed_out_q);
       end
-      if (mnr_rf_valid && overdue_q == 2'd1) begin
-        overdue_reporting : assert (rf_seq_timeout || timeout_seen_q);
+      if (mnr_rf_valid && overdue == 2'd1) begin
+        overdue_reporting : assert (rf_seq_timeout || timeout_seen);
       end
     end
   end
@@ -193,7 +166,7 @@ module mnr_rf_ctrl_formal
   // Reach a reported stall
   always_comb begin
     if (checking_q) begin
-      reach_timeout : cover (rf_seq_timeout && stall_q > 17'd3);
+      reach_timeout : cover (rf_seq_timeout && stall > 17'd3);
     end
   end
 

@@ -6,6 +6,7 @@ rtl/checkers/mnr_dma_tags_chk.sv
 rtl/checkers/mnr_dma_write_chk.sv
 rtl/checkers/mnr_dma_write_client_chk.sv
 rtl/checkers/mnr_regs_chk.sv
+rtl/checkers/mnr_rf_ctrl_watch.sv
 rtl/checkers/mnr_rf_ctrl_chk.sv
 rtl/checkers/mnr_rx_acq_chk.sv
 rtl/checkers/mnr_rx_agc_chk.sv

@@ -21,59 +21,32 @@ module mnr_rf_ctrl_chk
     input logic                     rf_seq_timeout_tag
 );
 
-  logic [16:0] settle_left_q;
-  logic [16:0] stall_q;
-  logic        timeout_seen_q;
-  logic        newest_tag_q;
-  logic [16:0] limit;
-  logic [ 1:0] overdue_q;
+  logic [16:0] settle_left;
+  // The checks read the overdue count, and the wait itself only feeds it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [16:0] stall;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        timeout_seen;
+  logic        newest_tag;
+  logic [ 1:0] overdue;
 
-  // Count the settle time and the stall independently
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_left_q <= '0;
-    end else if (mnr_rf_valid && rf_mnr_ready) begin
-      settle_left_q <= 17'(cfg_rf_settle);
-    end else if (settle_left_q != '0) begin
-      settle_left_q <= settle_left_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stall_q <= '0;
-      timeout_seen_q <= 1'b0;
-    end else if (!mnr_rf_valid || rf_mnr_ready || seq_rf_request) begin
-      stall_q <= '0;
-      timeout_seen_q <= 1'b0;
-    end else begin
-      stall_q <= stall_q + 1'b1;
-      timeout_seen_q <= timeout_seen_q || rf_seq_timeout;
-    end
-  end
-
-  // Count the clocks past the current limit
-  // The limit is taken from BUS_TIMEOUT in every clock, because a write that
-  // lowers it below the wait already spent must expire the request at once.
-  assign limit = (cfg_bus_timeout == '0) ? 17'd1 : 17'(cfg_bus_timeout);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overdue_q <= '0;
-    end else if (!mnr_rf_valid || rf_mnr_ready || seq_rf_request) begin
-      overdue_q <= '0;
-    end else if (stall_q + 1'b1 >= limit && overdue_q != 2'd3) begin
-      overdue_q <= overdue_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      newest_tag_q <= 1'b0;
-    end else if (seq_rf_request) begin
-      newest_tag_q <= seq_rf_tag;
-    end
-  end
+  // Keep the settle, stall and tag bookkeeping
+  mnr_rf_ctrl_watch u_watch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_rf_settle     (cfg_rf_settle),
+      .cfg_bus_timeout   (cfg_bus_timeout),
+      .mnr_rf_valid      (mnr_rf_valid),
+      .rf_mnr_ready      (rf_mnr_ready),
+      .seq_rf_request    (seq_rf_request),
+      .seq_rf_tag        (seq_rf_tag),
+      .rf_seq_timeout    (rf_seq_timeout),
+      .watch_settle_left (settle_left),
+      .watch_stall       (stall),
+      .watch_timeout_seen(timeout_seen),
+      .watch_overdue     (overdue),
+      .watch_newest_tag  (newest_tag)
+  );
 
   // Request held stable until ready
   assert property (@(posedge clk) !rst_n |-> !mnr_rf_valid)
@@ -92,13 +65,13 @@ module mnr_rf_ctrl_chk
   else $error("rf: undefined mode");
 
   // Settle level for RF_SETTLE clocks after each accept
-  assert property (@(posedge clk) disable iff (!rst_n) rf_all_settle == (settle_left_q != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) rf_all_settle == (settle_left != '0))
   else $error("rf: settle level does not match RF_SETTLE");
 
   // A stalled request is reported in the clock after its wait reaches the
   // limit, with the tag of the newest sequencer request
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mnr_rf_valid && !rf_mnr_ready && overdue_q >= 2'd2 |-> timeout_seen_q)
+                   mnr_rf_valid && !rf_mnr_ready && overdue >= 2'd2 |-> timeout_seen)
   else $error("rf: stalled request not reported");
 
   assert property (@(posedge clk) disable iff (!rst_n) rf_seq_timeout |-> mnr_rf_valid || $past(
@@ -108,7 +81,7 @@ module mnr_rf_ctrl_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    rf_seq_timeout |-> rf_seq_timeout_tag == $past(
-      newest_tag_q
+      newest_tag
   ))
   else $error("rf: timeout reported with the tag of an older request");
 

@@ -17,6 +17,7 @@ rtl/checkers/mnr_rx_cond_chk.sv
 rtl/checkers/mnr_rx_derot_chk.sv
 rtl/checkers/mnr_rx_label_chk.sv
 rtl/checkers/mnr_rx_front_chk.sv
+rtl/checkers/mnr_rf_ctrl_watch.sv
 rtl/checkers/mnr_rf_ctrl_chk.sv
 rtl/checkers/mnr_rx_agc_chk.sv
 +incdir+dv/tb

@@ -6,6 +6,7 @@ rtl/seq/mnr_seq_record.sv
 rtl/seq/mnr_seq_round.sv
 rtl/seq/mnr_sequencer.sv
 rtl/checkers/mnr_timebase_chk.sv
+rtl/checkers/mnr_rf_ctrl_watch.sv
 rtl/checkers/mnr_rf_ctrl_chk.sv
 rtl/checkers/mnr_sequencer_chk.sv
 +incdir+dv/tb

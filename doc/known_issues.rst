@@ -196,9 +196,10 @@ Weaknesses
        continuity.
      - Reading of mnr_rx_ctrl
    * - The header and payload demodulator testbenches share a stimulus
-       builder by copy, and the formal wrappers each hold their own
-       start-in-reset block.
-     - dv/unit/header_demod, payload_demod, formal/
+       builder by copy, the formal wrappers each hold their own
+       start-in-reset block, and the first-path and early-tap searches of the
+       sequence check are two blocks of the same shape.
+     - dv/unit/header_demod, payload_demod, formal/, mnr_rx_sts_check
    * - After a detection, acquisition refuses every later detection on the
        acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) for the
        rest of the enable, so another transmitter's frame that lands on those

@@ -347,15 +347,24 @@ def relocate():
     table_path = os.path.relpath(TABLE, ROOT)
     base = subprocess.run(["git", "log", "-1", "--format=%H", "--", table_path], cwd=ROOT,
                           capture_output=True, text=True, check=True).stdout.strip()
+    committed = subprocess.run(["git", "show", f"{base}:{table_path}"], cwd=ROOT,
+                               capture_output=True, text=True, check=True).stdout
+    committed_lines = {row["id"]: row["line"]
+                       for row in csv.DictReader(committed.splitlines(), delimiter="\t")}
     rows = read_table()
     for row in rows:
         current = os.path.join(ROOT, row["file"])
         number, lines = locate(current, row)
         if number is not None and number == int(row["line"]):
             continue
+        if row["id"] not in committed_lines:
+            say(f"row {row['id']}: drawn after the table's last commit, left at line {row['line']}")
+            continue
         old = subprocess.run(["git", "show", f"{base}:{row['file']}"], cwd=ROOT,
                              capture_output=True, text=True, check=True).stdout.splitlines()
-        line = int(row["line"]) - 1
+        # Map from the committed line, so that a second run before a commit
+        # does not move a row again
+        line = int(committed_lines[row["id"]]) - 1
         mapped = None
         matcher = difflib.SequenceMatcher(None, old, lines, autojunk=False)
         for tag, old_start, old_end, new_start, _ in matcher.get_opcodes():

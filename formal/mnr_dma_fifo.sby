@@ -15,12 +15,13 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-prove_small: read_slang mnr_pkg.sv mnr_dma_fifo.sv mnr_dma_fifo_formal.sv --top mnr_dma_fifo_formal -G WIDTH=4 -G DEPTH=4
-prove_full: read_slang mnr_pkg.sv mnr_dma_fifo.sv mnr_dma_fifo_formal.sv --top mnr_dma_fifo_formal -G WIDTH=64 -G DEPTH=16
-cover: read_slang mnr_pkg.sv mnr_dma_fifo.sv mnr_dma_fifo_formal.sv --top mnr_dma_fifo_formal -G WIDTH=4 -G DEPTH=4
+prove_small: read_slang mnr_pkg.sv mnr_dma_fifo.sv mnr_formal_reset.sv mnr_dma_fifo_formal.sv --top mnr_dma_fifo_formal -G WIDTH=4 -G DEPTH=4
+prove_full: read_slang mnr_pkg.sv mnr_dma_fifo.sv mnr_formal_reset.sv mnr_dma_fifo_formal.sv --top mnr_dma_fifo_formal -G WIDTH=64 -G DEPTH=16
+cover: read_slang mnr_pkg.sv mnr_dma_fifo.sv mnr_formal_reset.sv mnr_dma_fifo_formal.sv --top mnr_dma_fifo_formal -G WIDTH=4 -G DEPTH=4
 prep -top mnr_dma_fifo_formal
 
 [files]
 ../rtl/pkg/mnr_pkg.sv
 ../rtl/host/mnr_dma_fifo.sv
+mnr_formal_reset.sv
 mnr_dma_fifo_formal.sv

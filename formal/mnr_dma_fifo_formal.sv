@@ -15,7 +15,6 @@ module mnr_dma_fifo_formal #(
     input logic             track_push
 );
 
-  logic started_q = 1'b0;
   logic [WIDTH-1:0] head_data;
   logic [CountWidth-1:0] count;
   logic full;
@@ -47,16 +46,10 @@ module mnr_dma_fifo_formal #(
   );
 
   // Start in reset
-  // The formal tools take this initial value, and reset follows from it.
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
+  mnr_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Count accepted transfers from the inputs alone
   assign model_push = push && (model_count_q != CountWidth'(DEPTH));

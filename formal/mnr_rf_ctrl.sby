@@ -12,11 +12,12 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang mnr_pkg.sv mnr_rf_ctrl.sv mnr_rf_ctrl_watch.sv mnr_rf_ctrl_formal.sv --top mnr_rf_ctrl_formal
+read_slang mnr_pkg.sv mnr_rf_ctrl.sv mnr_rf_ctrl_watch.sv mnr_formal_reset.sv mnr_rf_ctrl_formal.sv --top mnr_rf_ctrl_formal
 prep -top mnr_rf_ctrl_formal
 
 [files]
 ../rtl/pkg/mnr_pkg.sv
 ../rtl/seq/mnr_rf_ctrl.sv
 ../rtl/checkers/mnr_rf_ctrl_watch.sv
+mnr_formal_reset.sv
 mnr_rf_ctrl_formal.sv

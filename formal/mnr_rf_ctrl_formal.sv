@@ -28,7 +28,6 @@ module mnr_rf_ctrl_formal
   logic rf_seq_timeout;
   logic rf_seq_timeout_tag;
 
-  logic started_q = 1'b0;
   logic checking_q;
   logic [16:0] settle_left;
   logic [16:0] stall;
@@ -70,16 +69,10 @@ module mnr_rf_ctrl_formal
   );
 
   // Start in reset
-  // The formal tools take this initial value, and reset follows from it.
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
+  mnr_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -190,16 +190,10 @@ Weaknesses
        path is not flagged at P = 128 and -15 dB, as the specification
        states.
      - Unit guide of the sequence estimate
-   * - The receive control flushes the correlators' label lines in every
-       clock without a lane 0 label, so a receive relies on the front end
-       labelling every clock while enabled. No assertion checks that
-       continuity.
-     - Reading of mnr_rx_ctrl
    * - The header and payload demodulator testbenches share a stimulus
-       builder by copy, the formal wrappers each hold their own
-       start-in-reset block, and the first-path and early-tap searches of the
+       builder by copy, and the first-path and early-tap searches of the
        sequence check are two blocks of the same shape.
-     - dv/unit/header_demod, payload_demod, formal/, mnr_rx_sts_check
+     - dv/unit/header_demod, payload_demod, mnr_rx_sts_check
    * - After a detection, acquisition refuses every later detection on the
        acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) for the
        rest of the enable, so another transmitter's frame that lands on those
@@ -271,7 +265,5 @@ Weaknesses
      - Structure of dv/unit/top_smoke, verible-verilog-format
    * - Mutant rows 32 and 35 survive and are waived: seq_round does not read
        ROUND_STATUS.MESSAGE inside a round, and track_loop never aborts the
-       timing detector in the middle of a record. ``mutants.py relocate``
-       applies the uncommitted change to the stored lines, so a second run
-       before a commit moves rows again.
-     - The mutant table, scripts/mutants.py
+       timing detector in the middle of a record.
+     - The mutant table

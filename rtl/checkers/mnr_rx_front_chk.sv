@@ -3,10 +3,12 @@
 module mnr_rx_front_chk
   import mnr_pkg::*;
 #(
-    parameter int LOAD_CLOCKS = 5
+    parameter int LOAD_CLOCKS   = 5,
+    parameter int FRONT_LATENCY = 23
 ) (
     input logic clk,
     input logic rst_n,
+    input logic ctl_front_enable_p0,
     input logic trk_front_jump_p0,
 
     // Only the valid bits and the jump flag are checked here.
@@ -38,6 +40,27 @@ module mnr_rx_front_chk
   assert property (front_corr_label_p23.lane[0].valid == front_corr_label_p23.lane[NUM_LANES-1].valid)
   else $error("lanes of one clock differ in label valid");
 
+  // Label every clock of an enable
+  // The receive control flushes the correlators' label lines in any clock
+  // without a lane 0 label, so a gap inside an enable would lose the frame.
+  // Only the edges are compared, because the enable history is not reset.
+  logic label_valid;
+  logic [FRONT_LATENCY-1:0] enable_history_q;
+
+  assign label_valid = front_corr_label_p23.lane[0].valid;
+
+  always_ff @(posedge clk) begin
+    enable_history_q <= {enable_history_q[FRONT_LATENCY-2:0], ctl_front_enable_p0};
+  end
+
+  labels_start_with_enable :
+  assert property ($rose(label_valid) |-> enable_history_q[FRONT_LATENCY-1])
+  else $error("lane 0 labels start without an enable %0d clocks earlier", FRONT_LATENCY);
+
+  labels_end_with_enable :
+  assert property ($fell(label_valid) |-> !enable_history_q[FRONT_LATENCY-1])
+  else $error("lane 0 labels stop while the enable %0d clocks earlier is high", FRONT_LATENCY);
+
   // Jump timing
   jump_delay :
   assert property (front_corr_label_p23.jump |-> $past(trk_front_jump_p0, LOAD_CLOCKS))
@@ -46,10 +69,12 @@ module mnr_rx_front_chk
 endmodule
 
 bind mnr_rx_front mnr_rx_front_chk #(
-    .LOAD_CLOCKS(LOAD_CLOCKS)
+    .LOAD_CLOCKS  (LOAD_CLOCKS),
+    .FRONT_LATENCY(FRONT_LATENCY)
 ) u_mnr_rx_front_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .ctl_front_enable_p0 (ctl_front_enable_p0),
     .trk_front_jump_p0   (trk_front_jump_p0),
     .front_corr_lanes_p23(front_corr_lanes_p23),
     .front_corr_label_p23(front_corr_label_p23)

@@ -9,6 +9,7 @@ module mnr_rx_acq_chk
     input logic [NUM_ANTENNAS-1:0][NUM_LANES-1:0][TAP_WIDTH-1:0] eng_acq_tap,
     input logic                                                  acq_ctl_done,
     input logic                                                  acq_ctl_detect,
+    input logic                                                  acq_ctl_armed,
     input logic                                                  acq_front_rate_load,
     input logic                                                  acq_front_jump,
     input logic [   TAP_WIDTH-1:0]                               acq_front_jump_offset,
@@ -35,6 +36,15 @@ module mnr_rx_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_front_rate_load |-> acq_ctl_done && acq_ctl_detect);
 
+  // A load follows an arming decision and ends the armed state
+  a_load_when_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_front_rate_load |-> $past(
+      acq_ctl_armed
+  ));
+
+  a_load_disarms :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_front_rate_load |-> !acq_ctl_armed);
+
   a_jump_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_front_jump |-> {1'b0, acq_front_jump_offset} < taps_per_symbol);
@@ -52,6 +62,7 @@ bind mnr_rx_acq mnr_rx_acq_chk u_acq_chk (
     .eng_acq_tap          (eng_acq_tap),
     .acq_ctl_done         (acq_ctl_done),
     .acq_ctl_detect       (acq_ctl_result.detect),
+    .acq_ctl_armed        (acq_ctl_armed),
     .acq_front_rate_load  (acq_front_rate_load),
     .acq_front_jump       (acq_front_jump),
     .acq_front_jump_offset(acq_front_jump_offset),

@@ -23,6 +23,12 @@ module mnr_rx_acq
     input  logic            [FRAME_WIDTH-1:0] ctl_acq_frame,
     output logic                              acq_ctl_done,
     output mnr_acq_result_t                   acq_ctl_result,
+    output logic                              acq_ctl_armed,
+
+    // Carrier rate loads seen by the derotator, and loss of lock
+    input logic        trk_acq_carrier_load,
+    input logic [31:0] trk_acq_carrier_rate,
+    input logic        trk_acq_lock_lost,
 
     // Rate and jump loads
     output logic                 acq_front_rate_load,
@@ -156,6 +162,11 @@ module mnr_rx_acq
   magnitude_t max_p8;
   logic [TAP_WIDTH-1:0] tap_p8;
   sum_iq_t sum_p8;
+  logic signed [TAP_WIDTH+1:0] tap_distance_p7;
+  logic signed [TAP_WIDTH+1:0] wrap_distance;
+  logic near_armed_p8;
+  logic signed [SUM_WIDTH:0] joint_i;
+  logic signed [SUM_WIDTH:0] joint_q;
   logic detect_valid_p9;
   cordic_tag_t tag_p9;
   sum_iq_t sum_p9;
@@ -188,6 +199,18 @@ module mnr_rx_acq
   logic same_signal_r3;
   logic loaded_q;
   logic refused;
+  logic decision;
+  logic own_detect;
+  logic take_own;
+  logic armed_q;
+  logic [TAP_WIDTH-1:0] armed_tap_q;
+  logic [ANGLE_WIDTH-1:0] armed_angle_q;
+  magnitude_t armed_magnitude_q;
+  logic [RATE_WIDTH-1:0] armed_carrier_rate_q;
+  logic [RATE_WIDTH-1:0] armed_clock_rate_q;
+  logic [TAP_WIDTH-1:0] armed_jump_offset_q;
+  sum_iq_t armed_sum_q;
+  logic [RATE_WIDTH-1:0] clock_rate_r3;
   logic [CODE_LEN_WIDTH-1:0] length;
   logic [TAP_WIDTH:0] taps_per_symbol;
   best_stage_t best_clock;
@@ -449,8 +472,20 @@ module mnr_rx_acq
       max_p8 <= max_p7;
       tap_p8 <= tap_p7;
       sum_p8 <= sum_p7;
+      near_armed_p8 <= armed_q && (tap_distance_p7 >= -1 && tap_distance_p7 <= 1 ||
+          tap_distance_p7 == wrap_distance || tap_distance_p7 == -wrap_distance);
     end
   end
+
+  // Compare the peak with the armed one, modulo the symbol
+  assign tap_distance_p7 = $signed({2'b00, tap_p7}) - $signed({2'b00, armed_tap_q});
+  assign wrap_distance = $signed({2'b00, last_tap});
+
+  // Add the armed D to a confirming peak on the same path
+  // Both decisions then measure the same rotation, and the angle of the sum
+  // keeps the arming block's products, which outnumber the confirming ones.
+  assign joint_i = (SUM_WIDTH + 1)'(sum_p8.i) + (SUM_WIDTH + 1)'(armed_sum_q.i);
+  assign joint_q = (SUM_WIDTH + 1)'(sum_p8.q) + (SUM_WIDTH + 1)'(armed_sum_q.q);
 
   // Decide detection
   always_ff @(posedge clk or negedge rst_n) begin
@@ -466,7 +501,12 @@ module mnr_rx_acq
       tag_p9.detect <= threshold_ok_p8 && (!cfg.cfar_enable || left_p8 >= right_p8);
       tag_p9.tap <= tap_p8;
       tag_p9.magnitude <= max_p8;
-      sum_p9 <= sum_p8;
+      if (near_armed_p8) begin
+        sum_p9.i <= SUM_WIDTH'(joint_i >>> 1);
+        sum_p9.q <= SUM_WIDTH'(joint_q >>> 1);
+      end else begin
+        sum_p9 <= sum_p8;
+      end
     end
   end
 
@@ -570,7 +610,7 @@ module mnr_rx_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded_q <= 1'b0;
-    end else if (ctl_acq_start) begin
+    end else if (ctl_acq_start || trk_acq_lock_lost) begin
       loaded_q <= 1'b0;
     end else if (rate_load) begin
       loaded_q <= 1'b1;
@@ -578,9 +618,42 @@ module mnr_rx_acq
   end
 
   assign refused = loaded_q && same_signal_r3;
+  assign clock_rate_r3 = RATE_WIDTH'(clock_product >>> RATIO_SHIFT);
+
+  // Arm on a detection and load on the next decision
+  // A block that the preamble enters in its last frames can peak up to a
+  // symbol early, so the decision after it, on two whole preamble frames,
+  // supplies the tap and angle when it detects.
+  assign decision = ctl_acq_enable && rate_valid_r3;
+  assign own_detect = tag_r3.detect && ctl_acq_accept && !refused;
+  assign take_own = !armed_q || own_detect;
+  assign rate_load = decision && armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (ctl_acq_start || !ctl_acq_enable) begin
+      armed_q <= 1'b0;
+    end else if (decision) begin
+      armed_q <= !armed_q && own_detect;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decision && !armed_q) begin
+      armed_tap_q          <= tag_r3.tap;
+      armed_angle_q        <= angle_r3;
+      armed_magnitude_q    <= tag_r3.magnitude;
+      armed_carrier_rate_q <= carrier_rate_r3;
+      armed_clock_rate_q   <= clock_rate_r3;
+      armed_jump_offset_q  <= jump_offset_r3;
+      armed_sum_q          <= sum_p9;
+    end
+  end
+
+  assign acq_ctl_armed = armed_q;
 
   // Report and load the front end
-  assign rate_load = ctl_acq_enable && rate_valid_r3 && tag_r3.detect && ctl_acq_accept && !refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -594,27 +667,31 @@ module mnr_rx_acq
     end
   end
 
-  // Keep the carrier rate in use
+  // Follow the carrier rate of the derotator
+  // After a return to acquisition the derotator still runs at the carrier
+  // loop's last rate, and the angle is measured against that rate.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rate_in_use_q <= '0;
     end else if (ctl_acq_start) begin
       rate_in_use_q <= cfg.carrier_rate;
     end else if (rate_load) begin
-      rate_in_use_q <= carrier_rate_r3;
+      rate_in_use_q <= take_own ? carrier_rate_r3 : armed_carrier_rate_q;
+    end else if (trk_acq_carrier_load) begin
+      rate_in_use_q <= trk_acq_carrier_rate;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rate_valid_r3) begin
-      acq_ctl_result.detect <= tag_r3.detect && ctl_acq_accept && !refused;
-      acq_ctl_result.peak_tap <= tag_r3.tap;
+      acq_ctl_result.detect <= rate_load;
+      acq_ctl_result.peak_tap <= take_own ? tag_r3.tap : armed_tap_q;
       acq_ctl_result.frame <= ctl_acq_frame;
-      acq_ctl_result.angle <= angle_r3;
-      acq_ctl_result.peak_magnitude <= tag_r3.magnitude;
-      acq_front_carrier_rate <= carrier_rate_r3;
-      acq_front_clock_rate <= RATE_WIDTH'(clock_product >>> RATIO_SHIFT);
-      acq_front_jump_offset <= jump_offset_r3;
+      acq_ctl_result.angle <= take_own ? angle_r3 : armed_angle_q;
+      acq_ctl_result.peak_magnitude <= take_own ? tag_r3.magnitude : armed_magnitude_q;
+      acq_front_carrier_rate <= take_own ? carrier_rate_r3 : armed_carrier_rate_q;
+      acq_front_clock_rate <= take_own ? clock_rate_r3 : armed_clock_rate_q;
+      acq_front_jump_offset <= take_own ? jump_offset_r3 : armed_jump_offset_q;
     end
   end
 

@@ -39,6 +39,12 @@ module mnr_acq_detect_tb;
   logic            [ FRAME_WIDTH-1:0]                                   ctl_acq_frame;
   logic                                                                 acq_ctl_done;
   mnr_acq_result_t                                                      acq_ctl_result;
+  logic                                                                 acq_ctl_armed;
+  logic                                                                 loop_load;
+  logic            [            31:0]                                   loop_rate;
+  logic                                                                 trk_acq_lock_lost;
+  logic                                                                 trk_acq_carrier_load;
+  logic            [            31:0]                                   trk_acq_carrier_rate;
   logic                                                                 acq_front_rate_load;
   logic            [            31:0]                                   acq_front_carrier_rate;
   logic            [            31:0]                                   acq_front_clock_rate;
@@ -58,12 +64,20 @@ module mnr_acq_detect_tb;
       .ctl_acq_frame         (ctl_acq_frame),
       .acq_ctl_done          (acq_ctl_done),
       .acq_ctl_result        (acq_ctl_result),
+      .acq_ctl_armed         (acq_ctl_armed),
+      .trk_acq_carrier_load  (trk_acq_carrier_load),
+      .trk_acq_carrier_rate  (trk_acq_carrier_rate),
+      .trk_acq_lock_lost     (trk_acq_lock_lost),
       .acq_front_rate_load   (acq_front_rate_load),
       .acq_front_carrier_rate(acq_front_carrier_rate),
       .acq_front_clock_rate  (acq_front_clock_rate),
       .acq_front_jump        (acq_front_jump),
       .acq_front_jump_offset (acq_front_jump_offset)
   );
+
+  // Pass the detector's own loads on to the derotator bus, as the loops do
+  assign trk_acq_carrier_load = loop_load || acq_front_rate_load;
+  assign trk_acq_carrier_rate = loop_load ? loop_rate : acq_front_carrier_rate;
 
   // Stand-alone CORDIC for the angle sweep
   logic                              sweep_valid;
@@ -276,6 +290,27 @@ module mnr_acq_detect_tb;
   int receive_starts = 0;
   longint model_rate_in_use = 0;
   bit model_loaded = 0;
+
+  // Arming decision kept for the confirming one
+  typedef struct {
+    longint magnitude;
+    longint tap;
+    int unsigned angle;
+    longint rate;
+    longint clock_rate;
+    longint jump;
+    bit rate_wrapped;
+    longint sum_i;
+    longint sum_q;
+  } decision_values_t;
+
+  bit model_armed = 0;
+  decision_values_t model_armed_values;
+  int arms_seen = 0;
+  int joint_cases = 0;
+  int joint_before = 0;
+  int fallback_loads = 0;
+  int directed_arms = 0;
   int refusals_seen = 0;
   int directed_refusals = 0;
   int directed_loads = 0;
@@ -297,12 +332,23 @@ module mnr_acq_detect_tb;
     ctl_acq_start = 1'b0;
     model_rate_in_use = wrap32(carrier_rate);
     model_loaded = 0;
+    model_armed = 0;
     receive_starts++;
   endtask
+  // Load a carrier loop rate between two decisions
+  task automatic load_loop_rate(longint rate);
+    @(negedge clk);
+    loop_rate = 32'(rate);
+    loop_load = 1'b1;
+    @(negedge clk);
+    loop_load = 1'b0;
+    model_rate_in_use = wrap32(rate);
+  endtask
+
   int ties_seen = 0;
   int skips_at_end = 0;
 
-  task automatic build_slots(int taps, int lead_slots, bit skip_last);
+  task automatic build_slots(int taps, int lead_slots, bit skip_last, bit no_slips = 1'b0);
     int tap = 0;
     int lane;
     slot_count = 0;
@@ -318,14 +364,14 @@ module mnr_acq_detect_tb;
         tap++;
         continue;
       end
-      if (lane == 0 && tap > 0 && $urandom_range(0, 99) < 3) begin
+      if (lane == 0 && tap > 0 && !no_slips && $urandom_range(0, 99) < 3) begin
         // Repeat slot, ignored by the engine
         slot_valid[slot_count] = 1'b0;
         slot_tap[slot_count]   = tap - 1;
         slot_count++;
         continue;
       end
-      if (lane == 0 && tap > 0 && tap < taps - 1 && $urandom_range(0, 99) < 3) begin
+      if (lane == 0 && tap > 0 && tap < taps - 1 && !no_slips && $urandom_range(0, 99) < 3) begin
         tap++;
       end
       slot_valid[slot_count] = 1'b1;
@@ -361,7 +407,9 @@ module mnr_acq_detect_tb;
   endtask
 
   // A forced offset puts P_REF that many taps after the peak and makes the frame detect
-  task automatic run_frame(int frame_index, int forced_offset = NoOffset);
+  // A forced miss raises the threshold above the peak, and same_words streams the last frame again
+  task automatic run_frame(int frame_index, int forced_offset = NoOffset, bit force_miss = 0,
+                           bit same_words = 0);
     int code_len;
     int taps;
     int magnitude_bits;
@@ -371,7 +419,13 @@ module mnr_acq_detect_tb;
     longint left, right;
     bit expect_detect;
     bit expect_accept;
+    bit expect_own;
     bit expect_load;
+    bit was_armed;
+    bit joint;
+    longint distance;
+    decision_values_t own;
+    decision_values_t expected;
     bit near;
     bit rate_wrapped;
     int unsigned expected_angle;
@@ -385,19 +439,32 @@ module mnr_acq_detect_tb;
       1: code_len = CODE_LEN_MAX;
       default: code_len = $urandom_range(CODE_LEN_MIN, CODE_LEN_MAX);
     endcase
+
+    // Keep the code length of an armed detection, as a receive does
+    if (model_armed || same_words) code_len = int'(cfg.code_len);
     taps = 8 * code_len;
     magnitude_bits = (frame_index % 5 == 0) ? ACQ_D_WIDTH - 1 : $urandom_range(4, 18);
     skip_last = (frame_index % 7 == 3);
     if (skip_last) skips_at_end++;
 
+    // Conjugate the last frame, which keeps its peak tap and mirrors its angle
+    if (same_words) begin
+      for (int tap = 0; tap < taps; tap++) begin
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          words[tap].d_q[antenna] = -words[tap].d_q[antenna];
+        end
+      end
+      peak_count = 0;
+    end
+
     // Fill noise and plant peaks, sometimes two of equal size
-    for (int tap = 0; tap < taps; tap++) begin
+    for (int tap = 0; tap < taps && !same_words; tap++) begin
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         words[tap].d_i[antenna] = random_component(magnitude_bits);
         words[tap].d_q[antenna] = random_component(magnitude_bits);
       end
     end
-    peak_count = $urandom_range(0, 2);
+    if (!same_words) peak_count = $urandom_range(0, 2);
     for (int peak = 0; peak < peak_count; peak++) begin
       int tap = $urandom_range(0, taps - 2);
       longint peak_size = (64'sd1 << (ACQ_D_WIDTH - 2)) - 1 - longint'($urandom_range(0, 1000));
@@ -411,7 +478,7 @@ module mnr_acq_detect_tb;
       end
     end
 
-    build_slots(taps, $urandom_range(0, 2), skip_last);
+    build_slots(taps, $urandom_range(0, 2), skip_last && !same_words, same_words);
 
     // Model of the detector
     best = -1;
@@ -458,12 +525,22 @@ module mnr_acq_detect_tb;
       cfg.cfar_enable = 1'b0;
       expect_accept = 1'b1;
     end
+    if (force_miss) begin
+      cfg.acq_threshold = 25'(best + 1);
+      cfg.cfar_enable = 1'b0;
+    end
     ctl_acq_accept = expect_accept;
     ctl_acq_frame = FRAME_WIDTH'(frame_index);
 
     right = longint'(cfg.acq_alpha) * total;
     expect_detect = (best >= longint'(cfg.acq_threshold)) && (!cfg.cfar_enable || left >= right);
-    expected_angle = model_angle(peak_i, peak_q);
+    // Take the angle of the mean with an armed peak within one tap
+    distance = (best_tap - model_armed_values.tap + taps) % taps;
+    joint = model_armed && (distance <= 1 || distance == taps - 1);
+    if (joint) joint_cases++;
+    if (joint) expected_angle = model_angle((peak_i + model_armed_values.sum_i) >>> 1,
+                                            (peak_q + model_armed_values.sum_q) >>> 1);
+    else expected_angle = model_angle(peak_i, peak_q);
     expected_rate = model_rate_in_use +
         ((longint'(signed'(16'(expected_angle))) * recip_model[code_len]) >>> 8);
     rate_wrapped = expected_rate != wrap32(expected_rate);
@@ -473,7 +550,23 @@ module mnr_acq_detect_tb;
 
     // A later detection on the pulse grid through P_REF is the frame already acquired
     near = expected_jump % GridTaps <= 1 || expected_jump % GridTaps == GridTaps - 1;
-    expect_load = expect_detect && expect_accept && !(model_loaded && near);
+    expect_own = expect_detect && expect_accept && !(model_loaded && near);
+
+    // Arm on an own detection, load on the next decision
+    own.magnitude = best;
+    own.tap = best_tap;
+    own.angle = expected_angle;
+    own.rate = expected_rate;
+    own.clock_rate = expected_clock_rate;
+    own.jump = expected_jump;
+    own.rate_wrapped = rate_wrapped;
+    own.sum_i = peak_i;
+    own.sum_q = peak_q;
+    was_armed = model_armed;
+    expect_load = model_armed;
+    expected = (!model_armed || expect_own) ? own : model_armed_values;
+    if (!model_armed && expect_own) model_armed_values = own;
+    model_armed = !model_armed && expect_own;
 
     repeat (4) @(negedge clk);
     fork
@@ -504,36 +597,51 @@ module mnr_acq_detect_tb;
           frame_index, acq_ctl_result.detect, acq_front_rate_load, expect_load, best, total,
           cfg.acq_alpha, expected_jump);
     end
-    if (acq_ctl_result.peak_magnitude != 25'(best) || acq_ctl_result.peak_tap != TAP_WIDTH'(best_tap)
-        || acq_ctl_result.frame != FRAME_WIDTH'(frame_index)) begin
+    if (acq_ctl_result.peak_magnitude != 25'(expected.magnitude) ||
+        acq_ctl_result.peak_tap != TAP_WIDTH'(expected.tap) ||
+        acq_ctl_result.frame != FRAME_WIDTH'(frame_index)) begin
       errors++;
       failure = "peak differs from the model";
       $display("[acq_detect] frame %0d: peak %0d at %0d, model %0d at %0d", frame_index,
-               acq_ctl_result.peak_magnitude, acq_ctl_result.peak_tap, best, best_tap);
+               acq_ctl_result.peak_magnitude, acq_ctl_result.peak_tap, expected.magnitude,
+               expected.tap);
     end
-    if (acq_ctl_result.angle != 16'(expected_angle) ||
-        acq_front_carrier_rate != 32'(expected_rate) ||
-        acq_front_clock_rate != 32'(expected_clock_rate) ||
-        acq_front_jump_offset != TAP_WIDTH'(expected_jump)) begin
+    if (acq_ctl_result.angle != 16'(expected.angle) ||
+        acq_front_carrier_rate != 32'(expected.rate) ||
+        acq_front_clock_rate != 32'(expected.clock_rate) ||
+        acq_front_jump_offset != TAP_WIDTH'(expected.jump)) begin
       errors++;
       failure = "angle, rates or jump differ from the model";
       $display(
           "[acq_detect] frame %0d: angle %0d rate %0d clock %0d jump %0d, model %0d %0d %0d %0d",
           frame_index, acq_ctl_result.angle, $signed(acq_front_carrier_rate),
-          $signed(acq_front_clock_rate), acq_front_jump_offset, expected_angle, expected_rate,
-          expected_clock_rate, expected_jump);
+          $signed(acq_front_clock_rate), acq_front_jump_offset, expected.angle, expected.rate,
+          expected.clock_rate, expected.jump);
+    end
+    if (acq_ctl_armed !== model_armed) begin
+      errors++;
+      failure = "armed state differs from the model";
+      $display("[acq_detect] frame %0d: armed %0b, model %0b", frame_index, acq_ctl_armed,
+               model_armed);
     end
     if (expect_detect) detections_seen++;
-    if (expect_detect && expect_accept && !expect_load) refusals_seen++;
+    if (expect_detect && expect_accept && !expect_own) refusals_seen++;
+    if (model_armed) arms_seen++;
+    if (expect_load && !expect_own) fallback_loads++;
     if (forced_offset != NoOffset) begin
       if (expect_load) directed_loads++;
-      else directed_refusals++;
+      else if (model_armed) directed_arms++;
+      else if (expect_detect) directed_refusals++;
     end
     if (expect_load) begin
       model_loaded = 1;
-      model_rate_in_use = expected_rate;
+      model_rate_in_use = expected.rate;
       rate_loads_seen++;
-      if (rate_wrapped) rate_wraps_seen++;
+      if (expected.rate_wrapped) rate_wraps_seen++;
+    end
+    if (was_armed && !expect_load) begin
+      errors++;
+      failure = "tb model lost an armed decision";
     end
     frames_checked++;
     @(negedge clk);
@@ -543,8 +651,172 @@ module mnr_acq_detect_tb;
     end
   endtask
 
+  // Preamble entering a block in its last frames
+  localparam int LateCodeLength = CODE_LEN_MIN;
+  localparam int LateTaps = SAMPLES_PER_ELEMENT * LateCodeLength;
+  localparam int LateBlock = 8;
+  localparam int LateFrames = 2 * LateBlock + 3;
+  localparam int LateShift = 2;
+  localparam int LateAmplitude = 100;
+  localparam int LateNoise = 5;
+  localparam int LatePeakReference = 64;
+  localparam real LateTurnPerSymbol = 0.05;
+  localparam real LateAngleLimitTurn = 0.01;
+
+  int late_code[LateCodeLength];
+  longint late_v_i[LateFrames][NUM_ANTENNAS][LateTaps];
+  longint late_v_q[LateFrames][NUM_ANTENNAS][LateTaps];
+  longint late_d_i[NUM_ANTENNAS][LateTaps];
+  longint late_d_q[NUM_ANTENNAS][LateTaps];
+  int late_seed = 75;
+  int late_wrong_arms = 0;
+  int late_cases = 0;
+
+  // Fill the code with a maximal-length sequence, whose periodic sidelobes are -1
+  function automatic void init_late_code();
+    logic [4:0] state = 5'b00001;
+    for (int k = 0; k < LateCodeLength; k++) begin
+      late_code[k] = state[0] ? 1 : -1;
+      state = {state[0] ^ state[3], state[4:1]};
+    end
+  endfunction
+
+  // Quantize y as the engine does, with one extra shift for both parts
+  function automatic void late_quantize(longint y_i, longint y_q, output longint v_i,
+                                        output longint v_q);
+    v_i = (y_i + (64'sd1 << (LateShift - 1))) >>> LateShift;
+    v_q = (y_q + (64'sd1 << (LateShift - 1))) >>> LateShift;
+    while (v_i > 255 || v_i < -256 || v_q > 255 || v_q < -256) begin
+      v_i = v_i >>> 1;
+      v_q = v_q >>> 1;
+    end
+    if (v_i < -255) v_i = -255;
+    if (v_q < -255) v_q = -255;
+  endfunction
+
+  // Correlate a noisy preamble that starts at sample first_sample and keep v of every frame
+  task automatic make_late_frames(longint first_sample);
+    longint samples = longint'(LateFrames + 1) * LateTaps;
+    longint x_i[];
+    longint x_q[];
+    x_i = new[samples];
+    x_q = new[samples];
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (longint n = 0; n < samples; n++) begin
+        x_i[n] = longint'($dist_normal(late_seed, 0, LateNoise));
+        x_q[n] = longint'($dist_normal(late_seed, 0, LateNoise));
+        if (n >= first_sample && (n - first_sample) % SAMPLES_PER_ELEMENT == 0) begin
+          int element = int'(((n - first_sample) / SAMPLES_PER_ELEMENT) % LateCodeLength);
+          real phase = TWO_PI * (0.3 * antenna + LateTurnPerSymbol * real'(n) / real'(LateTaps));
+          x_i[n] += longint'($rtoi(real'(LateAmplitude * late_code[element]) * $cos(phase)));
+          x_q[n] += longint'($rtoi(real'(LateAmplitude * late_code[element]) * $sin(phase)));
+        end
+      end
+      for (int frame = 0; frame < LateFrames; frame++) begin
+        for (int tap = 0; tap < LateTaps; tap++) begin
+          longint sum_i = 0;
+          longint sum_q = 0;
+          longint start = longint'(frame) * LateTaps + tap;
+          for (int k = 0; k < LateCodeLength; k++) begin
+            sum_i += late_code[k] * x_i[start+SAMPLES_PER_ELEMENT*k];
+            sum_q += late_code[k] * x_q[start+SAMPLES_PER_ELEMENT*k];
+          end
+          late_quantize(sum_i, sum_q, late_v_i[frame][antenna][tap],
+                        late_v_q[frame][antenna][tap]);
+        end
+      end
+    end
+  endtask
+
+  // Accumulate one frame of D as the engine does, frame 0 being store-only
+  function automatic void late_accumulate(int frame, bit block_start);
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int tap = 0; tap < LateTaps; tap++) begin
+        longint v_i = late_v_i[frame][antenna][tap];
+        longint v_q = late_v_q[frame][antenna][tap];
+        longint p_i = late_v_i[frame-1][antenna][tap];
+        longint p_q = late_v_q[frame-1][antenna][tap];
+        if (block_start) begin
+          late_d_i[antenna][tap] = 0;
+          late_d_q[antenna][tap] = 0;
+        end
+        late_d_i[antenna][tap] += v_i * p_i + v_q * p_q;
+        late_d_q[antenna][tap] += v_q * p_i - v_i * p_q;
+      end
+    end
+  endfunction
+
+  // Run blocks of the late preamble until a load, streaming phase 2 while armed
+  task automatic run_late_preamble(int first_full_frame, int peak_tap);
+    int phase = 0;
+    int arm_tap = -1;
+    bit loaded = 0;
+    longint expected_jump = (LatePeakReference - peak_tap + LateTaps) % LateTaps;
+    real angle_turn;
+    real angle_error;
+
+    make_late_frames(longint'(first_full_frame) * LateTaps + peak_tap);
+    cfg.code_len = CODE_LEN_WIDTH'(LateCodeLength);
+    cfg.acq_threshold = 25'd2000;
+    cfg.acq_alpha = 16'd128;
+    cfg.cfar_enable = 1'b1;
+    cfg.p_ref = TAP_WIDTH'(LatePeakReference);
+    ctl_acq_accept = 1'b1;
+    start_receive(0);
+
+    for (int frame = 1; frame < LateFrames && !loaded; frame++) begin
+      phase = (phase == LateBlock) ? 1 : phase + 1;
+      late_accumulate(frame, phase == 1);
+      if (phase != LateBlock && !(acq_ctl_armed && phase == 2)) continue;
+
+      // Stream the frame and wait for its decision
+      for (int tap = 0; tap < LateTaps; tap++) begin
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          words[tap].d_i[antenna] = late_d_i[antenna][tap];
+          words[tap].d_q[antenna] = late_d_q[antenna][tap];
+        end
+      end
+      build_slots(LateTaps, 0, 1'b0, 1'b1);
+      ctl_acq_frame = FRAME_WIDTH'(frame);
+      repeat (4) @(negedge clk);
+      fork
+        drive_slots();
+        begin
+          int timeout = 0;
+          while (!acq_ctl_done && timeout < 20000) begin
+            @(posedge clk);
+            #0.1;
+            timeout++;
+          end
+        end
+      join
+      if (acq_ctl_armed) arm_tap = int'(acq_ctl_result.peak_tap);
+      loaded = acq_front_rate_load;
+      @(negedge clk);
+    end
+
+    // Check the load against the channel
+    late_cases++;
+    if (arm_tap >= 0 && arm_tap != peak_tap) late_wrong_arms++;
+    angle_turn = real'(signed'(acq_ctl_result.angle)) / 65536.0;
+    angle_error = angle_turn - LateTurnPerSymbol;
+    if (angle_error < 0.0) angle_error = -angle_error;
+    $display("[acq_detect] late preamble, first whole frame %0d, peak tap %0d: armed at tap %0d, loaded tap %0d jump %0d angle %f turn",
+             first_full_frame, peak_tap, arm_tap, acq_ctl_result.peak_tap, acq_front_jump_offset,
+             angle_turn);
+    if (!loaded || acq_front_jump_offset != TAP_WIDTH'(expected_jump) ||
+        angle_error > LateAngleLimitTurn) begin
+      errors++;
+      failure = "a preamble entering late in a block loaded the wrong tap or angle";
+      $display("[acq_detect] late preamble: loaded %0b jump %0d, channel gives jump %0d and %f turn",
+               loaded, acq_front_jump_offset, expected_jump, LateTurnPerSymbol);
+    end
+  endtask
+
   // Count decisions, each frame must give exactly one
   int decisions = 0;
+  int decisions_before_late = 0;
+  int late_decisions = 0;
   always @(posedge clk) begin
     if (rst_n && acq_ctl_done) begin
       decisions++;
@@ -565,6 +837,9 @@ module mnr_acq_detect_tb;
     eng_acq_tap = '0;
     eng_acq_d = '0;
     ctl_acq_start = 1'b0;
+    loop_load = 1'b0;
+    loop_rate = '0;
+    trk_acq_lock_lost = 1'b0;
     ctl_acq_enable = 1'b0;
     ctl_acq_accept = 1'b1;
     ctl_acq_frame = '0;
@@ -601,17 +876,65 @@ module mnr_acq_detect_tb;
     $display("[acq_detect] later detections on and off the pulse grid in one receive");
     start_receive(0);
     run_frame(FRAME_CASES, 37);
+    run_frame(FRAME_CASES + 1, 37);
     foreach (ReacquireOffsets[index]) begin
-      run_frame(FRAME_CASES + 1 + index, ReacquireOffsets[index]);
+      run_frame(FRAME_CASES + 2 + index, ReacquireOffsets[index]);
     end
+
+    // Confirm a detection with a refused one and then with a miss
+    $display("[acq_detect] armed detections confirmed by a refused decision and by a miss");
+    run_frame(FRAME_CASES + 15, 1);
     start_receive(0);
     run_frame(FRAME_CASES + 20, 0);
-    $display("[acq_detect] directed: %0d refused, %0d loaded, %0d refused in the random frames",
-             directed_refusals, directed_loads, refusals_seen - directed_refusals);
-    if (directed_refusals != 7 || directed_loads != 5) begin
+    run_frame(FRAME_CASES + 21, NoOffset, 1'b1);
+
+    // Measure against a loop rate after a return to acquisition
+    $display("[acq_detect] return to acquisition at the carrier loop's rate");
+    load_loop_rate(1234567);
+    run_frame(FRAME_CASES + 22, 37);
+    load_loop_rate(-7654321);
+    run_frame(FRAME_CASES + 23, 37);
+
+    // Confirm on the armed tap, whose angle is taken of the mean of both peaks
+    $display("[acq_detect] confirming peak on the armed tap");
+    joint_before = joint_cases;
+    run_frame(FRAME_CASES + 24, 37);
+    run_frame(FRAME_CASES + 25, 37, 1'b0, 1'b1);
+    if (joint_cases != joint_before + 1) begin
+      errors++;
+      failure = "the confirming peak on the armed tap did not take the joint angle";
+    end
+
+    // A loss of lock lets the acquired grid load again
+    $display("[acq_detect] loss of lock, then a peak on the acquired grid");
+    @(negedge clk);
+    trk_acq_lock_lost = 1'b1;
+    @(negedge clk);
+    trk_acq_lock_lost = 1'b0;
+    model_loaded = 0;
+    run_frame(FRAME_CASES + 26, 0);
+    run_frame(FRAME_CASES + 27, 8);
+    $display("[acq_detect] directed: %0d refused, %0d armed, %0d loaded, %0d refused at random",
+             directed_refusals, directed_arms, directed_loads, refusals_seen - directed_refusals);
+    if (directed_refusals != 7 || directed_arms != 7 || directed_loads != 6) begin
       errors++;
       failure = "a later detection on the grid was not refused, or one off the grid was";
     end
+
+    // Preamble entering in the last frame of a block or just after it
+    $display("[acq_detect] preamble entering in the last frames of a block");
+    init_late_code();
+    decisions_before_late = decisions;
+    for (int index = 0; index < 6; index++) begin
+      run_late_preamble(LateBlock + index % 2, (37 * index + 11) % LateTaps);
+    end
+    $display("[acq_detect] late preamble: %0d cases, %0d armed off the peak", late_cases,
+             late_wrong_arms);
+    if (late_wrong_arms == 0) begin
+      errors++;
+      failure = "no late preamble armed off the peak, so the case shows nothing";
+    end
+    late_decisions = decisions - decisions_before_late;
 
     // A disable mid-stream drops the frame
     $display("[acq_detect] disable in the middle of a stream");
@@ -629,13 +952,19 @@ module mnr_acq_detect_tb;
     repeat (60) @(negedge clk);
     $display("[acq_detect] %0d decisions for %0d frames, %0d detections, %0d ties, %0d end skips",
              decisions, FRAME_CASES, detections_seen, ties_seen, skips_at_end);
-    $display("[acq_detect] %0d receive starts, %0d rate loads, %0d of them wrapped",
-             receive_starts, rate_loads_seen, rate_wraps_seen);
+    $display("[acq_detect] %0d receive starts, %0d arms, %0d rate loads, %0d of them wrapped",
+             receive_starts, arms_seen, rate_loads_seen, rate_wraps_seen);
+    $display("[acq_detect] %0d loads took the arming decision's values, %0d angles were joint",
+             fallback_loads, joint_cases);
+    if (fallback_loads < 2) begin
+      errors++;
+      failure = "no load took the arming decision's values";
+    end
     if (rate_wraps_seen == 0 || rate_loads_seen < receive_starts) begin
       errors++;
       failure = "rate loads did not cover a wrap and a chain within one receive";
     end
-    if (decisions != FRAME_CASES + 2 + $size(ReacquireOffsets)) begin
+    if (decisions - late_decisions != FRAME_CASES + 11 + $size(ReacquireOffsets)) begin
       errors++;
       failure = "decision count differs from the frame count";
     end

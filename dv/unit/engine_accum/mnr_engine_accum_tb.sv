@@ -452,12 +452,19 @@ module mnr_engine_accum_tb;
     good = (bad_prefix[n+8*(length-1)+1] == bad_prefix[n]);
   endfunction
 
-  function automatic logic signed [8:0] quantize(int y);
-    int value;
-    value = (shift == 0) ? y : ((y + (1 << (shift - 1))) >>> shift);
-    if (value > 255) value = 255;
-    if (value < -255) value = -255;
-    return 9'(value);
+  // Shift both parts further while either lies outside -256 to 255, then saturate
+  function automatic void quantize(int y_i, int y_q, output logic signed [8:0] v_i,
+                                   output logic signed [8:0] v_q);
+    int u_i = (shift == 0) ? y_i : ((y_i + (1 << (shift - 1))) >>> shift);
+    int u_q = (shift == 0) ? y_q : ((y_q + (1 << (shift - 1))) >>> shift);
+    while (u_i > 255 || u_i < -256 || u_q > 255 || u_q < -256) begin
+      u_i = u_i >>> 1;
+      u_q = u_q >>> 1;
+    end
+    if (u_i < -255) u_i = -255;
+    if (u_q < -255) u_q = -255;
+    v_i = 9'(u_i);
+    v_q = 9'(u_q);
   endfunction
 
   // Apply one tap to the model
@@ -474,8 +481,7 @@ module mnr_engine_accum_tb;
     writing = policy.write || (policy.mode == ENGINE_ACQUIRE && policy.block_start);
     if (accumulating && is_lane && good) begin
       if (policy.mode == ENGINE_ACQUIRE) begin
-        v_i = quantize(y_i);
-        v_q = quantize(y_q);
+        quantize(y_i, y_q, v_i, v_q);
         p_i = model_word[tap][63:55];
         p_q = model_word[tap][54:46];
         d_i = model_word[tap][45:23];

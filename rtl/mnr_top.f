@@ -60,6 +60,7 @@ rtl/rx/mnr_rx_agc.sv
 rtl/rx/mnr_rx_ctrl.sv
 rtl/rx/mnr_rx_header_pkg.sv
 rtl/rx/mnr_rx_header_rake.sv
+rtl/rx/mnr_rx_header_track.sv
 rtl/rx/mnr_rx_header.sv
 rtl/rx/mnr_rx_viterbi_pkg.sv
 rtl/rx/mnr_rx_viterbi_acs.sv

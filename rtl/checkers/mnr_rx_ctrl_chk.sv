@@ -21,7 +21,8 @@ module mnr_rx_ctrl_chk
     input logic                               decision_pending,
     input logic                               decision_push,
     input logic                               decision_pop,
-    input logic             [            1:0] decision_count_q
+    input logic             [            1:0] decision_count_q,
+    input logic                               limit_reached
 );
 
   // Engine and controller agree on the frame numbers
@@ -61,6 +62,13 @@ module mnr_rx_ctrl_chk
   a_event_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_seq_event));
 
+  // Cover a restart by a forced gain step and a delimiter on the last allowed symbol
+  c_gain_step_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_seq_event.agc_restart);
+
+  c_candidate_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) candidate_allowed && limit_reached);
+
 endmodule
 
 bind mnr_rx_ctrl mnr_rx_ctrl_chk u_ctrl_chk (
@@ -82,5 +90,6 @@ bind mnr_rx_ctrl mnr_rx_ctrl_chk u_ctrl_chk (
     .decision_pending    (decision_pending),
     .decision_push       (decision_push),
     .decision_pop        (decision_pop),
-    .decision_count_q    (decision_count_q)
+    .decision_count_q    (decision_count_q),
+    .limit_reached       (limit_reached)
 );

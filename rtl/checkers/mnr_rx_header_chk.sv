@@ -26,7 +26,9 @@ module mnr_rx_header_chk
     input logic hdr_ctl_crc_ok,
     input logic hdr_ctl_fault,
     input logic hdr_pay_soft_valid,
-    input logic hdr_pay_fault
+    input logic hdr_pay_fault,
+    input logic decision_valid,
+    input logic hdr_trk_valid
 );
 
   default clocking @(posedge clk);
@@ -106,6 +108,10 @@ module mnr_rx_header_chk
   a_busy_from_start :
   assert property (ctl_hdr_start && !ctl_hdr_abort && !hdr_ctl_busy |=> hdr_ctl_busy);
 
+  // Give a tracking record only for a soft value
+  a_record_after_soft :
+  assert property (hdr_trk_valid |-> $past(decision_valid));
+
 endmodule
 
 bind mnr_rx_header mnr_rx_header_chk #(
@@ -131,5 +137,7 @@ bind mnr_rx_header mnr_rx_header_chk #(
     .hdr_ctl_crc_ok    (hdr_ctl_result.crc_ok),
     .hdr_ctl_fault     (hdr_ctl_fault),
     .hdr_pay_soft_valid(hdr_pay_soft_valid),
-    .hdr_pay_fault     (hdr_pay_fault)
+    .hdr_pay_fault     (hdr_pay_fault),
+    .decision_valid    (decision_valid),
+    .hdr_trk_valid     (hdr_trk_ref[0].valid)
 );

@@ -11,7 +11,9 @@ module mnr_rx_track_chk
     input logic             [ 5:0] count_q,
     input logic                    commit,
     input logic                    sequence_q,
+    input logic                    data_q,
     input logic                    hold_load,
+    input logic                    lock_lost,
     input logic                    carrier_load_q,
     input logic                    clock_load_q,
     input logic             [31:0] carrier_rate_q,
@@ -58,16 +60,27 @@ module mnr_rx_track_chk
 
   // Commit only in the state that took the record
   a_commit_state :
-  assert property (commit |-> state_q == (sequence_q ? StateSequence : StateRun));
+  assert property (commit |-> state_q == (data_q ? StateData :
+                                          sequence_q ? StateSequence : StateRun));
 
   a_no_commit_held :
-  assert property (state_q inside {StateOff, StateHold, StateData} |-> !commit);
+  assert property (state_q inside {StateOff, StateHold} |-> !commit);
+
+  a_one_kind :
+  assert property (!(sequence_q && data_q));
 
   // Keep the clock integrator during the sequence
   a_sequence_clock_integral :
   assert property (commit && sequence_q |=> carrier_load_q && clock_load_q && $stable(
       clock_integral_q
   ));
+
+  // Lose the lock only in the preamble, and load nothing for it
+  a_lock_lost_preamble :
+  assert property (lock_lost |-> state_q == StateRun && !sequence_q && !data_q);
+
+  a_lock_lost_quiet :
+  assert property (lock_lost |=> state_q == StateOff && !carrier_load_q && !clock_load_q);
 
   // Hold on the integrators
   a_hold_integrators :

@@ -186,6 +186,13 @@ package mnr_pkg;
     mnr_iq23_t [2:0] y;
   } mnr_sts_ref_t;
 
+  // Sign-corrected RAKE sums of one header bit or eight payload periods at
+  // taps P_REF - 1 to P_REF + 1 of one antenna, for the tracking loops
+  typedef struct packed {
+    logic valid;
+    mnr_iq23_t [2:0] y;
+  } mnr_data_ref_t;
+
   // Engine modes
   typedef enum logic [1:0] {
     ENGINE_IDLE = 2'd0,

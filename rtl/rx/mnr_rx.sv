@@ -169,6 +169,8 @@ module mnr_rx
   logic [FRAME_WIDTH-1:0] ctl_acq_frame;
   logic acq_ctl_done;
   mnr_acq_result_t acq_ctl_result;
+  logic acq_ctl_armed;
+  logic trk_ctl_lock_lost;
   logic ctl_delim_enable;
   logic ctl_delim_start;
   logic [FRAME_WIDTH-1:0] ctl_delim_start_frame;
@@ -205,6 +207,8 @@ module mnr_rx
       .ctl_acq_frame           (ctl_acq_frame),
       .acq_ctl_done            (acq_ctl_done),
       .acq_ctl_result          (acq_ctl_result),
+      .acq_ctl_armed           (acq_ctl_armed),
+      .trk_ctl_lock_lost       (trk_ctl_lock_lost),
       .ctl_delim_enable        (ctl_delim_enable),
       .ctl_delim_start         (ctl_delim_start),
       .ctl_delim_start_frame   (ctl_delim_start_frame),
@@ -253,6 +257,10 @@ module mnr_rx
       .ctl_acq_frame         (ctl_acq_frame),
       .acq_ctl_done          (acq_ctl_done),
       .acq_ctl_result        (acq_ctl_result),
+      .acq_ctl_armed         (acq_ctl_armed),
+      .trk_acq_carrier_load  (trk_front_carrier_load),
+      .trk_acq_carrier_rate  (trk_front_carrier_rate),
+      .trk_acq_lock_lost     (trk_ctl_lock_lost),
       .acq_front_rate_load   (acq_front_rate_load),
       .acq_front_carrier_rate(acq_front_carrier_rate),
       .acq_front_clock_rate  (acq_front_clock_rate),
@@ -278,6 +286,8 @@ module mnr_rx
 
   // Tracking loops
   mnr_sts_ref_t [NUM_ANTENNAS-1:0] sts_trk_ref;
+  mnr_data_ref_t [NUM_ANTENNAS-1:0] hdr_trk_ref;
+  logic signed [TRACK_PHASE_WIDTH-1:0] hdr_trk_phase;
   logic signed [15:0] track_fp_correction;
   logic [RateWidth-1:0] trk_result_clock_rate;
 
@@ -286,6 +296,7 @@ module mnr_rx
       .rst_n                 (rst_n),
       .cfg                   (cfg),
       .ctl_trk_enable        (ctl_front_enable),
+      .ctl_trk_timeout       (ctl_seq_event.delim_timeout),
       .acq_trk_rate_load     (acq_front_rate_load),
       .acq_trk_carrier_rate  (acq_front_carrier_rate),
       .acq_trk_clock_rate    (acq_front_clock_rate),
@@ -297,13 +308,16 @@ module mnr_rx
       .ctl_trk_eng_write     (ctl_eng_write),
       .eng_trk_ref_taps      (eng_delim_ref),
       .sts_trk_ref           (sts_trk_ref),
+      .hdr_trk_ref           (hdr_trk_ref),
+      .hdr_trk_phase         (hdr_trk_phase),
       .delim_trk_event       (delim_ctl_event),
       .trk_front_carrier_load(trk_front_carrier_load),
       .trk_front_carrier_rate(trk_front_carrier_rate),
       .trk_front_clock_load  (trk_front_clock_load),
       .trk_front_clock_rate  (trk_front_clock_rate),
       .track_fp_correction   (track_fp_correction),
-      .trk_result_clock_rate (trk_result_clock_rate)
+      .trk_result_clock_rate (trk_result_clock_rate),
+      .trk_ctl_lock_lost     (trk_ctl_lock_lost)
   );
 
   // Sequence estimates, placed once for both antennas
@@ -467,6 +481,7 @@ module mnr_rx
       .ctl_hdr_abort     (receive_stop),
       .front_hdr_lanes_p0(front_corr_lanes),
       .front_hdr_label_p0(front_corr_label),
+      .front_hdr_phase_p0(front_trk_phase),
       .fp_hdr_weight_load(fp_hdr_weight_load),
       .fp_hdr_weight     (fp_hdr_weight),
       .hdr_ctl_busy      (),
@@ -477,7 +492,9 @@ module mnr_rx
       .hdr_pay_soft_valid(hdr_pay_soft_valid),
       .hdr_pay_soft      (hdr_pay_soft),
       .hdr_pay_soft_scale(hdr_pay_soft_scale),
-      .hdr_pay_fault     (hdr_pay_fault)
+      .hdr_pay_fault     (hdr_pay_fault),
+      .hdr_trk_ref       (hdr_trk_ref),
+      .hdr_trk_phase     (hdr_trk_phase)
   );
 
   // Payload decoder, started by a good header

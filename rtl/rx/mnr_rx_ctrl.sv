@@ -45,6 +45,10 @@ module mnr_rx_ctrl
     /* verilator lint_off UNUSEDSIGNAL */
     input  mnr_acq_result_t                   acq_ctl_result,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              acq_ctl_armed,
+
+    // Tracking loops
+    input  logic                              trk_ctl_lock_lost,
 
     // Delimiter unit
     output logic                               ctl_delim_enable,
@@ -151,6 +155,7 @@ module mnr_rx_ctrl
   logic                                                         candidate_allowed;
   logic                                                         limit_reached;
   logic                                                         delim_timeout;
+  logic                                                         lock_timeout;
 
   policy_t                                                      policy;
   policy_t                                                      policy_q;
@@ -309,7 +314,9 @@ module mnr_rx_ctrl
         end
         policy.write = policy.phase == '0;
         policy.block_start = policy.phase == PHASE_WIDTH'(1);
-        policy.stream = policy.phase == block_length && !window_passed;
+        // Stream the confirming frame of an armed detection also past the window
+        policy.stream = (policy.phase == block_length && !window_passed) ||
+            (acq_ctl_armed && policy.phase == PHASE_WIDTH'(2));
       end
       CTL_SETTLE: begin
         if (jump_seen_q && !estimate_offset[FRAME_WIDTH-1]) begin
@@ -355,6 +362,11 @@ module mnr_rx_ctrl
   assign delim_timeout = state_q == CTL_ESTIMATE && delim_ctl_decision &&
       !delim_ctl_event.confirm && !candidate_allowed && limit_reached;
 
+  // End the preamble on a loss of lock as on a delimiter timeout
+  // The loops report a loss only in their preamble state, which a candidate
+  // leaves, so no confirmation can meet it.
+  assign lock_timeout = state_q == CTL_ESTIMATE && trk_ctl_lock_lost;
+
   assign detected = state_q == CTL_ACQUIRE && acq_ctl_done && decision_pending &&
       acq_ctl_result.detect;
 
@@ -362,10 +374,11 @@ module mnr_rx_ctrl
   always_comb begin
     event_next = '0;
     event_next.detect = detected;
-    event_next.window_closed = state_q == CTL_ACQUIRE && window_passed && !decision_pending;
+    event_next.window_closed = state_q == CTL_ACQUIRE && window_passed && !decision_pending &&
+        !acq_ctl_armed;
     event_next.delim_confirm = state_q == CTL_ESTIMATE && delim_ctl_decision &&
         delim_ctl_event.confirm;
-    event_next.delim_timeout = delim_timeout;
+    event_next.delim_timeout = delim_timeout || lock_timeout;
     event_next.agc_restart = state_q == CTL_ESTIMATE && !stopped_q && agc_ctl_forced;
   end
 
@@ -408,7 +421,7 @@ module mnr_rx_ctrl
         CTL_ESTIMATE: begin
           if (event_next.delim_confirm) begin
             state_q <= CTL_FINISHED;
-          end else if (delim_timeout) begin
+          end else if (delim_timeout || lock_timeout) begin
             state_q <= CTL_STOPPED;
           end
         end

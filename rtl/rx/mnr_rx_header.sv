@@ -25,6 +25,10 @@ module mnr_rx_header
     // verilator lint_off UNUSEDSIGNAL
     input mnr_label_bundle_t                    front_hdr_label_p0,
     // verilator lint_on UNUSEDSIGNAL
+    // Only the phase in 2^-16 sample is recorded
+    // verilator lint_off UNUSEDSIGNAL
+    input logic              [            31:0] front_hdr_phase_p0,
+    // verilator lint_on UNUSEDSIGNAL
 
     input logic                             fp_hdr_weight_load,
     input rake_weights_t [NUM_ANTENNAS-1:0] fp_hdr_weight,
@@ -38,7 +42,10 @@ module mnr_rx_header
     output logic                                hdr_pay_soft_valid,
     output logic signed [       SOFT_WIDTH-1:0] hdr_pay_soft,
     output logic        [WEIGHT_LOG2_WIDTH-1:0] hdr_pay_soft_scale,
-    output logic                                hdr_pay_fault
+    output logic                                hdr_pay_fault,
+
+    output mnr_data_ref_t [     NUM_ANTENNAS-1:0] hdr_trk_ref,
+    output logic signed   [TRACK_PHASE_WIDTH-1:0] hdr_trk_phase
 );
 
   localparam int POSITION_WIDTH = $clog2(DEMOD_SAMPLES) + 1;
@@ -81,6 +88,9 @@ module mnr_rx_header
   logic valid_p1;
   mnr_lanes_t [NUM_ANTENNAS-1:0] lanes_p1;
   mnr_label_t [NUM_LANES-1:0] label_p1;
+  logic signed [TRACK_PHASE_WIDTH-1:0] phase_p1;
+  logic signed [TRACK_PHASE_WIDTH-1:0] phase_p2;
+  logic signed [TRACK_PHASE_WIDTH-1:0] phase_p3;
 
   logic [TAP_WIDTH-1:0] taps_q;
   logic signed [POSITION_WIDTH-1:0] origin_q;
@@ -116,6 +126,7 @@ module mnr_rx_header
   bit_sums_t opening;
 
   bit_sums_t fifo_q[FIFO_DEPTH];
+  logic signed [TRACK_PHASE_WIDTH-1:0] fifo_phase_q[FIFO_DEPTH];
   logic [POINTER_WIDTH-1:0] write_pointer_q;
   logic [POINTER_WIDTH-1:0] read_pointer_q;
   logic [FILL_WIDTH-1:0] fill_q;
@@ -172,6 +183,7 @@ module mnr_rx_header
     if (collecting) begin
       lanes_p1 <= front_hdr_lanes_p0;
       label_p1 <= front_hdr_label_p0.lane;
+      phase_p1 <= front_hdr_phase_p0[31-:TRACK_PHASE_WIDTH];
     end
   end
 
@@ -265,8 +277,12 @@ module mnr_rx_header
   end
 
   always_ff @(posedge clk) begin
+    if (valid_p1) begin
+      phase_p2 <= phase_p1;
+    end
     if (valid_p2) begin
       decoded_p3 <= decoded;
+      phase_p3   <= phase_p2;
     end
   end
 
@@ -342,6 +358,7 @@ module mnr_rx_header
   always_ff @(posedge clk) begin
     if (push && !overrun) begin
       fifo_q[write_pointer_q] <= closing;
+      fifo_phase_q[write_pointer_q] <= phase_p3;
     end
   end
 
@@ -413,6 +430,21 @@ module mnr_rx_header
   assign hdr_pay_soft_valid = decision_valid && !header_decision;
   assign hdr_pay_soft = hdr_ctl_soft;
   assign decision = hdr_ctl_soft[SOFT_WIDTH-1];
+
+  // Records for decision-directed tracking
+  mnr_rx_header_track u_track (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .hdr_track_flush     (idle || ctl_hdr_abort),
+      .hdr_track_pop       (pop),
+      .hdr_track_sums      (fifo_q[read_pointer_q]),
+      .hdr_track_phase     (fifo_phase_q[read_pointer_q]),
+      .hdr_track_soft_valid(decision_valid),
+      .hdr_track_soft      (hdr_ctl_soft),
+      .hdr_track_header_bit(decided_q < BIT_INDEX_WIDTH'(HEADER_BITS)),
+      .track_trk_ref       (hdr_trk_ref),
+      .track_trk_phase     (hdr_trk_phase)
+  );
 
   // Collect the decisions and check the CRC over all 32 bits
   // Shifting the received CRC bits through the register leaves zero exactly

@@ -32,6 +32,10 @@ package mnr_rx_header_pkg;
   localparam int TAP_SUM_WIDTH = 16;
   localparam int SOFT_WIDTH = 30;
 
+  // Tracking records span 1,024 samples, one header bit or eight payload periods
+  localparam int DATA_GROUP_PERIODS = HEADER_PERIODS_PER_BIT;
+  localparam int TRACK_PHASE_WIDTH = 16;
+
   // Spread samples need one bit more than the samples
   localparam int CONTRIBUTION_WIDTH = SAMPLE_WIDTH + 1;
 

@@ -17,6 +17,7 @@ module mnr_rx_track
     // verilator lint_on UNUSEDSIGNAL
 
     input logic ctl_trk_enable,
+    input logic ctl_trk_timeout,
 
     input logic                  acq_trk_rate_load,
     input logic [RATE_WIDTH-1:0] acq_trk_carrier_rate,
@@ -34,7 +35,9 @@ module mnr_rx_track
     // verilator lint_off UNUSEDSIGNAL
     input mnr_ref_taps_t [NUM_ANTENNAS-1:0] eng_trk_ref_taps,
     input mnr_sts_ref_t  [NUM_ANTENNAS-1:0] sts_trk_ref,
+    input mnr_data_ref_t [NUM_ANTENNAS-1:0] hdr_trk_ref,
     // verilator lint_on UNUSEDSIGNAL
+    input logic signed   [            15:0] hdr_trk_phase,
 
     // RMARKER is not needed here.
     // verilator lint_off UNUSEDSIGNAL
@@ -47,7 +50,8 @@ module mnr_rx_track
     output logic [RATE_WIDTH-1:0] trk_front_clock_rate,
 
     output logic signed [CORRECTION_WIDTH-1:0] track_fp_correction,
-    output logic        [      RATE_WIDTH-1:0] trk_result_clock_rate
+    output logic        [      RATE_WIDTH-1:0] trk_result_clock_rate,
+    output logic                               trk_ctl_lock_lost
 );
 
   localparam int PHASE_WIDTH = 16;
@@ -70,6 +74,16 @@ module mnr_rx_track
 
   // Rate step of a sequence block, an angle in 2^-16 turn spread over the block
   localparam int BLOCK_SHIFT = ANGLE_WIDTH - $clog2(STS_PULSES_PER_BLOCK * STS_PULSE_SPACING);
+
+  // Data records span 1,024 samples, and their phase is taken after the span
+  localparam int DATA_SPAN = DATA_PERIOD_SAMPLES * HEADER_PERIODS_PER_BIT;
+  localparam int DATA_SHIFT = ANGLE_WIDTH - $clog2(DATA_SPAN);
+  localparam int DATA_HALF_SHIFT = RATE_WIDTH - PHASE_WIDTH - $clog2(DATA_SPAN / 2);
+
+  // Loss of lock, six decisions below zero among the last eight preamble updates
+  localparam int LOCK_WINDOW = 8;
+  localparam int LOCK_LIMIT = 6;
+  localparam int LOCK_COUNT_WIDTH = $clog2(LOCK_WINDOW + 1);
 
   // Delay slope of the timing angle, 129/16 samples per turn
   localparam int SLOPE = 129;
@@ -150,11 +164,13 @@ module mnr_rx_track
   track_state_t state_q;
   logic restart;
   logic hold_load;
+  logic lock_lost;
 
-  assign restart = !ctl_trk_enable || acq_trk_rate_load || delim_trk_event.candidate ||
-      delim_trk_event.reject || delim_trk_event.confirm;
-  assign hold_load = ctl_trk_enable && !acq_trk_rate_load && delim_trk_event.candidate &&
-      (state_q == TRACK_RUN || state_q == TRACK_HOLD) && cfg.track_enable;
+  assign restart = !ctl_trk_enable || acq_trk_rate_load || ctl_trk_timeout ||
+      delim_trk_event.candidate || delim_trk_event.reject || delim_trk_event.confirm;
+  assign hold_load = ctl_trk_enable && !acq_trk_rate_load && !ctl_trk_timeout &&
+      delim_trk_event.candidate && (state_q == TRACK_RUN || state_q == TRACK_HOLD) &&
+      cfg.track_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +179,8 @@ module mnr_rx_track
       state_q <= TRACK_OFF;
     end else if (acq_trk_rate_load) begin
       state_q <= TRACK_RUN;
+    end else if (ctl_trk_timeout) begin
+      state_q <= TRACK_OFF;
     end else if (delim_trk_event.candidate) begin
       if (state_q == TRACK_RUN || state_q == TRACK_HOLD) begin
         state_q <= TRACK_HOLD;
@@ -173,6 +191,10 @@ module mnr_rx_track
       end
     end else if (delim_trk_event.confirm) begin
       state_q <= cfg.sts_pulses != '0 ? TRACK_SEQUENCE : TRACK_DATA;
+    end else if (lock_lost) begin
+      state_q <= TRACK_OFF;
+    end else if (hdr_trk_ref[0].valid && state_q == TRACK_SEQUENCE) begin
+      state_q <= TRACK_DATA;
     end
   end
 
@@ -180,12 +202,13 @@ module mnr_rx_track
   logic final_pending_q;
   logic divide_busy;
   logic [COUNT_WIDTH-1:0] count_q;
-  logic accept_preamble, accept_sequence, accept;
+  logic accept_preamble, accept_sequence, accept_data, accept;
 
   assign accept_preamble = phase_estimate && state_q == TRACK_RUN;
   assign accept_sequence = sts_trk_ref[0].valid && state_q == TRACK_SEQUENCE;
-  assign accept = (accept_preamble || accept_sequence) && cfg.track_enable && !restart &&
-      count_q == '0 && !divide_busy && !final_pending_q;
+  assign accept_data = hdr_trk_ref[0].valid && (state_q == TRACK_SEQUENCE || state_q == TRACK_DATA);
+  assign accept = (accept_preamble || accept_sequence || accept_data) && cfg.track_enable &&
+      !restart && count_q == '0 && !divide_busy && !final_pending_q;
 
   // Select the detector inputs
   taps_t estimate_now, estimate_q, detect_y, detect_h;
@@ -195,7 +218,10 @@ module mnr_rx_track
       for (int tap = 0; tap < REF_TAPS; tap++) begin
         estimate_now[antenna][tap][1] = eng_trk_ref_taps[antenna].h[tap].i;
         estimate_now[antenna][tap][0] = eng_trk_ref_taps[antenna].h[tap].q;
-        if (accept_sequence) begin
+        if (accept_data) begin
+          detect_y[antenna][tap][1] = EST_WIDTH'(hdr_trk_ref[antenna].y[tap].i);
+          detect_y[antenna][tap][0] = EST_WIDTH'(hdr_trk_ref[antenna].y[tap].q);
+        end else if (accept_sequence) begin
           detect_y[antenna][tap][1] = EST_WIDTH'(sts_trk_ref[antenna].y[tap].i);
           detect_y[antenna][tap][0] = EST_WIDTH'(sts_trk_ref[antenna].y[tap].q);
         end else begin
@@ -204,10 +230,10 @@ module mnr_rx_track
         end
       end
     end
-    detect_h = accept_sequence ? estimate_q : estimate_now;
+    detect_h = (accept_sequence || accept_data) ? estimate_q : estimate_now;
   end
 
-  // Keep the estimate of the last estimator record for the sequence
+  // Keep the estimate of the last estimator record for sequence and data records
   always_ff @(posedge clk) begin
     if (phase_estimate) begin
       estimate_q <= estimate_now;
@@ -217,6 +243,7 @@ module mnr_rx_track
   // Detectors
   logic detect_carrier_valid, detect_timing_valid;
   logic [ANGLE_WIDTH-1:0] detect_angle;
+  logic detect_negative;
 
   mnr_rx_track_detect u_detect (
       .clk                     (clk),
@@ -227,23 +254,28 @@ module mnr_rx_track
       .trk_detect_h            (detect_h),
       .detect_trk_carrier_valid(detect_carrier_valid),
       .detect_trk_timing_valid (detect_timing_valid),
-      .detect_trk_angle        (detect_angle)
+      .detect_trk_angle        (detect_angle),
+      .detect_trk_negative     (detect_negative)
   );
 
   // Step count of the update in flight
   logic sequence_q;
+  logic data_q;
   logic commit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
       sequence_q <= 1'b0;
+      data_q <= 1'b0;
     end else if (restart) begin
       count_q <= '0;
       sequence_q <= 1'b0;
+      data_q <= 1'b0;
     end else if (accept) begin
       count_q <= COUNT_WIDTH'(1);
-      sequence_q <= accept_sequence;
+      sequence_q <= accept_sequence && !accept_data;
+      data_q <= accept_data;
     end else if (count_q == COMMIT_COUNT) begin
       count_q <= '0;
     end else if (count_q != '0) begin
@@ -252,6 +284,41 @@ module mnr_rx_track
   end
 
   assign commit = count_q == COMMIT_COUNT && !restart;
+
+  // Watch the preamble decisions for a loss of lock
+  // Preamble symbols are all +1, so a decision below zero means a phase error
+  // beyond a quarter turn. The delimiter alone gives at most four of them, so
+  // two wrong decisions are needed on top.
+  logic [LOCK_WINDOW-2:0] lock_history_q;
+  logic [LOCK_WINDOW-1:0] lock_history_next;
+  logic [LOCK_COUNT_WIDTH-1:0] lock_count;
+  logic preamble_commit;
+
+  assign preamble_commit   = commit && !sequence_q && !data_q;
+  assign lock_history_next = {lock_history_q, detect_negative};
+
+  always_comb begin
+    lock_count = '0;
+    for (int k = 0; k < LOCK_WINDOW; k++) begin
+      lock_count += LOCK_COUNT_WIDTH'(lock_history_next[k]);
+    end
+  end
+
+  assign lock_lost = preamble_commit && (lock_count >= LOCK_COUNT_WIDTH'(LOCK_LIMIT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_history_q <= '0;
+      trk_ctl_lock_lost <= 1'b0;
+    end else begin
+      trk_ctl_lock_lost <= lock_lost;
+      if (!ctl_trk_enable || acq_trk_rate_load) begin
+        lock_history_q <= '0;
+      end else if (preamble_commit) begin
+        lock_history_q <= lock_history_next[LOCK_WINDOW-2:0];
+      end
+    end
+  end
 
   // Divider for the template phase and the correction
   logic divide_start;
@@ -262,6 +329,8 @@ module mnr_rx_track
   logic final_start;
   logic final_ready;
   logic final_weight;
+  logic mean_valid_q;
+  wide_t mean_q;
 
   // The weighted sums follow the confirmed last frame three clocks later
   localparam int FINAL_DELAY = 3;
@@ -279,7 +348,8 @@ module mnr_rx_track
   assign final_ready = final_pending_q && final_delay_q[FINAL_DELAY-1] && !divide_busy;
   assign final_weight = phase_weighted_count > 0;
   assign final_start = final_ready && final_weight;
-  assign divide_start = final_start || (count_q == COUNT_WIDTH'(1) && !sequence_q && !restart);
+  assign divide_start = final_start ||
+      (count_q == COUNT_WIDTH'(1) && !sequence_q && !(data_q && mean_valid_q) && !restart);
   assign divide_dividend = final_start ? phase_weighted_sum : phase_sum;
   assign divide_divisor = final_start ? SYMBOL_COUNT_WIDTH'(phase_weighted_count) : phase_count;
 
@@ -298,6 +368,16 @@ module mnr_rx_track
       .divide_trk_quotient(divide_quotient)
   );
 
+  // Refer a data record to the middle of its span
+  // The record carries the phase after its last sample, so half a span at the
+  // rate in force is taken off, wrapping within one sample.
+  logic [RATE_WIDTH-1:0] clock_applied_q;
+  phase_t half_span_advance;
+  phase_t data_reference;
+
+  assign half_span_advance = PHASE_WIDTH'($signed(clock_applied_q) >>> DATA_HALF_SHIFT);
+  assign data_reference = hdr_trk_phase - half_span_advance;
+
   // Collect the detector and divider results
   phase_t reference_q;
   wide_t  template_q;
@@ -306,7 +386,7 @@ module mnr_rx_track
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      reference_q <= phase_reference;
+      reference_q <= accept_data ? data_reference : phase_reference;
     end
     if (detect_carrier_valid) begin
       carrier_angle_q <= value_t'(detect_angle);
@@ -319,6 +399,21 @@ module mnr_rx_track
     end
   end
 
+  // Keep the weighted mean phase of the correction for the data records
+  // H holds the delimiter frames with their pattern weights, so its pulse sits
+  // at this mean rather than at the plain mean of the phase sums.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_valid_q <= 1'b0;
+      mean_q <= '0;
+    end else if (!ctl_trk_enable || acq_trk_rate_load || delim_trk_event.confirm) begin
+      mean_valid_q <= 1'b0;
+    end else if (final_running_q && divide_done) begin
+      mean_valid_q <= 1'b1;
+      mean_q <= WIDE_WIDTH'(divide_quotient);
+    end
+  end
+
   // Clock error, then the rate steps
   wide_t timing_delay_q, timing_difference_q;
   value_t timing_error_q;
@@ -328,19 +423,26 @@ module mnr_rx_track
   always_ff @(posedge clk) begin
     if (count_q == ERROR_COUNT) begin
       timing_delay_q <= (wide_t'(timing_angle_q) * SLOPE) >>> SLOPE_SHIFT;
-      timing_difference_q <= template_q - wide_t'(reference_q);
+      timing_difference_q <= ((data_q && mean_valid_q) ? mean_q : template_q) -
+          wide_t'(reference_q);
       carrier_product_q <= carrier_angle_q * $signed({1'b0, recip});
     end
     if (count_q == ERROR_COUNT + 1'b1) begin
       timing_error_q <= saturate(timing_difference_q - timing_delay_q);
-      carrier_step_q <= sequence_q ? wide_t'(carrier_angle_q) <<< BLOCK_SHIFT :
-          WIDE_WIDTH'(carrier_product_q >>> RECIP_SHIFT);
+      if (sequence_q) begin
+        carrier_step_q <= wide_t'(carrier_angle_q) <<< BLOCK_SHIFT;
+      end else if (data_q) begin
+        carrier_step_q <= wide_t'(carrier_angle_q) <<< DATA_SHIFT;
+      end else begin
+        carrier_step_q <= WIDE_WIDTH'(carrier_product_q >>> RECIP_SHIFT);
+      end
     end
     if (count_q == SCALE_COUNT) begin
       timing_product_q <= timing_error_q * $signed({1'b0, recip});
     end
     if (count_q == SCALE_COUNT + 1'b1) begin
-      timing_step_q <= WIDE_WIDTH'(timing_product_q >>> RECIP_SHIFT);
+      timing_step_q <= data_q ? wide_t'(timing_error_q) <<< DATA_SHIFT :
+          WIDE_WIDTH'(timing_product_q >>> RECIP_SHIFT);
     end
   end
 
@@ -426,7 +528,7 @@ module mnr_rx_track
         clock_load_q   <= 1'b1;
         carrier_rate_q <= carrier_integral_q;
         clock_rate_q   <= carrier_aid_q + clock_integral_q;
-      end else if (commit) begin
+      end else if (commit && !lock_lost) begin
         carrier_integral_q <= carrier_integral_next_q;
         carrier_aid_q <= aid_next_q;
         carrier_load_q <= 1'b1;
@@ -444,6 +546,15 @@ module mnr_rx_track
   assign trk_front_carrier_rate = acq_trk_rate_load ? acq_trk_carrier_rate : carrier_rate_q;
   assign trk_front_clock_load   = acq_trk_rate_load || clock_load_q;
   assign trk_front_clock_rate   = acq_trk_rate_load ? acq_trk_clock_rate : clock_rate_q;
+
+  // Remember the clock rate last presented to the front
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_applied_q <= '0;
+    end else if (trk_front_clock_load) begin
+      clock_applied_q <= trk_front_clock_rate;
+    end
+  end
 
   // Timing correction at the confirmation
   phase_t boundary_q;

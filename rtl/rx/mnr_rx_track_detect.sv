@@ -18,7 +18,8 @@ module mnr_rx_track_detect
 
     output logic                   detect_trk_carrier_valid,
     output logic                   detect_trk_timing_valid,
-    output logic [ANGLE_WIDTH-1:0] detect_trk_angle
+    output logic [ANGLE_WIDTH-1:0] detect_trk_angle,
+    output logic                   detect_trk_negative
 );
 
   localparam int PRODUCT_WIDTH = 2 * VALUE_WIDTH;
@@ -248,6 +249,7 @@ module mnr_rx_track_detect
       magnitude_p4 <= carrier_i_q < 0 ? -carrier_i_q : carrier_i_q;
       carrier_q_p4 <= carrier_i_q < 0 ? -carrier_q_q : carrier_q_q;
       timing_p4 <= carrier_i_q < 0 ? -timing_q : timing_q;
+      detect_trk_negative <= carrier_i_q < 0;
     end
   end
 

@@ -37,6 +37,9 @@ module mnr_header_demod_tb;
   logic soft_valid;
   logic signed [SOFT_WIDTH-1:0] soft_value;
   logic [WEIGHT_LOG2_WIDTH-1:0] soft_scale;
+  logic [31:0] phase;
+  mnr_data_ref_t [NUM_ANTENNAS-1:0] record;
+  logic signed [TRACK_PHASE_WIDTH-1:0] record_phase;
 
   mnr_rx_header u_dut (
       .clk               (clk),
@@ -48,6 +51,7 @@ module mnr_header_demod_tb;
       .ctl_hdr_abort     (abort),
       .front_hdr_lanes_p0(lanes),
       .front_hdr_label_p0(label),
+      .front_hdr_phase_p0(phase),
       .fp_hdr_weight_load(weight_load),
       .fp_hdr_weight     (weight),
       .hdr_ctl_busy      (busy),
@@ -58,7 +62,9 @@ module mnr_header_demod_tb;
       .hdr_pay_soft_valid(),
       .hdr_pay_soft      (),
       .hdr_pay_soft_scale(soft_scale),
-      .hdr_pay_fault     ()
+      .hdr_pay_fault     (),
+      .hdr_trk_ref       (record),
+      .hdr_trk_phase     (record_phase)
   );
 
   always #1 clk = ~clk;
@@ -78,6 +84,9 @@ module mnr_header_demod_tb;
   int lane_drop_percent;
   slip_t slip_at[int];
   longint expected_soft[HEADER_BITS];
+  longint expected_ref[HEADER_BITS][NUM_ANTENNAS][3][2];
+  int bit_start_clock[HEADER_BITS+1];
+  int records_seen = 0;
   int skips_in_header;
   int repeats_in_header;
   bit weights_cleared;
@@ -154,6 +163,15 @@ module mnr_header_demod_tb;
         longint'(spread(pulse % DATA_PULSES)) *
         (longint'(weight[antenna][index].i) * longint'(sample.i) +
          longint'(weight[antenna][index].q) * longint'(sample.q));
+
+    // Sum the reference taps for the tracking record
+    if (index >= RAKE_LEAD - 1 && index <= RAKE_LEAD + 1) begin
+      int bit_index = pulse / (DATA_PULSES * HEADER_PERIODS_PER_BIT);
+      expected_ref[bit_index][antenna][index-RAKE_LEAD+1][1] +=
+          longint'(spread(pulse % DATA_PULSES)) * longint'(sample.i);
+      expected_ref[bit_index][antenna][index-RAKE_LEAD+1][0] +=
+          longint'(spread(pulse % DATA_PULSES)) * longint'(sample.q);
+    end
   endfunction
 
   function automatic mnr_label_t label_at(longint at);
@@ -216,6 +234,17 @@ module mnr_header_demod_tb;
           next_lanes[a].sample[0].q = SAMPLE_WIDTH'(int'($urandom_range(254)) - 127);
         end
       end
+      // Note the clock that carries the first sample of each bit
+      for (int l = 0; l < NUM_LANES; l++) begin
+        longint offset;
+        longint bit_index;
+        offset = at[l] - header_origin - (longint'(cfg.p_ref) - RAKE_LEAD);
+        bit_index = offset / (DATA_PULSES * HEADER_PERIODS_PER_BIT * SAMPLES_PER_ELEMENT);
+        if (!next_label.lane[l].repeat_tap && offset >= 0 && bit_index <= HEADER_BITS &&
+            bit_start_clock[bit_index] < 0) begin
+          bit_start_clock[bit_index] = clock_index;
+        end
+      end
       for (int l = 0; l < NUM_LANES; l++) begin
         if (!next_label.lane[l].repeat_tap && next_label.lane[l].valid) begin
           for (int a = 0; a < NUM_ANTENNAS; a++) begin
@@ -231,8 +260,10 @@ module mnr_header_demod_tb;
       clock_index++;
       lanes <= next_lanes;
       label <= next_label;
+      phase <= 32'(clock_index - 1) << 16;
     end else begin
       lanes <= '0;
+      phase <= '0;
       label <= '0;
     end
   end
@@ -247,12 +278,40 @@ module mnr_header_demod_tb;
       end
       soft_seen++;
     end
+    if (rst_n && record[0].valid) begin
+      if (records_seen >= HEADER_BITS) begin
+        fail("tracking record beyond the header");
+      end else begin
+        check_record(records_seen);
+      end
+      records_seen++;
+    end
     if (rst_n && result.done) begin
       dones++;
       if (end_cycle >= 0) done_latency = cycle - end_cycle;
     end
     if (rst_n && fault) faults++;
   end
+
+  // Tracking record of one bit, flipped by the decision
+  function automatic void check_record(int bit_index);
+    longint sign = (expected_soft[bit_index] < 0) ? -1 : 1;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int d = 0; d < 3; d++) begin
+        if (longint'(record[a].y[d].i) != sign * expected_ref[bit_index][a][d][1] ||
+            longint'(record[a].y[d].q) != sign * expected_ref[bit_index][a][d][0]) begin
+          fail($sformatf("bit %0d: record at antenna %0d tap %0d is %0d %0d, expected %0d %0d",
+                         bit_index, a, d, record[a].y[d].i, record[a].y[d].q,
+                         sign * expected_ref[bit_index][a][d][1],
+                         sign * expected_ref[bit_index][a][d][0]));
+        end
+      end
+    end
+    if (record_phase != 16'(bit_start_clock[bit_index+1])) begin
+      fail($sformatf("bit %0d: record phase %0d, expected %0d", bit_index, record_phase,
+                     16'(bit_start_clock[bit_index+1])));
+    end
+  endfunction
 
   // Weight of an estimate tap over a number of frames, with the correlator gain
   // taken as the 2L/3 non-zero elements of a random code
@@ -302,6 +361,9 @@ module mnr_header_demod_tb;
     dones = 0;
     faults = 0;
     for (int k = 0; k < HEADER_BITS; k++) expected_soft[k] = 0;
+    foreach (expected_ref[k, a, d, part]) expected_ref[k][a][d][part] = 0;
+    foreach (bit_start_clock[k]) bit_start_clock[k] = -1;
+    records_seen = 0;
 
     for (int k = 0; k < HEADER_FIELD_BITS; k++) transmitted[k] = (k < 14) ? 1'($urandom) : 1'b0;
     crc = crc_bits(transmitted, HEADER_FIELD_BITS);
@@ -379,6 +441,8 @@ module mnr_header_demod_tb;
     end else begin
       if (faults != 0) fail($sformatf("%s: unexpected fault", label_text));
       if (soft_seen != HEADER_BITS) fail($sformatf("%s: %0d soft values", label_text, soft_seen));
+      if (records_seen != HEADER_BITS)
+        fail($sformatf("%s: %0d tracking records", label_text, records_seen));
       if (model_ok != expect_ok) fail($sformatf("%s: model CRC %0d, scenario wants %0d", label_text, model_ok, expect_ok));
       if (weights_cleared) begin
         for (int k = 0; k < HEADER_BITS; k++)

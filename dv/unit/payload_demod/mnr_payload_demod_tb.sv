@@ -40,6 +40,9 @@ module mnr_payload_demod_tb;
   logic payload_ok;
   logic byte_valid;
   logic [7:0] byte_value;
+  logic [31:0] phase;
+  mnr_data_ref_t [NUM_ANTENNAS-1:0] record;
+  logic signed [TRACK_PHASE_WIDTH-1:0] record_phase;
 
   always #1 clk = ~clk;
 
@@ -55,6 +58,7 @@ module mnr_payload_demod_tb;
       .ctl_hdr_abort     (abort),
       .front_hdr_lanes_p0(lanes),
       .front_hdr_label_p0(label),
+      .front_hdr_phase_p0(phase),
       .fp_hdr_weight_load(weight_load),
       .fp_hdr_weight     (weight),
       .hdr_ctl_busy      (),
@@ -65,7 +69,9 @@ module mnr_payload_demod_tb;
       .hdr_pay_soft_valid(soft_valid),
       .hdr_pay_soft      (soft_value),
       .hdr_pay_soft_scale(soft_scale),
-      .hdr_pay_fault     (header_fault)
+      .hdr_pay_fault     (header_fault),
+      .hdr_trk_ref       (record),
+      .hdr_trk_phase     (record_phase)
   );
 
   // Start the payload on a good header, as the receive path does
@@ -106,6 +112,10 @@ module mnr_payload_demod_tb;
   int coded_count;
   byte unsigned sent_bytes[$];
   longint expected_soft[CodedBitsMax];
+  longint expected_ref[CodedBitsMax][NUM_ANTENNAS][3][2];
+  int period_start_clock[CodedBitsMax+1];
+  int records_seen = 0;
+  int groups_checked = 0;
 
   // Observed results
   int errors = 0;
@@ -249,6 +259,38 @@ module mnr_payload_demod_tb;
         pulse
     )) * (longint'(weight[antenna][index].i) * longint'(sample.i) +
           longint'(weight[antenna][index].q) * longint'(sample.q));
+
+    // Sum the reference taps for the tracking records
+    if (index >= RAKE_LEAD - 1 && index <= RAKE_LEAD + 1) begin
+      expected_ref[period][antenna][index-RAKE_LEAD+1][1] +=
+          longint'(spread(pulse)) * longint'(sample.i);
+      expected_ref[period][antenna][index-RAKE_LEAD+1][0] +=
+          longint'(spread(pulse)) * longint'(sample.q);
+    end
+  endfunction
+
+  // Tracking record of eight periods, each flipped by its soft value
+  function automatic void check_group(int group);
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int d = 0; d < 3; d++) begin
+        longint sum_i = 0;
+        longint sum_q = 0;
+        for (int k = 8 * group; k < 8 * group + 8; k++) begin
+          longint sign = (expected_soft[k] < 0) ? -1 : 1;
+          sum_i += sign * expected_ref[k][a][d][1];
+          sum_q += sign * expected_ref[k][a][d][0];
+        end
+        if (longint'(record[a].y[d].i) != sum_i || longint'(record[a].y[d].q) != sum_q) begin
+          fail($sformatf("group %0d: record at antenna %0d tap %0d is %0d %0d, expected %0d %0d",
+                         group, a, d, record[a].y[d].i, record[a].y[d].q, sum_i, sum_q));
+        end
+      end
+    end
+    if (record_phase != 16'(period_start_clock[8*group+8])) begin
+      fail($sformatf("group %0d: record phase %0d, expected %0d", group, record_phase,
+                     16'(period_start_clock[8*group+8])));
+    end
+    groups_checked++;
   endfunction
 
   function automatic mnr_label_t label_at(longint at);
@@ -268,6 +310,13 @@ module mnr_payload_demod_tb;
       mnr_label_bundle_t next_label;
       next_label = '0;
       for (int l = 0; l < NUM_LANES; l++) begin
+        longint offset;
+        longint period;
+        offset = position + l - header_origin - (longint'(cfg.p_ref) - RAKE_LEAD) - HEADER_SAMPLES;
+        period = offset / DATA_PERIOD_SAMPLES;
+        if (offset >= 0 && period <= CodedBitsMax && period_start_clock[period] < 0) begin
+          period_start_clock[period] = clock_index;
+        end
         next_label.lane[l] = label_at(position + l);
         for (int a = 0; a < NUM_ANTENNAS; a++) begin
           next_lanes[a].valid[l]  = 1'b1;
@@ -279,9 +328,11 @@ module mnr_payload_demod_tb;
       clock_index++;
       lanes <= next_lanes;
       label <= next_label;
+      phase <= 32'(clock_index - 1) << 16;
     end else begin
       lanes <= '0;
       label <= '0;
+      phase <= '0;
     end
   end
 
@@ -317,6 +368,16 @@ module mnr_payload_demod_tb;
              expected_g1
              ));
       pairs_seen++;
+    end
+    if (rst_n && record[0].valid) begin
+      if (records_seen >= HEADER_BITS) begin
+        if (records_seen - HEADER_BITS >= coded_count / 8) begin
+          fail("tracking record beyond the payload");
+        end else begin
+          check_group(records_seen - HEADER_BITS);
+        end
+      end
+      records_seen++;
     end
     if (rst_n && byte_valid) received.push_back(byte_value);
     if (rst_n && header_result.done) header_dones++;
@@ -374,6 +435,9 @@ module mnr_payload_demod_tb;
     last_ok = 1'b0;
     received.delete();
     for (int k = 0; k < CodedBitsMax; k++) expected_soft[k] = 0;
+    foreach (expected_ref[k, a, d, part]) expected_ref[k][a][d][part] = 0;
+    foreach (period_start_clock[k]) period_start_clock[k] = -1;
+    records_seen = 0;
 
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int k = 0; k < RAKE_TAPS; k++) begin
@@ -449,6 +513,9 @@ module mnr_payload_demod_tb;
     if (soft_seen != coded_count)
       fail($sformatf("%s: %0d periods, expected %0d", name, soft_seen, coded_count));
     if (pairs_seen != coded_count / 2) fail($sformatf("%s: %0d pairs", name, pairs_seen));
+    if (records_seen != HEADER_BITS + coded_count / 8)
+      fail($sformatf("%s: %0d tracking records, expected %0d", name, records_seen,
+                     HEADER_BITS + coded_count / 8));
     if (soft_scale != WEIGHT_LOG2_WIDTH'(weight_log2))
       fail($sformatf("%s: weight scale %0d, expected %0d", name, soft_scale, weight_log2));
     if (last_ok != (!corrupt && !inputs_cleared))
@@ -552,6 +619,7 @@ module mnr_payload_demod_tb;
     run_frame("after abort", 5, 0, 0, 8);
     run_frame("longest", PAYLOAD_BYTES_MAX, 0, 20, 16);
 
+    $display("[payload] %0d tracking records of eight periods checked", groups_checked);
     if (errors == 0) begin
       $display("TEST PASSED %s", TestName);
     end else begin

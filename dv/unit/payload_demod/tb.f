@@ -4,6 +4,7 @@ rtl/rx/mnr_rx_header_pkg.sv
 rtl/rx/mnr_rx_viterbi_pkg.sv
 rtl/tx/mnr_crc16.sv
 rtl/rx/mnr_rx_header_rake.sv
+rtl/rx/mnr_rx_header_track.sv
 rtl/rx/mnr_rx_header.sv
 rtl/rx/mnr_rx_viterbi_acs.sv
 rtl/rx/mnr_rx_viterbi_trace.sv

@@ -24,12 +24,19 @@ module tb_track_loop;
   localparam real BLOCK_LEVEL = 40.0 * AMPLITUDE;
   localparam real BLOCK_NOISE = 12000.0;
   localparam real BLOCK_PHASE_LIMIT = 0.125;
+  localparam int DATA_SAMPLES = DATA_PERIOD_SAMPLES * HEADER_PERIODS_PER_BIT;
+  localparam real DATA_LEVEL = 4000.0;
+  localparam real DATA_NOISE = 130.0;
+  localparam int DATA_CLOCKS = 120;
+  localparam real DATA_PHASE_LIMIT = 0.125;
+  localparam real DATA_PULSE_LIMIT = 0.25;
+  localparam int LONG_PAYLOAD_RECORDS = 2052;
   localparam int SEQUENCE_LENGTHS[3] = '{31, 64, 127};
   localparam int REPLACED_PREAMBLES[6] = '{8, 10, 12, 16, 21, 27};
   localparam longint HALF_SAMPLE = 64'sd2147483648;
   localparam longint FULL_SAMPLE = 64'sd4294967296;
   localparam real TWO_PI = 6.283185307179586;
-  localparam int WATCHDOG_CLOCKS = 2_000_000;
+  localparam int WATCHDOG_CLOCKS = 4_000_000;
 
   int code_length;
   int taps;
@@ -38,6 +45,7 @@ module tb_track_loop;
   logic rst_n = 1'b0;
   mnr_cfg_t cfg;
   logic enable;
+  logic timeout;
   logic acq_load;
   logic [31:0] acq_carrier_rate, acq_clock_rate;
   mnr_label_bundle_t label;
@@ -48,17 +56,21 @@ module tb_track_loop;
   logic engine_write;
   mnr_ref_taps_t [NUM_ANTENNAS-1:0] record;
   mnr_sts_ref_t [NUM_ANTENNAS-1:0] sts_record;
+  mnr_data_ref_t [NUM_ANTENNAS-1:0] data_record;
+  logic signed [15:0] data_phase;
   mnr_delim_event_t delim_event;
   logic carrier_load, clock_load;
   logic [31:0] carrier_rate, clock_rate;
   logic signed [15:0] correction;
   logic [31:0] result_clock_rate;
+  logic lock_lost;
 
   mnr_rx_track dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .cfg                   (cfg),
       .ctl_trk_enable        (enable),
+      .ctl_trk_timeout       (timeout),
       .acq_trk_rate_load     (acq_load),
       .acq_trk_carrier_rate  (acq_carrier_rate),
       .acq_trk_clock_rate    (acq_clock_rate),
@@ -70,13 +82,16 @@ module tb_track_loop;
       .ctl_trk_eng_write     (engine_write),
       .eng_trk_ref_taps      (record),
       .sts_trk_ref           (sts_record),
+      .hdr_trk_ref           (data_record),
+      .hdr_trk_phase         (data_phase),
       .delim_trk_event       (delim_event),
       .trk_front_carrier_load(carrier_load),
       .trk_front_carrier_rate(carrier_rate),
       .trk_front_clock_load  (clock_load),
       .trk_front_clock_rate  (clock_rate),
       .track_fp_correction   (correction),
-      .trk_result_clock_rate (result_clock_rate)
+      .trk_result_clock_rate (result_clock_rate),
+      .trk_ctl_lock_lost     (lock_lost)
   );
 
   always #1.5 clk = ~clk;
@@ -96,7 +111,9 @@ module tb_track_loop;
   } load_t;
 
   load_t expected[$];
-  int errors, loads_seen, carrier_updates, clock_updates, holds, blocks;
+  longint expected_losses[$];
+  int losses;
+  int errors, loads_seen, carrier_updates, clock_updates, holds, blocks, data_records;
 
   task automatic fail(string message);
     errors++;
@@ -153,6 +170,22 @@ module tb_track_loop;
     end
   end
 
+  // Compare every loss of lock with the reference
+  always @(posedge clk) begin
+    if (rst_n && lock_lost) begin
+      losses++;
+      if (expected_losses.size() == 0 || expected_losses[0] != now) begin
+        fail("unexpected loss of lock");
+      end else begin
+        void'(expected_losses.pop_front());
+      end
+    end
+    if (rst_n && expected_losses.size() != 0 && expected_losses[0] < now) begin
+      fail("expected loss of lock missing");
+      void'(expected_losses.pop_front());
+    end
+  end
+
   // Reference loop, written from the specification
   typedef enum {
     REF_OFF,
@@ -167,6 +200,9 @@ module tb_track_loop;
   longint ref_sum, ref_count;
   longint ref_phases [int];
   longint ref_weights[NUM_ANTENNAS][3][2];
+  bit ref_decisions[$];
+  longint ref_mean;
+  bit ref_mean_valid;
 
   function automatic longint wrap32(longint value);
     return longint'($signed(32'(value)));
@@ -212,11 +248,21 @@ module tb_track_loop;
     while (expected.size() != 0 && expected[expected.size()-1].clock > now) begin
       void'(expected.pop_back());
     end
+    while (expected_losses.size() != 0 && expected_losses[expected_losses.size()-1] > now) begin
+      void'(expected_losses.pop_back());
+    end
   endtask
 
   // Predict one update from the detector inputs
+  // Kinds of record
+  typedef enum {
+    KIND_PREAMBLE,
+    KIND_SEQUENCE,
+    KIND_DATA
+  } kind_t;
+
   task automatic ref_update(longint y[NUM_ANTENNAS][3][2], longint h[NUM_ANTENNAS][3][2],
-                            bit in_sequence, longint phase, longint template_phase);
+                            kind_t kind, longint phase, longint template_phase);
     longint c_i, c_q, e, s, theta_c, theta_t, eps, step_c, step_t;
     int y_shift, h_shift;
     load_t load;
@@ -240,6 +286,20 @@ module tb_track_loop;
       e -= re(y[a][0][1], y[a][0][0], h[a][1][1], h[a][1][0]);
     end
     s = (c_i < 0) ? -1 : 1;
+
+    // Six decisions below zero in the last eight preamble updates lose the lock
+    if (kind == KIND_PREAMBLE) begin
+      int negatives = 0;
+      ref_decisions.push_back(c_i < 0);
+      if (ref_decisions.size() > 8) void'(ref_decisions.pop_front());
+      foreach (ref_decisions[k]) negatives += ref_decisions[k];
+      if (negatives >= 6) begin
+        expected_losses.push_back(now + LATENCY);
+        ref_state = REF_OFF;
+        $display("[track_loop] frame %0d: loss of lock expected", frame);
+        return;
+      end
+    end
     theta_c = angle(s * c_i, s * c_q);
     theta_t = angle(s * c_i, s * e);
     eps = sat16(template_phase - phase - ((129 * theta_t) >>> 4));
@@ -249,15 +309,27 @@ module tb_track_loop;
           frame, theta_c, theta_t, eps, phase, template_phase, loaded_carrier - true_carrier,
           loaded_clock - true_clock, ref_clock_integral, pulse_position);
     end
-    step_c = in_sequence ? theta_c * 4 : (theta_c * recip()) >>> 8;
-    step_t = (eps * recip()) >>> 8;
+    case (kind)
+      KIND_SEQUENCE: begin
+        step_c = theta_c * 4;
+        step_t = 0;
+      end
+      KIND_DATA: begin
+        step_c = theta_c * 64;
+        step_t = eps * 64;
+      end
+      default: begin
+        step_c = (theta_c * recip()) >>> 8;
+        step_t = (eps * recip()) >>> 8;
+      end
+    endcase
     ref_carrier_integral = wrap32(ref_carrier_integral + (step_c >>> cfg.carrier_ki_shift));
     ref_aid = wrap32((ref_carrier_integral * longint'(cfg.clock_ratio)) >>> 16);
     load.clock = now + LATENCY;
     load.carrier = 1'b1;
     load.carrier_value = wrap32(ref_carrier_integral + (step_c >>> cfg.carrier_kp_shift));
     load.timing = 1'b1;
-    if (in_sequence) begin
+    if (kind == KIND_SEQUENCE) begin
       load.clock_value = wrap32(ref_aid + ref_clock_integral);
     end else begin
       ref_clock_integral = wrap32(ref_clock_integral + (step_t >>> cfg.clock_ki_shift));
@@ -316,7 +388,7 @@ module tb_track_loop;
 
   // One symbol through front, engine and record
   // sign is the symbol polarity, estimator marks an accumulated frame.
-  task automatic run_frame(int sign, bit estimator, bit first);
+  task automatic run_frame(int sign, bit estimator, bit first, int timeout_clock = -1);
     longint tau_reference, y[NUM_ANTENNAS][3][2], h[NUM_ANTENNAS][3][2];
     real offset;
     bit  accepted;
@@ -377,12 +449,23 @@ module tb_track_loop;
     end
     accepted = estimator && ref_state == REF_RUN && cfg.track_enable;
     if (accepted) begin
-      ref_update(y, h, 1'b0, tau_reference >>> 16, divide(ref_sum, ref_count));
+      ref_update(y, h, KIND_PREAMBLE, tau_reference >>> 16, divide(ref_sum, ref_count));
     end
     @(negedge clk);
     record = '0;
 
-    wait_clocks(FRAME_CLOCKS - 122);
+    // A delimiter timeout drops the update in flight and stops the loops
+    if (timeout_clock >= 0) begin
+      wait_clocks(timeout_clock);
+      timeout = 1'b1;
+      ref_restart();
+      ref_state = REF_OFF;
+      @(negedge clk);
+      timeout = 1'b0;
+      wait_clocks(FRAME_CLOCKS - 122 - timeout_clock - 1);
+    end else begin
+      wait_clocks(FRAME_CLOCKS - 122);
+    end
     frame++;
   endtask
 
@@ -434,12 +517,69 @@ module tb_track_loop;
       end
     end
     if (ref_state == REF_SEQUENCE && cfg.track_enable) begin
-      ref_update(y, ref_weights, 1'b1, 0, 0);
+      ref_update(y, ref_weights, KIND_SEQUENCE, 0, 0);
     end
     blocks++;
     @(negedge clk);
     sts_record = '0;
     wait_clocks(FRAME_CLOCKS - 1);
+  endtask
+
+  real data_phase_peak, data_pulse_peak;
+
+  // One header bit or eight payload periods, 1,024 samples at the loaded rates
+  // The record arrives sign-corrected, as the demodulator flips it by its
+  // decision.
+  task automatic run_data_record();
+    longint y[NUM_ANTENNAS][3][2];
+    longint middle_phase, end_phase, reference_phase;
+    real offset, middle, reference, error;
+
+    // Signal at the middle of the span
+    middle = carrier_phase + 0.5 * real'(DATA_SAMPLES) * real'(true_carrier - loaded_carrier) /
+        real'(FULL_SAMPLE);
+    pulse_position += 0.5 * real'(DATA_SAMPLES) * real'(loaded_clock - true_clock) /
+        real'(FULL_SAMPLE);
+    middle_phase = reduce(tau + (DATA_SAMPLES / 2) * loaded_clock);
+    offset = pulse_position - real'(middle_phase) / real'(FULL_SAMPLE);
+    carrier_phase += real'(DATA_SAMPLES) * real'(true_carrier - loaded_carrier) /
+        real'(FULL_SAMPLE);
+    pulse_position += 0.5 * real'(DATA_SAMPLES) * real'(loaded_clock - true_clock) /
+        real'(FULL_SAMPLE);
+    tau = reduce(tau + DATA_SAMPLES * loaded_clock);
+    end_phase = tau >>> 16;
+
+    // Follow the phase and the pulse against the estimate
+    reference = turns(real'(ref_weights[0][1][1]), real'(ref_weights[0][1][0]));
+    error = wrap_turn(middle - reference);
+    if (error > data_phase_peak) data_phase_peak = error;
+    if (-error > data_phase_peak) data_phase_peak = -error;
+    if (pulse_position > data_pulse_peak) data_pulse_peak = pulse_position;
+    if (-pulse_position > data_pulse_peak) data_pulse_peak = -pulse_position;
+
+    // Present the record with the phase after the span
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      data_record[a].valid = 1'b1;
+      for (int d = 0; d < 3; d++) begin
+        real level = DATA_LEVEL * pulse(real'(d - 1) - offset) * (a == 0 ? 1.0 : 0.7);
+        real turn = middle + 0.1 * a;
+        y[a][d][1] = longint'($rtoi(level * $cos(TWO_PI * turn) + DATA_NOISE * gauss()));
+        y[a][d][0] = longint'($rtoi(level * $sin(TWO_PI * turn) + DATA_NOISE * gauss()));
+        data_record[a].y[d].i = STS_EST_WIDTH'(y[a][d][1]);
+        data_record[a].y[d].q = STS_EST_WIDTH'(y[a][d][0]);
+      end
+    end
+    data_phase = 16'(end_phase);
+    reference_phase = longint'($signed(16'(end_phase - (loaded_clock >>> 7))));
+    if ((ref_state == REF_SEQUENCE || ref_state == REF_DATA) && cfg.track_enable) begin
+      ref_update(y, ref_weights, KIND_DATA, reference_phase,
+                 ref_mean_valid ? ref_mean : divide(ref_sum, ref_count));
+    end
+    if (ref_state == REF_SEQUENCE) ref_state = REF_DATA;
+    data_records++;
+    @(negedge clk);
+    data_record = '0;
+    wait_clocks(DATA_CLOCKS - 1);
   endtask
 
   // Delimiter events
@@ -487,6 +627,8 @@ module tb_track_loop;
     ref_clock_integral = 0;
     ref_aid = clock_value;
     ref_state = REF_RUN;
+    ref_decisions.delete();
+    ref_mean_valid = 1'b0;
     @(negedge clk);
     acq_load = 1'b0;
   endtask
@@ -505,6 +647,8 @@ module tb_track_loop;
     end
     mean  = (preamble < 1) ? 0 : divide(weighted, preamble);
     value = (preamble < 1) ? 0 : (mean - (boundary >>> 16) + 512) >>> 10;
+    ref_mean = mean;
+    ref_mean_valid = preamble >= 1;
     wait_clocks(CORRECTION_CLOCKS);
     if (correction != 16'(value)) begin
       fail($sformatf("correction %0d, expected %0d (frame %0d)", correction, value, last_frame));
@@ -536,7 +680,8 @@ module tb_track_loop;
 
   // One reception from acquisition to the end of the sequence
   task automatic receive(int preamble_frames, longint carrier_error, longint clock_error,
-                         int sequence_blocks, bit reject_first, bit replace_last = 1'b0);
+                         int sequence_blocks, bit reject_first, bit replace_last = 1'b0,
+                         int records = 0, longint header_clock_step = 0);
     int last;
     frame = 0;
     tau = 0;
@@ -594,6 +739,109 @@ module tb_track_loop;
       end
       if (cfg.track_enable) check_lock("sequence", 3000, 16000);
     end
+
+    // Header and payload, with the transmitter clock moved at the header
+    data_phase_peak = 0.0;
+    data_pulse_peak = 0.0;
+    if (records != 0) begin
+      true_clock += header_clock_step;
+      for (int index = 0; index < records; index++) run_data_record();
+      $display(
+          "[track_loop] data: %0d records after a clock step of %0d, largest phase error %0.3f turn, largest pulse offset %0.3f sample",
+          records, header_clock_step, data_phase_peak, data_pulse_peak);
+      if (cfg.track_enable) begin
+        if (data_phase_peak > DATA_PHASE_LIMIT) begin
+          fail($sformatf("data phase error %0.3f turn", data_phase_peak));
+        end
+        if (data_pulse_peak > DATA_PULSE_LIMIT) begin
+          fail($sformatf("data pulse offset %0.3f sample", data_pulse_peak));
+        end
+        check_lock("payload", 3000, 16000);
+      end
+    end
+    enable = 1'b0;
+    ref_state = REF_OFF;
+    ref_restart();
+    wait_clocks(10);
+  endtask
+
+  // A step of the transmitter offset in the preamble, which the loops cannot follow
+  task automatic receive_step(int before_frames, int after_frames, real ppm_after,
+                              int loss_limit);
+    int step_frame, losses_before;
+    frame = 0;
+    tau = 0;
+    carrier_phase = 0.0;
+    pulse_position = 0.0;
+    taps = 8 * code_length;
+    cfg.code_len = CODE_LEN_WIDTH'(code_length);
+    cfg.sts_pulses = '0;
+    loaded_carrier = true_carrier;
+    loaded_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+    losses_before = losses;
+
+    $display("[track_loop] reception with a step to %0.1f ppm after %0d frames", ppm_after,
+             before_frames);
+    enable = 1'b1;
+    wait_clocks(20);
+    acquire(loaded_carrier, loaded_clock);
+    run_frame(1, 1'b0, 1'b0);
+    run_frame(1, 1'b0, 1'b0);
+    for (int index = 0; index < before_frames; index++) run_frame(1, 1'b1, index == 0);
+    if (losses != losses_before) fail("lock lost before the step");
+
+    // Step, then wait for the loss
+    step_frame = frame;
+    set_offset(ppm_after);
+    for (int index = 0; index < after_frames && ref_state == REF_RUN; index++) begin
+      run_frame(1, 1'b1, 1'b0);
+    end
+    wait_clocks(LATENCY + 5);
+    if (losses != losses_before + 1) begin
+      fail($sformatf("%0d losses of lock after the step", losses - losses_before));
+    end else begin
+      $display("[track_loop] lock lost in frame %0d, %0d frames after the step", frame - 1,
+               frame - step_frame);
+      if (frame - step_frame > loss_limit) fail("loss of lock found too late");
+    end
+
+    // Nothing loads after the loss
+    run_frame(1, 1'b1, 1'b0);
+    run_frame(1, 1'b1, 1'b0);
+    enable = 1'b0;
+    ref_state = REF_OFF;
+    ref_restart();
+    wait_clocks(10);
+  endtask
+
+  // A delimiter timeout in the preamble, clocks after a used record
+  task automatic receive_timeout(int before_frames, int timeout_clock);
+    int loads_before;
+    frame = 0;
+    tau = 0;
+    carrier_phase = 0.0;
+    pulse_position = 0.0;
+    taps = 8 * code_length;
+    cfg.code_len = CODE_LEN_WIDTH'(code_length);
+    cfg.sts_pulses = '0;
+    loaded_carrier = true_carrier;
+    loaded_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+
+    $display("[track_loop] reception with a delimiter timeout %0d clocks after record %0d",
+             timeout_clock, before_frames);
+    enable = 1'b1;
+    wait_clocks(20);
+    acquire(loaded_carrier, loaded_clock);
+    run_frame(1, 1'b0, 1'b0);
+    run_frame(1, 1'b0, 1'b0);
+    for (int index = 0; index < before_frames; index++) run_frame(1, 1'b1, index == 0);
+    run_frame(1, 1'b1, 1'b0, timeout_clock);
+
+    // Nothing loads after the timeout
+    loads_before = loads_seen;
+    run_frame(1, 1'b1, 1'b0);
+    run_frame(1, 1'b1, 1'b0);
+    if (loads_seen != loads_before) fail("load after the delimiter timeout");
     enable = 1'b0;
     ref_state = REF_OFF;
     ref_restart();
@@ -617,6 +865,7 @@ module tb_track_loop;
     cfg.clock_ki_shift = 5'd5;
     cfg.clock_ratio = 16'($rtoi(CLOCK_RATIO * 65536.0));
     enable = 1'b0;
+    timeout = 1'b0;
     acq_load = 1'b0;
     acq_carrier_rate = '0;
     acq_clock_rate = '0;
@@ -628,6 +877,8 @@ module tb_track_loop;
     engine_write = 1'b0;
     record = '0;
     sts_record = '0;
+    data_record = '0;
+    data_phase = '0;
     delim_event = '0;
     ref_state = REF_OFF;
     now = 0;
@@ -668,15 +919,37 @@ module tb_track_loop;
     foreach (REPLACED_PREAMBLES[index])
     receive(REPLACED_PREAMBLES[index], 1500, 300, 0, 1'b0, 1'b1);
 
+    // A clock error at the header followed through the longest payload
+    code_length = 127;
+    set_offset(35.0);
+    receive(40, 1500, 300, 0, 1'b0, 1'b0, LONG_PAYLOAD_RECORDS, 8000);
+    set_offset(-35.0);
+    receive(40, -1500, -300, 2, 1'b0, 1'b0, LONG_PAYLOAD_RECORDS, -8000);
+    code_length = 31;
+    set_offset(35.0);
+    receive(40, 1500, 300, 0, 1'b0, 1'b0, LONG_PAYLOAD_RECORDS, 8000);
+
+    // A carrier step in the preamble loses the lock
+    code_length = 127;
+    set_offset(20.0);
+    receive_step(24, 16, 30.0, 12);
+
+    // A delimiter timeout while an update is in flight
+    code_length = 127;
+    set_offset(20.0);
+    receive_timeout(12, 30);
+
     // Loops off: only the acquisition loads
+    code_length = 127;
     cfg.track_enable = 1'b0;
-    receive(20, 1500, 300, 0, 1'b0);
+    receive(20, 1500, 300, 0, 1'b0, 1'b0, 40, 0);
 
     wait_clocks(100);
     if (expected.size() != 0) fail("loads still expected at the end");
+    if (losses != 1) fail($sformatf("%0d losses of lock, expected one", losses));
     $display(
-        "[track_loop] %0d loads checked, %0d carrier and %0d clock updates, %0d holds, %0d blocks",
-        loads_seen, carrier_updates, clock_updates, holds, blocks);
+        "[track_loop] %0d loads checked, %0d carrier and %0d clock updates, %0d holds, %0d blocks, %0d data records",
+        loads_seen, carrier_updates, clock_updates, holds, blocks, data_records);
     if (errors != 0) begin
       $display("TEST FAILED track_loop: %0d mismatches", errors);
       $fatal(1);

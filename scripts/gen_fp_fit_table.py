@@ -8,31 +8,27 @@ PACKAGE = "mnr_rx_fp_fit_table_pkg"
 FRACTIONS = 8
 TEMPLATE_TAPS = 8
 TEMPLATE_SCALE = 127
-PULSE_LIMIT = 3.5
-ROLL_OFF = 0.5
+PULSE_TAPS = (-8, 0, 38, 63, 38, 0, -8)
+PULSE_PEAK = 3
 SPACINGS = 64
 SPACING_MIN = 4
 WEIGHT_SHIFT = 26
 WEIGHT_WIDTH = 16
 TEMPLATE_WIDTH = 8
 WINDOW_TAPS = 15
-WINDOW_LEAD = 6
-GRID_LEAD = 3
+WINDOW_LEAD = 7
+GRID_LEAD = 4
 POINTS = 64
 PAIR_FIRST_POINTS = 40
 
 
-def raised_cosine(u):
-    """Pulse at u samples from its peak, two samples per chip, peak 1."""
-    if abs(u) >= PULSE_LIMIT:
-        return 0.0
-    x = u / 2.0
-    denominator = 1.0 - (2.0 * ROLL_OFF * x) ** 2
-    sinc = 1.0 if x == 0 else math.sin(math.pi * x) / (math.pi * x)
-    if abs(denominator) < 1e-12:
-        edge = 1.0 / (2.0 * ROLL_OFF)
-        return math.pi / 4.0 * math.sin(math.pi * edge) / (math.pi * edge)
-    return sinc * math.cos(math.pi * ROLL_OFF * x) / denominator
+def received_pulse(u):
+    """Transmit pulse seen through an ideal channel, u samples from its peak, peak 1."""
+    total = 0.0
+    for n, tap in enumerate(PULSE_TAPS):
+        x = u + PULSE_PEAK - n
+        total += tap * (1.0 if x == 0 else math.sin(math.pi * x) / (math.pi * x))
+    return total / PULSE_TAPS[PULSE_PEAK]
 
 
 def rounded(value):
@@ -46,7 +42,7 @@ def nearest(numerator, denominator):
 
 
 def templates():
-    return [[rounded(TEMPLATE_SCALE * raised_cosine(m - 3 - f / FRACTIONS)) for m in range(TEMPLATE_TAPS)]
+    return [[rounded(TEMPLATE_SCALE * received_pulse(m - PULSE_PEAK - f / FRACTIONS)) for m in range(TEMPLATE_TAPS)]
             for f in range(FRACTIONS)]
 
 

@@ -32,7 +32,7 @@ module mnr_rx_fp_chk
     input logic fit_done,
     input logic stamp_done,
     input logic [TAP_WIDTH-1:0] fp_tap,
-    input logic [UNIT_FRACTION_WIDTH-1:0] fp_fraction,
+    input logic signed [3:0] fit_offset,
     input logic fp_ctl_busy,
     input logic fp_ctl_done
 );
@@ -116,11 +116,10 @@ module mnr_rx_fp_chk
   assert property (fit_done |-> in_fit);
 
   a_first_path_in_range :
-  assert property (in_stamp |-> (fp_tap < taps_q) && (fp_fraction[2:0] == '0) && ($signed(
-      fp_fraction
-  ) <= $signed(
-      UNIT_FRACTION_WIDTH'(24)
-  )));
+  assert property (in_stamp |-> (fp_tap < taps_q));
+
+  a_offset_within_half_step :
+  assert property (fit_done |-> (fit_offset >= -4) && (fit_offset <= 4));
 
   a_done_after_stamp :
   assert property (fp_ctl_done |-> $past(stamp_done && in_stamp) && !fp_ctl_busy);
@@ -130,6 +129,10 @@ module mnr_rx_fp_chk
 
   a_busy_from_start :
   assert property (ctl_fp_start && !ctl_fp_abort && in_idle |=> fp_ctl_busy);
+
+  // Cover an abort in the middle of a search
+  c_abort_busy :
+  cover property (ctl_fp_abort && fp_ctl_busy);
 
 endmodule
 
@@ -163,7 +166,7 @@ bind mnr_rx_fp mnr_rx_fp_chk u_mnr_rx_fp_chk (
     .fit_done          (fit_done),
     .stamp_done        (stamp_done),
     .fp_tap            (fp_tap_q),
-    .fp_fraction       (fp_fraction_q),
+    .fit_offset        (fit_offset),
     .fp_ctl_busy       (fp_ctl_busy),
     .fp_ctl_done       (fp_ctl_result.done)
 );

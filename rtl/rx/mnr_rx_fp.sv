@@ -50,6 +50,8 @@ module mnr_rx_fp
   localparam int SLOT_WIDTH = $clog2(FIT_WINDOW_TAPS);
   localparam int GRID_SHIFT = $clog2(FIT_FRACTIONS);
   localparam int GRID_STEP = (1 << UNIT_FRACTION_WIDTH) / FIT_FRACTIONS;
+  localparam int FIT_OFFSET_WIDTH = 4;
+  localparam int FINE_WIDTH = POINT_WIDTH + GRID_SHIFT + 1;
 
   typedef enum logic [3:0] {
     FP_IDLE,
@@ -161,12 +163,13 @@ module mnr_rx_fp
   logic fit_start_q;
   logic fit_done;
   logic [POINT_WIDTH-1:0] fit_point;
+  logic signed [FIT_OFFSET_WIDTH-1:0] fit_offset;
   // The path count is kept for the checker and for debug
   // verilator lint_off UNUSEDSIGNAL
   logic fit_two_paths;
   // verilator lint_on UNUSEDSIGNAL
   logic [POWER_WIDTH-1:0] fit_residual;
-  logic [POINT_WIDTH:0] grid_offset;
+  logic [FINE_WIDTH-1:0] fine_place;
   logic [SLOT_WIDTH-1:0] fp_slot;
   logic signed [PLACE_WIDTH-1:0] fp_place;
   logic stamp_start_q;
@@ -521,11 +524,11 @@ module mnr_rx_fp
       case (level_step_q)
         LEVEL_FLOOR: floor_q <= POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
         LEVEL_PRODUCTS: begin
-          noise_low_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
+          noise_low_q  <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
           noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[POWER_WIDTH-1:HALF_WIDTH]);
-          peak_low_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
-          peak_high_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
-          early_low_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[HALF_WIDTH-1:0]);
+          peak_low_q   <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
+          peak_high_q  <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
+          early_low_q  <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[HALF_WIDTH-1:0]);
           early_high_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
         end
         LEVEL_SUMS: begin
@@ -551,16 +554,19 @@ module mnr_rx_fp
       .fp_fit_floor    (floor_q),
       .fit_fp_done     (fit_done),
       .fit_fp_point    (fit_point),
+      .fit_fp_offset   (fit_offset),
       .fit_fp_two_paths(fit_two_paths),
       .fit_fp_residual (fit_residual)
   );
 
-  // Turn the grid point into a tap and a fraction
-  assign grid_offset = (POINT_WIDTH + 1)'(fit_point) + (POINT_WIDTH + 1)'(FIT_FRACTIONS / 2);
-  assign fp_slot = SLOT_WIDTH'(FIT_WINDOW_LEAD - FIT_GRID_LEAD) + SLOT_WIDTH'(grid_offset[POINT_WIDTH:GRID_SHIFT]);
+  // Turn the grid point and its offset into a tap and a fraction
+  // The fit gives no offset on grid point 0, so the sum never goes negative.
+  assign fine_place = FINE_WIDTH'(GRID_STEP * fit_point) + FINE_WIDTH'(fit_offset)
+      + FINE_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
+  assign fp_slot = SLOT_WIDTH'(FIT_WINDOW_LEAD - FIT_GRID_LEAD) + SLOT_WIDTH'(fine_place[FINE_WIDTH-1:UNIT_FRACTION_WIDTH]);
 
   always_comb begin
-    fp_place = PLACE_WIDTH'(best_tap_q) - PLACE_WIDTH'(FIT_GRID_LEAD) + PLACE_WIDTH'(grid_offset[POINT_WIDTH:GRID_SHIFT]);
+    fp_place = PLACE_WIDTH'(best_tap_q) - PLACE_WIDTH'(FIT_GRID_LEAD) + PLACE_WIDTH'(fine_place[FINE_WIDTH-1:UNIT_FRACTION_WIDTH]);
     if (fp_place < 0) begin
       fp_place = fp_place + PLACE_WIDTH'(taps_q);
     end else if (fp_place >= PLACE_WIDTH'(taps_q)) begin
@@ -571,8 +577,7 @@ module mnr_rx_fp
   always_ff @(posedge clk) begin
     if (fit_done) begin
       fp_tap_q <= fp_place[TAP_WIDTH-1:0];
-      fp_fraction_q <= UNIT_FRACTION_WIDTH'(GRID_STEP * grid_offset[GRID_SHIFT-1:0])
-          - UNIT_FRACTION_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
+      fp_fraction_q <= fine_place[UNIT_FRACTION_WIDTH-1:0] - UNIT_FRACTION_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
       fp_power_q <= window_power_q[fp_slot];
       fp_h_q <= window_h_q[fp_slot];
       fit_residual_q <= fit_residual;

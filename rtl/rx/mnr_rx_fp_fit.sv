@@ -4,8 +4,9 @@ module mnr_rx_fp_fit
   import mnr_pkg::*;
   import mnr_rx_fp_fit_table_pkg::*;
 #(
-    parameter  int POWER_WIDTH = 32,
-    localparam int POINT_WIDTH = $clog2(FIT_POINTS)
+    parameter  int POWER_WIDTH  = 32,
+    localparam int POINT_WIDTH  = $clog2(FIT_POINTS),
+    localparam int OFFSET_WIDTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,10 +18,11 @@ module mnr_rx_fp_fit
     input mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] fp_fit_window,
     input logic      [    POWER_WIDTH-1:0]                   fp_fit_floor,
 
-    output logic                   fit_fp_done,
-    output logic [POINT_WIDTH-1:0] fit_fp_point,
-    output logic                   fit_fp_two_paths,
-    output logic [POWER_WIDTH-1:0] fit_fp_residual
+    output logic                    fit_fp_done,
+    output logic [ POINT_WIDTH-1:0] fit_fp_point,
+    output logic [OFFSET_WIDTH-1:0] fit_fp_offset,
+    output logic                    fit_fp_two_paths,
+    output logic [ POWER_WIDTH-1:0] fit_fp_residual
 );
 
   localparam int COMPONENTS = 2 * NUM_ANTENNAS;
@@ -49,14 +51,24 @@ module mnr_rx_fp_fit
   localparam int READS = FIT_WINDOW_TAPS + FIT_POINTS * FIT_TEMPLATE_TAPS;
   localparam int READ_COUNT_WIDTH = $clog2(READS + 1);
   localparam logic [POWER_WIDTH-1:0] RESIDUAL_MAX = '1;
+  localparam int SIDE_STEPS = 6;
+  localparam int SIDE_STEP_WIDTH = $clog2(SIDE_STEPS);
+  localparam int CURVE_WIDTH = FIT_WIDTH + 2;
+  localparam int QUOTIENT_STEPS = 3;
+  localparam int QUOTIENT_WIDTH = QUOTIENT_STEPS + 1;
+  localparam int STEP_COUNT_WIDTH = $clog2(QUOTIENT_STEPS + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FIT_IDLE,
     FIT_SCALE,
     FIT_READ,
     FIT_SEARCH,
     FIT_DRAIN,
+    FIT_SIDES,
+    FIT_SETTLE,
     FIT_DECIDE,
+    FIT_CURVE,
+    FIT_DIVIDE,
     FIT_RESIDUAL,
     FIT_DONE
   } fit_state_t;
@@ -72,7 +84,10 @@ module mnr_rx_fp_fit
 
   typedef struct packed {
     logic single;
+    logic side;
+    logic upper;
     logic [POINT_WIDTH-1:0] point;
+    logic [POINT_WIDTH-1:0] second;
   } candidate_t;
 
   typedef struct packed {
@@ -112,6 +127,11 @@ module mnr_rx_fp_fit
   logic [POINT_WIDTH-1:0] first_point_q;
   logic [POINT_WIDTH-1:0] second_point_q;
   logic single_q;
+  logic [SIDE_STEP_WIDTH-1:0] side_step_q;
+  logic issue_single;
+  logic issue_upper;
+  logic [POINT_WIDTH-1:0] issue_first;
+  logic [POINT_WIDTH-1:0] issue_second;
   logic issue_valid;
   logic issue_last;
   logic [POINT_WIDTH-1:0] spacing;
@@ -146,6 +166,9 @@ module mnr_rx_fp_fit
   logic signed [FIT_WIDTH-1:0] pair_best_q;
   logic [POINT_WIDTH-1:0] single_point_q;
   logic [POINT_WIDTH-1:0] pair_point_q;
+  logic [POINT_WIDTH-1:0] pair_second_q;
+  logic signed [FIT_WIDTH-1:0] single_side_q[2];
+  logic signed [FIT_WIDTH-1:0] pair_side_q[2];
 
   logic signed [EXPONENT_WIDTH-1:0] noise_exponent;
   logic signed [EXPONENT_WIDTH-1:0] residual_exponent;
@@ -156,6 +179,20 @@ module mnr_rx_fp_fit
   logic signed [GAIN_WIDTH-1:0] remainder;
   logic [GAIN_WIDTH-1:0] leftover_q;
   logic [WIDE_WIDTH-1:0] residual_wide;
+
+  logic sides_inside;
+  logic signed [CURVE_WIDTH-1:0] lower_fit;
+  logic signed [CURVE_WIDTH-1:0] upper_fit;
+  logic signed [CURVE_WIDTH-1:0] slope;
+  logic signed [CURVE_WIDTH-1:0] curvature;
+  logic [CURVE_WIDTH:0] doubled;
+  logic [CURVE_WIDTH:0] slope_q;
+  logic [CURVE_WIDTH:0] curvature_q;
+  logic falling_q;
+  logic curve_ok_q;
+  logic [QUOTIENT_WIDTH-1:0] quotient_q;
+  logic [QUOTIENT_WIDTH-1:0] rounded_quotient;
+  logic [STEP_COUNT_WIDTH-1:0] divide_step_q;
 
   // Find the scale that fills 16 bits
   always_comb begin
@@ -268,18 +305,70 @@ module mnr_rx_fp_fit
   end
 
   // Walk the candidates, each point alone and then its pairs
-  assign issue_valid = (state_q == FIT_SEARCH);
-  assign spacing = second_point_q - first_point_q;
-  assign table_index = {first_point_q[FRACTION_WIDTH-1:0], spacing};
   assign issue_last = single_q && (first_point_q == POINT_WIDTH'(FIT_POINTS - 1));
 
-  assign candidate_p0.single = single_q;
-  assign candidate_p0.point = first_point_q;
+  // Revisit the neighbours of both winners
+  // The pair sides go first because their single steps only load the held
+  // point, and the single sides of steps 4 and 5 then overwrite what those
+  // steps captured.
+  always_comb begin
+    issue_single = single_q;
+    issue_upper  = 1'b0;
+    issue_first  = first_point_q;
+    issue_second = second_point_q;
+    if (state_q == FIT_SIDES) begin
+      case (side_step_q)
+        SIDE_STEP_WIDTH'(0): begin
+          issue_single = 1'b1;
+          issue_first  = pair_point_q - 1'b1;
+          issue_second = pair_point_q - 1'b1;
+        end
+        SIDE_STEP_WIDTH'(1): begin
+          issue_single = 1'b0;
+          issue_first  = pair_point_q - 1'b1;
+          issue_second = pair_second_q;
+        end
+        SIDE_STEP_WIDTH'(2): begin
+          issue_single = 1'b1;
+          issue_upper  = 1'b1;
+          issue_first  = pair_point_q + 1'b1;
+          issue_second = pair_point_q + 1'b1;
+        end
+        SIDE_STEP_WIDTH'(3): begin
+          issue_single = 1'b0;
+          issue_upper  = 1'b1;
+          issue_first  = pair_point_q + 1'b1;
+          issue_second = pair_second_q;
+        end
+        SIDE_STEP_WIDTH'(4): begin
+          issue_single = 1'b1;
+          issue_first  = single_point_q - 1'b1;
+          issue_second = single_point_q - 1'b1;
+        end
+        default: begin
+          issue_single = 1'b1;
+          issue_upper  = 1'b1;
+          issue_first  = single_point_q + 1'b1;
+          issue_second = single_point_q + 1'b1;
+        end
+      endcase
+    end
+  end
+
+  assign issue_valid = (state_q == FIT_SEARCH) || (state_q == FIT_SIDES);
+  assign spacing = issue_second - issue_first;
+  assign table_index = {issue_first[FRACTION_WIDTH-1:0], spacing};
+
+  assign candidate_p0.single = issue_single;
+  assign candidate_p0.side = (state_q == FIT_SIDES);
+  assign candidate_p0.upper = issue_upper;
+  assign candidate_p0.point = issue_first;
+  assign candidate_p0.second = issue_second;
 
   always_comb begin
-    if (single_q) begin
+    if (issue_single) begin
       weights_p0.first  = '0;
-      weights_p0.second = FIT_SINGLE[first_point_q[FRACTION_WIDTH-1:0]];
+      weights_p0.second = FIT_SINGLE[issue_first[FRACTION_WIDTH-1:0]];
       weights_p0.mixed  = '0;
     end else begin
       weights_p0.first  = FIT_PAIR_FIRST[table_index];
@@ -297,7 +386,7 @@ module mnr_rx_fp_fit
       first_point_q <= '0;
       second_point_q <= '0;
       single_q <= 1'b1;
-    end else if (issue_valid) begin
+    end else if (state_q == FIT_SEARCH) begin
       if (single_q && (first_point_q < POINT_WIDTH'(FIT_PAIR_FIRST_POINTS))) begin
         single_q <= 1'b0;
         second_point_q <= first_point_q + POINT_WIDTH'(FIT_SPACING_MIN);
@@ -316,7 +405,7 @@ module mnr_rx_fp_fit
     if (issue_valid) begin
       candidate_p1 <= candidate_p0;
       weights_p1 <= weights_p0;
-      own_p1 <= correlation_q[second_point_q];
+      own_p1 <= correlation_q[issue_second];
     end
   end
 
@@ -394,7 +483,7 @@ module mnr_rx_fp_fit
     end else if (fp_fit_flush || (state_q == FIT_SCALE)) begin
       single_found_q <= 1'b0;
       pair_found_q   <= 1'b0;
-    end else if (search_valid_q[5]) begin
+    end else if (search_valid_q[5] && !candidate_p5.side) begin
       if (candidate_p5.single) begin
         single_found_q <= 1'b1;
       end else begin
@@ -404,14 +493,26 @@ module mnr_rx_fp_fit
   end
 
   always_ff @(posedge clk) begin
-    if (search_valid_q[5]) begin
+    if (search_valid_q[5] && !candidate_p5.side) begin
       if (candidate_p5.single && (!single_found_q || (fit_p5 > single_best_q))) begin
         single_best_q  <= fit_p5;
         single_point_q <= candidate_p5.point;
       end
       if (!candidate_p5.single && (!pair_found_q || (fit_p5 > pair_best_q))) begin
-        pair_best_q  <= fit_p5;
-        pair_point_q <= candidate_p5.point;
+        pair_best_q   <= fit_p5;
+        pair_point_q  <= candidate_p5.point;
+        pair_second_q <= candidate_p5.second;
+      end
+    end
+  end
+
+  // Keep the fits beside each winner
+  always_ff @(posedge clk) begin
+    if (search_valid_q[5] && candidate_p5.side) begin
+      if (candidate_p5.single) begin
+        single_side_q[candidate_p5.upper] <= fit_p5;
+      end else begin
+        pair_side_q[candidate_p5.upper] <= fit_p5;
       end
     end
   end
@@ -449,10 +550,53 @@ module mnr_rx_fp_fit
     end
   end
 
+  // Set up the parabola through the winner and its sides
+  assign sides_inside = fit_fp_two_paths ?
+      ((pair_point_q != '0) && (pair_point_q != POINT_WIDTH'(FIT_PAIR_FIRST_POINTS - 1))
+          && ((pair_second_q - pair_point_q) != POINT_WIDTH'(FIT_SPACING_MIN))) :
+      ((single_point_q != '0) && (single_point_q != POINT_WIDTH'(FIT_POINTS - 1)));
+  assign lower_fit = CURVE_WIDTH'(fit_fp_two_paths ? pair_side_q[0] : single_side_q[0]);
+  assign upper_fit = CURVE_WIDTH'(fit_fp_two_paths ? pair_side_q[1] : single_side_q[1]);
+  assign slope = upper_fit - lower_fit;
+  assign curvature = (CURVE_WIDTH'(chosen_fit) <<< 1) - lower_fit - upper_fit;
+
+  // Divide the slope by the curvature, one quotient bit a clock
+  // The sides never exceed the winner, so the slope is at most the curvature
+  // and three quotient bits are enough. A slope equal to the curvature gives 7
+  // in place of 8, which rounds to the same offset of 4.
+  assign doubled = slope_q << 1;
+
+  always_ff @(posedge clk) begin
+    if (state_q == FIT_CURVE) begin
+      falling_q <= (slope < 0);
+      slope_q <= (slope < 0) ? (CURVE_WIDTH + 1)'(-slope) : (CURVE_WIDTH + 1)'(slope);
+      curvature_q <= (CURVE_WIDTH + 1)'(curvature);
+      curve_ok_q <= sides_inside && (curvature > 0);
+      quotient_q <= '0;
+    end else if (state_q == FIT_DIVIDE) begin
+      if (doubled >= curvature_q) begin
+        slope_q <= doubled - curvature_q;
+        quotient_q <= {quotient_q[QUOTIENT_WIDTH-2:0], 1'b1};
+      end else begin
+        slope_q <= doubled;
+        quotient_q <= {quotient_q[QUOTIENT_WIDTH-2:0], 1'b0};
+      end
+    end
+  end
+
+  assign rounded_quotient = (quotient_q + 1'b1) >> 1;
+
   always_ff @(posedge clk) begin
     if (state_q == FIT_RESIDUAL) begin
       fit_fp_point <= fit_fp_two_paths ? pair_point_q : single_point_q;
       leftover_q   <= (remainder < 0) ? '0 : remainder;
+      if (!curve_ok_q) begin
+        fit_fp_offset <= '0;
+      end else if (falling_q) begin
+        fit_fp_offset <= -OFFSET_WIDTH'(rounded_quotient);
+      end else begin
+        fit_fp_offset <= OFFSET_WIDTH'(rounded_quotient);
+      end
     end
   end
 
@@ -479,12 +623,16 @@ module mnr_rx_fp_fit
       read_count_q <= '0;
       read_point_q <= '0;
       read_tap_q <= '0;
+      side_step_q <= '0;
+      divide_step_q <= '0;
       fit_fp_done <= 1'b0;
     end else if (fp_fit_flush) begin
       state_q <= FIT_IDLE;
       read_count_q <= '0;
       read_point_q <= '0;
       read_tap_q <= '0;
+      side_step_q <= '0;
+      divide_step_q <= '0;
       fit_fp_done <= 1'b0;
     end else begin
       fit_fp_done <= 1'b0;
@@ -498,6 +646,7 @@ module mnr_rx_fp_fit
           read_count_q <= '0;
           read_point_q <= '0;
           read_tap_q <= '0;
+          side_step_q <= '0;
           state_q <= FIT_READ;
         end
         FIT_READ: begin
@@ -519,10 +668,31 @@ module mnr_rx_fp_fit
         end
         FIT_DRAIN: begin
           if (search_valid_q == '0) begin
+            state_q <= FIT_SIDES;
+          end
+        end
+        FIT_SIDES: begin
+          side_step_q <= side_step_q + 1'b1;
+          if (side_step_q == SIDE_STEP_WIDTH'(SIDE_STEPS - 1)) begin
+            state_q <= FIT_SETTLE;
+          end
+        end
+        FIT_SETTLE: begin
+          if (search_valid_q == '0) begin
             state_q <= FIT_DECIDE;
           end
         end
-        FIT_DECIDE: state_q <= FIT_RESIDUAL;
+        FIT_DECIDE: state_q <= FIT_CURVE;
+        FIT_CURVE: begin
+          divide_step_q <= '0;
+          state_q <= FIT_DIVIDE;
+        end
+        FIT_DIVIDE: begin
+          divide_step_q <= divide_step_q + 1'b1;
+          if (divide_step_q == STEP_COUNT_WIDTH'(QUOTIENT_STEPS - 1)) begin
+            state_q <= FIT_RESIDUAL;
+          end
+        end
         FIT_RESIDUAL: state_q <= FIT_DONE;
         FIT_DONE: begin
           fit_fp_done <= 1'b1;

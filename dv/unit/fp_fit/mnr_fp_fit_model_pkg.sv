@@ -3,8 +3,8 @@
 package mnr_fp_fit_model_pkg;
 
   localparam int WINDOW_TAPS = 15;
-  localparam int WINDOW_LEAD = 6;
-  localparam int GRID_LEAD = 3;
+  localparam int WINDOW_LEAD = 7;
+  localparam int GRID_LEAD = 4;
   localparam int POINTS = 64;
   localparam int PAIR_FIRST_POINTS = 40;
   localparam int SPACING_MIN = 4;
@@ -13,14 +13,14 @@ package mnr_fp_fit_model_pkg;
 
   // Pulse templates as printed in the specification
   localparam int TEMPLATE[8][8] = '{
-      '{-15, 0, 76, 127, 76, 0, -15, 0},
-      '{-14, -6, 65, 126, 87, 7, -16, 0},
-      '{-12, -10, 54, 123, 96, 15, -17, 0},
-      '{-10, -13, 44, 119, 105, 24, -17, 0},
-      '{0, -16, 33, 113, 113, 33, -16, 0},
-      '{0, -17, 24, 105, 119, 44, -13, -10},
-      '{0, -17, 15, 96, 123, 54, -10, -12},
-      '{0, -16, 7, 87, 126, 65, -6, -14}
+      '{-16, 0, 77, 127, 77, 0, -16, 0},
+      '{-14, -6, 66, 126, 87, 7, -17, -1},
+      '{-12, -11, 55, 123, 97, 15, -18, -3},
+      '{-10, -14, 44, 119, 105, 24, -18, -5},
+      '{-7, -16, 34, 113, 113, 34, -16, -7},
+      '{-5, -18, 24, 105, 119, 44, -14, -10},
+      '{-3, -18, 15, 97, 123, 55, -11, -12},
+      '{-1, -17, 7, 87, 126, 66, -6, -14}
   };
 
   typedef struct {
@@ -33,6 +33,7 @@ package mnr_fp_fit_model_pkg;
     int pair_second;
     bit two_paths;
     int point;
+    int offset;
     longint residual;
   } fit_t;
 
@@ -61,6 +62,39 @@ package mnr_fp_fit_model_pkg;
       if (m - q >= 0 && m - q < 8) r += TEMPLATE[f1][m] * TEMPLATE[f2][m-q];
     end
     return r;
+  endfunction
+
+  // Energy of one grid point from its power
+  function automatic longint single_energy(longint power[POINTS], int j);
+    return nearest(longint'(1) << 26, template_energy(j % 8)) * power[j];
+  endfunction
+
+  // Energy of a pair of grid points from their correlations
+  function automatic longint pair_energy(longint ci[POINTS][ANTENNAS], longint cq[POINTS][ANTENNAS],
+                                         longint power[POINTS], int j1, int j2);
+    int f1 = j1 % 8;
+    int d = j2 - j1;
+    longint e1 = template_energy(f1);
+    longint e2 = template_energy((f1 + d) % 8);
+    longint r = overlap(f1, d);
+    longint det = e1 * e2 - r * r;
+    longint mixed = 0;
+    for (int a = 0; a < ANTENNAS; a++) begin
+      mixed += ci[j1][a] * ci[j2][a] + cq[j1][a] * cq[j2][a];
+    end
+    mixed = mixed >>> 16;
+    return nearest(e2 <<< 26, det) * power[j1] + nearest(e1 <<< 26, det) * power[j2] + nearest(-r <<< 27, det) * mixed;
+  endfunction
+
+  // Parabola vertex in 1/64 sample, rounded half away from zero
+  function automatic int vertex(longint lower, longint center, longint upper);
+    longint slope = upper - lower;
+    longint curvature = 2 * center - lower - upper;
+    longint magnitude = (slope < 0) ? -slope : slope;
+    int rounded;
+    if (curvature <= 0) return 0;
+    rounded = int'((8 * magnitude / curvature + 1) / 2);
+    return (slope < 0) ? -rounded : rounded;
   endfunction
 
   // Bit length of the OR of all magnitudes
@@ -132,7 +166,7 @@ package mnr_fp_fit_model_pkg;
 
     // One path
     for (int j = 0; j < POINTS; j++) begin
-      longint energy = nearest(longint'(1) << 26, template_energy(j % 8)) * power[j];
+      longint energy = single_energy(power, j);
       if (j == 0 || energy > result.single_best) begin
         result.single_best  = energy;
         result.single_point = j;
@@ -142,20 +176,7 @@ package mnr_fp_fit_model_pkg;
     // Two paths
     for (int j1 = 0; j1 < PAIR_FIRST_POINTS; j1++) begin
       for (int j2 = j1 + SPACING_MIN; j2 < POINTS; j2++) begin
-        int f1 = j1 % 8;
-        int d = j2 - j1;
-        longint e1 = template_energy(f1);
-        longint e2 = template_energy((f1 + d) % 8);
-        longint r = overlap(f1, d);
-        longint det = e1 * e2 - r * r;
-        longint mixed = 0;
-        longint energy;
-        for (int a = 0; a < ANTENNAS; a++) begin
-          mixed += ci[j1][a] * ci[j2][a] + cq[j1][a] * cq[j2][a];
-        end
-        mixed = mixed >>> 16;
-        energy = nearest(e2 <<< 26, det) * power[j1] + nearest(e1 <<< 26, det) * power[j2] +
-            nearest(-r <<< 27, det) * mixed;
+        longint energy = pair_energy(ci, cq, power, j1, j2);
         if ((j1 == 0 && j2 == SPACING_MIN) || energy > result.pair_best) begin
           result.pair_best   = energy;
           result.pair_first  = j1;
@@ -173,7 +194,31 @@ package mnr_fp_fit_model_pkg;
     else noise = noise_floor >> (-v);
     result.two_paths = (gain > (result.pair_best >>> 7)) && (gain > noise);
     result.point = result.two_paths ? result.pair_first : result.single_point;
-    chosen = result.two_paths ? result.pair_best : result.single_best;
+
+    // Refine the winner with its grid neighbours
+    result.offset = 0;
+    if (result.two_paths) begin
+      if (result.pair_first > 0 && result.pair_first < PAIR_FIRST_POINTS - 1 &&
+          result.pair_second - result.pair_first > SPACING_MIN)
+        result.offset = vertex(
+            pair_energy(
+                ci, cq, power, result.pair_first - 1, result.pair_second
+            ),
+            result.pair_best,
+            pair_energy(
+                ci, cq, power, result.pair_first + 1, result.pair_second)
+        );
+    end else if (result.single_point > 0 && result.single_point < POINTS - 1) begin
+      result.offset = vertex(
+          single_energy(
+              power, result.single_point - 1
+          ),
+          result.single_best,
+          single_energy(
+              power, result.single_point + 1)
+      );
+    end
+    chosen   = result.two_paths ? result.pair_best : result.single_best;
     leftover = result.energy - chosen;
     if (leftover < 0) leftover = 0;
     u = 2 * result.scale + 8 - 2 * fp_shift;

@@ -17,6 +17,17 @@ module mnr_fp_fit_tb;
   localparam int NOISY_PAIR_TRIALS = 30;
   localparam int PAIR_TOLERANCE = 2;
   localparam int LATENCY_LIMIT = 2400;
+  localparam int PULSE_TAPS = 7;
+  localparam int PULSE_PEAK = 3;
+  localparam int GRID_ORIGIN = WINDOW_LEAD - GRID_LEAD;
+  localparam int PULSE[PULSE_TAPS] = '{-8, 0, 38, 63, 38, 0, -8};
+  localparam int SWEEP_STEPS = 16;
+  localparam int SWEEP_START = 24;
+  localparam int SWEEP_SAMPLES = 3;
+  localparam real SWEEP_LIMIT = 1.0;
+  localparam int EARLY_TRIALS = 40;
+  localparam real EARLY_MIN = 2.0;
+  localparam real EARLY_MAX = 4.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,6 +38,7 @@ module mnr_fp_fit_tb;
   logic [31:0] noise_floor;
   logic done;
   logic [5:0] point;
+  logic signed [3:0] offset;
   logic two_paths;
   logic [31:0] residual;
 
@@ -40,6 +52,7 @@ module mnr_fp_fit_tb;
       .fp_fit_floor    (noise_floor),
       .fit_fp_done     (done),
       .fit_fp_point    (point),
+      .fit_fp_offset   (offset),
       .fit_fp_two_paths(two_paths),
       .fit_fp_residual (residual)
   );
@@ -72,14 +85,14 @@ module mnr_fp_fit_tb;
     if (errors < 20) $display("[fit] clock %0d: %s", cycle, message);
   endfunction
 
-  // Pulse of the specification, peak 1, zero from 3.5 samples on
+  // Transmit pulse through an ideal channel, u samples from its peak, peak 1
   function automatic real pulse(real u);
-    real x = u / 2.0;
-    real denominator = 1.0 - x * x;
-    real sinc = (x == 0.0) ? 1.0 : $sin(PI * x) / (PI * x);
-    if (u >= 3.5 || u <= -3.5) return 0.0;
-    if (denominator < 1e-12 && denominator > -1e-12) return 0.0;
-    return sinc * $cos(PI * 0.5 * x) / denominator;
+    real sum = 0.0;
+    for (int n = 0; n < PULSE_TAPS; n++) begin
+      real x = u + real'(PULSE_PEAK - n);
+      sum += real'(PULSE[n]) * ((x == 0.0) ? 1.0 : $sin(PI * x) / (PI * x));
+    end
+    return sum / real'(PULSE[PULSE_PEAK]);
   endfunction
 
   function automatic real gauss();
@@ -97,16 +110,21 @@ module mnr_fp_fit_tb;
     end
   endfunction
 
-  // Place a path at grid point j, so at window position 3 + j/8
-  function automatic void plant(int j, real amplitude);
+  // Place a path at a window position in samples
+  function automatic void plant_at(real position, real amplitude);
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       real phase = 2.0 * PI * real'($urandom_range(9999)) / 10000.0;
       for (int k = 0; k < WINDOW_TAPS; k++) begin
-        real value = amplitude * pulse(real'(k) - real'(GRID_LEAD) - real'(j) / 8.0);
+        real value = amplitude * pulse(real'(k) - position);
         amplitude_i[k][a] += value * $cos(phase);
         amplitude_q[k][a] += value * $sin(phase);
       end
     end
+  endfunction
+
+  // Place a path at grid point j, so at window position 3 + j/8
+  function automatic void plant(int j, real amplitude);
+    plant_at(real'(GRID_ORIGIN) + real'(j) / 8.0, amplitude);
   endfunction
 
   function automatic void add_noise(real sigma);
@@ -166,6 +184,8 @@ module mnr_fp_fit_tb;
            expected.pair_first,
            expected.pair_second
            ));
+    if (int'(offset) != expected.offset)
+      fail($sformatf("%s: offset %0d, expected %0d", label, offset, expected.offset));
     if (two_paths != expected.two_paths)
       fail($sformatf("%s: two paths %0d, expected %0d", label, two_paths, expected.two_paths));
     if (longint'(residual) != expected.residual)
@@ -225,6 +245,32 @@ module mnr_fp_fit_tb;
       if (two_paths) fail($sformatf("one path at %0d: fitted two paths", j));
     end
 
+    // Sweep one path over sub-sample delays of 1/16 sample
+    // Every fit must land within one time unit (1/64 sample) of the true
+    // position, the noiseless loopback limit.
+    $display("[fit] one path swept in steps of 1/%0d sample", SWEEP_STEPS);
+    begin
+      real worst = 0.0;
+      real largest_gain = 0.0;
+      for (int step = 0; step < SWEEP_SAMPLES * SWEEP_STEPS; step++) begin
+        real position = real'(GRID_ORIGIN) + real'(SWEEP_START) / 8.0 + real'(step) / real'(SWEEP_STEPS);
+        real error;
+        clear_window();
+        plant_at(position, real'(longint'(1) << (10 + $urandom_range(14))));
+        load(0, int'($urandom_range(12)));
+        run_fit($sformatf("sweep step %0d", step));
+        if (real'(expected.pair_best - expected.single_best) / real'(expected.pair_best) > largest_gain)
+          largest_gain = real'(expected.pair_best - expected.single_best) / real'(expected.pair_best);
+        error = real'(8 * int'(point) + int'(offset)) - 64.0 * (position - real'(GRID_ORIGIN));
+        if (error < 0.0 ? -error > worst : error > worst) worst = (error < 0.0) ? -error : error;
+        if (error > SWEEP_LIMIT || error < -SWEEP_LIMIT)
+          fail($sformatf("sweep step %0d: %.2f units from the true position", step, error));
+      end
+      $display(
+          "[fit] sweep: worst error %.2f units (1/64 sample), second path gain at most %.5f of the fit (limit %.5f)",
+          worst, largest_gain, 1.0 / 128.0);
+    end
+
     // Two paths 6 dB apart, the weaker first, 1/2 to 2 samples apart
     // From one sample apart every fit must land within 1/4 sample of the first
     // path. Closer pairs are ill-conditioned on the 16-bit datapath, so there
@@ -270,6 +316,32 @@ module mnr_fp_fit_tb;
            close_checked,
            PAIR_TOLERANCE
            ));
+
+    // A first path 6 dB down, 2 to 4 samples before a strongest path on the edge
+    // With the reset FP_PEAK_FRACTION such a pair puts t_e on the strongest
+    // path, which lies in the window at WINDOW_LEAD plus up to half a sample.
+    $display("[fit] %0d early paths 2 to 4 samples before the edge", EARLY_TRIALS);
+    begin
+      int misses = 0;
+      for (int trial = 0; trial < EARLY_TRIALS; trial++) begin
+        real strongest = real'(WINDOW_LEAD) + real'($urandom_range(1000)) / 2000.0;
+        real lead = EARLY_MIN + (EARLY_MAX - EARLY_MIN) * real'($urandom_range(1000)) / 1000.0;
+        real amplitude = real'(longint'(1) << (12 + $urandom_range(10)));
+        real error;
+        clear_window();
+        plant_at(strongest - lead, amplitude / 2.0);
+        plant_at(strongest, amplitude);
+        load(0, int'($urandom_range(12)));
+        run_fit($sformatf("early path %0d", trial));
+        error = real'(8 * int'(point) + int'(offset)) / 64.0 - (strongest - lead - real'(GRID_ORIGIN));
+        if (error > real'(PAIR_TOLERANCE) / 8.0 || error < -real'(PAIR_TOLERANCE) / 8.0) begin
+          misses++;
+          $display("[fit] miss: first path %.3f samples before the strongest, fitted %.3f samples off", lead, error);
+        end
+      end
+      $display("[fit] early paths: %0d of %0d fitted more than %0d/8 sample off", misses, EARLY_TRIALS, PAIR_TOLERANCE);
+      if (misses != 0) fail($sformatf("%0d early paths missed", misses));
+    end
 
     // Noisy pairs against the model only
     $display("[fit] %0d noisy pairs", NOISY_PAIR_TRIALS);

@@ -172,8 +172,8 @@ module mnr_fp_search_tb;
     end
     model = fit(window_i, window_q, expected_floor, shift);
     if (model.two_paths) two_path_trials++;
-    expected_tap = wrap_tap(expected_edge - GRID_LEAD + (model.point + 4) / 8);
-    expected_fraction = 8 * ((model.point + 4) % 8) - 32;
+    expected_tap = wrap_tap(expected_edge - GRID_LEAD + (8 * model.point + model.offset + 32) / 64);
+    expected_fraction = (8 * model.point + model.offset + 32) % 64 - 32;
     expected_fp_power = power[expected_tap];
     expected_residual = model.residual;
 

@@ -17,6 +17,7 @@ typedef enum int {
 class mnr_model_engine;
 
   localparam int Y_LIMIT = 255;
+  localparam int SCALE_MAX = 7;
   localparam int D_LSB = 0;
   localparam int PREVIOUS_LSB = 2 * ACQ_D_WIDTH;
   localparam int H_LSB = 0;
@@ -60,15 +61,23 @@ class mnr_model_engine;
     word[t] = {10'b0, EST_WIDTH'(value.i), EST_WIDTH'(value.q)};
   endfunction
 
+  static function bit fits(longint value);
+    return value >= -(Y_LIMIT + 1) && value <= Y_LIMIT;
+  endfunction
+
   function void acquire(int t, mnr_iq15_t y, int shift, mnr_model_acq_mode_e mode);
     mnr_model_complex_t v;
     mnr_model_complex_t old = previous(t);
     mnr_model_complex_t sum = d(t);
     mnr_model_complex_t product;
 
-    // Round and limit y
-    v.i = mnr_model_math::saturate(mnr_model_math::round_shift(longint'(y.i), shift), Y_LIMIT);
-    v.q = mnr_model_math::saturate(mnr_model_math::round_shift(longint'(y.q), shift), Y_LIMIT);
+    // Round y, then scale both parts alike into 9 bits so that the angle keeps its direction
+    longint u_i = mnr_model_math::round_shift(longint'(y.i), shift);
+    longint u_q = mnr_model_math::round_shift(longint'(y.q), shift);
+    int scale = 0;
+    while (scale < SCALE_MAX && !(fits(u_i >>> scale) && fits(u_q >>> scale))) scale++;
+    v.i = mnr_model_math::saturate(u_i >>> scale, Y_LIMIT);
+    v.q = mnr_model_math::saturate(u_q >>> scale, Y_LIMIT);
 
     // Multiply by the conjugate of the previous symbol
     product.i = v.i * old.i + v.q * old.q;

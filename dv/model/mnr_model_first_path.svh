@@ -11,6 +11,7 @@
 //   two_paths                    the fit took two paths
 //   weight[a][w]                 RAKE weight w of antenna a, tap P_REF - 2 + w
 //   fraction_of(a, b, c)         signed fraction of the parabola through three powers
+//   offset                       sub-grid offset o of the fit, in 1/64 sample
 
 localparam longint MODEL_POWER_LIMIT = 64'hFFFF_FFFF;
 localparam int MODEL_FRACTION_STEPS = 6;
@@ -27,6 +28,8 @@ localparam int MODEL_FIT_GRID = 64;
 localparam int MODEL_FIT_FIRST_LIMIT = 39;
 localparam int MODEL_FIT_MIN_GAP = 4;
 localparam int MODEL_FIT_SCALE_BITS = 15;
+localparam int MODEL_FIT_GRID_START = 4;
+localparam int MODEL_FIT_WINDOW_START = 7;
 
 class mnr_model_first_path;
 
@@ -47,6 +50,7 @@ class mnr_model_first_path;
   logic [31:0] fit_residual;
   longint correction;
   bit two_paths;
+  int offset;
   mnr_model_complex_t weight[NUM_ANTENNAS][MODEL_RAKE_TAPS];
 
   // Fit tables
@@ -60,15 +64,17 @@ class mnr_model_first_path;
     build_tables();
   endfunction
 
-  // Raised cosine at two samples per chip, roll-off 0.5, cut at 3.5 samples
-  static function real pulse(real samples);
-    real x = samples / 2.0;
-    real pi = 3.14159265358979323846;
-    if (samples >= 3.5 || samples <= -3.5) return 0.0;
-    if (x == 0.0) return 1.0;
-    if (x == 1.0 || x == -1.0) return 0.0;
-    return $sin(pi * x) / (pi * x) * $cos(pi * 0.5 * x) / (1.0 - x * x);
-  endfunction
+  // Template table of the specification, the shaped pulse delayed by f/8 sample
+  localparam longint TEMPLATE_TABLE[MODEL_FIT_PHASES][MODEL_FIT_TEMPLATE_TAPS] = '{
+      '{-16, 0, 77, 127, 77, 0, -16, 0},
+      '{-14, -6, 66, 126, 87, 7, -17, -1},
+      '{-12, -11, 55, 123, 97, 15, -18, -3},
+      '{-10, -14, 44, 119, 105, 24, -18, -5},
+      '{-7, -16, 34, 113, 113, 34, -16, -7},
+      '{-5, -18, 24, 105, 119, 44, -14, -10},
+      '{-3, -18, 15, 97, 123, 55, -11, -12},
+      '{-1, -17, 7, 87, 126, 66, -6, -14}
+  };
 
   static function longint floor_div(longint numerator, longint divisor);
     longint quotient = numerator / divisor;
@@ -80,14 +86,12 @@ class mnr_model_first_path;
     return floor_div(2 * numerator + divisor, 2 * divisor);
   endfunction
 
-  // Build the templates from the pulse, then the inverse Gram weights
+  // Take the templates from the table, then build the inverse Gram weights
   function void build_tables();
     for (int f = 0; f < MODEL_FIT_PHASES; f++) begin
       energy[f] = 0;
       for (int m = 0; m < MODEL_FIT_TEMPLATE_TAPS; m++) begin
-        real value = 127.0 * pulse(real'(m) - 3.0 - real'(f) / 8.0);
-        template[f][m] = (value < 0.0) ? -longint'($floor(-value + 0.5)) :
-            longint'($floor(value + 0.5));
+        template[f][m] = TEMPLATE_TABLE[f][m];
         energy[f] += template[f][m] * template[f][m];
       end
       one_weight[f] = nearest(longint'(1) << 26, energy[f]);
@@ -117,6 +121,16 @@ class mnr_model_first_path;
     return length;
   endfunction
 
+  // Rounded vertex of the parabola through three energies, 4 (c - a) / D in 1/64 sample
+  static function int vertex(longint a, longint b, longint c);
+    longint divisor = 2 * b - a - c;
+    longint magnitude = (c > a) ? c - a : a - c;
+    int rounded;
+    if (divisor == 0) return 0;
+    rounded = int'((floor_div(8 * magnitude, divisor) + 1) >>> 1);
+    return (c < a) ? -rounded : rounded;
+  endfunction
+
   // Least-squares fit of one and two pulses around the leading edge
   function void fit(mnr_model_engine engines[NUM_ANTENNAS], mnr_cfg_t cfg);
     int taps = engines[0].taps;
@@ -135,13 +149,17 @@ class mnr_model_first_path;
     int exponent;
     int one_at = 0;
     int first_at = 0;
+    int second_at = 0;
     int point;
+    int position;
     bit any_two = 0;
 
     // Read the window and scale it to fill 16 bits
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int k = 0; k < MODEL_FIT_WINDOW; k++) begin
-        mnr_model_complex_t h = engines[a].h(((leading_tap - 6 + k) % taps + taps) % taps);
+        mnr_model_complex_t h = engines[a].h(
+            ((leading_tap - MODEL_FIT_WINDOW_START + k) % taps + taps) % taps
+        );
         window[a][k][0] = h.i;
         window[a][k][1] = h.q;
         for (int c = 0; c < 2; c++)
@@ -186,18 +204,12 @@ class mnr_model_first_path;
     // Take the best pair, the earliest first point and then second point on a tie
     for (int j1 = 0; j1 <= MODEL_FIT_FIRST_LIMIT; j1++) begin
       for (int j2 = j1 + MODEL_FIT_MIN_GAP; j2 < MODEL_FIT_GRID; j2++) begin
-        longint overlap_sum = 0;
-        longint value;
-        int f1 = j1 % MODEL_FIT_PHASES;
-        for (int a = 0; a < NUM_ANTENNAS; a++)
-        for (int c = 0; c < 2; c++) overlap_sum += correlation[a][j1][c] * correlation[a][j2][c];
-        overlap_sum = overlap_sum >>> 16;
-        value = pair_weight[f1][j2-j1][0] * power_of[j1] + pair_weight[f1][j2-j1][1] * power_of[j2] +
-            pair_weight[f1][j2-j1][2] * overlap_sum;
+        longint value = pair_energy(correlation, power_of, j1, j2);
         if (!any_two || value > best_two) begin
-          best_two = value;
-          first_at = j1;
-          any_two  = 1;
+          best_two  = value;
+          first_at  = j1;
+          second_at = j2;
+          any_two   = 1;
         end
       end
     end
@@ -210,14 +222,43 @@ class mnr_model_first_path;
     point = two_paths ? first_at : one_at;
     best = two_paths ? best_two : best_one;
 
+    // Refine the point with its neighbours, where both are candidates of the search
+    offset = 0;
+    if (!two_paths && one_at > 0 && one_at < MODEL_FIT_GRID - 1)
+      offset = vertex(
+          one_weight[(one_at-1)%MODEL_FIT_PHASES] * power_of[one_at-1],
+          best_one,
+          one_weight[(one_at+1)%MODEL_FIT_PHASES] * power_of[one_at+1]
+      );
+    if (two_paths && first_at > 0 && first_at < MODEL_FIT_FIRST_LIMIT &&
+        second_at - first_at > MODEL_FIT_MIN_GAP) begin
+      longint below = pair_energy(correlation, power_of, first_at - 1, second_at);
+      longint above = pair_energy(correlation, power_of, first_at + 1, second_at);
+      offset = vertex(below, best_two, above);
+    end
+
     // Report the tap, the fraction and the residual
-    tap = ((leading_tap - 3 + (point + 4) / MODEL_FIT_PHASES) % taps + taps) % taps;
-    fraction = MODEL_FIT_PHASES * ((point + 4) % MODEL_FIT_PHASES) - 32;
+    position = MODEL_FIT_PHASES * point + offset + 32;
+    tap = ((leading_tap - MODEL_FIT_GRID_START + position / 64) % taps + taps) % taps;
+    fraction = position % 64 - 32;
     fp_power = 32'(power[tap]);
     residual = (total > best) ? total - best : 0;
     exponent = 2 * scale + 8 - 2 * int'(cfg.fp_shift);
     residual = (exponent >= 0) ? residual <<< exponent : residual >>> -exponent;
     fit_residual = (residual > MODEL_POWER_LIMIT) ? 32'hFFFF_FFFF : 32'(residual);
+  endfunction
+
+  // Two-path energy of grid points j1 < j2
+  function longint pair_energy(const ref longint correlation[NUM_ANTENNAS][MODEL_FIT_GRID][2],
+                               const ref longint power_of[MODEL_FIT_GRID], input int j1,
+                               input int j2);
+    longint overlap_sum = 0;
+    int f1 = j1 % MODEL_FIT_PHASES;
+    for (int a = 0; a < NUM_ANTENNAS; a++)
+    for (int c = 0; c < 2; c++) overlap_sum += correlation[a][j1][c] * correlation[a][j2][c];
+    overlap_sum = overlap_sum >>> 16;
+    return pair_weight[f1][j2-j1][0] * power_of[j1] + pair_weight[f1][j2-j1][1] * power_of[j2] +
+        pair_weight[f1][j2-j1][2] * overlap_sum;
   endfunction
 
   // Quotient of the six-step restoring division, floor(64 numerator / divisor)

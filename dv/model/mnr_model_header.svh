@@ -7,6 +7,9 @@
 //   note_front(frame)               frame of the newest front label when the start is given
 //   complete, late_start            all 32 bits seen, start after the first header frame
 //   header_frame, soft_value[j], bits[j], fields, crc_ok
+//   quadrature[j]                   imaginary part of the bit sum, which the design never forms
+//   span_closed, closed_bit         the last push began the bit after closed_bit
+//   bit_value(j, weight, soft, quadrature)   soft value and imaginary part of one closed bit
 
 localparam int MODEL_HEADER_SAMPLES = HEADER_BITS * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
 localparam int MODEL_HEADER_GUARD_FRAMES = GUARD_SYMBOLS + 1;
@@ -24,9 +27,13 @@ class mnr_model_header;
   longint sum_i[HEADER_BITS][NUM_ANTENNAS][MODEL_RAKE_TAPS];
   longint sum_q[HEADER_BITS][NUM_ANTENNAS][MODEL_RAKE_TAPS];
   longint soft_value[HEADER_BITS];
+  longint quadrature[HEADER_BITS];
   bit bits[HEADER_BITS];
   logic [HEADER_FIELD_BITS-1:0] fields;
   bit crc_ok;
+  int open_bit;
+  bit span_closed;
+  int closed_bit;
 
   function new();
     armed = 0;
@@ -48,6 +55,8 @@ class mnr_model_header;
     armed = 1;
     complete = 0;
     late_start = 0;
+    open_bit = 0;
+    span_closed = 0;
   endfunction
 
   function void push(mnr_model_label_t label, mnr_iq8_t x[NUM_ANTENNAS], bit sample_valid);
@@ -61,6 +70,14 @@ class mnr_model_header;
     // Position from the labels alone
     position = longint'(taps) * (label.frame - header_frame) + label.tap - (p_ref - MODEL_RAKE_LEAD) -
         sequence_samples;
+
+    // Close the open bit on the first position past it, usable or not
+    if (open_bit < HEADER_BITS &&
+        position >= longint'(open_bit + 1) * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES) begin
+      span_closed = 1;
+      closed_bit  = open_bit;
+      open_bit++;
+    end
     if (position >= MODEL_HEADER_SAMPLES) begin
       complete = 1;
       return;
@@ -82,14 +99,22 @@ class mnr_model_header;
     if (armed && frame >= header_frame && !complete) late_start = 1;
   endfunction
 
+  function void bit_value(int j, mnr_model_complex_t weight[NUM_ANTENNAS][MODEL_RAKE_TAPS],
+                          output longint soft_sum, output longint imaginary);
+    soft_sum  = 0;
+    imaginary = 0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int w = 0; w < MODEL_RAKE_TAPS; w++) begin
+        soft_sum += weight[a][w].i * sum_i[j][a][w] + weight[a][w].q * sum_q[j][a][w];
+        imaginary += weight[a][w].i * sum_q[j][a][w] - weight[a][w].q * sum_i[j][a][w];
+      end
+    end
+  endfunction
+
   function void decide(mnr_model_complex_t weight[NUM_ANTENNAS][MODEL_RAKE_TAPS]);
     logic [15:0] crc = HEADER_CRC_INIT;
     for (int j = 0; j < HEADER_BITS; j++) begin
-      soft_value[j] = 0;
-      for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        for (int w = 0; w < MODEL_RAKE_TAPS; w++)
-        soft_value[j] += weight[a][w].i * sum_i[j][a][w] + weight[a][w].q * sum_q[j][a][w];
-      end
+      bit_value(j, weight, soft_value[j], quadrature[j]);
       bits[j] = (soft_value[j] < 0);
       crc = mnr_model_crc::update(crc, bits[j]);
       if (j < HEADER_FIELD_BITS) fields[j] = bits[j];

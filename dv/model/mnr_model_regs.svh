@@ -1,19 +1,5 @@
 // Register file model
-//
-// API
-//   reset()                                 every register to its reset value
-//   write(addr, data, strb)                 host write, returns the BRESP value
-//   read(addr, data)                        host read, returns the RRESP value
-//   clock_edge(write, addr, data, strb, events, irq_set, advance_blocks)
-//                                           one clock with host and hardware requests together
-//   command                                 mnr_cmd_t pulses of the last write
-//   set_time(time_base)                     time base seen by a TIME_LO read
-//   set_status(value)                       STATUS as the hardware drives it
-//   receive_start(), set_rx_result(result, header_ok, header), set_tx_timestamp(ts)
-//   capture(key, nonce, counter)            working values taken at a frame start
-//   cfg(), code(q), irq()                   irq() is the level of this clock
-//   irq_pin                                 mnr_host_irq, one clock behind irq()
-//
+
 // A read and a write accepted at the same edge are served read first, so call
 // read() before clock_edge() for that edge.
 
@@ -25,7 +11,8 @@ typedef enum int {
   ACCESS_RO,
   ACCESS_WO,
   ACCESS_W1C,
-  ACCESS_CMD
+  ACCESS_CMD,
+  ACCESS_TL
 } mnr_model_access_e;
 
 class mnr_model_regs;
@@ -35,6 +22,8 @@ class mnr_model_regs;
   localparam logic [31:0] COUNTER_MAX = 32'hFFFF_FFFF;
   localparam logic [31:0] CODE7_MASK = 32'h3FFF_FFFF;
   localparam logic [AXIL_ADDR_WIDTH-1:0] WORD_MASK = ~AXIL_ADDR_WIDTH'(3);
+  localparam int STATUS_BUSY = 4;
+  localparam int SAMPLE_BITS = 6;
 
   mnr_model_access_e access[int];
   logic [31:0] mask[int];
@@ -45,6 +34,9 @@ class mnr_model_regs;
   logic [95:0] nonce;
   logic [31:0] stored_counter;
   logic [TIME_WIDTH-1:0] time_base;
+  logic [31:0] time_low_held;
+  logic [TIME_WIDTH-1:0] time_load_value;
+  bit time_load_pending;
   mnr_cmd_t command;
   bit irq_pin;
 
@@ -67,8 +59,8 @@ class mnr_model_regs;
     define(REG_STATUS, ACCESS_RO, 32'hFF, 0);
     define(REG_IRQ_STATUS, ACCESS_W1C, IRQ_MASK, 0);
     define(REG_IRQ_ENABLE, ACCESS_RW, IRQ_MASK, 0);
-    define(REG_TIME_LO, ACCESS_RO, '1, 0);
-    define(REG_TIME_HI, ACCESS_RO, 32'hFF, 0);
+    define(REG_TIME_LO, ACCESS_TL, '1, 0);
+    define(REG_TIME_HI, ACCESS_TL, 32'hFF, 0);
     define(REG_OP_CTRL, ACCESS_RW, 32'h7F, 32'h10);
     define(REG_CODE_LEN, ACCESS_RW, 32'h7F, 127);
     define(REG_PRE_SYMBOLS, ACCESS_RW, 32'h1FFF, 64);
@@ -139,6 +131,9 @@ class mnr_model_regs;
     nonce = '0;
     stored_counter = '0;
     time_base = '0;
+    time_low_held = '0;
+    time_load_value = '0;
+    time_load_pending = 0;
     command = '0;
     irq_pin = 0;
   endfunction
@@ -165,6 +160,11 @@ class mnr_model_regs;
     command = '0;
     irq_pin = irq();
 
+    // Advance the time base, or take the load written at the previous edge
+    if (time_load_pending) time_base = time_load_value;
+    else time_base += TIME_WIDTH'(UNITS_PER_CLOCK);
+    time_load_pending = 0;
+
     // Apply the host write
     if (write && !mapped(addr)) resp = RESP_SLVERR;
     else if (write) begin
@@ -181,6 +181,7 @@ class mnr_model_regs;
           command.counter_clear = pulses[CMD_COUNTER_CLEAR];
           command.key_commit = pulses[CMD_KEY_COMMIT];
         end
+        ACCESS_TL: time_load_write(a, data, strb);
         default: ;
       endcase
     end
@@ -205,6 +206,21 @@ class mnr_model_regs;
     end
     value[REG_COUNTER] = stored_counter;
     return resp;
+  endfunction
+
+  // Hold TIME_LO, and start a load on a TIME_HI write unless BUSY drops it. Neither write changes
+  // what the two registers read.
+  function void time_load_write(int addr, logic [31:0] data, logic [3:0] strb);
+    logic [7:0] high;
+
+    if (addr == REG_TIME_LO) begin
+      time_low_held = merge(time_low_held, data, strb);
+      return;
+    end
+    if (value[REG_STATUS][STATUS_BUSY]) return;
+    high = strb[0] ? data[7:0] : value[REG_TIME_HI][7:0];
+    time_load_value = {high, time_low_held[31:SAMPLE_BITS], SAMPLE_BITS'(0)};
+    time_load_pending = 1;
   endfunction
 
   function logic [1:0] write(logic [AXIL_ADDR_WIDTH-1:0] addr, logic [31:0] data,

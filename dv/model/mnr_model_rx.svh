@@ -41,6 +41,8 @@ localparam int MODEL_LOOP_CLOCKS = 64;
 localparam int MODEL_ENGINE_RECORD = 6;
 localparam int MODEL_DELIM_EVENT = 13;
 localparam int MODEL_STS_RECORD = 5;
+localparam int MODEL_DATA_RECORD = 25;
+localparam int MODEL_LOCK_REACQUIRE = 4;
 
 class mnr_model_rx;
 
@@ -83,7 +85,21 @@ class mnr_model_rx;
   bit streamed;
   bit stream_open;
   int close_clock;
-  logic signed [31:0] rate_in_use;
+
+  // Refusal of the acquired pulse grid, from a load until a loss of lock
+  bit refusing;
+
+  // Arming decision, loaded by the next decision unless that one detects on its own
+  bit armed;
+  int armed_frame;
+  longint armed_peak;
+  int armed_peak_tap;
+  longint armed_total;
+  int armed_angle;
+  mnr_model_complex_t armed_sum;
+  logic signed [31:0] armed_carrier_rate;
+  logic signed [31:0] armed_clock_rate;
+  int armed_jump_offset;
 
   // Scheduled rate load and jump
   bit update_pending;
@@ -96,6 +112,11 @@ class mnr_model_rx;
   int ref_clock;
   bit record_taken;
   mnr_model_delim_e record_state;
+
+  // Loss of lock waiting for the frame in which acquisition starts again
+  bit lock_pending;
+  longint lock_clock;
+  longint lock_decision_clock;
 
   // Reference-tap sums of the sequence blocks
   mnr_model_complex_t sequence_ref[NUM_ANTENNAS][3];
@@ -133,10 +154,12 @@ class mnr_model_rx;
     acq_phase = 0;
     store_next = 1;
     streamed = 0;
-    rate_in_use = cfg.carrier_rate;
+    armed = 0;
+    refusing = 0;
     update_pending = 0;
     est_mode = EST_IDLE;
     sequence_block = 0;
+    lock_pending = 0;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
   endfunction
 
@@ -192,6 +215,7 @@ class mnr_model_rx;
         sequence_reference(labels[l], x, valid);
         sts.push(labels[l], x, valid);
         header.push(labels[l], x, valid);
+        if (header.span_closed) data_record();
       end
       if (sts.complete && sts.armed) finish_sequence();
       if (header.complete) finish_header();
@@ -236,6 +260,14 @@ class mnr_model_rx;
                          mnr_iq15_t y[NUM_ANTENNAS], int input_clock);
     if (frame_open && frame_number != current_frame) end_frame(current_frame);
     if (phase >= RX_HEADER) return;
+
+    // Restart acquisition at the first frame that starts after a loss of lock has been reported
+    if (frame_open && frame_number != current_frame && lock_pending &&
+        longint'(input_clock + insert_group + MODEL_CORR_EXTRA) >= lock_clock + MODEL_LOCK_REACQUIRE) begin
+      lock_pending = 0;
+      return_to_acquisition(lock_decision_clock);
+      if (phase >= RX_HEADER) return;
+    end
     if (!frame_open || frame_number != current_frame) start_frame(frame_number);
     if (phase == RX_ACQUIRE) acquire(tap, kind, y, input_clock);
     else if (phase == RX_ESTIMATE) estimate(tap, kind, y, input_clock);
@@ -248,8 +280,8 @@ class mnr_model_rx;
     current_frame = frame_number;
     current_dead = 0;
 
-    // Close the window once no decision is open
-    if (phase == RX_ACQUIRE && frame_number >= int'(cfg.rx_window)) begin
+    // Close the window once no decision is open and nothing is armed
+    if (phase == RX_ACQUIRE && frame_number >= int'(cfg.rx_window) && !armed) begin
       result.receive_timeout = 1;
       phase = RX_DONE;
       return;
@@ -262,7 +294,7 @@ class mnr_model_rx;
       else acq_phase++;
       store_next = 0;
       acq_mode = (acq_phase == 0) ? ACQ_WRITE_ZERO : (acq_phase == 1) ? ACQ_WRITE_FIRST : ACQ_ADD;
-      streamed = (acq_phase == block_size);
+      streamed = (acq_phase == block_size) || (armed && acq_phase == 2);
       result.acq_phases[frame_number] = acq_phase;
       stream_open = 0;
       if (streamed) detector.open();
@@ -334,34 +366,86 @@ class mnr_model_rx;
   endfunction
 
   function void end_acquisition_frame(int frame_number);
+    bit accepted;
     if (!streamed || !stream_open) return;
-    detector.decide(cfg, rate_in_use);
+
+    // Decide against the rate the derotator runs at, which the loops may have set
+    detector.decide(cfg, derotator.rate);
     result.decisions_made++;
-    if (!detector.detect || current_dead) return;
+    accepted = detector.detect && !current_dead && !refused(detector.jump_offset);
 
-    // Refuse a later peak on the pulse grid through P_REF, which is the frame already acquired
-    if (result.detections != 0 && (detector.jump_offset % SAMPLES_PER_ELEMENT <= 1 ||
-                                   detector.jump_offset % SAMPLES_PER_ELEMENT == SAMPLES_PER_ELEMENT - 1))
+    // Arm on a first detection and load nothing yet
+    if (!armed) begin
+      if (!accepted) return;
+      armed = 1;
+      armed_frame = frame_number;
+      armed_peak = detector.peak;
+      armed_peak_tap = detector.peak_tap;
+      armed_total = detector.total;
+      armed_angle = detector.angle;
+      armed_sum = detector.sum;
+      armed_carrier_rate = detector.carrier_rate;
+      armed_clock_rate = detector.clock_rate;
+      armed_jump_offset = detector.jump_offset;
+      result.armings++;
       return;
+    end
 
-    // Accept the detection and schedule the loads
+    // Load on the confirming decision, from itself or from the arming one
+    armed = 0;
     result.detected = 1;
     result.detections++;
-    result.detect_frame = frame_number;
-    result.acq_peak = detector.peak;
-    result.acq_peak_tap = detector.peak_tap;
-    result.acq_total = detector.total;
-    result.acq_angle = detector.angle;
-    result.carrier_rate = detector.carrier_rate;
-    result.clock_rate = detector.clock_rate;
-    result.jump_offset = detector.jump_offset;
+    result.detect_frame  = frame_number;
+    result.armed_frame   = armed_frame;
+    result.confirmed_own = accepted;
+    if (accepted && near_armed(detector.peak_tap)) joint_angle();
+    if (accepted) begin
+      result.acq_peak = detector.peak;
+      result.acq_peak_tap = detector.peak_tap;
+      result.acq_total = detector.total;
+      result.acq_angle = detector.angle;
+      result.carrier_rate = detector.carrier_rate;
+      result.clock_rate = detector.clock_rate;
+      result.jump_offset = detector.jump_offset;
+    end else begin
+      result.acq_peak = armed_peak;
+      result.acq_peak_tap = armed_peak_tap;
+      result.acq_total = armed_total;
+      result.acq_angle = armed_angle;
+      result.carrier_rate = armed_carrier_rate;
+      result.clock_rate = armed_clock_rate;
+      result.jump_offset = armed_jump_offset;
+    end
     result.estimate_first = -1;
-    rate_in_use = detector.carrier_rate;
+    refusing = 1;
     update_pending = 1;
     update_clock = close_clock + insert_group + MODEL_CORR_EXTRA + MODEL_STREAM_STAGE +
         detect_latency_clocks + MODEL_LOAD_CLOCKS;
     result.load_clock = update_clock;
     phase = RX_SETTLE;
+  endfunction
+
+  function bit near_armed(int tap);
+    int distance = ((tap - armed_peak_tap) % taps + taps) % taps;
+    return distance <= 1 || distance == taps - 1;
+  endfunction
+
+  // Take the angle of both decisions' D together, so that a whole first block keeps its products
+  function void joint_angle();
+    mnr_model_complex_t confirming = detector.sum;
+    mnr_model_complex_t combined;
+    combined.i = (armed_sum.i + confirming.i) >>> 1;
+    combined.q = (armed_sum.q + confirming.q) >>> 1;
+    detector.angle = mnr_model_math::cordic_angle(combined.i, combined.q, MODEL_ACQ_CORDIC_WIDTH);
+    mnr_model_detector::rates(int'(cfg.code_len), derotator.rate, detector.angle, cfg.clock_ratio,
+                              detector.carrier_rate, detector.clock_rate);
+    result.joint_angle = 1;
+  endfunction
+
+  // Refuse a later peak on the pulse grid through P_REF, which is the frame already acquired
+  function bit refused(int jump_offset);
+    int grid = jump_offset % SAMPLES_PER_ELEMENT;
+    return refusing && (grid <= 1 || grid == SAMPLES_PER_ELEMENT - 1);
   endfunction
 
   // Queue the loop rates presented to the front in a given clock
@@ -405,6 +489,7 @@ class mnr_model_rx;
     mnr_model_delim_e state;
     longint z;
     bit proposed = 0;
+    bit timeout;
     int since_detect = frame_number - result.detect_frame;
     bit allowed = (since_detect <= int'(cfg.rx_delim_limit));
 
@@ -446,8 +531,16 @@ class mnr_model_rx;
               proposed
           )
       );
-    if (state == DELIM_NONE) begin
-      if (proposed) begin
+    // A decision at the delimiter limit raises delim_timeout, which drops the update in flight
+    timeout = (state == DELIM_NONE || state == DELIM_REJECT) &&
+        since_detect >= int'(cfg.rx_delim_limit);
+
+    // Keep the decision sign only of a record whose update stands, which also decides the loss
+    if (state == DELIM_NONE && !timeout && proposed) track.note_record();
+    if (state == DELIM_NONE && !timeout) begin
+      if (proposed && track.lock_lost()) begin
+        lose_lock(record_clock);
+      end else if (proposed) begin
         track.commit();
         schedule_loop(record_clock + MODEL_LOOP_CLOCKS);
         if (track_trace) $display("[model] %s", track.rates_text());
@@ -463,6 +556,7 @@ class mnr_model_rx;
       if (cfg.track_enable) schedule_loop(event_clock + 1);
     end
     if (state == DELIM_REJECT && track.state == LOOP_HOLD) track.state = LOOP_TRACK;
+    if (timeout) track.state = LOOP_OFF;
     if (state == DELIM_CONFIRM) begin
       if (track.state != LOOP_OFF) track.state = (cfg.sts_pulses != 0) ? LOOP_SEQUENCE : LOOP_DATA;
       result.clock_integral = track.loop_clock_rate();
@@ -510,14 +604,57 @@ class mnr_model_rx;
     sequence_block++;
   endfunction
 
-  // Return to acquisition while the window is open
+  // Run both loops on the record of one header bit, signed by its own decision
+  function void data_record();
+    mnr_model_complex_t x[NUM_ANTENNAS][3];
+    longint soft_sum;
+    longint imaginary;
+    longint decision;
+    int j = header.closed_bit;
+    header.span_closed = 0;
+    header.bit_value(j, first_path.weight, soft_sum, imaginary);
+    decision = (soft_sum < 0) ? -1 : 1;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int n = 0; n < 3; n++) begin
+        x[a][n].i = decision * header.sum_i[j][a][MODEL_RAKE_LEAD-1+n];
+        x[a][n].q = decision * header.sum_q[j][a][MODEL_RAKE_LEAD-1+n];
+      end
+    end
+    result.data_records++;
+    if (track.state != LOOP_SEQUENCE && track.state != LOOP_DATA) return;
+    track.state = LOOP_DATA;
+    if (!cfg.track_enable) return;
+    track.update_data(x, labeller.tau >>> 16, cfg);
+    track.commit();
+    schedule_loop(longint'(clock_index) + MODEL_DATA_RECORD + MODEL_LOOP_CLOCKS);
+    if (track_trace)
+      $display("[model] header bit %0d: %s, %s", j, track.errors_text(1), track.rates_text());
+  endfunction
+
+  // Drop the update, stop the loops and report the loss 64 clocks after the record
+  function void lose_lock(longint record_clock);
+    track.state = LOOP_OFF;
+    refusing = 0;
+    result.lock_losses++;
+    lock_pending = 1;
+    lock_clock = record_clock + MODEL_LOOP_CLOCKS;
+    lock_decision_clock = lock_clock + MODEL_FRONT_LATENCY + 2;
+    if (track_trace) $display("[model] loss of lock on the record of clock %0d", record_clock);
+  endfunction
+
   // The window test uses the clock in which the sequencer sees the decision,
   // which the guides give to within a clock or two.
   function void delimiter_timeout();
-    longint decision_clock = longint'(ref_clock) + MODEL_FRONT_LATENCY + insert_group +
-        MODEL_CORR_EXTRA + MODEL_RECORD_CLOCKS + 1;
+    return_to_acquisition(
+        longint'(ref_clock) + MODEL_FRONT_LATENCY + insert_group +
+                          MODEL_CORR_EXTRA + MODEL_RECORD_CLOCKS + 1);
+  endfunction
+
+  // Return to acquisition while the window is open
+  function void return_to_acquisition(longint decision_clock);
     result.delim_timeouts++;
     delimiter.restart(current_frame);
+    armed = 0;
     if (NUM_LANES * decision_clock < longint'(cfg.rx_window) * taps) begin
       phase = RX_ACQUIRE;
       store_next = 1;
@@ -590,6 +727,7 @@ class mnr_model_rx;
     result.header_ok = header.crc_ok && !header.late_start &&
         (int'(header.fields[PAYLOAD_LENGTH_WIDTH-1:0]) <= int'(cfg.rx_buf_len));
     foreach (header.soft_value[j]) result.header_soft[j] = header.soft_value[j];
+    foreach (header.quadrature[j]) result.header_quadrature[j] = header.quadrature[j];
     phase = RX_DONE;
   endfunction
 

@@ -3,10 +3,14 @@
 // API
 //   detected, detect_frame, acq_peak, acq_peak_tap, acq_total, acq_angle
 //   carrier_rate, clock_rate, jump_offset, load_clock   loads of the accepted detection
-//   decisions_made, detections                          detector decisions and accepted ones
+//   decisions_made, detections                          detector decisions and loading ones
+//   armings, armed_frame, confirmed_own                 arming decisions, the last one's frame, and
+//                                                       whether the confirming decision loaded its own
+//   joint_angle                                         the load took the angle of both decisions' D
 //   jump_frame, estimate_first                          frame of the re-phase, first estimator frame
 //   frames, agc_restarts                                accumulated frame count F, forced steps counted
-//   candidates, rejects, delim_timeouts                 delimiter events
+//   candidates, rejects, delim_timeouts                 delimiter events, a loss of lock counted too
+//   lock_losses                                         losses of lock in the preamble
 //   confirmed, last_delim_frame, rmarker
 //   receive_timeout, delim_timeout                      the receive ended with this reason
 //   fp_tap, fp_fraction, fp_peak_tap, peak_power, noise_power, angle, exact_angle, timestamp
@@ -14,7 +18,9 @@
 //   fp_power, fit_residual, timing_correction           fit quality and the correction C
 //   clock_integral                                      F + I_t at the confirmation (RX_CLOCK_RATE)
 //   loop_updates, sequence_records                      loop updates loaded, sequence blocks recorded
+//   data_records                                        header bits closed with a data record
 //   header_frame, header_done, header_late, header_fields, crc_ok, header_ok, header_soft[j]
+//   header_quadrature[j]                                imaginary part of each header bit sum
 //   estimate[a][t]                                      H of antenna a, tap t
 //   sts_checked, tamper                                 sequence check made, frame flagged
 //   sts_early, sts_late, sts_low_power                  the rules that flagged it
@@ -41,6 +47,10 @@ class mnr_model_rx_result;
   int load_clock;
   int decisions_made;
   int detections;
+  int armings;
+  int armed_frame;
+  bit confirmed_own;
+  bit joint_angle;
   int jump_frame;
   int estimate_first;
   int frames;
@@ -48,6 +58,7 @@ class mnr_model_rx_result;
   int candidates;
   int rejects;
   int delim_timeouts;
+  int lock_losses;
   bit confirmed;
   int last_delim_frame;
   logic [TIME_WIDTH-1:0] rmarker;
@@ -68,6 +79,7 @@ class mnr_model_rx_result;
   longint clock_integral;
   int loop_updates;
   int sequence_records;
+  int data_records;
   int header_frame;
   bit header_done;
   bit header_late;
@@ -75,6 +87,7 @@ class mnr_model_rx_result;
   bit crc_ok;
   bit header_ok;
   longint header_soft[HEADER_BITS];
+  longint header_quadrature[HEADER_BITS];
   mnr_model_complex_t estimate[NUM_ANTENNAS][];
   bit sts_checked;
   bit tamper;
@@ -104,6 +117,10 @@ class mnr_model_rx_result;
     load_clock = -1;
     decisions_made = 0;
     detections = 0;
+    armings = 0;
+    armed_frame = -1;
+    confirmed_own = 0;
+    joint_angle = 0;
     jump_frame = -1;
     estimate_first = -1;
     frames = 0;
@@ -111,6 +128,7 @@ class mnr_model_rx_result;
     candidates = 0;
     rejects = 0;
     delim_timeouts = 0;
+    lock_losses = 0;
     confirmed = 0;
     last_delim_frame = -1;
     rmarker = '0;
@@ -131,6 +149,7 @@ class mnr_model_rx_result;
     clock_integral = 0;
     loop_updates = 0;
     sequence_records = 0;
+    data_records = 0;
     header_frame = -1;
     header_done = 0;
     header_late = 0;
@@ -138,6 +157,7 @@ class mnr_model_rx_result;
     crc_ok = 0;
     header_ok = 0;
     foreach (header_soft[j]) header_soft[j] = 0;
+    foreach (header_quadrature[j]) header_quadrature[j] = 0;
     skips = 0;
     repeats = 0;
     sts_checked = 0;

@@ -5,7 +5,9 @@
 //   add(frame, phase, write, h)    phase sum update and H of one estimator record
 //   update(y, h, phase, cfg, L)    proposes both loops' update on one estimator record
 //   update_sequence(y, cfg, L)     proposes the carrier loop's update on one sequence record
+//   update_data(x, end_phase, cfg) proposes both loops' update on one header or payload record
 //   commit()                       takes the proposed update, which then loads carrier_rate, clock_rate
+//   note_record(), lock_lost()     c_I < 0 flag of a used preamble record, and the loss-of-lock test
 //   hold()                         delimiter candidate, rates drop to the integrators
 //   state                          loop state of the specification
 //   loop_clock_rate()              F + I_t (RX_CLOCK_RATE)
@@ -32,9 +34,13 @@ class mnr_model_track;
   localparam int RATE_BITS = 32;
   localparam int RECIP_SHIFT = 8;
   localparam int SEQUENCE_GAIN = 4;
+  localparam int DATA_GAIN = 64;
+  localparam int DATA_HALF_SPAN_SHIFT = 7;
   localparam int RATIO_SHIFT = 16;
   localparam int CORRECTION_SHIFT = 10;
   localparam int CORRECTION_BITS = 16;
+  localparam int LOCK_RECORDS = 8;
+  localparam int LOCK_LIMIT = 6;
 
   mnr_model_loop_e state;
 
@@ -56,11 +62,14 @@ class mnr_model_track;
   longint clock_error;
   longint template_phase;
   int updates;
+  bit negative;
+  bit negative_records[$];
 
   // Phase sums and the H of the last estimator record
   longint sum;
   int count;
   longint recent[$];
+  longint delimiter_phase;
   int recent_frames[$];
   mnr_model_complex_t last_h[NUM_ANTENNAS][3];
 
@@ -99,6 +108,7 @@ class mnr_model_track;
     clock_integral = 0;
     carrier_rate = carrier;
     clock_rate = clock;
+    negative_records.delete();
   endfunction
 
   function void hold();
@@ -200,7 +210,8 @@ class mnr_model_track;
     end
 
     // Flip by the symbol decision
-    sign = (c_i < 0) ? -1 : 1;
+    negative = (c_i < 0);
+    sign = negative ? -1 : 1;
     carrier_error = int'(mnr_model_math::wrap(
                          mnr_model_math::cordic_angle(sign * c_i, sign * c_q, DETECTOR_WIDTH), 16));
     timing_error = int'(mnr_model_math::wrap(mnr_model_math::cordic_angle(
@@ -247,6 +258,41 @@ class mnr_model_track;
     next_clock_rate = rate(longint'(next_implied_clock) + longint'(clock_integral));
   endfunction
 
+  // A data record spans 1,024 samples and refers to its middle, 512 samples before its end phase.
+  // Its template phase is the weighted mean of the confirmation, because H holds the delimiter
+  // frames with their pattern signs.
+  function void update_data(mnr_model_complex_t x[NUM_ANTENNAS][3], longint end_phase,
+                            mnr_cfg_t cfg);
+    longint middle_phase;
+    longint clock_step;
+    detect(x, last_h);
+    template_phase = delimiter_phase;
+    middle_phase = mnr_model_math::wrap(end_phase - (longint'(clock_rate) >>> DATA_HALF_SPAN_SHIFT),
+                                        ERROR_BITS);
+    clock_error = mnr_model_math::saturate_signed(
+        template_phase - middle_phase - ((SLOPE_NUMERATOR * longint'(timing_error)) >>> SLOPE_SHIFT),
+        ERROR_BITS
+    );
+    carrier_filter(cfg, DATA_GAIN * longint'(carrier_error), cfg.carrier_kp_shift,
+                   cfg.carrier_ki_shift);
+    clock_step = DATA_GAIN * clock_error;
+    next_clock_integral = rate(longint'(clock_integral) + (clock_step >>> cfg.clock_ki_shift));
+    next_clock_rate = rate(longint'(next_implied_clock) + longint'(next_clock_integral) +
+                           (clock_step >>> cfg.clock_kp_shift));
+  endfunction
+
+  // Keep the decision sign of the last eight used preamble records
+  function void note_record();
+    negative_records.push_back(negative);
+    if (negative_records.size() > LOCK_RECORDS) void'(negative_records.pop_front());
+  endfunction
+
+  function bit lock_lost();
+    int count = 0;
+    foreach (negative_records[n]) count += int'(negative_records[n]);
+    return count >= LOCK_LIMIT;
+  endfunction
+
   function void commit();
     carrier_integral = next_carrier_integral;
     clock_integral = next_clock_integral;
@@ -268,8 +314,10 @@ class mnr_model_track;
         weight -= 2;
       end
     end
+    delimiter_phase = div(sum, longint'(count));
     if (weight < 1) return 0;
     mean = div(weighted, weight);
+    delimiter_phase = mean;
     return mnr_model_math::wrap(
         (mean - boundary + (longint'(1) << (CORRECTION_SHIFT - 1))) >>> CORRECTION_SHIFT,
         CORRECTION_BITS

@@ -43,6 +43,24 @@ class mnr_tb_channel;
     phase_ps[index]   = phase;
   endfunction
 
+  // Change the offset of a running clock from its next edge on, and delay the edges after it by
+  // skew. The next edge may already be scheduled, so it keeps its time and the clock never jumps.
+  static function void retime(int index, real ppm, real skew, real now_ps);
+    longint unsigned half = longint'($floor((now_ps - phase_ps[index]) / (period_ps[index] / 2.0)));
+    real pending_ps;
+
+    // Find the first edge after now
+    if (half < 1) half = 1;
+    while (real'(edge_ps(index, half)) <= now_ps) half++;
+    while (half > 1 && real'(edge_ps(index, half - 1)) > now_ps) half--;
+    pending_ps = real'(edge_ps(index, half));
+
+    // Keep that edge and run the new period from it
+    offset_ppm[index] = ppm;
+    period_ps[index] = NOMINAL_PERIOD_PS / (1.0 + ppm * 1.0e-6);
+    phase_ps[index] = pending_ps + skew - real'(half) * period_ps[index] / 2.0;
+  endfunction
+
   // Time of clock edge h, counting both edges from 1. Rising edge 2c + 1 is clock c.
   static function longint unsigned edge_ps(int index, longint unsigned half);
     return longint'(phase_ps[index] + real'(half) * period_ps[index] / 2.0);

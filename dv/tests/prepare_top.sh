@@ -87,6 +87,10 @@ accuracy() {
 accuracy acc_p0_ppm35.adc --launch 1300.25 --ppm 35 --seed 50
 accuracy acc_p4096_ppm35.adc --launch 1300.25 --ppm 35 --sts-pulses 4096 \
   --key 0f1e2d3c4b5a69788796a5b4c3d2e1f0 --nonce 00112233445566778899aabb --counter 96 --seed 51
+accuracy acc_p4096_ppm40.adc --launch 1400.75 --ppm 40 --sts-pulses 4096 \
+  --key 0f1e2d3c4b5a69788796a5b4c3d2e1f0 --nonce 00112233445566778899aabb --counter 96 --seed 60
+accuracy acc_p4096_ppm_m40.adc --launch 1250.5 --ppm -40 --sts-pulses 4096 \
+  --key 0f1e2d3c4b5a69788796a5b4c3d2e1f0 --nonce 00112233445566778899aabb --counter 96 --seed 61
 accuracy acc_ppm_m40.adc --launch 900.5 --ppm -40 --seed 52
 accuracy acc_ppm_m20.adc --launch 1111.1 --ppm -20 --seed 53
 accuracy acc_ppm_p20.adc --launch 700.9 --ppm 20 --seed 54

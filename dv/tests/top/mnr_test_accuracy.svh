@@ -13,6 +13,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
   localparam int STS_OFFSET_TAPS = 96;
   localparam int STS_TAPS_DUMPED = 128;
   localparam int P_REF_TAP = 64;
+  localparam real TURN_RADIANS = 2.0 * 3.14159265358979;
 
   mnr_model_pkg::mnr_model_adc_file reader;
   int code_len;
@@ -57,8 +58,55 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       sum_i += s_i * h_i + s_q * h_q;
       sum_q += s_q * h_i - s_i * h_q;
     end
-    return $atan2(sum_q, sum_i) / (2.0 * 3.14159265358979);
+    return $atan2(sum_q, sum_i) / TURN_RADIANS;
   endfunction
+
+  // Turns of one header bit sum against the preamble estimate, with the bit's own sign removed
+  function real header_turns(mnr_model_pkg::mnr_model_rx_result expected, int bit_index);
+    real sign = (expected.header_soft[bit_index] < 0) ? -1.0 : 1.0;
+    return $atan2(
+        sign * real'(expected.header_quadrature[bit_index]),
+        sign * real'(expected.header_soft[bit_index])
+    ) / TURN_RADIANS;
+  endfunction
+
+  // Check every header bit of the model in phase with H, so that no step of half a turn is left
+  // between the preamble and the header
+  task automatic check_header_phase(mnr_model_pkg::mnr_model_rx_result expected);
+    real largest = 0.0;
+    int  worst = 0;
+    if (!expected.crc_ok || expected.header_fields != HEADER_FIELD_BITS'(reader.number(
+            "payload"
+        ))) begin
+      error($sformatf(
+            "model header 0x%04h, CRC good %0d, so its bit phases mean nothing",
+            expected.header_fields,
+            expected.crc_ok
+            ));
+      return;
+    end
+    for (int j = 0; j < HEADER_BITS; j++) begin
+      real turns = header_turns(expected, j);
+      if (magnitude(turns) > magnitude(largest)) begin
+        largest = turns;
+        worst   = j;
+      end
+    end
+    info($sformatf(
+         "model header phase against H: bit 0 %0.3f, bit %0d %0.3f, largest %0.3f turns at bit %0d",
+         header_turns(
+             expected, 0
+         ),
+         HEADER_BITS - 1,
+         header_turns(
+             expected, HEADER_BITS - 1
+         ),
+         largest,
+         worst
+         ));
+    if (magnitude(largest) > PHASE_LIMIT_TURNS)
+      error($sformatf("model header bit %0d lies %0.3f turns from H", worst, largest));
+  endtask
 
   function real magnitude(real value);
     return value < 0.0 ? -value : value;
@@ -95,6 +143,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     int tap;
     bit multipath;
     int bursts;
+    int acq_shift;
 
     // Load the stimulus and its truth, with the loops on as after reset
     if (!track_loops()) mnr_tb_log::fail("acc_file runs with the tracking loops on, give +track=1");
@@ -147,6 +196,11 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     frame.counter = 32'(reader.number("counter"));
     if (sts_pulses != 0) load_key();
     env.write(REG_STS_PULSES, 32'(sts_pulses));
+    if ($value$plusargs("acq_shift=%d", acq_shift)) begin
+      frame.cfg.acq_shift = 3'(acq_shift);
+      env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
+      info($sformatf("ACQ_SHIFT %0d", acq_shift));
+    end
     rx_config(1024, 4112, 1);
 
     // Play the file from the receive enable
@@ -155,15 +209,31 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     env.read_counters(start_counts);
     bursts = env.memory.write_bursts;
     start_rx_at(rx_cycle, effect);
-    wait_rx(longint'(reader.clocks.size()) + 40000, irq);
+    // Wait for RX_DONE alone, because a loss of lock counts a delimiter timeout and the receive
+    // goes on
+    env.wait_irq(32'h1 << IRQ_RX_DONE, longint'(reader.clocks.size()) + 40000, irq);
     moved_counters(start_counts, moved);
     if (!irq[IRQ_RX_DONE]) begin
       error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h), counted:%s", irq, moved));
       recover("stimulus");
+
+      // Print what the model expected of the same stream
+      rf_handshakes(handshakes);
+      expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
+      info($sformatf(
+           "model: %0d loads, %0d losses of lock, %0d delimiter timeouts, confirmed %0d, header %s",
+           expected.detections,
+           expected.lock_losses,
+           expected.delim_timeouts,
+           expected.confirmed,
+           expected.header_ok ? "good" : "bad"
+           ));
       return;
     end
 
-    // Check the frame was received and, with a sequence, verified
+    // Check the frame was received and, with a sequence, verified. A header decided half a turn
+    // off inverts all 32 bits and fails its CRC, so HEADER_OK with the sent fields also shows that
+    // the design kept its carrier phase through the delimiter and guard.
     env.read(REG_RX_STATUS, status);
     info($sformatf("RX_STATUS 0x%02h, counted:%s", status, moved));
     if (!status[0] || !status[1]) error($sformatf("RX_STATUS 0x%02h, header not received", status));
@@ -246,6 +316,14 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          expected.sequence_records
          ));
     info($sformatf(
+         "model: detect frame %0d armed in %0d (own load %0d), %0d losses of lock, %0d delimiter timeouts",
+         expected.detect_frame,
+         expected.armed_frame,
+         expected.confirmed_own,
+         expected.lock_losses,
+         expected.delim_timeouts
+         ));
+    info($sformatf(
          "model: first path %0d and %0d/64, correction %0d, F + I_t %0d",
          expected.fp_tap,
          expected.fp_fraction,
@@ -253,6 +331,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          expected.clock_integral
          ));
     compare_dump(expected, "stimulus", bursts);
+    check_header_phase(expected);
     env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
     env.expect_reg(REG_RX_TS_LO, expected.timestamp[31:0], "RX_TS_LO");
     env.expect_reg(REG_RX_TIMING_CORRECTION, 32'(expected.timing_correction),

@@ -49,13 +49,20 @@ class mnr_test_round_base extends mnr_test_rx_base;
   logic [95:0] nonce;
   logic [31:0] round_base[2];
 
+  // Instance that takes the initiator's role, 0 for env and 1 for peer
+  int initiator_unit;
+
   function new(string name, mnr_tb_env env);
     super.new(name, env);
   endfunction
 
-  // Instance 0 is the initiator, instance 1 the responder
+  // Role 0 is the initiator and role 1 the responder
+  function int unit(int index);
+    return index ^ initiator_unit;
+  endfunction
+
   function mnr_tb_env side(int index);
-    return (index == 0) ? env : peer;
+    return (unit(index) == 0) ? env : peer;
   endfunction
 
   function int messages();
@@ -111,13 +118,13 @@ class mnr_test_round_base extends mnr_test_rx_base;
     real clock = real'(target.zero_cycle) + real'(mnr_pkg::time_diff(
         port_time, target.time_at(target.zero_cycle)
     )) / real'(UNITS_PER_CLOCK);
-    return mnr_tb_channel::sample_ps(index, 3.0 * clock);
+    return mnr_tb_channel::sample_ps(unit(index), 3.0 * clock);
   endfunction
 
   // Port time of an instance at a real time, as units past its time base at the reset release
   function real units_at_ps(int index, real time_ps);
     mnr_tb_env target = side(index);
-    real clock = mnr_tb_channel::sample_at_ps(index, time_ps) / 3.0;
+    real clock = mnr_tb_channel::sample_at_ps(unit(index), time_ps) / 3.0;
     return (clock - real'(target.zero_cycle)) * real'(UNITS_PER_CLOCK);
   endfunction
 
@@ -213,11 +220,11 @@ class mnr_test_round_base extends mnr_test_rx_base;
     longint unsigned effect;
     logic [31:0] seen0;
     logic [31:0] seen1;
-    peer.command(1 << CMD_ROUND_START, effect);
-    env.command(1 << CMD_ROUND_START, start_cycle);
+    side(1).command(1 << CMD_ROUND_START, effect);
+    side(0).command(1 << CMD_ROUND_START, start_cycle);
     fork
-      env.wait_irq(32'h1 << IRQ_ROUND_DONE | 32'h1 << IRQ_ABORT_DONE, timeout, seen0);
-      peer.wait_irq(32'h1 << IRQ_ROUND_DONE | 32'h1 << IRQ_ABORT_DONE, timeout, seen1);
+      side(0).wait_irq(32'h1 << IRQ_ROUND_DONE | 32'h1 << IRQ_ABORT_DONE, timeout, seen0);
+      side(1).wait_irq(32'h1 << IRQ_ROUND_DONE | 32'h1 << IRQ_ABORT_DONE, timeout, seen1);
     join
     irq[0] = seen0;
     irq[1] = seen1;
@@ -337,6 +344,7 @@ class mnr_test_round_base extends mnr_test_rx_base;
   task automatic check_round(int lost, logic [31:0] irq[2], longint unsigned start_cycle,
                              logic [31:0] start_counts[2][NUM_COUNTERS], logic [31:0] counters[2],
                              string what);
+    mnr_tb_env initiator = side(0);
     mnr_test_record_t records[2][ROUND_MESSAGES_MAX];
     int failed_at[2];
     logic [TIME_WIDTH-1:0] first_launch;
@@ -426,13 +434,16 @@ class mnr_test_round_base extends mnr_test_rx_base;
     end
 
     // Poll on the DAC port, then the timestamps message by message
-    first_launch = env.board.tx_model.launch_time(message_frame(0, 0), env.time_at(start_cycle));
-    void'(env.board.check_tx(
+    first_launch =
+        initiator.board.tx_model.launch_time(message_frame(0, 0), initiator.time_at(start_cycle));
+    void'(initiator.board.check_tx(
         message_frame(
             0, 0
         ),
         start_cycle,
-        start_cycle + frame_clocks(
+        initiator.cycle_at(
+            first_launch
+        ) + frame_clocks(
             message_frame(0, 0)
         ),
         $sformatf(
@@ -487,7 +498,9 @@ class mnr_test_round_base extends mnr_test_rx_base;
       real limit = exact_channel() ? (double_sided ? 2.0 : 1.0) : ACCURACY_UNITS;
       for (int index = 0; index < 2; index++) begin
         logic [31:0] rate;
-        real offset = mnr_tb_channel::offset_ppm[1-index] - mnr_tb_channel::offset_ppm[index];
+        int own = unit(index);
+        int other = unit(1 - index);
+        real offset = mnr_tb_channel::offset_ppm[other] - mnr_tb_channel::offset_ppm[own];
         side(index).read(REG_RX_CLOCK_RATE, rate);
         clock_rate[index] = int'(rate);
         info($sformatf(
@@ -513,6 +526,8 @@ class mnr_test_round_base extends mnr_test_rx_base;
 
   // Run one round, losing message lost on the air (-1 for none)
   task automatic one_round(int lost, string what);
+    mnr_tb_env initiator = side(0);
+    mnr_tb_env responder = side(1);
     logic [31:0] start_counts[2][NUM_COUNTERS];
     logic [31:0] counters[2];
     logic [31:0] irq[2];
@@ -551,13 +566,13 @@ class mnr_test_round_base extends mnr_test_rx_base;
     end
 
     // Silence the receiving end of the lost message
-    if (lost == 0) peer.adc.mode = ADC_SILENT;
-    if (lost == 1) env.adc.mode = ADC_SILENT;
+    if (lost == 0) responder.adc.mode = ADC_SILENT;
+    if (lost == 1) initiator.adc.mode = ADC_SILENT;
     round_over = 0;
     fork
       if (lost == 2) begin
-        while (peer.dac.open_frame == null && !round_over) @(posedge peer.sys.clk);
-        peer.adc.mode = ADC_SILENT;
+        while (responder.dac.open_frame == null && !round_over) @(posedge responder.sys.clk);
+        responder.adc.mode = ADC_SILENT;
       end
     join_none
 
@@ -601,8 +616,8 @@ class mnr_test_round_base extends mnr_test_rx_base;
     // The receive starts in the first clock at or past the poll stamp plus the delay
     read_record(0, 0, poll);
     window_start = mnr_model_pkg::mnr_model_math::time_add(poll.stamp, window_delay);
-    first = env.cycle_at(window_start);
-    if (env.time_at(first) != window_start) first++;
+    first = side(0).cycle_at(window_start);
+    if (side(0).time_at(first) != window_start) first++;
     rx_cycle = first;
     model_clocks = symbol_clocks(base_frame, longint'(ROUND_WINDOW + TAIL_SYMBOLS)) +
         env.board.tx_model.frame_samples(base_frame) / NUM_LANES;
@@ -802,13 +817,15 @@ class mnr_test_round_wrap extends mnr_test_round_base;
     super.new(name, env);
   endfunction
 
-  // Load the responder's time base so that it wraps halfway between the poll and the reply
+  // Load the responder's time base so that it wraps halfway between the poll and the reply. The
+  // value is kept on a sample, because the load clears bits 5:0.
   task automatic load_responder_time();
     longint ahead = stamp_offset(
         1
     ) + longint'(real'(UNITS_PER_SAMPLE) * distance) + reply_delay / 2 +
         longint'(UNITS_PER_CLOCK) * START_MARGIN_CLOCKS;
-    logic [TIME_WIDTH-1:0] value = TIME_WIDTH'(TIME_SPAN - ahead);
+    logic [TIME_WIDTH-1:0] value =
+        TIME_WIDTH'(TIME_SPAN - ahead) & ~TIME_WIDTH'(UNITS_PER_SAMPLE - 1);
     logic [31:0] low;
     logic [31:0] high;
     longint unsigned load_cycle;

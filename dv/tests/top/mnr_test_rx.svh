@@ -301,13 +301,26 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
     super.new(name, env);
   endfunction
 
+  // Wait on for RX_DONE after an ERROR, because a flag counted at the end of a receive comes
+  // before its dump, and a delimiter timeout inside the window lets the receive go on
+  task automatic wait_done(logic [31:0] first, longint timeout, output logic [31:0] irq);
+    irq = first;
+    if (irq[IRQ_RX_DONE] || !irq[IRQ_ERROR]) return;
+    env.wait_irq(32'h1 << IRQ_RX_DONE, timeout, irq);
+  endtask
+
   virtual task run();
     int rounds = 3;
     int ppm = 0;
+    int acq_shift = -1;
+    int all_rounds = 0;
+    int compared = 0;
     longint error_units;
 
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("ppm=%d", ppm));
+    void'($value$plusargs("acq_shift=%d", acq_shift));
+    void'($value$plusargs("all_rounds=%d", all_rounds));
     env.calibrate_time(error_units);
     for (int round = 0; round < rounds; round++) begin
       // Use long symbols for several slips
@@ -336,6 +349,10 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
       env.adc.set_offset(real'(ppm), 8179, longint'(launch_index) + delay - $urandom_range(0, 3000
                          ));
       rx_config(1024, 4112, 1);
+      if (acq_shift >= 0) begin
+        frame.cfg.acq_shift = 3'(acq_shift);
+        env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
+      end
       rx_cycle = env.sys.cycle + 400;
       clocks = (longint'(launch_index) + delay) / 3 - longint'(rx_cycle) +
           env.board.tx_model.frame_samples(frame) / 3;
@@ -348,6 +365,7 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
       bursts = env.memory.write_bursts;
       start_rx_at(rx_cycle, effect);
       wait_rx(clocks + 40000, irq);
+      wait_done(irq, clocks + 40000, irq);
       if (!irq[IRQ_RX_DONE]) begin
         error($sformatf("round %0d: RX_DONE not raised (IRQ_STATUS 0x%02h)", round, irq));
         recover($sformatf("round %0d", round));
@@ -363,6 +381,13 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
            expected.frames,
            expected.skips,
            expected.repeats
+           ));
+      info($sformatf(
+           "model: armed in frame %0d, %0d losses of lock, %0d delimiter timeouts, header %s",
+           expected.armed_frame,
+           expected.lock_losses,
+           expected.delim_timeouts,
+           expected.header_ok ? "good" : "bad"
            ));
       info($sformatf(
            "model receive minus transmit %0d units, delay %0d units",
@@ -383,9 +408,23 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
       compare_dump(expected, $sformatf("round %0d", round), bursts);
       env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
       env.expect_reg(REG_RX_CARRIER_RATE, 32'(expected.carrier_rate), "RX_CARRIER_RATE");
+      if (expected.header_ok) compared++;
+
+      // A noiseless loopback must deliver every round's header, payload and dump
+      if (all_rounds != 0) begin
+        logic [31:0] status;
+        env.read(REG_RX_STATUS, status);
+        if (!expected.header_ok)
+          error($sformatf("round %0d: the model's header is bad, so no dump is compared", round));
+        if (status[2:0] != 3'b111)
+          error($sformatf(
+                "round %0d: RX_STATUS 0x%02h without VALID, HEADER_OK and PAYLOAD_OK", round, status
+                ));
+      end
       clear_irq();
       env.adc.mode = ADC_SILENT;
     end
+    info($sformatf("%0d of %0d rounds compared their dump with the model", compared, rounds));
   endtask
 endclass
 

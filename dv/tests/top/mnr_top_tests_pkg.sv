@@ -18,6 +18,7 @@ package mnr_top_tests_pkg;
   `include "mnr_test_notch.svh"
   `include "mnr_test_bounds.svh"
   `include "mnr_test_random.svh"
+  `include "mnr_test_random_rounds.svh"
 
   // Create a test by name
   function automatic mnr_tb_test create_test(string name, mnr_tb_env env);
@@ -69,6 +70,7 @@ package mnr_top_tests_pkg;
     mnr_test_seq_wrap seq_wrap;
     mnr_test_seq_counter seq_counter;
     mnr_test_random_frames random_frames;
+    mnr_test_random_rounds random_rounds;
     case (name)
       "reg_reset": begin
         reg_reset = new(name, env);
@@ -261,6 +263,10 @@ package mnr_top_tests_pkg;
       "random_frames": begin
         random_frames = new(name, env);
         return random_frames;
+      end
+      "random_rounds": begin
+        random_rounds = new(name, env);
+        return random_rounds;
       end
       default: return null;
     endcase

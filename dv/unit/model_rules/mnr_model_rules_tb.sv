@@ -332,8 +332,8 @@ module mnr_model_rules_tb;
     check(search.noise == 2 * 9, $sformatf("noise floor %0d over the wrapped span", search.noise));
     check(search.leading_tap == 246,
           $sformatf("leading edge %0d in the wrapped window", search.leading_tap));
-    check((search.tap >= 243 || search.tap <= 0) && search.fraction % 8 == 0 &&
-          search.fraction >= -32 && search.fraction <= 24,
+    check((search.tap >= 242 || search.tap <= 2) && search.fraction >= -32 &&
+          search.fraction <= 31 && search.offset >= -4 && search.offset <= 4,
           $sformatf("fit at tap %0d fraction %0d", search.tap, search.fraction));
     check(search.timestamp == 40'(longint'(40'hFF_FFFF_FFF0) +
                                   64 * ((search.tap >= 1 + taps / 2) ? search.tap - taps : search.tap) +
@@ -342,6 +342,16 @@ module mnr_model_rules_tb;
     check(search.weight[0][0].i == 31 && search.weight[1][1].i == 62 && search.weight[0][3].i == 62,
           "RAKE weights from tap P_REF - 2 modulo 8L");
     check(search.weight[0][7].i == 0, "RAKE weight of a small tap");
+
+    // Round the sub-grid vertex half away from zero
+    check(mnr_model_first_path::vertex(0, 10, 10) == 4 &&
+          mnr_model_first_path::vertex(10, 10, 0) == -4, "vertex at the edge of its range");
+    check(mnr_model_first_path::vertex(6, 10, 8) == 1 && mnr_model_first_path::vertex(5, 10, 8) == 2,
+          "vertex rounded to the nearest");
+    check(mnr_model_first_path::vertex(0, 13, 10) == 3 &&
+          mnr_model_first_path::vertex(10, 13, 0) == -3, "vertex halves away from zero");
+    check(mnr_model_first_path::vertex(4, 4, 4) == 0, "vertex of a flat top");
+    check(search.template[1][3] == 126 && search.template[7][7] == -14, "template table");
 
     // Power limit and window of zero
     foreach (engines[a]) begin
@@ -458,6 +468,37 @@ module mnr_model_rules_tb;
     check(data == 32'h2, "read served before the write of the same edge");
     void'(regs.read(REG_IRQ_STATUS, data));
     check(data == 0, "write one to clear after the edge");
+
+    // Load the time base two clocks after the TIME_HI write
+    regs.set_time(40'h00_0000_0C00);
+    void'(regs.write(REG_TIME_LO, 32'hFFFF_FF7F));
+    void'(regs.write(REG_TIME_LO, 32'h0000_0012, 4'b0001));
+    void'(regs.read(REG_TIME_LO, data));
+    check(data == 32'h0000_0D80, "TIME_LO reads the time base after a write");
+    void'(regs.write(REG_TIME_HI, 32'h0000_00FF));
+    void'(regs.read(REG_TIME_HI, data));
+    check(data == 0, "TIME_HI reads the captured byte after a write");
+    void'(regs.read(REG_TIME_LO, data));
+    check(data == 32'h0000_0E40, "time base counts on in the first clock after the load");
+    void'(regs.clock_edge(0, 0, 0, 0, '0, '0, 0));
+    void'(regs.read(REG_TIME_LO, data));
+    check(data == 32'hFFFF_FF00 && regs.time_base == 40'hFF_FFFF_FF00,
+          "time base loaded in the second clock, bits 5:0 cleared");
+    void'(regs.read(REG_TIME_HI, data));
+    check(data == 32'hFF, "TIME_LO read captures bits 39:32");
+    repeat (2) void'(regs.clock_edge(0, 0, 0, 0, '0, '0, 0));
+    check(regs.time_base == 40'h00_0000_0080, "time base wraps after the load");
+
+    // Take bits 39:32 from TIME_HI without byte 0, and drop the load while BUSY
+    void'(regs.write(REG_TIME_LO, 32'h0000_1000));
+    void'(regs.write(REG_TIME_HI, 32'h0000_0012, 4'b0010));
+    void'(regs.clock_edge(0, 0, 0, 0, '0, '0, 0));
+    check(regs.time_base == 40'hFF_0000_1000, "TIME_HI write without byte 0");
+    regs.set_status(8'h10);
+    void'(regs.write(REG_TIME_HI, 32'h0000_0001));
+    void'(regs.clock_edge(0, 0, 0, 0, '0, '0, 0));
+    check(regs.time_base == 40'hFF_0000_1180, "TIME_HI write dropped while BUSY");
+    regs.set_status(8'h00);
     $display("[model_rules] registers checked");
   endtask
 

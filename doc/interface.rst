@@ -446,7 +446,9 @@ Each counter is 32 bits, saturates at 0xFFFFFFFF and is cleared by
 COUNTER_CLEAR. Every rejected or aborted frame increments exactly one of them.
 A delimiter timeout inside an open receive window counts DELIM_TIMEOUT for the
 abandoned acquisition, and the receive goes on, so the frame it finally ends
-with can count a reason of its own.
+with can count a reason of its own. A loss of lock of the tracking loops in the
+preamble counts as a delimiter timeout, so DELIM_TIMEOUT can count while the
+preamble is still on the air, long before RX_DELIM_LIMIT has passed.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +461,8 @@ with can count a reason of its own.
      - No preamble in the receive window
    * - 0x304
      - DELIM_TIMEOUT
-     - Preamble but no delimiter within RX_DELIM_LIMIT
+     - Preamble but no delimiter within RX_DELIM_LIMIT, or a loss of lock in
+       the preamble
    * - 0x308
      - HEADER_ERROR
      - Header CRC error, or length over RX_BUF_LEN

@@ -109,11 +109,19 @@ when one of its correlator outputs is invalid by the window rule or when it
 holds the label jump. result.acq_phases and result.dead_frames record the
 block phase and the dead flag of every acquisition frame.
 
+A detection arms acquisition and loads nothing. While armed, the model also
+streams phase 2 of a block and keeps the window open, and the next decision
+loads, with its own peak, angle and rates when it detects on a live frame and
+is not refused, and with those of the arming decision otherwise.
+result.detect_frame is the frame of that confirming decision, result.armed_frame
+the frame of the arming one, and result.confirmed_own tells which of the two
+was loaded.
+
 The acquired rates and the jump take effect at the ADC clock
 
   k_close + K(L) + 15 + detect_latency_clocks,
 
-where k_close is the ADC clock of the sample that closes the detecting
+where k_close is the ADC clock of the sample that closes the confirming
 frame's stream and K(L) = ceil(8(L - 1) / 3). The constant 15 is the sum of the
 latencies below, less the front latency that the load travels back through.
 
@@ -155,10 +163,27 @@ clocks after the front output clock of its last reference tap, and its rates
 take effect 69 clocks after the record. The hold load of a candidate takes
 effect 19 clocks after the record that raised it. A sequence record lies 5
 clocks after the front output clock of the block's last sample at window tap
-S_PRE + 1, and its rates also take effect 69 clocks later. After the first
-accepted detection of a receive, a detection whose jump is 0, 1 or 7 modulo
-8 is refused, and every detection adds to the carrier rate that acquisition
-itself last loaded.
+S_PRE + 1, and its rates also take effect 69 clocks later.
+
+Through the header the model forms one data record per bit when the first
+position of the next bit arrives, signed by the bit's own soft value, and
+runs both loops on it with the tau16 of that clock as tau16_e and the
+weighted mean phase of the confirmation as tau_D. The record is taken to lie
+25 clocks after that clock, which is when the header guide puts the soft value
+of a bit out of the RAKE, so its rates take effect 94 clocks after it. The model stops after the header, so it forms no payload records.
+
+Each used preamble record whose update stands keeps its c_I < 0 flag. When
+six of the last eight are set after an update, the model drops the update,
+turns the loops off, lifts the refusal of the acquired grid and counts a
+delimiter timeout, and the first frame that starts at least 68 clocks after
+the record is the store-only frame of the new acquisition. The window test of
+that return uses the clock of the loss report. A decision at the delimiter
+limit drops the update of its own record and turns the loops off.
+
+After a load, and until a loss of lock, a detection whose jump is 0, 1 or 7
+modulo 8 is refused. Every decision adds its angle to the rate that the
+derotator runs at when the decision is made, which after a return to
+acquisition is the carrier loop's last rate.
 
 Receive model setting
 ~~~~~~~~~~~~~~~~~~~~~
@@ -212,8 +237,11 @@ readings below. They may change when the documents decide.
   and no slip. Both rates start from CARRIER_RATE and CLOCK_RATE.
 - Repeat lanes give no acquisition stream entry. An invalid repeat lane
   still makes its frame dead.
-- After an accepted detection the later decisions of the same receive are
+- After a loading decision the later decisions of the same receive are
   ignored, which matters only with S = 1, where two decisions can be open.
+- With S = 1 the confirming decision is the next frame's, and the model
+  streams it also when that frame lies at or past RX_WINDOW, because the
+  search must not end before it.
 - sat16 of the delimiter weights limits to -32,768 and +32,767. The
   specification gives the symmetric ranges of sat8 and sat9 but not this one.
 - A pending candidate holds the engines even when the frame before is dead,

@@ -659,8 +659,10 @@ tap mod 8 with row tap div 8. It runs in one of two modes.
      - Update for each valid, non-repeat lane with tap t
    * - Acquisition
      - bits 63:46 previous y (9-bit I, 9-bit Q), bits 45:0 D (23-bit I, 23-bit Q)
-     - v = sat9((y + 2^(a-1)) >>> a) per component, a = ACQ_SHIFT (no rounding
-       term when a = 0), sat9 limits to -255 to +255. D += v conj(previous).
+     - u = (y + 2^(a-1)) >>> a per component, a = ACQ_SHIFT (no rounding
+       term when a = 0). v = sat9(u >>> e) per component, where e is the
+       smallest shift (0 to 7) that puts both u_I >>> e and u_Q >>> e within
+       -256 to +255, and sat9 limits to -255 to +255. D += v conj(previous).
        Previous := v.
    * - Estimator
      - bits 53:27 H I, bits 26:0 H Q (27 bits each), bits 63:54 zero
@@ -693,21 +695,62 @@ D_A[t] + D_B[t] to the detector, with mag(x) = max(abs(I), abs(Q)) +
 - M >= ACQ_THRESHOLD, and
 - with CFAR enabled, 16 (8L) M >= ACQ_ALPHA Z.
 
-On detection the carrier offset per symbol is the angle of D_A + D_B at t_max,
+A detection arms acquisition and loads nothing yet. While acquisition is
+armed, the frame at phase 2 of a block (the second accumulating frame after
+the block start) is streamed as well, also after RX_WINDOW has passed, and the
+search does not end at the window before that decision is made. The next
+decision after the arming one confirms. It loads the rates and the jump from
+
+- its own t_max, angle and M when it detects, is not refused and its frame is
+  not dead, or
+- the arming decision in every other case.
+
+When the confirming decision loads its own values and its t_max lies within
+one tap of the arming t_max (modulo 8L), its angle is taken of
+(D_arm + D_conf) >>> 1 per component instead of D_conf, where D_arm and D_conf
+are D_A + D_B at the two decisions' t_max. A block that held the preamble
+throughout thus keeps its S products in the carrier estimate. Acquisition is
+then no longer armed. With ACQ_BLOCK at 1 or 2 the confirming decision is the
+ordinary decision of the next block. A receive enable or a return to
+acquisition clears the armed state.
+
+Everywhere else in this document a detection means the loading decision. The
+sequencer's detect event, the AGC freeze and the notch freeze all follow it,
+and an arming decision changes nothing outside acquisition.
+
+The confirmation moves the earliest load to the frame at phase 2 after the
+first block, which is frame S + 3 when frame 0 is dead. The estimator then
+starts four frames later, and its estimate must hold at least two preamble
+frames. A preamble of N symbols whose first sample reaches the ADC E whole
+frames after the receive enable is therefore received only when
+E + N >= S + 9. For the shortest preambles you should open the window early
+enough or lower ACQ_BLOCK.
+
+The confirmation is needed because a block that the preamble enters during its
+last frame or two holds no product of two whole preamble windows. At the true
+tap the preamble window meets a window of noise, while at the taps up to a
+symbol after it a window that holds only the first elements of the preamble
+meets a sidelobe of the next frame. Those products can exceed the one at the
+true tap, and their angle is unrelated to the carrier. D of the next block,
+restarted at the block start, holds at least one product of two whole preamble
+windows at the true tap by its second accumulating frame.
+
+On a loading decision the carrier offset per symbol is the angle of D_A + D_B at t_max,
 a 16-bit value in units of 2^-16 turn from a CORDIC. It measures what is left
 after derotation at the current rate, so the carrier rate becomes
-R' = R + ((angle RECIP[L]) >>> 8), where R is the rate that acquisition last
-loaded in this receive enable (CARRIER_RATE until the first detection, and
-never a rate of the tracking loops) and RECIP[L] = round(2^24 / (8L)) comes from a
-constant table. The clock rate becomes rho = (R' CLOCK_RATIO) >>> 16, where
+R' = R + ((angle RECIP[L]) >>> 8), where R is the carrier rate last loaded
+into the derotator before the decision and RECIP[L] = round(2^24 / (8L)) comes
+from a constant table. R is CARRIER_RATE from the receive enable and then
+follows every load, by acquisition or by the carrier loop. After a return to
+acquisition, R is therefore the carrier loop's last rate, at which the
+derotator still runs. The clock rate becomes rho = (R' CLOCK_RATIO) >>> 16, where
 CLOCK_RATIO is the sample rate over the carrier frequency in units of 2^-16.
-The angle is within the CORDIC's 2^-12 turn of the rotation per symbol only
-while v does not saturate. Note that sat9 clips I and Q separately, which pulls
-the angle of a strong peak towards the axes and diagonals. With the correlator peak far above
-255 x 2^ACQ_SHIFT, a rotation of a third of a turn per symbol (40 ppm on an
-8 GHz carrier at L = 127) is then measured about 0.01 turn short, which puts
-R' 1.2 ppm low. You should choose ACQ_SHIFT so that a clean peak stays below
-255 x 2^ACQ_SHIFT. The tracking loops remove what is left.
+The common shift e keeps the angle of v when the correlator peak exceeds
+255 x 2^ACQ_SHIFT. Clipping I and Q apart would pull the angle of a strong
+peak towards the axes and diagonals by an amount that depends on the carrier
+phase, and the carrier estimate of a strong frame would then be several ppm
+off. The angle is therefore within the CORDIC's 2^-12 turn plus the rounding
+of v at any input level.
 The frame
 counter is re-phased so that t_max becomes tap P_REF. This is done by adding
 (P_REF - t_max) mod 8L to the tap of the next label, without changing the frame
@@ -720,10 +763,11 @@ or 7 modulo 8. Every pulse of a frame (preamble, delimiter, sequence, header
 and payload) sits on chips 4k, so the acquired frame's later pulses keep the
 8-sample grid that the first detection put through P_REF, and a return to
 acquisition after a delimiter timeout can never lock onto that frame's
-delimiter or data. A refused detection loads nothing and acquisition goes on
-as after a block without detection. A frame from another transmitter falls on
+delimiter or data. A refused detection neither arms nor loads, and acquisition
+goes on as after a block without detection. A frame from another transmitter falls on
 the refused taps with a probability of 3/8, and it is then missed for the
-rest of the enable.
+rest of the enable. A loss of lock (see Tracking loops) clears the refusal,
+so that the next detection of the same frame can load again.
 
 P_REF must lie from 1 to 8L - 62. The decision on a delimiter frame leaves the
 engine after the last of the taps P_REF - 1 to P_REF + 1 and takes about
@@ -793,6 +837,12 @@ delimiter symbol, and RMARKER is the boundary time of the frame after it.
 The delimiter timeout and the receive window are compared with the frame label
 of the decision being made, and a candidate that is pending when the limit is
 reached finishes its confirmation.
+
+A loss of lock reported by the tracking loops (see Tracking loops, Loss of
+lock) ends the preamble in the same way as a delimiter timeout. The receive
+controller raises delim_timeout to the sequencer in the clock after the report,
+so inside an open receive window DELIM_TIMEOUT is counted and acquisition starts
+again, and otherwise the receive ends with a delimiter timeout.
 
 Tracking loops
 ~~~~~~~~~~~~~~
@@ -895,7 +945,23 @@ quarter turn. Until the integrator catches up, a sudden change that turns the
 phase by delta turn a symbol leaves an error of about delta 2^CARRIER_KP. At
 the reset gains a sudden change of up to 1/64 turn a symbol (1.9 ppm on an
 8 GHz carrier at L = 127) is followed, and a larger one slips the loop by half
-turns and loses the frame.
+turns. The loss of lock below catches such a slip in the preamble.
+
+Loss of lock
+^^^^^^^^^^^^
+
+Every preamble symbol is +1, so a used preamble record with c_I < 0 shows a
+carrier phase error beyond a quarter turn. The unit keeps this flag for the last
+eight used preamble records since the acquisition load. When six or more of
+them are set after an update, the lock is lost. That update loads nothing, the
+state becomes Off, and the NCOs keep the rates they run on until the next
+acquisition load. The unit reports the loss to the receive controller in the
+clock in which the loads of the update would have been presented (r + 64).
+The loss belongs to its update, so an event that drops the update in flight
+drops the loss with it, and the flag of a dropped record is not kept. The
+delimiter has four -1 symbols, so it needs two wrong decisions besides to
+cause a loss. A loop that slips by half a turn locks onto the -1 half-plane
+and sets the flag on the following records until H has turned with it.
 
 Update timing
 ^^^^^^^^^^^^^
@@ -905,7 +971,9 @@ in which the correlator output carrying the last of taps P_REF - 1 to
 P_REF + 1 enters the engine. The delimiter unit reports a candidate, rejection
 or confirmation from that record in clock r + 13. The sequence unit presents
 the record of an AES block 5 clocks after the front output clock that carries
-the block's last sample at window tap S_PRE + 1. Both loads of an update from
+the block's last sample at window tap S_PRE + 1. The header demodulator
+presents a data record in the clock after the soft value of its last bit or
+period leaves the RAKE. Both loads of an update from
 a record presented in clock r (R and rho) are presented to the front in clock
 r + 64, and the front uses the new rates from clock r + 69 on, by its rule for
 rate loads (a load in clock n applies from clock n + 5). The loops use one
@@ -917,14 +985,17 @@ record at a time. A record is used when all of these hold in clock r:
   timestamp correction is waiting for or using the divider,
 - no event listed below falls in clock r.
 
-Preamble records come once a frame, at least 83 clocks apart, so in practice
-only a record that meets an event is passed over. A passed-over record still
+Preamble records come once a frame, at least 83 clocks apart, and data
+records 1,024 samples apart, so in practice only a record that meets an event
+is passed over. A passed-over record still
 updates the phase sums.
 
 These events, in falling priority, change the state and drop every update in
 flight (its integrator changes included): receive enable low, an acquisition
-load, a delimiter candidate, a rejection and a confirmation. When several
-fall in one clock, the highest one decides the new state.
+load, the receive controller's delim_timeout to the sequencer (see Delimiter),
+a delimiter candidate, a rejection and a confirmation. When several fall in
+one clock, the highest one decides the new state. The delim_timeout puts the
+loops in Off, so no load and no loss of lock follows a return to acquisition.
 
 Loop states
 ^^^^^^^^^^^
@@ -936,9 +1007,9 @@ Loop states
      - Entered on
      - Updates
    * - Off
-     - Reset or receive enable low
-     - None. The front runs on CARRIER_RATE and CLOCK_RATE until acquisition
-       loads its rates.
+     - Reset, receive enable low, a delim_timeout, or a loss of lock
+     - None. After an enable the front runs on CARRIER_RATE and CLOCK_RATE
+       until acquisition loads its rates.
    * - Track
      - An acquisition load, or a rejection in Hold
      - Both loops on every used record of an estimator frame. A rejection
@@ -953,8 +1024,8 @@ Loop states
      - The carrier loop on every used sequence record. rho is reloaded with
        every update.
    * - Data
-     - A confirmation with STS_PULSES zero
-     - None until receive enable falls
+     - A confirmation with STS_PULSES zero, or a data record in Sequence
+     - Both loops on every used data record, until receive enable falls
 
 A candidate in Off, Sequence or Data leaves the state as it is.
 
@@ -982,9 +1053,50 @@ with the same 64-clock latency. At the reset gains the loop follows at most
 acquisition error that the preamble updates leave in a short preamble. The
 clock error is not formed in the
 sequence, because a block spans enough samples for the sample grid to drift
-by two thirds of a sample at 40 ppm. Through the header and payload both
-loops hold. The header demodulator forms only the real part of each bit sum,
-which carries no phase error.
+by two thirds of a sample at 40 ppm.
+
+Data updates
+^^^^^^^^^^^^
+
+Through the header and payload the loops are decision directed. The header
+demodulator presents a data record for every header bit and for every group of
+eight payload periods, counted from the first period. A last group of fewer
+than eight periods gives no record. Every record therefore spans 1,024
+samples. For antenna a and d = -1, 0, +1, the record holds
+
+X_d = sum over the bits or periods k of the span of z_k x_(k,d),
+
+where x_(k,d) is the tap sum of bit or period k at weight index 2 + d (tap
+P_REF + d), that is the sum of s[k] times the sample over the samples of k that
+belong to that weight, and z_k = -1 when the soft value of k is negative and +1
+otherwise. The record also carries tau16_e, the phase tau' >>> 16 of the clock
+whose labels carry the first counted sample after the span.
+
+The detectors use X in place of Y, against the H of the last estimator record,
+with the shifts, sums and sign s of Preamble detectors. The record refers to
+the middle of its span through
+
+tau16_r = wrap16(tau16_e - (rho >>> 7)),
+
+where rho is the clock rate that the unit last presented to the front (an
+acquisition load included) and wrap16 keeps the low 16 bits as a signed value,
+so tau16_r is the phase 512 samples earlier at that rate. The clock error is
+
+eps = sat16(tau_D - tau16_r - ((129 theta_t) >>> 4)),
+
+where tau_D is tau_mean = div(S_w, N_w) of First path and timestamp, formed
+at the confirmation, because H holds the delimiter frames with their pattern
+weights. When N_w is below one, tau_D = div(S, N). The rate steps that would
+remove each error within the 1,024 samples of the span are
+
+- a_c = 64 theta_c and a_t = 64 eps,
+
+and the loop filters then run exactly as for a preamble update, both
+integrators included, with the same 64-clock latency. The shifts remove the
+same fraction of the error in every update as in the preamble. At L = 127 the
+span is 8 samples longer than a symbol, so the loop bandwidths in time are
+within 1% of those of the preamble. At a shorter code they are 8L/1,024 of
+them (a quarter at L = 31).
 
 Track enable
 ^^^^^^^^^^^^
@@ -1056,7 +1168,8 @@ times the floor / 16 and FP_PEAK_FRACTION times p_max / 256. The first-path
 unit guide gives the capping of p and the window rules.
 
 A least-squares fit of the pulse shape around t_e then places the first path
-on a grid of 1/8 sample. It fits one path and two paths, and it reports the
+on a grid of 1/8 sample, and a parabola through the fit's energies refines it
+to 1/64 sample. It fits one path and two paths, and it reports the
 earlier path of the two-path fit only when that fit explains clearly more of
 the estimate than one path does. A path 6 dB weaker than a stronger one within
 two samples merges with it into one lobe, and the fit separates the two. All
@@ -1066,13 +1179,19 @@ product is exact.
 Pulse templates
 ^^^^^^^^^^^^^^^
 
-Template f (f = 0 to 7) is the pulse of Pulse shape with its peak at 3 + f/8
-samples, sampled at m = 0 to 7 and scaled to 127,
+Template f (f = 0 to 7) is the transmitted pulse as the receiver samples it
+after a delay of f/8 sample, with its peak at 3 + f/8 samples, sampled at
+m = 0 to 7 and scaled to 127,
 
-T[f][m] = round(127 g(m - 3 - f/8)),
+T[f][m] = round(127 q(m - 3 - f/8)), with q(u) = (1/63) sum over n = 0 to 6 of
+h[n] sinc(u + 3 - n),
 
-where g is the raised cosine with roll-off 0.5 at two samples per chip, 1 at
-its peak and 0 at or beyond 3.5 samples from it. The table is normative.
+where h is the pulse-shaping filter of Pulse shape, sinc(x) = sin(pi x) /
+(pi x), and round takes halves away from zero. Because q is the band-limited
+interpolation of the transmitted samples, it equals the pulse that a channel
+with a fractional delay delivers. A template cut from the continuous raised
+cosine would differ from it by up to 7 in the outer taps. The table is
+normative.
 
 .. list-table::
    :header-rows: 1
@@ -1087,75 +1206,75 @@ its peak and 0 at or beyond 3.5 samples from it. The table is normative.
      - 6
      - 7
    * - 0
-     - -15
+     - -16
      - 0
-     - 76
+     - 77
      - 127
-     - 76
+     - 77
      - 0
-     - -15
+     - -16
      - 0
    * - 1
      - -14
      - -6
-     - 65
+     - 66
      - 126
      - 87
      - 7
-     - -16
-     - 0
+     - -17
+     - -1
    * - 2
      - -12
-     - -10
-     - 54
+     - -11
+     - 55
      - 123
-     - 96
+     - 97
      - 15
-     - -17
-     - 0
+     - -18
+     - -3
    * - 3
      - -10
-     - -13
+     - -14
      - 44
      - 119
      - 105
      - 24
-     - -17
-     - 0
+     - -18
+     - -5
    * - 4
-     - 0
+     - -7
      - -16
-     - 33
+     - 34
      - 113
      - 113
-     - 33
+     - 34
      - -16
-     - 0
+     - -7
    * - 5
-     - 0
-     - -17
+     - -5
+     - -18
      - 24
      - 105
      - 119
      - 44
-     - -13
+     - -14
      - -10
    * - 6
-     - 0
-     - -17
+     - -3
+     - -18
      - 15
-     - 96
+     - 97
      - 123
-     - 54
-     - -10
+     - 55
+     - -11
      - -12
    * - 7
-     - 0
-     - -16
+     - -1
+     - -17
      - 7
      - 87
      - 126
-     - 65
+     - 66
      - -6
      - -14
 
@@ -1178,8 +1297,8 @@ estimate onto the templates.
 Window and scaling
 ^^^^^^^^^^^^^^^^^^
 
-The fit reads the 15 taps from t_e - 6 to t_e + 8 (modulo 8L) of both
-antennas, as X_a[k] = H_a[(t_e - 6 + k) mod 8L] for k = 0 to 14. Let b be the
+The fit reads the 15 taps from t_e - 7 to t_e + 7 (modulo 8L) of both
+antennas, as X_a[k] = H_a[(t_e - 7 + k) mod 8L] for k = 0 to 14. Let b be the
 bit length of the OR over all 60 components x of (x for x >= 0, -x - 1 for
 x < 0), which is 0 when that OR is 0, and let s = b - 15. Every component is
 scaled to Y = x >>> s when s >= 0 and to Y = x << -s when s < 0, so the largest
@@ -1190,7 +1309,7 @@ S = (sum over a and k of Y_I^2 + Y_Q^2) >> 8.
 Correlations and energies
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Grid point j (j = 0 to 63) stands for the position t_e - 3 + j/8 samples. With
+Grid point j (j = 0 to 63) stands for the position t_e - 4 + j/8 samples. With
 i = j div 8 and f = j mod 8, its correlation is, per antenna and component,
 
 c_a(j) = (sum over m of T[f][m] Y_a[i + m]) >>> 9,
@@ -1207,8 +1326,11 @@ The one-path fit takes the largest E1 over all 64 grid points, the smallest j
 on a tie, and calls it E1* at j*. The two-path fit takes the largest E2 over
 the pairs with j1 = 0 to 39 and j2 = j1 + 4 to 63, the smallest j1 and then
 the smallest j2 on a tie, and calls it E2* at (j1*, j2*). The earlier path
-thus lies between t_e - 3 and t_e + 1 7/8 samples, and the two paths are at
-least half a sample apart.
+thus lies between t_e - 4 and t_e + 7/8 samples, and the two paths are at
+least half a sample apart. The grid starts four samples before t_e because a
+first path up to 6 dB below the strongest stays under the reset
+FP_PEAK_FRACTION of one half and leaves t_e on the strongest path, up to four
+samples after it.
 
 One path or two
 ^^^^^^^^^^^^^^^
@@ -1221,13 +1343,30 @@ path must explain more than 1/128 of the fitted energy and more than eight
 taps of noise. It then reports j_fp = j1* and E* = E2*, and otherwise
 j_fp = j* and E* = E1*.
 
+Sub-grid offset
+^^^^^^^^^^^^^^^
+
+The offset o refines j_fp with the energies of its two grid neighbours, a below
+and c above, and b = E*. For one path, a = E1(j* - 1) and c = E1(j* + 1). For
+two paths the earlier point moves and the later one stays, so
+a = E2(j1* - 1, j2*) and c = E2(j1* + 1, j2*). With D = 2b - a - c, the offset
+in 1/64 sample is the vertex of the parabola through the three energies,
+
+o = 4 (c - a) / D, rounded to the nearest integer with halves away from zero.
+
+Because b is the largest energy of its kind, |c - a| never exceeds D and o
+runs from -4 to +4. The offset is 0 when D is 0 and when a neighbour is not a
+candidate of the search, which is the case for j* = 0 or 63 with one path and
+for j1* = 0, j1* = 39 or j2* - j1* = 4 with two.
+
 Result
 ^^^^^^
 
-The first path lies at t_e - 3 + j_fp/8 samples. It is reported as the tap
-t_fp = (t_e - 3 + (j_fp + 4) div 8) mod 8L and the fraction
-8 ((j_fp + 4) mod 8) - 32 in 1/64 sample, which runs from -32 to +24 in steps
-of 8, so the first path lies at t_fp + fraction / 64. The quality figures are
+The first path lies at t_e - 4 + j_fp/8 + o/64 samples. With
+z = 8 j_fp + o + 32, which is never negative, it is reported as the tap
+t_fp = (t_e - 4 + z div 64) mod 8L and the fraction (z mod 64) - 32 in
+1/64 sample, which runs from -32 to +31, so the first path lies at
+t_fp + fraction / 64. The quality figures are
 
 - the first-path power p[t_fp],
 - the fit residual max(0, S - E*) << u for u >= 0, or

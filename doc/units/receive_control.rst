@@ -33,7 +33,9 @@ expects eng_ctl_frame to follow them.
      - ENGINE_ACQUIRE with a block phase. Phase 0 (write, store-only) follows
        receive enable, seq_rx_reacquire and every dead frame g - 1. Phase S
        is followed by phase 1, any other phase by the next one. Phase 1 sets
-       block_start, and phase S is streamed if g < RX_WINDOW.
+       block_start, and phase S is streamed if g < RX_WINDOW. While the
+       detector is armed (acq_ctl_armed), phase 2 is streamed as well,
+       whatever g.
    * - Settle
      - ENGINE_IDLE until the estimator start, which is ENGINE_ESTIMATE with
        write set
@@ -109,18 +111,26 @@ Acquisition
 A decision is open from the start of a streamed frame b until acq_ctl_done.
 With S = 1 every frame is streamed, so the controller keeps up to two open
 decisions in order. The detection counts when frame b is not dead
-(ctl_acq_accept). An accepted detection pulses acq_front_rate_load and
-acq_front_jump together and raises the detect event. A negative decision
-leaves the blocks running.
+(ctl_acq_accept). An accepted detection arms the detector and raises
+acq_ctl_armed, which stays high until the next decision. That decision loads
+in every case. It pulses acq_front_rate_load and acq_front_jump together,
+reports detect and raises the detect event, with its own peak, angle and
+rates when it detects and is accepted and not refused, and with those of the
+arming decision otherwise. When the confirming peak lies within one tap of
+the armed one, the CORDIC takes the mean of both peaks' D, halved with an
+arithmetic shift, so that the arming block's products stay in the angle.
+acq_ctl_armed falls in the clock of that load, at ctl_acq_start and whenever
+ctl_acq_enable is low. A negative decision while
+not armed leaves the blocks running.
 
 The detector latency is fixed. acq_front_rate_load pulses exactly 33 clocks
-after the clock of the last stream entry (eng_acq_valid_p5) of the detecting
+after the clock of the last stream entry (eng_acq_valid_p5) of the confirming
 frame, whatever the code length and the lane of that entry. The rates and the
 jump then reach the front end labels LOAD_CLOCKS = 5 clocks later.
 
 The receive window covers frames 0 to RX_WINDOW - 1. The window closes, with
 the window_closed event, as soon as the next frame to hand out is at least
-RX_WINDOW and no decision is open. A decision still open at that point is
+RX_WINDOW, no decision is open and the detector is not armed. A decision still open at that point is
 completed first, so a detection in the last block of the window is received.
 
 The detector streams lanes from both engines and takes valid and tap from
@@ -148,15 +158,17 @@ D the sum of both antennas at t_max:
    * - Jump
      - P_REF - t_max, plus 8L when negative
 
-R is the carrier rate in use. The controller pulses ctl_acq_start one clock
-after receive enable, which loads R from CARRIER_RATE, and every accepted
-detection replaces R with its R'. A detection after a reacquisition therefore
-adds to the rate of the previous detection. The detector does not see rate
-changes made by the tracking loops. Once a detection has loaded the rates, the detector
+R is the carrier rate of the derotator. The controller pulses ctl_acq_start
+one clock after receive enable, which loads R from CARRIER_RATE. After that R
+follows every load on the front end's carrier rate port (trk_acq_carrier_load
+and trk_acq_carrier_rate), which carries the detector's own loads and those of
+the carrier loop. A detection after a reacquisition therefore adds to the
+carrier loop's last rate. Once a detection has loaded the rates, the detector
 refuses every later detection of the same enable whose jump is 0, 1 or 7
 modulo 8, because that peak lies on the pulse grid of the acquired frame and
-is most likely its own remaining preamble, delimiter or data. A refused detection reports
-detect low and loads nothing.
+is most likely its own remaining preamble, delimiter or data. A refused
+detection neither arms nor loads. A pulse on trk_acq_lock_lost clears the
+refusal.
 
 RECIP[L] = round(2^24 / (8L)) for L = 31 to 127 and 0 for other L. The table
 is written by scripts/gen_acq_recip.py.
@@ -293,9 +305,9 @@ Ports
      - Frame policy of both engines and read start
    * - mnr_rx_ctrl, mnr_rx_acq
      - ctl_acq_start, ctl_acq_enable, ctl_acq_accept, ctl_acq_frame,
-       acq_ctl_done, acq_ctl_result
+       acq_ctl_done, acq_ctl_result, acq_ctl_armed
      - both
-     - Receive start, decision handshake
+     - Receive start, decision handshake, armed level
    * - mnr_rx_ctrl, mnr_rx_delim
      - ctl_delim_enable, ctl_delim_start, ctl_delim_start_frame,
        delim_ctl_decision, delim_ctl_decision_frame, delim_ctl_event
@@ -305,6 +317,10 @@ Ports
      - eng_acq_valid, eng_acq_tap, eng_acq_d
      - in
      - Per antenna and lane, D with I in bits 45:23 and Q in bits 22:0
+   * - mnr_rx_acq
+     - trk_acq_carrier_load, trk_acq_carrier_rate, trk_acq_lock_lost
+     - in
+     - Every carrier rate load presented to the derotator, loss of lock
    * - mnr_rx_acq
      - acq_front_rate_load, acq_front_carrier_rate, acq_front_clock_rate,
        acq_front_jump, acq_front_jump_offset
@@ -350,11 +366,18 @@ the specification and this guide.
        rule above and within 2^-12 turn (worst error 0.064 of the bound).
        80 streamed frames with random D, L = 31, 127 and random, skips,
        repeats, a skipped last tap, ties and CFAR thresholds on both sides
-       of the boundary, against a model of M, t_max, detection, angle, both
-       rates and the jump. Eight receive starts with CARRIER_RATE near zero,
-       near +2^31 and near -2^31, and chains of detections within one
-       receive (27 rate loads, 5 of them wrapping). A disable in the middle
-       of a stream.
+       of the boundary, against a model of M, t_max, detection, arming,
+       the joint angle, both rates and the jump. Eight receive starts with
+       CARRIER_RATE near zero, near +2^31 and near -2^31, and chains of
+       detections within one receive (22 rate loads, 2 of them wrapping,
+       15 taking the arming decision's values). Directed confirmations by a
+       refused decision, by a miss and on the armed tap, a carrier loop
+       rate as the base after a return to acquisition, and a loss of lock
+       that lifts the refusal. Six noisy L = 31 preambles entering in the
+       last frame of a block or just after it, correlated and accumulated
+       in the testbench, which must load the true tap and a rotation within
+       0.01 turn (3 of them arm off the peak). A disable in the middle of a
+       stream.
      - Passed
    * - dv/unit/delim_detect
      - 76 channel scenarios (preamble decisions positive and growing, the

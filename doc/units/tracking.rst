@@ -4,9 +4,12 @@ Tracking loops
 The tracking unit (mnr_rx_track) keeps the carrier NCO of the derotator and
 the clock NCO of the labels on the received signal once acquisition has
 loaded its estimate. It runs a second-order carrier loop and a second-order
-clock loop, both updated once per symbol from the engine's reference-tap
-record, and it works out the fractional-timing correction that the first-path
-unit adds to the timestamp. The arithmetic is defined in the Menorca-UWB
+clock loop. They are updated once per symbol from the engine's reference-tap
+record in the preamble, once per AES block in the sequence, and once per
+1,024 samples from the demodulator's decision-directed records in the header
+and payload. The unit also works out the fractional-timing correction that the
+first-path unit adds to the timestamp, and it reports a loss of lock in the
+preamble. The arithmetic is defined in the Menorca-UWB
 specification (Receive datapath: Tracking loops, Clock NCO, labels and slips,
 and First path and timestamp). This guide covers the structure, the clock
 timing and the settings.
@@ -33,6 +36,10 @@ Structure
        antennas and the three reference taps, one antenna and tap a clock,
        the sign flip by the decision, and the two CORDIC angles through one
        mnr_rx_cordic
+   * - mnr_rx_header_track
+     - In the header demodulator, the data records: the popped tap sums at
+       the three reference taps, flipped by the bit's soft value, summed over
+       eight payload periods, with the phase of the clock after the span
    * - mnr_rx_track_divide
      - Sequential restoring divider with rounding, one quotient bit a clock,
        shared by the template phase and the correction
@@ -62,6 +69,10 @@ Ports
    * - ctl_trk_enable
      - in
      - Receive enable level of the front end
+   * - ctl_trk_timeout
+     - in
+     - The receive controller's delim_timeout to the sequencer, which also
+       follows a loss of lock
    * - acq_trk_rate_load, acq_trk_carrier_rate, acq_trk_clock_rate
      - in
      - Acquisition's rate load, passed on to the front in the same clock
@@ -78,6 +89,10 @@ Ports
    * - sts_trk_ref
      - in
      - Partial sequence correlation of one AES block per antenna
+   * - hdr_trk_ref, hdr_trk_phase
+     - in
+     - Data record of one header bit or eight payload periods per antenna
+       (antenna 0 gives valid), and tau16_e of the clock after its span
    * - delim_trk_event
      - in
      - Delimiter candidate, confirmation, rejection and the last frame
@@ -94,6 +109,10 @@ Ports
    * - trk_result_clock_rate
      - out
      - F + I_t at the last confirmation, for RX_CLOCK_RATE
+   * - trk_ctl_lock_lost
+     - out
+     - One-clock loss of lock, in the clock where the update's loads would
+       have been presented
 
 Timing
 ------
@@ -149,8 +168,20 @@ sums of the accumulated frames and the boundary phase of the RMARKER frame.
 With a sequence, each AES block record then updates the carrier loop and
 reloads both rates. A block spans 16,384 samples, so its rate step is
 4 theta_c in place of the symbol step (theta_c RECIP[L]) >>> 8, with the
-preamble's carrier shifts. Without a sequence the loops stay on hold until you disable the
-receiver.
+preamble's carrier shifts. Without a sequence the loops stay on hold until the
+first header record.
+
+Through the header and payload the loops follow data records. The header
+demodulator forms a record for every header bit and for every eight payload
+periods, from the same tap sums its RAKE uses, each flipped by the sign of its
+soft value. The record goes through the preamble detectors against the H of
+the last estimator record. Its phase is referred to the middle of its span and
+compared with the weighted mean phase of the correction, where the pulse of H
+sits. Both loops then step with the preamble shifts, with a rate step of 64
+times the error angle. A record spans 1,024 samples, close to one symbol at
+L = 127, so the loop bandwidths in time match the preamble ones there and are
+8L/1,024 of them at shorter codes. Records come every 341 clocks, so none is
+passed over for an update in flight.
 
 Settings
 --------
@@ -174,19 +205,21 @@ Settings
        paths
 
 A shift of k takes 2^-k of the step that would remove the error within one
-symbol, or within one block in the sequence. The damping factor of a
-loop is 2^(KI/2 - KP - 1), so keep KI at least 2 KP. The clock reset values
-are deliberately weak. The clock rate follows the carrier integrator through
-CLOCK_RATIO, and at -15 dB the early-late error of one symbol has a spread of
-about a third of a sample, so a stronger clock loop only moves the timing
-phase with noise. Raise CLOCK_KI towards 2 CLOCK_KP only when CLOCK_RATIO is
-not known exactly.
+symbol, within one block in the sequence, or within one data record. The
+damping factor of a loop is 2^(KI/2 - KP - 1), so keep KI at least 2 KP. The
+clock reset values are deliberately weak. The clock rate follows the carrier
+integrator through CLOCK_RATIO, and at -15 dB the early-late error of one
+symbol has a spread of about a third of a sample, so a stronger clock loop
+only moves the timing phase with noise. Raise CLOCK_KI towards 2 CLOCK_KP only
+when CLOCK_RATIO is not known exactly.
 
 Special cases
 -------------
 
-- An acquisition load, a delimiter event or receive enable low drops the
-  update in flight, integrators included, and clears the detector pipeline.
+- An acquisition load, a delimiter event, a delimiter timeout or receive
+  enable low drops the update in flight, integrators included, and clears the
+  detector pipeline. A delimiter timeout also puts the unit in Off, so
+  nothing loads after a return to acquisition.
 - A record that arrives while an update is in flight is not used for the
   loops. Records come once per symbol, at least 83 clocks apart, so this
   happens only around a label jump, which falls outside the estimator frames.
@@ -196,16 +229,23 @@ Special cases
   below one, the correction is zero.
 - With TRACK_ENABLE clear, the rates stay as acquisition loaded them, while
   the phase sums and the correction still run.
+- Six preamble records out of the last eight with a decision below zero mean
+  that the carrier loop has slipped by half a turn. The update that finds this
+  loads nothing, the unit goes to Off and pulses trk_ctl_lock_lost. The
+  receive controller turns the pulse into a delimiter timeout, so inside an
+  open window the sequencer counts DELIM_TIMEOUT and acquisition starts again,
+  and its load puts the unit back in Track.
 
 Verification
 ------------
 
 The checker mnr_rx_track_chk asserts one update at a time, a free divider at
 every start, commits only in the state that took the record, no commit while
-off, on hold or in the data state, the hold load of the integrators, a load
-only after a hold or a commit, a quiet unit while the receiver is off, a
-correction within 40 clocks of the confirmation and within its range, and a
-clock integrator that the sequence updates leave alone.
+off or on hold, the hold load of the integrators, a load only after a hold or
+a commit, a quiet unit while the receiver is off, a correction within 40
+clocks of the confirmation and within its range, a clock integrator that the
+sequence updates leave alone, and a loss of lock only in Track, followed by
+Off and no load.
 
 .. list-table::
    :header-rows: 1
@@ -224,14 +264,31 @@ clock integrator that the sequence updates leave alone.
        must settle within stated bounds. Sequences of 32 blocks (P = 4,096)
        run at L = 31, 64 and 127 at both offsets with the reset gains, each
        block advancing the signal by 16,384 samples, and the carrier phase
-       against H must stay within 1/8 turn in every block.
+       against H must stay within 1/8 turn in every block. Three receptions
+       (L = 127 at +35 and -35 ppm, one with a sequence, and L = 31) step the
+       transmitter clock by 8,000 (2^-32 per sample, 1.9 ppm) at the header
+       and run 2,052 data records, as many as the longest payload gives. The
+       carrier phase must stay within 1/8 turn and the pulse within 1/4 sample
+       in every record, and the rates must settle as in the preamble. A step
+       from +20 to +30 ppm after 24 preamble frames must give exactly one loss
+       of lock within 12 frames, and no reception without a step may give
+       one.
+   * - header_demod
+     - Besides the soft values and the CRC, every data record of the header
+       is compared with the testbench's sign-corrected tap sums and with the
+       phase of the clock that carries the first sample of the next bit.
 
 Limitations
 -----------
 
-- The loops hold through the header and payload, because the header
-  demodulator gives only the real part of each bit sum. A long payload
-  therefore relies on the rates reached in the preamble and sequence.
+- A data record whose span holds a slip mixes pulses on both sides of the
+  half-sample wrap, so its clock error can be off by up to half a sample. At
+  40 ppm about one record in 24 holds a slip, and at the reset clock gains
+  such a record moves the timing by less than 0.01 sample.
+- Data records are decided by the demodulator's hard decisions. Decision
+  errors near the noise limit weaken the detectors, and the payload groups
+  are flipped period by period before the Viterbi decoder has corrected them.
+- A payload's last group of fewer than eight periods gives no record.
 - The clock error is not formed from sequence blocks, and the clock rate
   follows the carrier integrator there.
 - The reference phase is taken at tap P_REF and the boundary phase at tap 0,
@@ -244,5 +301,9 @@ Limitations
   only within a quarter turn. Until the integrator catches up, a sudden change
   of the offset that turns the phase by delta a symbol leaves a phase error
   of about delta 2^CARRIER_KP, so a change of more than 1/64 turn a symbol at
-  the reset gains slips the loop by half turns. A step from +20 to +30 ppm on an 8 GHz carrier turns it
-  by 0.08 turn a symbol, and the frame is then lost (see the known issues).
+  the reset gains slips the loop by half turns. A step from +20 to +30 ppm on
+  an 8 GHz carrier turns it by 0.08 turn a symbol. The loss of lock then
+  returns the receiver to acquisition, which needs enough preamble left to
+  detect again and accumulate a new estimate.
+- The loss of lock is watched only in the preamble. A slip in the sequence,
+  header or payload is not detected.

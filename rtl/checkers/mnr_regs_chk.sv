@@ -156,6 +156,70 @@ module mnr_regs_chk
   ))
   else $error("regs: time base load without an idle TIME_HI write");
 
+  // Cover every counter event
+  c_event_rx_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.rx_timeout || seq_regs_extra_events.rx_timeout);
+
+  c_event_delim_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.delim_timeout || seq_regs_extra_events.delim_timeout);
+
+  c_event_header_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.header_error || seq_regs_extra_events.header_error);
+
+  c_event_payload_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.payload_error || seq_regs_extra_events.payload_error);
+
+  c_event_tamper :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.tamper || seq_regs_extra_events.tamper);
+
+  c_event_unverified :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.unverified || seq_regs_extra_events.unverified);
+
+  c_event_late_tx :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.late_tx || seq_regs_extra_events.late_tx);
+
+  c_event_tx_underrun :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.tx_underrun || seq_regs_extra_events.tx_underrun);
+
+  c_event_rx_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.rx_overrun || seq_regs_extra_events.rx_overrun);
+
+  c_event_dma_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.dma_error || seq_regs_extra_events.dma_error);
+
+  c_event_dma_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.dma_timeout || seq_regs_extra_events.dma_timeout);
+
+  c_event_agc_restart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.agc_restart || seq_regs_extra_events.agc_restart);
+
+  c_event_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.abort || seq_regs_extra_events.abort);
+
+  c_event_config_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_regs_events.config_error || seq_regs_extra_events.config_error);
+
+  // Cover key commits that meet a frame or the counter advance
+  c_commit_while_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) key_commit_p0 && seq_regs_busy);
+
+  c_commit_with_advance :
+  cover property (@(posedge clk) disable iff (!rst_n) key_commit_p0 && seq_regs_counter_advance);
+
 endmodule
 
 // The stored counter follows the advances that mnr_key keeps, because a commit

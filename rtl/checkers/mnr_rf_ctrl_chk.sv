@@ -85,6 +85,10 @@ module mnr_rf_ctrl_chk
   ))
   else $error("rf: timeout reported with the tag of an older request");
 
+  // Cover a stalled request reported as a timeout
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) rf_seq_timeout);
+
 endmodule
 
 bind mnr_rf_ctrl mnr_rf_ctrl_chk u_rf_ctrl_chk (

@@ -144,6 +144,10 @@ module mnr_rx_agc_chk
   assert property (@(posedge clk) disable iff (!rst_n) agc_ctl_forced |-> agc_ctl_step)
   else $error("agc: forced flag without a step");
 
+  // Cover a step forced by clipping after the freeze
+  c_forced_step :
+  cover property (@(posedge clk) disable iff (!rst_n) agc_ctl_step && agc_ctl_forced);
+
 endmodule
 
 bind mnr_rx_agc mnr_rx_agc_chk u_agc_chk (

@@ -65,6 +65,10 @@ module mnr_rx_delim_chk
       pending_q, 3
   ));
 
+  // Cover a candidate that the confirmation window rejects
+  c_candidate_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) delim_ctl_reject);
+
 endmodule
 
 bind mnr_rx_delim mnr_rx_delim_chk u_delim_chk (

@@ -121,6 +121,20 @@ module mnr_rx_engine_chk
   a_read_only_when_active :
   assert property (eng_read_valid |-> read_active);
 
+  // Gather zero writes over the slots
+  logic zero_write;
+
+  always_comb begin
+    zero_write = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      zero_write = zero_write || engine_op_t'(op_p1[slot]) == OP_ZERO;
+    end
+  end
+
+  // Cover the zero write of a tap skipped in a writing frame
+  c_skip_zero_write :
+  cover property (zero_write);
+
 endmodule
 
 bind mnr_rx_engine mnr_rx_engine_chk u_mnr_rx_engine_chk (

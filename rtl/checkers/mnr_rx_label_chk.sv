@@ -115,6 +115,23 @@ module mnr_rx_label_chk
   assert property (!enable_p2 |=> history_valid_q == '0)
   else $error("boundary history kept while disabled");
 
+  // Gather repeated taps over the lanes
+  logic repeat_seen;
+
+  always_comb begin
+    repeat_seen = 1'b0;
+    for (int index = 0; index < NUM_LANES; index++) begin
+      repeat_seen = repeat_seen || (lane[index].valid && lane[index].repeat_tap);
+    end
+  end
+
+  // Cover both slip directions
+  c_slip_skip :
+  cover property (enable_p2 && label_corr_bundle_p2.skip);
+
+  c_slip_repeat :
+  cover property (enable_p2 && repeat_seen);
+
 endmodule
 
 bind mnr_rx_label mnr_rx_label_chk u_mnr_rx_label_chk (

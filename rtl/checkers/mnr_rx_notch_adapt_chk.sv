@@ -51,6 +51,24 @@ module mnr_rx_notch_adapt_chk
   assert property (!notch_adapt_run_p0 |=> state_q == NOTCH_SEARCH && adapt_notch_frequency_q == '0)
   else $error("notch did not restart in search");
 
+  // Keep the state of the clock before
+  mnr_notch_state_t previous_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_state_q <= NOTCH_SEARCH;
+    end else begin
+      previous_state_q <= state_q;
+    end
+  end
+
+  // Cover a find and a restart request after a find under freeze
+  c_found :
+  cover property (previous_state_q == NOTCH_SEARCH && state_q == NOTCH_TRACK);
+
+  c_restart_request :
+  cover property (adapt_notch_restart_q);
+
 endmodule
 
 bind mnr_rx_notch_adapt mnr_rx_notch_adapt_chk u_notch_adapt_chk (

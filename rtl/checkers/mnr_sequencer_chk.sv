@@ -340,6 +340,110 @@ module mnr_sequencer_chk
                      (seq_regs_irq_set[IRQ_TX_DONE] || seq_regs_irq_set[IRQ_RX_DONE])))
   else $error("seq: abort and completion raised together");
 
+  // Keep the exit reason of the clock before
+  logic previous_clean_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_clean_q <= 1'b0;
+    end else begin
+      previous_clean_q <= reason_p0 == '0;
+    end
+  end
+
+  // Cover operation starts
+  c_idle_to_tx_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_IDLE && state_q == SEQ_TX_WAIT);
+
+  c_idle_to_rx_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_IDLE && state_q == SEQ_RX_WAIT);
+
+  c_idle_to_rx_preamble :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_IDLE && state_q == SEQ_RX_PREAMBLE);
+
+  // Cover transmit exits
+  c_tx_wait_to_tx_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_TX_WAIT && state_q == SEQ_TX_RUN);
+
+  c_tx_run_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_TX_RUN && previous_clean_q &&
+      state_q inside {SEQ_IDLE, SEQ_ROUND_NEXT});
+
+  // Cover receive exits
+  c_rx_wait_to_rx_preamble :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_WAIT && state_q == SEQ_RX_PREAMBLE);
+
+  c_rx_preamble_to_rx_delimiter :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_PREAMBLE && state_q == SEQ_RX_DELIMITER);
+
+  c_rx_preamble_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SEQ_RX_PREAMBLE && reason_p0.rx_timeout);
+
+  c_rx_delimiter_to_rx_header :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_DELIMITER && state_q == SEQ_RX_HEADER);
+
+  c_rx_delimiter_to_rx_preamble :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_DELIMITER && state_q == SEQ_RX_PREAMBLE);
+
+  c_rx_header_to_rx_payload :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_HEADER && state_q == SEQ_RX_PAYLOAD);
+
+  c_rx_payload_to_rx_first_path :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_PAYLOAD && state_q == SEQ_RX_FIRST_PATH);
+
+  c_rx_first_path_to_dump :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_FIRST_PATH && state_q == SEQ_DUMP);
+
+  c_rx_first_path_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_FIRST_PATH && previous_clean_q &&
+      state_q inside {SEQ_IDLE, SEQ_ROUND_NEXT});
+
+  c_rx_first_path_policy_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_q == SEQ_RX_FIRST_PATH && (reason_p0.tamper || reason_p0.unverified));
+
+  c_dump_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_DUMP && previous_clean_q && state_q == SEQ_IDLE);
+
+  // Cover round steps
+  c_round_next_to_tx_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_ROUND_NEXT && state_q == SEQ_TX_WAIT);
+
+  c_round_next_to_rx_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_ROUND_NEXT && state_q == SEQ_RX_WAIT);
+
+  // Cover aborts
+  c_tx_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q inside {SEQ_TX_WAIT, SEQ_TX_RUN} && state_q == SEQ_ABORT);
+
+  c_rx_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q inside {SEQ_RX_WAIT, SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER, SEQ_RX_HEADER,
+                             SEQ_RX_PAYLOAD, SEQ_RX_FIRST_PATH, SEQ_DUMP} &&
+      state_q == SEQ_ABORT);
+
+  c_abort_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_ABORT && state_q == SEQ_IDLE);
+
 endmodule
 
 bind mnr_sequencer mnr_sequencer_chk u_sequencer_chk (

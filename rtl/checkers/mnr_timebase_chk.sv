@@ -34,6 +34,25 @@ module mnr_timebase_chk
   ))
   else $error("timebase: load not taken");
 
+  // Keep the time of the clock before
+  logic [TIME_WIDTH-1:0] previous_time_q;
+  logic previous_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_time_q <= '0;
+      previous_load_q <= 1'b1;
+    end else begin
+      previous_time_q <= time_now;
+      previous_load_q <= load;
+    end
+  end
+
+  // Cover the wrap of the time base
+  c_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !previous_load_q && time_now < previous_time_q);
+
 endmodule
 
 bind mnr_timebase mnr_timebase_chk u_timebase_chk (

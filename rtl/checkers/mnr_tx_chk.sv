@@ -115,6 +115,23 @@ module mnr_tx_chk
   assert property (seq_tx_abort |=> !tx_seq_busy && !mnr_dac_enable && mnr_dac_sample == '0)
   else $error("mnr_tx_chk: abort did not return to idle");
 
+  // Note a wrap of the time base between arming and the launch
+  logic wrapped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrapped_q <= 1'b0;
+    end else if (seq_tx_arm) begin
+      wrapped_q <= 1'b0;
+    end else if (tx_seq_busy && time_now < TIME_WIDTH'(UNITS_PER_CLOCK)) begin
+      wrapped_q <= 1'b1;
+    end
+  end
+
+  // Cover a launch across the wrap
+  c_launch_across_wrap :
+  cover property (tx_seq_started && wrapped_q);
+
 endmodule
 
 bind mnr_tx mnr_tx_chk u_mnr_tx_chk (

@@ -44,9 +44,10 @@ Later draws added two rows, one control and one data, for each unit that was
 built afterwards and whose own tests passed: the ranging rounds (rows 31 and
 32), the least-squares fit (33 and 34), the tracking loops (35 and 36), the
 reworked notch (37 and 38) and the sequence estimate (39 and 40). Rows 18 (the
-old divider of the parabola fraction) and 30 (the old notch recursion) left
-the table because their lines are gone. The 38 rows hold 21 control rows and
-17 data rows, two control rows more than half.
+old divider of the parabola fraction), 30 (the old notch recursion) and 34 (a
+weight of the fit's template table before it was generated again from the
+transmit pulse) left the table because their lines are gone. The 37 rows hold
+21 control rows and 16 data rows.
 
 `make mutants` applies every row of a unit listed in
 dv/mutants/active_units.txt to a copy of rtl/, dv/ and scripts/, and runs the

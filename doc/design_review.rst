@@ -26,10 +26,10 @@ and says so in the last column.
      - Phase and timing detectors are corrected by the sign of the symbol
        decision, and both loops hold from a delimiter candidate through the
        guard until the first sequence block, or until the header.
-     - Top-level tests acc_file with acc_p0_ppm35 and acc_p4096_ppm35. The
-       design holds its rates across the delimiter and guard, but both lines
-       are known issues because the model's loops do not yet match the
-       design.
+     - Top-level tests acc_file with acc_p0_ppm35 and acc_p4096_ppm35, and
+       at +40 and -40 ppm with P = 4,096. The header decodes, the sequence
+       estimate stays in phase with the preamble estimate, and the design
+       equals the model bit for bit.
    * - At +/-40 ppm a slip skips a tap in about 4% of frames. In a writing
        frame the skipped tap keeps a stale acquisition word, and the first
        acquisition frame after enable reads a previous-symbol field from an
@@ -40,9 +40,8 @@ and says so in the last column.
        and writes D as zero. The sequence estimate follows the same rule.
      - Unit test engine_accum forces skips in writing frames on every lane
        and checks every RAM word. The top-level tests rx_dump at +40 and
-       -40 ppm and rx_file on a +40 ppm channel file match the model's dump
-       bit for bit, one dump per line, because the other rounds fail their
-       header in the design and the model alike. The sequence estimate is
+       -40 ppm match the model's dump bit for bit in every round, and
+       rx_file on a +40 ppm channel file does too. The sequence estimate is
        compared by sts_loopback at +40 and -40 ppm.
    * - The decision for the last delimiter symbol comes one symbol after its
        input and confirmation takes one more, so latching the current frame
@@ -380,12 +379,82 @@ fixed.
        rate. After tracking on noise the error passed on is about 1.3 ppm
        rms at 8 GHz.
      - medium
-     - Take the rate of the detecting block from the derotator, and drop
-       tracking updates in flight at the timeout.
-     - Not covered.
+     - Fixed. Acquisition takes the derotator's rate as its base, and the
+       loops drop the update in flight at the timeout.
+     - Top-level rx_delim_limit and unit test acq_detect, loop rate as base
+       after a reacquisition.
    * - The P_REF upper limit of 8L - 62 holds only if the stop reaches the
        engine in the clock after the candidate report, which the
        specification does not state.
      - low
      - State that clock and derive the limit from it, allowing one skip.
      - Not covered.
+
+Review of the confirming acquisition, the data updates and the loss of lock
+--------------------------------------------------------------------------
+
+The confirming acquisition, the decision-directed updates of the loops
+through header and payload, the loss of lock in the preamble and the new
+first-path templates were reviewed against the requirements and the
+specification only, without the RTL. The first-path changes gave no case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - A loss of lock restarts acquisition on the same preamble, whose peak
+       still lies within one tap of the acquired one. The jump is 0, 1 or 7
+       modulo 8, so every later detection is refused and the frame is lost.
+     - high
+     - Fixed. A loss of lock clears the refusal (specification,
+       Acquisition).
+     - Unit test acq_detect, top-level acc_file on acc_ppm_step, which
+       reacquires at +30 ppm and decodes its header.
+   * - The confirming decision loads an angle from two frame products
+       instead of the eight of the arming block. At -15 dB the spread of
+       the rate error grows from 0.0041 to 0.0149 turn a symbol, and about
+       0.2 to 0.6% of frames would exceed the pull-in of the loops.
+     - medium
+     - Fixed. When the confirming peak lies within one tap of the armed
+       one, the angle comes from the sum of both blocks' products.
+     - Unit test acq_detect, joint angle case.
+   * - With N = 16, ACQ_BLOCK 8 and the receive enabled as the preamble
+       arrives, the estimator starts two frames later, H holds one preamble
+       frame and the candidate passes narrowly.
+     - low
+     - Stated. The preamble must give E + N >= S + 9 frames, with E frames
+       of lead, and a smaller ACQ_BLOCK is advised for short preambles.
+     - Not covered by a test of the limit itself. The round tests open
+       their windows eight symbols early.
+   * - "Detection" now names both the arming and the loading decision, and
+       the notch and AGC freezes and the sequencer do not say which.
+     - low
+     - Fixed. Detection elsewhere means the loading decision.
+     - Top-level notch_file and agc lines, which follow the model.
+   * - A loss of lock declared in the same record as a true delimiter
+       candidate is not ordered. The delimiter alone sets four flags, so one
+       wrong decision makes five.
+     - low
+     - Fixed. The limit is six of eight, and a loss belongs to its update,
+       which a candidate drops.
+     - Unit test track_loop.
+   * - A delimiter timeout leaves the update in flight, which can report a
+       second loss 52 clocks later or load rates during the new acquisition.
+     - low
+     - Fixed. The timeout is an event of the loops, which go to Off and drop
+       the update in flight.
+     - Unit test track_loop, timeout 30 clocks after a used record.
+   * - Data updates take the clock error against the plain mean of the
+       frame phases, while H sits at the weighted mean, 0.14 to 0.16 sample
+       apart at 40 ppm and L = 127.
+     - low
+     - Fixed. Data records use the weighted mean.
+     - Unit test track_loop and top-level acc_file, against the model.
+   * - The interface guide defines DELIM_TIMEOUT as a timeout only and does
+       not cover an armed search that confirms after RX_WINDOW.
+     - low
+     - Fixed in the counter table and in the receive control guide.
+     - Top-level acc_file on acc_ppm_step counts one DELIM_TIMEOUT.

@@ -41,8 +41,8 @@ module mnr_rx_corr
   logic [TAP_WIDTH-1:0] run_q;
   logic [TAP_WIDTH-1:0] run_lane[NUM_LANES];
   logic [NUM_LANES-1:0] span_ok;
-  mnr_iq8_t [CORR_SLOTS-1:0] line_sample_q;
-  logic [CORR_SLOTS-1:0] line_span_q;
+  mnr_iq8_t line_sample_q[CORR_SLOTS];
+  logic line_span_q[CORR_SLOTS];
   logic [NUM_LANES-1:0] window_valid_p1;
   mnr_iq15_t [NUM_LANES-1:0] y_p5;
   logic [NUM_LANES-1:0] valid_p5;
@@ -55,12 +55,15 @@ module mnr_rx_corr
 
   // Decode the delay line shape
   for (genvar g = 0; g < CORR_GROUPS; g++) begin : g_shape
+    localparam int ShiftLength = shortest_length_reaching(g);
+
     if (is_insertion_group(g)) begin : g_insert
-      assign insert_next[g] = (length_in == CODE_LEN_WIDTH'(length_of_group(g)));
+      localparam int InsertLength = length_of_group(g);
+      assign insert_next[g] = (length_in == CODE_LEN_WIDTH'(InsertLength));
     end else begin : g_pass
       assign insert_next[g] = 1'b0;
     end
-    assign shift_next[g] = (length_in >= CODE_LEN_WIDTH'(shortest_length_reaching(g)));
+    assign shift_next[g] = (length_in >= CODE_LEN_WIDTH'(ShiftLength));
   end
 
   // Load the shape on a new length
@@ -189,7 +192,7 @@ module mnr_rx_corr
 
   // Correlate each lane
   for (genvar j = 0; j < NUM_LANES; j++) begin : g_corr_lane
-    mnr_iq8_t [CODE_LEN_MAX-1:0] window;
+    mnr_iq8_t window[CODE_LEN_MAX];
 
     for (genvar k = 0; k < CODE_LEN_MAX; k++) begin : g_tap
       assign window[k] = line_sample_q[j+SAMPLES_PER_ELEMENT*k];
@@ -199,7 +202,7 @@ module mnr_rx_corr
     always_comb begin
       window_valid_p1[j] = 1'b0;
       for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
-        if (insert_q[group_of_length(length)]) begin
+        if (insert_q[INSERTION_GROUP[length]]) begin
           window_valid_p1[j] = line_span_q[j+SAMPLES_PER_ELEMENT*(length-1)];
         end
       end

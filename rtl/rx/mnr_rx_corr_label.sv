@@ -34,7 +34,7 @@ module mnr_rx_corr_label
   mnr_label_bundle_t events_q[EVENT_DEPTH];
   step_t step_in;
   step_t step_out;
-  step_t line_q[LINE_LENGTH];
+  step_t [LINE_LENGTH-1:0] line_q;
   logic resync_q;
   logic push;
   logic pop;
@@ -109,21 +109,20 @@ module mnr_rx_corr_label
   // Shift steps toward the output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < LINE_LENGTH; i++) line_q[i] <= STEP_LOST;
+      line_q <= {LINE_LENGTH{STEP_LOST}};
     end else if (corr_label_flush) begin
-      for (int i = 0; i < LINE_LENGTH; i++) line_q[i] <= STEP_LOST;
+      line_q <= {LINE_LENGTH{STEP_LOST}};
     end else begin
-      line_q[0] <= step_in;
-      for (int i = 1; i < LINE_LENGTH; i++) line_q[i] <= line_q[i-1];
+      line_q <= {line_q[LINE_LENGTH-2:0], step_in};
     end
   end
 
   // Pick the step that matches the window delay
   always_comb begin
     step_out = STEP_LOST;
-    for (int g = 0; g < CORR_GROUPS; g++) begin
-      if (is_insertion_group(g) && corr_label_insert[g]) begin
-        step_out = line_q[g+CORR_TREE_STAGES-1];
+    for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
+      if (corr_label_insert[INSERTION_GROUP[length]]) begin
+        step_out = line_q[int'(INSERTION_GROUP[length])+CORR_TREE_STAGES-1];
       end
     end
   end

@@ -5,7 +5,7 @@ module mnr_rx_corr_lane
 (
     input logic clk,
     input logic rst_n,
-    input mnr_iq8_t [CODE_LEN_MAX-1:0] line_lane_window_p1,
+    input mnr_iq8_t line_lane_window_p1[CODE_LEN_MAX],
     input logic line_lane_valid_p1,
     input logic [CODE_LEN_MAX-1:0] code_lane_nonzero,
     input logic [CODE_LEN_MAX-1:0] code_lane_negative,
@@ -37,16 +37,15 @@ module mnr_rx_corr_lane
   // A minus element contributes the inverted sample here, and the +1 that
   // completes each negation is added once for the whole code through the
   // last leaf, to avoid an incrementer per element.
-  always_comb begin
-    for (int k = 0; k < CODE_LEN_MAX; k++) begin
-      leaf_i[k] = (LEAF_WIDTH'(line_lane_window_p1[k].i) ^ {LEAF_WIDTH{code_lane_negative[k]}})
-          & {LEAF_WIDTH{code_lane_nonzero[k]}};
-      leaf_q[k] = (LEAF_WIDTH'(line_lane_window_p1[k].q) ^ {LEAF_WIDTH{code_lane_negative[k]}})
-          & {LEAF_WIDTH{code_lane_nonzero[k]}};
-    end
-    leaf_i[TREE_LEAVES-1] = LEAF_WIDTH'({1'b0, code_lane_minus_count});
-    leaf_q[TREE_LEAVES-1] = LEAF_WIDTH'({1'b0, code_lane_minus_count});
+  for (genvar k = 0; k < CODE_LEN_MAX; k++) begin : g_leaf
+    assign leaf_i[k] = (LEAF_WIDTH'(line_lane_window_p1[k].i) ^ {LEAF_WIDTH{code_lane_negative[k]}})
+        & {LEAF_WIDTH{code_lane_nonzero[k]}};
+    assign leaf_q[k] = (LEAF_WIDTH'(line_lane_window_p1[k].q) ^ {LEAF_WIDTH{code_lane_negative[k]}})
+        & {LEAF_WIDTH{code_lane_nonzero[k]}};
   end
+
+  assign leaf_i[TREE_LEAVES-1] = LEAF_WIDTH'({1'b0, code_lane_minus_count});
+  assign leaf_q[TREE_LEAVES-1] = LEAF_WIDTH'({1'b0, code_lane_minus_count});
 
   // Add leaves in fours
   always_ff @(posedge clk) begin

@@ -12,6 +12,7 @@ package mnr_rx_corr_pkg;
   localparam int CORR_GROUPS = group_of_length(CODE_LEN_MAX) + 1;
   localparam int CORR_SLOTS = NUM_LANES * CORR_GROUPS;
   localparam int CORR_TREE_STAGES = 4;
+  localparam int CORR_GROUP_WIDTH = $clog2(CORR_GROUPS);
 
   // True where some legal code length inserts new samples
   function automatic bit is_insertion_group(int group);
@@ -38,5 +39,19 @@ package mnr_rx_corr_pkg;
     end
     return CODE_LEN_MAX + 1;
   endfunction
+
+  // Tabulate the insertion group of every length
+  // Index this table in logic instead of calling the functions above, because
+  // the simulator runs a call that holds a loop again on every clock.
+  function automatic logic [CODE_LEN_MAX:0][CORR_GROUP_WIDTH-1:0] insertion_group_table();
+    logic [CODE_LEN_MAX:0][CORR_GROUP_WIDTH-1:0] groups;
+    groups = '0;
+    for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
+      groups[length] = CORR_GROUP_WIDTH'(group_of_length(length));
+    end
+    return groups;
+  endfunction
+
+  localparam logic [CODE_LEN_MAX:0][CORR_GROUP_WIDTH-1:0] INSERTION_GROUP = insertion_group_table();
 
 endpackage

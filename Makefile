@@ -10,12 +10,13 @@ PYTHON ?= python3
 # state the width at the use
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror
 
-.PHONY: all ci lint elab test mutants mutants-draw figures formal synth pnr clean
+.PHONY: all ci lint elab test coverage mutants mutants-draw figures formal synth pnr clean
 
 all: lint elab test
 
-# What CI runs
-ci: lint formal elab test mutants
+# What CI runs, with the tests built for coverage
+ci: COVERAGE = 1
+ci: lint formal elab test coverage mutants
 
 lint:
 	@echo "[lint] verilator -Wall on $(TOP)"
@@ -30,8 +31,15 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 	@echo "[elab] no latch, loop, undriven or multiply driven net"
 
+# COVERAGE=1 builds the tests with line, branch and cover point coverage, and
+# make coverage then checks the data of that run
+COVERAGE ?= 0
+
 test:
-	scripts/run_tests.sh
+	COVERAGE=$(COVERAGE) scripts/run_tests.sh
+
+coverage:
+	scripts/coverage.sh
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants

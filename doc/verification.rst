@@ -54,6 +54,14 @@ separately.
        and rx_header_error, 0 by default
    * - +ppm=N, +rounds=N
      - Offset and number of rounds of rx_dump
+   * - +all_rounds=1
+     - rx_dump requires every round to end with VALID, HEADER_OK and
+       PAYLOAD_OK and a good header in the model, so that every round's dump
+       is compared
+   * - +acq_shift=N
+     - ACQ_SHIFT for rx_dump and acc_file, written to the design and the
+       model, the reset value 4 by default. At 6 a clean L = 127 peak of
+       these frames needs no common shift in the acquisition word
    * - +track=1
      - rx_loopback, rx_dump and rx_file run with the tracking loops on.
        Without it they write TRACK_CONFIG with TRACK_ENABLE clear, in the
@@ -96,7 +104,7 @@ separately.
    * - +double=1, +sts=N, +code=N, +rounds=N
      - Double-sided rounds, sequence length P and code length L of the round
        tests (single-sided, 0 and 31 by default), and the number of rounds of
-       round_pair (1 by default)
+       round_pair and random_rounds (1 by default)
    * - +lost=N
      - Message that round_lost loses on the air, 0 by default
    * - +gap=N
@@ -184,10 +192,15 @@ tracking loops, the fit and the rounds:
    * - track_loop
      - Carrier and clock loops in closed loop, every rate load in value and
        clock against a reference, hold and settling, replaced candidates,
-       and sequences of P = 4,096 at L = 31, 64 and 127 at +35 and -35 ppm
+       sequences of P = 4,096 at L = 31, 64 and 127 at +35 and -35 ppm,
+       header and longest-payload data records after a clock step, the loss
+       of lock after a step of the offset, and a delimiter timeout with an
+       update in flight
    * - fp_fit
-     - The least-squares fit, every grid point, path count and residual
-       against a model of the specification, and two paths 6 dB apart
+     - The least-squares fit, every grid point, offset, path count and
+       residual against a model of the specification, a single path swept
+       in steps of 1/16 sample that must land within one unit, two paths
+       6 dB apart, and a first path 2 to 4 samples before the leading edge
    * - seq_round
      - Round state machine with stand-ins for the receive path and the
        transmitter: every role, a lost message in each receive position,
@@ -289,6 +302,10 @@ then scaled by the channel gain (96/64), turned by the carrier offset
 between the two clocks (2 pi f_c (e_send - e_receive) t plus a random start
 phase, with f_c from CLOCK_RATIO 8179) and rounded and saturated to 8 bits.
 Both antennas get the same sample.
+
+random_rounds moves each clock to an offset of its own draw between rounds,
+while both DAC ports are silent. The edge that is already scheduled keeps its
+time, and the new period runs from there, so the clock never jumps.
 
 dv/py/mnr_fractional_delay.py measures the interpolator against an exact
 band-limited delay of the shaped pulse stream at amplitude 63 (24 DAC steps
@@ -472,17 +489,18 @@ count equal but changes the dump under a clock offset.
      - Estimate dump word for word against the model, RX_FRAMES and
        RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases. When
        the model finds the header bad, HEADER_OK must be clear and no dump
-       may be written. The list runs 0 ppm also with one payload byte
+       may be written. After an ERROR the test waits on for RX_DONE, because
+       a flag counted at the end of a receive comes before the dump. The
+       list runs 0 ppm also with one payload byte. With +all_rounds=1 every
+       round must also give VALID, HEADER_OK and PAYLOAD_OK and a good header
+       in the model, so that every round's dump is compared. Every +40 and
+       -40 ppm line runs three rounds that way, with the loops on and off,
+       at the reset ACQ_SHIFT and at 6
      - Specification, Accumulation engine. Design review, slip case
-     - Passes on three of the four lines. At +40 and -40 ppm with the loops
-       off every round can end with HEADER_ERROR in the design and in the
-       model, so those lines may compare no dump at all. Since the frame check
-       starts at 0xFFFF, the -40 ppm line raises ERROR without RX_DONE in
-       round 0 after a good header, most likely a PAYLOAD_ERROR on its
-       zero-length payload, and it is marked expected to fail. With +track=1 the -40 ppm
-       line compares one dump and passes. The +40 ppm line matches in round
-       0, but in round 1 the design counts PAYLOAD_ERROR on a zero-length
-       payload and never raises RX_DONE, so it is marked expected to fail
+     - Passes on every line. At +40 and -40 ppm each line compares all three
+       rounds bit for bit, with the loops on and off and at the reset
+       ACQ_SHIFT as well as at 6, since acquisition scales I and Q by one
+       common shift
    * - rx_file
      - The same comparison on a channel-model stimulus, with the timestamp
        printed next to the channel truth
@@ -509,7 +527,8 @@ count equal but changes the dump under a clock offset.
    * - acc_file
      - A noiseless channel-model frame (L = 127, N = 64) from one of the
        acc_*.adc files of prepare_top.sh: +35 ppm with P = 0 and
-       P = 4,096, -40, -20, +20 and +40 ppm, a step from +20 to +30 ppm in
+       P = 4,096, +40 and -40 ppm with P = 4,096 (at the reset ACQ_SHIFT and
+       at 6), -40, -20, +20 and +40 ppm, a step from +20 to +30 ppm in
        preamble symbol 24, and two paths 6 dB apart at 1, 1.5 and 2 samples
        with the weaker first. The header must be received, a sequence
        checked and clean, RX_CARRIER_RATE and RX_CLOCK_RATE within 1 ppm of
@@ -517,19 +536,26 @@ count equal but changes the dump under a clock offset.
        with two paths), and the sequence estimate in phase with the preamble
        estimate within 1/8 turn at the first path. RX_TS,
        RX_TIMING_CORRECTION, RX_FIRST_PATH, RX_CLOCK_RATE, RX_FRAMES and the
-       dump must equal the model's, run with TRACK_ENABLE set (+track=1)
+       dump must equal the model's, run with TRACK_ENABLE set (+track=1).
+       The carrier phase across the delimiter and guard is checked twice.
+       HEADER_OK with the sent fields shows it for the design, because a
+       header decided half a turn off inverts every bit and fails its CRC.
+       In the model every header bit sum must lie within 1/8 turn of H, read
+       from its imaginary part, which the design does not form. The test
+       waits for RX_DONE past a DELIM_TIMEOUT, so a loss of lock followed by
+       a new acquisition is received
      - Specification, Tracking loops, First path and timestamp. Design
        review, sign-corrected loops and merged first path cases
-     - Passes on seven lines, where the design equals the model bit for bit
-       (dump, RX_TS, RX_TIMING_CORRECTION, RX_FIRST_PATH, RX_CLOCK_RATE).
-       RX_TS lies within 2.4 cm of the first path and RX_CLOCK_RATE within
-       0.04 ppm of the offset. The sequence and preamble estimates agree in
-       phase to 0.005 turn at P = 4,096, and each of two paths is reported at
-       its true first path. At +/-40 ppm everything matches the model, but
-       RX_CARRIER_RATE, the acquisition's estimate, is 1.1 to 1.2 ppm off
-       against the 1 ppm limit. After the clock step the specified loops
-       lose the carrier in the design and in the model alike, and the header
-       is lost. These three lines are marked expected to fail
+     - Passes on all fourteen lines, where the design equals the model bit
+       for bit (dump, RX_TS, RX_TIMING_CORRECTION, RX_FIRST_PATH,
+       RX_CLOCK_RATE, RX_FRAMES). RX_TS lies within 1.0 cm of the first path
+       on the single-path files and within 7.6 cm with two paths,
+       RX_CARRIER_RATE within 0.02 ppm and RX_CLOCK_RATE within 0.09 ppm of
+       the offset. The sequence and preamble estimates agree in phase to
+       0.001 turn at P = 4,096, and the model's header bits lie within
+       0.004 turn of H with P = 0 and P = 4,096. After the clock step the loss of lock counts one
+       DELIM_TIMEOUT, acquisition loads again at +30 ppm and the frame is
+       received
    * - sts_polarity
      - For the three keystream files, a frame (L = 31, N = 16) is sent under
        the file's key, nonce and counter. The peak of every sequence pulse on
@@ -712,14 +738,11 @@ count equal but changes the dump under a clock offset.
        poll before and the reply after the wrap
      - Requirements, the time base wrapping between a delayed-transmit
        request and its launch. Interface guide, Time base load
-     - Fails on both lines (expected to fail). The load reads back exactly,
-       the reply launches across the wrap at the rule's time with matching
-       DAC samples, and the distance is within 2 cm. With the loops off
-       (seed 88) the response stamp lies 9.92 units (4.7 cm) before the
-       channel's arrival, and the model gives the same stamp, so this is
-       the specification's first-path result for that delay fraction. At
-       +20 and -20 ppm (seed 73) the initiator loses the response at the
-       header
+     - Passes on both lines. The loaded value is kept on a sample, because
+       the load clears bits 5:0. With the loops off (seed 88) the response
+       stamp lies 0.08 units from the channel's arrival and equals the
+       model's, after the first-path fit took the specification's templates
+       and sub-grid offset. At +20 and -20 ppm (seed 73) the round passes
    * - round_delim
      - A single-sided round at 0 ppm with a fractional distance and the
        tracking loops off on both ends runs three times. The first round
@@ -946,6 +969,38 @@ count equal but changes the dump under a clock offset.
        design and model. The frame of seed 201 whose sequence words differed
        (N = 28, P = 384) is now drawn as N = 27, P = 128, so that case was
        not run again. A line takes 2 to 5 minutes on a loaded machine
+   * - random_rounds
+     - Each line draws one round: the instance that initiates, single- or
+       double-sided, L of 31, 127 or in between, N from 24 to 64, P of 0, 128
+       or 256, 0 to 6 payload bytes, a reply delay of the frame plus 6,000 to
+       12,000 samples, RX_WINDOW and ROUND_RX_WINDOW of 16 to 48 symbols,
+       RX_DELIM_LIMIT of N + 12 to N + 48, antenna delays of 0 to 4,095 units
+       on each end, a distance of 80 to 300 samples with or without a
+       fraction, a clock offset from -20 to +20 ppm on each end with the
+       peer's edges delayed by up to 1,000 ps, P_REF from 8 to 8L - 62, the
+       tracking loops, the AGC (on a band that holds the gain) and the
+       notches each on or off, and a random key, nonce and counter base. The
+       poll is a delayed transmit on a random lane, and the responder's first
+       receive is a delayed receive. Every window opens a quarter symbol to
+       two symbols before the preamble arrives (ROUND_RX_DELAY is computed
+       from the channel's truth), and the air samples of a round are bounded
+       so that a line runs in about 90 s. The draw leaves out the 16-symbol
+       preamble and the window that opens eight symbols early, whose failures
+       the known issues list. Every round_pair check applies. In
+       addition the model runs on each receiver's ADC stream from its enable
+       clock, and every received record (flags, stamp, quality, angle and
+       first-path tap) and, for the last receive of each end, RX_STATUS and
+       every result register must equal the model's
+     - Requirements, correctness points and timestamp accuracy.
+       Specification, Ranging rounds, Antenna delays and Round end. Interface
+       guide, Ranging rounds
+     - Passes on all five lines (seeds 401, 402, 403, 406 and 407, 14 to
+       31 s of CPU each). They cover both roles on each instance, single- and
+       double-sided rounds, L of 31, 46, 69 and 127, P of 0 and 256, the loops,
+       the AGC and the notches on and off, and clock differences up to 25
+       ppm. Seeds 401 and 402 failed on RX_CARRIER_RATE and the powers until
+       the model took the armed acquisition load. The constraint on the air
+       samples still favours P = 0 and short payloads
 
 The receive tests predict after the receive has run, because the settle time
 depends on when the RF model accepts each request. The model is given the
@@ -964,13 +1019,15 @@ Design review cases
      - Test
      - State
    * - Sign-corrected loops across the delimiter
-     - acc_file on acc_p0_ppm35 and acc_p4096_ppm35, with the loops on
-     - Passes. The header decodes with P = 0 and P = 4,096, and the sequence
-       estimate lies within 0.005 turn of the preamble estimate
+     - acc_file on acc_p0_ppm35 and acc_p4096_ppm35, and at +40 and -40 ppm
+       with P = 4,096, with the loops on
+     - Passes. The header decodes with P = 0 and P = 4,096, the sequence
+       estimate lies within 0.001 turn of the preamble estimate, and the
+       model's header bits within 0.004 turn of H
    * - Slip that skips a tap in a writing frame
      - rx_dump at +40 and -40 ppm, rx_file on rx_drift_l127, and sts_loopback
        at +40 and -40 ppm for the sequence estimate
-     - Passes in rx_dump and rx_file, one dump per offset line.
+     - Passes in rx_dump, every round of every offset line, and in rx_file.
        sts_loopback fails at +40 and -40 ppm once a slip falls
        inside the sequence window
    * - RMARKER one or two symbols off
@@ -1034,6 +1091,105 @@ Design review cases
        on N = 64 frames from -40 to +40 ppm, and it passes. The short
        preambles are not run yet
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties placed at the end of the bound
+checkers, so every test that compiles a checker also counts its points.
+`make coverage` names each point as checker.label and adds up its hits over
+every instance and every run. A point with no hit is a missed target (see
+Coverage). The faults that end a sequencer state (late transmit, underrun,
+delimiter timeout, header error, DMA faults) are covered through their
+counter events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Checker
+     - Cover points
+     - Event
+   * - mnr_sequencer_chk
+     - c_idle_to_tx_wait, c_idle_to_rx_wait, c_idle_to_rx_preamble
+     - A transmit, a delayed receive and an immediate receive accepted in
+       idle
+   * - mnr_sequencer_chk
+     - c_tx_wait_to_tx_run, c_tx_run_done
+     - A launch, and a transmission that ends without a fault
+   * - mnr_sequencer_chk
+     - c_rx_wait_to_rx_preamble
+     - The window of a delayed receive opens
+   * - mnr_sequencer_chk
+     - c_rx_preamble_to_rx_delimiter, c_rx_preamble_timeout
+     - A detection, and a preamble search that ends with RX_TIMEOUT
+   * - mnr_sequencer_chk
+     - c_rx_delimiter_to_rx_header, c_rx_delimiter_to_rx_preamble
+     - A confirmed delimiter, and a delimiter timeout inside the window that
+       returns to the preamble search
+   * - mnr_sequencer_chk
+     - c_rx_header_to_rx_payload, c_rx_payload_to_rx_first_path
+     - A good header, and a payload written to memory
+   * - mnr_sequencer_chk
+     - c_rx_first_path_to_dump, c_rx_first_path_done,
+       c_rx_first_path_policy_stop
+     - After the first path: a dump, an end without a dump, and a round
+       ended by the tamper policy
+   * - mnr_sequencer_chk
+     - c_dump_done
+     - An estimate dump that completes
+   * - mnr_sequencer_chk
+     - c_round_next_to_tx_wait, c_round_next_to_rx_wait
+     - The next message of a round, sent or received
+   * - mnr_sequencer_chk
+     - c_tx_abort, c_rx_abort, c_abort_to_idle
+     - ABORT in a transmit state, ABORT in a receive or dump state, and the
+       return to idle
+   * - mnr_regs_chk
+     - c_event_rx_timeout, c_event_delim_timeout, c_event_header_error,
+       c_event_payload_error, c_event_tamper, c_event_unverified,
+       c_event_late_tx, c_event_tx_underrun, c_event_rx_overrun,
+       c_event_dma_error, c_event_dma_timeout, c_event_agc_restart,
+       c_event_abort, c_event_config_error
+     - An increment of each event counter
+   * - mnr_regs_chk
+     - c_commit_while_busy, c_commit_with_advance
+     - KEY_COMMIT while an operation runs, and in the clock of the counter
+       advance
+   * - mnr_timebase_chk
+     - c_wrap
+     - The time base wraps past 2^40 - 1
+   * - mnr_tx_chk
+     - c_launch_across_wrap
+     - A launch after the time base wrapped since arming
+   * - mnr_rx_ctrl_chk
+     - c_gain_step_restart
+     - A forced gain step restarts the estimator in mid-accumulation
+   * - mnr_rx_ctrl_chk
+     - c_candidate_at_limit
+     - A delimiter candidate on the last symbol that RX_DELIM_LIMIT allows
+   * - mnr_rx_delim_chk
+     - c_candidate_rejected
+     - The confirmation window rejects a candidate
+   * - mnr_rx_agc_chk
+     - c_forced_step
+     - A gain step forced by clipping after the freeze
+   * - mnr_rx_label_chk
+     - c_slip_skip, c_slip_repeat
+     - A slip that skips a tap, and one that repeats a tap
+   * - mnr_rx_engine_chk
+     - c_skip_zero_write
+     - A zero written to a tap skipped in a writing frame
+   * - mnr_rx_notch_adapt_chk
+     - c_found, c_restart_request
+     - A notch finds a tone, and a notch that found a tone under the freeze
+       requests a restart (an interferer that starts during the preamble)
+   * - mnr_rx_fp_chk
+     - c_abort_busy
+     - An abort while the first-path unit is busy
+   * - mnr_rf_ctrl_chk
+     - c_timeout
+     - A stalled RF request reported as a timeout
+
 Rules the testbench applies
 ---------------------------
 
@@ -1093,6 +1249,205 @@ Known limits
   model does not decode a payload.
 - rx_header_error checks the header CRC only through a whole-bit inversion.
 
+Coverage
+--------
+
+Coverage is collected in the runs of `make test`, so CI runs every test
+once. With COVERAGE=1, scripts/sim.sh builds each unit test and the
+top-level testbench with Verilator's line coverage and the cover properties
+of the checkers (--coverage-line and --coverage-user), and every run that
+ends with $finish writes its own data file. `make coverage` then merges the
+files with verilator_coverage and checks the result.
+
+.. code-block:: sh
+
+   make test COVERAGE=1
+   make coverage
+
+The data files are placed in results/coverage/ of the build folder
+(build/test unless you set BUILD_DIR), one for each unit test and top-level
+line. A run that stops on $fatal or on an assertion writes no data, so a
+failing test adds no coverage, known failures included. For a single test you
+set COVERAGE=1 on scripts/sim.sh, and the run writes coverage.dat into its
+build folder, or the file that SIM_COVERAGE_FILE names.
+
+Figures and target
+~~~~~~~~~~~~~~~~~~
+
+Only files under rtl/ count. A line is a source line of a block that
+Verilator instruments, and it is hit when the block ran. A branch is one arm
+of an if, else if, case item or ?: operator, including the implicit else of
+an if without one. Verilator files some arms as line points and others as
+branch points, and `make coverage` counts all of them as branches. A line or
+branch is hit when any instance hit it in any run, so a unit test and a
+top-level test of the same module add up.
+
+The target is 90% of the lines and 90% of the branches of the whole RTL, and
+every cover point of the test plan (Cover points) hit at least once. The
+report also gives every file and folder, which have no target of their own.
+
+Exclusions
+~~~~~~~~~~
+
+dv/coverage/exclusions.vlt is the only place where code leaves the figures.
+It is a Verilator configuration file that only coverage builds read, and
+every entry states its reason. Cover properties are counted wherever they
+sit. An entry that names a line range must be moved when the code it names
+moves, because Verilator matches the lines and not the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - Every file under dv/
+     - Testbenches, models and unit test tops are verification code
+   * - Every file under rtl/checkers/
+     - The bound checkers hold assertions and their own bookkeeping, which
+       is verification code placed beside the design
+   * - The delay line of mnr_rx_corr (generate block g_line, by line range)
+     - It repeats one register in about 1,000 slots for each antenna. Its
+       counters would more than double the coverage points of the design and
+       run in every clock of every receive, while the slots differ only in
+       their index
+
+Checks
+~~~~~~
+
+`make coverage` fails when the data cannot be trusted, and it reports a
+missed target by name. A missed target passes only when
+dv/coverage/known_misses.txt lists it, one name a line followed by # and the
+reason, as `# expected-fail` does for tests. The known issues list refers to
+that file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - No coverage folder, no data file, or a file that does not start with
+       Verilator's coverage header
+     - Fails
+   * - A test that passed without leaving a data file
+     - Fails
+   * - verilator_coverage cannot merge or annotate the files, or no RTL file
+       is in the data
+     - Fails
+   * - A file of rtl/mnr_top.f with an always block that no run compiled
+     - Fails, because the figures would leave it out
+   * - A cover property in rtl/checkers without a label
+     - Fails
+   * - An entry of the known misses without a reason
+     - Fails
+   * - Lines or branches of the whole RTL below 90% (lines_total,
+       branches_total), or a cover point with no hit
+     - Missed target, printed as MISSED. Passes only when listed
+   * - A listed miss that is now met
+     - Printed, so that you can remove its line
+
+The report is placed in results/coverage_report/ of the build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - merged.dat
+     - All runs merged, for verilator_coverage
+   * - annotated/
+     - Every source with the count of each point (verilator_coverage
+       --annotate)
+   * - rtl.txt
+     - Lines and branches of every RTL file, every folder and the total
+   * - cover_points.txt, cover_hits.txt
+     - Every labelled cover property of rtl/checkers, and the hits of each
+
+Measured cost
+~~~~~~~~~~~~~
+
+The costs below were timed with /usr/bin/time and Verilator's own CPU
+report while the shared machine ran at a load of 12 to 26 on its 8 cores.
+Coverage builds pass --output-split-cfuncs 2000 to Verilator, because gcc
+otherwise spends more than 25 minutes of one compiler on the single function
+that registers every coverage point of the top-level testbench. Splitting
+alone also shortens the runs of a plain build, so each item was timed in
+three builds. The logs of each run are identical in all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Plain build as `make test` makes it
+     - Plain build with split functions
+     - Coverage build
+   * - engine_accum build (CPU s)
+     - 55
+     - 55
+     - 57
+   * - engine_accum run, seed 1 (CPU s)
+     - 10.0
+     - 0.93
+     - 1.39
+   * - Top-level testbench build (CPU s)
+     - 532 (Regression run time)
+     - 459
+     - 767
+   * - Top-level line rx_loopback +seed=18 (CPU s)
+     - 34.3
+     - 23.5
+     - 33.6
+   * - `make coverage` on 38 data files
+     -
+     -
+     - 2.1 CPU s, 2.5 s wall
+
+Against a plain build with split functions, coverage adds 4% to the unit
+build, 50% to the unit run, 67% to the top-level build and 43% to the
+top-level line. Against `make test` as it runs today, the unit test runs
+faster with coverage because of the split, the top-level line takes the same
+time, and the top-level build takes 235 CPU s more. The first column's unit
+test was built with ccache off, and its top-level line ran on a build of the
+same flags from a tree about 50 minutes older.
+
+Scaled to the CPU totals of Regression run time, `make test COVERAGE=1`
+costs about 300 CPU s (4%) more than `make test` does today, most of it in the
+top-level build, and `make coverage` adds a few seconds after the tests. This
+estimate rests on one unit test and one top-level line, and it counts no
+saving from the shorter unit runs.
+
+Results
+~~~~~~~
+
+The whole suite has not been run with coverage yet, so the figures of
+`make test COVERAGE=1` are not established. While the flow was built, 10 unit
+tests (agc_loop, delim_detect, engine_accum, front_label, host_regs,
+notch_cw, rf_ctrl, seq_round, seq_sequencer, tx_frame) and 28 top-level lines,
+each of a different test, were run with coverage, every one of them passed, and
+`make coverage` passed on their data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Partial run
+   * - Lines of the RTL
+     - 90%
+     - 6,568 of 6,776 (96.9%)
+   * - Branches of the RTL
+     - 90%
+     - 2,782 of 2,967 (93.8%)
+   * - Cover points hit
+     - All 50
+     - 50
+
+Two files lie below 90%. mnr_rx_acq_recip.sv (10 of 100 lines) is a constant
+table over the code length, of which the partial run used only a few lengths.
+The other is mnr_dma.sv (12 of 18 lines), and the DMA unit tests were not
+part of the partial run.
+Continuous assignments outside generate loops carry no coverage point in
+Verilator, so they count neither as hit nor as missed.
+
 Regression run time
 -------------------
 
@@ -1126,101 +1481,147 @@ installs ccache, starts each run from an empty cache in build/ccache, and runs
 `make mutants` at nice 10 beside `make test`, so that the tests keep their
 cores and the mutants take what is left.
 
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+The top-level testbench simulates about 6,300 clocks a second on one core,
+where it managed 2,500 before the correlator was changed (rx_loopback
++seed=18 built at -O1, 203,000 clocks). A perf record profile of rx_dump
++seed=20 +ppm=0 still puts about half of a run in the two correlators. Much
+of that is spent scheduling the run flags of the delay line, because each
+slot has its own flop with an asynchronous reset, which Verilator runs as a
+process of its own. The rest goes to the other receive units, the checkers
+and the testbench processes.
+
+The correlator used to take about four fifths of a run, for two reasons.
+Verilator evaluates a call to a function that holds a loop on every clock,
+even when every argument is a constant, so the shape decode and the step
+selection of the label delay ran tens of thousands of loop iterations, each
+with a division, per correlator and clock. The label delay line was an unpacked
+array shifted one element at a time, which Verilator queues element by
+element. The correlator now reads the insertion group of each code length
+from the constant table INSERTION_GROUP in mnr_rx_corr_pkg, keeps the other
+shape constants in localparams of its generate blocks, shifts the label line
+as one packed array, and holds the delay line and the windows as unpacked
+arrays of samples. Its flops, adder trees and pipeline are unchanged. The
+change was checked as follows:
+
+- corr_random and the four front_* unit tests pass.
+- The logs of rx_loopback +seed=18, sts_loopback +seed=42 +pulses=1024,
+  rx_dump +seed=20 +ppm=0 and round_pair +seed=70 +peer are identical
+  before and after, apart from Verilator's closing report.
+- A Yosys equivalence check (read_slang, then equiv_make and equiv_induct)
+  proves the old and new mnr_rx_corr_label equal at every output and flop.
+  The old label line is flattened in the opposite element order, so the
+  check names the new line's elements to match it.
+- On the whole mnr_rx_corr, an earlier step of the change (the same apart
+  from the leaves of the adder tree, then still a procedural loop) was
+  proved equal at every delay-line flop, window and adder-tree sum with
+  equiv_simple. A check of the final version on the whole correlator ran for
+  over 40 minutes without finishing.
+
+scripts/sim.sh passes --output-split-cfuncs 2000 to every build, because gcc
+optimizes the largest generated functions poorly. With it the unit test
+engine_accum runs ten times faster, and rx_loopback +seed=18 on a top-level
+build at -O2 takes 23.5 CPU s instead of 34.3, with identical logs in both
+cases. That top-level build took 459 CPU s. --x-assign fast and --x-initial
+fast would give up the random initial state that every test starts from, and
+--threads gains nothing while every core runs a test of its own, so neither
+is used.
+
+top_smoke runs on the shared harness (dv/tb/mnr_tb_harness.sv) with the
+register master and the memory model of the top-level testbench, and the
+memory is kept always ready. It keeps every case and check it had, and its
+run fell from 445 s to 63 s of wall time.
+
 Measured cost
 ~~~~~~~~~~~~~
 
 Every build and run below was timed with /usr/bin/time (user plus system CPU
-seconds), two at a time, while the shared machine ran about 15 other jobs on
-its 8 cores. The old settings are -O1 for every file without ccache, the new
-ones are those described above. Parts that could not be timed at both
-settings were scaled: a top-level run at -O2 takes 0.81 of its CPU time at
--O1 (three lines timed at both levels), and a unit build without ccache takes
-14 s more than with it.
+seconds) on the shared 8-core machine, which ran 11 to 23 other jobs at the
+time. The earlier column repeats the earlier measurement with the settings
+above and the old correlator. The four top-level lines named above took 234
+CPU s before the change and 96 CPU s after it, both built at -O1, so the
+other top-level lines are scaled by 0.41, and by a further 0.69 for the split
+functions (rx_loopback +seed=18 at -O2). The unit tests and the mutant rows
+are counted without the gain of the split functions. The inputs, lint,
+elaboration, the other unit tests and the mutant rows were not timed again.
 
 .. list-table::
    :header-rows: 1
 
    * - Part of `make ci`
-     - Old settings (CPU s)
-     - New settings (CPU s)
+     - Earlier (CPU s)
+     - Now (CPU s)
      - Source of the figures
    * - Lint
      - 20
      - 20
-     - Timed
+     - Earlier
    * - Elaboration
      - 37
      - 37
-     - Timed
+     - Earlier
    * - 36 unit tests, build and run
-     - 2,650
      - 2,270
-     - 35 timed at the new settings and 10 at the old. The top_smoke build
-       was timed at -O2 (538 s), and its run is the 445 s at -O1 of an
-       earlier CI log, scaled by 0.81
+     - 2,000
+     - top_smoke timed (570 s build at -O2 and 59 s run), the other
+       35 earlier
    * - Top-level build
-     - 313
      - 532
-     - Timed at -O1 and -O2
+     - 459
+     - Timed at -O2 with split functions
    * - Top-level inputs
      - 105
      - 105
-     - Timed
+     - Earlier
    * - 100 top-level lines
-     - 5,160
      - 4,160
-     - 49 timed (21 at -O1 only), 21 from the wall seconds of an earlier CI
-       log, 29 from a timed line of the same test, 1 taken as 20 s
+     - 1,160
+     - Earlier figure scaled by 0.41 and 0.69
    * - Python model self-test
      - 6
      - 6
-     - Timed
+     - Earlier
    * - 38 mutant rows
-     - 2,370
      - 1,840
-     - Each row taken as the build and run of its unit test, which compiles
-       the same files
+     - 1,840
+     - Each row taken as the build and run of its unit test
    * - Total
-     - 10,660
      - 8,970
+     - 5,630
      -
-
-The new settings save about 16 % of the CPU time. Starting the longest tests
-first and writing the inputs beside the build shorten the wall time, not the
-CPU time, and are not part of these figures.
 
 CI time
 ~~~~~~~
 
-Divided over the cores, the totals above give these times for .ci/run. The
-same estimate gives 22.5 minutes for the old settings on 8 cores, where a
-clean run took 32 minutes, so the right-hand column scales the estimate by
-that ratio for what the estimate leaves out (tails, file writes, contention).
+Divided over the cores, the totals above give these times for .ci/run. A
+clean run on 8 cores once took 32 minutes where the same estimate gave 22.5,
+so the right-hand column scales the estimate by that ratio for what it leaves
+out (tails, file writes, contention).
 
 .. list-table::
    :header-rows: 1
 
    * - Machine
      - CPU seconds divided by the cores
-     - Scaled by the old run
+     - Scaled by the clean run
    * - 8 cores
-     - 19 minutes
-     - 27 minutes
+     - 12 minutes
+     - 17 minutes
    * - 2 cores
-     - 75 minutes
-     - 106 minutes
+     - 47 minutes
+     - 67 minutes
 
-Both are within the CI limit of two hours, and neither meets the aim of ten
-minutes. On 8 cores the longest chain is top_smoke, a build of 538 CPU seconds
-on four compilers followed by a run of about 360, and the top-level lines
-come close to it (the testbench build, then random_frames at up to 173 s). Top-level runs
-take half of all the CPU time, and a profile of random_frames puts about four
-fifths of a top-level run in the sequential logic of the correlator
-(mnr_rx_corr), so the design's own evaluation is what limits the tests. Lines
-added to dv/tests/top_tests.txt after these measurements are not counted.
+Both are within the CI limit of two hours. On 8 cores the estimate meets the
+aim of half an hour, and on 2 cores it does not. On 8 cores the longest chain
+is now the top_smoke build (about 570 CPU seconds on four compilers) and its
+run, beside the top-level build and its longest lines. Lines added to
+dv/tests/top_tests.txt after the earlier measurements are not counted.
 
 A clean run of .ci/run on the 8-core machine, shared with other work, took
-1,761 s to the end of `make test` and 1,809 s in all. In that run seven
-mutant rows ran past the former limit of 600 s per row, because their builds
-waited for cores beside the tests, and counted as survivors. Each row now has
-an hour, and a row that runs past it is stopped with its compilers.
+1,761 s to the end of `make test` and 1,809 s in all, with the old
+correlator. In that run seven mutant rows ran past the former limit of 600 s
+per row, because their builds waited for cores beside the tests, and counted
+as survivors. Each row now has an hour, and a row that runs past it is
+stopped with its compilers.

@@ -12,6 +12,8 @@
 # TEST_JOBS sets the number of parallel runs, all cores by default. Tests
 # start in the order of dv/tests/run_times.txt, longest first, so that no long
 # test starts last, and scripts/sim.sh takes its optimization level from there.
+# COVERAGE=1 builds every test with coverage, and each run that ends cleanly
+# leaves its data in the folder coverage/ of the results folder.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -24,6 +26,16 @@ mkdir -p "$results"
 export BUILD_DIR=$build
 export SIM_JOBS=1
 export results
+
+# Give every run its own coverage file, by an absolute path because the runs
+# start in their build folders
+coverage=""
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage=$(realpath -m "$results/coverage")
+  mkdir -p "$coverage"
+  echo "[test] collecting coverage in $coverage"
+fi
+export COVERAGE coverage
 
 # Sort "key<TAB>item" lines by the recorded seconds of the key, longest first.
 # A key without a record goes first, because a new test may be a long one.
@@ -52,7 +64,8 @@ run_unit() {
     END { print (build > 200) ? 4 : 1 }' dv/tests/run_times.txt 2>/dev/null)
 
   started=$SECONDS
-  SIM_JOBS=${compilers:-1} timeout 3600 scripts/sim.sh "$dir" >"$results/$name.log" 2>&1 &&
+  SIM_COVERAGE_FILE=${coverage:+$coverage/$name.dat} SIM_JOBS=${compilers:-1} \
+    timeout 3600 scripts/sim.sh "$dir" >"$results/$name.log" 2>&1 &&
     grep -q "^TEST PASSED" "$results/$name.log" && verdict=pass
   built=$(sed -n 's/^\[sim\] built .* in \([0-9]*\) s$/\1/p' "$results/$name.log")
   built=${built:-$((SECONDS - started))}
@@ -74,7 +87,8 @@ run_top() {
   [ -n "$test" ] || { echo "fail unparsed-line" >"$results/top_unparsed.result"; return; }
   name=top_$(top_key "$args")
   started=$SECONDS
-  (cd "$BUILD_DIR/tb" && timeout 3600 ./sim_tb +verilator+rand+reset+2 "+test=$test" $rest) \
+  (cd "$BUILD_DIR/tb" && timeout 3600 ./sim_tb +verilator+rand+reset+2 "+test=$test" $rest \
+    ${coverage:+"+verilator+coverage+file+$coverage/$name.dat"}) \
     >"$results/$name.log" 2>&1
   if grep -q "^TEST PASSED" "$results/$name.log" && ! grep -q "^TEST FAILED" "$results/$name.log"; then
     verdict=pass

@@ -8,7 +8,9 @@
 # which writes generated inputs into the folder it is given and prints the
 # plusargs that point the test at them. SIM_OPT sets the C++ optimization of
 # the model's evaluation code, and SIM_CCACHE=0 turns off ccache where it is
-# installed.
+# installed. COVERAGE=1 adds line, branch and cover point coverage, and the run
+# writes its data to SIM_COVERAGE_FILE (coverage.dat in the build folder by
+# default).
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -40,12 +42,28 @@ if [ "${SIM_CCACHE:-1}" != 0 ] && command -v ccache >/dev/null; then
   export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-2G}
 fi
 
+# Instrument the design alone, because dv/coverage/exclusions.vlt leaves out
+# the testbench and the checkers. Split the generated functions, because gcc
+# takes tens of minutes over the one function that registers all points.
+coverage_build=()
+coverage_run=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage_build=(--coverage-line --coverage-user dv/coverage/exclusions.vlt
+    --output-split-cfuncs 2000)
+  coverage_run=("+verilator+coverage+file+${SIM_COVERAGE_FILE:-$build/coverage.dat}")
+  echo "[sim] instrumenting $name for coverage"
+fi
+
+# Split the generated functions into pieces of about 2,000 statements,
+# because gcc optimizes a very large function poorly and the model then runs
+# several times slower
 mkdir -p "$build"
 echo "[sim] building $name in $build at $opt"
 started=$SECONDS
 (cd "$root" && verilator --binary --timing --assert -O2 \
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-  --x-assign unique --x-initial unique \
+  --x-assign unique --x-initial unique --output-split-cfuncs 2000 \
+  "${coverage_build[@]}" \
   -MAKEFLAGS "$make_flags" --build-jobs "$jobs" \
   -Mdir "$build/obj" --top-module "$top" \
   -f "$test_dir/tb.f" -o "$build/sim_$name" >"$build/build.log" 2>&1) || {
@@ -70,7 +88,7 @@ echo "[sim] running $name ${extra[*]} $*"
 cd "$build"
 started=$SECONDS
 set +e
-"./sim_$name" +verilator+rand+reset+2 "${extra[@]}" "$@" 2>&1 | tee "$build/run.log"
+"./sim_$name" +verilator+rand+reset+2 "${coverage_run[@]}" "${extra[@]}" "$@" 2>&1 | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 set -e
 echo "[sim] ran $name in $((SECONDS - started)) s"

@@ -2,9 +2,9 @@
 
 module mnr_top_smoke_tb;
   import mnr_pkg::*;
+  import mnr_tb_pkg::*;
 
   localparam string TestName = "top_smoke";
-  localparam int AxiAddrWidth = 40;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int HistoryBits = 20;
   localparam int HistorySamples = 1 << HistoryBits;
@@ -38,166 +38,71 @@ module mnr_top_smoke_tb;
   localparam int CounterUnverified = 5;
   localparam int CounterAgcRestart = 11;
 
-  // Clock, reset and cycle count
+  // Clock and interfaces
+  localparam int HalfPeriodPs = 1502;
+
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  longint unsigned cycle = 0;
 
-  always #2 clk = ~clk;
+  always #(HalfPeriodPs) clk = ~clk;
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // Design ports
-  mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] adc_sample;
-  mnr_iq8_t [NUM_LANES-1:0] dac_sample;
-  logic dac_enable;
-  logic rf_valid;
-  logic rf_ready;
-  logic [RF_GAIN_WIDTH-1:0] rf_gain;
-  logic [1:0] rf_mode;
-
-  logic s_axil_awvalid = 1'b0;
-  logic s_axil_awready;
-  logic [AXIL_ADDR_WIDTH-1:0] s_axil_awaddr = '0;
-  logic s_axil_wvalid = 1'b0;
-  logic s_axil_wready;
-  logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata = '0;
-  logic [3:0] s_axil_wstrb = '0;
-  logic s_axil_bvalid;
-  logic s_axil_bready = 1'b0;
-  logic [1:0] s_axil_bresp;
-  logic s_axil_arvalid = 1'b0;
-  logic s_axil_arready;
-  logic [AXIL_ADDR_WIDTH-1:0] s_axil_araddr = '0;
-  logic s_axil_rvalid;
-  logic s_axil_rready = 1'b0;
-  logic [AXIL_DATA_WIDTH-1:0] s_axil_rdata;
-  logic [1:0] s_axil_rresp;
-
-  logic m_axi_awvalid;
-  logic m_axi_awready;
-  logic [AXI_ID_WIDTH-1:0] m_axi_awid;
-  logic [AxiAddrWidth-1:0] m_axi_awaddr;
-  logic [7:0] m_axi_awlen;
-  logic [2:0] m_axi_awsize;
-  logic [1:0] m_axi_awburst;
-  logic [3:0] m_axi_awcache;
-  logic [2:0] m_axi_awprot;
-  logic m_axi_wvalid;
-  logic m_axi_wready;
-  logic [AXI_DATA_WIDTH-1:0] m_axi_wdata;
-  logic [7:0] m_axi_wstrb;
-  logic m_axi_wlast;
-  logic m_axi_bvalid;
-  logic m_axi_bready;
-  logic [AXI_ID_WIDTH-1:0] m_axi_bid;
-  logic [1:0] m_axi_bresp;
-  logic m_axi_arvalid;
-  logic m_axi_arready;
-  logic [AXI_ID_WIDTH-1:0] m_axi_arid;
-  logic [AxiAddrWidth-1:0] m_axi_araddr;
-  logic [7:0] m_axi_arlen;
-  logic [2:0] m_axi_arsize;
-  logic [1:0] m_axi_arburst;
-  logic [3:0] m_axi_arcache;
-  logic [2:0] m_axi_arprot;
-  logic m_axi_rvalid;
-  logic m_axi_rready;
-  logic [AXI_ID_WIDTH-1:0] m_axi_rid;
-  logic [AXI_DATA_WIDTH-1:0] m_axi_rdata;
-  logic [1:0] m_axi_rresp;
-  logic m_axi_rlast;
-  logic host_irq;
-
-  mnr_top #(
-      .AXI_ADDR_WIDTH(AxiAddrWidth)
-  ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .adc_mnr_sample(adc_sample),
-      .mnr_dac_sample(dac_sample),
-      .mnr_dac_enable(dac_enable),
-      .mnr_rf_valid  (rf_valid),
-      .rf_mnr_ready  (rf_ready),
-      .mnr_rf_gain   (rf_gain),
-      .mnr_rf_mode   (rf_mode),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (3'b000),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (3'b000),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .mnr_host_irq  (host_irq)
+  mnr_tb_sys_if sys (.clk(clk));
+  mnr_tb_axil_if axil (
+      .clk  (clk),
+      .rst_n(sys.rst_n)
+  );
+  mnr_tb_axi_if #(
+      .ADDR_WIDTH(AXI_ADDR_WIDTH)
+  ) axi (
+      .clk  (clk),
+      .rst_n(sys.rst_n)
+  );
+  mnr_tb_radio_if radio (
+      .clk  (clk),
+      .rst_n(sys.rst_n)
   );
 
-  // Verdict
+  mnr_tb_harness #(
+      .ADDR_WIDTH(AXI_ADDR_WIDTH)
+  ) harness (
+      .clk  (clk),
+      .sys  (sys),
+      .axil (axil),
+      .axi  (axi),
+      .radio(radio)
+  );
+
+  // Register master and memory of the shared testbench
+  mnr_tb_axil_master host;
+  mnr_tb_axi_memory #(AXI_ADDR_WIDTH) memory;
+
+  always @(posedge clk) mnr_tb_log::cycle = sys.cycle;
+
+  // Watch the design from its first reset on, because its state is random before
+  logic watch = 1'b0;
+  logic design_live;
+
+  assign design_live = watch && sys.rst_n;
+
+  // Progress and errors through the shared log
   int error_count = 0;
-  string first_error = "";
 
   function automatic void note(string message);
-    $display("[%0d] %s: %s", cycle, TestName, message);
+    mnr_tb_log::info(TestName, message);
   endfunction
 
   function automatic void fail(string reason);
-    $display("TEST FAILED %s: %s", TestName, reason);
-    $fatal(1, "test failed");
+    mnr_tb_log::fail(reason);
   endfunction
 
   function automatic void error(string message);
-    $display("[%0d] %s: ERROR %s", cycle, TestName, message);
-    if (error_count == 0) first_error = message;
     error_count++;
+    mnr_tb_log::error(TestName, message);
   endfunction
 
   // Watchdog
   always @(posedge clk) begin
-    if (cycle >= WatchdogCycles) fail($sformatf("watchdog expired after %0d clocks", cycle));
+    if (sys.cycle >= WatchdogCycles)
+      fail($sformatf("watchdog expired after %0d clocks", sys.cycle));
   end
 
   // Print receive events with +trace, and engine frames with +frames too
@@ -207,76 +112,79 @@ module mnr_top_smoke_tb;
   initial trace = $test$plusargs("trace");
 
   always @(posedge clk) begin
-    if (trace && rst_n) begin
-      if (u_dut.seq_regs_state != state_q)
-        note($sformatf("sequencer %s", u_dut.seq_regs_state.name()));
-      state_q <= u_dut.seq_regs_state;
-      if (u_dut.dma_tx_byte_valid && u_dut.tx_dma_byte_ready)
-        note($sformatf("transmit payload byte 0x%02h", u_dut.dma_tx_byte));
-      if (u_dut.rx_dma_byte_valid)
-        note($sformatf("receive payload byte 0x%02h", u_dut.rx_dma_byte));
-      if (u_dut.u_rx.acq_ctl_done)
+    if (trace && design_live) begin
+      if (harness.dut.seq_regs_state != state_q)
+        note($sformatf("sequencer %s", harness.dut.seq_regs_state.name()));
+      state_q <= harness.dut.seq_regs_state;
+      if (harness.dut.dma_tx_byte_valid && harness.dut.tx_dma_byte_ready)
+        note($sformatf("transmit payload byte 0x%02h", harness.dut.dma_tx_byte));
+      if (harness.dut.rx_dma_byte_valid)
+        note($sformatf("receive payload byte 0x%02h", harness.dut.rx_dma_byte));
+      if (harness.dut.u_rx.acq_ctl_done)
         note($sformatf(
              "acquisition decision detect %0d tap %0d frame %0d angle 0x%04h magnitude %0d",
-             u_dut.u_rx.acq_ctl_result.detect,
-             u_dut.u_rx.acq_ctl_result.peak_tap,
-             u_dut.u_rx.acq_ctl_result.frame,
-             u_dut.u_rx.acq_ctl_result.angle,
-             u_dut.u_rx.acq_ctl_result.peak_magnitude
+             harness.dut.u_rx.acq_ctl_result.detect,
+             harness.dut.u_rx.acq_ctl_result.peak_tap,
+             harness.dut.u_rx.acq_ctl_result.frame,
+             harness.dut.u_rx.acq_ctl_result.angle,
+             harness.dut.u_rx.acq_ctl_result.peak_magnitude
              ));
-      if (u_dut.u_rx.acq_front_rate_load)
+      if (harness.dut.u_rx.acq_front_rate_load)
         note($sformatf(
              "rate load carrier %0d clock %0d jump %0d",
              $signed(
-                 u_dut.u_rx.acq_front_carrier_rate
+                 harness.dut.u_rx.acq_front_carrier_rate
              ),
              $signed(
-                 u_dut.u_rx.acq_front_clock_rate
+                 harness.dut.u_rx.acq_front_clock_rate
              ),
-             u_dut.u_rx.acq_front_jump_offset
+             harness.dut.u_rx.acq_front_jump_offset
              ));
-      if ($test$plusargs("frames") && u_dut.u_rx.eng_ctl_frame_start[0])
+      if ($test$plusargs("frames") && harness.dut.u_rx.eng_ctl_frame_start[0])
         note($sformatf(
              "engine frame %0d target %0d mode %s write %0d stream %0d",
-             u_dut.u_rx.eng_ctl_frame[0],
-             u_dut.u_rx.u_ctrl.target_frame_q,
-             u_dut.u_rx.ctl_eng_mode.name(),
-             u_dut.u_rx.ctl_eng_write,
-             u_dut.u_rx.ctl_eng_stream
+             harness.dut.u_rx.eng_ctl_frame[0],
+             harness.dut.u_rx.u_ctrl.target_frame_q,
+             harness.dut.u_rx.ctl_eng_mode.name(),
+             harness.dut.u_rx.ctl_eng_write,
+             harness.dut.u_rx.ctl_eng_stream
              ));
-      if (u_dut.u_rx.delim_ctl_decision)
-        note($sformatf("delimiter decision frame %0d", u_dut.u_rx.delim_ctl_decision_frame));
-      if (u_dut.u_rx.delim_ctl_event.candidate || u_dut.u_rx.delim_ctl_event.confirm ||
-          u_dut.u_rx.delim_ctl_event.reject)
+      if (harness.dut.u_rx.delim_ctl_decision)
+        note($sformatf("delimiter decision frame %0d", harness.dut.u_rx.delim_ctl_decision_frame));
+      if (harness.dut.u_rx.delim_ctl_event.candidate || harness.dut.u_rx.delim_ctl_event.confirm ||
+          harness.dut.u_rx.delim_ctl_event.reject)
         note($sformatf(
              "delimiter candidate %0d confirm %0d reject %0d last frame %0d rmarker 0x%010h",
-             u_dut.u_rx.delim_ctl_event.candidate,
-             u_dut.u_rx.delim_ctl_event.confirm,
-             u_dut.u_rx.delim_ctl_event.reject,
-             u_dut.u_rx.delim_ctl_event.last_frame,
-             u_dut.u_rx.delim_ctl_event.rmarker
+             harness.dut.u_rx.delim_ctl_event.candidate,
+             harness.dut.u_rx.delim_ctl_event.confirm,
+             harness.dut.u_rx.delim_ctl_event.reject,
+             harness.dut.u_rx.delim_ctl_event.last_frame,
+             harness.dut.u_rx.delim_ctl_event.rmarker
              ));
-      if (u_dut.u_rx.rx_seq_event != '0) note($sformatf("events %b", u_dut.u_rx.rx_seq_event));
-      if (u_dut.u_rx.fp_hdr_weight_load) note($sformatf("weights %p", u_dut.u_rx.fp_hdr_weight));
-      if (u_dut.u_rx.u_header.hdr_ctl_soft_valid)
-        note($sformatf("header soft %0d", u_dut.u_rx.u_header.hdr_ctl_soft));
-      if (u_dut.u_rx.hdr_result.done)
+      if (harness.dut.u_rx.rx_seq_event != '0)
+        note($sformatf("events %b", harness.dut.u_rx.rx_seq_event));
+      if (harness.dut.u_rx.fp_hdr_weight_load)
+        note($sformatf("weights %p", harness.dut.u_rx.fp_hdr_weight));
+      if (harness.dut.u_rx.u_header.hdr_ctl_soft_valid)
+        note($sformatf("header soft %0d", harness.dut.u_rx.u_header.hdr_ctl_soft));
+      if (harness.dut.u_rx.hdr_result.done)
         note($sformatf(
              "header done crc %0d fields 0x%04h fault %0d",
-             u_dut.u_rx.hdr_result.crc_ok,
-             u_dut.u_rx.hdr_result.fields,
-             u_dut.u_rx.u_header.hdr_ctl_fault
+             harness.dut.u_rx.hdr_result.crc_ok,
+             harness.dut.u_rx.hdr_result.fields,
+             harness.dut.u_rx.u_header.hdr_ctl_fault
              ));
-      if (u_dut.u_rx.fp_result.done)
+      if (harness.dut.u_rx.fp_result.done)
         note($sformatf(
              "first path tap %0d fraction 0x%02h peak tap %0d peak %0d noise %0d",
-             u_dut.u_rx.fp_result.tap,
-             u_dut.u_rx.fp_result.fraction,
-             u_dut.u_rx.fp_result.peak_tap,
-             u_dut.u_rx.fp_result.peak_power,
-             u_dut.u_rx.fp_result.noise_power
+             harness.dut.u_rx.fp_result.tap,
+             harness.dut.u_rx.fp_result.fraction,
+             harness.dut.u_rx.fp_result.peak_tap,
+             harness.dut.u_rx.fp_result.peak_power,
+             harness.dut.u_rx.fp_result.noise_power
              ));
-      if (u_dut.seq_regs_events != '0) note($sformatf("counted %b", u_dut.seq_regs_events));
+      if (harness.dut.seq_regs_events != '0)
+        note($sformatf("counted %b", harness.dut.seq_regs_events));
     end
   end
 
@@ -285,14 +193,15 @@ module mnr_top_smoke_tb;
   bit published_seen = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_rx.rx_seq_result.ts_valid) begin
-      published_time <= u_dut.timebase_all_now;
+    if (design_live && harness.dut.u_rx.rx_seq_result.ts_valid) begin
+      published_time <= harness.dut.timebase_all_now;
       published_seen <= 1;
       note("timestamp group published");
     end
-    if (rst_n && u_dut.u_rx.fp_result.done) note("first path done");
-    if (rst_n && u_dut.u_rx.place_acc_done) note("last sequence window position placed");
-    if (rst_n && u_dut.u_rx.check_done) note("sequence check done");
+    if (design_live && harness.dut.u_rx.fp_result.done) note("first path done");
+    if (design_live && harness.dut.u_rx.place_acc_done)
+      note("last sequence window position placed");
+    if (design_live && harness.dut.u_rx.check_done) note("sequence check done");
   end
 
   // Record the keystream bits that each side takes
@@ -301,28 +210,41 @@ module mnr_top_smoke_tb;
   bit rx_key_bits[$];
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.tx_sts_ready && u_dut.sts_tx_valid) tx_key_bits.push_back(u_dut.sts_tx_bit);
-    if (rst_n && u_dut.rx_sts_ready && u_dut.sts_rx_valid) rx_key_bits.push_back(u_dut.sts_rx_bit);
-    if (rst_n && $test$plusargs("sequence_records") && u_dut.u_rx.sts_trk_ref[0].valid)
-      note($sformatf("sequence record %0d", u_dut.u_rx.sts_trk_ref[0].y[1].i));
-    if (rst_n && $test$plusargs("sequence_records") && u_dut.u_rx.u_sts_place.active_q) begin
+    if (design_live && harness.dut.tx_sts_ready && harness.dut.sts_tx_valid)
+      tx_key_bits.push_back(harness.dut.sts_tx_bit);
+    if (design_live && harness.dut.rx_sts_ready && harness.dut.sts_rx_valid)
+      rx_key_bits.push_back(harness.dut.sts_rx_bit);
+    if (design_live && $test$plusargs("sequence_records") && harness.dut.u_rx.sts_trk_ref[0].valid)
+      note($sformatf("sequence record %0d", harness.dut.u_rx.sts_trk_ref[0].y[1].i));
+    if (design_live && $test$plusargs(
+            "sequence_records"
+        ) && harness.dut.u_rx.u_sts_place.active_q) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         // Declare these automatic, because a static initializer runs only once
-        automatic int value = int'(u_dut.u_rx.front_corr_lanes[0].sample[lane].i);
+        automatic int value = int'(harness.dut.u_rx.front_corr_lanes[0].sample[lane].i);
         automatic int magnitude = (value < 0) ? -value : value;
         if (!(magnitude == 0 || magnitude == 8 || magnitude == 38 || magnitude == 63) ||
-            u_dut.u_rx.front_corr_lanes[0].sample[lane].q != 0) begin
+            harness.dut.u_rx.front_corr_lanes[0].sample[lane].q != 0) begin
           if (odd_samples < 8)
-            note($sformatf("derotated sample %0d,%0d is not a pulse value", value,
-                           u_dut.u_rx.front_corr_lanes[0].sample[lane].q));
+            note($sformatf(
+                 "derotated sample %0d,%0d is not a pulse value",
+                 value,
+                 harness.dut.u_rx.front_corr_lanes[0].sample[lane].q
+                 ));
           odd_samples++;
         end
       end
     end
-    if (rst_n && $test$plusargs("sequence_records") && u_dut.u_rx.u_sts_place.active_q &&
-        (u_dut.u_rx.front_corr_label.skip || u_dut.u_rx.front_corr_label.lane[0].repeat_tap))
-      note($sformatf("slip in the sequence: skip %0b repeat %0b", u_dut.u_rx.front_corr_label.skip,
-                     u_dut.u_rx.front_corr_label.lane[0].repeat_tap));
+    if (design_live && $test$plusargs(
+            "sequence_records"
+        ) && harness.dut.u_rx.u_sts_place.active_q &&
+            (harness.dut.u_rx.front_corr_label.skip ||
+             harness.dut.u_rx.front_corr_label.lane[0].repeat_tap))
+      note($sformatf(
+           "slip in the sequence: skip %0b repeat %0b",
+           harness.dut.u_rx.front_corr_label.skip,
+           harness.dut.u_rx.front_corr_label.lane[0].repeat_tap
+           ));
   end
 
   // Watch for a notch that finds a tone in the clean loopback
@@ -332,12 +254,18 @@ module mnr_top_smoke_tb;
   always @(posedge clk) begin
     for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
       for (int notch = 0; notch < NOTCHES_PER_ANTENNA; notch++) begin
-        automatic mnr_notch_status_t status = u_dut.u_rx.rx_regs_notch_status[antenna][notch];
-        automatic logic found = rst_n && u_dut.u_rx.seq_rx_enable && status.found;
+        automatic mnr_notch_status_t status = harness.dut.u_rx.rx_regs_notch_status[antenna][notch];
+        automatic logic found = design_live && harness.dut.u_rx.seq_rx_enable && status.found;
         notch_found_q[antenna][notch] <= found;
         if (found && !notch_found_q[antenna][notch]) begin
-          note($sformatf("antenna %0d notch %0d found a tone, FREQUENCY %0d", antenna, notch,
-                         $signed(status.frequency)));
+          note($sformatf(
+               "antenna %0d notch %0d found a tone, FREQUENCY %0d",
+               antenna,
+               notch,
+               $signed(
+                   status.frequency
+               )
+               ));
           notch_finds++;
         end
       end
@@ -349,20 +277,20 @@ module mnr_top_smoke_tb;
   logic [NUM_LANES-1:0] last_entry_lanes = '0;
 
   always @(posedge clk) begin
-    if (|u_dut.u_rx.eng_acq_valid[0]) begin
-      last_entry_cycle <= cycle;
-      last_entry_lanes <= u_dut.u_rx.eng_acq_valid[0];
+    if (|harness.dut.u_rx.eng_acq_valid[0]) begin
+      last_entry_cycle <= sys.cycle;
+      last_entry_lanes <= harness.dut.u_rx.eng_acq_valid[0];
     end
-    if (u_dut.u_rx.acq_front_rate_load)
+    if (harness.dut.u_rx.acq_front_rate_load)
       note($sformatf(
            "rate load %0d clocks after the last stream entry (lanes %b)",
-           cycle - last_entry_cycle,
+           sys.cycle - last_entry_cycle,
            last_entry_lanes
            ));
   end
 
   // RF port answers at once
-  assign rf_ready = 1'b1;
+  assign radio.rf_ready = 1'b1;
 
   // DAC to ADC loopback, D samples late on both antennas
   mnr_iq8_t dac_history[HistorySamples];
@@ -387,7 +315,6 @@ module mnr_top_smoke_tb;
 
   initial begin
     foreach (dac_history[index]) dac_history[index] = '0;
-    adc_sample = '0;
   end
 
   function automatic logic signed [SAMPLE_WIDTH-1:0] scale_sample(
@@ -404,36 +331,36 @@ module mnr_top_smoke_tb;
     real factor;
 
     // Take a new gain from the port handshake for the next ADC clock
-    if (rf_valid && rf_ready) applied_gain = int'(rf_gain);
+    if (radio.rf_valid && radio.rf_ready) applied_gain = int'(radio.rf_gain);
     factor = 10.0 ** (real'(applied_gain - ReferenceGain + channel_db) / 20.0);
 
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      dac_history[(3*cycle+lane)%HistorySamples] = dac_sample[lane];
-      if (peak_grid_set && 3 * cycle + lane > last_peak_index + 3 &&
-          3 * cycle + lane <= last_peak_index + 60 && last_peak_gap > 100)
-        tail_sum += last_peak_sign * int'(dac_sample[lane].i);
-      if (dac_sample[lane].i == 63 || dac_sample[lane].i == -63) begin
-        last_peak_gap = 3 * cycle + lane - last_peak_index;
-        last_peak_index = 3 * cycle + lane;
-        last_peak_sign = (dac_sample[lane].i > 0) ? 1 : -1;
+      dac_history[(3*sys.cycle+lane)%HistorySamples] = radio.dac_sample[lane];
+      if (peak_grid_set && 3 * sys.cycle + lane > last_peak_index + 3 &&
+          3 * sys.cycle + lane <= last_peak_index + 60 && last_peak_gap > 100)
+        tail_sum += last_peak_sign * int'(radio.dac_sample[lane].i);
+      if (radio.dac_sample[lane].i == 63 || radio.dac_sample[lane].i == -63) begin
+        last_peak_gap   = 3 * sys.cycle + lane - last_peak_index;
+        last_peak_index = 3 * sys.cycle + lane;
+        last_peak_sign  = (radio.dac_sample[lane].i > 0) ? 1 : -1;
         if (!peak_grid_set) begin
-          peak_grid_set = 1;
-          peak_grid_base = 3 * cycle + lane;
-        end else if ((3 * cycle + lane - peak_grid_base) % 8 != 0) begin
+          peak_grid_set  = 1;
+          peak_grid_base = 3 * sys.cycle + lane;
+        end else if ((3 * sys.cycle + lane - peak_grid_base) % 8 != 0) begin
           peak_off_grid++;
         end
         peak_count++;
       end
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      next_index = 3 * (cycle + 1) + lane;
+      next_index = 3 * (sys.cycle + 1) + lane;
       value = (next_index >= loop_delay) ? dac_history[(next_index-loop_delay)%HistorySamples] : '0;
       if (gain_model) begin
         value.i = scale_sample(value.i, factor);
         value.q = scale_sample(value.q, factor);
       end
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-        adc_sample[antenna][lane] <= value;
+        radio.adc_sample[antenna][lane] <= value;
       end
     end
   end
@@ -455,158 +382,105 @@ module mnr_top_smoke_tb;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_rx.agc_rf_request) begin
-      agc_request_cycles.push_back(cycle);
-      agc_request_gains.push_back(int'(u_dut.u_rx.agc_rf_gain));
-      note($sformatf("AGC requests gain %0d", u_dut.u_rx.agc_rf_gain));
+    if (design_live && harness.dut.u_rx.agc_rf_request) begin
+      agc_request_cycles.push_back(sys.cycle);
+      agc_request_gains.push_back(int'(harness.dut.u_rx.agc_rf_gain));
+      note($sformatf("AGC requests gain %0d", harness.dut.u_rx.agc_rf_gain));
     end
-    if (rst_n && u_dut.u_rx.u_agc.agc_ctl_forced &&
-        u_dut.u_rx.u_ctrl.state_q.name() == "CTL_ESTIMATE") begin
+    if (design_live && harness.dut.u_rx.u_agc.agc_ctl_forced &&
+        harness.dut.u_rx.u_ctrl.state_q.name() == "CTL_ESTIMATE") begin
       agc_forced_in_estimate++;
       note("forced AGC step during accumulation");
     end
-    if (rst_n && u_dut.u_rx.u_agc.agc_ctl_forced && u_dut.u_rx.ctl_agc_stopped) begin
+    if (design_live && harness.dut.u_rx.u_agc.agc_ctl_forced && harness.dut.u_rx.ctl_agc_stopped) begin
       agc_forced_after_stop++;
       note("forced AGC step after the estimate stopped");
     end
-    if (rst_n && u_dut.u_rx.rx_seq_event.detect && !detect_seen) begin
+    if (design_live && harness.dut.u_rx.rx_seq_event.detect && !detect_seen) begin
       detect_seen  <= 1;
-      detect_cycle <= cycle;
+      detect_cycle <= sys.cycle;
       note("preamble detected");
     end
-    if (gain_model && $test$plusargs("agc_windows") && u_dut.u_rx.u_agc.front_agc_window_done_q[0])
+    if (gain_model && $test$plusargs(
+            "agc_windows"
+        ) && harness.dut.u_rx.u_agc.front_agc_window_done_q[0])
       note($sformatf(
            "AGC window power %0d clip %0d",
-           u_dut.u_rx.u_agc.front_agc_power_q[0],
-           u_dut.u_rx.u_agc.front_agc_clip_count_q[0]
+           harness.dut.u_rx.u_agc.front_agc_power_q[0],
+           harness.dut.u_rx.u_agc.front_agc_clip_count_q[0]
            ));
   end
 
-  // AXI4 memory, always ready
-  logic [AXI_DATA_WIDTH-1:0] memory[longint unsigned];
-  logic [AxiAddrWidth-1:0] write_address = '0;
-  logic [AXI_ID_WIDTH-1:0] write_id = '0;
-  bit write_open = 0;
-  logic [AXI_ID_WIDTH-1:0] response_ids[$];
-  logic [AxiAddrWidth-1:0] read_address[$];
-  logic [AXI_ID_WIDTH-1:0] read_id[$];
-  int read_beats[$];
+  // Count the write beats that land in the dump area
   int dump_words = 0;
-
-  assign m_axi_awready = !write_open;
-  assign m_axi_wready  = write_open;
-  assign m_axi_arready = 1'b1;
-  assign m_axi_bresp   = 2'b00;
-  assign m_axi_rresp   = 2'b00;
-
-  initial begin
-    m_axi_bvalid = 1'b0;
-    m_axi_bid = '0;
-    m_axi_rvalid = 1'b0;
-    m_axi_rid = '0;
-    m_axi_rdata = '0;
-    m_axi_rlast = 1'b0;
-  end
+  logic [63:0] write_bursts[$];
+  int write_lengths[$];
+  int write_beats_waiting = 0;
+  int write_beat = 0;
 
   always @(posedge clk) begin
-    // Take a write address, then its beats
-    if (m_axi_awvalid && m_axi_awready) begin
-      write_address <= m_axi_awaddr;
-      write_id <= m_axi_awid;
-      write_open <= 1;
+    if (design_live && axi.awvalid && axi.awready) begin
+      write_bursts.push_back(64'(axi.awaddr));
+      write_lengths.push_back(int'(axi.awlen) + 1);
     end
-    if (m_axi_wvalid && m_axi_wready) begin
-      memory[longint'(write_address)>>3] = m_axi_wdata;
-      if (write_address >= AxiAddrWidth'(DumpAddress)) dump_words++;
-      write_address <= write_address + AxiAddrWidth'(8);
-      if (m_axi_wlast) begin
-        write_open <= 0;
-        response_ids.push_back(write_id);
-      end
-    end
-
-    // Answer writes in order
-    if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
-    if ((!m_axi_bvalid || m_axi_bready) && response_ids.size() != 0) begin
-      m_axi_bvalid <= 1'b1;
-      m_axi_bid <= response_ids.pop_front();
-    end
-
-    // Queue reads and return their beats
-    if (m_axi_arvalid && m_axi_arready) begin
-      read_address.push_back(m_axi_araddr);
-      read_id.push_back(m_axi_arid);
-      read_beats.push_back(int'(m_axi_arlen) + 1);
-    end
-    if (!m_axi_rvalid || m_axi_rready) begin
-      if (read_beats.size() != 0) begin
-        // Assign the index apart from its declaration, which runs only once in an always block
-        longint unsigned word_index;
-        word_index = longint'(read_address[0]) >> 3;
-        m_axi_rvalid <= 1'b1;
-        m_axi_rid <= read_id[0];
-        m_axi_rdata <= memory.exists(word_index) ? memory[word_index] : '0;
-        m_axi_rlast <= read_beats[0] == 1;
-        read_address[0] = read_address[0] + AxiAddrWidth'(8);
-        read_beats[0]   = read_beats[0] - 1;
-        if (read_beats[0] == 0) begin
-          void'(read_address.pop_front());
-          void'(read_id.pop_front());
-          void'(read_beats.pop_front());
-        end
-      end else begin
-        m_axi_rvalid <= 1'b0;
-        m_axi_rlast  <= 1'b0;
+    if (design_live && axi.wvalid && axi.wready) write_beats_waiting++;
+    while (write_beats_waiting > 0 && write_bursts.size() != 0) begin
+      if (write_bursts[0] + 64'(8 * write_beat) >= DumpAddress) dump_words++;
+      write_beats_waiting--;
+      write_beat++;
+      if (write_beat == write_lengths[0]) begin
+        write_beat = 0;
+        void'(write_bursts.pop_front());
+        void'(write_lengths.pop_front());
       end
     end
   end
 
-  // AXI4-Lite access
-  task automatic write_register(input logic [11:0] address, input logic [31:0] data);
-    bit address_open = 1;
-    bit data_open = 1;
-    s_axil_awaddr  <= address;
-    s_axil_awvalid <= 1'b1;
-    s_axil_wdata   <= data;
-    s_axil_wstrb   <= 4'hF;
-    s_axil_wvalid  <= 1'b1;
-    while (address_open || data_open) begin
-      @(posedge clk);
-      if (address_open && s_axil_awready) begin
-        address_open = 0;
-        s_axil_awvalid <= 1'b0;
-      end
-      if (data_open && s_axil_wready) begin
-        data_open = 0;
-        s_axil_wvalid <= 1'b0;
-      end
+  // Read and write memory words by word index
+  function automatic bit word_written(longint unsigned word_index);
+    for (int b = 0; b < 8; b++) begin
+      if (memory.mem.exists(64'(8 * word_index + b))) return 1;
     end
-    s_axil_bready <= 1'b1;
-    do @(posedge clk); while (!s_axil_bvalid);
-    s_axil_bready <= 1'b0;
-    if (s_axil_bresp != 2'b00)
-      error($sformatf("write of 0x%03h answered %0d", address, s_axil_bresp));
+    return 0;
+  endfunction
+
+  function automatic logic [63:0] word_at(longint unsigned word_index);
+    return word_written(word_index) ? memory.read_word(64'(8 * word_index)) : '1;
+  endfunction
+
+  function automatic void store_word(longint unsigned word_index, logic [63:0] value);
+    for (int b = 0; b < 8; b++) memory.write_byte(64'(8 * word_index + b), value[8*b+:8]);
+  endfunction
+
+  function automatic void forget_word(longint unsigned word_index);
+    for (int b = 0; b < 8; b++) memory.mem.delete(64'(8 * word_index + b));
+  endfunction
+
+  // Register access
+  task automatic write_register(input logic [11:0] address, input logic [31:0] data);
+    logic [1:0] response;
+    mnr_tb_axil_status_e status;
+    host.write(address, data, 4'hF, response, status, 1);
+    if (status != AXIL_DONE)
+      error($sformatf("write of 0x%03h ended with %s", address, status.name()));
+    else if (response != 2'b00) error($sformatf("write of 0x%03h answered %0d", address, response));
   endtask
 
   task automatic read_register(input logic [11:0] address, output logic [31:0] data);
-    s_axil_araddr  <= address;
-    s_axil_arvalid <= 1'b1;
-    do @(posedge clk); while (!s_axil_arready);
-    s_axil_arvalid <= 1'b0;
-    s_axil_rready  <= 1'b1;
-    do @(posedge clk); while (!s_axil_rvalid);
-    s_axil_rready <= 1'b0;
-    data = s_axil_rdata;
-    if (s_axil_rresp != 2'b00)
-      error($sformatf("read of 0x%03h answered %0d", address, s_axil_rresp));
+    logic [1:0] response;
+    mnr_tb_axil_status_e status;
+    host.read(address, data, response, status, 1);
+    if (status != AXIL_DONE)
+      error($sformatf("read of 0x%03h ended with %s", address, status.name()));
+    else if (response != 2'b00) error($sformatf("read of 0x%03h answered %0d", address, response));
   endtask
 
   // Wait for interrupt bits, then clear them
   task automatic wait_irq(input logic [31:0] bits, input longint clocks,
                           output logic [31:0] status);
-    longint unsigned limit = cycle + clocks;
+    longint unsigned limit = sys.cycle + clocks;
     status = '0;
-    while ((status & bits) == 0 && cycle < limit) begin
+    while ((status & bits) == 0 && sys.cycle < limit) begin
       repeat (64) @(posedge clk);
       read_register(REG_IRQ_STATUS, status);
     end
@@ -672,7 +546,7 @@ module mnr_top_smoke_tb;
     longint expected = (longint'(frames) - DELIM_SYMBOLS) * length * 63;
     for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
       longint unsigned word_index = (longint'(DumpAddress) >> 3) + antenna * 8 * length + PrefTap;
-      logic [63:0] word = memory.exists(word_index) ? memory[word_index] : '1;
+      logic [63:0] word = word_at(word_index);
       if (longint'($signed(word[31:0])) != expected || word[63:32] != '0)
         error($sformatf(
               "L %0d: antenna %0d dump word of tap %0d is 0x%016h, expected I %0d and Q 0",
@@ -698,50 +572,82 @@ module mnr_top_smoke_tb;
     read_register(REG_RX_STS_FIRST_PATH, sts_first_path);
     last_sample = rx_stamp + TIME_WIDTH'(64 * (32 * length + 128 * sts_pulses - 1));
     latency = (longint'(time_diff(published_time, last_sample)) + 191) / 192 + 1;
-    note($sformatf("P %0d: RX_STS_FIRST_PATH %0d, timestamp published %0d clocks after the last %s sample",
-                   sts_pulses, sts_first_path[9:0], latency, (sts_pulses != 0) ? "sequence" : "guard"));
+    note($sformatf(
+         "P %0d: RX_STS_FIRST_PATH %0d, timestamp published %0d clocks after the last %s sample",
+         sts_pulses,
+         sts_first_path[9:0],
+         latency,
+         (sts_pulses != 0) ? "sequence" : "guard"
+         ));
     if (!published_seen) error($sformatf("L %0d: timestamp group never published", length));
     else if (latency > 6656)
-      error($sformatf("L %0d: timestamp published %0d clocks after the last sample", length, latency));
-    if (!rx_status[6]) error($sformatf("L %0d: RX_STATUS 0x%02h without TS_VALID", length, rx_status));
+      error($sformatf("L %0d: timestamp published %0d clocks after the last sample", length, latency
+            ));
+    if (!rx_status[6])
+      error($sformatf("L %0d: RX_STATUS 0x%02h without TS_VALID", length, rx_status));
     if (tx_key_bits.size() != sts_pulses || rx_key_bits.size() != sts_pulses)
-      error($sformatf("L %0d: %0d keystream bits sent and %0d received for P %0d", length,
-                      tx_key_bits.size(), rx_key_bits.size(), sts_pulses));
+      error($sformatf(
+            "L %0d: %0d keystream bits sent and %0d received for P %0d",
+            length,
+            tx_key_bits.size(),
+            rx_key_bits.size(),
+            sts_pulses
+            ));
     foreach (tx_key_bits[p]) begin
       if (p < rx_key_bits.size() && tx_key_bits[p] != rx_key_bits[p]) begin
-        error($sformatf("L %0d: keystream bit %0d sent %0b, received %0b", length, p, tx_key_bits[p],
-                        rx_key_bits[p]));
+        error($sformatf(
+              "L %0d: keystream bit %0d sent %0b, received %0b",
+              length,
+              p,
+              tx_key_bits[p],
+              rx_key_bits[p]
+              ));
         break;
       end
     end
     if (sts_pulses == 0) begin
       if (rx_status[4:3] != 2'b00)
-        error($sformatf("L %0d: RX_STATUS 0x%02h reports a check without a sequence", length, rx_status));
+        error($sformatf(
+              "L %0d: RX_STATUS 0x%02h reports a check without a sequence", length, rx_status));
       return;
     end
     if (!rx_status[3] || rx_status[4])
-      error($sformatf("L %0d, P %0d: RX_STATUS 0x%02h, expected STS_CHECKED and no TAMPER", length,
-                      sts_pulses, rx_status));
+      error($sformatf(
+            "L %0d, P %0d: RX_STATUS 0x%02h, expected STS_CHECKED and no TAMPER",
+            length,
+            sts_pulses,
+            rx_status
+            ));
     if (sts_first_path[9:0] > 10'(PrefTap + 1) || sts_first_path[9:0] < 10'(PrefTap - 2))
-      error($sformatf("L %0d: sequence first path on tap %0d, expected near P_REF %0d", length,
-                      sts_first_path[9:0], PrefTap));
+      error($sformatf(
+            "L %0d: sequence first path on tap %0d, expected near P_REF %0d",
+            length,
+            sts_first_path[9:0],
+            PrefTap
+            ));
     if ($test$plusargs("sequence_records"))
       note($sformatf("%0d derotated samples in the sequence are not pulse values", odd_samples));
     odd_samples = 0;
     if (dump && $test$plusargs("sequence_records")) begin
       for (int u = 92; u <= 100; u++) begin
         longint unsigned word_index = (longint'(DumpAddress) >> 3) + 16 * length + u;
-        logic [63:0] word = memory.exists(word_index) ? memory[word_index] : '1;
-        note($sformatf("sequence dump tap %0d: I %0d Q %0d", u, $signed(word[31:0]), $signed(word[63:32])));
+        logic [63:0] word = word_at(word_index);
+        note($sformatf(
+             "sequence dump tap %0d: I %0d Q %0d", u, $signed(word[31:0]), $signed(word[63:32])));
       end
     end
     if (dump) begin
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         longint unsigned word_index = (longint'(DumpAddress) >> 3) + 16 * length + 128 * antenna + 96;
-        logic [63:0] word = memory.exists(word_index) ? memory[word_index] : '1;
+        logic [63:0] word = word_at(word_index);
         if (longint'($signed(word[31:0])) != 63 * longint'(sts_pulses) || word[63:32] != '0)
-          error($sformatf("L %0d: antenna %0d sequence dump word of tap 96 is 0x%016h, expected I %0d",
-                          length, antenna, word, 63 * sts_pulses));
+          error($sformatf(
+                "L %0d: antenna %0d sequence dump word of tap 96 is 0x%016h, expected I %0d",
+                length,
+                antenna,
+                word,
+                63 * sts_pulses
+                ));
       end
     end
   endtask
@@ -756,18 +662,18 @@ module mnr_top_smoke_tb;
       for (int k = 0; k < 8; k++) begin
         if (8 * word + k < payload_length) value[8*k+:8] = sent[8*word+k];
       end
-      memory[(longint'(TxBufferAddress)>>3)+word] = value;
-      memory.delete((longint'(RxBufferAddress) >> 3) + word);
+      store_word((longint'(TxBufferAddress) >> 3) + word, value);
+      forget_word((longint'(RxBufferAddress) >> 3) + word);
     end
   endtask
 
   // Compare the receive buffer with the sent bytes
   task automatic check_payload(input int length, input byte unsigned sent[$]);
     foreach (sent[n]) begin
-      longint unsigned word_index;
-      logic [7:0] value;
-      word_index = (longint'(RxBufferAddress) >> 3) + n / 8;
-      value = memory.exists(word_index) ? memory[word_index][8*(n%8)+:8] : 8'hxx;
+      logic [63:0] address;
+      logic [ 7:0] value;
+      address = RxBufferAddress + 64'(n);
+      value   = memory.mem.exists(address) ? memory.mem[address] : 8'hxx;
       if (value !== sent[n]) begin
         error($sformatf(
               "L %0d: receive buffer byte %0d of %0d is 0x%02h, sent 0x%02h",
@@ -815,7 +721,7 @@ module mnr_top_smoke_tb;
 
     // Choose a delay past the end of the frame
     loop_delay = int'(frame_samples) + 3_000 + delay_extra;
-    expected   = 64 * longint'(loop_delay);
+    expected = 64 * longint'(loop_delay);
     note($sformatf(
          "case L %0d, N %0d, delay %0d samples, dump %0d, payload %0d bytes",
          length,
@@ -861,8 +767,12 @@ module mnr_top_smoke_tb;
     tx_stamp[39:32] = value[7:0];
     note($sformatf("transmit done, TX_TS 0x%010h", tx_stamp));
     if ($test$plusargs("sequence_records"))
-      note($sformatf("%0d DAC peaks, %0d off the 8-sample grid, sequence tail sum %0d", peak_count,
-                     peak_off_grid, tail_sum));
+      note($sformatf(
+           "%0d DAC peaks, %0d off the 8-sample grid, sequence tail sum %0d",
+           peak_count,
+           peak_off_grid,
+           tail_sum
+           ));
 
     // Receive the loopback
     clear_agc_log();
@@ -880,7 +790,7 @@ module mnr_top_smoke_tb;
           int frames_seen = 0;
           while (frames_seen < JumpFrames) begin
             @(posedge clk);
-            if (u_dut.u_rx.ctl_eng_mode == ENGINE_ESTIMATE && u_dut.u_rx.eng_ctl_frame_start[0])
+            if (harness.dut.u_rx.ctl_eng_mode == ENGINE_ESTIMATE && harness.dut.u_rx.eng_ctl_frame_start[0])
               frames_seen++;
           end
           channel_db = JumpDb;
@@ -893,7 +803,7 @@ module mnr_top_smoke_tb;
     if (agc_mode == AgcLateJump) begin
       fork
         begin
-          do @(posedge clk); while (!u_dut.u_rx.rx_seq_event.delim_confirm);
+          do @(posedge clk); while (!harness.dut.u_rx.rx_seq_event.delim_confirm);
           channel_db = JumpDb;
           note($sformatf("channel gain raised by %0d dB after the delimiter", JumpDb));
         end
@@ -1051,11 +961,35 @@ module mnr_top_smoke_tb;
     void'($value$plusargs("delim_limit=%d", delim_limit));
     void'($value$plusargs("acq_threshold=%d", acq_threshold));
     sequence_only = $test$plusargs("sequence_only");
-    // Assert the reset before the first edge so that random state never counts
-    #1 rst_n <= 1'b0;
+
+    // Build the register master and an always ready memory
+    mnr_tb_log::test_name = TestName;
+    host = new(axil, sys);
+    memory = new(axi, sys);
+    memory.configure_backpressure(100, 100, 0, 0);
+
+    // Drive every input idle
+    host.idle();
+    memory.drive_idle();
+    radio.adc_sample = '0;
+
+    // Power up with the checkers off, then give every flop a reset edge
+    $assertoff;
+    sys.rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    #1 sys.rst_n = 1'b0;
+    watch = 1'b1;
+    @(posedge clk);
+    #1 $asserton;
+
+    // Start the register master and the memory
+    fork
+      host.run();
+      memory.run();
+    join_none
     note("reset");
     repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    sys.rst_n <= 1'b1;
     repeat (10) @(posedge clk);
 
     if (!sequence_only && (only_length == 0 || only_length == 31)) begin
@@ -1079,9 +1013,7 @@ module mnr_top_smoke_tb;
     run_case(31, 2, 1, 3);
     sts_pulses = 0;
 
-    if (error_count != 0) fail($sformatf("%0d errors, first %s", error_count, first_error));
-    $display("TEST PASSED %s", TestName);
-    $finish;
+    mnr_tb_log::finish();
   end
 
 endmodule

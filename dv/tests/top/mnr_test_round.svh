@@ -249,9 +249,11 @@ class mnr_test_round_base extends mnr_test_rx_base;
     real expected = units_at_ps(index, arrival_ps) - real'(rx_delay[index]);
     real seen = real'(mnr_pkg::time_diff(received, target.time_at(target.zero_cycle)));
     real error_units = seen - expected;
-    real limit = exact_channel() ? 1.0 : ACCURACY_UNITS;
+    // Allow for the rounding of the real-valued truth, so that a stamp exactly
+    // one unit off still meets the one-unit limit
+    real limit = (exact_channel() ? 1.0 : ACCURACY_UNITS) + 1.0e-6;
     info($sformatf(
-         "%s: message %0d received at 0x%010h, %.2f units from the channel's arrival",
+         "%s: message %0d received at 0x%010h, %.4f units from the channel's arrival",
          what,
          message,
          received,

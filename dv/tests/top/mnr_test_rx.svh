@@ -5,6 +5,14 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
   // guide fixes (Acquisition) before any comparison
   localparam int DETECT_LATENCY_CLOCKS = 33;
 
+  // Wait on for RX_DONE after an ERROR, because a flag counted at the end of a receive comes
+  // before its dump, and a delimiter timeout inside the window lets the receive go on
+  task automatic wait_done(logic [31:0] first, longint timeout, output logic [31:0] irq);
+    irq = first;
+    if (irq[IRQ_RX_DONE] || !irq[IRQ_ERROR]) return;
+    env.wait_irq(32'h1 << IRQ_RX_DONE, timeout, irq);
+  endtask
+
   // Detector latency for the model, which +detect_latency=N overrides for diagnosis only
   function int detect_latency();
     int clocks = DETECT_LATENCY_CLOCKS;
@@ -301,14 +309,6 @@ class mnr_test_rx_dump extends mnr_test_rx_base;
     super.new(name, env);
   endfunction
 
-  // Wait on for RX_DONE after an ERROR, because a flag counted at the end of a receive comes
-  // before its dump, and a delimiter timeout inside the window lets the receive go on
-  task automatic wait_done(logic [31:0] first, longint timeout, output logic [31:0] irq);
-    irq = first;
-    if (irq[IRQ_RX_DONE] || !irq[IRQ_ERROR]) return;
-    env.wait_irq(32'h1 << IRQ_RX_DONE, timeout, irq);
-  endtask
-
   virtual task run();
     int rounds = 3;
     int ppm = 0;
@@ -489,6 +489,7 @@ class mnr_test_rx_file extends mnr_test_rx_base;
     bursts = env.memory.write_bursts;
     start_rx_at(rx_cycle, effect);
     wait_rx(longint'(reader.clocks.size()) + 40000, irq);
+    wait_done(irq, longint'(reader.clocks.size()) + 40000, irq);
     if (!irq[IRQ_RX_DONE]) begin
       error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h)", irq));
       recover("stimulus");

@@ -151,12 +151,13 @@ module mnr_model_loopback_tb;
         "[model_loopback] %s: detect frame %0d tap %0d, jump frame %0d, F %0d, last delimiter frame %0d",
         name, result.detect_frame, result.acq_peak_tap, result.jump_frame, result.frames,
         result.last_delim_frame);
+    // The first block arms, and frame 2 of the next block confirms and loads
     if (acq_block > 1)
-      check(result.detected && result.detect_frame == acq_block, {
-            name, ": detection in the first block"});
+      check(result.detected && result.detect_frame == acq_block + 2, {
+            name, ": detection confirmed two frames after the first block"});
     else
-      check(result.detected && result.detect_frame <= options.delay / taps + 2, {
-            name, ": detection within two frames of the signal"});
+      check(result.detected && result.detect_frame <= options.delay / taps + 3, {
+            name, ": detection confirmed within three frames of the signal"});
     check(result.acq_angle == 0 && result.carrier_rate == 0 && result.clock_rate == 0, {
           name, ": zero rates"});
     for (int g = 0; g <= result.detect_frame; g++)
@@ -239,7 +240,7 @@ module mnr_model_loopback_tb;
     end
     $display("[model_loopback] dead frames %0d to %0d, detection in frame %0d", first_dead,
              last_dead, result.detect_frame);
-    check(result.detect_frame == expected_detect && expected_detect > 4,
+    check(result.detect_frame == expected_detect + 2 && expected_detect > 4,
           "dead frames: detection frame");
     check(result.confirmed && mnr_model_math::time_diff(result.timestamp, tx_stamp
           ) == 64 * options.delay - TX_ANT_DELAY - RX_ANT_DELAY, "dead frames: timestamp");
@@ -376,6 +377,9 @@ module mnr_model_loopback_tb;
       minus_frame += frame.code[k] * (($floor(-1.5 * 63.0 * frame.code[k] + 0.5)));
     end
     peak = (result.frames - 4) * plus_frame + 4 * minus_frame;
+    $display("[model_loopback] entry point: word at P_REF %0d %0d, next tap %0d %0d, expected %0d",
+             $signed(words[64][31:0]), $signed(words[64][63:32]), $signed(words[65][31:0]),
+             $signed(words[65][63:32]), peak);
     check(
         words[64] == {32'(result.estimate[0][64].q), 32'(result.estimate[0][64].i)} &&
           words[248 + 64] == words[64] && words[64] == 64'(peak),

@@ -97,6 +97,8 @@ module mnr_rxctrl_policy_tb;
       .ctl_acq_frame           (ctl_acq_frame),
       .acq_ctl_done            (acq_ctl_done),
       .acq_ctl_result          (acq_ctl_result),
+      .acq_ctl_armed           (1'b0),
+      .trk_ctl_lock_lost       (1'b0),
       .ctl_delim_enable        (ctl_delim_enable),
       .ctl_delim_start         (ctl_delim_start),
       .ctl_delim_start_frame   (ctl_delim_start_frame),

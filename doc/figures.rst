@@ -228,11 +228,13 @@ bound at 95 %.
 Results
 -------
 
-The runs below were made on the design in the working tree of this release,
-which changed while they ran. The table gives the last build, on which every
-frame figure was run. The frame counts are smaller than the requirements ask,
-because of the run time on the shared machine, and a verdict on fewer frames
-than the target needs is stated as such.
+The acquisition figure, which also gives the timestamp accuracy, was run on
+500 frames on the final tree of this release and on the tree before its
+receive changes (the confirming acquisition, the loop data updates and loss of
+lock, and the new first-path templates). The multipath figure was run on 200
+frames of the earlier tree. The other figures come from smaller runs on
+earlier trees, as the table says, and a verdict on fewer frames than the
+target needs is stated as such.
 
 .. list-table::
    :header-rows: 1
@@ -244,21 +246,24 @@ than the target needs is stated as such.
      - Verdict
    * - Acquisition within 32 symbols
      - At least 99 % of 500 trials
-     - make figures FIGURES="acquisition multipath tamper" TRIALS=30
-     - 30 of 30 (95 % interval 88.4 % to 100 %), every detection 10.1 to
-       16.1 symbol periods after the first preamble sample
-     - Met on 30 frames, which cannot show 99 %
+     - make figures FIGURES=acquisition TRIALS=500
+     - 500 of 500 (95 % interval 99.3 % to 100 %), every load 11.7 to 25.0
+       symbol periods after the first preamble sample. The earlier tree also
+       gave 500 of 500, 9.7 to 23.0 symbol periods
+     - Met
    * - Timestamp RMS error
      - At most 3 cm
      - The same run
-     - 1.51 cm over all 30 frames (95 % interval 1.21 to 2.02 cm), mean
-       +0.02 cm, worst 5.22 cm. Every frame had a good header
+     - 2.76 cm over 500 frames, mean -0.16 cm, worst -56.2 cm (seed 1195),
+       and about 1.5 cm without that frame. Six frames lie more than 3 cm
+       off. Every frame had a good header. The earlier tree gave 2.35 cm,
+       worst -17.0 cm, with 20 frames more than 3 cm off
      - Met
    * - Multipath errors within 10 cm
-     - At least 90 %
-     - The same run
-     - 28 of 30
-     - Met on 30 frames, which cannot show 90 %
+     - At least 90 % of 500
+     - make figures FIGURES=multipath TRIALS=200, on the earlier tree
+     - 183 of 200
+     - Met on 200 frames, not at 500
    * - Early copies flagged
      - At least 99 % of at least 500
      - make figures FIGURES=tamper TRIALS=30, after the EARLY rule got its
@@ -283,8 +288,8 @@ than the target needs is stated as such.
      - Met on 30 frames, which cannot show 99 %
    * - Timestamp latency after the guard, P = 0
      - At most 6,656 clocks
-     - The acquisition, multipath and interference runs
-     - 5,698 to 5,701 clocks
+     - The acquisition run of 500 frames
+     - 5,714 to 5,716 clocks (5,698 to 5,706 on the earlier tree)
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows
@@ -295,16 +300,16 @@ than the target needs is stated as such.
 
 The AGC made 0 to 3 gain steps in each frame.
 
-An earlier build of the working tree gave a timestamp RMS error of 9.75 cm
-over 60 frames and 17 of 30 multipath frames within 10 cm, with the error
-growing with the offset. The acc_file tests read RX_CLOCK_RATE and
-RX_TIMING_CORRECTION as zero on that build. Its interference run found no
-tone in NOTCH_STATUS, because the testbench then read the status after the
-receive had ended, when the notches have restarted.
+The worst acquisition frame (seed 1195, +36.2 ppm) was stamped 56.2 cm
+early. It was not traced. The other misses of that run lie 3.2 to 17.5 cm
+early, where noise lifts a tap ahead of the first path over the leading-edge
+threshold.
 
-The two multipath misses (seeds 21000 and 21029) both have the strongest path
-3.8 samples after a first path 4.3 and 5.5 dB weaker, and their errors are
-+26.1 and +17.5 cm. The script lists them with their profiles.
+Most of the 17 multipath misses of the earlier tree are late, with a first
+path 2 to 6 dB below the strongest and 0.5 to 3.9 samples ahead of it, and
+the worst errors are +95.6 and +70.4 cm. The final tree's fit window reaches
+one sample further ahead for such paths. The script lists every miss with its
+profile.
 
 The copy that was not flagged (seed 81015) came 38.7 samples early at 2.8 dB
 below the true path. On the earlier build one copy at 2.2 dB below was missed

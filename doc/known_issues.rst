@@ -15,18 +15,11 @@ Features not built or not complete
 
    * - Feature
      - State
-   * - Decision-directed tracking through header and payload
-     - Not built. The header demodulator gives only the real part of each bit
-       sum, so both loops hold through header and payload and long payloads
-       rely on the rates reached in the preamble and the sequence.
    * - Clock loop during the sequence
      - The carrier loop updates once per AES block in the sequence, but the
        clock error is not formed from sequence blocks, because one block spans
-       up to two thirds of a sample of drift at 40 ppm.
-   * - Coverage
-     - Not run. Every unit runs at the top level, so the coverage target (90%
-       of lines and branches and the test plan's cover points) is due in CI,
-       and no coverage target exists yet.
+       up to two thirds of a sample of drift at 40 ppm. The clock loop holds
+       through the sequence and resumes on the header's data records.
    * - Formal proofs
      - make formal proves the DMA FIFO, the RF control timeout and the
        keystream owner multiplexer (doc/formal.rst). The exclusive ownership
@@ -36,20 +29,20 @@ Features not built or not complete
      - Not run. Only mnr_tx and mnr_sequencer were laid out, on an earlier
        tree. The design is far above 40,000 cells, so make pnr needs reduced
        sizes or a unit-by-unit run, which is not defined yet.
-   * - Loss of lock in the loops
-     - Not built. The loops follow at most 1/64 turn of carrier a symbol at
-       the reset gains, and a step of the transmitter's clock by 10 ppm in
-       the preamble turns the carrier 0.08 turn a symbol. A lock-loss
-       detector that returns to acquisition would be needed.
+   * - Synthesis of the latest receive changes
+     - The confirming acquisition, the common shift of the block words, the
+       data records of the header and payload, the loss of lock and the
+       first-path parabola were neither synthesized nor timed. The full
+       synthesis in doc/synthesis.rst is of an earlier tree.
 
 Targets not met or not measured
 -------------------------------
 
-A full `make figures` run (500 frames per figure, 10,000 noise windows) is
-projected at about 3.9 hours on four free cores and was not run. The values
-below come from runs of 30 frames per figure (`make figures FIGURES=...
-TRIALS=30`, doc/figures.rst), some of them on earlier trees as the table
-says, so no figure is established at the count the requirements set.
+The acquisition figure and the timestamp RMS error were measured on 500
+frames and the multipath figure on 200 (doc/figures.rst). The interference
+and tamper figures still rest on 30 frames each, and the noise figure on an
+earlier build. A full `make figures` run of every figure at the requirements'
+counts was not made.
 
 .. list-table::
    :header-rows: 1
@@ -57,24 +50,16 @@ says, so no figure is established at the count the requirements set.
    * - Figure
      - Target
      - Best measured
-   * - Acquisition within 32 symbols at -15 dB, +/-40 ppm
-     - 99% of 500
-     - 30 of 30 on an earlier tree. Not established at 500.
-   * - False acquisitions on noise
-     - At most 1 in 10,000 windows
-     - 0 in just under 10,000 windows on an earlier tree.
-   * - Timestamp RMS error at -15 dB, +/-40 ppm
-     - 3 cm
-     - 1.51 cm on 30 frames of an earlier tree. Not established at 500.
    * - Multipath, first path up to 6 dB below the strongest
-     - 90% within 10 cm
-     - 28 of 30 within 10 cm on an earlier tree. Not established at 500.
+     - 90% of 500 within 10 cm
+     - 183 of 200 within 10 cm (`make figures FIGURES=multipath
+       TRIALS=200`) on the tree before the confirming acquisition and the
+       new first-path templates. Not established at 500 or on this tree.
    * - Continuous-wave interferer 25 dB above the signal, acquisition at
        -12 dB
      - 99% of 500
      - 30 of 30 with the notches at their reset values, the tone found in all
-       30, before the last changes to acquisition and the EARLY rule. Not
-       established at 500.
+       30, on an earlier tree. Not established at 500.
    * - Early copy of the sequence flagged
      - 99% of at least 500
      - 30 of 30 with the EARLY rule on its own level, before the rule was
@@ -82,79 +67,55 @@ says, so no figure is established at the count the requirements set.
    * - False tamper flags on clean frames
      - At most 1% of at least 500
      - 0 of 30, on the same tree. Not established at 500.
-   * - Timestamp in the registers after the last sequence sample
-     - 6,656 clocks
-     - 281 to 520 clocks (top-level test sts_latency, top_smoke, figures).
+   * - False acquisitions on noise
+     - At most 1 in 10,000 windows
+     - 0 in just under 10,000 windows on an earlier tree, which cannot show
+       the rate at 95%.
    * - CI run time
      - Ten minutes for lint, test and elab, half an hour once every unit
        runs at the top level
-     - Estimated at 19 to 27 minutes on 8 cores and 75 to 106 minutes on 2
-       cores from per-item CPU times (doc/verification.rst, Regression run
-       time). About four fifths of a top-level run is spent simulating the
-       correlator.
+     - 1,397 s (23 minutes) for the whole .ci/run on 8 shared cores, with the
+       tests built for coverage and two figure jobs running beside it. The
+       last eqy proof of the mutants ends the run. On 2 cores the estimate
+       is 47 to 67 minutes (doc/verification.rst, Regression run time).
 
 Failing tests
 -------------
 
 Every test below runs in `make test`, is reported as a known issue and does
 not fail CI. Each line of dv/tests/top_tests.txt marked `expected-fail`
-gives its own reason.
+gives its own reason, and a unit test folder with a file expected_fail
+gives its reason there.
 
 .. list-table::
    :header-rows: 1
 
    * - Tests
      - Failure
-   * - round_lost +seed=75 and +seed=79, round_pair +seed=92,
-       round_reset_both
-     - A clean round with a 16-symbol preamble whose receive window opens
-       eight symbols early detects on the first acquisition block, which the
-       preamble enters only in its last frames. The peak of that block lies
-       136 taps off the true tap, so the first path is taken in the wrong
-       frame, the timestamp is one symbol early or the header is lost. The
-       model with the loops off gives the same result, so the acquisition
-       rule of the specification is at fault. A rule that loads only on the
-       next detecting block was tried and taken out, because at S = 8 it
-       comes too late for a 16-symbol preamble. A short confirming block, or
-       a peak search limited to taps whose windows are all preamble, are the
-       candidates.
-   * - round_pair +seed=87, round_wrap +seed=73 (+/-20 ppm)
-     - The initiator loses the response at the header, with RX_CLOCK_RATE
-       -46.4 and -31.3 ppm for a clock difference of -40 ppm. The loops at
-       the reset gains do not settle within a 16-symbol preamble.
-   * - round_wrap +seed=88
-     - The time-base load and the reply across the wrap are exact, but the
-       response stamp lies 9.92 units (4.7 cm) before the channel's arrival,
-       beyond 3 cm. The model gives the same stamp, so the first-path rules
-       give this error for that delay fraction.
-   * - rx_dump +seed=22 (-40 ppm, loops off) and +seed=21 (+40 ppm, loops
-       on)
-     - A zero-length payload after a good header fails its frame check. Such
-       a payload passed before only because an all-zero decode met a frame
-       check that started at 0x0000. With the loops off the acquisition's
-       carrier rate is about 1.2 ppm off. The +40 ppm case with the loops on
-       is not traced.
+   * - model_loopback (unit test of the model)
+     - In the entry-point case (gain 1.5) the estimate's peak lies on
+       P_REF + 1 instead of P_REF. Acquisition scales each tap's block word
+       by its own power of two to fit 9 bits, so that clipping keeps the
+       angle. That scaling is not monotonic in magnitude, and a clipped peak
+       can lose the peak search to its neighbour. RX_TS stays exact. A shift
+       common to the whole block, or a direction-keeping limit that is
+       monotonic, would place the peak again.
+   * - round_pair +seed=87 (+/-20 ppm)
+     - Rounds 0 and 1 pass. In round 2 the responder ends message 0 with
+       PAYLOAD_ERROR (payload byte 0 reads 0x2b for 0xeb). Not traced.
    * - sts_tamper on sts_copy4.adc
      - EARLY is now measured from the preamble's own early tap, which lies
        about one tap before the first path, so a copy 4 taps ahead is no
        longer flagged. The model agrees with the design. A reset EARLY_TAPS
        of 3 would restore the old edge.
-   * - acc_file on acc_ppm_m40 and acc_ppm_p40
-     - The design equals the model bit for bit, but RX_CARRIER_RATE, the
-       acquisition's carrier estimate, is 1.2 and 1.1 ppm off the channel's
-       offset against the test plan's limit of 1 ppm, because sat9 clips a
-       full-scale peak at the reset ACQ_SHIFT of 4. The tracked clock rate
-       lies within 0.03 ppm.
-   * - acc_file on acc_ppm_step
-     - After a step of the transmitter's clock from +20 to +30 ppm in
-       preamble symbol 24, the loops lose the carrier within four symbols and
-       the header is lost, in design and model alike (see loss of lock
-       above).
+   * - fp_fit +seed=5 (not in make test, which runs seed 1)
+     - 8 of 60 pairs of paths closer than one sample are missed against the
+       test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.
 
 Open design review cases
 ------------------------
 
-Two reviews of the changed architecture (doc/design_review.rst) left these
+The reviews of the changed architecture (doc/design_review.rst) left these
 cases open:
 
 - The sequence loop keeps the preamble gains, so it follows at most 1/64 turn
@@ -165,9 +126,6 @@ cases open:
   3,000-unit lock limit of the track_loop test, so they were taken out.
 - A notch whose settling after a late find ends after the delimiter
   candidate marks nothing, while H holds frames with the tone not removed
-  (medium).
-- After a delimiter timeout the second acquisition adds its estimate to the
-  acquisition rate while the derotator runs at the last tracking rate
   (medium).
 - The P_REF upper limit of 8L - 62 rests on a stop clock that the
   specification does not state (low).
@@ -196,18 +154,29 @@ Weaknesses
      - dv/unit/header_demod, payload_demod, mnr_rx_sts_check
    * - After a detection, acquisition refuses every later detection on the
        acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) for the
-       rest of the enable, so another transmitter's frame that lands on those
-       taps (about 3 in 8) is missed until the window closes.
+       rest of the enable, unless the loops lose lock, so another
+       transmitter's frame that lands on those taps (about 3 in 8) is missed
+       until the window closes.
      - Specification, Acquisition, and unit test acq_detect
+   * - Every acquisition loads about two symbols later than before, because
+       a detection only arms and frame 2 of the next block confirms. A short
+       preamble needs E + N >= S + 9 frames (E frames of lead before the
+       receive), so a receive opened late on a 16-symbol preamble at
+       ACQ_BLOCK 8 misses it. With ACQ_BLOCK 1 the confirming decision is a
+       single frame, and the fault of a block that the preamble enters late
+       can remain there.
+     - Specification, Acquisition
+   * - The rxctrl_policy testbench ties the armed input and the loss of lock
+       low, so the controller's confirming stream, its window hold while
+       armed and its end on a loss of lock run only in top-level tests
+       (round_lost, round_pair, acc_file on acc_ppm_step). The two new
+       assertions of the acquisition checker ran in acq_detect only.
+     - Unit tests rxctrl_policy and acq_detect
    * - The top_smoke case with +delim_limit=20 now ends with ERROR and no
        false timestamp, but its later cases failed on the testbench's own
        follow-up and then on an assertion of the conditioning checker
        (mnr_rx_cond_chk). That run is not in the listed cases. Not traced.
      - Unit test top_smoke with +delim_limit=20
-   * - With the reset ACQ_SHIFT of 4, a strong L = 127 peak and its neighbour
-       both saturate, and the earliest-tap rule places the peak on
-       P_REF + 1. The timestamp stays exact.
-     - Unit test top_smoke
    * - The eight delimiter frames add noise but no signal to H, a loss of
        N/(N + 8): 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
      - The design review
@@ -234,18 +203,31 @@ Weaknesses
        and both result groups are in, so ROUND_REPLY_DELAY must cover them.
      - Unit test seq_round
    * - The two-instance channel has no noise, no multipath and no angle of
-       arrival, and both antennas get the same sample. The model of the
-       register file still treats TIME_LO and TIME_HI as read-only, and the
-       host_regs unit test does not exercise the load.
+       arrival, and both antennas get the same sample. The host_regs unit
+       test does not exercise the time-base load.
      - Top-level round tests, dv/model
-   * - The least-squares fit finds the earlier path down to t_e - 3 only, its
-       two-path decision thresholds are fixed constants, and pairs closer
-       than one sample miss in about 4% of noiseless draws.
-     - Unit test fp_fit
+   * - The fit's two-path decision thresholds are fixed constants, and no
+       test measures their margin at a real receive's ADC levels. Pairs of
+       paths closer than one sample miss in about 8% of noiseless draws with
+       the channel's pulse. On some two-path fits the sub-grid parabola adds
+       about one unit, and acc_file on acc_two_path_1 (a one-sample pair in
+       anti-phase) reads 7.51 cm, within the 10 cm of the multipath figure.
+     - Unit test fp_fit, top-level acc_file
    * - The tracking loops' timing detector slope is calibrated for the
        specification's pulse, and the correction leaves out the drift over
        P_REF samples (0.16 units at 40 ppm).
      - Unit guide of the tracking unit
+   * - The loss of lock compares each preamble record with H, which lags the
+       signal. A half-turn slip early in the accumulation, which H follows
+       after as many frames again, can set the flag on those frames and end
+       a frame that would have been received. The loss is watched only in
+       the preamble, not through the sequence, header or payload.
+     - Specification, Tracking loops, Loss of lock
+   * - Data records of the header and payload are flipped by hard decisions
+       before the Viterbi decoder has corrected them, a record whose span
+       holds a slip can be off by up to half a sample in its clock error, and
+       a last group of fewer than eight payload periods gives no record.
+     - Unit guide of the tracking unit, track_loop
    * - A tone must stand about 8.5 dB above the rest of the window to be
        found (NOTCH_FIND 224). Two strong paths 1 to 3 samples apart with
        different phases in a noiseless channel can pass NOTCH_FIND, a DC
@@ -258,11 +240,29 @@ Weaknesses
    * - The correlator's label delay is rated for 8 irregular events (skip,
        repeat, jump, enable) per correlator latency.
      - Unit test corr_random
-   * - The top_smoke unit testbench still declares the top's ports and an AXI
-       memory of its own. The figures and top-level testbenches share
-       dv/tb/mnr_tb_harness.sv. mnr_rx.sv and mnr_top.sv are not in the
-       Verible format.
-     - Structure of dv/unit/top_smoke, verible-verilog-format
+   * - mnr_rx.sv and mnr_top.sv are not in the Verible format, and several
+       model files begin with a summary of their functions.
+     - verible-verilog-format, dv/model
+   * - Coverage counts what Verilator instruments: statements and the arms
+       of if and case. Continuous assignments at module level carry no
+       points, a run that ends on an assertion writes no data, and the
+       correlator's delay line is excluded by a line range that must move
+       with the code (dv/coverage/exclusions.vlt). The counter cover points
+       sit in the register checker, where host_regs drives the events
+       directly, and RX_OVERRUN is not produced at the top level.
+     - make coverage
+   * - The correlator was restructured for simulation speed. Its label line
+       was proved equal to the old one with Yosys, and an earlier version of
+       the whole correlator too, but the proof of the final version was
+       stopped after 48 minutes. corr_random, the front-end unit tests and
+       the logs of four top-level lines, identical before and after, support
+       it.
+     - Unit test corr_random, equivalence runs of the correlator
+   * - random_rounds draws no 16-symbol preamble and opens every window a
+       quarter to two symbols early. An immediate receive of the responder's
+       first message is not compared with the model, and UNVERIFIED is not
+       predicted.
+     - Top-level random_rounds
    * - Mutant rows 32 and 35 survive and are waived: seq_round does not read
        ROUND_STATUS.MESSAGE inside a round, and track_loop never aborts the
        timing detector in the middle of a record.

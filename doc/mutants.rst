@@ -74,8 +74,9 @@ one changed line alters most of them.
 Results
 -------
 
-Measured by `make mutants` on the current table: 33 rows killed, rows 9, 16
-and 36 proved equivalent by eqy, and rows 32 and 35 waived, which uses both
+Measured by `make mutants` in a clean run of .ci/run on the current table:
+32 rows killed, rows 9, 16 and 36 proved equivalent by eqy, and rows 32 and
+35 waived, which uses both
 waivers the requirements allow. Row 32 (ROUND_STATUS.MESSAGE not stepping
 inside a round) survives because seq_round reads the status only after the
 round ends, and the specification does not fix the clock at which MESSAGE

@@ -1418,33 +1418,31 @@ saving from the shorter unit runs.
 Results
 ~~~~~~~
 
-The whole suite has not been run with coverage yet, so the figures of
-`make test COVERAGE=1` are not established. While the flow was built, 10 unit
-tests (agc_loop, delim_detect, engine_accum, front_label, host_regs,
-notch_cw, rf_ctrl, seq_round, seq_sequencer, tx_frame) and 28 top-level lines,
-each of a different test, were run with coverage, every one of them passed, and
-`make coverage` passed on their data.
+The figures below come from `make coverage` after `make test COVERAGE=1` in
+a clean run of .ci/run, on 162 coverage files of the passing tests. A test
+that fails writes no data, so the four tests that failed in that run added
+none.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Partial run
+     - Measured
    * - Lines of the RTL
      - 90%
-     - 6,568 of 6,776 (96.9%)
+     - 6,654 of 6,773 (98.2%)
    * - Branches of the RTL
      - 90%
-     - 2,782 of 2,967 (93.8%)
+     - 2,860 of 2,961 (96.6%)
    * - Cover points hit
      - All 50
      - 50
 
-Two files lie below 90%. mnr_rx_acq_recip.sv (10 of 100 lines) is a constant
-table over the code length, of which the partial run used only a few lengths.
-The other is mnr_dma.sv (12 of 18 lines), and the DMA unit tests were not
-part of the partial run.
+Two files lie below 90%. mnr_rx_acq_recip.sv (55 of 100 lines) is a
+constant table over the code length, and the tests use only some lengths.
+mnr_dma.sv (12 of 18 lines) holds abort and error paths that the DMA unit
+tests drive on the client modules rather than through this wrapper.
 Continuous assignments outside generate loops carry no coverage point in
 Verilator, so they count neither as hit nor as missed.
 
@@ -1619,9 +1617,11 @@ is now the top_smoke build (about 570 CPU seconds on four compilers) and its
 run, beside the top-level build and its longest lines. Lines added to
 dv/tests/top_tests.txt after the earlier measurements are not counted.
 
-A clean run of .ci/run on the 8-core machine, shared with other work, took
-1,761 s to the end of `make test` and 1,809 s in all, with the old
-correlator. In that run seven mutant rows ran past the former limit of 600 s
+A clean run of .ci/run with the new correlator and the tests built for
+coverage, on the 8-core machine beside two jobs of `make figures`, took
+1,244 s to the end of `make test` and 1,397 s in all. The last eqy proof of
+the mutant rows (row 36) ended the run. An earlier clean run took 1,761 s to
+the end of `make test` and 1,809 s in all, with the old correlator. In that run seven mutant rows ran past the former limit of 600 s
 per row, because their builds waited for cores beside the tests, and counted
 as survivors. Each row now has an hour, and a row that runs past it is
 stopped with its compilers.

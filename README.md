@@ -42,7 +42,11 @@ This release contains:
   frame-boundary times.
 - Second-order carrier and clock tracking loops, sign-corrected with the symbol
   decision, holding from a delimiter candidate to the first sequence block,
-  and the fractional-timing correction of the timestamp.
+  updated once per AES block in the sequence and decision directed through
+  the header and payload (one update per header bit and per eight payload
+  periods). A loss of lock in the preamble returns the receive to
+  acquisition inside its window. Fractional-timing correction of the
+  timestamp.
 - AGC loop with hysteresis, settle handling, freeze at acquisition, forced
   step-down on sustained clipping, and the estimator restart and unverified
   rules for forced steps.
@@ -50,15 +54,16 @@ This release contains:
   1R1W banks of 128 x 64), with the write-first frame and the zero write for
   skipped taps.
 - Acquisition by differential accumulation with threshold and CFAR detection,
-  CORDIC carrier-offset estimate and frame re-phasing. Channel estimation over
+  in which a detecting block arms and the next block's second frame confirms
+  and loads, CORDIC carrier-offset estimate and frame re-phasing. Channel estimation over
   whole frames, delimiter detection with confirmation, RMARKER from the
   frame-boundary history.
 - Sequence estimate per antenna (128 taps in four 1R1W banks of 32 x 46), its
   first path, and the consistency check against the preamble estimate (late,
   early and power rules), with TAMPER, UNVERIFIED and STS_CHECKED.
 - First path search (peak, noise floor, leading edge) with a least-squares
-  fit of the pulse's correlation for one and two paths on a 1/8-sample grid,
-  angle of arrival, quality figures and receive timestamp. The timestamp group
+  fit of the transmit pulse's correlation for one and two paths on a
+  1/8-sample grid and a sub-grid parabola to 1/64 sample, angle of arrival, quality figures and receive timestamp. The timestamp group
   is published before the header and payload are decoded.
 - Header RAKE demodulation with CRC check, payload demodulation with soft
   values scaled by the RAKE weights, a 64-state Viterbi decoder (traceback
@@ -90,14 +95,16 @@ make test
 
 It runs every unit test and every top-level test on fixed seeds, reports each
 as it finishes with its run time, and closes with a line `N passed, N failed`.
-Known issues run and are reported apart. `make ci` runs what continuous
-integration runs: `lint` (Verilator -Wall and slang on mnr_top), `formal`
+Known issues run and are reported apart. `make test COVERAGE=1` builds every
+test with line, branch and cover point coverage, and `make coverage` then
+checks 90% of the RTL's lines and branches and every cover point of the test
+plan. `make ci` runs what continuous integration runs: `lint` (Verilator -Wall and slang on mnr_top), `formal`
 (SymbiYosys proofs of the DMA FIFO, the RF control timeout and the keystream
 owner multiplexer, see doc/formal.rst), `elab` (Yosys reads the whole design
-and rejects latches, loops, undriven and multiply driven nets), `test` and
-`mutants` (38 one-line faults, each applied to a copy and run against its unit
-test). `.ci/run` installs the Python packages and ccache and runs the same
-targets, with `elab` and `mutants` beside `test`. `make synth` and `make pnr`
+and rejects latches, loops, undriven and multiply driven nets), `test` with
+coverage, `coverage` and `mutants` (37 one-line faults, each applied to a copy
+and run against its unit test). `.ci/run` installs the Python packages and
+ccache and runs the same targets, with `elab` and `mutants` beside `test`. `make synth` and `make pnr`
 call the OpenROAD flow with `syn/config.mk`, and doc/synthesis.rst says how to
 run units one at a time.
 

@@ -232,7 +232,7 @@ The acquisition figure, which also gives the timestamp accuracy, was run on
 500 frames on the final tree of this release and on the tree before its
 receive changes (the confirming acquisition, the loop data updates and loss of
 lock, and the new first-path templates). The multipath figure was run on 200
-frames of the earlier tree. The other figures come from smaller runs on
+frames of both trees. The other figures come from smaller runs on
 earlier trees, as the table says, and a verdict on fewer frames than the
 target needs is stated as such.
 
@@ -261,9 +261,9 @@ target needs is stated as such.
      - Met
    * - Multipath errors within 10 cm
      - At least 90 % of 500
-     - make figures FIGURES=multipath TRIALS=200, on the earlier tree
-     - 183 of 200
-     - Met on 200 frames, not at 500
+     - make figures FIGURES=multipath TRIALS=200
+     - 193 of 200 (183 of 200 on the earlier tree)
+     - Met on 200 frames, not established at 500
    * - Early copies flagged
      - At least 99 % of at least 500
      - make figures FIGURES=tamper TRIALS=30, after the EARLY rule got its
@@ -306,9 +306,10 @@ early, where noise lifts a tap ahead of the first path over the leading-edge
 threshold.
 
 Most of the 17 multipath misses of the earlier tree are late, with a first
-path 2 to 6 dB below the strongest and 0.5 to 3.9 samples ahead of it, and
-the worst errors are +95.6 and +70.4 cm. The final tree's fit window reaches
-one sample further ahead for such paths. The script lists every miss with its
+path 2 to 6 dB below the strongest and 0.5 to 3.9 samples ahead of it. The
+final tree's fit window reaches one sample further ahead for such paths, and
+7 misses remain, all late, the worst at +95.2 cm (seed 21123, a first path
+5.8 dB down and 3.2 samples ahead). The script lists every miss with its
 profile.
 
 The copy that was not flagged (seed 81015) came 38.7 samples early at 2.8 dB

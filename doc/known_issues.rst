@@ -39,7 +39,8 @@ Targets not met or not measured
 -------------------------------
 
 The acquisition figure and the timestamp RMS error were measured on 500
-frames and the multipath figure on 200 (doc/figures.rst). The interference
+frames and the multipath figure on 200 (doc/figures.rst), all on the final
+RTL. The interference
 and tamper figures still rest on 30 frames each, and the noise figure on an
 earlier build. A full `make figures` run of every figure at the requirements'
 counts was not made.
@@ -52,9 +53,8 @@ counts was not made.
      - Best measured
    * - Multipath, first path up to 6 dB below the strongest
      - 90% of 500 within 10 cm
-     - 183 of 200 within 10 cm (`make figures FIGURES=multipath
-       TRIALS=200`) on the tree before the confirming acquisition and the
-       new first-path templates. Not established at 500 or on this tree.
+     - 193 of 200 within 10 cm (`make figures FIGURES=multipath
+       TRIALS=200`). Not established at 500.
    * - Continuous-wave interferer 25 dB above the signal, acquisition at
        -12 dB
      - 99% of 500
@@ -74,8 +74,8 @@ counts was not made.
    * - CI run time
      - Ten minutes for lint, test and elab, half an hour once every unit
        runs at the top level
-     - 1,397 s (23 minutes) for the whole .ci/run on 8 shared cores, with the
-       tests built for coverage and two figure jobs running beside it. The
+     - 1,362 s (23 minutes) for the whole .ci/run on 8 shared cores, with the
+       tests built for coverage, and 1,190 s to the end of `make test`. The
        last eqy proof of the mutants ends the run. On 2 cores the estimate
        is 47 to 67 minutes (doc/verification.rst, Regression run time).
 

@@ -1419,9 +1419,8 @@ Results
 ~~~~~~~
 
 The figures below come from `make coverage` after `make test COVERAGE=1` in
-a clean run of .ci/run, on 162 coverage files of the passing tests. A test
-that fails writes no data, so the four tests that failed in that run added
-none.
+a clean run of .ci/run, on the coverage files of the passing tests. A test
+that fails writes no data, so the three listed known issues added none.
 
 .. list-table::
    :header-rows: 1
@@ -1431,10 +1430,10 @@ none.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 6,654 of 6,773 (98.2%)
+     - 6,656 of 6,773 (98.3%)
    * - Branches of the RTL
      - 90%
-     - 2,860 of 2,961 (96.6%)
+     - 2,862 of 2,961 (96.7%)
    * - Cover points hit
      - All 50
      - 50
@@ -1618,9 +1617,9 @@ run, beside the top-level build and its longest lines. Lines added to
 dv/tests/top_tests.txt after the earlier measurements are not counted.
 
 A clean run of .ci/run with the new correlator and the tests built for
-coverage, on the 8-core machine beside two jobs of `make figures`, took
-1,244 s to the end of `make test` and 1,397 s in all. The last eqy proof of
-the mutant rows (row 36) ended the run. An earlier clean run took 1,761 s to
+coverage, on the shared 8-core machine, took 1,190 s to the end of
+`make test` and 1,362 s in all. The last eqy proof of the mutant rows
+(row 36) ended the run. An earlier clean run took 1,761 s to
 the end of `make test` and 1,809 s in all, with the old correlator. In that run seven mutant rows ran past the former limit of 600 s
 per row, because their builds waited for cores beside the tests, and counted
 as survivors. Each row now has an hour, and a row that runs past it is

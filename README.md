@@ -119,24 +119,25 @@ Each figure names the make target that measured it.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` | 143 passed, 0 failed, 13 listed known issues ran and failed, and 2 listed lines passed and are now unlisted (145 passing lines in all) |
-| One-line faults caught | `make mutants` | 33 of 38 killed, rows 9, 16 and 36 proved equivalent by eqy, rows 32 and 35 waived |
+| Unit and top-level tests | `make test` (in .ci/run) | 166 passed, 0 failed, 3 listed known issues ran and failed |
+| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.3% of lines, 96.7% of branches, 50 of 50 cover points |
+| One-line faults caught | `make mutants` | 32 of 37 killed, rows 9, 16 and 36 proved equivalent by eqy, rows 32 and 35 waived |
 | Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 7 proof tasks pass |
+| CI run time (aim half an hour) | `.ci/run` | 1,362 s on 8 shared cores, the tests done at 1,190 s; estimated at 47 to 67 minutes on 2 cores |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload |
 | One notch, slow corner before placement (target 30,000 cells) | `make -C syn synth DESIGN_NAME=mnr_rx_notch` | 28,981 cells, no negative slack |
-| Full design, slow corner before placement | `make synth` | 951,695 cells, 131,730 um2, +1,042.5 ps worst setup slack, no failing endpoint, on the tree before the last receive fixes (doc/synthesis.rst) |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures` (30 frames) | 30 of 30 on an earlier tree, not established at 500 |
-| Timestamp RMS error at -15 dB (target 3 cm) | `make figures` (30 frames) | 1.51 cm on an earlier tree, not established at 500 |
-| Multipath, 90% within 10 cm | `make figures` (30 frames) | 28 of 30 on an earlier tree, not established at 500 |
-| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=30` | 30 of 30 with the notches at reset, before the last acquisition changes, not established at 500 |
-| Early copy flagged (target 99%), false flags (target at most 1%) | `make figures FIGURES=tamper TRIALS=30` | 30 of 30 flagged, 0 of 30 false, before the EARLY rule moved to the preamble's early tap, not established at 500 |
+| Full design, slow corner before placement | `make synth` | 951,695 cells, 131,730 um2, +1,042.5 ps worst setup slack, no failing endpoint, on an earlier tree (doc/synthesis.rst) |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts |
+| Timestamp RMS error at -15 dB (target 3 cm) | the same run | 2.76 cm over 500 frames, worst -56.2 cm, every header good |
+| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=200` | 193 of 200, not established at 500 |
+| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=30` | 30 of 30 on an earlier tree, not established at 500 |
+| Early copy flagged (target 99%), false flags (target at most 1%) | `make figures FIGURES=tamper TRIALS=30` | 30 of 30 flagged, 0 of 30 false, on an earlier tree, not established at 500 |
 | False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures` | 0 in just under 10,000, on an earlier build |
 
-A full `make figures` run (500 frames per figure) is projected at about 3.9
-hours on four free cores and was not run; doc/figures.rst gives the method and the settings. The
-layout of mnr_tx and mnr_sequencer predates the ranging sequence and the
-rounds, and the whole design has not been laid out.
+doc/figures.rst gives the method, the settings and every run. The layout of
+mnr_tx and mnr_sequencer predates the ranging sequence and the rounds, and
+the whole design has not been laid out.
 
 ## Known issues
 

@@ -403,6 +403,11 @@ clipped samples over windows of 2^(AGC_WINDOW) clocks. They are taken from the
 requantized samples ahead of the notches, so the AGC sees the interferer that
 the ADC sees.
 
+A window ends in the clock in which its count reaches 2^(AGC_WINDOW) - 1 or
+more. A write that shortens AGC_WINDOW below the count of the running window
+therefore ends that window in the next clock, so a window never runs past the
+longer of the two lengths.
+
 Notches
 ^^^^^^^
 

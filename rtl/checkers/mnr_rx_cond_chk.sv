@@ -50,7 +50,7 @@ module mnr_rx_cond_chk
   else $error("blanking hold count %0d above BLANK_HOLD", hold_q);
 
   window_bound :
-  assert property (enable_p6 |-> window_count_q <= window_mask)
+  assert property (enable_p6 && $stable(window_mask) |-> window_count_q <= window_mask)
   else $error("statistics window count %0d beyond its window", window_count_q);
 
   window_pulse :

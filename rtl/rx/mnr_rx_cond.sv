@@ -426,7 +426,7 @@ module mnr_rx_cond
   always_comb begin
     window_span = (WINDOW_WIDTH + 1)'(1) << cfg.agc_window;
     window_mask = WINDOW_WIDTH'(window_span - 1'b1);
-    window_last = (window_count_q & window_mask) == window_mask;
+    window_last = window_count_q >= window_mask;
     clock_power_p6 = CLOCK_POWER_WIDTH'(lane_power_p6[0]) + CLOCK_POWER_WIDTH'(lane_power_p6[1]) +
         CLOCK_POWER_WIDTH'(lane_power_p6[2]);
     power_total = power_sum_q + POWER_WIDTH'(clock_power_p6);

@@ -35,7 +35,10 @@ module mnr_top_smoke_tb;
   localparam int AgcLevelHigh = 1024;
   localparam int JumpDb = 12;
   localparam int JumpFrames = 4;
+  localparam int CounterRxTimeout = 0;
+  localparam int CounterDelimTimeout = 1;
   localparam int CounterUnverified = 5;
+  localparam int DelimTimeoutBelow = 32;
   localparam int CounterAgcRestart = 11;
 
   // Clock and interfaces
@@ -85,6 +88,7 @@ module mnr_top_smoke_tb;
 
   // Progress and errors through the shared log
   int error_count = 0;
+  int delim_limit = RxDelimLimit;
 
   function automatic void note(string message);
     mnr_tb_log::info(TestName, message);
@@ -99,9 +103,9 @@ module mnr_top_smoke_tb;
     mnr_tb_log::error(TestName, message);
   endfunction
 
-  // Watchdog
+  // Watchdog, doubled when every receive waits for its window to close
   always @(posedge clk) begin
-    if (sys.cycle >= WatchdogCycles)
+    if (sys.cycle >= (delim_limit < DelimTimeoutBelow ? 2 * WatchdogCycles : WatchdogCycles))
       fail($sformatf("watchdog expired after %0d clocks", sys.cycle));
   end
 
@@ -505,7 +509,6 @@ module mnr_top_smoke_tb;
     return code;
   endfunction
 
-  int delim_limit = RxDelimLimit;
   int sts_pulses = 0;
   int acq_threshold = 'h1_0000;
 
@@ -690,6 +693,55 @@ module mnr_top_smoke_tb;
   endtask
 
   // Read every event counter
+  // Decide the outcome that RX_DELIM_LIMIT sets for a 64-symbol preamble
+  function automatic bit delim_timeout_expected();
+    if (delim_limit >= PreambleSymbols + DELIM_SYMBOLS) return 0;
+    if (delim_limit < DelimTimeoutBelow) return 1;
+    fail($sformatf(
+         "RX_DELIM_LIMIT %0d leaves the outcome open, use below %0d or from %0d",
+         delim_limit,
+         DelimTimeoutBelow,
+         PreambleSymbols + DELIM_SYMBOLS
+         ));
+    return 0;
+  endfunction
+
+  // Check a receive that the delimiter limit ended inside the window
+  task automatic check_delim_timeout(input int length, input logic [31:0] irq_status,
+                                     input logic [31:0] rx_status, input byte unsigned sent[$],
+                                     input logic [31:0] counts_before[NUM_COUNTERS]);
+    logic [31:0] counts_after[NUM_COUNTERS];
+    if (!irq_status[IRQ_ERROR])
+      error($sformatf(
+            "L %0d: delimiter timeout without ERROR, IRQ_STATUS 0x%02h", length, irq_status));
+    if (rx_status[0] || rx_status[6])
+      error($sformatf("L %0d: RX_STATUS 0x%02h after a delimiter timeout", length, rx_status));
+    if (published_seen)
+      error($sformatf("L %0d: timestamp group published without a delimiter", length));
+    if (dump_words != 0)
+      error($sformatf("L %0d: dump wrote %0d words without a delimiter", length, dump_words));
+    foreach (sent[index]) begin
+      if (word_written((RxBufferAddress + longint'(index)) / 8))
+        error($sformatf("L %0d: receive buffer written without a delimiter", length));
+    end
+
+    // Count one delimiter timeout in the window, one receive timeout at its end
+    // and every forced gain step of the accumulation
+    read_counters(counts_after);
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      int expected_step = (index == CounterRxTimeout || index == CounterDelimTimeout) ? 1 : 0;
+      if (index == CounterAgcRestart) expected_step = agc_forced_in_estimate;
+      if (counts_after[index] - counts_before[index] != 32'(expected_step))
+        error($sformatf(
+              "L %0d: counter 0x%03h moved by %0d, expected %0d",
+              length,
+              REG_COUNTER0 + 12'(4 * index),
+              counts_after[index] - counts_before[index],
+              expected_step
+              ));
+    end
+  endtask
+
   task automatic read_counters(output logic [31:0] counts[NUM_COUNTERS]);
     for (int index = 0; index < NUM_COUNTERS; index++) begin
       read_register(REG_COUNTER0 + 12'(4 * index), counts[index]);
@@ -713,6 +765,7 @@ module mnr_top_smoke_tb;
     logic [TIME_WIDTH-1:0] rx_stamp;
     longint difference;
     longint expected;
+    longint rx_done_clocks;
     int errors_before = error_count;
     logic [31:0] counts_before[NUM_COUNTERS];
     logic [31:0] counts_after[NUM_COUNTERS];
@@ -809,7 +862,10 @@ module mnr_top_smoke_tb;
         end
       join_none
     end
-    wait_irq(32'(1 << IRQ_RX_DONE), RxDoneClocks, status);
+    // Wait for the window to close when the delimiter limit ends the preamble
+    rx_done_clocks = RxDoneClocks;
+    if (delim_timeout_expected()) rx_done_clocks += longint'(RxWindow) * 8 * length / 3;
+    wait_irq(32'(1 << IRQ_RX_DONE), rx_done_clocks, status);
     read_register(REG_STATUS, value);
     note($sformatf("IRQ_STATUS 0x%02h, STATUS 0x%02h", status, value));
     if (!status[IRQ_RX_DONE]) begin
@@ -844,99 +900,110 @@ module mnr_top_smoke_tb;
          ));
     note($sformatf("receive minus transmit %0d units, expected %0d", difference, expected));
 
-    // Check against the loopback
-    if (difference < expected - 1 || difference > expected + 1)
-      error($sformatf(
-            "L %0d: receive minus transmit %0d units, expected %0d +/- 1",
-            length,
-            difference,
-            expected
-            ));
-    if (!rx_status[0] || !rx_status[1] || !rx_status[2])
-      error($sformatf(
-            "L %0d: RX_STATUS 0x%02h without VALID, HEADER_OK and PAYLOAD_OK", length, rx_status));
-    if (header[15:0] != 16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length))
-      error($sformatf(
-            "L %0d: RX_HEADER 0x%04h, sent 0x%04h",
-            length,
-            header[15:0],
-            16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length)
-            ));
-    check_payload(length, sent);
-    if (frames < 16 || frames > PreambleSymbols + DELIM_SYMBOLS)
-      error(
-          $sformatf(
-          "L %0d: RX_FRAMES %0d outside 16 to %0d", length, frames, PreambleSymbols + DELIM_SYMBOLS
-          ));
-    if (first_path[9:0] > 10'(PrefTap + 1) || first_path[9:0] < 10'(PrefTap - 2))
-      error(
-          $sformatf(
-          "L %0d: first path on tap %0d, expected near P_REF %0d", length, first_path[9:0], PrefTap
-          ));
-    if (angle[15:0] != 16'h0000)
-      error($sformatf("L %0d: RX_ANGLE %0d with identical antennas", length, angle[15:0]));
-    if (dump && dump_words != 16 * length + 256)
-      error($sformatf(
-            "L %0d: dump wrote %0d words, expected %0d", length, dump_words, 16 * length + 256));
-    if (dump) check_dump(length, frames);
-    check_sequence(length, dump, rx_status, rx_stamp);
-    if (notch_finds != 0)
-      error($sformatf("L %0d: %0d notch finds in the clean loopback", length, notch_finds));
-
-    // Check the AGC steps and the unverified flag
-    if (rx_status[5] != (agc_forced_after_stop != 0))
-      error($sformatf(
-            "L %0d: RX_STATUS 0x%02h after %0d forced steps past the stop",
-            length,
-            rx_status,
-            agc_forced_after_stop
-            ));
-    if (agc_mode == AgcOff && agc_request_cycles.size() != 0)
-      error($sformatf(
-            "L %0d: %0d AGC requests with AGC_ENABLE clear", length, agc_request_cycles.size()));
-    if (agc_mode != AgcOff) begin
-      int before_detect = 0;
-      foreach (agc_request_cycles[index]) begin
-        if (detect_seen && agc_request_cycles[index] < detect_cycle) before_detect++;
-      end
-      note($sformatf(
-           "%0d AGC steps, %0d before the detection, gains %p",
-           agc_request_cycles.size(),
-           before_detect,
-           agc_request_gains
-           ));
-      if (before_detect == 0) error($sformatf("L %0d: no AGC step before the detection", length));
-      if (agc_mode == AgcStartHigh && before_detect != agc_request_cycles.size())
-        error($sformatf("L %0d: AGC step after the detection", length));
-      if (agc_mode == AgcChannelJump && agc_forced_in_estimate == 0)
-        error($sformatf("L %0d: no forced AGC step during accumulation", length));
-      if (agc_mode == AgcLateJump && agc_forced_after_stop == 0)
-        error($sformatf("L %0d: no forced AGC step after the estimate stopped", length));
-      if (agc_mode != AgcLateJump && agc_forced_after_stop != 0)
-        error($sformatf("L %0d: forced AGC step after the estimate stopped", length));
-    end
-
-    // Expect one AGC_RESTART for each forced step reported during accumulation,
-    // one UNVERIFIED for a frame with a forced step after the stop, and nothing else
-    read_counters(counts_after);
-    note($sformatf(
-         "AGC_RESTART moved by %0d, UNVERIFIED by %0d",
-         counts_after[CounterAgcRestart] - counts_before[CounterAgcRestart],
-         counts_after[CounterUnverified] - counts_before[CounterUnverified]
-         ));
-    for (int index = 0; index < NUM_COUNTERS; index++) begin
-      int expected_step = 0;
-      if (index == CounterAgcRestart) expected_step = agc_forced_in_estimate;
-      if (index == CounterUnverified) expected_step = (agc_forced_after_stop != 0) ? 1 : 0;
-      if (counts_after[index] - counts_before[index] != 32'(expected_step))
+    // Expect a delimiter timeout when the limit ends the wait inside the preamble
+    if (delim_timeout_expected()) begin
+      check_delim_timeout(length, status, rx_status, sent, counts_before);
+    end else begin
+      // Check against the loopback
+      if (difference < expected - 1 || difference > expected + 1)
         error($sformatf(
-              "L %0d: counter 0x%03h moved by %0d, expected %0d",
+              "L %0d: receive minus transmit %0d units, expected %0d +/- 1",
               length,
-              REG_COUNTER0 + 12'(4 * index),
-              counts_after[index] - counts_before[index],
-              expected_step
+              difference,
+              expected
               ));
+      if (!rx_status[0] || !rx_status[1] || !rx_status[2])
+        error($sformatf(
+              "L %0d: RX_STATUS 0x%02h without VALID, HEADER_OK and PAYLOAD_OK", length, rx_status
+              ));
+      if (header[15:0] != 16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length))
+        error($sformatf(
+              "L %0d: RX_HEADER 0x%04h, sent 0x%04h",
+              length,
+              header[15:0],
+              16'(HeaderMessage << PAYLOAD_LENGTH_WIDTH | payload_length)
+              ));
+      check_payload(length, sent);
+      if (frames < 16 || frames > PreambleSymbols + DELIM_SYMBOLS)
+        error($sformatf(
+              "L %0d: RX_FRAMES %0d outside 16 to %0d",
+              length,
+              frames,
+              PreambleSymbols + DELIM_SYMBOLS
+              ));
+      if (first_path[9:0] > 10'(PrefTap + 1) || first_path[9:0] < 10'(PrefTap - 2))
+        error($sformatf(
+              "L %0d: first path on tap %0d, expected near P_REF %0d",
+              length,
+              first_path[9:0],
+              PrefTap
+              ));
+      if (angle[15:0] != 16'h0000)
+        error($sformatf("L %0d: RX_ANGLE %0d with identical antennas", length, angle[15:0]));
+      if (dump && dump_words != 16 * length + 256)
+        error($sformatf(
+              "L %0d: dump wrote %0d words, expected %0d", length, dump_words, 16 * length + 256));
+      if (dump) check_dump(length, frames);
+      check_sequence(length, dump, rx_status, rx_stamp);
+      if (notch_finds != 0)
+        error($sformatf("L %0d: %0d notch finds in the clean loopback", length, notch_finds));
+
+      // Check the AGC steps and the unverified flag
+      if (rx_status[5] != (agc_forced_after_stop != 0))
+        error($sformatf(
+              "L %0d: RX_STATUS 0x%02h after %0d forced steps past the stop",
+              length,
+              rx_status,
+              agc_forced_after_stop
+              ));
+      if (agc_mode == AgcOff && agc_request_cycles.size() != 0)
+        error($sformatf(
+              "L %0d: %0d AGC requests with AGC_ENABLE clear", length, agc_request_cycles.size()));
+      if (agc_mode != AgcOff) begin
+        int before_detect = 0;
+        foreach (agc_request_cycles[index]) begin
+          if (detect_seen && agc_request_cycles[index] < detect_cycle) before_detect++;
+        end
+        note($sformatf(
+             "%0d AGC steps, %0d before the detection, gains %p",
+             agc_request_cycles.size(),
+             before_detect,
+             agc_request_gains
+             ));
+        if (before_detect == 0) error($sformatf("L %0d: no AGC step before the detection", length));
+        if (agc_mode == AgcStartHigh && before_detect != agc_request_cycles.size())
+          error($sformatf("L %0d: AGC step after the detection", length));
+        if (agc_mode == AgcChannelJump && agc_forced_in_estimate == 0)
+          error($sformatf("L %0d: no forced AGC step during accumulation", length));
+        if (agc_mode == AgcLateJump && agc_forced_after_stop == 0)
+          error($sformatf("L %0d: no forced AGC step after the estimate stopped", length));
+        if (agc_mode != AgcLateJump && agc_forced_after_stop != 0)
+          error($sformatf("L %0d: forced AGC step after the estimate stopped", length));
+      end
+
+      // Expect one AGC_RESTART for each forced step reported during accumulation,
+      // one UNVERIFIED for a frame with a forced step after the stop, and nothing else
+      read_counters(counts_after);
+      note($sformatf(
+           "AGC_RESTART moved by %0d, UNVERIFIED by %0d",
+           counts_after[CounterAgcRestart] - counts_before[CounterAgcRestart],
+           counts_after[CounterUnverified] - counts_before[CounterUnverified]
+           ));
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        int expected_step = 0;
+        if (index == CounterAgcRestart) expected_step = agc_forced_in_estimate;
+        if (index == CounterUnverified) expected_step = (agc_forced_after_stop != 0) ? 1 : 0;
+        if (counts_after[index] - counts_before[index] != 32'(expected_step))
+          error($sformatf(
+                "L %0d: counter 0x%03h moved by %0d, expected %0d",
+                length,
+                REG_COUNTER0 + 12'(4 * index),
+                counts_after[index] - counts_before[index],
+                expected_step
+                ));
+      end
     end
+
     // Return to the plain loopback
     if (agc_mode != AgcOff) begin
       gain_model = 0;

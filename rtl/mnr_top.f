@@ -13,6 +13,9 @@ rtl/tx/mnr_tx.sv
 rtl/host/mnr_irq.sv
 rtl/host/mnr_counters.sv
 rtl/host/mnr_key.sv
+rtl/host/mnr_regs_axil.sv
+rtl/host/mnr_regs_map.sv
+rtl/host/mnr_regs_cfg.sv
 rtl/host/mnr_regs.sv
 rtl/host/mnr_dma_fifo.sv
 rtl/host/mnr_dma_tags.sv
@@ -27,6 +30,8 @@ rtl/seq/mnr_rf_ctrl.sv
 rtl/seq/mnr_seq_spans.sv
 rtl/seq/mnr_seq_record.sv
 rtl/seq/mnr_seq_round.sv
+rtl/seq/mnr_seq_timing.sv
+rtl/seq/mnr_seq_requests.sv
 rtl/seq/mnr_sequencer.sv
 rtl/rx/mnr_sts_keystream.sv
 rtl/seq/mnr_sts_owner.sv

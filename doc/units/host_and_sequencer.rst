@@ -6,15 +6,20 @@ transmit and receive operations and two-way ranging rounds. It is built from
 these modules:
 
 - mnr_timebase counts the 40-bit time base.
-- mnr_regs is the AXI4-Lite slave and register file. It contains mnr_irq
-  (interrupt status and enable), mnr_counters (the 14 event counters) and
-  mnr_key (key and nonce shadows, commit and the stored counter), and it holds
-  the round records.
+- mnr_regs is the AXI4-Lite slave and register file. It contains
+  mnr_regs_axil (the bus handshakes and the byte-strobe merge), mnr_regs_map
+  (the read value of every address, placed once for the write merge and once
+  for the read), mnr_regs_cfg (the configuration registers and their reset
+  values), mnr_irq (interrupt status and enable), mnr_counters (the 14 event
+  counters) and mnr_key (key and nonce shadows, commit and the stored counter),
+  and it holds the round records.
 - mnr_rf_ctrl drives the RF control port and times the settle period.
 - mnr_sequencer runs the operations and rounds, checks every exit bound and
   reports events and interrupts. mnr_seq_spans derives its state spans and the
-  reply offset from the configuration, and mnr_seq_record collects the results
-  of the current message.
+  reply offset from the configuration, mnr_seq_timing keeps the deadline, the
+  receive window and the launch time, mnr_seq_requests holds the request,
+  event and interrupt flops, mnr_seq_record collects the results of the
+  current message and mnr_seq_round keeps the round state and records.
 
 The register map, the reset values and the table of requests that meet are
 defined in the Menorca-UWB interface guide. The launch and late-transmit rules,

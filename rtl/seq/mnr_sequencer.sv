@@ -81,33 +81,20 @@ module mnr_sequencer
     input  logic                 rf_seq_timeout_tag
 );
 
-  localparam logic [ModeWidth-1:0] RfOff = 2'd0;
-  localparam logic [ModeWidth-1:0] RfReceive = 2'd1;
-  localparam logic [ModeWidth-1:0] RfTransmit = 2'd2;
-
   localparam int PayloadPeriodShift = 14;
   localparam int PayloadByteShift = PayloadPeriodShift + 3;
   localparam int TxSlackClocks = 64;
-  localparam int TxLateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
   localparam int FirstPathClocks = 6656;
   localparam int AbortMinClocks = 4;
   localparam int AbortMaxClocks = 32;
   localparam int AbortCountWidth = 6;
-  localparam int LookaheadClocks = 2;
-  localparam int ImmediateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
-  localparam int MessageBlockShift = 5;
   localparam int StsPulsesMask = STS_PULSES_PER_BLOCK - 1;
   localparam int PRefMarginTaps = 62;
   localparam int DelimLimitMax = 4112;
   localparam int MessageCountWidth = ROUND_MESSAGE_WIDTH + 1;
 
-  localparam logic [TIME_WIDTH-1:0] ImmediateUnits = TIME_WIDTH'(UNITS_PER_CLOCK * ImmediateClocks);
   localparam logic [TIME_WIDTH-1:0] TxSlackUnits = TIME_WIDTH'(UNITS_PER_CLOCK * TxSlackClocks);
-  localparam logic signed [TIME_WIDTH-1:0] TxLateUnits =
-      TIME_WIDTH'(UNITS_PER_CLOCK * TxLateClocks);
   localparam logic [TIME_WIDTH-1:0] FirstPathUnits = TIME_WIDTH'(UNITS_PER_CLOCK * FirstPathClocks);
-  localparam logic signed [TIME_WIDTH-1:0] LookaheadUnits =
-      TIME_WIDTH'(UNITS_PER_CLOCK * LookaheadClocks);
 
   // Spans of the operation from the configuration
   logic           [          TIME_WIDTH-1:0] slack_span_q;
@@ -128,11 +115,7 @@ module mnr_sequencer
   mnr_seq_state_t                            state_q;
   mnr_seq_state_t                            state_d;
   logic           [          TIME_WIDTH-1:0] launch_q;
-  logic           [          TIME_WIDTH-1:0] deadline_base_q;
-  logic signed    [          TIME_WIDTH-1:0] deadline_limit_q;
   logic           [          TIME_WIDTH-1:0] window_end_q;
-  logic                                      deadline_loaded_q;
-  logic                                      deadline_near_q;
   logic                                      window_open_q;
   logic                                      window_closed_q;
   logic                                      arm_pending_q;
@@ -140,8 +123,6 @@ module mnr_sequencer
   logic                                      dump_stream_done_q;
   logic                                      dump_write_done_q;
   logic           [     AbortCountWidth-1:0] abort_count_q;
-  logic           [PAYLOAD_LENGTH_WIDTH-1:0] tx_length_q;
-  logic           [PAYLOAD_LENGTH_WIDTH-1:0] rx_length_q;
   logic                                      rf_tag_q;
 
   // Round state
@@ -164,29 +145,8 @@ module mnr_sequencer
   logic                                      record_result_seen;
   mnr_record_t                               record_now;
 
-  // Registered outputs
-  mnr_tx_arm_t                               tx_arm_q;
-  logic                                      tx_abort_q;
-  logic                                      rx_enable_q;
-  logic                                      rx_reacquire_q;
-  logic                                      rx_dump_start_q;
-  logic                                      dma_tx_start_q;
-  logic                                      dma_dump_start_q;
-  logic                                      dma_rx_start_q;
-  logic                                      dma_abort_q;
-  logic                                      rf_request_q;
-  logic           [           ModeWidth-1:0] rf_mode_q;
-  mnr_events_t                               events_q;
-  mnr_events_t                               extra_events_q;
-  logic           [            NUM_IRQS-1:0] irq_set_q;
-  logic                                      rx_start_q;
-  logic                                      advance_q;
-  logic           [       COUNTER_WIDTH-1:0] advance_amount_q;
-  logic                                      capture_q;
-
   // Decisions of the current clock
   logic                                      deadline_hit_p0;
-  logic                                      tx_late_p0;
   logic                                      tx_late_q;
   logic                                      sts_refused_p0;
   logic                                      rx_refused_p0;
@@ -246,33 +206,31 @@ module mnr_sequencer
   assign payload_span_p0 = (TIME_WIDTH'(rx_seq_result.header[PAYLOAD_LENGTH_WIDTH-1:0])
       << PayloadByteShift) + payload_fixed_q;
 
-  // Deadline seen two clocks ahead, so the exit lands on the clock that reaches it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deadline_near_q <= 1'b0;
-    end else begin
-      deadline_near_q <= time_diff(time_now, deadline_base_q) >= deadline_limit_q;
-    end
-  end
-
-  // The first compare after a load still saw the old deadline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deadline_loaded_q <= 1'b0;
-    end else if (load_p0 || deadline_loaded_q) begin
-      deadline_loaded_q <= load_p0;
-    end
-  end
-
-  assign deadline_hit_p0 = deadline_near_q && !deadline_loaded_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_open_q <= 1'b0;
-    end else begin
-      window_open_q <= !window_closed_q && time_diff(time_now, window_end_q) < 0;
-    end
-  end
+  // Deadline, receive window and launch time
+  mnr_seq_timing u_timing (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg                     (cfg),
+      .time_now                (time_now),
+      .seq_timing_load         (load_p0),
+      .seq_timing_load_base    (load_base_p0),
+      .seq_timing_load_span    (load_span_p0),
+      .seq_timing_start_tx     (start_tx_p0),
+      .seq_timing_dispatch_tx  (dispatch_tx_p0),
+      .seq_timing_enable_rx    (enable_rx_p0),
+      .seq_timing_listening    (rx_op_p0),
+      .seq_timing_window_span  (round_window ? round_window_span_q : window_span_q),
+      .rx_timing_window_closed (rx_seq_event.window_closed),
+      .round_timing_launch     (round_launch),
+      .round_timing_late       (round_late),
+      .timing_seq_deadline_hit (deadline_hit_p0),
+      .timing_seq_window_open  (window_open_q),
+      .timing_seq_window_closed(window_closed_q),
+      .timing_seq_window_end   (window_end_q),
+      .timing_seq_launch       (launch_q),
+      .timing_seq_arm_pending  (arm_pending_q),
+      .timing_seq_tx_late      (tx_late_q)
+  );
 
   // Operation class
   assign tx_op_p0 = state_q == SEQ_TX_WAIT || state_q == SEQ_TX_RUN;
@@ -282,11 +240,6 @@ module mnr_sequencer
 
   // Own RF timeouts only
   assign rf_own_timeout_p0 = rf_seq_timeout && rf_seq_timeout_tag == rf_tag_q;
-
-  // Late rule of the launch, on the arming difference of the command clock
-  assign tx_late_p0 = cfg.tx_delayed && time_diff(
-      {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)}, time_now
-  ) < TxLateUnits;
 
   // Refuse sequences other than whole blocks up to 4,096 pulses
   assign sts_refused_p0 = (cfg.sts_pulses & SYMBOL_COUNT_WIDTH'(StsPulsesMask)) != '0 ||
@@ -541,67 +494,6 @@ module mnr_sequencer
     end
   end
 
-  // Launch time, sample aligned
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      launch_q <= '0;
-    end else if (start_tx_p0) begin
-      if (dispatch_tx_p0) begin
-        launch_q <= round_launch;
-      end else if (cfg.tx_delayed) begin
-        launch_q <= {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)};
-      end else begin
-        launch_q <= time_now + ImmediateUnits;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arm_pending_q <= 1'b0;
-    end else if (start_tx_p0 || arm_pending_q) begin
-      arm_pending_q <= start_tx_p0;
-    end
-  end
-
-  // A late request is never armed, so a launch 2^39 units ahead cannot wait for the wrap
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_late_q <= 1'b0;
-    end else if (start_tx_p0) begin
-      tx_late_q <= dispatch_tx_p0 ? round_late : tx_late_p0;
-    end
-  end
-
-  // Deadline of the current state, kept as base and span so that a launch
-  // nearly 2^39 units ahead plus its slack never wraps the signed compare
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deadline_base_q  <= '0;
-      deadline_limit_q <= '0;
-    end else if (load_p0) begin
-      deadline_base_q  <= load_base_p0;
-      deadline_limit_q <= $signed(load_span_p0) - LookaheadUnits;
-    end
-  end
-
-  // Receive window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_end_q <= '0;
-    end else if (enable_rx_p0) begin
-      window_end_q <= time_now + (round_window ? round_window_span_q : window_span_q);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_closed_q <= 1'b0;
-    end else if (enable_rx_p0 || rx_seq_event.window_closed) begin
-      window_closed_q <= !enable_rx_p0 && rx_op_p0;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sequence_frame_q <= 1'b0;
@@ -625,23 +517,6 @@ module mnr_sequencer
       abort_count_q <= '0;
     end else if (abort_p0 || state_q == SEQ_ABORT) begin
       abort_count_q <= abort_p0 ? '0 : abort_count_q + 1'b1;
-    end
-  end
-
-  // Payload lengths for the DMA
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_length_q <= '0;
-    end else if (start_tx_p0) begin
-      tx_length_q <= cfg.tx_header[PAYLOAD_LENGTH_WIDTH-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_length_q <= '0;
-    end else if (rx_payload_p0) begin
-      rx_length_q <= rx_seq_result.header[PAYLOAD_LENGTH_WIDTH-1:0];
     end
   end
 
@@ -708,118 +583,63 @@ module mnr_sequencer
       .round_dma_buf_offset     (seq_dma_buf_offset)
   );
 
-
-  // Transmitter and DMA requests
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_arm_q.arm <= 1'b0;
-      tx_abort_q <= 1'b0;
-      dma_tx_start_q <= 1'b0;
-      dma_rx_start_q <= 1'b0;
-      dma_dump_start_q <= 1'b0;
-      rx_dump_start_q <= 1'b0;
-      dma_abort_q <= 1'b0;
-      rx_reacquire_q <= 1'b0;
-      capture_q <= 1'b0;
-    end else begin
-      tx_arm_q.arm <= arm_p0;
-      tx_abort_q <= abort_p0 || (fail_p0 && tx_op_p0);
-      dma_tx_start_q <= arm_p0;
-      dma_rx_start_q <= rx_payload_p0;
-      dma_dump_start_q <= dump_p0;
-      rx_dump_start_q <= dump_p0;
-      dma_abort_q <= abort_p0 || fail_p0;
-      rx_reacquire_q <= reacquire_p0;
-      capture_q <= arm_p0 || enable_rx_p0;
-    end
-  end
-
-  assign tx_arm_q.launch_time = launch_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_enable_q <= 1'b0;
-    end else if (enable_rx_p0 || end_p0 || abort_p0 || dump_p0) begin
-      rx_enable_q <= enable_rx_p0;
-    end
-  end
-
-  // Radio mode follows the operation
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rf_request_q <= 1'b0;
-      rf_mode_q    <= RfOff;
-    end else begin
-      rf_request_q <= arm_p0 || enable_rx_p0 || end_p0 || abort_p0 || dump_p0;
-      if (arm_p0 || enable_rx_p0 || end_p0 || abort_p0 || dump_p0) begin
-        rf_mode_q <= arm_p0 ? RfTransmit : enable_rx_p0 ? RfReceive : RfOff;
-      end
-    end
-  end
-
-  // Events, interrupts and register updates
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      events_q         <= '0;
-      extra_events_q   <= '0;
-      irq_set_q        <= '0;
-      rx_start_q       <= 1'b0;
-      advance_q        <= 1'b0;
-      advance_amount_q <= '0;
-    end else begin
-      events_q <= events_p0;
-      extra_events_q <= extra_events_p0;
-      irq_set_q <= '0;
-      irq_set_q[IRQ_TX_DONE] <= end_p0 && tx_op_p0 && !round_active;
-      irq_set_q[IRQ_RX_DONE] <= end_p0 && rx_op_p0 && !round_active;
-      irq_set_q[IRQ_DUMP_DONE] <= end_p0 && !fail_p0 && state_q == SEQ_DUMP;
-      irq_set_q[IRQ_ABORT_DONE] <= abort_done_p0;
-      irq_set_q[IRQ_ROUND_DONE] <= round_end_p0 && !abort_p0;
-      rx_start_q <= start_rx_p0;
-
-      // Advance every single operation, started or not
-      // An unarmed transmit ends in its arming clock, so its advance meets the
-      // key store in the clock its capture would have taken. A commit in that
-      // clock wins there, and an earlier commit must not drop the advance.
-      advance_q <= sequence_frame_q && (end_p0 || abort_p0);
-      advance_amount_q <= COUNTER_WIDTH'(STS_BLOCKS_PER_MESSAGE);
-      if (round_end_p0) begin
-        advance_amount_q <= COUNTER_WIDTH'(round_messages_left) << MessageBlockShift;
-      end
-    end
-  end
+  // Transmitter, receiver, DMA and RF requests, events and interrupts
+  mnr_seq_requests u_requests (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .seq_requests_arm             (arm_p0),
+      .seq_requests_abort           (abort_p0),
+      .seq_requests_abort_done      (abort_done_p0),
+      .seq_requests_fail            (fail_p0),
+      .seq_requests_end             (end_p0),
+      .seq_requests_round_end       (round_end_p0),
+      .seq_requests_tx_op           (tx_op_p0),
+      .seq_requests_rx_op           (rx_op_p0),
+      .seq_requests_dumping         (state_q == SEQ_DUMP),
+      .seq_requests_start_tx        (start_tx_p0),
+      .seq_requests_start_rx        (start_rx_p0),
+      .seq_requests_enable_rx       (enable_rx_p0),
+      .seq_requests_rx_payload      (rx_payload_p0),
+      .seq_requests_dump            (dump_p0),
+      .seq_requests_reacquire       (reacquire_p0),
+      .seq_requests_sequence_frame  (sequence_frame_q),
+      .seq_requests_events          (events_p0),
+      .seq_requests_extra_events    (extra_events_p0),
+      .round_requests_active        (round_active),
+      .round_requests_messages_left (round_messages_left),
+      .timing_requests_launch       (launch_q),
+      .cfg_requests_tx_length       (cfg.tx_header[PAYLOAD_LENGTH_WIDTH-1:0]),
+      .rx_requests_rx_length        (rx_seq_result.header[PAYLOAD_LENGTH_WIDTH-1:0]),
+      .requests_tx_arm              (seq_tx_arm),
+      .requests_tx_abort            (seq_tx_abort),
+      .requests_rx_enable           (seq_rx_enable),
+      .requests_rx_reacquire        (seq_rx_reacquire),
+      .requests_rx_dump_start       (seq_rx_dump_start),
+      .requests_dma_tx_start        (seq_dma_tx_start),
+      .requests_dma_tx_length       (seq_dma_tx_length),
+      .requests_dma_dump_start      (seq_dma_dump_start),
+      .requests_dma_rx_start        (seq_dma_rx_start),
+      .requests_dma_rx_length       (seq_dma_rx_length),
+      .requests_dma_abort           (seq_dma_abort),
+      .requests_rf_request          (seq_rf_request),
+      .requests_rf_mode             (seq_rf_mode),
+      .requests_regs_events         (seq_regs_events),
+      .requests_regs_extra_events   (seq_regs_extra_events),
+      .requests_regs_irq_set        (seq_regs_irq_set),
+      .requests_regs_rx_start       (seq_regs_rx_start),
+      .requests_regs_counter_advance(seq_regs_counter_advance),
+      .requests_regs_counter_amount (seq_regs_counter_amount),
+      .requests_sts_capture         (seq_sts_capture)
+  );
 
   // Outputs
   assign seq_regs_state = state_q;
   assign seq_regs_busy = state_q != SEQ_IDLE;
   assign seq_regs_tx_active = state_q == SEQ_TX_RUN;
-  assign seq_regs_rx_active = rx_enable_q;
-  assign seq_regs_events = events_q;
-  assign seq_regs_extra_events = extra_events_q;
-  assign seq_regs_irq_set = irq_set_q;
-  assign seq_regs_rx_start = rx_start_q;
-  assign seq_regs_counter_advance = advance_q;
-  assign seq_regs_counter_amount = advance_amount_q;
-  assign seq_sts_capture = capture_q;
+  assign seq_regs_rx_active = seq_rx_enable;
 
-
-  assign seq_tx_arm = tx_arm_q;
-  assign seq_tx_abort = tx_abort_q;
-
-  assign seq_rx_enable = rx_enable_q;
-  assign seq_rx_reacquire = rx_reacquire_q;
-  assign seq_rx_dump_start = rx_dump_start_q;
-
-  assign seq_dma_tx_start = dma_tx_start_q;
-  assign seq_dma_tx_length = tx_length_q;
-  assign seq_dma_dump_start = dma_dump_start_q;
   assign seq_dma_dump_words = dump_words_q;
-  assign seq_dma_rx_start = dma_rx_start_q;
-  assign seq_dma_rx_length = rx_length_q;
-  assign seq_dma_abort = dma_abort_q;
 
-  assign seq_rf_request = rf_request_q;
-  assign seq_rf_mode = rf_mode_q;
   assign seq_rf_tag = rf_tag_q;
 
 endmodule

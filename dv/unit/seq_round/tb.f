@@ -4,6 +4,8 @@ rtl/seq/mnr_rf_ctrl.sv
 rtl/seq/mnr_seq_spans.sv
 rtl/seq/mnr_seq_record.sv
 rtl/seq/mnr_seq_round.sv
+rtl/seq/mnr_seq_timing.sv
+rtl/seq/mnr_seq_requests.sv
 rtl/seq/mnr_sequencer.sv
 rtl/checkers/mnr_timebase_chk.sv
 rtl/checkers/mnr_rf_ctrl_watch.sv

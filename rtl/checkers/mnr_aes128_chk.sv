@@ -3,8 +3,8 @@
 module mnr_aes128_chk
   import mnr_aes128_pkg::*;
 #(
-    localparam int Latency = 2 * AES_ROUNDS + 1,
-    localparam int ElapsedWidth = $clog2(Latency + 1)
+    localparam int LATENCY = 2 * AES_ROUNDS + 1,
+    localparam int ELAPSED_WIDTH = $clog2(LATENCY + 1)
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -19,7 +19,7 @@ module mnr_aes128_chk
 );
 
   logic                    checking_q;
-  logic [ElapsedWidth-1:0] elapsed_q;
+  logic [ELAPSED_WIDTH-1:0] elapsed_q;
   logic                    accepted;
 
   // Gate the checks with a flop so that reset is only used asynchronously
@@ -38,9 +38,9 @@ module mnr_aes128_chk
     if (!rst_n) begin
       elapsed_q <= '0;
     end else if (accepted) begin
-      elapsed_q <= ElapsedWidth'(1);
+      elapsed_q <= ELAPSED_WIDTH'(1);
     end else if (aes_client_busy) begin
-      elapsed_q <= elapsed_q + ElapsedWidth'(1);
+      elapsed_q <= elapsed_q + ELAPSED_WIDTH'(1);
     end
   end
 
@@ -65,12 +65,12 @@ module mnr_aes128_chk
 
   // Done
   done_at_latency :
-  assert property (aes_client_done |-> elapsed_q == ElapsedWidth'(Latency))
+  assert property (aes_client_done |-> elapsed_q == ELAPSED_WIDTH'(LATENCY))
   else $error("mnr_aes128_chk: done after %0d clocks", elapsed_q);
 
   done_when_due :
   assert property (aes_client_busy && !client_aes_abort &&
-      elapsed_q == ElapsedWidth'(Latency - 1) |=> aes_client_done)
+      elapsed_q == ELAPSED_WIDTH'(LATENCY - 1) |=> aes_client_done)
   else $error("mnr_aes128_chk: done missing");
 
   done_idle :

@@ -5,9 +5,9 @@ module mnr_dma_chk
 #(
     parameter int AXI_ADDR_WIDTH = 40,
     parameter int TAG_DEPTH = 4,
-    localparam int StrobeWidth = AXI_DATA_WIDTH / 8,
-    localparam int ByteShift = $clog2(StrobeWidth),
-    localparam int BoundaryShift = 12
+    localparam int STROBE_WIDTH = AXI_DATA_WIDTH / 8,
+    localparam int BYTE_SHIFT = $clog2(STROBE_WIDTH),
+    localparam int BOUNDARY_SHIFT = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +24,7 @@ module mnr_dma_chk
     input logic                      m_axi_wvalid,
     input logic                      m_axi_wready,
     input logic [AXI_DATA_WIDTH-1:0] m_axi_wdata,
-    input logic [   StrobeWidth-1:0] m_axi_wstrb,
+    input logic [   STROBE_WIDTH-1:0] m_axi_wstrb,
     input logic                      m_axi_wlast,
     input logic                      m_axi_bvalid,
     input logic                      m_axi_bready,
@@ -59,9 +59,9 @@ module mnr_dma_chk
     end
   end
 
-  localparam int LengthQueueDepth = 16;
-  localparam int IdCount = 1 << AXI_ID_WIDTH;
-  localparam int OutstandingWidth = 8;
+  localparam int LENGTH_QUEUE_DEPTH = 16;
+  localparam int ID_COUNT = 1 << AXI_ID_WIDTH;
+  localparam int OUTSTANDING_WIDTH = 8;
 
   logic aw_fire;
   logic w_fire;
@@ -71,14 +71,14 @@ module mnr_dma_chk
   logic aw_new;
   logic aw_seen_q;
 
-  logic [7:0] length_queue_q[LengthQueueDepth];
-  logic [$clog2(LengthQueueDepth)-1:0] length_write_q;
-  logic [$clog2(LengthQueueDepth)-1:0] length_read_q;
-  logic [$clog2(LengthQueueDepth):0] length_count_q;
+  logic [7:0] length_queue_q[LENGTH_QUEUE_DEPTH];
+  logic [$clog2(LENGTH_QUEUE_DEPTH)-1:0] length_write_q;
+  logic [$clog2(LENGTH_QUEUE_DEPTH)-1:0] length_read_q;
+  logic [$clog2(LENGTH_QUEUE_DEPTH):0] length_count_q;
   logic [7:0] beat_q;
 
-  logic [OutstandingWidth-1:0] writes_open_q[IdCount];
-  logic [OutstandingWidth-1:0] reads_open_q[IdCount];
+  logic [OUTSTANDING_WIDTH-1:0] writes_open_q[ID_COUNT];
+  logic [OUTSTANDING_WIDTH-1:0] reads_open_q[ID_COUNT];
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign w_fire  = m_axi_wvalid && m_axi_wready;
@@ -111,9 +111,9 @@ module mnr_dma_chk
         end
       end
       length_count_q <= length_count_q + ($clog2(
-          LengthQueueDepth
+          LENGTH_QUEUE_DEPTH
       ) + 1)'(aw_new) - ($clog2(
-          LengthQueueDepth
+          LENGTH_QUEUE_DEPTH
       ) + 1)'(w_fire && m_axi_wlast);
     end
   end
@@ -121,18 +121,18 @@ module mnr_dma_chk
   // Count open transactions per ID
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int id = 0; id < IdCount; id++) begin
+      for (int id = 0; id < ID_COUNT; id++) begin
         writes_open_q[id] <= '0;
         reads_open_q[id]  <= '0;
       end
     end else begin
-      for (int id = 0; id < IdCount; id++) begin
+      for (int id = 0; id < ID_COUNT; id++) begin
         writes_open_q[id] <= writes_open_q[id] +
-            OutstandingWidth'(aw_fire && m_axi_awid == AXI_ID_WIDTH'(id)) -
-            OutstandingWidth'(b_fire && m_axi_bid == AXI_ID_WIDTH'(id));
+            OUTSTANDING_WIDTH'(aw_fire && m_axi_awid == AXI_ID_WIDTH'(id)) -
+            OUTSTANDING_WIDTH'(b_fire && m_axi_bid == AXI_ID_WIDTH'(id));
         reads_open_q[id] <= reads_open_q[id] +
-            OutstandingWidth'(ar_fire && m_axi_arid == AXI_ID_WIDTH'(id)) -
-            OutstandingWidth'(r_fire && m_axi_rlast && m_axi_rid == AXI_ID_WIDTH'(id));
+            OUTSTANDING_WIDTH'(ar_fire && m_axi_arid == AXI_ID_WIDTH'(id)) -
+            OUTSTANDING_WIDTH'(r_fire && m_axi_rlast && m_axi_rid == AXI_ID_WIDTH'(id));
       end
     end
   end
@@ -167,26 +167,26 @@ module mnr_dma_chk
   // Check burst shape
   aw_shape :
   assert property (@(posedge clk) disable iff (!checking_q)
-      m_axi_awvalid |-> m_axi_awlen < 8'(AXI_MAX_BURST) && m_axi_awsize == 3'(ByteShift) &&
-      m_axi_awburst == 2'b01 && m_axi_awaddr[ByteShift-1:0] == '0)
+      m_axi_awvalid |-> m_axi_awlen < 8'(AXI_MAX_BURST) && m_axi_awsize == 3'(BYTE_SHIFT) &&
+      m_axi_awburst == 2'b01 && m_axi_awaddr[BYTE_SHIFT-1:0] == '0)
   else $error("AW burst shape: len %0d size %0d", m_axi_awlen, m_axi_awsize);
 
   ar_shape :
   assert property (@(posedge clk) disable iff (!checking_q)
-      m_axi_arvalid |-> m_axi_arlen < 8'(AXI_MAX_BURST) && m_axi_arsize == 3'(ByteShift) &&
-      m_axi_arburst == 2'b01 && m_axi_araddr[ByteShift-1:0] == '0)
+      m_axi_arvalid |-> m_axi_arlen < 8'(AXI_MAX_BURST) && m_axi_arsize == 3'(BYTE_SHIFT) &&
+      m_axi_arburst == 2'b01 && m_axi_araddr[BYTE_SHIFT-1:0] == '0)
   else $error("AR burst shape: len %0d size %0d", m_axi_arlen, m_axi_arsize);
 
   aw_4k :
   assert property (@(posedge clk) disable iff (!checking_q)
-      m_axi_awvalid |-> {1'b0, m_axi_awaddr[BoundaryShift-1:ByteShift]} + 10'(m_axi_awlen) <
-      10'(1 << (BoundaryShift - ByteShift)))
+      m_axi_awvalid |-> {1'b0, m_axi_awaddr[BOUNDARY_SHIFT-1:BYTE_SHIFT]} + 10'(m_axi_awlen) <
+      10'(1 << (BOUNDARY_SHIFT - BYTE_SHIFT)))
   else $error("AW crosses 4 KB at %h len %0d", m_axi_awaddr, m_axi_awlen);
 
   ar_4k :
   assert property (@(posedge clk) disable iff (!checking_q)
-      m_axi_arvalid |-> {1'b0, m_axi_araddr[BoundaryShift-1:ByteShift]} + 10'(m_axi_arlen) <
-      10'(1 << (BoundaryShift - ByteShift)))
+      m_axi_arvalid |-> {1'b0, m_axi_araddr[BOUNDARY_SHIFT-1:BYTE_SHIFT]} + 10'(m_axi_arlen) <
+      10'(1 << (BOUNDARY_SHIFT - BYTE_SHIFT)))
   else $error("AR crosses 4 KB at %h len %0d", m_axi_araddr, m_axi_arlen);
 
   // Check WLAST position
@@ -208,15 +208,15 @@ module mnr_dma_chk
   else $error("W strobe %b", m_axi_wstrb);
 
   // Bound open transactions
-  for (genvar id = 0; id < IdCount; id++) begin : g_id
+  for (genvar id = 0; id < ID_COUNT; id++) begin : g_id
     write_limit :
     assert property (@(posedge clk) disable iff (!checking_q)
-        writes_open_q[id] <= OutstandingWidth'(TAG_DEPTH))
+        writes_open_q[id] <= OUTSTANDING_WIDTH'(TAG_DEPTH))
     else $error("more than %0d writes open on ID %0d", TAG_DEPTH, id);
 
     read_limit :
     assert property (@(posedge clk) disable iff (!checking_q)
-        reads_open_q[id] <= OutstandingWidth'(TAG_DEPTH))
+        reads_open_q[id] <= OUTSTANDING_WIDTH'(TAG_DEPTH))
     else $error("more than %0d reads open on ID %0d", TAG_DEPTH, id);
 
     b_expected :

@@ -3,7 +3,7 @@
 module mnr_dma_fifo_chk #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 16,
-    localparam int CountWidth = $clog2(DEPTH + 1)
+    localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -12,7 +12,7 @@ module mnr_dma_fifo_chk #(
     input logic [     WIDTH-1:0] push_data,
     input logic                  pop,
     input logic [     WIDTH-1:0] head_data,
-    input logic [CountWidth-1:0] count,
+    input logic [COUNT_WIDTH-1:0] count,
     input logic                  full,
     input logic                  empty
 );
@@ -21,7 +21,7 @@ module mnr_dma_fifo_chk #(
   logic [WIDTH-1:0] shadow_q[$];
   logic shadow_push;
   logic shadow_pop;
-  logic [CountWidth-1:0] shadow_count;
+  logic [COUNT_WIDTH-1:0] shadow_count;
   logic [WIDTH-1:0] shadow_head;
 
   // Check from the first clock after reset
@@ -56,7 +56,7 @@ module mnr_dma_fifo_chk #(
   end
 
   always_comb begin
-    shadow_count = CountWidth'(shadow_q.size());
+    shadow_count = COUNT_WIDTH'(shadow_q.size());
     shadow_head  = (shadow_q.size() != 0) ? shadow_q[0] : '0;
   end
 
@@ -66,7 +66,7 @@ module mnr_dma_fifo_chk #(
   else $error("FIFO count %0d, %0d words accepted", count, shadow_count);
 
   full_matches :
-  assert property (@(posedge clk) disable iff (!checking_q) full == (shadow_count == CountWidth'(DEPTH)))
+  assert property (@(posedge clk) disable iff (!checking_q) full == (shadow_count == COUNT_WIDTH'(DEPTH)))
   else $error("FIFO full flag wrong");
 
   empty_matches :
@@ -87,7 +87,7 @@ module mnr_dma_fifo_chk #(
   else $error("pop from an empty FIFO");
 
   fifo_count :
-  assert property (@(posedge clk) disable iff (!checking_q) count <= CountWidth'(DEPTH))
+  assert property (@(posedge clk) disable iff (!checking_q) count <= COUNT_WIDTH'(DEPTH))
   else $error("FIFO count %0d over depth", count);
 
 endmodule

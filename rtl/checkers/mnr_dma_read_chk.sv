@@ -2,12 +2,12 @@
 
 module mnr_dma_read_chk #(
     parameter  int FIFO_DEPTH = 16,
-    localparam int CountWidth = $clog2(FIFO_DEPTH + 1)
+    localparam int COUNT_WIDTH = $clog2(FIFO_DEPTH + 1)
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    input logic [CountWidth-1:0] fifo_count,
-    input logic [CountWidth-1:0] reserved_q,
+    input logic [COUNT_WIDTH-1:0] fifo_count,
+    input logic [COUNT_WIDTH-1:0] reserved_q,
     input logic                  retire,
     input logic                  start_open,
     input logic                  dma_tx_byte_valid,
@@ -30,8 +30,8 @@ module mnr_dma_read_chk #(
   // Keep reservations within depth
   read_reserve :
   assert property (@(posedge clk) disable iff (!checking_q)
-      (CountWidth + 1)'(fifo_count) + (CountWidth + 1)'(reserved_q) <=
-      (CountWidth + 1)'(FIFO_DEPTH))
+      (COUNT_WIDTH + 1)'(fifo_count) + (COUNT_WIDTH + 1)'(reserved_q) <=
+      (COUNT_WIDTH + 1)'(FIFO_DEPTH))
   else $error("fetch FIFO over-reserved: %0d + %0d", fifo_count, reserved_q);
 
   // Hold a byte until taken

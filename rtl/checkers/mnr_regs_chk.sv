@@ -41,7 +41,7 @@ module mnr_regs_chk
     input logic                                                 regs_timebase_load
 );
 
-  localparam logic [NUM_IRQS-1:0] IrqImplemented = NUM_IRQS'((1 << IRQ_TX_DONE) |
+  localparam logic [NUM_IRQS-1:0] IRQ_IMPLEMENTED = NUM_IRQS'((1 << IRQ_TX_DONE) |
                                                              (1 << IRQ_RX_DONE) |
                                                              (1 << IRQ_RX_TIMESTAMP) |
                                                              (1 << IRQ_ERROR) |
@@ -92,11 +92,11 @@ module mnr_regs_chk
   else $error("regs: interrupt level does not match status and enable");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ((irq_status | irq_enable) & ~IrqImplemented) == '0)
+                   ((irq_status | irq_enable) & ~IRQ_IMPLEMENTED) == '0)
   else $error("regs: unimplemented interrupt bit set");
 
   for (genvar bit_index = 0; bit_index < NUM_IRQS; bit_index++) begin : g_irq
-    if (IrqImplemented[bit_index]) begin : g_set
+    if (IRQ_IMPLEMENTED[bit_index]) begin : g_set
       assert property (@(posedge clk) disable iff (!rst_n)
                        irq_set_p0[bit_index] |=> irq_status[bit_index])
       else $error("regs: interrupt set lost against a clear");

@@ -27,16 +27,16 @@ module mnr_rx_agc_chk
     input logic                     owned_forced_q
 );
 
-  localparam logic [1:0] StateIdle = 2'd0;
-  localparam logic [1:0] StateTrack = 2'd1;
-  localparam logic [1:0] StateSettle = 2'd2;
-  localparam int StepDelay = FRONT_LATENCY_CLOCKS;
-  localparam int BoundWidth = 18;
-  localparam int SettleMargin = 16;
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_TRACK = 2'd1;
+  localparam logic [1:0] STATE_SETTLE = 2'd2;
+  localparam int STEP_DELAY = FRONT_LATENCY_CLOCKS;
+  localparam int BOUND_WIDTH = 18;
+  localparam int SETTLE_MARGIN = 16;
 
   logic frozen_q;
   logic outstanding_q;
-  logic [BoundWidth-1:0] settle_clocks_q;
+  logic [BOUND_WIDTH-1:0] settle_clocks_q;
 
   // Track the freeze from the inputs alone
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,7 +63,7 @@ module mnr_rx_agc_chk
     if (!rst_n) begin
       settle_clocks_q <= '0;
     end else begin
-      settle_clocks_q <= state_q == StateSettle ? settle_clocks_q + 1'b1 : '0;
+      settle_clocks_q <= state_q == STATE_SETTLE ? settle_clocks_q + 1'b1 : '0;
     end
   end
 
@@ -88,7 +88,7 @@ module mnr_rx_agc_chk
   else $error("agc: request while disabled");
 
   a_request_tracking :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_p3 |-> state_q == StateTrack)
+  assert property (@(posedge clk) disable iff (!rst_n) issue_p3 |-> state_q == STATE_TRACK)
   else $error("agc: step decided outside tracking");
 
   a_request_after_accept :
@@ -114,13 +114,13 @@ module mnr_rx_agc_chk
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       agc_rf_gain
   ) |-> agc_rf_request || $past(
-      state_q == StateIdle
+      state_q == STATE_IDLE
   ))
   else $error("agc: gain changed without a request");
 
   a_gain_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == StateTrack && $past(
-      state_q == StateIdle
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == STATE_TRACK && $past(
+      state_q == STATE_IDLE
   ) |-> agc_rf_gain == $past(
       cfg_rf_gain
   ))
@@ -129,14 +129,14 @@ module mnr_rx_agc_chk
   // Settle wait bound
   a_settle_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settle_clocks_q <= BoundWidth'(cfg_bus_timeout) + BoundWidth'(cfg_rf_settle) +
-      BoundWidth'(SettleMargin))
+      settle_clocks_q <= BOUND_WIDTH'(cfg_bus_timeout) + BOUND_WIDTH'(cfg_rf_settle) +
+      BOUND_WIDTH'(SETTLE_MARGIN))
   else $error("agc: settle wait past its bound");
 
   // Step events
   a_step_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n) agc_ctl_step |-> $past(
-      rf_all_accept || front_agc_notch_restart_q != '0, StepDelay
+      rf_all_accept || front_agc_notch_restart_q != '0, STEP_DELAY
   ))
   else $error("agc: step event without an accept or a notch restart");
 

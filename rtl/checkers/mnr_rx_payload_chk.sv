@@ -25,10 +25,10 @@ module mnr_rx_payload_chk
     input logic pay_dma_byte_valid
 );
 
-  localparam logic [1:0] StateIdle = 2'd0;
-  localparam logic [1:0] StateRun = 2'd1;
-  localparam logic [1:0] StateFlush = 2'd2;
-  localparam int FlushClocksMax = 256;
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_RUN = 2'd1;
+  localparam logic [1:0] STATE_FLUSH = 2'd2;
+  localparam int FLUSH_CLOCKS_MAX = 256;
 
   default clocking @(posedge clk);
   endclocking
@@ -47,7 +47,7 @@ module mnr_rx_payload_chk
       flush_clocks_q <= '0;
       bytes_q <= '0;
     end else begin
-      flush_clocks_q <= (state_q == StateFlush) ? flush_clocks_q + 1'b1 : '0;
+      flush_clocks_q <= (state_q == STATE_FLUSH) ? flush_clocks_q + 1'b1 : '0;
       if (ctl_pay_start) begin
         bytes_q <= '0;
       end else if (pay_dma_byte_valid) begin
@@ -58,7 +58,7 @@ module mnr_rx_payload_chk
 
   // Soft values and pairs
   a_soft_only_while_running :
-  assert property (hdr_pay_soft_valid_p0 |-> (state_q == StateRun) || ctl_pay_abort);
+  assert property (hdr_pay_soft_valid_p0 |-> (state_q == STATE_RUN) || ctl_pay_abort);
 
   a_pairs_within_frame :
   assert property (pairs_q <= steps_q);
@@ -78,20 +78,20 @@ module mnr_rx_payload_chk
   assert property (bytes_q <= (data_bits_q >> 3));
 
   a_flush_bounded :
-  assert property (flush_clocks_q < 9'(FlushClocksMax));
+  assert property (flush_clocks_q < 9'(FLUSH_CLOCKS_MAX));
 
   a_good_frame_delivers_every_byte :
   assert property (pay_ctl_done && pay_ctl_ok |-> bytes_q == (data_bits_q >> 3));
 
   // Control
   a_start_only_when_idle :
-  assert property (ctl_pay_start |-> (state_q == StateIdle));
+  assert property (ctl_pay_start |-> (state_q == STATE_IDLE));
 
   a_done_one_clock :
   assert property (pay_ctl_done |=> !pay_ctl_done);
 
   a_done_leaves_idle :
-  assert property (pay_ctl_done |-> (state_q == StateIdle));
+  assert property (pay_ctl_done |-> (state_q == STATE_IDLE));
 
 endmodule
 

@@ -31,8 +31,8 @@ module mnr_rx_sts_check_chk
   // estimate and the preamble result are in
   localparam int SEARCH_BOUND = 640;
   localparam int REDUCTION_BOUND = 10;
-  localparam logic [3:0] StateWait = 4'd1;
-  localparam logic [3:0] StatePlace = 4'd7;
+  localparam logic [3:0] STATE_WAIT = 4'd1;
+  localparam logic [3:0] STATE_PLACE = 4'd7;
 
   // Read port
   a_ready_needs_both_valid :
@@ -49,10 +49,10 @@ module mnr_rx_sts_check_chk
   assert property ($rose(target_loaded_q) |-> ##[0:REDUCTION_BOUND] target_reduced);
 
   a_frame_tap_reduced_in_bound :
-  assert property ($rose(state_q == StatePlace) |-> ##[0:REDUCTION_BOUND] frame_tap_reduced);
+  assert property ($rose(state_q == STATE_PLACE) |-> ##[0:REDUCTION_BOUND] frame_tap_reduced);
 
   a_search_in_bound :
-  assert property (launch_q && $past(state_q) == StateWait |-> ##[1:SEARCH_BOUND] chk_ctl_done);
+  assert property (launch_q && $past(state_q) == STATE_WAIT |-> ##[1:SEARCH_BOUND] chk_ctl_done);
 
   a_done_one_clock :
   assert property (chk_ctl_done |=> !chk_ctl_done);

@@ -40,16 +40,16 @@ module mnr_rx_track_chk
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  localparam logic [2:0] StateOff = 3'd0;
-  localparam logic [2:0] StateRun = 3'd1;
-  localparam logic [2:0] StateHold = 3'd2;
-  localparam logic [2:0] StateSequence = 3'd3;
-  localparam logic [2:0] StateData = 3'd4;
-  localparam int CorrectionClocks = 40;
+  localparam logic [2:0] STATE_OFF = 3'd0;
+  localparam logic [2:0] STATE_RUN = 3'd1;
+  localparam logic [2:0] STATE_HOLD = 3'd2;
+  localparam logic [2:0] STATE_SEQUENCE = 3'd3;
+  localparam logic [2:0] STATE_DATA = 3'd4;
+  localparam int CORRECTION_CLOCKS = 40;
 
   // Name the legal states
   a_state_known :
-  assert property (state_q inside {StateOff, StateRun, StateHold, StateSequence, StateData});
+  assert property (state_q inside {STATE_OFF, STATE_RUN, STATE_HOLD, STATE_SEQUENCE, STATE_DATA});
 
   // Take one update at a time
   a_accept_idle :
@@ -60,11 +60,11 @@ module mnr_rx_track_chk
 
   // Commit only in the state that took the record
   a_commit_state :
-  assert property (commit |-> state_q == (data_q ? StateData :
-                                          sequence_q ? StateSequence : StateRun));
+  assert property (commit |-> state_q == (data_q ? STATE_DATA :
+                                          sequence_q ? STATE_SEQUENCE : STATE_RUN));
 
   a_no_commit_held :
-  assert property (state_q inside {StateOff, StateHold} |-> !commit);
+  assert property (state_q inside {STATE_OFF, STATE_HOLD} |-> !commit);
 
   a_one_kind :
   assert property (!(sequence_q && data_q));
@@ -77,10 +77,10 @@ module mnr_rx_track_chk
 
   // Lose the lock only in the preamble, and load nothing for it
   a_lock_lost_preamble :
-  assert property (lock_lost |-> state_q == StateRun && !sequence_q && !data_q);
+  assert property (lock_lost |-> state_q == STATE_RUN && !sequence_q && !data_q);
 
   a_lock_lost_quiet :
-  assert property (lock_lost |=> state_q == StateOff && !carrier_load_q && !clock_load_q);
+  assert property (lock_lost |=> state_q == STATE_OFF && !carrier_load_q && !clock_load_q);
 
   // Hold on the integrators
   a_hold_integrators :
@@ -91,7 +91,7 @@ module mnr_rx_track_chk
   ));
 
   a_hold_after_candidate :
-  assert property (hold_load |=> state_q == StateHold);
+  assert property (hold_load |=> state_q == STATE_HOLD);
 
   // Load only after a hold or a commit
   a_load_cause :
@@ -99,7 +99,7 @@ module mnr_rx_track_chk
 
   // Stay quiet while the receiver is off
   a_off_quiet :
-  assert property (!ctl_trk_enable |=> state_q == StateOff && count_q == '0);
+  assert property (!ctl_trk_enable |=> state_q == STATE_OFF && count_q == '0);
 
   // Finish the correction within its bound
   int correction_age;
@@ -117,7 +117,7 @@ module mnr_rx_track_chk
   end
 
   a_correction_in_time :
-  assert property (correction_age <= CorrectionClocks);
+  assert property (correction_age <= CORRECTION_CLOCKS);
 
   a_correction_range :
   assert property (track_fp_correction >= -16'sd20480 && track_fp_correction <= 16'sd20480);

@@ -44,15 +44,15 @@ module mnr_sequencer_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int EntryClocks = 3;
-  localparam int TxSlackClocks = 64;
-  localparam int FirstPathClocks = 6656;
-  localparam int AbortStateClocks = 32;
-  localparam int AbortClocks = 64;
-  localparam longint SymbolUnits = 512;
-  localparam int ArmLeadClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
-  localparam int LateWatchClocks = TX_ARM_CLOCKS + TxSlackClocks;
-  localparam int RoundNextClocks = 4;
+  localparam int ENTRY_CLOCKS = 3;
+  localparam int TX_SLACK_CLOCKS = 64;
+  localparam int FIRST_PATH_CLOCKS = 6656;
+  localparam int ABORT_STATE_CLOCKS = 32;
+  localparam int ABORT_CLOCKS = 64;
+  localparam longint SYMBOL_UNITS = 512;
+  localparam int ARM_LEAD_CLOCKS = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
+  localparam int LATE_WATCH_CLOCKS = TX_ARM_CLOCKS + TX_SLACK_CLOCKS;
+  localparam int ROUND_NEXT_CLOCKS = 4;
 
   mnr_seq_state_t previous_state_q;
   logic [31:0] clocks_q;
@@ -106,16 +106,16 @@ module mnr_sequencer_chk
     end else if (accept_tx_p0) begin
       command_time_q <= time_now;
       launch_q <= cfg.tx_delayed ? {cfg.tx_time[TIME_WIDTH-1:6], 6'd0} :
-          time_now + TIME_WIDTH'(UNITS_PER_CLOCK * ArmLeadClocks);
+          time_now + TIME_WIDTH'(UNITS_PER_CLOCK * ARM_LEAD_CLOCKS);
       late_q <= cfg.tx_delayed && time_diff(
           {cfg.tx_time[TIME_WIDTH-1:6], 6'd0}, time_now
-      ) < TIME_WIDTH'(UNITS_PER_CLOCK * ArmLeadClocks);
+      ) < TIME_WIDTH'(UNITS_PER_CLOCK * ARM_LEAD_CLOCKS);
     end else if (entered && state_q == SEQ_TX_WAIT && previous_state_q == SEQ_ROUND_NEXT) begin
       command_time_q <= decision_time;
       launch_q <= reply_launch;
       late_q <= time_diff(
           reply_launch, decision_time
-      ) < TIME_WIDTH'(UNITS_PER_CLOCK * ArmLeadClocks);
+      ) < TIME_WIDTH'(UNITS_PER_CLOCK * ARM_LEAD_CLOCKS);
     end
   end
 
@@ -164,21 +164,21 @@ module mnr_sequencer_chk
   // Exit bound of each timed state, as a base time and a span after it
   always_comb begin
     length_l = longint'(cfg.code_len);
-    slack_units = 4 * (longint'(cfg.acq_block) + 2) * SymbolUnits * length_l;
+    slack_units = 4 * (longint'(cfg.acq_block) + 2) * SYMBOL_UNITS * length_l;
     base = time_now;
     span = '0;
     unique case (state_q)
       SEQ_TX_WAIT: begin
         base = late_q ? command_time_q : launch_q;
-        span = late_q ? longint'(UNITS_PER_CLOCK * LateWatchClocks) :
-            longint'(UNITS_PER_CLOCK * TxSlackClocks);
+        span = late_q ? longint'(UNITS_PER_CLOCK * LATE_WATCH_CLOCKS) :
+            longint'(UNITS_PER_CLOCK * TX_SLACK_CLOCKS);
       end
       SEQ_TX_RUN: begin
         base = launch_q;
         span = 64 * (8 * length_l * (longint'(cfg.pre_symbols) + 12) +
             128 * longint'(cfg.sts_pulses) + 32768 +
             256 * (8 * longint'(cfg.tx_header[9:0]) + 22) + 7) +
-            UNITS_PER_CLOCK * TxSlackClocks;
+            UNITS_PER_CLOCK * TX_SLACK_CLOCKS;
       end
       SEQ_RX_WAIT: begin
         base = (entered ? previous_state_q == SEQ_ROUND_NEXT : from_round_q) ? open_time :
@@ -187,12 +187,12 @@ module mnr_sequencer_chk
       end
       SEQ_RX_PREAMBLE: begin
         base = enable_time_q;
-        span = SymbolUnits * length_l * (round_window_q ? longint'(cfg.round_rx_window) :
+        span = SYMBOL_UNITS * length_l * (round_window_q ? longint'(cfg.round_rx_window) :
             longint'(cfg.rx_window)) + slack_units;
       end
       SEQ_RX_DELIMITER: begin
         base = decision_time;
-        span = SymbolUnits * length_l * longint'(cfg.rx_delim_limit) + slack_units;
+        span = SYMBOL_UNITS * length_l * longint'(cfg.rx_delim_limit) + slack_units;
       end
       SEQ_RX_HEADER: begin
         base = decision_time;
@@ -205,7 +205,7 @@ module mnr_sequencer_chk
       end
       SEQ_RX_FIRST_PATH: begin
         base = decision_time;
-        span = UNITS_PER_CLOCK * FirstPathClocks;
+        span = UNITS_PER_CLOCK * FIRST_PATH_CLOCKS;
       end
       SEQ_DUMP: begin
         base = decision_time;
@@ -219,44 +219,44 @@ module mnr_sequencer_chk
 
   // Every timed state leaves by the clock that reaches its bound
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_TX_WAIT && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_TX_WAIT && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_TX_WAIT past its bound (late %0d, launch %0h)", late_q, launch_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_TX_RUN && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_TX_RUN && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_TX_RUN past the frame length (launch %0h)", launch_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_RX_WAIT && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_RX_WAIT && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_RX_WAIT past the start time %0h", base);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_RX_PREAMBLE && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_RX_PREAMBLE && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_RX_PREAMBLE past the window and slack");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_RX_DELIMITER && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_RX_DELIMITER && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_RX_DELIMITER past the delimiter limit and slack");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_RX_HEADER && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_RX_HEADER && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_RX_HEADER past the sequence and header length");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_RX_PAYLOAD && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_RX_PAYLOAD && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_RX_PAYLOAD past the payload length and bus timeout");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_RX_FIRST_PATH && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_RX_FIRST_PATH && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_RX_FIRST_PATH past 6,656 clocks");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_DUMP && clocks >= EntryClocks |-> within_bound)
+                   state_q == SEQ_DUMP && clocks >= ENTRY_CLOCKS |-> within_bound)
   else $error("seq: SEQ_DUMP past the dump length and bus timeout");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_ROUND_NEXT |-> clocks < RoundNextClocks)
-  else $error("seq: SEQ_ROUND_NEXT longer than %0d clocks", RoundNextClocks);
+                   state_q == SEQ_ROUND_NEXT |-> clocks < ROUND_NEXT_CLOCKS)
+  else $error("seq: SEQ_ROUND_NEXT longer than %0d clocks", ROUND_NEXT_CLOCKS);
 
   // Reply launch from the received timestamp, and one interrupt per round
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,11 +291,11 @@ module mnr_sequencer_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_q == SEQ_ABORT |-> clocks < AbortStateClocks)
+                   state_q == SEQ_ABORT |-> clocks < ABORT_STATE_CLOCKS)
   else $error("seq: abort state too long");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   abort_open_q |-> abort_clocks_q < 8'(AbortClocks))
+                   abort_open_q |-> abort_clocks_q < 8'(ABORT_CLOCKS))
   else $error("seq: abort did not reach idle within 64 clocks");
 
   // Arming exactly TX_ARM_CLOCKS after the command clock

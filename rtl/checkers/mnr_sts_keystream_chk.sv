@@ -3,10 +3,10 @@
 module mnr_sts_keystream_chk
   import mnr_pkg::*;
 #(
-    localparam int PulseWidth = $clog2(STS_PULSES_MAX + 1),
-    localparam int BitCountWidth = $clog2(STS_PULSES_PER_BLOCK + 1),
-    localparam int BlockCountWidth = $clog2(STS_BLOCKS_PER_MESSAGE + 1),
-    localparam int BitIndexWidth = $clog2(STS_PULSES_PER_BLOCK)
+    localparam int PULSE_WIDTH = $clog2(STS_PULSES_MAX + 1),
+    localparam int BIT_COUNT_WIDTH = $clog2(STS_PULSES_PER_BLOCK + 1),
+    localparam int BLOCK_COUNT_WIDTH = $clog2(STS_BLOCKS_PER_MESSAGE + 1),
+    localparam int BIT_INDEX_WIDTH = $clog2(STS_PULSES_PER_BLOCK)
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -16,11 +16,11 @@ module mnr_sts_keystream_chk
     input logic                       client_sts_ready,
     input logic                       sts_client_valid,
     input logic                       sts_client_bit,
-    input logic [     PulseWidth-1:0] sts_client_pulse,
+    input logic [     PULSE_WIDTH-1:0] sts_client_pulse,
     input logic                       active_q,
     input logic                       held_q,
-    input logic [  BitCountWidth-1:0] remaining_q,
-    input logic [BlockCountWidth-1:0] blocks_q,
+    input logic [  BIT_COUNT_WIDTH-1:0] remaining_q,
+    input logic [BLOCK_COUNT_WIDTH-1:0] blocks_q,
     input logic [  COUNTER_WIDTH-1:0] counter_q,
     input logic                       restart,
     input logic                       load,
@@ -32,7 +32,7 @@ module mnr_sts_keystream_chk
   logic                     checking_q;
   logic [COUNTER_WIDTH-1:0] base_q;
   logic                     take;
-  logic [BitCountWidth-1:0] expected_remaining;
+  logic [BIT_COUNT_WIDTH-1:0] expected_remaining;
 
   // Gate the checks with a flop so that reset is only used asynchronously
   always_ff @(posedge clk or negedge rst_n) begin
@@ -53,8 +53,8 @@ module mnr_sts_keystream_chk
   end
 
   assign take = sts_client_valid && client_sts_ready;
-  assign expected_remaining = BitCountWidth'(STS_PULSES_PER_BLOCK) -
-      BitCountWidth'(sts_client_pulse[BitIndexWidth-1:0]);
+  assign expected_remaining = BIT_COUNT_WIDTH'(STS_PULSES_PER_BLOCK) -
+      BIT_COUNT_WIDTH'(sts_client_pulse[BIT_INDEX_WIDTH-1:0]);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -80,7 +80,7 @@ module mnr_sts_keystream_chk
   else $error("mnr_sts_keystream_chk: pulse index moved without a transfer");
 
   pulse_bound :
-  assert property (sts_client_valid |-> sts_client_pulse < PulseWidth'(STS_PULSES_MAX))
+  assert property (sts_client_valid |-> sts_client_pulse < PULSE_WIDTH'(STS_PULSES_MAX))
   else $error("mnr_sts_keystream_chk: bit offered beyond the last pulse");
 
   bit_position :
@@ -97,7 +97,7 @@ module mnr_sts_keystream_chk
   else $error("mnr_sts_keystream_chk: counter is not the starting counter plus the blocks");
 
   block_bound :
-  assert property (blocks_q <= BlockCountWidth'(STS_BLOCKS_PER_MESSAGE))
+  assert property (blocks_q <= BLOCK_COUNT_WIDTH'(STS_BLOCKS_PER_MESSAGE))
   else $error("mnr_sts_keystream_chk: more blocks than one message");
 
   start_when_free :
@@ -109,7 +109,7 @@ module mnr_sts_keystream_chk
   else $error("mnr_sts_keystream_chk: result arrived over a held result");
 
   next_block_in_flight :
-  assert property (load && blocks_q != BlockCountWidth'(STS_BLOCKS_PER_MESSAGE) |-> start)
+  assert property (load && blocks_q != BLOCK_COUNT_WIDTH'(STS_BLOCKS_PER_MESSAGE) |-> start)
   else $error("mnr_sts_keystream_chk: next block not started at a load");
 
   // Capture and abort

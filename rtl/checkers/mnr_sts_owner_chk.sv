@@ -3,7 +3,7 @@
 module mnr_sts_owner_chk
   import mnr_pkg::*;
 #(
-    localparam int PulseWidth = $clog2(STS_PULSES_MAX + 1)
+    localparam int PULSE_WIDTH = $clog2(STS_PULSES_MAX + 1)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -16,13 +16,13 @@ module mnr_sts_owner_chk
     input logic                  rx_sts_ready,
     input logic                  sts_owner_valid,
     input logic                  sts_owner_bit,
-    input logic [PulseWidth-1:0] sts_owner_pulse,
+    input logic [PULSE_WIDTH-1:0] sts_owner_pulse,
     input logic                  owner_sts_ready,
     input logic                  sts_tx_valid,
     input logic                  sts_tx_bit,
     input logic                  sts_rx_valid,
     input logic                  sts_rx_bit,
-    input logic [PulseWidth-1:0] sts_rx_pulse
+    input logic [PULSE_WIDTH-1:0] sts_rx_pulse
 );
 
   logic checking_q;

@@ -14,7 +14,7 @@ module mnr_tx_shaper_chk
     input mnr_tx_pulse_t [WINDOW_SAMPLES-1:0] window_p1
 );
 
-  localparam int FirstOutput = WINDOW_SAMPLES - NUM_LANES;
+  localparam int FIRST_OUTPUT = WINDOW_SAMPLES - NUM_LANES;
 
   logic [WINDOW_SAMPLES-1:0] active;
 
@@ -43,7 +43,7 @@ module mnr_tx_shaper_chk
   // One pulse at most under any output, so the sum fits the DAC width
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     pulse_spacing :
-    assert property ($countones(active[FirstOutput+lane-:PULSE_TAPS]) <= 1)
+    assert property ($countones(active[FIRST_OUTPUT+lane-:PULSE_TAPS]) <= 1)
     else $error("mnr_tx_shaper_chk: two pulses under lane %0d", lane);
   end
 
@@ -59,7 +59,7 @@ module mnr_tx_shaper_chk
 endmodule
 
 bind mnr_tx_shaper mnr_tx_shaper_chk #(
-    .WINDOW_SAMPLES(WindowSamples)
+    .WINDOW_SAMPLES(WINDOW_SAMPLES)
 ) u_mnr_tx_shaper_chk (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -3,7 +3,7 @@
 module mnr_counters
   import mnr_pkg::*;
 #(
-    localparam int StepWidth = 2
+    localparam int STEP_WIDTH = 2
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -22,12 +22,12 @@ module mnr_counters
 
   // Add both event inputs, saturating, with the clear first
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
-    logic [StepWidth-1:0] step_p0;
+    logic [STEP_WIDTH-1:0] step_p0;
     logic [COUNTER_WIDTH:0] sum_p0;
     logic full_p0;
     logic enable_p0;
 
-    assign step_p0 = StepWidth'(event_p0[index]) + StepWidth'(extra_event_p0[index]);
+    assign step_p0 = STEP_WIDTH'(event_p0[index]) + STEP_WIDTH'(extra_event_p0[index]);
     assign sum_p0 = (COUNTER_WIDTH + 1)'(count_q[index]) + (COUNTER_WIDTH + 1)'(step_p0);
     assign full_p0 = &count_q[index];
     assign enable_p0 = regs_counters_clear || (step_p0 != '0 && !full_p0);

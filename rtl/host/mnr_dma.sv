@@ -10,7 +10,7 @@ module mnr_dma
     parameter int RX_FIFO_DEPTH = 16,
     parameter int TAG_DEPTH = 4,
     parameter int DUMP_COUNT_WIDTH = 16,
-    localparam int StrobeWidth = AXI_DATA_WIDTH / 8
+    localparam int STROBE_WIDTH = AXI_DATA_WIDTH / 8
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -71,7 +71,7 @@ module mnr_dma
     output logic                      m_axi_wvalid,
     input  logic                      m_axi_wready,
     output logic [AXI_DATA_WIDTH-1:0] m_axi_wdata,
-    output logic [   StrobeWidth-1:0] m_axi_wstrb,
+    output logic [   STROBE_WIDTH-1:0] m_axi_wstrb,
     output logic                      m_axi_wlast,
     input  logic                      m_axi_bvalid,
     output logic                      m_axi_bready,
@@ -94,40 +94,40 @@ module mnr_dma
     input  logic                      m_axi_rlast
 );
 
-  localparam int ByteShift = $clog2(StrobeWidth);
-  localparam int NumClients = 3;
-  localparam int BacklogWidth = 3;
-  localparam int BacklogLimit = (1 << BacklogWidth) - 1;
+  localparam int BYTE_SHIFT = $clog2(STROBE_WIDTH);
+  localparam int NUM_CLIENTS = 3;
+  localparam int BACKLOG_WIDTH = 3;
+  localparam int BACKLOG_LIMIT = (1 << BACKLOG_WIDTH) - 1;
 
   // Transaction IDs carry the client
-  localparam logic [AXI_ID_WIDTH-1:0] TxId = AXI_ID_WIDTH'(0);
-  localparam logic [AXI_ID_WIDTH-1:0] DumpId = AXI_ID_WIDTH'(1);
-  localparam logic [AXI_ID_WIDTH-1:0] RxId = AXI_ID_WIDTH'(2);
+  localparam logic [AXI_ID_WIDTH-1:0] TX_ID = AXI_ID_WIDTH'(0);
+  localparam logic [AXI_ID_WIDTH-1:0] DUMP_ID = AXI_ID_WIDTH'(1);
+  localparam logic [AXI_ID_WIDTH-1:0] RX_ID = AXI_ID_WIDTH'(2);
 
   // Fixed transfer attributes
-  localparam logic [2:0] AxiSize = 3'(ByteShift);
-  localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCacheBufferable = 4'b0011;
-  localparam logic [2:0] AxiProtData = 3'b000;
+  localparam logic [2:0] AXI_SIZE = 3'(BYTE_SHIFT);
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_BUFFERABLE = 4'b0011;
+  localparam logic [2:0] AXI_PROT_DATA = 3'b000;
 
   logic read_timed_out;
   logic write_timed_out;
-  logic [NumClients-1:0] client_error;
-  logic [NumClients-1:0] client_timeout;
-  logic [BacklogWidth-1:0] error_backlog_q;
-  logic [BacklogWidth-1:0] timeout_backlog_q;
+  logic [NUM_CLIENTS-1:0] client_error;
+  logic [NUM_CLIENTS-1:0] client_timeout;
+  logic [BACKLOG_WIDTH-1:0] error_backlog_q;
+  logic [BACKLOG_WIDTH-1:0] timeout_backlog_q;
   logic error_event_q;
   logic timeout_event_q;
-  logic [BacklogWidth:0] error_total;
-  logic [BacklogWidth:0] timeout_total;
-  logic [AXI_ADDR_WIDTH-ByteShift-1:0] tx_word_addr;
-  logic [AXI_ADDR_WIDTH-ByteShift-1:0] rx_word_addr;
+  logic [BACKLOG_WIDTH:0] error_total;
+  logic [BACKLOG_WIDTH:0] timeout_total;
+  logic [AXI_ADDR_WIDTH-BYTE_SHIFT-1:0] tx_word_addr;
+  logic [AXI_ADDR_WIDTH-BYTE_SHIFT-1:0] rx_word_addr;
 
   // Buffers of the message, offset by whole words
-  assign tx_word_addr = cfg.tx_buf_addr[AXI_ADDR_WIDTH-1:ByteShift] +
-      (AXI_ADDR_WIDTH - ByteShift)'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:ByteShift]);
-  assign rx_word_addr = cfg.rx_buf_addr[AXI_ADDR_WIDTH-1:ByteShift] +
-      (AXI_ADDR_WIDTH - ByteShift)'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:ByteShift]);
+  assign tx_word_addr = cfg.tx_buf_addr[AXI_ADDR_WIDTH-1:BYTE_SHIFT] +
+      (AXI_ADDR_WIDTH - BYTE_SHIFT)'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:BYTE_SHIFT]);
+  assign rx_word_addr = cfg.rx_buf_addr[AXI_ADDR_WIDTH-1:BYTE_SHIFT] +
+      (AXI_ADDR_WIDTH - BYTE_SHIFT)'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:BYTE_SHIFT]);
 
   // Transmit payload fetch
   mnr_dma_read #(
@@ -135,7 +135,7 @@ module mnr_dma
       .FIFO_DEPTH    (TX_FIFO_DEPTH),
       .BURST_MAX     (TX_BURST_MAX),
       .TAG_DEPTH     (TAG_DEPTH),
-      .TX_ID         (TxId)
+      .TX_ID         (TX_ID)
   ) u_read (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -173,8 +173,8 @@ module mnr_dma
       .RX_FIFO_DEPTH   (RX_FIFO_DEPTH),
       .TAG_DEPTH       (TAG_DEPTH),
       .DUMP_COUNT_WIDTH(DUMP_COUNT_WIDTH),
-      .DUMP_ID         (DumpId),
-      .RX_ID           (RxId)
+      .DUMP_ID         (DUMP_ID),
+      .RX_ID           (RX_ID)
   ) u_write (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -182,7 +182,7 @@ module mnr_dma
       .dma_write_timeout_pending  (dma_seq_timeout_pending),
       .seq_write_abort            (seq_dma_abort),
       .seq_write_dump_start       (seq_dma_dump_start),
-      .seq_write_dump_word_addr   (cfg.dump_addr[AXI_ADDR_WIDTH-1:ByteShift]),
+      .seq_write_dump_word_addr   (cfg.dump_addr[AXI_ADDR_WIDTH-1:BYTE_SHIFT]),
       .seq_write_dump_words       (seq_dma_dump_words),
       .rx_write_dump_valid        (rx_dma_dump_valid),
       .rx_write_dump_word         (rx_dma_dump_word),
@@ -220,33 +220,33 @@ module mnr_dma
 
   assign dma_seq_timeout_pending = read_timed_out || write_timed_out;
 
-  assign m_axi_awsize = AxiSize;
-  assign m_axi_awburst = AxiBurstIncr;
-  assign m_axi_awcache = AxiCacheBufferable;
-  assign m_axi_awprot = AxiProtData;
-  assign m_axi_arsize = AxiSize;
-  assign m_axi_arburst = AxiBurstIncr;
-  assign m_axi_arcache = AxiCacheBufferable;
-  assign m_axi_arprot = AxiProtData;
+  assign m_axi_awsize = AXI_SIZE;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awcache = AXI_CACHE_BUFFERABLE;
+  assign m_axi_awprot = AXI_PROT_DATA;
+  assign m_axi_arsize = AXI_SIZE;
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign m_axi_arcache = AXI_CACHE_BUFFERABLE;
+  assign m_axi_arprot = AXI_PROT_DATA;
 
   // Leave one event, keep the rest up to the backlog limit
-  function automatic logic [BacklogWidth-1:0] backlog_next(input logic [BacklogWidth:0] total);
+  function automatic logic [BACKLOG_WIDTH-1:0] backlog_next(input logic [BACKLOG_WIDTH:0] total);
     if (total == '0) begin
       return '0;
-    end else if (total > (BacklogWidth + 1)'(BacklogLimit)) begin
-      return BacklogWidth'(BacklogLimit);
+    end else if (total > (BACKLOG_WIDTH + 1)'(BACKLOG_LIMIT)) begin
+      return BACKLOG_WIDTH'(BACKLOG_LIMIT);
     end else begin
-      return BacklogWidth'(total - 1'b1);
+      return BACKLOG_WIDTH'(total - 1'b1);
     end
   endfunction
 
   // Merge client events into one pulse each
   // Clients can fail in the same clock, so extra events wait in a backlog and
   // leave one per clock, to keep the counters exact.
-  assign error_total = (BacklogWidth + 1)'(error_backlog_q) + (BacklogWidth + 1)'($countones(
+  assign error_total = (BACKLOG_WIDTH + 1)'(error_backlog_q) + (BACKLOG_WIDTH + 1)'($countones(
       client_error
   ));
-  assign timeout_total = (BacklogWidth + 1)'(timeout_backlog_q) + (BacklogWidth + 1)'($countones(
+  assign timeout_total = (BACKLOG_WIDTH + 1)'(timeout_backlog_q) + (BACKLOG_WIDTH + 1)'($countones(
       client_timeout
   ));
 

@@ -3,8 +3,8 @@
 module mnr_dma_fifo #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 16,
-    localparam int PointerWidth = $clog2(DEPTH),
-    localparam int CountWidth = $clog2(DEPTH + 1)
+    localparam int POINTER_WIDTH = $clog2(DEPTH),
+    localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -13,20 +13,20 @@ module mnr_dma_fifo #(
     input  logic [     WIDTH-1:0] push_data,
     input  logic                  pop,
     output logic [     WIDTH-1:0] head_data,
-    output logic [CountWidth-1:0] count,
+    output logic [COUNT_WIDTH-1:0] count,
     output logic                  full,
     output logic                  empty
 );
 
   logic [WIDTH-1:0] storage_q[DEPTH];
-  logic [PointerWidth-1:0] write_pointer_q;
-  logic [PointerWidth-1:0] read_pointer_q;
-  logic [CountWidth-1:0] count_q;
+  logic [POINTER_WIDTH-1:0] write_pointer_q;
+  logic [POINTER_WIDTH-1:0] read_pointer_q;
+  logic [COUNT_WIDTH-1:0] count_q;
   logic push_enable;
   logic pop_enable;
 
   // Require a power-of-two depth
-  if (DEPTH != 2 ** PointerWidth) begin : g_depth_check
+  if (DEPTH != 2 ** POINTER_WIDTH) begin : g_depth_check
     $error("mnr_dma_fifo: DEPTH must be a power of two");
   end
 
@@ -66,7 +66,7 @@ module mnr_dma_fifo #(
 
   assign head_data = storage_q[read_pointer_q];
   assign count = count_q;
-  assign full = count_q == CountWidth'(DEPTH);
+  assign full = count_q == COUNT_WIDTH'(DEPTH);
   assign empty = count_q == '0;
 
 endmodule

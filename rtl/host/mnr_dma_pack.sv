@@ -3,8 +3,8 @@
 module mnr_dma_pack
   import mnr_pkg::*;
 #(
-    localparam int StrobeWidth = AXI_DATA_WIDTH / 8,
-    localparam int IndexWidth  = $clog2(StrobeWidth)
+    localparam int STROBE_WIDTH = AXI_DATA_WIDTH / 8,
+    localparam int INDEX_WIDTH  = $clog2(STROBE_WIDTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +22,7 @@ module mnr_dma_pack
     input  logic                      client_pack_ready,
     output logic                      pack_client_push,
     output logic [AXI_DATA_WIDTH-1:0] pack_client_data,
-    output logic [   StrobeWidth-1:0] pack_client_strobe,
+    output logic [   STROBE_WIDTH-1:0] pack_client_strobe,
     output logic                      pack_client_finished,
     output logic                      pack_client_truncated,
 
@@ -31,9 +31,9 @@ module mnr_dma_pack
 );
 
   logic [PAYLOAD_LENGTH_WIDTH-1:0] bytes_left_q;
-  logic [IndexWidth-1:0] index_q;
+  logic [INDEX_WIDTH-1:0] index_q;
   logic [AXI_DATA_WIDTH-1:0] word_q;
-  logic [StrobeWidth-1:0] strobe_q;
+  logic [STROBE_WIDTH-1:0] strobe_q;
   logic complete_q;
   logic overrun_q;
   logic overrun_event_q;
@@ -42,7 +42,7 @@ module mnr_dma_pack
   logic room;
   logic take;
   logic overrun;
-  logic [StrobeWidth-1:0] byte_select;
+  logic [STROBE_WIDTH-1:0] byte_select;
 
   // Accept or drop a byte
   assign pack_client_push = complete_q && client_pack_ready;
@@ -50,11 +50,11 @@ module mnr_dma_pack
   assign accept = client_pack_open && rx_pack_byte_valid && bytes_left_q != '0 && !overrun_q;
   assign take = accept && room;
   assign overrun = accept && !room;
-  assign byte_select = StrobeWidth'(1) << index_q;
+  assign byte_select = STROBE_WIDTH'(1) << index_q;
 
   // Place the byte
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < StrobeWidth; lane++) begin
+    for (int lane = 0; lane < STROBE_WIDTH; lane++) begin
       if (take && byte_select[lane]) begin
         word_q[8*lane+:8] <= rx_pack_byte;
       end
@@ -80,7 +80,7 @@ module mnr_dma_pack
         bytes_left_q <= bytes_left_q - 1'b1;
         index_q <= (bytes_left_q == 1) ? '0 : index_q + 1'b1;
         strobe_q <= (pack_client_push ? '0 : strobe_q) | byte_select;
-        complete_q <= index_q == IndexWidth'(StrobeWidth - 1) || bytes_left_q == 1;
+        complete_q <= index_q == INDEX_WIDTH'(STROBE_WIDTH - 1) || bytes_left_q == 1;
       end else if (pack_client_push) begin
         strobe_q   <= '0;
         complete_q <= 1'b0;

@@ -8,9 +8,9 @@ module mnr_dma_read
     parameter int BURST_MAX = 4,
     parameter int TAG_DEPTH = 4,
     parameter logic [AXI_ID_WIDTH-1:0] TX_ID = 0,
-    localparam int ByteShift = $clog2(AXI_DATA_WIDTH / 8),
-    localparam int BytesPerWord = AXI_DATA_WIDTH / 8,
-    localparam int WordAddrWidth = AXI_ADDR_WIDTH - ByteShift
+    localparam int BYTE_SHIFT = $clog2(AXI_DATA_WIDTH / 8),
+    localparam int BYTES_PER_WORD = AXI_DATA_WIDTH / 8,
+    localparam int WORD_ADDR_WIDTH = AXI_ADDR_WIDTH - BYTE_SHIFT
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -20,7 +20,7 @@ module mnr_dma_read
 
     // Operation control
     input logic                            seq_read_start,
-    input logic [       WordAddrWidth-1:0] seq_read_word_addr,
+    input logic [       WORD_ADDR_WIDTH-1:0] seq_read_word_addr,
     input logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_read_length,
 
     // Byte stream to the transmitter
@@ -52,31 +52,31 @@ module mnr_dma_read
     input  logic                      m_axi_rlast
 );
 
-  localparam int WordsPer4k = 4096 / BytesPerWord;
-  localparam int BoundaryWidth = $clog2(WordsPer4k);
-  localparam int CountWidth = $clog2(FIFO_DEPTH + 1);
-  localparam int LengthWidth = $clog2(BURST_MAX + 1);
-  localparam int IndexWidth = $clog2(BytesPerWord);
-  localparam int WordCountWidth = PAYLOAD_LENGTH_WIDTH - IndexWidth + 1;
+  localparam int WORDS_PER_4K = 4096 / BYTES_PER_WORD;
+  localparam int BOUNDARY_WIDTH = $clog2(WORDS_PER_4K);
+  localparam int COUNT_WIDTH = $clog2(FIFO_DEPTH + 1);
+  localparam int LENGTH_WIDTH = $clog2(BURST_MAX + 1);
+  localparam int INDEX_WIDTH = $clog2(BYTES_PER_WORD);
+  localparam int WORD_COUNT_WIDTH = PAYLOAD_LENGTH_WIDTH - INDEX_WIDTH + 1;
 
   logic open_q;
-  logic [WordAddrWidth-1:0] word_addr_q;
-  logic [WordCountWidth-1:0] words_left_q;
-  logic [CountWidth-1:0] reserved_q;
+  logic [WORD_ADDR_WIDTH-1:0] word_addr_q;
+  logic [WORD_COUNT_WIDTH-1:0] words_left_q;
+  logic [COUNT_WIDTH-1:0] reserved_q;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] present_left_q;
-  logic [IndexWidth-1:0] index_q;
+  logic [INDEX_WIDTH-1:0] index_q;
   logic done_q;
   logic failed_q;
   logic error_q;
   logic timeout_q;
 
   logic ar_valid_q;
-  logic [WordAddrWidth-1:0] ar_word_addr_q;
+  logic [WORD_ADDR_WIDTH-1:0] ar_word_addr_q;
   logic [7:0] ar_len_q;
   logic r_ready_q;
 
   logic [AXI_DATA_WIDTH-1:0] fifo_head;
-  logic [CountWidth-1:0] fifo_count;
+  logic [COUNT_WIDTH-1:0] fifo_count;
   logic fifo_empty;
   // Reservation at issue keeps the FIFO from overfilling, so full goes unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,10 +94,10 @@ module mnr_dma_read
   logic error_close;
   logic done_close;
   logic retire;
-  logic [BoundaryWidth:0] words_to_boundary;
-  logic [LengthWidth-1:0] boundary_length;
-  logic [LengthWidth-1:0] burst_length;
-  logic [CountWidth:0] space_needed;
+  logic [BOUNDARY_WIDTH:0] words_to_boundary;
+  logic [LENGTH_WIDTH-1:0] boundary_length;
+  logic [LENGTH_WIDTH-1:0] burst_length;
+  logic [COUNT_WIDTH:0] space_needed;
   logic wants_burst;
   logic ar_slot_free;
   logic issue;
@@ -121,16 +121,16 @@ module mnr_dma_read
   assign retire = abort_close || timeout_close || error_close;
 
   // Plan bursts against free space
-  assign words_to_boundary = (BoundaryWidth + 1)'(WordsPer4k) -
-      (BoundaryWidth + 1)'(word_addr_q[BoundaryWidth-1:0]);
-  assign boundary_length = (words_to_boundary >= (BoundaryWidth + 1)'(BURST_MAX)) ?
-      LengthWidth'(BURST_MAX) : LengthWidth'(words_to_boundary);
-  assign burst_length = (words_left_q >= WordCountWidth'(boundary_length)) ? boundary_length :
-      LengthWidth'(words_left_q);
-  assign space_needed = (CountWidth + 1)'(fifo_count) + (CountWidth + 1)'(reserved_q) +
-      (CountWidth + 1)'(burst_length);
+  assign words_to_boundary = (BOUNDARY_WIDTH + 1)'(WORDS_PER_4K) -
+      (BOUNDARY_WIDTH + 1)'(word_addr_q[BOUNDARY_WIDTH-1:0]);
+  assign boundary_length = (words_to_boundary >= (BOUNDARY_WIDTH + 1)'(BURST_MAX)) ?
+      LENGTH_WIDTH'(BURST_MAX) : LENGTH_WIDTH'(words_to_boundary);
+  assign burst_length = (words_left_q >= WORD_COUNT_WIDTH'(boundary_length)) ? boundary_length :
+      LENGTH_WIDTH'(words_left_q);
+  assign space_needed = (COUNT_WIDTH + 1)'(fifo_count) + (COUNT_WIDTH + 1)'(reserved_q) +
+      (COUNT_WIDTH + 1)'(burst_length);
   assign wants_burst = open_q && words_left_q != '0 &&
-      space_needed <= (CountWidth + 1)'(FIFO_DEPTH);
+      space_needed <= (COUNT_WIDTH + 1)'(FIFO_DEPTH);
   assign ar_slot_free = !ar_valid_q || m_axi_arready;
   assign issue = wants_burst && !tags_full && !retire && ar_slot_free;
 
@@ -143,14 +143,14 @@ module mnr_dma_read
     end else if (start_open) begin
       open_q <= 1'b1;
       word_addr_q <= seq_read_word_addr;
-      words_left_q <= WordCountWidth'(seq_read_length >> IndexWidth) +
-          WordCountWidth'(seq_read_length[IndexWidth-1:0] != '0);
+      words_left_q <= WORD_COUNT_WIDTH'(seq_read_length >> INDEX_WIDTH) +
+          WORD_COUNT_WIDTH'(seq_read_length[INDEX_WIDTH-1:0] != '0);
     end else if (retire || done_close) begin
       open_q <= 1'b0;
       words_left_q <= '0;
     end else if (issue) begin
-      word_addr_q  <= word_addr_q + WordAddrWidth'(burst_length);
-      words_left_q <= words_left_q - WordCountWidth'(burst_length);
+      word_addr_q  <= word_addr_q + WORD_ADDR_WIDTH'(burst_length);
+      words_left_q <= words_left_q - WORD_COUNT_WIDTH'(burst_length);
     end
   end
 
@@ -163,8 +163,8 @@ module mnr_dma_read
     end else if (retire || start_open) begin
       reserved_q <= '0;
     end else if (issue || r_push) begin
-      reserved_q <= reserved_q + (issue ? CountWidth'(burst_length) : '0) -
-          (r_push ? CountWidth'(1) : '0);
+      reserved_q <= reserved_q + (issue ? COUNT_WIDTH'(burst_length) : '0) -
+          (r_push ? COUNT_WIDTH'(1) : '0);
     end
   end
 
@@ -185,7 +185,7 @@ module mnr_dma_read
 
   assign m_axi_arvalid = ar_valid_q;
   assign m_axi_arid = TX_ID;
-  assign m_axi_araddr = {ar_word_addr_q, ByteShift'(0)};
+  assign m_axi_araddr = {ar_word_addr_q, BYTE_SHIFT'(0)};
   assign m_axi_arlen = ar_len_q;
 
   // Raise RREADY after reset
@@ -250,7 +250,7 @@ module mnr_dma_read
   assign dma_tx_byte_valid = !fifo_empty && present_left_q != '0;
   assign dma_tx_byte = fifo_head[8*index_q+:8];
   assign byte_fire = dma_tx_byte_valid && tx_dma_byte_ready;
-  assign word_pop = byte_fire && (index_q == IndexWidth'(BytesPerWord - 1) || present_left_q == 1);
+  assign word_pop = byte_fire && (index_q == INDEX_WIDTH'(BYTES_PER_WORD - 1) || present_left_q == 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,7 +2,7 @@
 
 module mnr_dma_tags #(
     parameter int DEPTH = 4,
-    localparam int PointerWidth = $clog2(DEPTH)
+    localparam int POINTER_WIDTH = $clog2(DEPTH)
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -19,14 +19,14 @@ module mnr_dma_tags #(
   logic [DEPTH-1:0] valid_q;
   logic [DEPTH-1:0] live_q;
   logic [DEPTH-1:0] timed_out_q;
-  logic [PointerWidth-1:0] write_pointer_q;
-  logic [PointerWidth-1:0] read_pointer_q;
+  logic [POINTER_WIDTH-1:0] write_pointer_q;
+  logic [POINTER_WIDTH-1:0] read_pointer_q;
   logic empty;
   logic push_enable;
   logic pop_enable;
 
   // Require a power-of-two depth
-  if (DEPTH != 2 ** PointerWidth) begin : g_depth_check
+  if (DEPTH != 2 ** POINTER_WIDTH) begin : g_depth_check
     $error("mnr_dma_tags: DEPTH must be a power of two");
   end
 
@@ -60,11 +60,11 @@ module mnr_dma_tags #(
       timed_out_q <= '0;
     end else begin
       for (int slot = 0; slot < DEPTH; slot++) begin
-        if (pop_enable && PointerWidth'(slot) == read_pointer_q) begin
+        if (pop_enable && POINTER_WIDTH'(slot) == read_pointer_q) begin
           valid_q[slot] <= 1'b0;
           live_q[slot] <= 1'b0;
           timed_out_q[slot] <= 1'b0;
-        end else if (push_enable && PointerWidth'(slot) == write_pointer_q) begin
+        end else if (push_enable && POINTER_WIDTH'(slot) == write_pointer_q) begin
           valid_q[slot] <= 1'b1;
           live_q[slot] <= 1'b1;
           timed_out_q[slot] <= 1'b0;

@@ -6,18 +6,18 @@ module mnr_dma_write_client
     parameter int AXI_ADDR_WIDTH = 40,
     parameter int FIFO_DEPTH = 16,
     parameter int TAG_DEPTH = 4,
-    localparam int ByteShift = $clog2(AXI_DATA_WIDTH / 8),
-    localparam int StrobeWidth = AXI_DATA_WIDTH / 8,
-    localparam int WordAddrWidth = AXI_ADDR_WIDTH - ByteShift,
-    localparam int CountWidth = $clog2(FIFO_DEPTH + 1),
-    localparam int LengthWidth = $clog2(AXI_MAX_BURST + 1)
+    localparam int BYTE_SHIFT = $clog2(AXI_DATA_WIDTH / 8),
+    localparam int STROBE_WIDTH = AXI_DATA_WIDTH / 8,
+    localparam int WORD_ADDR_WIDTH = AXI_ADDR_WIDTH - BYTE_SHIFT,
+    localparam int COUNT_WIDTH = $clog2(FIFO_DEPTH + 1),
+    localparam int LENGTH_WIDTH = $clog2(AXI_MAX_BURST + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Operation control
     input  logic                     seq_client_start,
-    input  logic [WordAddrWidth-1:0] seq_client_word_addr,
+    input  logic [WORD_ADDR_WIDTH-1:0] seq_client_word_addr,
     input  logic                     seq_client_abort,
     input  logic                     dma_client_timeout_pending,
     input  logic [             15:0] cfg_client_bus_timeout,
@@ -27,21 +27,21 @@ module mnr_dma_write_client
     // Word feed
     input  logic                      feed_client_push,
     input  logic [AXI_DATA_WIDTH-1:0] feed_client_data,
-    input  logic [   StrobeWidth-1:0] feed_client_strobe,
+    input  logic [   STROBE_WIDTH-1:0] feed_client_strobe,
     input  logic                      feed_client_finished,
     input  logic                      feed_client_truncated,
     output logic                      client_feed_ready,
 
     // Burst request
     output logic                     client_write_request,
-    output logic [WordAddrWidth-1:0] client_write_word_addr,
-    output logic [  LengthWidth-1:0] client_write_length,
+    output logic [WORD_ADDR_WIDTH-1:0] client_write_word_addr,
+    output logic [  LENGTH_WIDTH-1:0] client_write_length,
     input  logic                     write_client_grant,
 
     // Data and response
     input  logic                      write_client_pop,
     output logic [AXI_DATA_WIDTH-1:0] client_write_data,
-    output logic [   StrobeWidth-1:0] client_write_strobe,
+    output logic [   STROBE_WIDTH-1:0] client_write_strobe,
     output logic                      client_write_retire,
     input  logic                      write_client_progress,
     input  logic                      write_client_response,
@@ -55,17 +55,17 @@ module mnr_dma_write_client
     output logic client_dma_timed_out_pending
 );
 
-  localparam int WordsPer4k = 4096 / (AXI_DATA_WIDTH / 8);
-  localparam int BoundaryWidth = $clog2(WordsPer4k);
+  localparam int WORDS_PER_4K = 4096 / (AXI_DATA_WIDTH / 8);
+  localparam int BOUNDARY_WIDTH = $clog2(WORDS_PER_4K);
 
   typedef struct packed {
     logic [AXI_DATA_WIDTH-1:0] data;
-    logic [StrobeWidth-1:0]    strobe;
+    logic [STROBE_WIDTH-1:0]    strobe;
   } fifo_word_t;
 
   logic open_q;
-  logic [WordAddrWidth-1:0] word_addr_q;
-  logic [CountWidth-1:0] reserved_q;
+  logic [WORD_ADDR_WIDTH-1:0] word_addr_q;
+  logic [COUNT_WIDTH-1:0] reserved_q;
   logic done_q;
   logic failed_q;
   logic error_q;
@@ -73,17 +73,17 @@ module mnr_dma_write_client
 
   fifo_word_t fifo_push_word;
   fifo_word_t fifo_head_word;
-  logic [CountWidth-1:0] fifo_count;
+  logic [COUNT_WIDTH-1:0] fifo_count;
   logic fifo_full;
   logic fifo_empty;
   logic tags_full;
   logic tags_head_live;
   logic tags_any_live;
 
-  logic [CountWidth-1:0] available;
-  logic [BoundaryWidth:0] words_to_boundary;
-  logic [LengthWidth-1:0] full_length;
-  logic [LengthWidth-1:0] burst_length;
+  logic [COUNT_WIDTH-1:0] available;
+  logic [BOUNDARY_WIDTH:0] words_to_boundary;
+  logic [LENGTH_WIDTH-1:0] full_length;
+  logic [LENGTH_WIDTH-1:0] burst_length;
   logic wants_burst;
   logic start_accept;
   logic start_fail;
@@ -116,13 +116,13 @@ module mnr_dma_write_client
 
   // Plan the next burst
   assign available = fifo_count - reserved_q;
-  assign words_to_boundary = (BoundaryWidth + 1)'(WordsPer4k) -
-      (BoundaryWidth + 1)'(word_addr_q[BoundaryWidth-1:0]);
-  assign full_length = (words_to_boundary >= (BoundaryWidth + 1)'(AXI_MAX_BURST)) ?
-      LengthWidth'(AXI_MAX_BURST) : LengthWidth'(words_to_boundary);
-  assign burst_length = (available >= CountWidth'(full_length)) ? full_length :
-      LengthWidth'(available);
-  assign wants_burst = open_q && (available >= CountWidth'(full_length) ||
+  assign words_to_boundary = (BOUNDARY_WIDTH + 1)'(WORDS_PER_4K) -
+      (BOUNDARY_WIDTH + 1)'(word_addr_q[BOUNDARY_WIDTH-1:0]);
+  assign full_length = (words_to_boundary >= (BOUNDARY_WIDTH + 1)'(AXI_MAX_BURST)) ?
+      LENGTH_WIDTH'(AXI_MAX_BURST) : LENGTH_WIDTH'(words_to_boundary);
+  assign burst_length = (available >= COUNT_WIDTH'(full_length)) ? full_length :
+      LENGTH_WIDTH'(available);
+  assign wants_burst = open_q && (available >= COUNT_WIDTH'(full_length) ||
       (feed_client_finished && available != '0));
 
   assign client_write_request = wants_burst && !tags_full && !retire;
@@ -142,7 +142,7 @@ module mnr_dma_write_client
       end else if (retire || done_close) begin
         open_q <= 1'b0;
       end else if (grant_accept) begin
-        word_addr_q <= word_addr_q + WordAddrWidth'(burst_length);
+        word_addr_q <= word_addr_q + WORD_ADDR_WIDTH'(burst_length);
       end
     end
   end
@@ -154,8 +154,8 @@ module mnr_dma_write_client
     end else if (retire || client_feed_started) begin
       reserved_q <= '0;
     end else if (grant_accept || write_client_pop) begin
-      reserved_q <= reserved_q + (grant_accept ? CountWidth'(burst_length) : '0) -
-          (write_client_pop ? CountWidth'(1) : '0);
+      reserved_q <= reserved_q + (grant_accept ? COUNT_WIDTH'(burst_length) : '0) -
+          (write_client_pop ? COUNT_WIDTH'(1) : '0);
     end
   end
 

@@ -14,7 +14,7 @@ module mnr_irq
     output logic                mnr_host_irq
 );
 
-  localparam logic [NUM_IRQS-1:0] IrqImplemented = NUM_IRQS'((1 << IRQ_TX_DONE) |
+  localparam logic [NUM_IRQS-1:0] IRQ_IMPLEMENTED = NUM_IRQS'((1 << IRQ_TX_DONE) |
                                                              (1 << IRQ_RX_DONE) |
                                                              (1 << IRQ_RX_TIMESTAMP) |
                                                              (1 << IRQ_ERROR) |
@@ -29,8 +29,8 @@ module mnr_irq
   logic                irq_q;
 
   // Set wins over a same-clock clear
-  assign status_d = ((status_q & ~regs_irq_clear) | regs_irq_set) & IrqImplemented;
-  assign enable_d = regs_irq_enable_write ? (regs_irq_enable_data & IrqImplemented) : enable_q;
+  assign status_d = ((status_q & ~regs_irq_clear) | regs_irq_set) & IRQ_IMPLEMENTED;
+  assign enable_d = regs_irq_enable_write ? (regs_irq_enable_data & IRQ_IMPLEMENTED) : enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,34 +3,34 @@
 module mnr_key
   import mnr_pkg::*;
 #(
-    localparam int KeyWidth = 128,
-    localparam int NonceWidth = 96,
-    localparam int KeyWords = KeyWidth / AXIL_DATA_WIDTH,
-    localparam int NonceWords = NonceWidth / AXIL_DATA_WIDTH,
-    localparam int WordIndexWidth = 2
+    localparam int KEY_WIDTH = 128,
+    localparam int NONCE_WIDTH = 96,
+    localparam int KEY_WORDS = KEY_WIDTH / AXIL_DATA_WIDTH,
+    localparam int NONCE_WORDS = NONCE_WIDTH / AXIL_DATA_WIDTH,
+    localparam int WORD_INDEX_WIDTH = 2
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       regs_key_write_key,
     input  logic                       regs_key_write_nonce,
     input  logic                       regs_key_write_base,
-    input  logic [ WordIndexWidth-1:0] regs_key_word,
+    input  logic [ WORD_INDEX_WIDTH-1:0] regs_key_word,
     input  logic [AXIL_DATA_WIDTH-1:0] regs_key_data,
     input  logic [AXIL_DATA_WIDTH-1:0] regs_key_mask,
     input  logic                       regs_key_commit,
     input  logic                       seq_key_capture,
     input  logic                       seq_key_advance,
     input  logic [  COUNTER_WIDTH-1:0] seq_key_amount,
-    output logic [       KeyWidth-1:0] key_sts_key,
-    output logic [     NonceWidth-1:0] key_sts_nonce,
+    output logic [       KEY_WIDTH-1:0] key_sts_key,
+    output logic [     NONCE_WIDTH-1:0] key_sts_nonce,
     output logic [  COUNTER_WIDTH-1:0] key_sts_counter,
     output logic [  COUNTER_WIDTH-1:0] key_regs_base
 );
 
-  logic [     KeyWords-1:0][AXIL_DATA_WIDTH-1:0] shadow_key_q;
-  logic [   NonceWords-1:0][AXIL_DATA_WIDTH-1:0] shadow_nonce_q;
-  logic [     KeyWidth-1:0]                      key_q;
-  logic [   NonceWidth-1:0]                      nonce_q;
+  logic [     KEY_WORDS-1:0][AXIL_DATA_WIDTH-1:0] shadow_key_q;
+  logic [   NONCE_WORDS-1:0][AXIL_DATA_WIDTH-1:0] shadow_nonce_q;
+  logic [     KEY_WIDTH-1:0]                      key_q;
+  logic [   NONCE_WIDTH-1:0]                      nonce_q;
   logic [COUNTER_WIDTH-1:0]                      base_q;
   logic [COUNTER_WIDTH-1:0]                      counter_q;
   logic                                          pending_q;
@@ -38,32 +38,32 @@ module mnr_key
   logic                                          advance;
 
   // Shadow key, word 0 in the top bits
-  for (genvar word = 0; word < KeyWords; word++) begin : g_key_word
+  for (genvar word = 0; word < KEY_WORDS; word++) begin : g_key_word
     logic enable_p0;
 
-    assign enable_p0 = regs_key_write_key && (regs_key_word == WordIndexWidth'(word));
+    assign enable_p0 = regs_key_write_key && (regs_key_word == WORD_INDEX_WIDTH'(word));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        shadow_key_q[KeyWords-1-word] <= '0;
+        shadow_key_q[KEY_WORDS-1-word] <= '0;
       end else if (enable_p0) begin
-        shadow_key_q[KeyWords-1-word] <= (shadow_key_q[KeyWords-1-word] & ~regs_key_mask) |
+        shadow_key_q[KEY_WORDS-1-word] <= (shadow_key_q[KEY_WORDS-1-word] & ~regs_key_mask) |
                                          (regs_key_data & regs_key_mask);
       end
     end
   end
 
   // Shadow nonce, word 0 in the top bits
-  for (genvar word = 0; word < NonceWords; word++) begin : g_nonce_word
+  for (genvar word = 0; word < NONCE_WORDS; word++) begin : g_nonce_word
     logic enable_p0;
 
-    assign enable_p0 = regs_key_write_nonce && (regs_key_word == WordIndexWidth'(word));
+    assign enable_p0 = regs_key_write_nonce && (regs_key_word == WORD_INDEX_WIDTH'(word));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        shadow_nonce_q[NonceWords-1-word] <= '0;
+        shadow_nonce_q[NONCE_WORDS-1-word] <= '0;
       end else if (enable_p0) begin
-        shadow_nonce_q[NonceWords-1-word] <= (shadow_nonce_q[NonceWords-1-word] & ~regs_key_mask) |
+        shadow_nonce_q[NONCE_WORDS-1-word] <= (shadow_nonce_q[NONCE_WORDS-1-word] & ~regs_key_mask) |
                                              (regs_key_data & regs_key_mask);
       end
     end

@@ -3,10 +3,10 @@
 module mnr_regs
   import mnr_pkg::*;
 #(
-    localparam int KeyWidth = 128,
-    localparam int NonceWidth = 96,
-    localparam int CodeBits = 2 * CODE_LEN_MAX,
-    localparam int StrobeWidth = AXIL_DATA_WIDTH / 8
+    localparam int KEY_WIDTH = 128,
+    localparam int NONCE_WIDTH = 96,
+    localparam int CODE_BITS = 2 * CODE_LEN_MAX,
+    localparam int STROBE_WIDTH = AXIL_DATA_WIDTH / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +22,7 @@ module mnr_regs
     input  logic                       s_axil_wvalid,
     output logic                       s_axil_wready,
     input  logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata,
-    input  logic [    StrobeWidth-1:0] s_axil_wstrb,
+    input  logic [    STROBE_WIDTH-1:0] s_axil_wstrb,
     output logic                       s_axil_bvalid,
     input  logic                       s_axil_bready,
     output logic [                1:0] s_axil_bresp,
@@ -44,9 +44,9 @@ module mnr_regs
     // Configuration, commands and tables
     output mnr_cfg_t                     regs_all_cfg,
     output mnr_cmd_t                     regs_seq_cmd,
-    output logic     [     CodeBits-1:0] regs_acq_code,
-    output logic     [     KeyWidth-1:0] regs_sts_key,
-    output logic     [   NonceWidth-1:0] regs_sts_nonce,
+    output logic     [     CODE_BITS-1:0] regs_acq_code,
+    output logic     [     KEY_WIDTH-1:0] regs_sts_key,
+    output logic     [   NONCE_WIDTH-1:0] regs_sts_nonce,
     output logic     [COUNTER_WIDTH-1:0] regs_sts_counter,
 
     // Sequencer status and events
@@ -82,29 +82,29 @@ module mnr_regs
     output logic mnr_host_irq
 );
 
-  localparam int CodeWords = 8;
-  localparam int CodeStoreBits = CodeWords * AXIL_DATA_WIDTH;
-  localparam int NumKeyWords = KeyWidth / AXIL_DATA_WIDTH;
-  localparam int NumNonceWords = NonceWidth / AXIL_DATA_WIDTH;
-  localparam int AddressLow = 2;
-  localparam int SampleUnitBits = $clog2(UNITS_PER_SAMPLE);
-  localparam int RegisterStride = 4;
-  localparam logic [AXIL_ADDR_WIDTH-1:0] RegKeyLast = REG_KEY0 + 12'(RegisterStride * (NumKeyWords - 1));
-  localparam logic [AXIL_ADDR_WIDTH-1:0] RegNonceLast = REG_NONCE0 +
-      12'(RegisterStride * (NumNonceWords - 1));
-  localparam int NumNotches = NUM_ANTENNAS * NOTCHES_PER_ANTENNA;
+  localparam int CODE_WORDS = 8;
+  localparam int CODE_STORE_BITS = CODE_WORDS * AXIL_DATA_WIDTH;
+  localparam int NUM_KEY_WORDS = KEY_WIDTH / AXIL_DATA_WIDTH;
+  localparam int NUM_NONCE_WORDS = NONCE_WIDTH / AXIL_DATA_WIDTH;
+  localparam int ADDRESS_LOW = 2;
+  localparam int SAMPLE_UNIT_BITS = $clog2(UNITS_PER_SAMPLE);
+  localparam int REGISTER_STRIDE = 4;
+  localparam logic [AXIL_ADDR_WIDTH-1:0] REG_KEY_LAST = REG_KEY0 + 12'(REGISTER_STRIDE * (NUM_KEY_WORDS - 1));
+  localparam logic [AXIL_ADDR_WIDTH-1:0] REG_NONCE_LAST = REG_NONCE0 +
+      12'(REGISTER_STRIDE * (NUM_NONCE_WORDS - 1));
+  localparam int NUM_NOTCHES = NUM_ANTENNAS * NOTCHES_PER_ANTENNA;
 
   // Register state
   mnr_cfg_t                                                            cfg_q;
   mnr_cmd_t                                                            cmd_q;
-  logic              [           CodeStoreBits-1:0]                    code_q;
+  logic              [           CODE_STORE_BITS-1:0]                    code_q;
   logic              [                         7:0]                    time_high_q;
   logic              [                        31:0]                    time_load_low_q;
   logic                                                                time_load_q;
   logic              [              TIME_WIDTH-1:0]                    time_load_value_q;
   mnr_rx_result_t                                                      rx_result_q;
   logic              [              TIME_WIDTH-1:0]                    tx_timestamp_q;
-  mnr_notch_status_t [              NumNotches-1:0]                    notch_status_flat;
+  mnr_notch_status_t [              NUM_NOTCHES-1:0]                    notch_status_flat;
   mnr_record_t       [      ROUND_MESSAGES_MAX-1:0]                    records_q;
 
   // Submodule outputs
@@ -261,7 +261,7 @@ module mnr_regs
       time_load_value_q <= '0;
     end else if (write_fire_p0 && write_address_p0 == REG_TIME_HI) begin
       time_load_value_q <= {
-        write_merged_p0[7:0], time_load_low_q[31:SampleUnitBits], SampleUnitBits'(0)
+        write_merged_p0[7:0], time_load_low_q[31:SAMPLE_UNIT_BITS], SAMPLE_UNIT_BITS'(0)
       };
     end
   end
@@ -282,28 +282,28 @@ module mnr_regs
   assign regs_all_cfg = cfg_q;
 
   // Code RAM, element 127 does not exist and stays zero
-  for (genvar word = 0; word < CodeWords; word++) begin : g_code_word
-    localparam logic [AXIL_ADDR_WIDTH-1:0] WordAddress = REG_CODE0 + 12'(RegisterStride * word);
-    localparam int WordBits = (word == CodeWords - 1) ?
-        CodeBits - AXIL_DATA_WIDTH * (CodeWords - 1) : AXIL_DATA_WIDTH;
+  for (genvar word = 0; word < CODE_WORDS; word++) begin : g_code_word
+    localparam logic [AXIL_ADDR_WIDTH-1:0] WORD_ADDRESS = REG_CODE0 + 12'(REGISTER_STRIDE * word);
+    localparam int WORD_BITS = (word == CODE_WORDS - 1) ?
+        CODE_BITS - AXIL_DATA_WIDTH * (CODE_WORDS - 1) : AXIL_DATA_WIDTH;
     logic enable_p0;
 
-    assign enable_p0 = write_fire_p0 && write_address_p0 == WordAddress;
+    assign enable_p0 = write_fire_p0 && write_address_p0 == WORD_ADDRESS;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        code_q[AXIL_DATA_WIDTH*word+:WordBits] <= '0;
+        code_q[AXIL_DATA_WIDTH*word+:WORD_BITS] <= '0;
       end else if (enable_p0) begin
-        code_q[AXIL_DATA_WIDTH*word+:WordBits] <= write_merged_p0[WordBits-1:0];
+        code_q[AXIL_DATA_WIDTH*word+:WORD_BITS] <= write_merged_p0[WORD_BITS-1:0];
       end
     end
 
-    if (WordBits < AXIL_DATA_WIDTH) begin : g_unused
-      assign code_q[AXIL_DATA_WIDTH*word+WordBits+:AXIL_DATA_WIDTH-WordBits] = '0;
+    if (WORD_BITS < AXIL_DATA_WIDTH) begin : g_unused
+      assign code_q[AXIL_DATA_WIDTH*word+WORD_BITS+:AXIL_DATA_WIDTH-WORD_BITS] = '0;
     end
   end
 
-  assign regs_acq_code = code_q[CodeBits-1:0];
+  assign regs_acq_code = code_q[CODE_BITS-1:0];
 
   // Decode commands and side effects of the write
   assign write_cmd_p0 = write_fire_p0 && write_address_p0 == REG_CMD;
@@ -313,11 +313,11 @@ module mnr_regs
       write_bits_p0[NUM_IRQS-1:0] : '0;
   assign irq_enable_write_p0 = write_fire_p0 && write_address_p0 == REG_IRQ_ENABLE;
   assign write_key_p0 = write_fire_p0 && write_address_p0 >= REG_KEY0 &&
-      write_address_p0 <= RegKeyLast;
+      write_address_p0 <= REG_KEY_LAST;
   assign write_nonce_p0 = write_fire_p0 && write_address_p0 >= REG_NONCE0 &&
-      write_address_p0 <= RegNonceLast;
+      write_address_p0 <= REG_NONCE_LAST;
   assign write_base_p0 = write_fire_p0 && write_address_p0 == REG_COUNTER_BASE;
-  assign key_word_p0 = write_address_p0[AddressLow+:2];
+  assign key_word_p0 = write_address_p0[ADDRESS_LOW+:2];
 
   // Command pulses in the clock after the write edge
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,7 +3,7 @@
 module mnr_regs_axil
   import mnr_pkg::*;
 #(
-    localparam int StrobeWidth = AXIL_DATA_WIDTH / 8
+    localparam int STROBE_WIDTH = AXIL_DATA_WIDTH / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +17,7 @@ module mnr_regs_axil
     input  logic                       s_axil_wvalid,
     output logic                       s_axil_wready,
     input  logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata,
-    input  logic [    StrobeWidth-1:0] s_axil_wstrb,
+    input  logic [    STROBE_WIDTH-1:0] s_axil_wstrb,
     output logic                       s_axil_bvalid,
     input  logic                       s_axil_bready,
     output logic [                1:0] s_axil_bresp,
@@ -47,16 +47,16 @@ module mnr_regs_axil
     input  logic                       regs_axil_read_known
 );
 
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlverr = 2'b10;
-  localparam int AddressLow = 2;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int ADDRESS_LOW = 2;
 
   logic                       accept_q;
   logic                       aw_held_q;
-  logic [AXIL_ADDR_WIDTH-1:AddressLow] aw_address_q;
+  logic [AXIL_ADDR_WIDTH-1:ADDRESS_LOW] aw_address_q;
   logic                       w_held_q;
   logic [AXIL_DATA_WIDTH-1:0] w_data_q;
-  logic [    StrobeWidth-1:0] w_strobe_q;
+  logic [    STROBE_WIDTH-1:0] w_strobe_q;
   logic                       b_valid_q;
   logic [                1:0] b_resp_q;
   logic                       r_valid_q;
@@ -105,7 +105,7 @@ module mnr_regs_axil
     if (!rst_n) begin
       aw_address_q <= '0;
     end else if (aw_fire_p0) begin
-      aw_address_q <= s_axil_awaddr[AXIL_ADDR_WIDTH-1:AddressLow];
+      aw_address_q <= s_axil_awaddr[AXIL_ADDR_WIDTH-1:ADDRESS_LOW];
     end
   end
 
@@ -129,11 +129,11 @@ module mnr_regs_axil
 
   // Select the write and merge its strobes
   assign write_address_p0 = {
-    aw_held_q ? aw_address_q : s_axil_awaddr[AXIL_ADDR_WIDTH-1:AddressLow], 2'b00
+    aw_held_q ? aw_address_q : s_axil_awaddr[AXIL_ADDR_WIDTH-1:ADDRESS_LOW], 2'b00
   };
   assign write_raw_p0 = w_held_q ? w_data_q : s_axil_wdata;
 
-  for (genvar lane = 0; lane < StrobeWidth; lane++) begin : g_strobe
+  for (genvar lane = 0; lane < STROBE_WIDTH; lane++) begin : g_strobe
     assign write_mask_p0[8*lane+:8] = {8{w_held_q ? w_strobe_q[lane] : s_axil_wstrb[lane]}};
   end
 
@@ -144,10 +144,10 @@ module mnr_regs_axil
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
-      b_resp_q  <= RespOkay;
+      b_resp_q  <= RESP_OKAY;
     end else if (write_fire_p0 || (b_valid_q && s_axil_bready)) begin
       b_valid_q <= write_fire_p0;
-      b_resp_q  <= regs_axil_write_known ? RespOkay : RespSlverr;
+      b_resp_q  <= regs_axil_write_known ? RESP_OKAY : RESP_SLVERR;
     end
   end
 
@@ -155,17 +155,17 @@ module mnr_regs_axil
   assign s_axil_bresp = b_resp_q;
 
   // Read data, sampled at the AR handshake
-  assign read_address_p0 = {s_axil_araddr[AXIL_ADDR_WIDTH-1:AddressLow], 2'b00};
+  assign read_address_p0 = {s_axil_araddr[AXIL_ADDR_WIDTH-1:ADDRESS_LOW], 2'b00};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
       r_data_q  <= '0;
-      r_resp_q  <= RespOkay;
+      r_resp_q  <= RESP_OKAY;
     end else if (ar_fire_p0 || (r_valid_q && s_axil_rready)) begin
       r_valid_q <= ar_fire_p0;
       r_data_q  <= regs_axil_read_known ? regs_axil_read_image : '0;
-      r_resp_q  <= regs_axil_read_known ? RespOkay : RespSlverr;
+      r_resp_q  <= regs_axil_read_known ? RESP_OKAY : RESP_SLVERR;
     end
   end
 

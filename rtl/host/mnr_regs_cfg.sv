@@ -14,7 +14,7 @@ module mnr_regs_cfg
 );
 
   // Configuration reset values
-  localparam mnr_cfg_t CfgReset = '{
+  localparam mnr_cfg_t CFG_RESET = '{
       dc_enable: 1'b1,
       code_len: CODE_LEN_WIDTH'(CODE_LEN_MAX),
       pre_symbols: SYMBOL_COUNT_WIDTH'(64),
@@ -71,7 +71,7 @@ module mnr_regs_cfg
   // Apply a register write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_q <= CfgReset;
+      cfg_q <= CFG_RESET;
     end else if (regs_cfg_write) begin
       case (regs_cfg_address)
         REG_OP_CTRL: begin

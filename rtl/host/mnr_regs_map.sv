@@ -3,9 +3,9 @@
 module mnr_regs_map
   import mnr_pkg::*;
 #(
-    localparam int CodeWords = 8,
-    localparam int CodeStoreBits = CodeWords * AXIL_DATA_WIDTH,
-    localparam int NumNotches = NUM_ANTENNAS * NOTCHES_PER_ANTENNA
+    localparam int CODE_WORDS = 8,
+    localparam int CODE_STORE_BITS = CODE_WORDS * AXIL_DATA_WIDTH,
+    localparam int NUM_NOTCHES = NUM_ANTENNAS * NOTCHES_PER_ANTENNA
 ) (
     input logic [AXIL_ADDR_WIDTH-1:0] regs_map_address,
 
@@ -19,7 +19,7 @@ module mnr_regs_map
 
     input logic [7:0] regs_map_time_high,
     input mnr_cfg_t regs_map_cfg,
-    input logic [CodeStoreBits-1:0] regs_map_code,
+    input logic [CODE_STORE_BITS-1:0] regs_map_code,
     input mnr_rx_result_t regs_map_rx_result,
     input logic [TIME_WIDTH-1:0] regs_map_tx_timestamp,
     input mnr_record_t [ROUND_MESSAGES_MAX-1:0] regs_map_records,
@@ -29,25 +29,25 @@ module mnr_regs_map
     input logic [NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counters_map_value,
     input logic [COUNTER_WIDTH-1:0] key_map_base,
     input logic [COUNTER_WIDTH-1:0] key_map_counter,
-    input mnr_notch_status_t [NumNotches-1:0] rx_map_notch_status,
+    input mnr_notch_status_t [NUM_NOTCHES-1:0] rx_map_notch_status,
 
     output logic [AXIL_DATA_WIDTH-1:0] map_regs_image,
     output logic                       map_regs_known
 );
-  localparam logic [AXIL_DATA_WIDTH-1:0] IdValue = 32'h4D4E_5255;
-  localparam int NonceWidth = 96;
-  localparam int NumNonceWords = NonceWidth / AXIL_DATA_WIDTH;
-  localparam int AddressLow = 2;
-  localparam int RegisterStride = 4;
-  localparam logic [AXIL_ADDR_WIDTH-1:0] RegNonceLast = REG_NONCE0 +
-      12'(RegisterStride * (NumNonceWords - 1));
-  localparam logic [AXIL_ADDR_WIDTH-1:0] RegCodeLast = REG_CODE0 + 12'(RegisterStride * (CodeWords - 1));
-  localparam logic [AXIL_ADDR_WIDTH-1:0] RegCounterLast = REG_COUNTER0 +
-      12'(RegisterStride * (NUM_COUNTERS - 1));
-  localparam logic [AXIL_ADDR_WIDTH-1:0] RegRecordLast = REG_RECORD0 +
-      12'(RegisterStride * (RECORD_WORDS * ROUND_MESSAGES_MAX - 1));
-  localparam logic [AXIL_ADDR_WIDTH-1:0] RegNotchLast = REG_NOTCH_STATUS0 +
-      12'(RegisterStride * (NumNotches - 1));
+  localparam logic [AXIL_DATA_WIDTH-1:0] ID_VALUE = 32'h4D4E_5255;
+  localparam int NONCE_WIDTH = 96;
+  localparam int NUM_NONCE_WORDS = NONCE_WIDTH / AXIL_DATA_WIDTH;
+  localparam int ADDRESS_LOW = 2;
+  localparam int REGISTER_STRIDE = 4;
+  localparam logic [AXIL_ADDR_WIDTH-1:0] REG_NONCE_LAST = REG_NONCE0 +
+      12'(REGISTER_STRIDE * (NUM_NONCE_WORDS - 1));
+  localparam logic [AXIL_ADDR_WIDTH-1:0] REG_CODE_LAST = REG_CODE0 + 12'(REGISTER_STRIDE * (CODE_WORDS - 1));
+  localparam logic [AXIL_ADDR_WIDTH-1:0] REG_COUNTER_LAST = REG_COUNTER0 +
+      12'(REGISTER_STRIDE * (NUM_COUNTERS - 1));
+  localparam logic [AXIL_ADDR_WIDTH-1:0] REG_RECORD_LAST = REG_RECORD0 +
+      12'(REGISTER_STRIDE * (RECORD_WORDS * ROUND_MESSAGES_MAX - 1));
+  localparam logic [AXIL_ADDR_WIDTH-1:0] REG_NOTCH_LAST = REG_NOTCH_STATUS0 +
+      12'(REGISTER_STRIDE * (NUM_NOTCHES - 1));
 
   // Address map
   function automatic logic register_known(input logic [AXIL_ADDR_WIDTH-1:0] address);
@@ -70,11 +70,11 @@ module mnr_regs_map
       REG_RX_TIMING_CORRECTION, REG_RX_CLOCK_RATE, REG_TX_TS_LO, REG_TX_TS_HI, REG_ROUND_STATUS:
       return 1'b1;
       default: begin
-        return (address >= REG_KEY0 && address <= RegNonceLast) ||
-            (address >= REG_CODE0 && address <= RegCodeLast) ||
-            (address >= REG_COUNTER0 && address <= RegCounterLast) ||
-            (address >= REG_NOTCH_STATUS0 && address <= RegNotchLast) ||
-            (address >= REG_RECORD0 && address <= RegRecordLast);
+        return (address >= REG_KEY0 && address <= REG_NONCE_LAST) ||
+            (address >= REG_CODE0 && address <= REG_CODE_LAST) ||
+            (address >= REG_COUNTER0 && address <= REG_COUNTER_LAST) ||
+            (address >= REG_NOTCH_STATUS0 && address <= REG_NOTCH_LAST) ||
+            (address >= REG_RECORD0 && address <= REG_RECORD_LAST);
       end
     endcase
   endfunction
@@ -109,7 +109,7 @@ module mnr_regs_map
   always_comb begin
     map_regs_image = '0;
     case (regs_map_address)
-      REG_ID: map_regs_image = IdValue;
+      REG_ID: map_regs_image = ID_VALUE;
       REG_STATUS: begin
         map_regs_image[3:0] = seq_map_state;
         map_regs_image[4]   = seq_map_busy;
@@ -265,16 +265,16 @@ module mnr_regs_map
         map_regs_image[11:8] = seq_map_round_status.cause;
       end
       default: begin
-        if (regs_map_address >= REG_CODE0 && regs_map_address <= RegCodeLast) begin
-          map_regs_image = regs_map_code[AXIL_DATA_WIDTH*regs_map_address[AddressLow+:3]+:AXIL_DATA_WIDTH];
-        end else if (regs_map_address >= REG_COUNTER0 && regs_map_address <= RegCounterLast) begin
-          map_regs_image = counters_map_value[regs_map_address[AddressLow+:4]];
-        end else if (regs_map_address >= REG_NOTCH_STATUS0 && regs_map_address <= RegNotchLast) begin
-          map_regs_image[31] = rx_map_notch_status[regs_map_address[AddressLow+:2]].found;
-          map_regs_image[NOTCH_FREQ_WIDTH-1:0] = rx_map_notch_status[regs_map_address[AddressLow+:2]].frequency;
-        end else if (regs_map_address >= REG_RECORD0 && regs_map_address <= RegRecordLast) begin
-          map_regs_image = record_word(regs_map_records[regs_map_address[AddressLow+2+:ROUND_MESSAGE_WIDTH]],
-                              regs_map_address[AddressLow+:2]);
+        if (regs_map_address >= REG_CODE0 && regs_map_address <= REG_CODE_LAST) begin
+          map_regs_image = regs_map_code[AXIL_DATA_WIDTH*regs_map_address[ADDRESS_LOW+:3]+:AXIL_DATA_WIDTH];
+        end else if (regs_map_address >= REG_COUNTER0 && regs_map_address <= REG_COUNTER_LAST) begin
+          map_regs_image = counters_map_value[regs_map_address[ADDRESS_LOW+:4]];
+        end else if (regs_map_address >= REG_NOTCH_STATUS0 && regs_map_address <= REG_NOTCH_LAST) begin
+          map_regs_image[31] = rx_map_notch_status[regs_map_address[ADDRESS_LOW+:2]].found;
+          map_regs_image[NOTCH_FREQ_WIDTH-1:0] = rx_map_notch_status[regs_map_address[ADDRESS_LOW+:2]].frequency;
+        end else if (regs_map_address >= REG_RECORD0 && regs_map_address <= REG_RECORD_LAST) begin
+          map_regs_image = record_word(regs_map_records[regs_map_address[ADDRESS_LOW+2+:ROUND_MESSAGE_WIDTH]],
+                              regs_map_address[ADDRESS_LOW+:2]);
         end
       end
     endcase

@@ -3,14 +3,14 @@
 module mnr_ram_1r1w #(
     parameter int DEPTH = 128,
     parameter int WIDTH = 64,
-    localparam int AddrWidth = $clog2(DEPTH)
+    localparam int ADDR_WIDTH = $clog2(DEPTH)
 ) (
     input  logic                 clk,
     input  logic                 read_enable,
-    input  logic [AddrWidth-1:0] read_addr,
+    input  logic [ADDR_WIDTH-1:0] read_addr,
     output logic [    WIDTH-1:0] read_data,
     input  logic                 write_enable,
-    input  logic [AddrWidth-1:0] write_addr,
+    input  logic [ADDR_WIDTH-1:0] write_addr,
     input  logic [    WIDTH-1:0] write_data
 );
 

@@ -42,31 +42,31 @@ module mnr_rx
     output logic [               7:0] rx_dma_byte
 );
 
-  localparam int RateWidth = 32;
-  localparam int PowerWidth = 32;
-  localparam int ClipCountWidth = 17;
+  localparam int RATE_WIDTH = 32;
+  localparam int POWER_WIDTH = 32;
+  localparam int CLIP_COUNT_WIDTH = 17;
 
   // Front end
   logic ctl_front_enable;
   logic ctl_front_notch_freeze;
   logic acq_front_rate_load;
-  logic [RateWidth-1:0] acq_front_carrier_rate;
-  logic [RateWidth-1:0] acq_front_clock_rate;
+  logic [RATE_WIDTH-1:0] acq_front_carrier_rate;
+  logic [RATE_WIDTH-1:0] acq_front_clock_rate;
   logic acq_front_jump;
   logic [TAP_WIDTH-1:0] acq_front_jump_offset;
   logic [FRAME_WIDTH-1:0] delim_front_lookup_frame;
   logic [TIME_WIDTH-1:0] front_delim_boundary_time;
   mnr_lanes_t [NUM_ANTENNAS-1:0] front_corr_lanes;
   mnr_label_bundle_t front_corr_label;
-  logic [RateWidth-1:0] front_trk_phase;
+  logic [RATE_WIDTH-1:0] front_trk_phase;
   logic trk_front_carrier_load;
-  logic [RateWidth-1:0] trk_front_carrier_rate;
+  logic [RATE_WIDTH-1:0] trk_front_carrier_rate;
   logic trk_front_clock_load;
-  logic [RateWidth-1:0] trk_front_clock_rate;
+  logic [RATE_WIDTH-1:0] trk_front_clock_rate;
   logic [NUM_ANTENNAS-1:0] front_agc_window_done;
   logic [NUM_ANTENNAS-1:0] front_agc_window_settle;
-  logic [NUM_ANTENNAS-1:0][PowerWidth-1:0] front_agc_power;
-  logic [NUM_ANTENNAS-1:0][ClipCountWidth-1:0] front_agc_clip_count;
+  logic [NUM_ANTENNAS-1:0][POWER_WIDTH-1:0] front_agc_power;
+  logic [NUM_ANTENNAS-1:0][CLIP_COUNT_WIDTH-1:0] front_agc_clip_count;
   logic [NUM_ANTENNAS-1:0] front_agc_notch_restart;
 
   mnr_rx_front u_front (
@@ -289,7 +289,7 @@ module mnr_rx
   mnr_data_ref_t [NUM_ANTENNAS-1:0] hdr_trk_ref;
   logic signed [TRACK_PHASE_WIDTH-1:0] hdr_trk_phase;
   logic signed [15:0] track_fp_correction;
-  logic [RateWidth-1:0] trk_result_clock_rate;
+  logic [RATE_WIDTH-1:0] trk_result_clock_rate;
 
   mnr_rx_track u_track (
       .clk                   (clk),
@@ -589,7 +589,7 @@ module mnr_rx
   logic timestamp_published_q;
   logic unverified_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] frames_q;
-  logic [RateWidth-1:0] carrier_rate_q;
+  logic [RATE_WIDTH-1:0] carrier_rate_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

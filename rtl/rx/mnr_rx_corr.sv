@@ -55,15 +55,15 @@ module mnr_rx_corr
 
   // Decode the delay line shape
   for (genvar g = 0; g < CORR_GROUPS; g++) begin : g_shape
-    localparam int ShiftLength = shortest_length_reaching(g);
+    localparam int SHIFT_LENGTH = shortest_length_reaching(g);
 
     if (is_insertion_group(g)) begin : g_insert
-      localparam int InsertLength = length_of_group(g);
-      assign insert_next[g] = (length_in == CODE_LEN_WIDTH'(InsertLength));
+      localparam int INSERT_LENGTH = length_of_group(g);
+      assign insert_next[g] = (length_in == CODE_LEN_WIDTH'(INSERT_LENGTH));
     end else begin : g_pass
       assign insert_next[g] = 1'b0;
     end
-    assign shift_next[g] = (length_in >= CODE_LEN_WIDTH'(ShiftLength));
+    assign shift_next[g] = (length_in >= CODE_LEN_WIDTH'(SHIFT_LENGTH));
   end
 
   // Load the shape on a new length
@@ -152,7 +152,7 @@ module mnr_rx_corr
   // own register so that synthesis sees flops and not a memory.
   for (genvar g = 0; g < CORR_GROUPS; g++) begin : g_line
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      localparam int Slot = NUM_LANES * g + l;
+      localparam int SLOT = NUM_LANES * g + l;
       mnr_iq8_t sample_next;
       mnr_iq8_t slot_sample_q;
       logic span_next;
@@ -162,11 +162,11 @@ module mnr_rx_corr
         assign sample_next = front_corr_lanes_p0.sample[l];
         assign span_next   = span_ok[l];
       end else if (is_insertion_group(g)) begin : g_insert
-        assign sample_next = insert_q[g] ? front_corr_lanes_p0.sample[l] : line_sample_q[Slot+NUM_LANES];
-        assign span_next = insert_q[g] ? span_ok[l] : line_span_q[Slot+NUM_LANES];
+        assign sample_next = insert_q[g] ? front_corr_lanes_p0.sample[l] : line_sample_q[SLOT+NUM_LANES];
+        assign span_next = insert_q[g] ? span_ok[l] : line_span_q[SLOT+NUM_LANES];
       end else begin : g_pass
-        assign sample_next = line_sample_q[Slot+NUM_LANES];
-        assign span_next   = line_span_q[Slot+NUM_LANES];
+        assign sample_next = line_sample_q[SLOT+NUM_LANES];
+        assign span_next   = line_span_q[SLOT+NUM_LANES];
       end
 
       always_ff @(posedge clk) begin
@@ -185,8 +185,8 @@ module mnr_rx_corr
         end
       end
 
-      assign line_sample_q[Slot] = slot_sample_q;
-      assign line_span_q[Slot]   = slot_span_q;
+      assign line_sample_q[SLOT] = slot_sample_q;
+      assign line_span_q[SLOT]   = slot_span_q;
     end
   end
 

@@ -18,8 +18,8 @@ module mnr_rx_viterbi_acs
     output vit_state_t     acs_vit_best_state
 );
 
-  localparam int LastButterfly = VIT_BUTTERFLIES - 1;
-  localparam int Radix = 2;
+  localparam int LAST_BUTTERFLY = VIT_BUTTERFLIES - 1;
+  localparam int RADIX = 2;
 
   typedef logic [VIT_BUTTERFLY_WIDTH-1:0] butterfly_t;
   typedef logic [VIT_BRANCH_WIDTH-1:0] branch_t;
@@ -28,15 +28,15 @@ module mnr_rx_viterbi_acs
   // cost (0 to 62) is formed modulo 64.
   function automatic logic [VIT_COST_WIDTH-1:0] coded_cost(logic coded,
                                                            logic signed [VIT_SOFT_WIDTH-1:0] value);
-    localparam logic signed [VIT_SOFT_WIDTH-1:0] Lowest = -VIT_SOFT_WIDTH'(VIT_SOFT_LIMIT);
-    localparam logic [VIT_COST_WIDTH-1:0] Offset = VIT_COST_WIDTH'(VIT_SOFT_LIMIT);
+    localparam logic signed [VIT_SOFT_WIDTH-1:0] LOWEST = -VIT_SOFT_WIDTH'(VIT_SOFT_LIMIT);
+    localparam logic [VIT_COST_WIDTH-1:0] OFFSET = VIT_COST_WIDTH'(VIT_SOFT_LIMIT);
     logic signed [VIT_SOFT_WIDTH-1:0] clamped;
-    clamped = (value < Lowest) ? Lowest : value;
-    return coded ? Offset + clamped : Offset - clamped;
+    clamped = (value < LOWEST) ? LOWEST : value;
+    return coded ? OFFSET + clamped : OFFSET - clamped;
   endfunction
 
   // Coded pair {g1, g0} from state {j, p} on input b
-  function automatic logic [Radix-1:0] branch_kind(logic input_bit, butterfly_t butterfly,
+  function automatic logic [RADIX-1:0] branch_kind(logic input_bit, butterfly_t butterfly,
                                                    logic predecessor_bit);
     logic [VIT_STATE_BITS:0] window;
     window = {input_bit, butterfly, predecessor_bit};
@@ -53,15 +53,15 @@ module mnr_rx_viterbi_acs
   logic valid_p2;
   logic last_p2;
   butterfly_t butterfly_p2;
-  vit_metric_t candidate_p2[Radix][Radix];
+  vit_metric_t candidate_p2[RADIX][RADIX];
 
-  logic [Radix-1:0] choose_odd;
-  vit_metric_t survivor[Radix];
+  logic [RADIX-1:0] choose_odd;
+  vit_metric_t survivor[RADIX];
   logic valid_p3;
   logic last_p3;
   butterfly_t butterfly_p3;
-  vit_metric_t next_q[Radix][VIT_BUTTERFLIES];
-  logic [VIT_BUTTERFLIES-1:0] decision_q[Radix];
+  vit_metric_t next_q[RADIX][VIT_BUTTERFLIES];
+  logic [VIT_BUTTERFLIES-1:0] decision_q[RADIX];
 
   logic upper_wins;
   logic valid_p4;
@@ -75,7 +75,7 @@ module mnr_rx_viterbi_acs
 
   // Run 32 butterflies a step. A pair in the clock of a restart starts the
   // first step of the new frame.
-  assign last_issue = run_q && (butterfly_q == VIT_BUTTERFLY_WIDTH'(LastButterfly));
+  assign last_issue = run_q && (butterfly_q == VIT_BUTTERFLY_WIDTH'(LAST_BUTTERFLY));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,8 +132,8 @@ module mnr_rx_viterbi_acs
         metric_q[state+VIT_BUTTERFLIES] <= next_q[1][state];
       end
     end else if (run_q) begin
-      for (int state = 0; state < VIT_STATES - Radix; state++) begin
-        metric_q[state] <= metric_q[state+Radix];
+      for (int state = 0; state < VIT_STATES - RADIX; state++) begin
+        metric_q[state] <= metric_q[state+RADIX];
       end
     end
   end
@@ -143,8 +143,8 @@ module mnr_rx_viterbi_acs
     if (run_q) begin
       last_p2 <= last_issue;
       butterfly_p2 <= butterfly_q;
-      for (int input_bit = 0; input_bit < Radix; input_bit++) begin
-        for (int odd = 0; odd < Radix; odd++) begin
+      for (int input_bit = 0; input_bit < RADIX; input_bit++) begin
+        for (int odd = 0; odd < RADIX; odd++) begin
           candidate_p2[input_bit][odd] <= metric_q[odd] +
               VIT_METRIC_WIDTH'(branch_q[branch_kind(input_bit[0], butterfly_q, odd[0])]);
         end
@@ -154,7 +154,7 @@ module mnr_rx_viterbi_acs
 
   // Select, ties to the even predecessor
   always_comb begin
-    for (int input_bit = 0; input_bit < Radix; input_bit++) begin
+    for (int input_bit = 0; input_bit < RADIX; input_bit++) begin
       choose_odd[input_bit] =
           vit_metric_less(candidate_p2[input_bit][1], candidate_p2[input_bit][0]);
       survivor[input_bit] = candidate_p2[input_bit][choose_odd[input_bit]];
@@ -166,7 +166,7 @@ module mnr_rx_viterbi_acs
     if (valid_p2) begin
       last_p3 <= last_p2;
       butterfly_p3 <= butterfly_p2;
-      for (int input_bit = 0; input_bit < Radix; input_bit++) begin
+      for (int input_bit = 0; input_bit < RADIX; input_bit++) begin
         for (int state = 0; state < VIT_BUTTERFLIES - 1; state++) begin
           next_q[input_bit][state] <= next_q[input_bit][state+1];
         end

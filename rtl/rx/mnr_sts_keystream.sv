@@ -4,16 +4,16 @@ module mnr_sts_keystream
   import mnr_pkg::*;
   import mnr_aes128_pkg::*;
 #(
-    localparam int NonceWidth = AES_BLOCK_WIDTH - COUNTER_WIDTH,
-    localparam int PulseWidth = $clog2(STS_PULSES_MAX + 1),
-    localparam int BitCountWidth = $clog2(STS_PULSES_PER_BLOCK + 1),
-    localparam int BlockCountWidth = $clog2(STS_BLOCKS_PER_MESSAGE + 1)
+    localparam int NONCE_WIDTH = AES_BLOCK_WIDTH - COUNTER_WIDTH,
+    localparam int PULSE_WIDTH = $clog2(STS_PULSES_MAX + 1),
+    localparam int BIT_COUNT_WIDTH = $clog2(STS_PULSES_PER_BLOCK + 1),
+    localparam int BLOCK_COUNT_WIDTH = $clog2(STS_BLOCKS_PER_MESSAGE + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     input aes_key_t                     regs_sts_key,
-    input logic     [   NonceWidth-1:0] regs_sts_nonce,
+    input logic     [   NONCE_WIDTH-1:0] regs_sts_nonce,
     input logic     [COUNTER_WIDTH-1:0] regs_sts_counter,
 
     input logic seq_sts_capture,
@@ -22,18 +22,18 @@ module mnr_sts_keystream
     input  logic                  client_sts_ready,
     output logic                  sts_client_valid,
     output logic                  sts_client_bit,
-    output logic [PulseWidth-1:0] sts_client_pulse
+    output logic [PULSE_WIDTH-1:0] sts_client_pulse
 );
 
   logic                                  active_q;
   aes_key_t                              key_q;
-  logic       [          NonceWidth-1:0] nonce_q;
+  logic       [          NONCE_WIDTH-1:0] nonce_q;
   logic       [       COUNTER_WIDTH-1:0] counter_q;
-  logic       [     BlockCountWidth-1:0] blocks_q;
+  logic       [     BLOCK_COUNT_WIDTH-1:0] blocks_q;
   logic                                  held_q;
-  logic       [       BitCountWidth-1:0] remaining_q;
+  logic       [       BIT_COUNT_WIDTH-1:0] remaining_q;
   logic       [STS_PULSES_PER_BLOCK-1:0] bits_q;
-  logic       [          PulseWidth-1:0] pulse_q;
+  logic       [          PULSE_WIDTH-1:0] pulse_q;
 
   logic                                  restart;
   logic                                  take;
@@ -50,9 +50,9 @@ module mnr_sts_keystream
   assign restart = seq_sts_capture || seq_sts_abort;
   assign take = sts_client_valid && client_sts_ready;
   assign result_ready = aes_done || held_q;
-  assign emptying = (remaining_q == '0) || ((remaining_q == BitCountWidth'(1)) && take);
+  assign emptying = (remaining_q == '0) || ((remaining_q == BIT_COUNT_WIDTH'(1)) && take);
   assign load = active_q && !restart && result_ready && emptying;
-  assign more_blocks = (blocks_q != BlockCountWidth'(STS_BLOCKS_PER_MESSAGE));
+  assign more_blocks = (blocks_q != BLOCK_COUNT_WIDTH'(STS_BLOCKS_PER_MESSAGE));
 
   // Start a block only once the finished one has been loaded, because the
   // state register of the core is its only copy.
@@ -96,7 +96,7 @@ module mnr_sts_keystream
     end else if (restart) begin
       blocks_q <= '0;
     end else if (start) begin
-      blocks_q <= blocks_q + BlockCountWidth'(1);
+      blocks_q <= blocks_q + BLOCK_COUNT_WIDTH'(1);
     end
   end
 
@@ -118,9 +118,9 @@ module mnr_sts_keystream
     end else if (restart) begin
       remaining_q <= '0;
     end else if (load) begin
-      remaining_q <= BitCountWidth'(STS_PULSES_PER_BLOCK);
+      remaining_q <= BIT_COUNT_WIDTH'(STS_PULSES_PER_BLOCK);
     end else if (take) begin
-      remaining_q <= remaining_q - BitCountWidth'(1);
+      remaining_q <= remaining_q - BIT_COUNT_WIDTH'(1);
     end
   end
 
@@ -139,7 +139,7 @@ module mnr_sts_keystream
     end else if (restart) begin
       pulse_q <= '0;
     end else if (take) begin
-      pulse_q <= pulse_q + PulseWidth'(1);
+      pulse_q <= pulse_q + PULSE_WIDTH'(1);
     end
   end
 

@@ -3,9 +3,9 @@
 module mnr_rf_ctrl
   import mnr_pkg::*;
 #(
-    localparam int ModeWidth   = 2,
-    localparam int SettleWidth = 16,
-    localparam int WaitWidth   = 16
+    localparam int MODE_WIDTH   = 2,
+    localparam int SETTLE_WIDTH = 16,
+    localparam int WAIT_WIDTH   = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +16,7 @@ module mnr_rf_ctrl
 
     // Requests
     input logic                     seq_rf_request,
-    input logic [    ModeWidth-1:0] seq_rf_mode,
+    input logic [    MODE_WIDTH-1:0] seq_rf_mode,
     input logic                     seq_rf_tag,
     input logic                     agc_rf_request,
     input logic [RF_GAIN_WIDTH-1:0] agc_rf_gain,
@@ -25,7 +25,7 @@ module mnr_rf_ctrl
     output logic                     mnr_rf_valid,
     input  logic                     rf_mnr_ready,
     output logic [RF_GAIN_WIDTH-1:0] mnr_rf_gain,
-    output logic [    ModeWidth-1:0] mnr_rf_mode,
+    output logic [    MODE_WIDTH-1:0] mnr_rf_mode,
 
     // Status
     output logic rf_all_settle,
@@ -35,21 +35,21 @@ module mnr_rf_ctrl
     output logic rf_seq_timeout_tag
 );
 
-  logic [    ModeWidth-1:0] mode_q;
+  logic [    MODE_WIDTH-1:0] mode_q;
   logic [RF_GAIN_WIDTH-1:0] gain_q;
   logic                     pending_q;
   logic                     valid_q;
-  logic [    ModeWidth-1:0] port_mode_q;
+  logic [    MODE_WIDTH-1:0] port_mode_q;
   logic [RF_GAIN_WIDTH-1:0] port_gain_q;
-  logic [    WaitWidth-1:0] wait_q;
+  logic [    WAIT_WIDTH-1:0] wait_q;
   logic                     timed_out_q;
   logic                     timeout_q;
   logic                     tag_q;
   logic                     timeout_tag_q;
   logic                     accept_q;
-  logic [  SettleWidth-1:0] settle_q;
+  logic [  SETTLE_WIDTH-1:0] settle_q;
 
-  logic [    ModeWidth-1:0] mode_p0;
+  logic [    MODE_WIDTH-1:0] mode_p0;
   logic [RF_GAIN_WIDTH-1:0] gain_p0;
   logic                     pending_p0;
   logic                     issue_p0;
@@ -108,7 +108,7 @@ module mnr_rf_ctrl
 
   // Report a request left waiting for BUS_TIMEOUT clocks, once
   assign stalled_p0 = valid_q && !rf_mnr_ready && !timed_out_q;
-  assign expire_p0  = stalled_p0 && (WaitWidth + 1)'(wait_q) + 1'b1 >= (WaitWidth + 1)'(cfg.bus_timeout);
+  assign expire_p0  = stalled_p0 && (WAIT_WIDTH + 1)'(wait_q) + 1'b1 >= (WAIT_WIDTH + 1)'(cfg.bus_timeout);
 
   // Restart the wait when a sequencer request queues behind a stalled port,
   // so that the timeout is reported for the newest operation and never ends

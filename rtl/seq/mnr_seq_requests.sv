@@ -3,8 +3,8 @@
 module mnr_seq_requests
   import mnr_pkg::*;
 #(
-    localparam int ModeWidth = 2,
-    localparam int MessageCountWidth = ROUND_MESSAGE_WIDTH + 1
+    localparam int MODE_WIDTH = 2,
+    localparam int MESSAGE_COUNT_WIDTH = ROUND_MESSAGE_WIDTH + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +29,7 @@ module mnr_seq_requests
     input mnr_events_t                        seq_requests_events,
     input mnr_events_t                        seq_requests_extra_events,
     input logic                               round_requests_active,
-    input logic           [MessageCountWidth-1:0] round_requests_messages_left,
+    input logic           [MESSAGE_COUNT_WIDTH-1:0] round_requests_messages_left,
     input logic           [TIME_WIDTH-1:0]        timing_requests_launch,
     input logic           [PAYLOAD_LENGTH_WIDTH-1:0] cfg_requests_tx_length,
     input logic           [PAYLOAD_LENGTH_WIDTH-1:0] rx_requests_rx_length,
@@ -47,7 +47,7 @@ module mnr_seq_requests
     output logic [PAYLOAD_LENGTH_WIDTH-1:0]       requests_dma_rx_length,
     output logic                                  requests_dma_abort,
     output logic                                  requests_rf_request,
-    output logic [ModeWidth-1:0]                  requests_rf_mode,
+    output logic [MODE_WIDTH-1:0]                  requests_rf_mode,
     output mnr_events_t                           requests_regs_events,
     output mnr_events_t                           requests_regs_extra_events,
     output logic [NUM_IRQS-1:0]                   requests_regs_irq_set,
@@ -57,10 +57,10 @@ module mnr_seq_requests
     output logic                                  requests_sts_capture
 );
 
-  localparam logic [ModeWidth-1:0] RfOff = 2'd0;
-  localparam logic [ModeWidth-1:0] RfReceive = 2'd1;
-  localparam logic [ModeWidth-1:0] RfTransmit = 2'd2;
-  localparam int MessageBlockShift = 5;
+  localparam logic [MODE_WIDTH-1:0] RF_OFF = 2'd0;
+  localparam logic [MODE_WIDTH-1:0] RF_RECEIVE = 2'd1;
+  localparam logic [MODE_WIDTH-1:0] RF_TRANSMIT = 2'd2;
+  localparam int MESSAGE_BLOCK_SHIFT = 5;
 
   mnr_tx_arm_t                      tx_arm_q;
   logic                             tx_abort_q;
@@ -72,7 +72,7 @@ module mnr_seq_requests
   logic                             dma_rx_start_q;
   logic                             dma_abort_q;
   logic                             rf_request_q;
-  logic [ModeWidth-1:0]             rf_mode_q;
+  logic [MODE_WIDTH-1:0]             rf_mode_q;
   mnr_events_t                      events_q;
   mnr_events_t                      extra_events_q;
   logic [NUM_IRQS-1:0]              irq_set_q;
@@ -139,11 +139,11 @@ module mnr_seq_requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rf_request_q <= 1'b0;
-      rf_mode_q    <= RfOff;
+      rf_mode_q    <= RF_OFF;
     end else begin
       rf_request_q <= seq_requests_arm || seq_requests_enable_rx || seq_requests_end || seq_requests_abort || seq_requests_dump;
       if (seq_requests_arm || seq_requests_enable_rx || seq_requests_end || seq_requests_abort || seq_requests_dump) begin
-        rf_mode_q <= seq_requests_arm ? RfTransmit : seq_requests_enable_rx ? RfReceive : RfOff;
+        rf_mode_q <= seq_requests_arm ? RF_TRANSMIT : seq_requests_enable_rx ? RF_RECEIVE : RF_OFF;
       end
     end
   end
@@ -175,7 +175,7 @@ module mnr_seq_requests
       advance_q <= seq_requests_sequence_frame && (seq_requests_end || seq_requests_abort);
       advance_amount_q <= COUNTER_WIDTH'(STS_BLOCKS_PER_MESSAGE);
       if (seq_requests_round_end) begin
-        advance_amount_q <= COUNTER_WIDTH'(round_requests_messages_left) << MessageBlockShift;
+        advance_amount_q <= COUNTER_WIDTH'(round_requests_messages_left) << MESSAGE_BLOCK_SHIFT;
       end
     end
   end

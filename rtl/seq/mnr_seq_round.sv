@@ -3,8 +3,8 @@
 module mnr_seq_round
   import mnr_pkg::*;
 #(
-    localparam int StepWidth = 2,
-    localparam int MessageCountWidth = ROUND_MESSAGE_WIDTH + 1
+    localparam int STEP_WIDTH = 2,
+    localparam int MESSAGE_COUNT_WIDTH = ROUND_MESSAGE_WIDTH + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,7 +40,7 @@ module mnr_seq_round
     output logic                           round_seq_late,
     output logic [         TIME_WIDTH-1:0] round_seq_open_time,
     output logic                           round_seq_window,
-    output logic [  MessageCountWidth-1:0] round_seq_messages_left,
+    output logic [  MESSAGE_COUNT_WIDTH-1:0] round_seq_messages_left,
 
     // Status, records and buffers
     output mnr_round_status_t                           round_regs_status,
@@ -51,19 +51,19 @@ module mnr_seq_round
     output logic              [ ROUND_OFFSET_WIDTH-1:0] round_dma_buf_offset
 );
 
-  localparam int DispatchStep = 2;
-  localparam int TxLateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
-  localparam logic [TIME_WIDTH-1:0] SampleRoundUnits = TIME_WIDTH'(UNITS_PER_SAMPLE - 1);
-  localparam logic signed [TIME_WIDTH-1:0] TxLateUnits =
-      TIME_WIDTH'(UNITS_PER_CLOCK * TxLateClocks);
-  localparam logic [ROUND_CAUSE_WIDTH-1:0] AbortCause = ROUND_CAUSE_WIDTH'(12);
+  localparam int DISPATCH_STEP = 2;
+  localparam int TX_LATE_CLOCKS = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
+  localparam logic [TIME_WIDTH-1:0] SAMPLE_ROUND_UNITS = TIME_WIDTH'(UNITS_PER_SAMPLE - 1);
+  localparam logic signed [TIME_WIDTH-1:0] TX_LATE_UNITS =
+      TIME_WIDTH'(UNITS_PER_CLOCK * TX_LATE_CLOCKS);
+  localparam logic [ROUND_CAUSE_WIDTH-1:0] ABORT_CAUSE = ROUND_CAUSE_WIDTH'(12);
 
   logic                                        round_q;
   logic                                        responder_q;
   logic              [ROUND_MESSAGE_WIDTH-1:0] message_q;
   logic              [ROUND_MESSAGE_WIDTH-1:0] last_message_q;
   logic                                        window_q;
-  logic              [          StepWidth-1:0] step_q;
+  logic              [          STEP_WIDTH-1:0] step_q;
   logic              [         TIME_WIDTH-1:0] reply_sum_q;
   logic              [         TIME_WIDTH-1:0] open_time_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -132,7 +132,7 @@ module mnr_seq_round
     end else if (seq_round_waiting) begin
       reply_sum_q <= record_round_record.timestamp + TIME_WIDTH'(cfg.round_reply_delay);
       open_time_q <= record_round_record.timestamp + TIME_WIDTH'(cfg.round_rx_delay);
-      reply_raw_q <= reply_sum_q - spans_round_reply_offset + SampleRoundUnits;
+      reply_raw_q <= reply_sum_q - spans_round_reply_offset + SAMPLE_ROUND_UNITS;
     end
   end
 
@@ -173,7 +173,7 @@ module mnr_seq_round
       status_q.complete <= seq_round_end && !seq_round_abort && !seq_round_fail;
       status_q.failed <= seq_round_end && (seq_round_abort || seq_round_fail);
       status_q.message <= seq_round_accept ? '0 : seq_round_next ? message_q + 1'b1 : message_q;
-      status_q.cause <= seq_round_abort ? AbortCause : reason_index(seq_round_reason);
+      status_q.cause <= seq_round_abort ? ABORT_CAUSE : reason_index(seq_round_reason);
     end
   end
 
@@ -203,13 +203,13 @@ module mnr_seq_round
   assign round_seq_message = message_q;
   assign round_seq_last = message_q == last_message_q;
   assign round_seq_transmit = message_q[0] == responder_q;
-  assign round_seq_ready = step_q == StepWidth'(DispatchStep);
+  assign round_seq_ready = step_q == STEP_WIDTH'(DISPATCH_STEP);
   assign round_seq_launch = launch_p0;
-  assign round_seq_late = time_diff(launch_p0, time_now) < TxLateUnits;
+  assign round_seq_late = time_diff(launch_p0, time_now) < TX_LATE_UNITS;
   assign round_seq_open_time = open_time_q;
   assign round_seq_window = window_q;
-  assign round_seq_messages_left = MessageCountWidth'(last_message_q) + MessageCountWidth'(1) -
-      MessageCountWidth'(message_q);
+  assign round_seq_messages_left = MESSAGE_COUNT_WIDTH'(last_message_q) + MESSAGE_COUNT_WIDTH'(1) -
+      MESSAGE_COUNT_WIDTH'(message_q);
 
   assign round_regs_status = status_q;
   assign round_regs_start = round_start_q;

@@ -34,15 +34,15 @@ module mnr_seq_timing
     output logic                  timing_seq_tx_late
 );
 
-  localparam int TxLateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
-  localparam int LookaheadClocks = 2;
-  localparam int ImmediateClocks = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
+  localparam int TX_LATE_CLOCKS = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
+  localparam int LOOKAHEAD_CLOCKS = 2;
+  localparam int IMMEDIATE_CLOCKS = TX_LEAD_CLOCKS + TX_ARM_CLOCKS;
 
-  localparam logic [TIME_WIDTH-1:0] ImmediateUnits = TIME_WIDTH'(UNITS_PER_CLOCK * ImmediateClocks);
-  localparam logic signed [TIME_WIDTH-1:0] TxLateUnits =
-      TIME_WIDTH'(UNITS_PER_CLOCK * TxLateClocks);
-  localparam logic signed [TIME_WIDTH-1:0] LookaheadUnits =
-      TIME_WIDTH'(UNITS_PER_CLOCK * LookaheadClocks);
+  localparam logic [TIME_WIDTH-1:0] IMMEDIATE_UNITS = TIME_WIDTH'(UNITS_PER_CLOCK * IMMEDIATE_CLOCKS);
+  localparam logic signed [TIME_WIDTH-1:0] TX_LATE_UNITS =
+      TIME_WIDTH'(UNITS_PER_CLOCK * TX_LATE_CLOCKS);
+  localparam logic signed [TIME_WIDTH-1:0] LOOKAHEAD_UNITS =
+      TIME_WIDTH'(UNITS_PER_CLOCK * LOOKAHEAD_CLOCKS);
 
   logic        [TIME_WIDTH-1:0] launch_q;
   logic        [TIME_WIDTH-1:0] deadline_base_q;
@@ -87,7 +87,7 @@ module mnr_seq_timing
   // Late rule of the launch, on the arming difference of the command clock
   assign tx_late_p0 = cfg.tx_delayed && time_diff(
       {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)}, time_now
-  ) < TxLateUnits;
+  ) < TX_LATE_UNITS;
 
   // Launch time, sample aligned
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,7 +99,7 @@ module mnr_seq_timing
       end else if (cfg.tx_delayed) begin
         launch_q <= {cfg.tx_time[TIME_WIDTH-1:UNIT_FRACTION_WIDTH], UNIT_FRACTION_WIDTH'(0)};
       end else begin
-        launch_q <= time_now + ImmediateUnits;
+        launch_q <= time_now + IMMEDIATE_UNITS;
       end
     end
   end
@@ -129,7 +129,7 @@ module mnr_seq_timing
       deadline_limit_q <= '0;
     end else if (seq_timing_load) begin
       deadline_base_q  <= seq_timing_load_base;
-      deadline_limit_q <= $signed(seq_timing_load_span) - LookaheadUnits;
+      deadline_limit_q <= $signed(seq_timing_load_span) - LOOKAHEAD_UNITS;
     end
   end
 

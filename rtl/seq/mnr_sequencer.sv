@@ -3,8 +3,8 @@
 module mnr_sequencer
   import mnr_pkg::*;
 #(
-    localparam int ModeWidth = 2,
-    localparam int DumpWordsWidth = 16
+    localparam int MODE_WIDTH = 2,
+    localparam int DUMP_WORDS_WIDTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,7 +60,7 @@ module mnr_sequencer
     output logic                            seq_dma_tx_start,
     output logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length,
     output logic                            seq_dma_dump_start,
-    output logic [      DumpWordsWidth-1:0] seq_dma_dump_words,
+    output logic [      DUMP_WORDS_WIDTH-1:0] seq_dma_dump_words,
     output logic                            seq_dma_rx_start,
     output logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
     output logic [  ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset,
@@ -75,26 +75,26 @@ module mnr_sequencer
 
     // RF control
     output logic                 seq_rf_request,
-    output logic [ModeWidth-1:0] seq_rf_mode,
+    output logic [MODE_WIDTH-1:0] seq_rf_mode,
     output logic                 seq_rf_tag,
     input  logic                 rf_seq_timeout,
     input  logic                 rf_seq_timeout_tag
 );
 
-  localparam int PayloadPeriodShift = 14;
-  localparam int PayloadByteShift = PayloadPeriodShift + 3;
-  localparam int TxSlackClocks = 64;
-  localparam int FirstPathClocks = 6656;
-  localparam int AbortMinClocks = 4;
-  localparam int AbortMaxClocks = 32;
-  localparam int AbortCountWidth = 6;
-  localparam int StsPulsesMask = STS_PULSES_PER_BLOCK - 1;
-  localparam int PRefMarginTaps = 62;
-  localparam int DelimLimitMax = 4112;
-  localparam int MessageCountWidth = ROUND_MESSAGE_WIDTH + 1;
+  localparam int PAYLOAD_PERIOD_SHIFT = 14;
+  localparam int PAYLOAD_BYTE_SHIFT = PAYLOAD_PERIOD_SHIFT + 3;
+  localparam int TX_SLACK_CLOCKS = 64;
+  localparam int FIRST_PATH_CLOCKS = 6656;
+  localparam int ABORT_MIN_CLOCKS = 4;
+  localparam int ABORT_MAX_CLOCKS = 32;
+  localparam int ABORT_COUNT_WIDTH = 6;
+  localparam int STS_PULSES_MASK = STS_PULSES_PER_BLOCK - 1;
+  localparam int P_REF_MARGIN_TAPS = 62;
+  localparam int DELIM_LIMIT_MAX = 4112;
+  localparam int MESSAGE_COUNT_WIDTH = ROUND_MESSAGE_WIDTH + 1;
 
-  localparam logic [TIME_WIDTH-1:0] TxSlackUnits = TIME_WIDTH'(UNITS_PER_CLOCK * TxSlackClocks);
-  localparam logic [TIME_WIDTH-1:0] FirstPathUnits = TIME_WIDTH'(UNITS_PER_CLOCK * FirstPathClocks);
+  localparam logic [TIME_WIDTH-1:0] TX_SLACK_UNITS = TIME_WIDTH'(UNITS_PER_CLOCK * TX_SLACK_CLOCKS);
+  localparam logic [TIME_WIDTH-1:0] FIRST_PATH_UNITS = TIME_WIDTH'(UNITS_PER_CLOCK * FIRST_PATH_CLOCKS);
 
   // Spans of the operation from the configuration
   logic           [          TIME_WIDTH-1:0] slack_span_q;
@@ -108,7 +108,7 @@ module mnr_sequencer
   logic           [          TIME_WIDTH-1:0] payload_span_p0;
   logic           [          TIME_WIDTH-1:0] tx_frame_span_q;
   logic           [          TIME_WIDTH-1:0] dump_span_q;
-  logic           [      DumpWordsWidth-1:0] dump_words_q;
+  logic           [      DUMP_WORDS_WIDTH-1:0] dump_words_q;
   logic           [          TIME_WIDTH-1:0] reply_offset_q;
 
   // Operation state
@@ -122,7 +122,7 @@ module mnr_sequencer
   logic                                      sequence_frame_q;
   logic                                      dump_stream_done_q;
   logic                                      dump_write_done_q;
-  logic           [     AbortCountWidth-1:0] abort_count_q;
+  logic           [     ABORT_COUNT_WIDTH-1:0] abort_count_q;
   logic                                      rf_tag_q;
 
   // Round state
@@ -138,7 +138,7 @@ module mnr_sequencer
   logic                                      round_late;
   logic           [          TIME_WIDTH-1:0] round_open_time;
   logic                                      round_window;
-  logic           [   MessageCountWidth-1:0] round_messages_left;
+  logic           [   MESSAGE_COUNT_WIDTH-1:0] round_messages_left;
 
   // Current message results
   logic                                      record_ts_seen;
@@ -204,7 +204,7 @@ module mnr_sequencer
 
   // Payload bound from the received LENGTH, valid in the header_done clock
   assign payload_span_p0 = (TIME_WIDTH'(rx_seq_result.header[PAYLOAD_LENGTH_WIDTH-1:0])
-      << PayloadByteShift) + payload_fixed_q;
+      << PAYLOAD_BYTE_SHIFT) + payload_fixed_q;
 
   // Deadline, receive window and launch time
   mnr_seq_timing u_timing (
@@ -242,16 +242,16 @@ module mnr_sequencer
   assign rf_own_timeout_p0 = rf_seq_timeout && rf_seq_timeout_tag == rf_tag_q;
 
   // Refuse sequences other than whole blocks up to 4,096 pulses
-  assign sts_refused_p0 = (cfg.sts_pulses & SYMBOL_COUNT_WIDTH'(StsPulsesMask)) != '0 ||
+  assign sts_refused_p0 = (cfg.sts_pulses & SYMBOL_COUNT_WIDTH'(STS_PULSES_MASK)) != '0 ||
       cfg.sts_pulses > SYMBOL_COUNT_WIDTH'(STS_PULSES_MAX);
 
   // Refuse a receive whose delimiter decision would come after the next frame
   // starts, or whose estimate could outgrow 27 bits
   // At P_REF = 0 the reference taps end on tap 8L - 1, so that case is late too.
   assign rx_refused_p0 = (regs_seq_cmd.rx_start || regs_seq_cmd.round_start) &&
-      (cfg.p_ref == '0 || (TAP_WIDTH + 1)'(cfg.p_ref) + (TAP_WIDTH + 1)'(PRefMarginTaps) >
+      (cfg.p_ref == '0 || (TAP_WIDTH + 1)'(cfg.p_ref) + (TAP_WIDTH + 1)'(P_REF_MARGIN_TAPS) >
        (TAP_WIDTH + 1)'({cfg.code_len, 3'b000}) ||
-       cfg.rx_delim_limit > SYMBOL_COUNT_WIDTH'(DelimLimitMax));
+       cfg.rx_delim_limit > SYMBOL_COUNT_WIDTH'(DELIM_LIMIT_MAX));
 
   // Completions that may arrive before their state
   assign fp_done_p0 = record_ts_seen && record_result_seen;
@@ -327,7 +327,7 @@ module mnr_sequencer
             arm_p0 = 1'b1;
             load_p0 = 1'b1;
             load_base_p0 = launch_q;
-            load_span_p0 = TxSlackUnits;
+            load_span_p0 = TX_SLACK_UNITS;
           end else if (tx_seq_config_error) begin
             reason_p0.config_error = 1'b1;
           end else if (tx_seq_status.late || deadline_hit_p0) begin
@@ -392,7 +392,7 @@ module mnr_sequencer
           if (dma_seq_rx_done && !dma_seq_rx_failed) begin
             state_d = SEQ_RX_FIRST_PATH;
             load_p0 = 1'b1;
-            load_span_p0 = FirstPathUnits;
+            load_span_p0 = FIRST_PATH_UNITS;
           end else if (deadline_hit_p0) begin
             reason_p0.payload_error = 1'b1;
           end
@@ -439,8 +439,8 @@ module mnr_sequencer
           end
         end
         SEQ_ABORT: begin
-          if ((abort_count_q >= AbortCountWidth'(AbortMinClocks) && !tx_seq_busy) ||
-              abort_count_q >= AbortCountWidth'(AbortMaxClocks - 1)) begin
+          if ((abort_count_q >= ABORT_COUNT_WIDTH'(ABORT_MIN_CLOCKS) && !tx_seq_busy) ||
+              abort_count_q >= ABORT_COUNT_WIDTH'(ABORT_MAX_CLOCKS - 1)) begin
             abort_done_p0 = 1'b1;
             state_d = SEQ_IDLE;
           end

@@ -3,14 +3,14 @@
 module mnr_sts_owner
   import mnr_pkg::*;
 #(
-    localparam int PulseWidth = $clog2(STS_PULSES_MAX + 1)
+    localparam int PULSE_WIDTH = $clog2(STS_PULSES_MAX + 1)
 ) (
     input logic tx_owner_busy,
     input logic seq_owner_rx_enable,
 
     input  logic                  sts_owner_valid,
     input  logic                  sts_owner_bit,
-    input  logic [PulseWidth-1:0] sts_owner_pulse,
+    input  logic [PULSE_WIDTH-1:0] sts_owner_pulse,
     output logic                  owner_sts_ready,
 
     input  logic tx_sts_ready,
@@ -20,7 +20,7 @@ module mnr_sts_owner
     input  logic                  rx_sts_ready,
     output logic                  sts_rx_valid,
     output logic                  sts_rx_bit,
-    output logic [PulseWidth-1:0] sts_rx_pulse
+    output logic [PULSE_WIDTH-1:0] sts_rx_pulse
 );
 
   logic tx_owns;

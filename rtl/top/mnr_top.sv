@@ -81,9 +81,9 @@ module mnr_top
     output logic mnr_host_irq
 );
 
-  localparam int ModeWidth = 2;
-  localparam int DumpWordsWidth = 16;
-  localparam int StsPulseWidth = $clog2(STS_PULSES_MAX + 1);
+  localparam int MODE_WIDTH = 2;
+  localparam int DUMP_WORDS_WIDTH = 16;
+  localparam int STS_PULSE_WIDTH = $clog2(STS_PULSES_MAX + 1);
 
   // Reset release
   logic rst_n_sync;
@@ -202,7 +202,7 @@ module mnr_top
   logic seq_dma_tx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length;
   logic seq_dma_dump_start;
-  logic [DumpWordsWidth-1:0] seq_dma_dump_words;
+  logic [DUMP_WORDS_WIDTH-1:0] seq_dma_dump_words;
   logic seq_dma_rx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length;
   logic [ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset;
@@ -215,7 +215,7 @@ module mnr_top
   logic dma_seq_timeout;
   logic dma_seq_rx_overrun;
   logic seq_rf_request;
-  logic [ModeWidth-1:0] seq_rf_mode;
+  logic [MODE_WIDTH-1:0] seq_rf_mode;
   logic seq_rf_tag;
   logic rf_seq_timeout;
   logic rf_seq_timeout_tag;
@@ -305,14 +305,14 @@ module mnr_top
   // Sequence keystream, one AES core for transmit and receive
   logic sts_owner_valid;
   logic sts_owner_bit;
-  logic [StsPulseWidth-1:0] sts_owner_pulse;
+  logic [STS_PULSE_WIDTH-1:0] sts_owner_pulse;
   logic owner_sts_ready;
   logic sts_tx_valid;
   logic sts_tx_bit;
   logic tx_sts_ready;
   logic sts_rx_valid;
   logic sts_rx_bit;
-  logic [StsPulseWidth-1:0] sts_rx_pulse;
+  logic [STS_PULSE_WIDTH-1:0] sts_rx_pulse;
   logic rx_sts_ready;
 
   mnr_sts_keystream u_sts_keystream (

@@ -28,7 +28,7 @@ module mnr_tx
 );
 
   // Slot to DAC port: description, polarity, window, DAC register
-  localparam int TokenToDacClocks = 4;
+  localparam int TOKEN_TO_DAC_CLOCKS = 4;
 
   logic launch_builder_capture;
   mnr_tx_slot_t launch_builder_slot;
@@ -41,7 +41,7 @@ module mnr_tx
   logic [TIME_WIDTH-1:0] launch_seq_timestamp;
 
   mnr_tx_launch #(
-      .TOKEN_TO_DAC_CLOCKS(TokenToDacClocks)
+      .TOKEN_TO_DAC_CLOCKS(TOKEN_TO_DAC_CLOCKS)
   ) u_launch (
       .clk                      (clk),
       .rst_n                    (rst_n),

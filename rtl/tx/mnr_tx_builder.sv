@@ -24,17 +24,17 @@ module mnr_tx_builder
     output mnr_tx_impulse_t                          builder_shaper_impulse_p2
 );
 
-  localparam int CrcWidth = 16;
-  localparam int CrcIndexWidth = $clog2(CrcWidth);
-  localparam int DelimIndexWidth = $clog2(DELIM_SYMBOLS);
-  localparam int PulseIndexWidth = $clog2(DATA_PULSES);
-  localparam int PeriodIndexWidth = $clog2(HEADER_PERIODS_PER_BIT);
-  localparam int HeaderIndexWidth = $clog2(HEADER_BITS);
-  localparam int TailIndexWidth = $clog2(TAIL_BITS);
-  localparam int SequenceIndexWidth = $clog2(STS_PULSES_MAX);
-  localparam int ByteBits = 8;
-  localparam int BitIndexWidth = $clog2(ByteBits);
-  localparam int CodeElementWidth = $bits(mnr_code_t);
+  localparam int CRC_WIDTH = 16;
+  localparam int CRC_INDEX_WIDTH = $clog2(CRC_WIDTH);
+  localparam int DELIM_INDEX_WIDTH = $clog2(DELIM_SYMBOLS);
+  localparam int PULSE_INDEX_WIDTH = $clog2(DATA_PULSES);
+  localparam int PERIOD_INDEX_WIDTH = $clog2(HEADER_PERIODS_PER_BIT);
+  localparam int HEADER_INDEX_WIDTH = $clog2(HEADER_BITS);
+  localparam int TAIL_INDEX_WIDTH = $clog2(TAIL_BITS);
+  localparam int SEQUENCE_INDEX_WIDTH = $clog2(STS_PULSES_MAX);
+  localparam int BYTE_BITS = 8;
+  localparam int BIT_INDEX_WIDTH = $clog2(BYTE_BITS);
+  localparam int CODE_ELEMENT_WIDTH = $bits(mnr_code_t);
 
   typedef enum logic [2:0] {
     BUILD_IDLE,
@@ -69,7 +69,7 @@ module mnr_tx_builder
   logic [CODE_LEN_WIDTH-1:0] code_last_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] symbol_last_q;
   logic sequence_q;
-  logic [SequenceIndexWidth-1:0] sequence_last_q;
+  logic [SEQUENCE_INDEX_WIDTH-1:0] sequence_last_q;
   logic [HEADER_FIELD_BITS-1:0] header_field_q;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] length_q;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] byte_last_q;
@@ -81,13 +81,13 @@ module mnr_tx_builder
   logic [CODE_LEN_WIDTH-1:0] element_next;
   logic [SYMBOL_COUNT_WIDTH-1:0] symbol_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] symbol_next;
-  logic [PulseIndexWidth-1:0] pulse_q;
-  logic [PeriodIndexWidth-1:0] period_q;
-  logic [PeriodIndexWidth-1:0] period_next;
-  logic [HeaderIndexWidth-1:0] header_bit_q;
-  logic [HeaderIndexWidth-1:0] header_bit_next;
-  logic [SequenceIndexWidth-1:0] sequence_pulse_q;
-  logic [SequenceIndexWidth-1:0] sequence_pulse_next;
+  logic [PULSE_INDEX_WIDTH-1:0] pulse_q;
+  logic [PERIOD_INDEX_WIDTH-1:0] period_q;
+  logic [PERIOD_INDEX_WIDTH-1:0] period_next;
+  logic [HEADER_INDEX_WIDTH-1:0] header_bit_q;
+  logic [HEADER_INDEX_WIDTH-1:0] header_bit_next;
+  logic [SEQUENCE_INDEX_WIDTH-1:0] sequence_pulse_q;
+  logic [SEQUENCE_INDEX_WIDTH-1:0] sequence_pulse_next;
 
   // Payload bit source
   source_t source_q;
@@ -95,28 +95,28 @@ module mnr_tx_builder
   logic coded_phase_q;
   logic [1:0] coded_q;
   logic [1:0] coded;
-  logic [ByteBits-1:0] byte_q;
-  logic [BitIndexWidth-1:0] bit_index_q;
-  logic [BitIndexWidth-1:0] bit_index_next;
+  logic [BYTE_BITS-1:0] byte_q;
+  logic [BIT_INDEX_WIDTH-1:0] bit_index_q;
+  logic [BIT_INDEX_WIDTH-1:0] bit_index_next;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] byte_count_q;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] byte_count_next;
-  logic [CrcIndexWidth-1:0] check_index_q;
-  logic [CrcIndexWidth-1:0] check_index_next;
-  logic [TailIndexWidth-1:0] tail_index_q;
-  logic [TailIndexWidth-1:0] tail_index_next;
+  logic [CRC_INDEX_WIDTH-1:0] check_index_q;
+  logic [CRC_INDEX_WIDTH-1:0] check_index_next;
+  logic [TAIL_INDEX_WIDTH-1:0] tail_index_q;
+  logic [TAIL_INDEX_WIDTH-1:0] tail_index_next;
 
   // Checks
   logic header_feed_q;
-  logic [CrcIndexWidth-1:0] header_feed_index_q;
-  logic [CrcWidth-1:0] header_crc;
-  logic [CrcWidth-1:0] payload_crc;
+  logic [CRC_INDEX_WIDTH-1:0] header_feed_index_q;
+  logic [CRC_WIDTH-1:0] header_crc;
+  logic [CRC_WIDTH-1:0] payload_crc;
 
   logic slot_take;
   logic element_last;
   logic pulse_last;
   logic [SYMBOL_COUNT_WIDTH-1:0] section_last;
   build_state_t section_after;
-  logic [CrcIndexWidth-1:0] header_index;
+  logic [CRC_INDEX_WIDTH-1:0] header_index;
   logic new_input;
   logic fetch;
   logic underrun;
@@ -130,8 +130,8 @@ module mnr_tx_builder
 
   assign slot_take = launch_builder_slot_p0.valid && (state_q != BUILD_IDLE);
   assign element_last = element_q == code_last_q;
-  assign pulse_last = pulse_q == PulseIndexWidth'(DATA_PULSES - 1);
-  assign header_index = header_bit_q[CrcIndexWidth-1:0];
+  assign pulse_last = pulse_q == PULSE_INDEX_WIDTH'(DATA_PULSES - 1);
+  assign header_index = header_bit_q[CRC_INDEX_WIDTH-1:0];
 
   // Pick the symbol count of the running section
   always_comb begin
@@ -162,7 +162,7 @@ module mnr_tx_builder
           fetch = bit_index_q == '0;
           input_bit = fetch ? dma_tx_byte[0] : byte_q[bit_index_q];
         end
-        SOURCE_CHECK: input_bit = payload_crc[CrcIndexWidth'(CrcWidth-1)-check_index_q];
+        SOURCE_CHECK: input_bit = payload_crc[CRC_INDEX_WIDTH'(CRC_WIDTH-1)-check_index_q];
         default: input_bit = 1'b0;
       endcase
     end
@@ -200,7 +200,7 @@ module mnr_tx_builder
         desc.from_code = state_q != BUILD_GUARD;
         desc.element = element_q;
         desc.negative = (state_q == BUILD_DELIMITER) &&
-            DELIM_NEGATIVE[symbol_q[DelimIndexWidth-1:0]];
+            DELIM_NEGATIVE[symbol_q[DELIM_INDEX_WIDTH-1:0]];
         element_next = element_last ? '0 : element_q + 1'b1;
         if (element_last) begin
           symbol_next = symbol_q + 1'b1;
@@ -224,18 +224,18 @@ module mnr_tx_builder
       end
 
       BUILD_HEADER: begin
-        if (header_bit_q < HeaderIndexWidth'(HEADER_FIELD_BITS)) begin
+        if (header_bit_q < HEADER_INDEX_WIDTH'(HEADER_FIELD_BITS)) begin
           data_bit = header_field_q[header_index];
         end else begin
-          data_bit = header_crc[CrcIndexWidth'(CrcWidth-1)-header_index];
+          data_bit = header_crc[CRC_INDEX_WIDTH'(CRC_WIDTH-1)-header_index];
         end
         desc.active   = 1'b1;
         desc.negative = data_bit ^ SPREAD_NEGATIVE[pulse_q];
         if (pulse_last) begin
           period_next = period_q + 1'b1;
-          if (period_q == PeriodIndexWidth'(HEADER_PERIODS_PER_BIT - 1)) begin
+          if (period_q == PERIOD_INDEX_WIDTH'(HEADER_PERIODS_PER_BIT - 1)) begin
             header_bit_next = header_bit_q + 1'b1;
-            if (header_bit_q == HeaderIndexWidth'(HEADER_BITS - 1)) begin
+            if (header_bit_q == HEADER_INDEX_WIDTH'(HEADER_BITS - 1)) begin
               state_next  = BUILD_PAYLOAD;
               source_next = (length_q == '0) ? SOURCE_CHECK : SOURCE_DATA;
             end
@@ -251,7 +251,7 @@ module mnr_tx_builder
           unique case (source_q)
             SOURCE_DATA: begin
               bit_index_next = bit_index_q + 1'b1;
-              if (bit_index_q == BitIndexWidth'(ByteBits - 1)) begin
+              if (bit_index_q == BIT_INDEX_WIDTH'(BYTE_BITS - 1)) begin
                 byte_count_next = byte_count_q + 1'b1;
                 if (byte_count_q == byte_last_q) begin
                   source_next = SOURCE_CHECK;
@@ -260,13 +260,13 @@ module mnr_tx_builder
             end
             SOURCE_CHECK: begin
               check_index_next = check_index_q + 1'b1;
-              if (check_index_q == CrcIndexWidth'(CrcWidth - 1)) begin
+              if (check_index_q == CRC_INDEX_WIDTH'(CRC_WIDTH - 1)) begin
                 source_next = SOURCE_TAIL;
               end
             end
             default: begin
               tail_index_next = tail_index_q + 1'b1;
-              if (tail_index_q == TailIndexWidth'(TAIL_BITS - 1)) begin
+              if (tail_index_q == TAIL_INDEX_WIDTH'(TAIL_BITS - 1)) begin
                 state_next = BUILD_END;
               end
             end
@@ -303,7 +303,7 @@ module mnr_tx_builder
       code_last_q <= cfg_code_len - 1'b1;
       symbol_last_q <= cfg_pre_symbols - 1'b1;
       sequence_q <= cfg_sts_pulses != '0;
-      sequence_last_q <= SequenceIndexWidth'(cfg_sts_pulses - 1'b1);
+      sequence_last_q <= SEQUENCE_INDEX_WIDTH'(cfg_sts_pulses - 1'b1);
       header_field_q <= {HEADER_RESERVED_BITS'(0), cfg_tx_header};
       length_q <= cfg_tx_header[PAYLOAD_LENGTH_WIDTH-1:0];
       byte_last_q <= cfg_tx_header[PAYLOAD_LENGTH_WIDTH-1:0] - 1'b1;
@@ -406,7 +406,7 @@ module mnr_tx_builder
       header_feed_q <= 1'b1;
       header_feed_index_q <= '0;
     end else if (header_feed_q) begin
-      header_feed_q <= header_feed_index_q != CrcIndexWidth'(HEADER_FIELD_BITS - 1);
+      header_feed_q <= header_feed_index_q != CRC_INDEX_WIDTH'(HEADER_FIELD_BITS - 1);
       header_feed_index_q <= header_feed_index_q + 1'b1;
     end
   end
@@ -446,7 +446,7 @@ module mnr_tx_builder
 
   // Look up the code element and set the polarity
   assign code_element =
-      mnr_code_t'(reg_tx_code[CodeElementWidth*desc_p1.element+:CodeElementWidth]);
+      mnr_code_t'(reg_tx_code[CODE_ELEMENT_WIDTH*desc_p1.element+:CODE_ELEMENT_WIDTH]);
 
   always_comb begin
     impulse = '0;

@@ -11,10 +11,10 @@ module mnr_tx_conv_enc
     output logic [1:0] coded_p0
 );
 
-  localparam int Memory = $bits(CONV_G0) - 1;
+  localparam int MEMORY = $bits(CONV_G0) - 1;
 
-  logic [Memory-1:0] history_q;
-  logic [  Memory:0] window;
+  logic [MEMORY-1:0] history_q;
+  logic [  MEMORY:0] window;
 
   // Newest bit on the generator MSB
   assign window = {bit_p0, history_q};
@@ -28,7 +28,7 @@ module mnr_tx_conv_enc
     end else if (clear_p0) begin
       history_q <= '0;
     end else if (step_p0) begin
-      history_q <= window[Memory:1];
+      history_q <= window[MEMORY:1];
     end
   end
 

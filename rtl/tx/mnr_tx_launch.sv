@@ -25,17 +25,17 @@ module mnr_tx_launch
     output logic                                  launch_seq_busy_q
 );
 
-  localparam int LateUnitsValue = UNITS_PER_CLOCK * TX_LEAD_CLOCKS;
-  localparam int StartUnitsValue = LateUnitsValue + UNITS_PER_CLOCK;
-  localparam logic signed [TIME_WIDTH-1:0] LateUnits = TIME_WIDTH'(LateUnitsValue);
-  localparam logic signed [TIME_WIDTH-1:0] StartUnits = TIME_WIDTH'(StartUnitsValue);
-  localparam int LaneMsb = UNIT_FRACTION_WIDTH + LANE_WIDTH - 1;
-  localparam int LeadWaitClocks = TX_LEAD_CLOCKS - TOKEN_TO_DAC_CLOCKS - 1;
-  localparam int LeadCountWidth = $clog2(TX_LEAD_CLOCKS);
-  localparam int SpanWidth = CODE_LEN_WIDTH + SYMBOL_COUNT_WIDTH + 1;
-  localparam int SpanShift = $clog2(UNITS_PER_SAMPLE * SAMPLES_PER_ELEMENT);
-  localparam int TimestampStages = 2;
-  localparam int StsStepWidth = $clog2(STS_PULSES_PER_BLOCK);
+  localparam int LATE_UNITS_VALUE = UNITS_PER_CLOCK * TX_LEAD_CLOCKS;
+  localparam int START_UNITS_VALUE = LATE_UNITS_VALUE + UNITS_PER_CLOCK;
+  localparam logic signed [TIME_WIDTH-1:0] LATE_UNITS = TIME_WIDTH'(LATE_UNITS_VALUE);
+  localparam logic signed [TIME_WIDTH-1:0] START_UNITS = TIME_WIDTH'(START_UNITS_VALUE);
+  localparam int LANE_MSB = UNIT_FRACTION_WIDTH + LANE_WIDTH - 1;
+  localparam int LEAD_WAIT_CLOCKS = TX_LEAD_CLOCKS - TOKEN_TO_DAC_CLOCKS - 1;
+  localparam int LEAD_COUNT_WIDTH = $clog2(TX_LEAD_CLOCKS);
+  localparam int SPAN_WIDTH = CODE_LEN_WIDTH + SYMBOL_COUNT_WIDTH + 1;
+  localparam int SPAN_SHIFT = $clog2(UNITS_PER_SAMPLE * SAMPLES_PER_ELEMENT);
+  localparam int TIMESTAMP_STAGES = 2;
+  localparam int STS_STEP_WIDTH = $clog2(STS_PULSES_PER_BLOCK);
 
   typedef enum logic [2:0] {
     LAUNCH_IDLE,
@@ -57,16 +57,16 @@ module mnr_tx_launch
   logic config_bad;
   logic arm_seen;
   logic fire;
-  logic [LeadCountWidth-1:0] lead_count_q;
+  logic [LEAD_COUNT_WIDTH-1:0] lead_count_q;
   logic [LANE_WIDTH-1:0] lane_q;
   logic [SLOT_PHASE_WIDTH-1:0] phase_q;
   logic [SLOT_PHASE_WIDTH-1:0] phase_next;
   logic [SLOT_PHASE_WIDTH-1:0] phase_lane;
   logic first_slot;
-  logic [SpanWidth-1:0] span_q;
+  logic [SPAN_WIDTH-1:0] span_q;
   logic [15:0] ant_delay_q;
   logic [TIME_WIDTH-1:0] partial_q;
-  logic [TimestampStages-1:0] stamp_valid_q;
+  logic [TIMESTAMP_STAGES-1:0] stamp_valid_q;
 
   // Compare the launch time with the time base
   assign arm_launch = {
@@ -74,15 +74,15 @@ module mnr_tx_launch
   };
   assign launch_select = (state_q == LAUNCH_IDLE) ? arm_launch : launch_q;
   assign difference = time_diff(launch_select, time_now);
-  assign late_now = difference < LateUnits;
-  assign near_now = difference < StartUnits;
+  assign late_now = difference < LATE_UNITS;
+  assign near_now = difference < START_UNITS;
 
   // Take the lane from the sample bits, both operands being sample aligned
-  assign lead_lane = difference[LaneMsb:UNIT_FRACTION_WIDTH] -
-      LateUnits[LaneMsb:UNIT_FRACTION_WIDTH];
+  assign lead_lane = difference[LANE_MSB:UNIT_FRACTION_WIDTH] -
+      LATE_UNITS[LANE_MSB:UNIT_FRACTION_WIDTH];
 
   // Refuse a configuration outside the air format
-  assign config_bad = (cfg_sts_pulses[StsStepWidth-1:0] != '0) ||
+  assign config_bad = (cfg_sts_pulses[STS_STEP_WIDTH-1:0] != '0) ||
       (cfg_sts_pulses > SYMBOL_COUNT_WIDTH'(STS_PULSES_MAX)) ||
       (cfg_code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ||
       (cfg_pre_symbols < SYMBOL_COUNT_WIDTH'(PRE_SYMBOLS_MIN)) ||
@@ -177,7 +177,7 @@ module mnr_tx_launch
     if (!rst_n) begin
       lead_count_q <= '0;
     end else if (fire) begin
-      lead_count_q <= LeadCountWidth'(LeadWaitClocks);
+      lead_count_q <= LEAD_COUNT_WIDTH'(LEAD_WAIT_CLOCKS);
     end else if (state_q == LAUNCH_LEAD && lead_count_q != '0) begin
       lead_count_q <= lead_count_q - 1'b1;
     end
@@ -210,7 +210,7 @@ module mnr_tx_launch
       span_q <= '0;
       ant_delay_q <= '0;
     end else if (launch_builder_capture_p0) begin
-      span_q <= SpanWidth'(cfg_code_len) * SpanWidth'(cfg_pre_symbols + DELIM_SYMBOLS);
+      span_q <= SPAN_WIDTH'(cfg_code_len) * SPAN_WIDTH'(cfg_pre_symbols + DELIM_SYMBOLS);
       ant_delay_q <= cfg_tx_ant_delay;
     end
   end
@@ -219,7 +219,7 @@ module mnr_tx_launch
     if (!rst_n) begin
       stamp_valid_q <= '0;
     end else begin
-      stamp_valid_q <= {stamp_valid_q[TimestampStages-2:0], launch_builder_capture_p0};
+      stamp_valid_q <= {stamp_valid_q[TIMESTAMP_STAGES-2:0], launch_builder_capture_p0};
     end
   end
 
@@ -227,7 +227,7 @@ module mnr_tx_launch
     if (!rst_n) begin
       partial_q <= '0;
     end else if (stamp_valid_q[0]) begin
-      partial_q <= launch_q + (TIME_WIDTH'(span_q) << SpanShift);
+      partial_q <= launch_q + (TIME_WIDTH'(span_q) << SPAN_SHIFT);
     end
   end
 

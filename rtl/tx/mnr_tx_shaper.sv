@@ -16,12 +16,12 @@ module mnr_tx_shaper
 );
 
   // Window of the newest clock and the two before it
-  localparam int HistoryClocks = (PULSE_TAPS - 1 + NUM_LANES - 1) / NUM_LANES;
-  localparam int WindowSamples = NUM_LANES * (HistoryClocks + 1);
-  localparam int NewestBase = NUM_LANES * HistoryClocks;
-  localparam logic signed [DAC_WIDTH-1:0] PulseTaps[PULSE_TAPS] = '{-8, 0, 38, 63, 38, 0, -8};
+  localparam int HISTORY_CLOCKS = (PULSE_TAPS - 1 + NUM_LANES - 1) / NUM_LANES;
+  localparam int WINDOW_SAMPLES = NUM_LANES * (HISTORY_CLOCKS + 1);
+  localparam int NEWEST_BASE = NUM_LANES * HISTORY_CLOCKS;
+  localparam logic signed [DAC_WIDTH-1:0] PULSE_TAP_VALUES[PULSE_TAPS] = '{-8, 0, 38, 63, 38, 0, -8};
 
-  mnr_tx_pulse_t [WindowSamples-1:0] window_p1;
+  mnr_tx_pulse_t [WINDOW_SAMPLES-1:0] window_p1;
   mnr_tx_pulse_t [NUM_LANES-1:0] placed;
   logic slot_p1;
   logic first_p1;
@@ -62,7 +62,7 @@ module mnr_tx_shaper
       underrun_p1 <= 1'b0;
       lane_p1 <= '0;
     end else begin
-      window_p1 <= {placed, window_p1[WindowSamples-1:NUM_LANES]};
+      window_p1 <= {placed, window_p1[WINDOW_SAMPLES-1:NUM_LANES]};
       slot_p1 <= builder_shaper_impulse_p0.valid;
       first_p1 <= builder_shaper_impulse_p0.first;
       stop_p1 <= builder_shaper_impulse_p0.stop;
@@ -76,9 +76,9 @@ module mnr_tx_shaper
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       shaped[lane] = '0;
       for (int tap = 0; tap < PULSE_TAPS; tap++) begin
-        if (window_p1[NewestBase+lane-tap].active) begin
-          shaped[lane] = window_p1[NewestBase+lane-tap].negative ?
-              shaped[lane] - PulseTaps[tap] : shaped[lane] + PulseTaps[tap];
+        if (window_p1[NEWEST_BASE+lane-tap].active) begin
+          shaped[lane] = window_p1[NEWEST_BASE+lane-tap].negative ?
+              shaped[lane] - PULSE_TAP_VALUES[tap] : shaped[lane] + PULSE_TAP_VALUES[tap];
         end
       end
     end

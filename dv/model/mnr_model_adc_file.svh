@@ -1,11 +1,4 @@
 // ADC stimulus file reader
-//
-// API
-//   load(path)              returns 1 when the header and every line parsed
-//   error                   reason of a failed load
-//   clocks[$]               mnr_model_adc_clock_t, time base from time0
-//   has(key), text(key), number(key), real_value(key, index)
-//   code(q)                 code elements from the code key
 
 class mnr_model_adc_file;
 

@@ -1,8 +1,4 @@
 // AES-128 block cipher
-//
-// API
-//   new()                   builds the S-box
-//   encrypt(key, block)     byte 0 of key, block and result in bits 127:120
 
 class mnr_model_aes;
 
@@ -43,6 +39,7 @@ class mnr_model_aes;
     end
   endfunction
 
+  // Byte 0 of the key, the block and the result sits in bits 127:120
   function logic [127:0] encrypt(logic [127:0] key, logic [127:0] block);
     byte unsigned round_key[11][16];
     byte unsigned state[16];

@@ -1,9 +1,4 @@
 // Receive conditioning of one antenna
-//
-// API
-//   new(cfg)                DC estimate zero, no hold
-//   run(raw)                three conditioned lanes of one clock
-//   clipped                 clip flags of the last clock
 
 class mnr_model_conditioner;
 

@@ -1,9 +1,4 @@
 // Ternary correlator of both antennas
-//
-// API
-//   new(code)                        code elements -1, 0, +1
-//   push(sample, clock, out)         returns 1 when out holds y of the oldest waiting sample
-//   out.valid                        every sample of the window was valid
 
 class mnr_model_correlator;
 

@@ -1,9 +1,4 @@
 // CRC-16 checks
-//
-// API
-//   update(crc, bit)        one bit, transmission order
-//   header(fields)          header CRC of the 16 field bits
-//   payload(bytes)          frame check of the payload bytes
 
 class mnr_model_crc;
 

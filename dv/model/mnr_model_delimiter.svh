@@ -1,13 +1,4 @@
 // Delimiter decisions, metric and confirmation
-//
-// API
-//   new(cfg)
-//   restart(frame)                      decision count from zero at a writing frame
-//   decision(y, h)                      z of one frame, with the candidate's weights while one is pending
-//   step(frame, z, allowed)             DELIM_NONE, DELIM_CANDIDATE, DELIM_CONFIRM, DELIM_REPLACE or DELIM_REJECT
-//   pending, candidate_frame, last_frame
-//   metric, reference                   M_s and Q_s of the last step
-//   decisions[frame], metrics[frame], references[frame]
 
 typedef enum int {
   DELIM_NONE,

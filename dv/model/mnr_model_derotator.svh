@@ -1,9 +1,4 @@
 // Carrier NCO and derotator
-//
-// API
-//   new(rate)               phase zero, rate R
-//   rate                    R, may be reloaded between clocks
-//   run(samples)            derotate one clock of both antennas, then advance
 
 class mnr_model_derotator;
 

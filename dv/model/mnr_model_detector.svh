@@ -1,13 +1,4 @@
 // Acquisition detector and rate computation
-//
-// API
-//   open()                          start the stream of a frame
-//   add(tap, d)                     one stream entry, D_A + D_B of a valid lane
-//   decide(cfg, rate)               detection and rates from the entries, rate is R in use
-//   detect, peak, peak_tap, total, sum, entries
-//   angle, carrier_rate, clock_rate, jump_offset
-//   reciprocal(L)                   RECIP[L]
-//   rates(L, rate, angle, ratio, carrier_rate, clock_rate)   R' and rho of a detection
 
 localparam int MODEL_ACQ_CORDIC_WIDTH = ACQ_D_WIDTH + 1;
 

@@ -1,7 +1,4 @@
 // Convolutional encoder
-//
-// API
-//   encode(bits, coded)     K = 7 (171,133), zero start, 171 output first
 
 class mnr_model_encoder;
 

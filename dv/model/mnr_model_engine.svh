@@ -1,12 +1,4 @@
 // Accumulation engine of one antenna
-//
-// API
-//   new(code_len)                   8L words, all zero
-//   word[t]                         64-bit RAM word of tap t
-//   acquire(t, y, shift, mode)      acquisition update of one lane
-//   estimate(t, y, write)           estimator update of one lane
-//   clear(t)                        zero write of a skipped or invalid tap
-//   d(t), previous(t), h(t)         fields of a word
 
 typedef enum int {
   ACQ_WRITE_ZERO,

@@ -1,17 +1,4 @@
 // First path, angle, RAKE weights and timestamp
-//
-// API
-//   run(engines, cfg, rmarker)   search both estimates, set the fields below
-//   power[t]                     p[t], limited to 2^32 - 1
-//   peak, peak_tap, noise, leading_tap, tap, fraction, angle, exact_angle, timestamp
-//   early_tap                    earliest window tap above the early level of the sequence check
-//   peak_power, noise_power      register values
-//   fp_power, fit_residual       quality figures of the fit
-//   correction                   fractional-timing correction C, set before run
-//   two_paths                    the fit took two paths
-//   weight[a][w]                 RAKE weight w of antenna a, tap P_REF - 2 + w
-//   fraction_of(a, b, c)         signed fraction of the parabola through three powers
-//   offset                       sub-grid offset o of the fit, in 1/64 sample
 
 localparam longint MODEL_POWER_LIMIT = 64'hFFFF_FFFF;
 localparam int MODEL_FRACTION_STEPS = 6;

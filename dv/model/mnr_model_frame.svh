@@ -1,14 +1,4 @@
 // Frame description
-//
-// API
-//   cfg                     register configuration (mnr_cfg_t)
-//   code[$]                 code elements, -1, 0 or +1, L of them
-//   payload[$]              payload bytes, LENGTH of them are sent
-//   key, nonce, counter     committed key, nonce and starting counter C0
-//   new()                   interface guide reset values
-//   code_len(), pre_symbols(), sts_pulses(), payload_len()
-//   symbol_samples()        8L
-//   code_from_words(words)  code elements from CODE0 to CODE7 values
 
 class mnr_model_frame;
 

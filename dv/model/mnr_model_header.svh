@@ -1,15 +1,4 @@
 // Header demodulation and check
-//
-// API
-//   start(cfg, last_frame)          arm with the frame of the last delimiter symbol
-//   push(label, x, sample_valid)    one derotated lane of both antennas with its label
-//   decide(weight)                  soft values, bits, fields and CRC from the RAKE weights
-//   note_front(frame)               frame of the newest front label when the start is given
-//   complete, late_start            all 32 bits seen, start after the first header frame
-//   header_frame, soft_value[j], bits[j], fields, crc_ok
-//   quadrature[j]                   imaginary part of the bit sum, which the design never forms
-//   span_closed, closed_bit         the last push began the bit after closed_bit
-//   bit_value(j, weight, soft, quadrature)   soft value and imaginary part of one closed bit
 
 localparam int MODEL_HEADER_SAMPLES = HEADER_BITS * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
 localparam int MODEL_HEADER_GUARD_FRAMES = GUARD_SYMBOLS + 1;

@@ -1,8 +1,4 @@
 // Sequence keystream
-//
-// API
-//   block(key, nonce, counter0, j)          AES output of block j
-//   polarities(key, nonce, counter0, P, q)  +1 or -1 for pulses 0 to P - 1
 
 class mnr_model_keystream;
 

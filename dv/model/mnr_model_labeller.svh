@@ -1,15 +1,4 @@
 // Clock NCO, labels and frame boundaries
-//
-// API
-//   new(code_len, rate)     tau zero, rho = rate, first clock gets tap 0 of frame 0
-//   rate                    rho, may be reloaded between clocks
-//   request_jump(delta)     add delta to lane 0's tap in the next clock
-//   run(time_base, labels)  labels of one clock
-//   boundary(frame)         boundary time of a frame
-//   has_boundary(frame)
-//   reference_tap           P_REF, whose phase is kept per frame
-//   reference_at(frame), boundary_at(frame)         tau16 at tap P_REF and at tap 0, or 0
-//   skips, repeats          slip counts
 
 class mnr_model_labeller;
 

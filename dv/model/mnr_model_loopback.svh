@@ -1,20 +1,4 @@
 // Noiseless loopback prediction
-//
-// API
-//   detect_latency_clocks                      passed on to the receive model
-//   rx_first_time(command_time, cfg)           time base of the first ADC clock of a receive whose
-//                                              RX_START takes effect in the clock with command_time
-//   adc_clock(time_base, delay, gain_64)       ADC samples of one clock, after prepare(frame, tx_now)
-//   predict(frame, tx_now, delay, gain_64, rx_first, clocks)
-//                                              receive result of the frame sent by a TX_START that
-//                                              takes effect in the clock with time base tx_now, looped
-//                                              back with a delay of delay samples and a gain of
-//                                              gain_64 / 64 on both antennas
-//   expected_gap(frame, delay)                 receive minus transmit timestamp of a clean loopback
-//
-// From the result, RX_TS_LO and RX_TS_HI are registers().timestamp, RX_FRAMES is frames, and
-// dump_words(q) gives the estimate dump in bus order. finished() of the run decides whether the
-// header was seen, so give clocks up to the end of the frame.
 
 localparam int MODEL_GAIN_SHIFT = 6;
 localparam int MODEL_ADC_LOW = -128;
@@ -72,6 +56,8 @@ class mnr_model_loopback;
     return adc;
   endfunction
 
+  // Give clocks up to the end of the frame, because finished() of the run
+  // decides whether the header was seen.
   function mnr_model_rx_result predict(mnr_model_frame frame, logic [TIME_WIDTH-1:0] tx_now,
                                        longint delay, int gain_64, logic [TIME_WIDTH-1:0] rx_first,
                                        int clocks);

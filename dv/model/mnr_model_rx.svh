@@ -1,12 +1,4 @@
 // Receive chain model
-//
-// API
-//   new(frame)                          receive enable with the frame's configuration and code
-//   detect_latency_clocks               clocks from the closing stream entry to the rate load
-//   push_clock(adc, valid)              one ADC clock, the first call is the first clock after enable
-//   finished()                          header decided, or a timeout seen
-//   result                              mnr_model_rx_result, complete once finished
-//   predict_estimate(stream, frame)     run a whole stream and return the result
 
 typedef enum int {
   RX_ACQUIRE,

@@ -1,37 +1,4 @@
 // Receive prediction
-//
-// API
-//   detected, detect_frame, acq_peak, acq_peak_tap, acq_total, acq_angle
-//   carrier_rate, clock_rate, jump_offset, load_clock   loads of the accepted detection
-//   decisions_made, detections                          detector decisions and loading ones
-//   armings, armed_frame, confirmed_own                 arming decisions, the last one's frame, and
-//                                                       whether the confirming decision loaded its own
-//   joint_angle                                         the load took the angle of both decisions' D
-//   jump_frame, estimate_first                          frame of the re-phase, first estimator frame
-//   frames, agc_restarts                                accumulated frame count F, forced steps counted
-//   candidates, rejects, delim_timeouts                 delimiter events, a loss of lock counted too
-//   lock_losses                                         losses of lock in the preamble
-//   confirmed, last_delim_frame, rmarker
-//   receive_timeout, delim_timeout                      the receive ended with this reason
-//   fp_tap, fp_fraction, fp_peak_tap, peak_power, noise_power, angle, exact_angle, timestamp
-//   fp_early_tap                                        preamble early tap of the sequence check
-//   fp_power, fit_residual, timing_correction           fit quality and the correction C
-//   clock_integral                                      F + I_t at the confirmation (RX_CLOCK_RATE)
-//   loop_updates, sequence_records                      loop updates loaded, sequence blocks recorded
-//   data_records                                        header bits closed with a data record
-//   header_frame, header_done, header_late, header_fields, crc_ok, header_ok, header_soft[j]
-//   header_quadrature[j]                                imaginary part of each header bit sum
-//   estimate[a][t]                                      H of antenna a, tap t
-//   sts_checked, tamper                                 sequence check made, frame flagged
-//   sts_early, sts_late, sts_low_power                  the rules that flagged it
-//   sts_tap, sts_peak_tap, sts_power, sts_power_ratio   t_s, u_peak, q at t_p, power per pulse copy
-//   sts_skips, sts_repeats, sts_slips                   slips inside the sequence window
-//   sts_estimate[a][u]                                  sequence estimate of antenna a, tap u
-//   decisions[frame], metrics[frame], references[frame]
-//   acq_phases[frame], dead_frames[frame]               block phase and dead flag of acquisition frames
-//   skips, repeats                                      slips seen by the labeller
-//   registers()                                         mnr_rx_result_t for the register file
-//   dump_words(q)                                       estimate dump, 64-bit words in bus order
 
 class mnr_model_rx_result;
 

@@ -1,18 +1,4 @@
 // Sequence estimate and consistency check
-//
-// API
-//   new(frame)                           polarities from the frame's key, nonce and C0
-//   start(last_frame)                    arm with the frame of the last delimiter symbol
-//   push(label, x, sample_valid)         one derotated lane of both antennas with its label
-//   complete                             every sequence position has passed
-//   skips, repeats, slips                slips inside the window, and their positions as text
-//   estimate[a][u]                       sequence estimate of antenna a, tap u (0 to 127)
-//   check(cfg, F, t_p, t_pe, p[t_p])     first path of the sequence and the three rules
-//   power[u], peak_tap, noise, tap       q[u], u_peak, floor and u_s of the search
-//   early_tap                            u_e, the earliest tap above the early level
-//   frame_tap, sequence_power            t_s as a frame tap, q at the preamble's first path
-//   early, late, low_power, tamper       EARLY, LATE, WEAK and their OR
-//   power_ratio                          sequence power over preamble power per pulse copy
 
 localparam int MODEL_STS_POWER_SHIFT = 4;
 

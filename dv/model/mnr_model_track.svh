@@ -1,19 +1,4 @@
 // Tracking loops, phase sums and timing correction
-//
-// API
-//   start(carrier, clock)          acquisition rate load, which starts tracking
-//   add(frame, phase, write, h)    phase sum update and H of one estimator record
-//   update(y, h, phase, cfg, L)    proposes both loops' update on one estimator record
-//   update_sequence(y, cfg, L)     proposes the carrier loop's update on one sequence record
-//   update_data(x, end_phase, cfg) proposes both loops' update on one header or payload record
-//   commit()                       takes the proposed update, which then loads carrier_rate, clock_rate
-//   note_record(), lock_lost()     c_I < 0 flag of a used preamble record, and the loss-of-lock test
-//   hold()                         delimiter candidate, rates drop to the integrators
-//   state                          loop state of the specification
-//   loop_clock_rate()              F + I_t (RX_CLOCK_RATE)
-//   errors_text(used), rates_text()   last record's errors and the loop values, for a trace
-//   correction(boundary, last)     C at the confirmation, given tau_R and the last delimiter frame
-//   div(a, b)                      quotient rounded half away from zero, b > 0
 
 typedef enum int {
   LOOP_OFF,
@@ -86,6 +71,7 @@ class mnr_model_track;
     foreach (last_h[a, d]) last_h[a][d] = '0;
   endfunction
 
+  // Round half away from zero, for a positive divisor only
   static function longint div(longint numerator, longint divisor);
     longint magnitude = (numerator < 0) ? -numerator : numerator;
     longint quotient = (magnitude + divisor / 2) / divisor;

@@ -1,15 +1,4 @@
 // Transmitter model
-//
-// API
-//   frame_samples(frame)                  S, samples from launch to frame end
-//   header_bits(frame, bits)              32 header bits in air order
-//   payload_bits(frame, bits)             coded payload bits in air order
-//   impulses(frame)                       impulse[n], polarity per sample from launch
-//   shape()                               shaped[n], pulse-shaping FIR of impulse, I only
-//   launch_time(frame, now)               T for TX_START in the clock with time base now
-//   is_late(now, launch)                  late-transmit rule at the command clock
-//   tx_timestamp(frame, launch)           transmit timestamp
-//   predict_tx_samples(frame, now, q)     DAC clocks from the first enabled clock
 
 class mnr_model_tx;
 

@@ -439,6 +439,42 @@ command) and TL (reads as given, and a write goes to the time base load).
 RX_STATUS and the receive results are cleared when a receive starts, and the
 transmit timestamp is written when a transmission starts.
 
+Sequencer state
+~~~~~~~~~~~~~~~
+
+STATUS.STATE shows the state of the sequencer. The exit and the bound of every
+state are given in the specification's Sequencer section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - STATE
+     - State
+   * - 0
+     - SEQ_IDLE
+   * - 1
+     - SEQ_TX_WAIT
+   * - 2
+     - SEQ_TX_RUN
+   * - 3
+     - SEQ_RX_WAIT
+   * - 4
+     - SEQ_RX_PREAMBLE
+   * - 5
+     - SEQ_RX_DELIMITER
+   * - 6
+     - SEQ_RX_HEADER
+   * - 7
+     - SEQ_RX_PAYLOAD
+   * - 8
+     - SEQ_RX_FIRST_PATH
+   * - 9
+     - SEQ_DUMP
+   * - 10
+     - SEQ_ABORT
+   * - 11
+     - SEQ_ROUND_NEXT
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -545,8 +581,10 @@ window timing and the round policy are given in the specification's Sequencer
 section. Message 0 uses the operation registers like TX_START or RX_START, and
 every transmitted message sends TX_HEADER. While the round runs,
 ROUND_STATUS.ACTIVE is high and MESSAGE holds the index of the current
-message. When the round ends, COMPLETE or FAILED is set, MESSAGE keeps the
-message in which it ended, and CAUSE holds the index of the reason's event
+message. MESSAGE reads 0 from the first clock in which STATUS.BUSY is high,
+and it steps from m to m + 1 in the first clock in which STATUS.STATE reads
+SEQ_ROUND_NEXT (11) after message m ended. When the round ends, COMPLETE or FAILED
+is set, MESSAGE keeps the message in which it ended, and CAUSE holds the index of the reason's event
 counter (its offset from 0x300 divided by 4, 12 for ABORT). The records of all messages are cleared when the round starts, and
 each message's record is written when the message ends.
 

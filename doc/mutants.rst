@@ -84,3 +84,7 @@ steps. Row 35 (the timing detector's accumulation flag set on an abort)
 survives because track_loop never aborts the detector in the middle of a
 record. Both test gaps are in the known issues. The units of every row are
 active, because each unit's own tests pass.
+
+Since that run, seq_round checks ROUND_STATUS.MESSAGE in every clock. Row 32,
+applied to a copy and run against seq_round alone, fails it with 20 errors, so
+the row is no longer waived. make mutants has not been run again since.

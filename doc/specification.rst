@@ -1684,6 +1684,17 @@ TX_BUF_ADDR + m ROUND_BUF_STRIDE, or writes it to RX_BUF_ADDR + m
 ROUND_BUF_STRIDE. A round never dumps the estimates, and it raises neither
 TX_DONE nor RX_DONE.
 
+ROUND_STATUS.MESSAGE follows the round clock by clock. It reads 0 from the
+first clock in which STATUS.BUSY is high after ROUND_START. When message m
+ends and the round goes on, MESSAGE steps to m + 1 in the first clock in
+which STATUS.STATE reads SEQ_ROUND_NEXT (11), and it keeps that value through
+the wait and through message m + 1. The end of the round leaves MESSAGE as it
+is, so an ABORT or a fault during SEQ_ROUND_NEXT ends the round with MESSAGE
+naming the next message, which was not started. RECORDm shows the record of
+message m from the clock after the one in which MESSAGE steps. A read of
+RECORDm that is issued after a read returned MESSAGE = m + 1 therefore returns
+the new record.
+
 Antenna delays
 ~~~~~~~~~~~~~~
 

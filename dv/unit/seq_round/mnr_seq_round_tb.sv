@@ -212,6 +212,50 @@ module mnr_seq_round_tb;
     end
   end
 
+  // Check ROUND_STATUS.MESSAGE in every clock
+  // MESSAGE is 0 from the first busy clock after ROUND_START and steps by one
+  // in the first clock of SEQ_ROUND_NEXT. Checking every clock catches a step
+  // that comes late or never, which the end value alone does not show.
+  int expected_message = 0;
+  int message_steps = 0;
+  int message_errors = 0;
+  bit message_matched = 1'b1;
+  mnr_seq_state_t previous_state = SEQ_IDLE;
+  bit previous_round_start = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_message = 0;
+      previous_state = SEQ_IDLE;
+      previous_round_start = 1'b0;
+    end else begin
+      if (state != SEQ_IDLE && previous_state == SEQ_IDLE && previous_round_start) begin
+        expected_message = 0;
+      end else if (state == SEQ_ROUND_NEXT && previous_state != SEQ_ROUND_NEXT) begin
+        expected_message++;
+        message_steps++;
+      end
+
+      if (int'(round_status.message) != expected_message) begin
+        if (message_matched) begin
+          message_errors++;
+          mnr_tb_log::error("message", $sformatf(
+                            "ROUND_STATUS.MESSAGE %0d in state %s, expected %0d",
+                            round_status.message,
+                            state.name(),
+                            expected_message
+                            ));
+        end
+        message_matched = 1'b0;
+      end else begin
+        message_matched = 1'b1;
+      end
+
+      previous_state = state;
+      previous_round_start = cmd.round_start;
+    end
+  end
+
   // Launch and timestamp offset of the own transmitter, from the specification
   function automatic longint tx_offset_units();
     return 64 * 8 * longint'(cfg.code_len) * (longint'(cfg.pre_symbols) + 8) + 192 +
@@ -799,6 +843,14 @@ module mnr_seq_round_tb;
     scenario_tx_bound();
     scenario_abort();
     scenario_refusals();
+
+    // Report the MESSAGE checks, which must have seen steps inside rounds
+    mnr_tb_log::info(TestName, $sformatf(
+                     "ROUND_STATUS.MESSAGE checked in every clock, %0d steps, %0d mismatches",
+                     message_steps,
+                     message_errors
+                     ));
+    if (message_steps == 0) mnr_tb_log::error("message", "no MESSAGE step was seen");
     mnr_tb_log::finish();
   end
 

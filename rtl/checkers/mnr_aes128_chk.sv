@@ -18,9 +18,9 @@ module mnr_aes128_chk
     input logic       [AES_ROUND_WIDTH-1:0] round_q
 );
 
-  logic                    checking_q;
+  logic                     checking_q;
   logic [ELAPSED_WIDTH-1:0] elapsed_q;
-  logic                    accepted;
+  logic                     accepted;
 
   // Gate the checks with a flop so that reset is only used asynchronously
   always_ff @(posedge clk or negedge rst_n) begin

@@ -24,7 +24,7 @@ module mnr_dma_chk
     input logic                      m_axi_wvalid,
     input logic                      m_axi_wready,
     input logic [AXI_DATA_WIDTH-1:0] m_axi_wdata,
-    input logic [   STROBE_WIDTH-1:0] m_axi_wstrb,
+    input logic [  STROBE_WIDTH-1:0] m_axi_wstrb,
     input logic                      m_axi_wlast,
     input logic                      m_axi_bvalid,
     input logic                      m_axi_bready,

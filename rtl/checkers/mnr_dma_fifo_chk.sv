@@ -5,16 +5,16 @@ module mnr_dma_fifo_chk #(
     parameter int DEPTH = 16,
     localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  flush,
-    input logic                  push,
-    input logic [     WIDTH-1:0] push_data,
-    input logic                  pop,
-    input logic [     WIDTH-1:0] head_data,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   flush,
+    input logic                   push,
+    input logic [      WIDTH-1:0] push_data,
+    input logic                   pop,
+    input logic [      WIDTH-1:0] head_data,
     input logic [COUNT_WIDTH-1:0] count,
-    input logic                  full,
-    input logic                  empty
+    input logic                   full,
+    input logic                   empty
 );
 
   logic checking_q;

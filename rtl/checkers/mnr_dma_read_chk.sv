@@ -1,18 +1,18 @@
 // DMA transmit fetch checker
 
 module mnr_dma_read_chk #(
-    parameter  int FIFO_DEPTH = 16,
+    parameter  int FIFO_DEPTH  = 16,
     localparam int COUNT_WIDTH = $clog2(FIFO_DEPTH + 1)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                   clk,
+    input logic                   rst_n,
     input logic [COUNT_WIDTH-1:0] fifo_count,
     input logic [COUNT_WIDTH-1:0] reserved_q,
-    input logic                  retire,
-    input logic                  start_open,
-    input logic                  dma_tx_byte_valid,
-    input logic [           7:0] dma_tx_byte,
-    input logic                  tx_dma_byte_ready
+    input logic                   retire,
+    input logic                   start_open,
+    input logic                   dma_tx_byte_valid,
+    input logic [            7:0] dma_tx_byte,
+    input logic                   tx_dma_byte_ready
 );
 
   logic checking_q;

@@ -1,18 +1,18 @@
 // DMA write client checker
 
 module mnr_dma_write_client_chk #(
-    parameter  int FIFO_DEPTH = 16,
+    parameter  int FIFO_DEPTH  = 16,
     localparam int COUNT_WIDTH = $clog2(FIFO_DEPTH + 1)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                   clk,
+    input logic                   rst_n,
     input logic [COUNT_WIDTH-1:0] fifo_count,
     input logic [COUNT_WIDTH-1:0] reserved_q,
-    input logic                  fifo_empty,
-    input logic                  write_client_pop,
-    input logic                  retire,
-    input logic                  open_q,
-    input logic                  seq_client_start
+    input logic                   fifo_empty,
+    input logic                   write_client_pop,
+    input logic                   retire,
+    input logic                   open_q,
+    input logic                   seq_client_start
 );
 
   logic checking_q;

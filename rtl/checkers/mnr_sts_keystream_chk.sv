@@ -8,30 +8,30 @@ module mnr_sts_keystream_chk
     localparam int BLOCK_COUNT_WIDTH = $clog2(STS_BLOCKS_PER_MESSAGE + 1),
     localparam int BIT_INDEX_WIDTH = $clog2(STS_PULSES_PER_BLOCK)
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic [  COUNTER_WIDTH-1:0] regs_sts_counter,
-    input logic                       seq_sts_capture,
-    input logic                       seq_sts_abort,
-    input logic                       client_sts_ready,
-    input logic                       sts_client_valid,
-    input logic                       sts_client_bit,
-    input logic [     PULSE_WIDTH-1:0] sts_client_pulse,
-    input logic                       active_q,
-    input logic                       held_q,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [    COUNTER_WIDTH-1:0] regs_sts_counter,
+    input logic                         seq_sts_capture,
+    input logic                         seq_sts_abort,
+    input logic                         client_sts_ready,
+    input logic                         sts_client_valid,
+    input logic                         sts_client_bit,
+    input logic [      PULSE_WIDTH-1:0] sts_client_pulse,
+    input logic                         active_q,
+    input logic                         held_q,
     input logic [  BIT_COUNT_WIDTH-1:0] remaining_q,
     input logic [BLOCK_COUNT_WIDTH-1:0] blocks_q,
-    input logic [  COUNTER_WIDTH-1:0] counter_q,
-    input logic                       restart,
-    input logic                       load,
-    input logic                       start,
-    input logic                       aes_busy,
-    input logic                       aes_done
+    input logic [    COUNTER_WIDTH-1:0] counter_q,
+    input logic                         restart,
+    input logic                         load,
+    input logic                         start,
+    input logic                         aes_busy,
+    input logic                         aes_done
 );
 
-  logic                     checking_q;
-  logic [COUNTER_WIDTH-1:0] base_q;
-  logic                     take;
+  logic                       checking_q;
+  logic [  COUNTER_WIDTH-1:0] base_q;
+  logic                       take;
   logic [BIT_COUNT_WIDTH-1:0] expected_remaining;
 
   // Gate the checks with a flop so that reset is only used asynchronously

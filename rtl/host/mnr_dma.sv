@@ -71,7 +71,7 @@ module mnr_dma
     output logic                      m_axi_wvalid,
     input  logic                      m_axi_wready,
     output logic [AXI_DATA_WIDTH-1:0] m_axi_wdata,
-    output logic [   STROBE_WIDTH-1:0] m_axi_wstrb,
+    output logic [  STROBE_WIDTH-1:0] m_axi_wstrb,
     output logic                      m_axi_wlast,
     input  logic                      m_axi_bvalid,
     output logic                      m_axi_bready,

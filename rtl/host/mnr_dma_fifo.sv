@@ -6,16 +6,16 @@ module mnr_dma_fifo #(
     localparam int POINTER_WIDTH = $clog2(DEPTH),
     localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  flush,
-    input  logic                  push,
-    input  logic [     WIDTH-1:0] push_data,
-    input  logic                  pop,
-    output logic [     WIDTH-1:0] head_data,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   flush,
+    input  logic                   push,
+    input  logic [      WIDTH-1:0] push_data,
+    input  logic                   pop,
+    output logic [      WIDTH-1:0] head_data,
     output logic [COUNT_WIDTH-1:0] count,
-    output logic                  full,
-    output logic                  empty
+    output logic                   full,
+    output logic                   empty
 );
 
   logic [WIDTH-1:0] storage_q[DEPTH];

@@ -22,7 +22,7 @@ module mnr_dma_pack
     input  logic                      client_pack_ready,
     output logic                      pack_client_push,
     output logic [AXI_DATA_WIDTH-1:0] pack_client_data,
-    output logic [   STROBE_WIDTH-1:0] pack_client_strobe,
+    output logic [  STROBE_WIDTH-1:0] pack_client_strobe,
     output logic                      pack_client_finished,
     output logic                      pack_client_truncated,
 

@@ -20,7 +20,7 @@ module mnr_dma_read
 
     // Operation control
     input logic                            seq_read_start,
-    input logic [       WORD_ADDR_WIDTH-1:0] seq_read_word_addr,
+    input logic [     WORD_ADDR_WIDTH-1:0] seq_read_word_addr,
     input logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_read_length,
 
     // Byte stream to the transmitter

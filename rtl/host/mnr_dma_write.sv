@@ -22,7 +22,7 @@ module mnr_dma_write
 
     // Estimate dump
     input  logic                        seq_write_dump_start,
-    input  logic [   WORD_ADDR_WIDTH-1:0] seq_write_dump_word_addr,
+    input  logic [ WORD_ADDR_WIDTH-1:0] seq_write_dump_word_addr,
     input  logic [DUMP_COUNT_WIDTH-1:0] seq_write_dump_words,
     input  logic                        rx_write_dump_valid,
     input  logic [  AXI_DATA_WIDTH-1:0] rx_write_dump_word,
@@ -30,7 +30,7 @@ module mnr_dma_write
 
     // Receive payload
     input logic                            seq_write_rx_start,
-    input logic [       WORD_ADDR_WIDTH-1:0] seq_write_rx_word_addr,
+    input logic [     WORD_ADDR_WIDTH-1:0] seq_write_rx_word_addr,
     input logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_write_rx_length,
     input logic                            rx_write_byte_valid,
     input logic [                     7:0] rx_write_byte,
@@ -56,7 +56,7 @@ module mnr_dma_write
     output logic                      m_axi_wvalid,
     input  logic                      m_axi_wready,
     output logic [AXI_DATA_WIDTH-1:0] m_axi_wdata,
-    output logic [   STROBE_WIDTH-1:0] m_axi_wstrb,
+    output logic [  STROBE_WIDTH-1:0] m_axi_wstrb,
     output logic                      m_axi_wlast,
     input  logic                      m_axi_bvalid,
     output logic                      m_axi_bready,
@@ -77,7 +77,7 @@ module mnr_dma_write
 
   // One issued burst waiting for its data beats
   typedef struct packed {
-    logic                 client;
+    logic                  client;
     logic [BEAT_WIDTH-1:0] last_beat;
   } write_job_t;
 

@@ -16,32 +16,32 @@ module mnr_dma_write_client
     input logic rst_n,
 
     // Operation control
-    input  logic                     seq_client_start,
+    input  logic                       seq_client_start,
     input  logic [WORD_ADDR_WIDTH-1:0] seq_client_word_addr,
-    input  logic                     seq_client_abort,
-    input  logic                     dma_client_timeout_pending,
-    input  logic [             15:0] cfg_client_bus_timeout,
-    output logic                     client_feed_started,
-    output logic                     client_feed_open,
+    input  logic                       seq_client_abort,
+    input  logic                       dma_client_timeout_pending,
+    input  logic [               15:0] cfg_client_bus_timeout,
+    output logic                       client_feed_started,
+    output logic                       client_feed_open,
 
     // Word feed
     input  logic                      feed_client_push,
     input  logic [AXI_DATA_WIDTH-1:0] feed_client_data,
-    input  logic [   STROBE_WIDTH-1:0] feed_client_strobe,
+    input  logic [  STROBE_WIDTH-1:0] feed_client_strobe,
     input  logic                      feed_client_finished,
     input  logic                      feed_client_truncated,
     output logic                      client_feed_ready,
 
     // Burst request
-    output logic                     client_write_request,
+    output logic                       client_write_request,
     output logic [WORD_ADDR_WIDTH-1:0] client_write_word_addr,
-    output logic [  LENGTH_WIDTH-1:0] client_write_length,
-    input  logic                     write_client_grant,
+    output logic [   LENGTH_WIDTH-1:0] client_write_length,
+    input  logic                       write_client_grant,
 
     // Data and response
     input  logic                      write_client_pop,
     output logic [AXI_DATA_WIDTH-1:0] client_write_data,
-    output logic [   STROBE_WIDTH-1:0] client_write_strobe,
+    output logic [  STROBE_WIDTH-1:0] client_write_strobe,
     output logic                      client_write_retire,
     input  logic                      write_client_progress,
     input  logic                      write_client_response,
@@ -60,7 +60,7 @@ module mnr_dma_write_client
 
   typedef struct packed {
     logic [AXI_DATA_WIDTH-1:0] data;
-    logic [STROBE_WIDTH-1:0]    strobe;
+    logic [STROBE_WIDTH-1:0]   strobe;
   } fifo_word_t;
 
   logic open_q;

@@ -9,28 +9,28 @@ module mnr_key
     localparam int NONCE_WORDS = NONCE_WIDTH / AXIL_DATA_WIDTH,
     localparam int WORD_INDEX_WIDTH = 2
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       regs_key_write_key,
-    input  logic                       regs_key_write_nonce,
-    input  logic                       regs_key_write_base,
-    input  logic [ WORD_INDEX_WIDTH-1:0] regs_key_word,
-    input  logic [AXIL_DATA_WIDTH-1:0] regs_key_data,
-    input  logic [AXIL_DATA_WIDTH-1:0] regs_key_mask,
-    input  logic                       regs_key_commit,
-    input  logic                       seq_key_capture,
-    input  logic                       seq_key_advance,
-    input  logic [  COUNTER_WIDTH-1:0] seq_key_amount,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        regs_key_write_key,
+    input  logic                        regs_key_write_nonce,
+    input  logic                        regs_key_write_base,
+    input  logic [WORD_INDEX_WIDTH-1:0] regs_key_word,
+    input  logic [ AXIL_DATA_WIDTH-1:0] regs_key_data,
+    input  logic [ AXIL_DATA_WIDTH-1:0] regs_key_mask,
+    input  logic                        regs_key_commit,
+    input  logic                        seq_key_capture,
+    input  logic                        seq_key_advance,
+    input  logic [   COUNTER_WIDTH-1:0] seq_key_amount,
     output logic [       KEY_WIDTH-1:0] key_sts_key,
     output logic [     NONCE_WIDTH-1:0] key_sts_nonce,
-    output logic [  COUNTER_WIDTH-1:0] key_sts_counter,
-    output logic [  COUNTER_WIDTH-1:0] key_regs_base
+    output logic [   COUNTER_WIDTH-1:0] key_sts_counter,
+    output logic [   COUNTER_WIDTH-1:0] key_regs_base
 );
 
-  logic [     KEY_WORDS-1:0][AXIL_DATA_WIDTH-1:0] shadow_key_q;
-  logic [   NONCE_WORDS-1:0][AXIL_DATA_WIDTH-1:0] shadow_nonce_q;
-  logic [     KEY_WIDTH-1:0]                      key_q;
-  logic [   NONCE_WIDTH-1:0]                      nonce_q;
+  logic [    KEY_WORDS-1:0][AXIL_DATA_WIDTH-1:0] shadow_key_q;
+  logic [  NONCE_WORDS-1:0][AXIL_DATA_WIDTH-1:0] shadow_nonce_q;
+  logic [    KEY_WIDTH-1:0]                      key_q;
+  logic [  NONCE_WIDTH-1:0]                      nonce_q;
   logic [COUNTER_WIDTH-1:0]                      base_q;
   logic [COUNTER_WIDTH-1:0]                      counter_q;
   logic                                          pending_q;

@@ -22,7 +22,7 @@ module mnr_regs
     input  logic                       s_axil_wvalid,
     output logic                       s_axil_wready,
     input  logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata,
-    input  logic [    STROBE_WIDTH-1:0] s_axil_wstrb,
+    input  logic [   STROBE_WIDTH-1:0] s_axil_wstrb,
     output logic                       s_axil_bvalid,
     input  logic                       s_axil_bready,
     output logic [                1:0] s_axil_bresp,
@@ -44,9 +44,9 @@ module mnr_regs
     // Configuration, commands and tables
     output mnr_cfg_t                     regs_all_cfg,
     output mnr_cmd_t                     regs_seq_cmd,
-    output logic     [     CODE_BITS-1:0] regs_acq_code,
-    output logic     [     KEY_WIDTH-1:0] regs_sts_key,
-    output logic     [   NONCE_WIDTH-1:0] regs_sts_nonce,
+    output logic     [    CODE_BITS-1:0] regs_acq_code,
+    output logic     [    KEY_WIDTH-1:0] regs_sts_key,
+    output logic     [  NONCE_WIDTH-1:0] regs_sts_nonce,
     output logic     [COUNTER_WIDTH-1:0] regs_sts_counter,
 
     // Sequencer status and events
@@ -95,49 +95,49 @@ module mnr_regs
   localparam int NUM_NOTCHES = NUM_ANTENNAS * NOTCHES_PER_ANTENNA;
 
   // Register state
-  mnr_cfg_t                                                            cfg_q;
-  mnr_cmd_t                                                            cmd_q;
-  logic              [           CODE_STORE_BITS-1:0]                    code_q;
-  logic              [                         7:0]                    time_high_q;
-  logic              [                        31:0]                    time_load_low_q;
-  logic                                                                time_load_q;
-  logic              [              TIME_WIDTH-1:0]                    time_load_value_q;
-  mnr_rx_result_t                                                      rx_result_q;
-  logic              [              TIME_WIDTH-1:0]                    tx_timestamp_q;
-  mnr_notch_status_t [              NUM_NOTCHES-1:0]                    notch_status_flat;
-  mnr_record_t       [      ROUND_MESSAGES_MAX-1:0]                    records_q;
+  mnr_cfg_t                                                      cfg_q;
+  mnr_cmd_t                                                      cmd_q;
+  logic              [   CODE_STORE_BITS-1:0]                    code_q;
+  logic              [                   7:0]                    time_high_q;
+  logic              [                  31:0]                    time_load_low_q;
+  logic                                                          time_load_q;
+  logic              [        TIME_WIDTH-1:0]                    time_load_value_q;
+  mnr_rx_result_t                                                rx_result_q;
+  logic              [        TIME_WIDTH-1:0]                    tx_timestamp_q;
+  mnr_notch_status_t [       NUM_NOTCHES-1:0]                    notch_status_flat;
+  mnr_record_t       [ROUND_MESSAGES_MAX-1:0]                    records_q;
 
   // Submodule outputs
-  logic              [                NUM_IRQS-1:0]                    irq_status;
-  logic              [                NUM_IRQS-1:0]                    irq_enable;
-  logic              [            NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_value;
-  logic              [           COUNTER_WIDTH-1:0]                    counter_base;
+  logic              [          NUM_IRQS-1:0]                    irq_status;
+  logic              [          NUM_IRQS-1:0]                    irq_enable;
+  logic              [      NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_value;
+  logic              [     COUNTER_WIDTH-1:0]                    counter_base;
 
   // Bus transfers
-  logic                                                                ar_fire_p0;
-  logic                                                                write_fire_p0;
-  logic              [         AXIL_ADDR_WIDTH-1:0]                    write_address_p0;
-  logic              [         AXIL_DATA_WIDTH-1:0]                    write_raw_p0;
-  logic              [         AXIL_DATA_WIDTH-1:0]                    write_mask_p0;
-  logic              [         AXIL_DATA_WIDTH-1:0]                    write_bits_p0;
-  logic              [         AXIL_DATA_WIDTH-1:0]                    write_merged_p0;
-  logic              [         AXIL_DATA_WIDTH-1:0]                    write_image_p0;
-  logic                                                                write_known_p0;
-  logic              [         AXIL_ADDR_WIDTH-1:0]                    read_address_p0;
-  logic              [         AXIL_DATA_WIDTH-1:0]                    read_image_p0;
-  logic                                                                read_known_p0;
+  logic                                                          ar_fire_p0;
+  logic                                                          write_fire_p0;
+  logic              [   AXIL_ADDR_WIDTH-1:0]                    write_address_p0;
+  logic              [   AXIL_DATA_WIDTH-1:0]                    write_raw_p0;
+  logic              [   AXIL_DATA_WIDTH-1:0]                    write_mask_p0;
+  logic              [   AXIL_DATA_WIDTH-1:0]                    write_bits_p0;
+  logic              [   AXIL_DATA_WIDTH-1:0]                    write_merged_p0;
+  logic              [   AXIL_DATA_WIDTH-1:0]                    write_image_p0;
+  logic                                                          write_known_p0;
+  logic              [   AXIL_ADDR_WIDTH-1:0]                    read_address_p0;
+  logic              [   AXIL_DATA_WIDTH-1:0]                    read_image_p0;
+  logic                                                          read_known_p0;
 
   // Decoded write side effects
-  logic                                                                write_cmd_p0;
-  logic                                                                write_key_p0;
-  logic                                                                write_nonce_p0;
-  logic                                                                write_base_p0;
-  logic              [                         1:0]                    key_word_p0;
-  logic              [                NUM_IRQS-1:0]                    irq_clear_p0;
-  logic                                                                irq_enable_write_p0;
-  logic              [                NUM_IRQS-1:0]                    irq_set_p0;
-  logic                                                                counter_clear_p0;
-  logic                                                                key_commit_p0;
+  logic                                                          write_cmd_p0;
+  logic                                                          write_key_p0;
+  logic                                                          write_nonce_p0;
+  logic                                                          write_base_p0;
+  logic              [                   1:0]                    key_word_p0;
+  logic              [          NUM_IRQS-1:0]                    irq_clear_p0;
+  logic                                                          irq_enable_write_p0;
+  logic              [          NUM_IRQS-1:0]                    irq_set_p0;
+  logic                                                          counter_clear_p0;
+  logic                                                          key_commit_p0;
 
   mnr_regs_axil u_axil (
       .clk                    (clk),

@@ -17,7 +17,7 @@ module mnr_regs_axil
     input  logic                       s_axil_wvalid,
     output logic                       s_axil_wready,
     input  logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata,
-    input  logic [    STROBE_WIDTH-1:0] s_axil_wstrb,
+    input  logic [   STROBE_WIDTH-1:0] s_axil_wstrb,
     output logic                       s_axil_bvalid,
     input  logic                       s_axil_bready,
     output logic [                1:0] s_axil_bresp,
@@ -51,28 +51,28 @@ module mnr_regs_axil
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int ADDRESS_LOW = 2;
 
-  logic                       accept_q;
-  logic                       aw_held_q;
+  logic                                 accept_q;
+  logic                                 aw_held_q;
   logic [AXIL_ADDR_WIDTH-1:ADDRESS_LOW] aw_address_q;
-  logic                       w_held_q;
-  logic [AXIL_DATA_WIDTH-1:0] w_data_q;
-  logic [    STROBE_WIDTH-1:0] w_strobe_q;
-  logic                       b_valid_q;
-  logic [                1:0] b_resp_q;
-  logic                       r_valid_q;
-  logic [AXIL_DATA_WIDTH-1:0] r_data_q;
-  logic [                1:0] r_resp_q;
+  logic                                 w_held_q;
+  logic [          AXIL_DATA_WIDTH-1:0] w_data_q;
+  logic [             STROBE_WIDTH-1:0] w_strobe_q;
+  logic                                 b_valid_q;
+  logic [                          1:0] b_resp_q;
+  logic                                 r_valid_q;
+  logic [          AXIL_DATA_WIDTH-1:0] r_data_q;
+  logic [                          1:0] r_resp_q;
 
-  logic                       aw_fire_p0;
-  logic                       w_fire_p0;
-  logic                       ar_fire_p0;
-  logic                       write_fire_p0;
-  logic [AXIL_ADDR_WIDTH-1:0] write_address_p0;
-  logic [AXIL_DATA_WIDTH-1:0] write_raw_p0;
-  logic [AXIL_DATA_WIDTH-1:0] write_mask_p0;
-  logic [AXIL_DATA_WIDTH-1:0] write_bits_p0;
-  logic [AXIL_DATA_WIDTH-1:0] write_merged_p0;
-  logic [AXIL_ADDR_WIDTH-1:0] read_address_p0;
+  logic                                 aw_fire_p0;
+  logic                                 w_fire_p0;
+  logic                                 ar_fire_p0;
+  logic                                 write_fire_p0;
+  logic [          AXIL_ADDR_WIDTH-1:0] write_address_p0;
+  logic [          AXIL_DATA_WIDTH-1:0] write_raw_p0;
+  logic [          AXIL_DATA_WIDTH-1:0] write_mask_p0;
+  logic [          AXIL_DATA_WIDTH-1:0] write_bits_p0;
+  logic [          AXIL_DATA_WIDTH-1:0] write_merged_p0;
+  logic [          AXIL_ADDR_WIDTH-1:0] read_address_p0;
 
   // Accept after the synchronized reset release only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,9 +169,9 @@ module mnr_regs_axil
     end
   end
 
-  assign s_axil_rvalid = r_valid_q;
-  assign s_axil_rdata  = r_data_q;
-  assign s_axil_rresp  = r_resp_q;
+  assign s_axil_rvalid           = r_valid_q;
+  assign s_axil_rdata            = r_data_q;
+  assign s_axil_rresp            = r_resp_q;
 
   assign axil_regs_write         = write_fire_p0;
   assign axil_regs_write_address = write_address_p0;

@@ -9,13 +9,13 @@ module mnr_regs_map
 ) (
     input logic [AXIL_ADDR_WIDTH-1:0] regs_map_address,
 
-    input mnr_seq_state_t    seq_map_state,
-    input logic              seq_map_busy,
-    input logic              seq_map_tx_active,
-    input logic              seq_map_rx_active,
-    input mnr_round_status_t seq_map_round_status,
-    input logic              dma_map_timeout_pending,
-    input logic [31:0]       timebase_map_now,
+    input mnr_seq_state_t           seq_map_state,
+    input logic                     seq_map_busy,
+    input logic                     seq_map_tx_active,
+    input logic                     seq_map_rx_active,
+    input mnr_round_status_t        seq_map_round_status,
+    input logic                     dma_map_timeout_pending,
+    input logic              [31:0] timebase_map_now,
 
     input logic [7:0] regs_map_time_high,
     input mnr_cfg_t regs_map_cfg,
@@ -273,8 +273,10 @@ module mnr_regs_map
           map_regs_image[31] = rx_map_notch_status[regs_map_address[ADDRESS_LOW+:2]].found;
           map_regs_image[NOTCH_FREQ_WIDTH-1:0] = rx_map_notch_status[regs_map_address[ADDRESS_LOW+:2]].frequency;
         end else if (regs_map_address >= REG_RECORD0 && regs_map_address <= REG_RECORD_LAST) begin
-          map_regs_image = record_word(regs_map_records[regs_map_address[ADDRESS_LOW+2+:ROUND_MESSAGE_WIDTH]],
-                              regs_map_address[ADDRESS_LOW+:2]);
+          map_regs_image = record_word(
+            regs_map_records[regs_map_address[ADDRESS_LOW+2+:ROUND_MESSAGE_WIDTH]],
+            regs_map_address[ADDRESS_LOW+:2]
+          );
         end
       end
     endcase

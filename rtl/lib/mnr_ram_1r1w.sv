@@ -5,13 +5,13 @@ module mnr_ram_1r1w #(
     parameter int WIDTH = 64,
     localparam int ADDR_WIDTH = $clog2(DEPTH)
 ) (
-    input  logic                 clk,
-    input  logic                 read_enable,
+    input  logic                  clk,
+    input  logic                  read_enable,
     input  logic [ADDR_WIDTH-1:0] read_addr,
-    output logic [    WIDTH-1:0] read_data,
-    input  logic                 write_enable,
+    output logic [     WIDTH-1:0] read_data,
+    input  logic                  write_enable,
     input  logic [ADDR_WIDTH-1:0] write_addr,
-    input  logic [    WIDTH-1:0] write_data
+    input  logic [     WIDTH-1:0] write_data
 );
 
 `ifdef MNR_ASAP7_MACROS

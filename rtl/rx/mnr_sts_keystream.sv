@@ -13,27 +13,27 @@ module mnr_sts_keystream
     input logic rst_n,
 
     input aes_key_t                     regs_sts_key,
-    input logic     [   NONCE_WIDTH-1:0] regs_sts_nonce,
+    input logic     [  NONCE_WIDTH-1:0] regs_sts_nonce,
     input logic     [COUNTER_WIDTH-1:0] regs_sts_counter,
 
     input logic seq_sts_capture,
     input logic seq_sts_abort,
 
-    input  logic                  client_sts_ready,
-    output logic                  sts_client_valid,
-    output logic                  sts_client_bit,
+    input  logic                   client_sts_ready,
+    output logic                   sts_client_valid,
+    output logic                   sts_client_bit,
     output logic [PULSE_WIDTH-1:0] sts_client_pulse
 );
 
   logic                                  active_q;
   aes_key_t                              key_q;
-  logic       [          NONCE_WIDTH-1:0] nonce_q;
+  logic       [         NONCE_WIDTH-1:0] nonce_q;
   logic       [       COUNTER_WIDTH-1:0] counter_q;
-  logic       [     BLOCK_COUNT_WIDTH-1:0] blocks_q;
+  logic       [   BLOCK_COUNT_WIDTH-1:0] blocks_q;
   logic                                  held_q;
-  logic       [       BIT_COUNT_WIDTH-1:0] remaining_q;
+  logic       [     BIT_COUNT_WIDTH-1:0] remaining_q;
   logic       [STS_PULSES_PER_BLOCK-1:0] bits_q;
-  logic       [          PULSE_WIDTH-1:0] pulse_q;
+  logic       [         PULSE_WIDTH-1:0] pulse_q;
 
   logic                                  restart;
   logic                                  take;

@@ -16,7 +16,7 @@ module mnr_rf_ctrl
 
     // Requests
     input logic                     seq_rf_request,
-    input logic [    MODE_WIDTH-1:0] seq_rf_mode,
+    input logic [   MODE_WIDTH-1:0] seq_rf_mode,
     input logic                     seq_rf_tag,
     input logic                     agc_rf_request,
     input logic [RF_GAIN_WIDTH-1:0] agc_rf_gain,
@@ -25,7 +25,7 @@ module mnr_rf_ctrl
     output logic                     mnr_rf_valid,
     input  logic                     rf_mnr_ready,
     output logic [RF_GAIN_WIDTH-1:0] mnr_rf_gain,
-    output logic [    MODE_WIDTH-1:0] mnr_rf_mode,
+    output logic [   MODE_WIDTH-1:0] mnr_rf_mode,
 
     // Status
     output logic rf_all_settle,
@@ -35,21 +35,21 @@ module mnr_rf_ctrl
     output logic rf_seq_timeout_tag
 );
 
-  logic [    MODE_WIDTH-1:0] mode_q;
+  logic [   MODE_WIDTH-1:0] mode_q;
   logic [RF_GAIN_WIDTH-1:0] gain_q;
   logic                     pending_q;
   logic                     valid_q;
-  logic [    MODE_WIDTH-1:0] port_mode_q;
+  logic [   MODE_WIDTH-1:0] port_mode_q;
   logic [RF_GAIN_WIDTH-1:0] port_gain_q;
-  logic [    WAIT_WIDTH-1:0] wait_q;
+  logic [   WAIT_WIDTH-1:0] wait_q;
   logic                     timed_out_q;
   logic                     timeout_q;
   logic                     tag_q;
   logic                     timeout_tag_q;
   logic                     accept_q;
-  logic [  SETTLE_WIDTH-1:0] settle_q;
+  logic [ SETTLE_WIDTH-1:0] settle_q;
 
-  logic [    MODE_WIDTH-1:0] mode_p0;
+  logic [   MODE_WIDTH-1:0] mode_p0;
   logic [RF_GAIN_WIDTH-1:0] gain_p0;
   logic                     pending_p0;
   logic                     issue_p0;

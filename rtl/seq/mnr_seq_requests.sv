@@ -10,51 +10,51 @@ module mnr_seq_requests
     input logic rst_n,
 
     // Sequencer decisions of the current clock
-    input logic                               seq_requests_arm,
-    input logic                               seq_requests_abort,
-    input logic                               seq_requests_abort_done,
-    input logic                               seq_requests_fail,
-    input logic                               seq_requests_end,
-    input logic                               seq_requests_round_end,
-    input logic                               seq_requests_tx_op,
-    input logic                               seq_requests_rx_op,
-    input logic                               seq_requests_dumping,
-    input logic                               seq_requests_start_tx,
-    input logic                               seq_requests_start_rx,
-    input logic                               seq_requests_enable_rx,
-    input logic                               seq_requests_rx_payload,
-    input logic                               seq_requests_dump,
-    input logic                               seq_requests_reacquire,
-    input logic                               seq_requests_sequence_frame,
-    input mnr_events_t                        seq_requests_events,
-    input mnr_events_t                        seq_requests_extra_events,
-    input logic                               round_requests_active,
-    input logic           [MESSAGE_COUNT_WIDTH-1:0] round_requests_messages_left,
-    input logic           [TIME_WIDTH-1:0]        timing_requests_launch,
-    input logic           [PAYLOAD_LENGTH_WIDTH-1:0] cfg_requests_tx_length,
-    input logic           [PAYLOAD_LENGTH_WIDTH-1:0] rx_requests_rx_length,
+    input logic                                   seq_requests_arm,
+    input logic                                   seq_requests_abort,
+    input logic                                   seq_requests_abort_done,
+    input logic                                   seq_requests_fail,
+    input logic                                   seq_requests_end,
+    input logic                                   seq_requests_round_end,
+    input logic                                   seq_requests_tx_op,
+    input logic                                   seq_requests_rx_op,
+    input logic                                   seq_requests_dumping,
+    input logic                                   seq_requests_start_tx,
+    input logic                                   seq_requests_start_rx,
+    input logic                                   seq_requests_enable_rx,
+    input logic                                   seq_requests_rx_payload,
+    input logic                                   seq_requests_dump,
+    input logic                                   seq_requests_reacquire,
+    input logic                                   seq_requests_sequence_frame,
+    input mnr_events_t                            seq_requests_events,
+    input mnr_events_t                            seq_requests_extra_events,
+    input logic                                   round_requests_active,
+    input logic        [ MESSAGE_COUNT_WIDTH-1:0] round_requests_messages_left,
+    input logic        [          TIME_WIDTH-1:0] timing_requests_launch,
+    input logic        [PAYLOAD_LENGTH_WIDTH-1:0] cfg_requests_tx_length,
+    input logic        [PAYLOAD_LENGTH_WIDTH-1:0] rx_requests_rx_length,
 
     // Registered requests
-    output mnr_tx_arm_t                           requests_tx_arm,
-    output logic                                  requests_tx_abort,
-    output logic                                  requests_rx_enable,
-    output logic                                  requests_rx_reacquire,
-    output logic                                  requests_rx_dump_start,
-    output logic                                  requests_dma_tx_start,
-    output logic [PAYLOAD_LENGTH_WIDTH-1:0]       requests_dma_tx_length,
-    output logic                                  requests_dma_dump_start,
-    output logic                                  requests_dma_rx_start,
-    output logic [PAYLOAD_LENGTH_WIDTH-1:0]       requests_dma_rx_length,
-    output logic                                  requests_dma_abort,
-    output logic                                  requests_rf_request,
-    output logic [MODE_WIDTH-1:0]                  requests_rf_mode,
-    output mnr_events_t                           requests_regs_events,
-    output mnr_events_t                           requests_regs_extra_events,
-    output logic [NUM_IRQS-1:0]                   requests_regs_irq_set,
-    output logic                                  requests_regs_rx_start,
-    output logic                                  requests_regs_counter_advance,
-    output logic [COUNTER_WIDTH-1:0]              requests_regs_counter_amount,
-    output logic                                  requests_sts_capture
+    output mnr_tx_arm_t                            requests_tx_arm,
+    output logic                                   requests_tx_abort,
+    output logic                                   requests_rx_enable,
+    output logic                                   requests_rx_reacquire,
+    output logic                                   requests_rx_dump_start,
+    output logic                                   requests_dma_tx_start,
+    output logic        [PAYLOAD_LENGTH_WIDTH-1:0] requests_dma_tx_length,
+    output logic                                   requests_dma_dump_start,
+    output logic                                   requests_dma_rx_start,
+    output logic        [PAYLOAD_LENGTH_WIDTH-1:0] requests_dma_rx_length,
+    output logic                                   requests_dma_abort,
+    output logic                                   requests_rf_request,
+    output logic        [          MODE_WIDTH-1:0] requests_rf_mode,
+    output mnr_events_t                            requests_regs_events,
+    output mnr_events_t                            requests_regs_extra_events,
+    output logic        [            NUM_IRQS-1:0] requests_regs_irq_set,
+    output logic                                   requests_regs_rx_start,
+    output logic                                   requests_regs_counter_advance,
+    output logic        [       COUNTER_WIDTH-1:0] requests_regs_counter_amount,
+    output logic                                   requests_sts_capture
 );
 
   localparam logic [MODE_WIDTH-1:0] RF_OFF = 2'd0;
@@ -62,26 +62,26 @@ module mnr_seq_requests
   localparam logic [MODE_WIDTH-1:0] RF_TRANSMIT = 2'd2;
   localparam int MESSAGE_BLOCK_SHIFT = 5;
 
-  mnr_tx_arm_t                      tx_arm_q;
-  logic                             tx_abort_q;
-  logic                             rx_enable_q;
-  logic                             rx_reacquire_q;
-  logic                             rx_dump_start_q;
-  logic                             dma_tx_start_q;
-  logic                             dma_dump_start_q;
-  logic                             dma_rx_start_q;
-  logic                             dma_abort_q;
-  logic                             rf_request_q;
-  logic [MODE_WIDTH-1:0]             rf_mode_q;
-  mnr_events_t                      events_q;
-  mnr_events_t                      extra_events_q;
-  logic [NUM_IRQS-1:0]              irq_set_q;
-  logic                             rx_start_q;
-  logic                             advance_q;
-  logic [COUNTER_WIDTH-1:0]         advance_amount_q;
-  logic                             capture_q;
-  logic [PAYLOAD_LENGTH_WIDTH-1:0]  tx_length_q;
-  logic [PAYLOAD_LENGTH_WIDTH-1:0]  rx_length_q;
+  mnr_tx_arm_t                            tx_arm_q;
+  logic                                   tx_abort_q;
+  logic                                   rx_enable_q;
+  logic                                   rx_reacquire_q;
+  logic                                   rx_dump_start_q;
+  logic                                   dma_tx_start_q;
+  logic                                   dma_dump_start_q;
+  logic                                   dma_rx_start_q;
+  logic                                   dma_abort_q;
+  logic                                   rf_request_q;
+  logic        [          MODE_WIDTH-1:0] rf_mode_q;
+  mnr_events_t                            events_q;
+  mnr_events_t                            extra_events_q;
+  logic        [            NUM_IRQS-1:0] irq_set_q;
+  logic                                   rx_start_q;
+  logic                                   advance_q;
+  logic        [       COUNTER_WIDTH-1:0] advance_amount_q;
+  logic                                   capture_q;
+  logic        [PAYLOAD_LENGTH_WIDTH-1:0] tx_length_q;
+  logic        [PAYLOAD_LENGTH_WIDTH-1:0] rx_length_q;
 
   // Payload lengths for the DMA
   always_ff @(posedge clk or negedge rst_n) begin

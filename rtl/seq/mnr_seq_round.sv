@@ -40,7 +40,7 @@ module mnr_seq_round
     output logic                           round_seq_late,
     output logic [         TIME_WIDTH-1:0] round_seq_open_time,
     output logic                           round_seq_window,
-    output logic [  MESSAGE_COUNT_WIDTH-1:0] round_seq_messages_left,
+    output logic [MESSAGE_COUNT_WIDTH-1:0] round_seq_messages_left,
 
     // Status, records and buffers
     output mnr_round_status_t                           round_regs_status,
@@ -63,7 +63,7 @@ module mnr_seq_round
   logic              [ROUND_MESSAGE_WIDTH-1:0] message_q;
   logic              [ROUND_MESSAGE_WIDTH-1:0] last_message_q;
   logic                                        window_q;
-  logic              [          STEP_WIDTH-1:0] step_q;
+  logic              [         STEP_WIDTH-1:0] step_q;
   logic              [         TIME_WIDTH-1:0] reply_sum_q;
   logic              [         TIME_WIDTH-1:0] open_time_q;
   // verilator lint_off UNUSEDSIGNAL

@@ -12,18 +12,18 @@ module mnr_seq_spans
     input mnr_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic [    TIME_WIDTH-1:0] spans_seq_slack,
-    output logic [    TIME_WIDTH-1:0] spans_seq_window,
-    output logic [    TIME_WIDTH-1:0] spans_seq_preamble,
-    output logic [    TIME_WIDTH-1:0] spans_seq_round_window,
-    output logic [    TIME_WIDTH-1:0] spans_seq_round_preamble,
-    output logic [    TIME_WIDTH-1:0] spans_seq_delim,
-    output logic [    TIME_WIDTH-1:0] spans_seq_header,
-    output logic [    TIME_WIDTH-1:0] spans_seq_payload_fixed,
-    output logic [    TIME_WIDTH-1:0] spans_seq_tx_frame,
-    output logic [    TIME_WIDTH-1:0] spans_seq_dump,
+    output logic [      TIME_WIDTH-1:0] spans_seq_slack,
+    output logic [      TIME_WIDTH-1:0] spans_seq_window,
+    output logic [      TIME_WIDTH-1:0] spans_seq_preamble,
+    output logic [      TIME_WIDTH-1:0] spans_seq_round_window,
+    output logic [      TIME_WIDTH-1:0] spans_seq_round_preamble,
+    output logic [      TIME_WIDTH-1:0] spans_seq_delim,
+    output logic [      TIME_WIDTH-1:0] spans_seq_header,
+    output logic [      TIME_WIDTH-1:0] spans_seq_payload_fixed,
+    output logic [      TIME_WIDTH-1:0] spans_seq_tx_frame,
+    output logic [      TIME_WIDTH-1:0] spans_seq_dump,
     output logic [DUMP_WORDS_WIDTH-1:0] spans_seq_dump_words,
-    output logic [    TIME_WIDTH-1:0] spans_seq_reply_offset
+    output logic [      TIME_WIDTH-1:0] spans_seq_reply_offset
 );
 
   localparam int SYMBOL_SHIFT = 9;

@@ -60,7 +60,7 @@ module mnr_sequencer
     output logic                            seq_dma_tx_start,
     output logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length,
     output logic                            seq_dma_dump_start,
-    output logic [      DUMP_WORDS_WIDTH-1:0] seq_dma_dump_words,
+    output logic [    DUMP_WORDS_WIDTH-1:0] seq_dma_dump_words,
     output logic                            seq_dma_rx_start,
     output logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length,
     output logic [  ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset,
@@ -74,11 +74,11 @@ module mnr_sequencer
     input  logic                            dma_seq_rx_overrun,
 
     // RF control
-    output logic                 seq_rf_request,
+    output logic                  seq_rf_request,
     output logic [MODE_WIDTH-1:0] seq_rf_mode,
-    output logic                 seq_rf_tag,
-    input  logic                 rf_seq_timeout,
-    input  logic                 rf_seq_timeout_tag
+    output logic                  seq_rf_tag,
+    input  logic                  rf_seq_timeout,
+    input  logic                  rf_seq_timeout_tag
 );
 
   localparam int PAYLOAD_PERIOD_SHIFT = 14;
@@ -97,92 +97,92 @@ module mnr_sequencer
   localparam logic [TIME_WIDTH-1:0] FIRST_PATH_UNITS = TIME_WIDTH'(UNITS_PER_CLOCK * FIRST_PATH_CLOCKS);
 
   // Spans of the operation from the configuration
-  logic           [          TIME_WIDTH-1:0] slack_span_q;
-  logic           [          TIME_WIDTH-1:0] window_span_q;
-  logic           [          TIME_WIDTH-1:0] preamble_span_q;
-  logic           [          TIME_WIDTH-1:0] round_window_span_q;
-  logic           [          TIME_WIDTH-1:0] round_preamble_span_q;
-  logic           [          TIME_WIDTH-1:0] delim_span_q;
-  logic           [          TIME_WIDTH-1:0] header_span_q;
-  logic           [          TIME_WIDTH-1:0] payload_fixed_q;
-  logic           [          TIME_WIDTH-1:0] payload_span_p0;
-  logic           [          TIME_WIDTH-1:0] tx_frame_span_q;
-  logic           [          TIME_WIDTH-1:0] dump_span_q;
-  logic           [      DUMP_WORDS_WIDTH-1:0] dump_words_q;
-  logic           [          TIME_WIDTH-1:0] reply_offset_q;
+  logic           [         TIME_WIDTH-1:0] slack_span_q;
+  logic           [         TIME_WIDTH-1:0] window_span_q;
+  logic           [         TIME_WIDTH-1:0] preamble_span_q;
+  logic           [         TIME_WIDTH-1:0] round_window_span_q;
+  logic           [         TIME_WIDTH-1:0] round_preamble_span_q;
+  logic           [         TIME_WIDTH-1:0] delim_span_q;
+  logic           [         TIME_WIDTH-1:0] header_span_q;
+  logic           [         TIME_WIDTH-1:0] payload_fixed_q;
+  logic           [         TIME_WIDTH-1:0] payload_span_p0;
+  logic           [         TIME_WIDTH-1:0] tx_frame_span_q;
+  logic           [         TIME_WIDTH-1:0] dump_span_q;
+  logic           [   DUMP_WORDS_WIDTH-1:0] dump_words_q;
+  logic           [         TIME_WIDTH-1:0] reply_offset_q;
 
   // Operation state
-  mnr_seq_state_t                            state_q;
-  mnr_seq_state_t                            state_d;
-  logic           [          TIME_WIDTH-1:0] launch_q;
-  logic           [          TIME_WIDTH-1:0] window_end_q;
-  logic                                      window_open_q;
-  logic                                      window_closed_q;
-  logic                                      arm_pending_q;
-  logic                                      sequence_frame_q;
-  logic                                      dump_stream_done_q;
-  logic                                      dump_write_done_q;
-  logic           [     ABORT_COUNT_WIDTH-1:0] abort_count_q;
-  logic                                      rf_tag_q;
+  mnr_seq_state_t                           state_q;
+  mnr_seq_state_t                           state_d;
+  logic           [         TIME_WIDTH-1:0] launch_q;
+  logic           [         TIME_WIDTH-1:0] window_end_q;
+  logic                                     window_open_q;
+  logic                                     window_closed_q;
+  logic                                     arm_pending_q;
+  logic                                     sequence_frame_q;
+  logic                                     dump_stream_done_q;
+  logic                                     dump_write_done_q;
+  logic           [  ABORT_COUNT_WIDTH-1:0] abort_count_q;
+  logic                                     rf_tag_q;
 
   // Round state
-  logic                                      round_active;
+  logic                                     round_active;
   // verilator lint_off UNUSEDSIGNAL
   // Only the bound checker reads the message index.
-  logic           [ ROUND_MESSAGE_WIDTH-1:0] message_index;
+  logic           [ROUND_MESSAGE_WIDTH-1:0] message_index;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                      round_last;
-  logic                                      round_transmit;
-  logic                                      round_ready;
-  logic           [          TIME_WIDTH-1:0] round_launch;
-  logic                                      round_late;
-  logic           [          TIME_WIDTH-1:0] round_open_time;
-  logic                                      round_window;
-  logic           [   MESSAGE_COUNT_WIDTH-1:0] round_messages_left;
+  logic                                     round_last;
+  logic                                     round_transmit;
+  logic                                     round_ready;
+  logic           [         TIME_WIDTH-1:0] round_launch;
+  logic                                     round_late;
+  logic           [         TIME_WIDTH-1:0] round_open_time;
+  logic                                     round_window;
+  logic           [MESSAGE_COUNT_WIDTH-1:0] round_messages_left;
 
   // Current message results
-  logic                                      record_ts_seen;
-  logic                                      record_result_seen;
-  mnr_record_t                               record_now;
+  logic                                     record_ts_seen;
+  logic                                     record_result_seen;
+  mnr_record_t                              record_now;
 
   // Decisions of the current clock
-  logic                                      deadline_hit_p0;
-  logic                                      tx_late_q;
-  logic                                      sts_refused_p0;
-  logic                                      rx_refused_p0;
-  logic                                      tx_op_p0;
-  logic                                      rx_op_p0;
-  logic                                      running_p0;
-  logic                                      rf_own_timeout_p0;
-  logic                                      fp_done_p0;
-  logic                                      dump_stream_done_p0;
-  logic                                      dump_write_done_p0;
-  logic                                      accept_tx_p0;
-  logic                                      accept_rx_p0;
-  logic                                      accept_round_p0;
-  logic                                      dispatch_tx_p0;
-  logic                                      dispatch_rx_p0;
-  logic                                      start_tx_p0;
-  logic                                      start_rx_p0;
-  logic                                      enable_rx_p0;
-  logic                                      arm_p0;
-  logic                                      end_p0;
-  logic                                      fail_p0;
-  logic                                      stop_p0;
-  logic                                      next_p0;
-  logic                                      round_end_p0;
-  logic                                      record_end_p0;
-  logic                                      abort_p0;
-  logic                                      abort_done_p0;
-  logic                                      reacquire_p0;
-  logic                                      dump_p0;
-  logic                                      rx_payload_p0;
-  logic                                      load_p0;
-  logic           [          TIME_WIDTH-1:0] load_base_p0;
-  logic           [          TIME_WIDTH-1:0] load_span_p0;
-  mnr_events_t                               reason_p0;
-  mnr_events_t                               events_p0;
-  mnr_events_t                               extra_events_p0;
+  logic                                     deadline_hit_p0;
+  logic                                     tx_late_q;
+  logic                                     sts_refused_p0;
+  logic                                     rx_refused_p0;
+  logic                                     tx_op_p0;
+  logic                                     rx_op_p0;
+  logic                                     running_p0;
+  logic                                     rf_own_timeout_p0;
+  logic                                     fp_done_p0;
+  logic                                     dump_stream_done_p0;
+  logic                                     dump_write_done_p0;
+  logic                                     accept_tx_p0;
+  logic                                     accept_rx_p0;
+  logic                                     accept_round_p0;
+  logic                                     dispatch_tx_p0;
+  logic                                     dispatch_rx_p0;
+  logic                                     start_tx_p0;
+  logic                                     start_rx_p0;
+  logic                                     enable_rx_p0;
+  logic                                     arm_p0;
+  logic                                     end_p0;
+  logic                                     fail_p0;
+  logic                                     stop_p0;
+  logic                                     next_p0;
+  logic                                     round_end_p0;
+  logic                                     record_end_p0;
+  logic                                     abort_p0;
+  logic                                     abort_done_p0;
+  logic                                     reacquire_p0;
+  logic                                     dump_p0;
+  logic                                     rx_payload_p0;
+  logic                                     load_p0;
+  logic           [         TIME_WIDTH-1:0] load_base_p0;
+  logic           [         TIME_WIDTH-1:0] load_span_p0;
+  mnr_events_t                              reason_p0;
+  mnr_events_t                              events_p0;
+  mnr_events_t                              extra_events_p0;
 
   mnr_seq_spans u_spans (
       .clk                     (clk),

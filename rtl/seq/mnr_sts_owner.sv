@@ -8,18 +8,18 @@ module mnr_sts_owner
     input logic tx_owner_busy,
     input logic seq_owner_rx_enable,
 
-    input  logic                  sts_owner_valid,
-    input  logic                  sts_owner_bit,
+    input  logic                   sts_owner_valid,
+    input  logic                   sts_owner_bit,
     input  logic [PULSE_WIDTH-1:0] sts_owner_pulse,
-    output logic                  owner_sts_ready,
+    output logic                   owner_sts_ready,
 
     input  logic tx_sts_ready,
     output logic sts_tx_valid,
     output logic sts_tx_bit,
 
-    input  logic                  rx_sts_ready,
-    output logic                  sts_rx_valid,
-    output logic                  sts_rx_bit,
+    input  logic                   rx_sts_ready,
+    output logic                   sts_rx_valid,
+    output logic                   sts_rx_bit,
     output logic [PULSE_WIDTH-1:0] sts_rx_pulse
 );
 

@@ -19,7 +19,7 @@ module mnr_tx_shaper
   localparam int HISTORY_CLOCKS = (PULSE_TAPS - 1 + NUM_LANES - 1) / NUM_LANES;
   localparam int WINDOW_SAMPLES = NUM_LANES * (HISTORY_CLOCKS + 1);
   localparam int NEWEST_BASE = NUM_LANES * HISTORY_CLOCKS;
-  localparam logic signed [DAC_WIDTH-1:0] PULSE_TAP_VALUES[PULSE_TAPS] = '{-8, 0, 38, 63, 38, 0, -8};
+  localparam logic signed [DAC_WIDTH-1:0] PULSE_SHAPE[PULSE_TAPS] = '{-8, 0, 38, 63, 38, 0, -8};
 
   mnr_tx_pulse_t [WINDOW_SAMPLES-1:0] window_p1;
   mnr_tx_pulse_t [NUM_LANES-1:0] placed;
@@ -78,7 +78,7 @@ module mnr_tx_shaper
       for (int tap = 0; tap < PULSE_TAPS; tap++) begin
         if (window_p1[NEWEST_BASE+lane-tap].active) begin
           shaped[lane] = window_p1[NEWEST_BASE+lane-tap].negative ?
-              shaped[lane] - PULSE_TAP_VALUES[tap] : shaped[lane] + PULSE_TAP_VALUES[tap];
+              shaped[lane] - PULSE_SHAPE[tap] : shaped[lane] + PULSE_SHAPE[tap];
         end
       end
     end

@@ -81,9 +81,9 @@ module mnr_top
     output logic mnr_host_irq
 );
 
-  localparam int ModeWidth = 2;
-  localparam int DumpWordsWidth = 16;
-  localparam int StsPulseWidth = $clog2(STS_PULSES_MAX + 1);
+  localparam int MODE_WIDTH = 2;
+  localparam int DUMP_WORDS_WIDTH = 16;
+  localparam int STS_PULSE_WIDTH = $clog2(STS_PULSES_MAX + 1);
 
   // Reset release
   logic rst_n_sync;
@@ -202,7 +202,7 @@ module mnr_top
   logic seq_dma_tx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length;
   logic seq_dma_dump_start;
-  logic [DumpWordsWidth-1:0] seq_dma_dump_words;
+  logic [DUMP_WORDS_WIDTH-1:0] seq_dma_dump_words;
   logic seq_dma_rx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length;
   logic [ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset;
@@ -215,7 +215,7 @@ module mnr_top
   logic dma_seq_timeout;
   logic dma_seq_rx_overrun;
   logic seq_rf_request;
-  logic [ModeWidth-1:0] seq_rf_mode;
+  logic [MODE_WIDTH-1:0] seq_rf_mode;
   logic seq_rf_tag;
   logic rf_seq_timeout;
   logic rf_seq_timeout_tag;
@@ -283,36 +283,36 @@ module mnr_top
   logic rf_all_pending;
 
   mnr_rf_ctrl u_rf_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .cfg           (regs_all_cfg),
-      .seq_rf_request(seq_rf_request),
-      .seq_rf_mode   (seq_rf_mode),
-      .seq_rf_tag    (seq_rf_tag),
-      .agc_rf_request(agc_rf_request),
-      .agc_rf_gain   (agc_rf_gain),
-      .mnr_rf_valid  (mnr_rf_valid),
-      .rf_mnr_ready  (rf_mnr_ready),
-      .mnr_rf_gain   (mnr_rf_gain),
-      .mnr_rf_mode   (mnr_rf_mode),
-      .rf_all_settle (rf_all_settle),
-      .rf_all_accept (rf_all_accept),
-      .rf_all_pending(rf_all_pending),
-      .rf_seq_timeout(rf_seq_timeout),
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .cfg               (regs_all_cfg),
+      .seq_rf_request    (seq_rf_request),
+      .seq_rf_mode       (seq_rf_mode),
+      .seq_rf_tag        (seq_rf_tag),
+      .agc_rf_request    (agc_rf_request),
+      .agc_rf_gain       (agc_rf_gain),
+      .mnr_rf_valid      (mnr_rf_valid),
+      .rf_mnr_ready      (rf_mnr_ready),
+      .mnr_rf_gain       (mnr_rf_gain),
+      .mnr_rf_mode       (mnr_rf_mode),
+      .rf_all_settle     (rf_all_settle),
+      .rf_all_accept     (rf_all_accept),
+      .rf_all_pending    (rf_all_pending),
+      .rf_seq_timeout    (rf_seq_timeout),
       .rf_seq_timeout_tag(rf_seq_timeout_tag)
   );
 
   // Sequence keystream, one AES core for transmit and receive
   logic sts_owner_valid;
   logic sts_owner_bit;
-  logic [StsPulseWidth-1:0] sts_owner_pulse;
+  logic [STS_PULSE_WIDTH-1:0] sts_owner_pulse;
   logic owner_sts_ready;
   logic sts_tx_valid;
   logic sts_tx_bit;
   logic tx_sts_ready;
   logic sts_rx_valid;
   logic sts_rx_bit;
-  logic [StsPulseWidth-1:0] sts_rx_pulse;
+  logic [STS_PULSE_WIDTH-1:0] sts_rx_pulse;
   logic rx_sts_ready;
 
   mnr_sts_keystream u_sts_keystream (
@@ -379,34 +379,34 @@ module mnr_top
   logic [7:0] rx_dma_byte;
 
   mnr_rx u_rx (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .cfg              (regs_all_cfg),
-      .regs_rx_code     (regs_acq_code),
-      .time_now         (timebase_all_now),
-      .adc_rx_sample    (adc_mnr_sample),
-      .agc_rf_request   (agc_rf_request),
-      .agc_rf_gain      (agc_rf_gain),
-      .rf_rx_accept     (rf_all_accept),
-      .rf_rx_settle     (rf_all_settle),
-      .rf_rx_pending    (rf_all_pending),
-      .seq_rx_enable    (seq_rx_enable),
-      .seq_rx_reacquire (seq_rx_reacquire),
-      .seq_rx_dump_start(seq_rx_dump_start),
-      .seq_rx_abort     (seq_dma_abort),
-      .rx_sts_ready     (rx_sts_ready),
-      .sts_rx_valid     (sts_rx_valid),
-      .sts_rx_bit       (sts_rx_bit),
-      .sts_rx_pulse     (sts_rx_pulse),
-      .rx_seq_event     (rx_seq_event),
-      .rx_seq_result    (rx_seq_result),
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .cfg                 (regs_all_cfg),
+      .regs_rx_code        (regs_acq_code),
+      .time_now            (timebase_all_now),
+      .adc_rx_sample       (adc_mnr_sample),
+      .agc_rf_request      (agc_rf_request),
+      .agc_rf_gain         (agc_rf_gain),
+      .rf_rx_accept        (rf_all_accept),
+      .rf_rx_settle        (rf_all_settle),
+      .rf_rx_pending       (rf_all_pending),
+      .seq_rx_enable       (seq_rx_enable),
+      .seq_rx_reacquire    (seq_rx_reacquire),
+      .seq_rx_dump_start   (seq_rx_dump_start),
+      .seq_rx_abort        (seq_dma_abort),
+      .rx_sts_ready        (rx_sts_ready),
+      .sts_rx_valid        (sts_rx_valid),
+      .sts_rx_bit          (sts_rx_bit),
+      .sts_rx_pulse        (sts_rx_pulse),
+      .rx_seq_event        (rx_seq_event),
+      .rx_seq_result       (rx_seq_result),
       .rx_regs_notch_status(rx_regs_notch_status),
-      .rx_seq_dump_done (rx_seq_dump_done),
-      .rx_dma_dump_valid(rx_dma_dump_valid),
-      .rx_dma_dump_word (rx_dma_dump_word),
-      .dma_rx_dump_ready(dma_rx_dump_ready),
-      .rx_dma_byte_valid(rx_dma_byte_valid),
-      .rx_dma_byte      (rx_dma_byte)
+      .rx_seq_dump_done    (rx_seq_dump_done),
+      .rx_dma_dump_valid   (rx_dma_dump_valid),
+      .rx_dma_dump_word    (rx_dma_dump_word),
+      .dma_rx_dump_ready   (dma_rx_dump_ready),
+      .rx_dma_byte_valid   (rx_dma_byte_valid),
+      .rx_dma_byte         (rx_dma_byte)
   );
 
   // DMA master

@@ -55,6 +55,7 @@ rtl/rx/mnr_rx_delim.sv
 rtl/rx/mnr_rx_track_divide.sv
 rtl/rx/mnr_rx_track_phase.sv
 rtl/rx/mnr_rx_track_detect.sv
+rtl/rx/mnr_rx_track_filter.sv
 rtl/rx/mnr_rx_track.sv
 rtl/rx/mnr_rx_agc.sv
 rtl/rx/mnr_rx_ctrl.sv

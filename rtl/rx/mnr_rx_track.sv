@@ -4,7 +4,6 @@ module mnr_rx_track
   import mnr_pkg::*;
 #(
     localparam int RATE_WIDTH = 32,
-    localparam int VALUE_WIDTH = 16,
     localparam int REF_TAPS = 3,
     localparam int CORRECTION_WIDTH = 16
 ) (
@@ -58,26 +57,14 @@ module mnr_rx_track
   localparam int SUM_WIDTH = 30;
   localparam int ANGLE_WIDTH = 16;
   localparam int RECIP_WIDTH = 17;
-  localparam int PRODUCT_WIDTH = VALUE_WIDTH + RECIP_WIDTH + 1;
-  localparam int RECIP_SHIFT = 8;
   localparam int WIDE_WIDTH = 32;
   localparam int COUNT_WIDTH = 6;
 
-  // Clocks after the record at which each step runs
-  localparam logic [COUNT_WIDTH-1:0] ERROR_COUNT = COUNT_WIDTH'(40);
-  localparam logic [COUNT_WIDTH-1:0] SCALE_COUNT = COUNT_WIDTH'(42);
-  localparam logic [COUNT_WIDTH-1:0] FILTER_COUNT = COUNT_WIDTH'(44);
-  localparam logic [COUNT_WIDTH-1:0] AID_COUNT = COUNT_WIDTH'(45);
-  localparam logic [COUNT_WIDTH-1:0] SUM_COUNT = COUNT_WIDTH'(46);
-  localparam logic [COUNT_WIDTH-1:0] RATE_COUNT = COUNT_WIDTH'(47);
+  // Clock after the record in which the update commits
   localparam logic [COUNT_WIDTH-1:0] COMMIT_COUNT = COUNT_WIDTH'(63);
-
-  // Rate step of a sequence block, an angle in 2^-16 turn spread over the block
-  localparam int BLOCK_SHIFT = ANGLE_WIDTH - $clog2(STS_PULSES_PER_BLOCK * STS_PULSE_SPACING);
 
   // Data records span 1,024 samples, and their phase is taken after the span
   localparam int DATA_SPAN = DATA_PERIOD_SAMPLES * HEADER_PERIODS_PER_BIT;
-  localparam int DATA_SHIFT = ANGLE_WIDTH - $clog2(DATA_SPAN);
   localparam int DATA_HALF_SHIFT = RATE_WIDTH - PHASE_WIDTH - $clog2(DATA_SPAN / 2);
 
   // Loss of lock, six decisions below zero among the last eight preamble updates
@@ -85,16 +72,9 @@ module mnr_rx_track
   localparam int LOCK_LIMIT = 6;
   localparam int LOCK_COUNT_WIDTH = $clog2(LOCK_WINDOW + 1);
 
-  // Delay slope of the timing angle, 129/16 samples per turn
-  localparam int SLOPE = 129;
-  localparam int SLOPE_SHIFT = 4;
-
   // Correction in time units (2^-6 sample) from a phase in 2^-16 sample
   localparam int CORRECTION_SHIFT = 10;
   localparam int CORRECTION_HALF = 2 ** (CORRECTION_SHIFT - 1);
-
-  localparam logic signed [VALUE_WIDTH-1:0] VALUE_MAX = {1'b0, {(VALUE_WIDTH - 1) {1'b1}}};
-  localparam logic signed [VALUE_WIDTH-1:0] VALUE_MIN = {1'b1, {(VALUE_WIDTH - 1) {1'b0}}};
 
   typedef enum logic [2:0] {
     TRACK_OFF = 3'd0,
@@ -104,17 +84,10 @@ module mnr_rx_track
     TRACK_DATA = 3'd4
   } track_state_t;
 
-  typedef logic signed [VALUE_WIDTH-1:0] value_t;
   typedef logic signed [PHASE_WIDTH-1:0] phase_t;
   typedef logic signed [WIDE_WIDTH-1:0] wide_t;
   typedef logic signed [EST_WIDTH-1:0] raw_t;
   typedef raw_t [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0] taps_t;
-
-  function automatic value_t saturate(input wide_t value);
-    if (value > wide_t'(VALUE_MAX)) return VALUE_MAX;
-    if (value < wide_t'(VALUE_MIN)) return VALUE_MIN;
-    return VALUE_WIDTH'(value);
-  endfunction
 
   // Reciprocal of the symbol length
   logic [CODE_LEN_WIDTH-1:0] length;
@@ -211,7 +184,13 @@ module mnr_rx_track
       !restart && count_q == '0 && !divide_busy && !final_pending_q;
 
   // Select the detector inputs
-  taps_t estimate_now, estimate_q, detect_y, detect_h;
+  localparam int Y_WIDTH = STS_EST_WIDTH;
+
+  typedef logic signed [Y_WIDTH-1:0] y_t;
+  typedef y_t [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0] y_taps_t;
+
+  taps_t estimate_now, estimate_q;
+  y_taps_t detect_y;
 
   always_comb begin
     for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
@@ -219,46 +198,56 @@ module mnr_rx_track
         estimate_now[antenna][tap][1] = eng_trk_ref_taps[antenna].h[tap].i;
         estimate_now[antenna][tap][0] = eng_trk_ref_taps[antenna].h[tap].q;
         if (accept_data) begin
-          detect_y[antenna][tap][1] = EST_WIDTH'(hdr_trk_ref[antenna].y[tap].i);
-          detect_y[antenna][tap][0] = EST_WIDTH'(hdr_trk_ref[antenna].y[tap].q);
+          detect_y[antenna][tap][1] = hdr_trk_ref[antenna].y[tap].i;
+          detect_y[antenna][tap][0] = hdr_trk_ref[antenna].y[tap].q;
         end else if (accept_sequence) begin
-          detect_y[antenna][tap][1] = EST_WIDTH'(sts_trk_ref[antenna].y[tap].i);
-          detect_y[antenna][tap][0] = EST_WIDTH'(sts_trk_ref[antenna].y[tap].q);
+          detect_y[antenna][tap][1] = sts_trk_ref[antenna].y[tap].i;
+          detect_y[antenna][tap][0] = sts_trk_ref[antenna].y[tap].q;
         end else begin
-          detect_y[antenna][tap][1] = EST_WIDTH'(eng_trk_ref_taps[antenna].y[tap].i);
-          detect_y[antenna][tap][0] = EST_WIDTH'(eng_trk_ref_taps[antenna].y[tap].q);
+          detect_y[antenna][tap][1] = Y_WIDTH'(eng_trk_ref_taps[antenna].y[tap].i);
+          detect_y[antenna][tap][0] = Y_WIDTH'(eng_trk_ref_taps[antenna].y[tap].q);
         end
       end
     end
-    detect_h = (accept_sequence || accept_data) ? estimate_q : estimate_now;
   end
 
-  // Keep the estimate of the last estimator record for sequence and data records
+  // Keep the estimate of the last estimator record for the detectors
   always_ff @(posedge clk) begin
     if (phase_estimate) begin
       estimate_q <= estimate_now;
     end
   end
 
-  // Detectors
-  logic detect_carrier_valid, detect_timing_valid;
+  // Detectors and the shared multipliers
+  localparam int OPERAND_A_WIDTH = 17;
+  localparam int OPERAND_B_WIDTH = 18;
+  localparam int PRODUCT_WIDTH = OPERAND_A_WIDTH + OPERAND_B_WIDTH;
+
   logic [ANGLE_WIDTH-1:0] detect_angle;
   logic detect_negative;
+  logic signed [OPERAND_A_WIDTH-1:0] multiply_a0, multiply_a1;
+  logic signed [OPERAND_B_WIDTH-1:0] multiply_b0, multiply_b1;
+  logic signed [PRODUCT_WIDTH-1:0] product0, product1;
 
   mnr_rx_track_detect u_detect (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .trk_detect_abort        (restart),
-      .trk_detect_start        (accept),
-      .trk_detect_y            (detect_y),
-      .trk_detect_h            (detect_h),
-      .detect_trk_carrier_valid(detect_carrier_valid),
-      .detect_trk_timing_valid (detect_timing_valid),
-      .detect_trk_angle        (detect_angle),
-      .detect_trk_negative     (detect_negative)
+      .clk                   (clk),
+      .trk_detect_start      (accept),
+      .trk_detect_step       (count_q),
+      .trk_detect_y          (detect_y),
+      .trk_detect_h          (estimate_q),
+      .trk_detect_multiply_a0(multiply_a0),
+      .trk_detect_multiply_b0(multiply_b0),
+      .trk_detect_multiply_a1(multiply_a1),
+      .trk_detect_multiply_b1(multiply_b1),
+      .detect_trk_product0   (product0),
+      .detect_trk_product1   (product1),
+      .detect_trk_angle      (detect_angle),
+      .detect_trk_negative   (detect_negative)
   );
 
   // Step count of the update in flight
+  // The detectors and the loop filters run every step at a fixed count, so
+  // clearing the count drops the whole update.
   logic sequence_q;
   logic data_q;
   logic commit;
@@ -378,21 +367,14 @@ module mnr_rx_track
   assign half_span_advance = PHASE_WIDTH'($signed(clock_applied_q) >>> DATA_HALF_SHIFT);
   assign data_reference = hdr_trk_phase - half_span_advance;
 
-  // Collect the detector and divider results
+  // Collect the reference and the template phase
   phase_t reference_q;
   wide_t  template_q;
-  value_t carrier_angle_q, timing_angle_q;
-  logic final_running_q;
+  logic   final_running_q;
 
   always_ff @(posedge clk) begin
     if (accept) begin
       reference_q <= accept_data ? data_reference : phase_reference;
-    end
-    if (detect_carrier_valid) begin
-      carrier_angle_q <= value_t'(detect_angle);
-    end
-    if (detect_timing_valid) begin
-      timing_angle_q <= value_t'(detect_angle);
     end
     if (divide_done && !final_running_q) begin
       template_q <= WIDE_WIDTH'(divide_quotient);
@@ -414,93 +396,39 @@ module mnr_rx_track
     end
   end
 
-  // Clock error, then the rate steps
-  wide_t timing_delay_q, timing_difference_q;
-  value_t timing_error_q;
-  logic signed [PRODUCT_WIDTH-1:0] carrier_product_q, timing_product_q;
-  wide_t carrier_step_q, timing_step_q;
-
-  always_ff @(posedge clk) begin
-    if (count_q == ERROR_COUNT) begin
-      timing_delay_q <= (wide_t'(timing_angle_q) * SLOPE) >>> SLOPE_SHIFT;
-      timing_difference_q <= ((data_q && mean_valid_q) ? mean_q : template_q) -
-          wide_t'(reference_q);
-      carrier_product_q <= carrier_angle_q * $signed({1'b0, recip});
-    end
-    if (count_q == ERROR_COUNT + 1'b1) begin
-      timing_error_q <= saturate(timing_difference_q - timing_delay_q);
-      if (sequence_q) begin
-        carrier_step_q <= wide_t'(carrier_angle_q) <<< BLOCK_SHIFT;
-      end else if (data_q) begin
-        carrier_step_q <= wide_t'(carrier_angle_q) <<< DATA_SHIFT;
-      end else begin
-        carrier_step_q <= WIDE_WIDTH'(carrier_product_q >>> RECIP_SHIFT);
-      end
-    end
-    if (count_q == SCALE_COUNT) begin
-      timing_product_q <= timing_error_q * $signed({1'b0, recip});
-    end
-    if (count_q == SCALE_COUNT + 1'b1) begin
-      timing_step_q <= data_q ? wide_t'(timing_error_q) <<< DATA_SHIFT :
-          WIDE_WIDTH'(timing_product_q >>> RECIP_SHIFT);
-    end
-  end
-
   // Loop filters
   logic [RATE_WIDTH-1:0] carrier_integral_q, clock_integral_q;
-  logic [RATE_WIDTH-1:0] carrier_integral_next_q, clock_integral_next_q;
-  logic [RATE_WIDTH-1:0] carrier_proportional_q, clock_proportional_q;
+  logic [RATE_WIDTH-1:0] carrier_integral_next, clock_integral_next, aid_next;
+  logic [RATE_WIDTH-1:0] carrier_rate_next, clock_rate_next;
 
-  always_ff @(posedge clk) begin
-    if (count_q == FILTER_COUNT) begin
-      carrier_integral_next_q <= carrier_integral_q +
-          RATE_WIDTH'(carrier_step_q >>> cfg.carrier_ki_shift);
-      clock_integral_next_q <= clock_integral_q + RATE_WIDTH'(timing_step_q >>> cfg.clock_ki_shift);
-      carrier_proportional_q <= RATE_WIDTH'(carrier_step_q >>> cfg.carrier_kp_shift);
-      clock_proportional_q <= RATE_WIDTH'(timing_step_q >>> cfg.clock_kp_shift);
-    end
-  end
-
-  // Clock rate implied by the carrier integrator, multiplied in two halves
-  localparam int HALF_WIDTH = RATE_WIDTH / 2;
-  localparam int RATIO_WIDTH = 16;
-
-  logic signed [HALF_WIDTH+RATIO_WIDTH-1:0] aid_high_q;
-  logic [HALF_WIDTH+RATIO_WIDTH-1:0] aid_low_q;
-
-  always_ff @(posedge clk) begin
-    if (count_q == AID_COUNT) begin
-      aid_high_q <= $signed(
-          carrier_integral_next_q[RATE_WIDTH-1:HALF_WIDTH]
-      ) * $signed(
-          {1'b0, cfg.clock_ratio}
-      );
-      aid_low_q <= carrier_integral_next_q[HALF_WIDTH-1:0] * cfg.clock_ratio;
-    end
-  end
-
-  // The low product adds below the kept bits except for its carry into them.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [HALF_WIDTH+RATIO_WIDTH-1:0] aid_low_shifted;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign aid_low_shifted = aid_low_q >> RATIO_WIDTH;
-
-  // Sum the new rates ahead of the load
-  logic [RATE_WIDTH-1:0] aid_next_q, clock_partial_q;
-  logic [RATE_WIDTH-1:0] carrier_rate_next_q, clock_rate_next_q;
-
-  always_ff @(posedge clk) begin
-    if (count_q == SUM_COUNT) begin
-      aid_next_q <= RATE_WIDTH'(aid_high_q) + RATE_WIDTH'(aid_low_shifted);
-      clock_partial_q <= sequence_q ? clock_integral_q :
-          clock_integral_next_q + clock_proportional_q;
-      carrier_rate_next_q <= carrier_integral_next_q + carrier_proportional_q;
-    end
-    if (count_q == RATE_COUNT) begin
-      clock_rate_next_q <= aid_next_q + clock_partial_q;
-    end
-  end
+  mnr_rx_track_filter u_filter (
+      .clk                        (clk),
+      .trk_filter_step            (count_q),
+      .trk_filter_sequence        (sequence_q),
+      .trk_filter_data            (data_q),
+      .trk_filter_recip           (recip),
+      .cfg_filter_clock_ratio     (cfg.clock_ratio),
+      .cfg_filter_carrier_kp_shift(cfg.carrier_kp_shift),
+      .cfg_filter_carrier_ki_shift(cfg.carrier_ki_shift),
+      .cfg_filter_clock_kp_shift  (cfg.clock_kp_shift),
+      .cfg_filter_clock_ki_shift  (cfg.clock_ki_shift),
+      .detect_filter_angle        (detect_angle),
+      .trk_filter_reference       (reference_q),
+      .trk_filter_template        ((data_q && mean_valid_q) ? mean_q : template_q),
+      .trk_filter_carrier_integral(carrier_integral_q),
+      .trk_filter_clock_integral  (clock_integral_q),
+      .filter_detect_multiply_a0  (multiply_a0),
+      .filter_detect_multiply_b0  (multiply_b0),
+      .filter_detect_multiply_a1  (multiply_a1),
+      .filter_detect_multiply_b1  (multiply_b1),
+      .detect_filter_product0     (product0),
+      .detect_filter_product1     (product1),
+      .filter_trk_carrier_integral(carrier_integral_next),
+      .filter_trk_clock_integral  (clock_integral_next),
+      .filter_trk_aid             (aid_next),
+      .filter_trk_carrier_rate    (carrier_rate_next),
+      .filter_trk_clock_rate      (clock_rate_next)
+  );
 
   // Integrators and the loads to the front
   logic carrier_load_q, clock_load_q;
@@ -529,14 +457,14 @@ module mnr_rx_track
         carrier_rate_q <= carrier_integral_q;
         clock_rate_q   <= carrier_aid_q + clock_integral_q;
       end else if (commit && !lock_lost) begin
-        carrier_integral_q <= carrier_integral_next_q;
-        carrier_aid_q <= aid_next_q;
+        carrier_integral_q <= carrier_integral_next;
+        carrier_aid_q <= aid_next;
         carrier_load_q <= 1'b1;
         clock_load_q <= 1'b1;
-        carrier_rate_q <= carrier_rate_next_q;
-        clock_rate_q <= clock_rate_next_q;
+        carrier_rate_q <= carrier_rate_next;
+        clock_rate_q <= clock_rate_next;
         if (!sequence_q) begin
-          clock_integral_q <= clock_integral_next_q;
+          clock_integral_q <= clock_integral_next;
         end
       end
     end

@@ -3,92 +3,117 @@
 module mnr_rx_track_detect
   import mnr_pkg::*;
 #(
-    localparam int VALUE_WIDTH = 16,
-    localparam int RAW_WIDTH = EST_WIDTH,
+    localparam int STEP_WIDTH = 6,
+    localparam int Y_WIDTH = STS_EST_WIDTH,
+    localparam int H_WIDTH = EST_WIDTH,
     localparam int REF_TAPS = 3,
+    localparam int OPERAND_A_WIDTH = 17,
+    localparam int OPERAND_B_WIDTH = 18,
+    localparam int PRODUCT_WIDTH = OPERAND_A_WIDTH + OPERAND_B_WIDTH,
     localparam int ANGLE_WIDTH = 16
 ) (
     input logic clk,
-    input logic rst_n,
 
-    input logic trk_detect_abort,
-    input logic trk_detect_start,
-    input logic signed [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0][RAW_WIDTH-1:0] trk_detect_y,
-    input logic signed [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0][RAW_WIDTH-1:0] trk_detect_h,
+    input logic                                                           trk_detect_start,
+    input logic        [  STEP_WIDTH-1:0]                                 trk_detect_step,
+    input logic signed [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0][Y_WIDTH-1:0] trk_detect_y,
+    input logic signed [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0][H_WIDTH-1:0] trk_detect_h,
 
-    output logic                   detect_trk_carrier_valid,
-    output logic                   detect_trk_timing_valid,
-    output logic [ANGLE_WIDTH-1:0] detect_trk_angle,
-    output logic                   detect_trk_negative
+    input logic signed [OPERAND_A_WIDTH-1:0] trk_detect_multiply_a0,
+    input logic signed [OPERAND_B_WIDTH-1:0] trk_detect_multiply_b0,
+    input logic signed [OPERAND_A_WIDTH-1:0] trk_detect_multiply_a1,
+    input logic signed [OPERAND_B_WIDTH-1:0] trk_detect_multiply_b1,
+
+    output logic signed [PRODUCT_WIDTH-1:0] detect_trk_product0,
+    output logic signed [PRODUCT_WIDTH-1:0] detect_trk_product1,
+    output logic        [  ANGLE_WIDTH-1:0] detect_trk_angle,
+    output logic                            detect_trk_negative
 );
 
-  localparam int PRODUCT_WIDTH = 2 * VALUE_WIDTH;
-  localparam int PAIR_WIDTH = PRODUCT_WIDTH + 1;
+  localparam int VALUE_WIDTH = 16;
   localparam int SUM_WIDTH = 36;
-  localparam int CENTER = 1;
+  localparam int SHIFT_WIDTH = $clog2(H_WIDTH);
   localparam int I = 1;
   localparam int Q = 0;
 
+  // Steps of the update, counted from the record
+  localparam int TERM_STEP = 2;
+  localparam int TERM_COUNT = 20;
+  localparam int TERM_INDEX_WIDTH = $clog2(TERM_COUNT);
+  localparam int PAIR_STEP = TERM_STEP + 2;
+  localparam int ADD_STEP = TERM_STEP + 3;
+  localparam int CARRIER_LOAD_STEP = 17;
+  localparam int TIMING_LOAD_STEP = CARRIER_LOAD_STEP + CORDIC_ITERATIONS + 1;
+  localparam int ITERATIONS = CORDIC_ITERATIONS;
+  localparam int ITERATION_WIDTH = $clog2(ITERATIONS);
+
+  typedef logic signed [Y_WIDTH-1:0] y_t;
+  typedef logic signed [H_WIDTH-1:0] h_t;
   typedef logic signed [VALUE_WIDTH-1:0] value_t;
-  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
-  typedef logic signed [PAIR_WIDTH-1:0] pair_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
+  typedef y_t [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0] y_taps_t;
+  typedef h_t [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0] h_taps_t;
+
+  typedef enum logic [1:0] {
+    TARGET_CARRIER_I = 2'd0,
+    TARGET_CARRIER_Q = 2'd1,
+    TARGET_TIMING = 2'd2
+  } target_t;
 
   typedef struct packed {
-    product_t real_i;
-    product_t real_q;
-    product_t cross_q;
-    product_t cross_i;
-    product_t late_i;
-    product_t late_q;
-    product_t early_i;
-    product_t early_q;
-  } products_t;
+    logic antenna;
+    logic [1:0] y_tap;
+    logic [1:0] h_tap;
+    logic quadrature;
+    target_t target;
+    logic subtract;
+    logic first;
+  } term_t;
 
-  localparam int SHIFT_WIDTH = $clog2(RAW_WIDTH);
-
-  typedef logic signed [RAW_WIDTH-1:0] raw_t;
-  typedef raw_t [NUM_ANTENNAS-1:0][REF_TAPS-1:0][1:0] raw_taps_t;
+  // Terms of the sums, both carrier sums before the timing sum
+  // Each term is Re(y, h), or the cross product y_Q h_I - y_I h_Q for c_Q.
+  localparam term_t TERMS[TERM_COUNT] = '{
+      '{1'b0, 2'd0, 2'd0, 1'b0, TARGET_CARRIER_I, 1'b0, 1'b1},
+      '{1'b0, 2'd1, 2'd1, 1'b0, TARGET_CARRIER_I, 1'b0, 1'b0},
+      '{1'b0, 2'd2, 2'd2, 1'b0, TARGET_CARRIER_I, 1'b0, 1'b0},
+      '{1'b0, 2'd0, 2'd0, 1'b1, TARGET_CARRIER_Q, 1'b0, 1'b1},
+      '{1'b0, 2'd1, 2'd1, 1'b1, TARGET_CARRIER_Q, 1'b0, 1'b0},
+      '{1'b0, 2'd2, 2'd2, 1'b1, TARGET_CARRIER_Q, 1'b0, 1'b0},
+      '{1'b1, 2'd0, 2'd0, 1'b0, TARGET_CARRIER_I, 1'b0, 1'b0},
+      '{1'b1, 2'd1, 2'd1, 1'b0, TARGET_CARRIER_I, 1'b0, 1'b0},
+      '{1'b1, 2'd2, 2'd2, 1'b0, TARGET_CARRIER_I, 1'b0, 1'b0},
+      '{1'b1, 2'd0, 2'd0, 1'b1, TARGET_CARRIER_Q, 1'b0, 1'b0},
+      '{1'b1, 2'd1, 2'd1, 1'b1, TARGET_CARRIER_Q, 1'b0, 1'b0},
+      '{1'b1, 2'd2, 2'd2, 1'b1, TARGET_CARRIER_Q, 1'b0, 1'b0},
+      '{1'b0, 2'd1, 2'd0, 1'b0, TARGET_TIMING, 1'b0, 1'b1},
+      '{1'b0, 2'd1, 2'd2, 1'b0, TARGET_TIMING, 1'b1, 1'b0},
+      '{1'b0, 2'd2, 2'd1, 1'b0, TARGET_TIMING, 1'b0, 1'b0},
+      '{1'b0, 2'd0, 2'd1, 1'b0, TARGET_TIMING, 1'b1, 1'b0},
+      '{1'b1, 2'd1, 2'd0, 1'b0, TARGET_TIMING, 1'b0, 1'b0},
+      '{1'b1, 2'd1, 2'd2, 1'b0, TARGET_TIMING, 1'b1, 1'b0},
+      '{1'b1, 2'd2, 2'd1, 1'b0, TARGET_TIMING, 1'b0, 1'b0},
+      '{1'b1, 2'd0, 2'd1, 1'b0, TARGET_TIMING, 1'b1, 1'b0}
+  };
 
   // Capture the record
-  raw_taps_t raw_y_q, raw_h_q;
-  logic shift_pending_q, scale_pending_q;
+  // H is read in place from the estimate register, which holds still until the
+  // last term because estimator records come at least 82 clocks apart.
+  y_taps_t record_y_q;
+  h_taps_t record_h_q;
+
+  assign record_h_q = trk_detect_h;
 
   always_ff @(posedge clk) begin
     if (trk_detect_start) begin
-      raw_y_q <= trk_detect_y;
-      raw_h_q <= trk_detect_h;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shift_pending_q <= 1'b0;
-      scale_pending_q <= 1'b0;
-    end else if (trk_detect_abort) begin
-      shift_pending_q <= 1'b0;
-      scale_pending_q <= 1'b0;
-    end else begin
-      shift_pending_q <= trk_detect_start;
-      scale_pending_q <= shift_pending_q;
+      record_y_q <= trk_detect_y;
     end
   end
 
   // Find the shift that brings a set of values into 16 bits
-  function automatic logic [SHIFT_WIDTH-1:0] fit_shift(input raw_taps_t values);
-    logic [  RAW_WIDTH-1:0] combined;
+  function automatic logic [SHIFT_WIDTH-1:0] fit_shift(input logic [H_WIDTH-1:0] combined);
     logic [SHIFT_WIDTH-1:0] shift;
-    combined = '0;
-    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-      for (int tap = 0; tap < REF_TAPS; tap++) begin
-        for (int part = 0; part < 2; part++) begin
-          combined = combined | (values[antenna][tap][part] < 0 ? ~values[antenna][tap][part] :
-              values[antenna][tap][part]);
-        end
-      end
-    end
     shift = '0;
-    for (int bit_index = VALUE_WIDTH - 1; bit_index < RAW_WIDTH; bit_index++) begin
+    for (int bit_index = VALUE_WIDTH - 1; bit_index < H_WIDTH; bit_index++) begin
       if (combined[bit_index]) begin
         shift = SHIFT_WIDTH'(bit_index - VALUE_WIDTH + 2);
       end
@@ -96,188 +121,202 @@ module mnr_rx_track_detect
     return shift;
   endfunction
 
+  logic [H_WIDTH-1:0] y_combined, h_combined;
   logic [SHIFT_WIDTH-1:0] y_shift_q, h_shift_q;
 
-  always_ff @(posedge clk) begin
-    if (shift_pending_q) begin
-      y_shift_q <= fit_shift(raw_y_q);
-      h_shift_q <= fit_shift(raw_h_q);
-    end
-  end
-
-  // Scale both sets
-  value_t y_q[NUM_ANTENNAS][REF_TAPS][2];
-  value_t h_q[NUM_ANTENNAS][REF_TAPS][2];
-
-  always_ff @(posedge clk) begin
-    if (scale_pending_q) begin
-      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-        for (int tap = 0; tap < REF_TAPS; tap++) begin
-          for (int part = 0; part < 2; part++) begin
-            y_q[antenna][tap][part] <= VALUE_WIDTH'(raw_y_q[antenna][tap][part] >>> y_shift_q);
-            h_q[antenna][tap][part] <= VALUE_WIDTH'(raw_h_q[antenna][tap][part] >>> h_shift_q);
-          end
+  always_comb begin
+    y_combined = '0;
+    h_combined = '0;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int tap = 0; tap < REF_TAPS; tap++) begin
+        for (int part = 0; part < 2; part++) begin
+          y_t y_value;
+          h_t h_value;
+          y_value = record_y_q[antenna][tap][part];
+          h_value = record_h_q[antenna][tap][part];
+          y_value = y_value < 0 ? ~y_value : y_value;
+          y_combined = y_combined | H_WIDTH'(y_value);
+          h_combined = h_combined | (h_value < 0 ? ~h_value : h_value);
         end
       end
     end
   end
 
-  // Step through the terms, one antenna and tap a clock
-  localparam int ANTENNA_WIDTH = NUM_ANTENNAS > 1 ? $clog2(NUM_ANTENNAS) : 1;
-  localparam int TAP_INDEX_WIDTH = $clog2(REF_TAPS);
-
-  logic running_q;
-  logic [ANTENNA_WIDTH-1:0] antenna_q;
-  logic [TAP_INDEX_WIDTH-1:0] tap_q;
-  logic last_term;
-  logic multiply_valid_p1, pair_valid_p2, accumulated_q, sums_valid_p4, timing_issue_p5;
-
-  assign last_term = antenna_q == ANTENNA_WIDTH'(NUM_ANTENNAS - 1) &&
-      tap_q == TAP_INDEX_WIDTH'(REF_TAPS - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-      antenna_q <= '0;
-      tap_q <= '0;
-      multiply_valid_p1 <= 1'b0;
-      pair_valid_p2 <= 1'b0;
-      accumulated_q <= 1'b0;
-      sums_valid_p4 <= 1'b0;
-      timing_issue_p5 <= 1'b0;
-    end else if (trk_detect_abort) begin
-      running_q <= 1'b0;
-      antenna_q <= '0;
-      tap_q <= '0;
-      multiply_valid_p1 <= 1'b0;
-      pair_valid_p2 <= 1'b0;
-      accumulated_q <= 1'b0;
-      sums_valid_p4 <= 1'b0;
-      timing_issue_p5 <= 1'b0;
-    end else begin
-      if (scale_pending_q) begin
-        running_q <= 1'b1;
-        antenna_q <= '0;
-        tap_q <= '0;
-      end else if (running_q) begin
-        running_q <= !last_term;
-        if (tap_q == TAP_INDEX_WIDTH'(REF_TAPS - 1)) begin
-          tap_q <= '0;
-          antenna_q <= antenna_q + 1'b1;
-        end else begin
-          tap_q <= tap_q + 1'b1;
-        end
-      end
-      multiply_valid_p1 <= running_q;
-      pair_valid_p2 <= multiply_valid_p1;
-      accumulated_q <= pair_valid_p2;
-      sums_valid_p4 <= accumulated_q && !pair_valid_p2;
-      timing_issue_p5 <= sums_valid_p4;
-    end
+  // Both sets hold still from the clock after the record, so the shifts are
+  // taken every clock.
+  always_ff @(posedge clk) begin
+    y_shift_q <= fit_shift(y_combined);
+    h_shift_q <= fit_shift(h_combined);
   end
 
-  // Multiply the samples of one term
+  // Scale the operands of one term
+  function automatic term_t term_at(input logic [STEP_WIDTH-1:0] step,
+                                    input logic [STEP_WIDTH-1:0] first_step);
+    logic [STEP_WIDTH-1:0] index;
+    index = step - first_step;
+    return index < STEP_WIDTH'(TERM_COUNT) ? TERMS[TERM_INDEX_WIDTH'(index)] : '0;
+  endfunction
+
+  logic term_valid, add_valid;
+  // Each stage reads only its own fields of the term.
+  // verilator lint_off UNUSEDSIGNAL
+  term_t term, pair_term, add_term;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign term_valid = trk_detect_step >= STEP_WIDTH'(TERM_STEP) &&
+      trk_detect_step < STEP_WIDTH'(TERM_STEP + TERM_COUNT);
+  assign add_valid = trk_detect_step >= STEP_WIDTH'(ADD_STEP) &&
+      trk_detect_step < STEP_WIDTH'(ADD_STEP + TERM_COUNT);
+  assign term = term_at(trk_detect_step, STEP_WIDTH'(TERM_STEP));
+  assign pair_term = term_at(trk_detect_step, STEP_WIDTH'(PAIR_STEP));
+  assign add_term = term_at(trk_detect_step, STEP_WIDTH'(ADD_STEP));
+
   value_t term_y_i, term_y_q, term_h_i, term_h_q;
-  value_t center_y_i, center_y_q, center_h_i, center_h_q;
 
-  assign term_y_i   = y_q[antenna_q][tap_q][I];
-  assign term_y_q   = y_q[antenna_q][tap_q][Q];
-  assign term_h_i   = h_q[antenna_q][tap_q][I];
-  assign term_h_q   = h_q[antenna_q][tap_q][Q];
-  assign center_y_i = y_q[antenna_q][CENTER][I];
-  assign center_y_q = y_q[antenna_q][CENTER][Q];
-  assign center_h_i = h_q[antenna_q][CENTER][I];
-  assign center_h_q = h_q[antenna_q][CENTER][Q];
+  assign term_y_i = VALUE_WIDTH'(record_y_q[term.antenna][term.y_tap][I] >>> y_shift_q);
+  assign term_y_q = VALUE_WIDTH'(record_y_q[term.antenna][term.y_tap][Q] >>> y_shift_q);
+  assign term_h_i = VALUE_WIDTH'(record_h_q[term.antenna][term.h_tap][I] >>> h_shift_q);
+  assign term_h_q = VALUE_WIDTH'(record_h_q[term.antenna][term.h_tap][Q] >>> h_shift_q);
 
-  products_t products_p1;
-  logic late_side_p1, early_side_p1;
+  // Load the multipliers, from a term or from the loop filter
+  logic signed [OPERAND_A_WIDTH-1:0] multiply_a0_q, multiply_a1_q;
+  logic signed [OPERAND_B_WIDTH-1:0] multiply_b0_q, multiply_b1_q;
 
   always_ff @(posedge clk) begin
-    if (running_q) begin
-      products_p1.real_i <= term_y_i * term_h_i;
-      products_p1.real_q <= term_y_q * term_h_q;
-      products_p1.cross_q <= term_y_q * term_h_i;
-      products_p1.cross_i <= term_y_i * term_h_q;
-      products_p1.late_i <= term_y_i * center_h_i;
-      products_p1.late_q <= term_y_q * center_h_q;
-      products_p1.early_i <= center_y_i * term_h_i;
-      products_p1.early_q <= center_y_q * term_h_q;
-      late_side_p1 <= tap_q == TAP_INDEX_WIDTH'(REF_TAPS - 1);
-      early_side_p1 <= tap_q == '0;
+    if (term_valid) begin
+      multiply_a0_q <= OPERAND_A_WIDTH'(term.quadrature ? term_y_q : term_y_i);
+      multiply_b0_q <= OPERAND_B_WIDTH'(term_h_i);
+      multiply_a1_q <= OPERAND_A_WIDTH'(term.quadrature ? term_y_i : term_y_q);
+      multiply_b1_q <= OPERAND_B_WIDTH'(term_h_q);
+    end else begin
+      multiply_a0_q <= trk_detect_multiply_a0;
+      multiply_b0_q <= trk_detect_multiply_b0;
+      multiply_a1_q <= trk_detect_multiply_a1;
+      multiply_b1_q <= trk_detect_multiply_b1;
     end
   end
 
-  // Add the pairs
-  pair_t carrier_i_p2, carrier_q_p2, late_p2, early_p2;
-  logic late_side_p2, early_side_p2;
-
+  // Multiply
   always_ff @(posedge clk) begin
-    if (multiply_valid_p1) begin
-      carrier_i_p2 <= PAIR_WIDTH'(products_p1.real_i) + PAIR_WIDTH'(products_p1.real_q);
-      carrier_q_p2 <= PAIR_WIDTH'(products_p1.cross_q) - PAIR_WIDTH'(products_p1.cross_i);
-      late_p2 <= PAIR_WIDTH'(products_p1.late_i) + PAIR_WIDTH'(products_p1.late_q);
-      early_p2 <= PAIR_WIDTH'(products_p1.early_i) + PAIR_WIDTH'(products_p1.early_q);
-      late_side_p2 <= late_side_p1;
-      early_side_p2 <= early_side_p1;
-    end
+    detect_trk_product0 <= multiply_a0_q * multiply_b0_q;
+    detect_trk_product1 <= multiply_a1_q * multiply_b1_q;
   end
 
-  // Accumulate the sums
+  // Add the pair
+  sum_t pair_q;
+
+  always_ff @(posedge clk) begin
+    pair_q <= pair_term.quadrature ?
+        SUM_WIDTH'(detect_trk_product0) - SUM_WIDTH'(detect_trk_product1) :
+        SUM_WIDTH'(detect_trk_product0) + SUM_WIDTH'(detect_trk_product1);
+  end
+
+  // Accumulate c_I, c_Q and E through one adder
   sum_t carrier_i_q, carrier_q_q, timing_q;
+  sum_t add_base, add_sum;
+
+  always_comb begin
+    unique case (add_term.target)
+      TARGET_CARRIER_I: add_base = carrier_i_q;
+      TARGET_CARRIER_Q: add_base = carrier_q_q;
+      default: add_base = timing_q;
+    endcase
+    if (add_term.first) begin
+      add_base = '0;
+    end
+    add_sum = add_term.subtract ? add_base - pair_q : add_base + pair_q;
+  end
 
   always_ff @(posedge clk) begin
-    if (pair_valid_p2) begin
-      carrier_i_q <= (accumulated_q ? carrier_i_q : '0) + SUM_WIDTH'(carrier_i_p2);
-      carrier_q_q <= (accumulated_q ? carrier_q_q : '0) + SUM_WIDTH'(carrier_q_p2);
-      if (late_side_p2) begin
-        timing_q <= (accumulated_q ? timing_q : '0) + SUM_WIDTH'(late_p2) - SUM_WIDTH'(early_p2);
-      end else if (early_side_p2) begin
-        timing_q <= (accumulated_q ? timing_q : '0) + SUM_WIDTH'(early_p2) - SUM_WIDTH'(late_p2);
-      end else if (!accumulated_q) begin
-        timing_q <= '0;
+    if (add_valid) begin
+      unique case (add_term.target)
+        TARGET_CARRIER_I: carrier_i_q <= add_sum;
+        TARGET_CARRIER_Q: carrier_q_q <= add_sum;
+        default: timing_q <= add_sum;
+      endcase
+    end
+  end
+
+  // Flip the vector by the sign of the decision and bring it to full scale
+  // The magnitude of c_I stays below 2^34, so the negations cannot overflow and
+  // the flipped vector never needs the CORDIC's fold of the left half-plane.
+  localparam int WORK_WIDTH = SUM_WIDTH + 3;
+  localparam int LEAD_WIDTH = $clog2(SUM_WIDTH);
+  localparam int ROUND_BITS = CORDIC_PHASE_WIDTH - ANGLE_WIDTH;
+
+  logic load_carrier, load_timing;
+  sum_t load_other, magnitude_i, magnitude_q, magnitude_or, flipped_q;
+  logic [LEAD_WIDTH-1:0] leading_zeros;
+
+  assign load_carrier = trk_detect_step == STEP_WIDTH'(CARRIER_LOAD_STEP);
+  assign load_timing  = trk_detect_step == STEP_WIDTH'(TIMING_LOAD_STEP);
+  assign load_other   = load_carrier ? carrier_q_q : timing_q;
+
+  always_comb begin
+    magnitude_i   = carrier_i_q < 0 ? -carrier_i_q : carrier_i_q;
+    magnitude_q   = load_other < 0 ? -load_other : load_other;
+    flipped_q     = carrier_i_q < 0 ? -load_other : load_other;
+    magnitude_or  = magnitude_i | magnitude_q;
+    leading_zeros = '0;
+    for (int bit_index = 0; bit_index < SUM_WIDTH; bit_index++) begin
+      if (magnitude_or[bit_index]) begin
+        leading_zeros = LEAD_WIDTH'(SUM_WIDTH - 1 - bit_index);
       end
     end
   end
 
-  // Flip both vectors by the sign of the decision
-  sum_t magnitude_p4, carrier_q_p4, timing_p4;
-  logic cordic_valid;
-  sum_t cordic_i, cordic_q;
-
   always_ff @(posedge clk) begin
-    if (accumulated_q && !pair_valid_p2) begin
-      magnitude_p4 <= carrier_i_q < 0 ? -carrier_i_q : carrier_i_q;
-      carrier_q_p4 <= carrier_i_q < 0 ? -carrier_q_q : carrier_q_q;
-      timing_p4 <= carrier_i_q < 0 ? -timing_q : timing_q;
+    if (load_carrier) begin
       detect_trk_negative <= carrier_i_q < 0;
     end
   end
 
-  assign cordic_valid = sums_valid_p4 || timing_issue_p5;
-  assign cordic_i = magnitude_p4;
-  assign cordic_q = timing_issue_p5 ? timing_p4 : carrier_q_p4;
+  // Rotate towards the positive real axis, one iteration a clock
+  // Between the two vectors the iterations run on, and nothing reads them.
+  logic last_iteration;
+  logic [ITERATION_WIDTH-1:0] iteration;
 
-  // Angles, carrier first
-  logic angle_valid;
-  logic angle_timing;
+  assign iteration = ITERATION_WIDTH'(trk_detect_step - STEP_WIDTH'(
+      trk_detect_step > STEP_WIDTH'(TIMING_LOAD_STEP) ? TIMING_LOAD_STEP + 1 : CARRIER_LOAD_STEP + 1));
+  assign last_iteration = trk_detect_step == STEP_WIDTH'(CARRIER_LOAD_STEP + ITERATIONS) ||
+      trk_detect_step == STEP_WIDTH'(TIMING_LOAD_STEP + ITERATIONS);
 
-  mnr_rx_cordic #(
-      .IN_WIDTH (SUM_WIDTH),
-      .TAG_WIDTH(1)
-  ) u_cordic (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acq_cordic_flush(trk_detect_abort),
-      .acq_cordic_valid(cordic_valid),
-      .acq_cordic_i    (cordic_i),
-      .acq_cordic_q    (cordic_q),
-      .acq_cordic_tag  (timing_issue_p5),
-      .cordic_acq_valid(angle_valid),
-      .cordic_acq_angle(detect_trk_angle),
-      .cordic_acq_tag  (angle_timing)
-  );
+  logic signed [WORK_WIDTH-1:0] cordic_x_q, cordic_y_q, cordic_x_next, cordic_y_next;
+  logic [CORDIC_PHASE_WIDTH-1:0] cordic_phase_q, cordic_phase_next;
+  logic cordic_zero_q;
 
-  assign detect_trk_carrier_valid = angle_valid && !angle_timing;
-  assign detect_trk_timing_valid  = angle_valid && angle_timing;
+  always_comb begin
+    if (!cordic_y_q[WORK_WIDTH-1]) begin
+      cordic_x_next = cordic_x_q + (cordic_y_q >>> iteration);
+      cordic_y_next = cordic_y_q - (cordic_x_q >>> iteration);
+      cordic_phase_next = cordic_phase_q + CORDIC_ATAN_TABLE[iteration];
+    end else begin
+      cordic_x_next = cordic_x_q - (cordic_y_q >>> iteration);
+      cordic_y_next = cordic_y_q + (cordic_x_q >>> iteration);
+      cordic_phase_next = cordic_phase_q - CORDIC_ATAN_TABLE[iteration];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_carrier || load_timing) begin
+      cordic_x_q <= WORK_WIDTH'(magnitude_i) <<< leading_zeros;
+      cordic_y_q <= WORK_WIDTH'(flipped_q) <<< leading_zeros;
+      cordic_phase_q <= '0;
+      cordic_zero_q <= magnitude_or == '0;
+    end else begin
+      cordic_x_q <= cordic_x_next;
+      cordic_y_q <= cordic_y_next;
+      cordic_phase_q <= cordic_phase_next;
+    end
+  end
+
+  // Round the last iteration half up to the output resolution
+  always_ff @(posedge clk) begin
+    if (last_iteration) begin
+      detect_trk_angle <= cordic_zero_q ? '0 :
+          cordic_phase_next[CORDIC_PHASE_WIDTH-1:ROUND_BITS] +
+          ANGLE_WIDTH'(cordic_phase_next[ROUND_BITS-1]);
+    end
+  end
 
 endmodule

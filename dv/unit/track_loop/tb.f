@@ -4,6 +4,7 @@ rtl/rx/mnr_rx_cordic.sv
 rtl/rx/mnr_rx_track_divide.sv
 rtl/rx/mnr_rx_track_phase.sv
 rtl/rx/mnr_rx_track_detect.sv
+rtl/rx/mnr_rx_track_filter.sv
 rtl/rx/mnr_rx_track.sv
 rtl/checkers/mnr_rx_track_chk.sv
 +incdir+dv/model

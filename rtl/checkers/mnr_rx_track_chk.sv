@@ -8,6 +8,11 @@ module mnr_rx_track_chk
     input logic                    ctl_trk_enable,
     input logic             [ 2:0] state_q,
     input logic                    accept,
+    input logic                    accept_preamble,
+    input logic                    accept_sequence,
+    input logic                    accept_data,
+    input logic                    restart,
+    input logic                    phase_estimate,
     input logic             [ 5:0] count_q,
     input logic                    commit,
     input logic                    sequence_q,
@@ -54,6 +59,15 @@ module mnr_rx_track_chk
   // Take one update at a time
   a_accept_idle :
   assert property (accept |-> count_q == '0 && !divide_busy);
+
+  // Finish every update before the next record arrives
+  a_update_before_record :
+  assert property ((accept_preamble || accept_sequence || accept_data) && !restart |-> count_q == '0);
+
+  // Keep H still while the detectors read it
+  a_estimate_steady :
+  assert property (phase_estimate |-> !(count_q inside {[1 : 20]}) &&
+                   !(accept && (accept_sequence || accept_data)));
 
   a_divide_idle :
   assert property (divide_start |-> !divide_busy);

@@ -243,6 +243,11 @@ module tb_track_loop;
     return u_i * v_i + u_q * v_q;
   endfunction
 
+  // Loop state before the update in flight, restored when an event drops it
+  longint pending_clock;
+  longint saved_carrier_integral, saved_clock_integral, saved_aid;
+  bit saved_decisions[$];
+
   // Drop updates in flight on every state event
   task automatic ref_restart();
     while (expected.size() != 0 && expected[expected.size()-1].clock > now) begin
@@ -250,6 +255,13 @@ module tb_track_loop;
     end
     while (expected_losses.size() != 0 && expected_losses[expected_losses.size()-1] > now) begin
       void'(expected_losses.pop_back());
+    end
+    if (pending_clock > now) begin
+      ref_carrier_integral = saved_carrier_integral;
+      ref_clock_integral = saved_clock_integral;
+      ref_aid = saved_aid;
+      ref_decisions = saved_decisions;
+      pending_clock = 0;
     end
   endtask
 
@@ -266,6 +278,11 @@ module tb_track_loop;
     longint c_i, c_q, e, s, theta_c, theta_t, eps, step_c, step_t;
     int y_shift, h_shift;
     load_t load;
+    pending_clock = now + LATENCY;
+    saved_carrier_integral = ref_carrier_integral;
+    saved_clock_integral = ref_clock_integral;
+    saved_aid = ref_aid;
+    saved_decisions = ref_decisions;
     y_shift = fit_shift(y);
     h_shift = fit_shift(h);
     foreach (y[a, d, part]) begin
@@ -386,9 +403,17 @@ module tb_track_loop;
     end
   endtask
 
+  // Events that drop an update in flight
+  typedef enum {
+    ABORT_TIMEOUT,
+    ABORT_ACQUIRE,
+    ABORT_CANDIDATE
+  } abort_t;
+
   // One symbol through front, engine and record
   // sign is the symbol polarity, estimator marks an accumulated frame.
-  task automatic run_frame(int sign, bit estimator, bit first, int timeout_clock = -1);
+  task automatic run_frame(int sign, bit estimator, bit first, int abort_clock = -1,
+                           abort_t abort_kind = ABORT_TIMEOUT);
     longint tau_reference, y[NUM_ANTENNAS][3][2], h[NUM_ANTENNAS][3][2];
     real offset;
     bit  accepted;
@@ -454,15 +479,28 @@ module tb_track_loop;
     @(negedge clk);
     record = '0;
 
-    // A delimiter timeout drops the update in flight and stops the loops
-    if (timeout_clock >= 0) begin
-      wait_clocks(timeout_clock);
-      timeout = 1'b1;
-      ref_restart();
-      ref_state = REF_OFF;
-      @(negedge clk);
-      timeout = 1'b0;
-      wait_clocks(FRAME_CLOCKS - 122 - timeout_clock - 1);
+    // Drop the update in flight with an event
+    if (abort_clock >= 0) begin
+      wait_clocks(abort_clock);
+      case (abort_kind)
+        ABORT_ACQUIRE: begin
+          $display("[track_loop] acquisition load %0d clocks after record %0d", abort_clock + 1,
+                   frame);
+          acquire(true_carrier + 700, ((true_carrier + 700) * longint'(cfg.clock_ratio)) >>> 16);
+        end
+        ABORT_CANDIDATE: begin
+          $display("[track_loop] candidate %0d clocks after record %0d", abort_clock + 1, frame);
+          send_event(1'b1, 1'b0, 1'b0, frame);
+        end
+        default: begin
+          timeout = 1'b1;
+          ref_restart();
+          ref_state = REF_OFF;
+          @(negedge clk);
+          timeout = 1'b0;
+        end
+      endcase
+      wait_clocks(FRAME_CLOCKS - 122 - abort_clock - 1);
     end else begin
       wait_clocks(FRAME_CLOCKS - 122);
     end
@@ -848,6 +886,54 @@ module tb_track_loop;
     wait_clocks(10);
   endtask
 
+  // Events in the middle of the timing detector, each followed by updates
+  // Every event drops the update in flight with its integrator changes, so the
+  // load checks hold the dropped record to no load and the next ones to the
+  // reference from the rates the event left.
+  task automatic receive_abort(int before_frames, int abort_clock);
+    int loads_before;
+    frame = 0;
+    tau = 0;
+    carrier_phase = 0.0;
+    pulse_position = 0.0;
+    taps = 8 * code_length;
+    cfg.code_len = CODE_LEN_WIDTH'(code_length);
+    cfg.sts_pulses = '0;
+    loaded_carrier = true_carrier;
+    loaded_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+
+    $display("[track_loop] reception with events %0d clocks after records", abort_clock + 1);
+    enable = 1'b1;
+    wait_clocks(20);
+    acquire(loaded_carrier, loaded_clock);
+    run_frame(1, 1'b0, 1'b0);
+    run_frame(1, 1'b0, 1'b0);
+    for (int index = 0; index < before_frames; index++) run_frame(1, 1'b1, index == 0);
+
+    // Reacquire, then track from the new rates
+    loads_before = loads_seen;
+    run_frame(1, 1'b1, 1'b0, abort_clock, ABORT_ACQUIRE);
+    if (loads_seen != loads_before + 1) fail("dropped update loaded after the acquisition load");
+    for (int index = 0; index < 4; index++) run_frame(1, 1'b1, 1'b0);
+
+    // Hold on a candidate, then resume after its rejection
+    loads_before = loads_seen;
+    run_frame(1, 1'b1, 1'b0, abort_clock, ABORT_CANDIDATE);
+    if (loads_seen != loads_before + 1) fail("dropped update loaded after the candidate");
+    send_event(1'b0, 1'b0, 1'b1, frame - 1);
+    for (int index = 0; index < 4; index++) run_frame(1, 1'b1, 1'b0);
+
+    // Stop on a delimiter timeout
+    loads_before = loads_seen;
+    run_frame(1, 1'b1, 1'b0, abort_clock, ABORT_TIMEOUT);
+    run_frame(1, 1'b1, 1'b0);
+    if (loads_seen != loads_before) fail("load after the delimiter timeout");
+    enable = 1'b0;
+    ref_state = REF_OFF;
+    ref_restart();
+    wait_clocks(10);
+  endtask
+
   // Offset of the transmitter in carrier rate units
   task automatic set_offset(real ppm);
     true_carrier = longint'($rtoi(ppm * 1e-6 * real'(FULL_SAMPLE) / CLOCK_RATIO));
@@ -882,6 +968,7 @@ module tb_track_loop;
     delim_event = '0;
     ref_state = REF_OFF;
     now = 0;
+    pending_clock = 0;
     set_offset(35.0);
     code_length = 127;
     process::self().srandom(7);
@@ -938,6 +1025,13 @@ module tb_track_loop;
     code_length = 127;
     set_offset(20.0);
     receive_timeout(12, 30);
+
+    // Events while the timing detector sums E and while it runs its CORDIC
+    code_length = 31;
+    set_offset(20.0);
+    receive_abort(12, 19);
+    code_length = 127;
+    receive_abort(12, 44);
 
     // Loops off: only the acquisition loads
     code_length = 127;

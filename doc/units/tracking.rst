@@ -23,19 +23,20 @@ Structure
    * - Module
      - Job
    * - mnr_rx_track
-     - Loop states, record selection, error scaling, loop filters, the
-       implied clock rate, the loads to the front and the timestamp
-       correction
+     - Loop states, record selection, the step count of the update, the
+       loads to the front and the timestamp correction
    * - mnr_rx_track_phase
      - Reference and boundary phase histories (8 frames each, by frame
        number), the engine policy of the current frame, the phase sums S and
        N, the window of the last eight phases with their frame numbers, and
        the weighted sums S_w and N_w
    * - mnr_rx_track_detect
-     - Shifts of the record into 16 bits, the sums c_I, c_Q and E over both
-       antennas and the three reference taps, one antenna and tap a clock,
-       the sign flip by the decision, and the two CORDIC angles through one
-       mnr_rx_cordic
+     - Shifts of the record into 16 bits, the sums c_I, c_Q and E through two
+       shared multipliers, one term a clock, the sign flip by the decision,
+       and one iterative CORDIC that forms theta_c and then theta_t
+   * - mnr_rx_track_filter
+     - Error scaling, the loop filters, the implied clock rate A(I_c) and the
+       new rates, on the detector's multipliers and one gain shifter
    * - mnr_rx_header_track
      - In the header demodulator, the data records: the popped tap sums at
        the three reference taps, flipped by the bit's soft value, summed over
@@ -46,9 +47,17 @@ Structure
    * - mnr_rx_acq_recip
      - The acquisition's RECIP[L] table, instantiated again here
 
-The detector uses eight 16 x 16 multipliers, and each stage holds at most one
-multiply or two adds. The implied clock rate A(I_c) is a 32 x 16 product,
-formed as two 16 x 16 halves in two stages as in acquisition.
+An update makes one pass through a fixed sequence of steps, each run in a set
+clock of the step count. The arithmetic is shared over the steps: two 17 x 18
+signed multipliers, one accumulator adder, one CORDIC stage and one 32-bit
+gain shifter. Each stage holds at most one multiply or two adds. The record's
+Y values are captured in its own clock. H is read in place from the register
+that keeps the estimate of the last estimator record, so that register must
+not change while the terms are formed (clocks r + 1 to r + 21). Estimator
+records come at least 82 clocks apart and stop at the delimiter, so this holds
+in normal operation, and the checker asserts it. The implied clock rate
+A(I_c) is a 32 x 16 product, formed as two 16 x 16 halves on the two
+multipliers in the same clock.
 
 Ports
 -----
@@ -126,22 +135,33 @@ record.
    * - Clock
      - Step
    * - r
-     - Record accepted, weights formed, phase sums updated at the clock edge
+     - Record accepted and its Y values captured, weights formed, phase sums
+       updated at the clock edge
    * - r + 1
      - Divider starts on S and N, the shifts k_y and k_h are found
-   * - r + 2
-     - Record scaled to 16 bits
-   * - r + 3 to r + 11
-     - Products, pair sums and accumulation of the six antenna and tap terms
-   * - r + 12, r + 13
-     - Carrier and timing vectors enter the CORDIC
+   * - r + 2 to r + 24
+     - Twenty terms, one a clock: operands scaled, two products, the pair sum
+       and the accumulation. The carrier terms come first, so c_I and c_Q are
+       complete at r + 17 and E at r + 25.
+   * - r + 17 to r + 33
+     - Carrier vector flipped, normalized and rotated, theta_c ready at r + 34
    * - r + 32
      - Template phase tau_H ready
-   * - r + 40 to r + 47
-     - Clock error, rate steps, loop filters, the implied clock rate and the
-       new rates
+   * - r + 34 to r + 50
+     - Timing vector flipped, normalized and rotated, theta_t ready at r + 51
+   * - r + 34 to r + 40
+     - Carrier rate step, I_c, R and A(I_c)
+   * - r + 51 to r + 58
+     - Clock error, clock rate step, I_t and rho
    * - r + 64
      - Carrier and clock loads presented to the front
+
+Every update therefore takes 64 clocks, and the unit takes the next record
+from clock r + 64 on. At the shortest code (L = 31) a frame of 248 samples
+lasts 82 or 83 clocks, so the next preamble record arrives at least 18 clocks
+after the loads. Sequence and data records come much further apart. The
+checker asserts that no record of a kind the state takes arrives while an
+update is in flight.
 
 The front applies a load in clock n from its output clock n + 5, as its guide
 states for rate loads. The hold load is presented in the clock after the
@@ -217,11 +237,12 @@ Special cases
 -------------
 
 - An acquisition load, a delimiter event, a delimiter timeout or receive
-  enable low drops the update in flight, integrators included, and clears the
-  detector pipeline. A delimiter timeout also puts the unit in Off, so
-  nothing loads after a return to acquisition.
+  enable low drops the update in flight, integrators included. Every step of
+  the update runs at a set value of the step count, and the event clears the
+  count. A delimiter timeout also puts the unit in Off, so nothing loads after
+  a return to acquisition.
 - A record that arrives while an update is in flight is not used for the
-  loops. Records come once per symbol, at least 83 clocks apart, so this
+  loops. Records come once per symbol, at least 82 clocks apart, so this
   happens only around a label jump, which falls outside the estimator frames.
 - A replaced or rejected candidate can leave one or two delimiter frames out
   of H. The weights of the correction follow the frame numbers in the phase
@@ -239,8 +260,9 @@ Special cases
 Verification
 ------------
 
-The checker mnr_rx_track_chk asserts one update at a time, a free divider at
-every start, commits only in the state that took the record, no commit while
+The checker mnr_rx_track_chk asserts one update at a time, an update that
+ends before the next record the state takes, an estimate register that holds
+still while the terms are formed, a free divider at every start, commits only in the state that took the record, no commit while
 off or on hold, the hold load of the integrators, a load only after a hold or
 a commit, a quiet unit while the receiver is off, a correction within 40
 clocks of the confirmation and within its range, a clock integrator that the
@@ -272,7 +294,12 @@ Off and no load.
        in every record, and the rates must settle as in the preamble. A step
        from +20 to +30 ppm after 24 preamble frames must give exactly one loss
        of lock within 12 frames, and no reception without a step may give
-       one.
+       one. Two receptions (L = 31 and L = 127) meet an acquisition load, a
+       candidate and a delimiter timeout in the middle of the timing detector,
+       20 clocks after a record while E is summed and 45 clocks after one
+       while its CORDIC runs. The dropped update must load nothing, the
+       candidate's hold load must hold the integrators without it, and the
+       next updates must match the reference from the rates the event left.
    * - header_demod
      - Besides the soft values and the CRC, every data record of the header
        is compared with the testbench's sign-corrected tap sums and with the

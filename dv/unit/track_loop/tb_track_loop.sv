@@ -198,7 +198,7 @@ module tb_track_loop;
   ref_state_t ref_state;
   longint ref_carrier_integral, ref_clock_integral, ref_aid;
   longint ref_sum, ref_count;
-  longint ref_phases [int];
+  longint ref_phases[int];
   longint ref_weights[NUM_ANTENNAS][3][2];
   bit ref_decisions[$];
   longint ref_mean;
@@ -610,8 +610,8 @@ module tb_track_loop;
     data_phase = 16'(end_phase);
     reference_phase = longint'($signed(16'(end_phase - (loaded_clock >>> 7))));
     if ((ref_state == REF_SEQUENCE || ref_state == REF_DATA) && cfg.track_enable) begin
-      ref_update(y, ref_weights, KIND_DATA, reference_phase,
-                 ref_mean_valid ? ref_mean : divide(ref_sum, ref_count));
+      ref_update(y, ref_weights, KIND_DATA, reference_phase, ref_mean_valid ? ref_mean : divide(
+                 ref_sum, ref_count));
     end
     if (ref_state == REF_SEQUENCE) ref_state = REF_DATA;
     data_records++;
@@ -683,7 +683,7 @@ module tb_track_loop;
       weighted += weight * ref_phases[accumulated];
       preamble += weight;
     end
-    mean  = (preamble < 1) ? 0 : divide(weighted, preamble);
+    mean = (preamble < 1) ? 0 : divide(weighted, preamble);
     value = (preamble < 1) ? 0 : (mean - (boundary >>> 16) + 512) >>> 10;
     ref_mean = mean;
     ref_mean_valid = preamble >= 1;
@@ -804,8 +804,7 @@ module tb_track_loop;
   endtask
 
   // A step of the transmitter offset in the preamble, which the loops cannot follow
-  task automatic receive_step(int before_frames, int after_frames, real ppm_after,
-                              int loss_limit);
+  task automatic receive_step(int before_frames, int after_frames, real ppm_after, int loss_limit);
     int step_frame, losses_before;
     frame = 0;
     tau = 0;

@@ -47,8 +47,8 @@ Structure
    * - mnr_rx_acq_recip
      - The acquisition's RECIP[L] table, instantiated again here
 
-An update makes one pass through a fixed sequence of steps, each run in a set
-clock of the step count. The arithmetic is shared over the steps: two 17 x 18
+An update runs as a fixed sequence of steps, each at a set value of the step
+count that starts with the record. The arithmetic is shared over the steps: two 17 x 18
 signed multipliers, one accumulator adder, one CORDIC stage and one 32-bit
 gain shifter. Each stage holds at most one multiply or two adds. The record's
 Y values are captured in its own clock. H is read in place from the register

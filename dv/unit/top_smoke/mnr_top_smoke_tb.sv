@@ -1080,6 +1080,13 @@ module mnr_top_smoke_tb;
     run_case(31, 2, 1, 3);
     sts_pulses = 0;
 
+    // End one wait on the delimiter limit inside the preamble
+    if (!sequence_only && delim_limit == RxDelimLimit) begin
+      delim_limit = DelimTimeoutBelow / 2;
+      run_case(31, 0, 0, 5);
+      delim_limit = RxDelimLimit;
+    end
+
     mnr_tb_log::finish();
   end
 

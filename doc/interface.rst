@@ -255,9 +255,11 @@ command) and TL (reads as given, and a write goes to the time base load).
    * - 0x094
      - RAKE_SHIFT
      - RW
-     - RAKE_SHIFT (4:0), 12, and PAYLOAD_SHIFT (12:8), 9. PAYLOAD_SHIFT is
-       added to the scale of the RAKE weights, so the reset value serves every
-       preamble length from 16 to 4,096 symbols
+     - RAKE_SHIFT (4:0), 0, and PAYLOAD_SHIFT (12:8), 9. RAKE_SHIFT is
+       added to the weight shift that follows the estimate, and 7 or more
+       clears every weight. PAYLOAD_SHIFT is added to the scale of the RAKE
+       weights, so the reset value serves every preamble length from 16 to
+       4,096 symbols
    * - 0x098
      - FP_CONFIG
      - RW

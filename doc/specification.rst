@@ -1112,9 +1112,34 @@ used before a change still loads.
 Header and payload demodulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The header demodulator is a RAKE over 8 taps with weights w = conj(H) at taps
-P_REF - 2 to P_REF + 5, each weight sat8(H >>> RAKE_SHIFT) per component,
-summed over both antennas. Every sample of a data period belongs to exactly one
+The header demodulator is a RAKE over 8 taps with weights w = conj(H), taken
+from the 27-bit estimate H at taps (P_REF - 2 + k) mod 8L for k = 0 to 7 and
+summed over both antennas. The weights
+are H scaled down to 8 bits by a shift that follows the estimate, so they keep
+their full width for every preamble length and gain. Let M be the largest
+magnitude among the 32 components of H at these taps (I and Q of 8 taps on
+both antennas), and let B = floor(log2 M), or B = 0 when M = 0. The weight
+shift is
+
+.. code-block:: text
+
+   K = max(B - 6, 0) + RAKE_SHIFT
+
+and each weight component is the component h of H truncated toward zero,
+
+.. code-block:: text
+
+   w = floor(abs(h) / 2^K)      for h >= 0
+   w = -floor(abs(h) / 2^K)     for h < 0
+
+so h and -h always give weights of equal magnitude. With RAKE_SHIFT at its
+reset value of 0 and M of at least 64, the largest weight magnitude lies
+between 64 and 127, and no weight needs a limit. When RAKE_SHIFT is 0 and M is
+below 64, the weights equal H. RAKE_SHIFT adds to the shift, and a RAKE_SHIFT of 7 or more clears every
+weight. For example, with M = 300 (B = 8) and RAKE_SHIFT 0, K is 2, and the
+components 300, -300, 3 and -3 give the weights 75, -75, 0 and 0.
+
+Every sample of a data period belongs to exactly one
 pulse and one weight: the sample at header position u (counted in samples from
 the sample 32L + 128P + P_REF - 2 samples after tap 0 of the RMARKER frame,
 through the labels, with repeats ignored and skips counted) belongs to bit
@@ -1127,8 +1152,7 @@ The payload follows the header with the same weights. Header position
 u >= 32,768 belongs to coded bit (u - 32,768) div 128, with pulse and weight
 taken from u as in the header.
 
-The weights grow with the accumulated frame count until they reach the sat8
-limit, so the payload soft values are scaled by the weights themselves. Let W
+The payload soft values are scaled by the weights themselves. Let W
 be the largest magnitude among the 32 weight components (I and Q of 8 taps on
 both antennas), and let E = floor(log2 W), or E = 0 when W = 0. The soft value
 v of each coded bit is rounded to the decoder's 6-bit input as

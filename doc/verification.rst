@@ -937,8 +937,8 @@ count equal but changes the dump under a clock offset.
        payload bytes, an immediate or a delayed transmit (TX_TIME 1,500 to
        20,000 clocks ahead on a random lane), a delayed receive that opens
        from 2,500 clocks before the frame to two symbols into its preamble,
-       P_REF from 1 to 8L - 62, RAKE_SHIFT from 6 to 12 with a payload and
-       from 0 to 31 (mostly 6 to 14) without one, the AGC and the notches each
+       P_REF from 1 to 8L - 62, RAKE_SHIFT from 0 to 2 with a payload and
+       from 0 to 31 (mostly 0 to 3) without one, the AGC and the notches each
        on or off, and a random key, nonce and counter committed with
        KEY_COMMIT. The frame is looped back without noise at 0 ppm with the
        tracking loops off. TX_TS and the DAC port must match the model, and

@@ -68,6 +68,7 @@ rtl/rx/mnr_rx_viterbi_trace.sv
 rtl/rx/mnr_rx_viterbi.sv
 rtl/rx/mnr_rx_payload.sv
 rtl/rx/mnr_rx_fp_power.sv
+rtl/rx/mnr_rx_fp_weight.sv
 rtl/rx/mnr_rx_fp_fit_table_pkg.sv
 rtl/rx/mnr_rx_fp_fit.sv
 rtl/rx/mnr_rx_fp_stamp.sv

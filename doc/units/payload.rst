@@ -167,7 +167,7 @@ Verification
 The unit test payload_demod drives labelled samples of both antennas through
 a random eight-tap channel per antenna into the header demodulator and the
 decoder. The weights are formed as the first-path unit forms them from an
-estimate of a given frame count, with RAKE_SHIFT 12, and PAYLOAD_SHIFT stays
+estimate of a given frame count, with RAKE_SHIFT 0, and PAYLOAD_SHIFT stays
 at its reset value of 9 unless a scenario says otherwise. The test has its own
 header CRC, frame check, encoder, RAKE model and weight scale, so it checks
 every payload soft value exactly, every rounded pair against the rule above,
@@ -188,11 +188,12 @@ the weight scale, each delivered byte and pay_ctl_ok. It takes +seed=N
    * - One payload bit corrupted after the check, and one check bit
        corrupted in an empty payload
      - The corrupted bytes are delivered, PAYLOAD_OK clear
-   * - 24 bytes from estimates of 11, 64 and 4,096 frames, clean and with one
-       coded bit inverted every 16 to 18 steps
-     - Bytes equal to the sent bytes, PAYLOAD_OK set. In the clean frames at
-       most a quarter of the decoder inputs are zero and at most half are at
-       the limit of +/-31
+   * - 24 bytes from estimates of 16, 64 and 4,096 frames, clean and with one
+       coded bit inverted every 16 to 18 steps, and clean on a channel at half
+       the usual amplitude
+     - Bytes equal to the sent bytes, PAYLOAD_OK set. In the clean frames on
+       the usual channel at most a quarter of the decoder inputs are zero and
+       at most half are at the limit of +/-31
    * - PAYLOAD_SHIFT 31, which clears every decoder input, for 12 bytes and
        for an empty payload
      - Every input zero, LENGTH bytes delivered, PAYLOAD_OK clear
@@ -215,8 +216,9 @@ Known limits
 - The unit test has no slip, settle gap or reset inside the payload. The
   header test covers slips and gaps for the same position logic.
 - The bit error rate against Eb/N0 has not been measured.
-- The weights themselves still follow the frame count. At RAKE_SHIFT 12 an
-  estimate of 4,096 frames saturates most weights at +/-127, which flattens
-  the RAKE. For the unit test's channel a calculation puts q about three
-  times higher than at 64 frames. A short preamble leaves weights of a few units, and a
-  weak channel tap then rounds to 0 or -1.
+- The weights follow the estimate's largest component, so E is 6 for every
+  estimate of 64 or more, and the decoder inputs follow the signal level at
+  the ADC instead. On the unit test's channel at 12% of its amplitude, one
+  draw in six (seed 2) rounded every input to zero and cleared PAYLOAD_OK,
+  while the header decoded. Half the amplitude keeps every input non-zero for
+  seeds 1 to 6.

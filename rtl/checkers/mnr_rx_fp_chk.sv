@@ -104,7 +104,7 @@ module mnr_rx_fp_chk
 
   // Outputs
   a_weights_after_peak_pass :
-  assert property (fp_hdr_weight_load |-> in_place && $past(in_peak));
+  assert property (fp_hdr_weight_load |-> $past(in_peak && pass_end, 2));
 
   a_fit_after_capture :
   assert property (fit_start |-> in_fit && $past(in_capture));

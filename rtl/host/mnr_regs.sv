@@ -125,7 +125,7 @@ module mnr_regs
       sts_offset: TAP_WIDTH'(96),
       delim_shift: 5'd12,
       delim_beta: 8'd160,
-      rake_shift: 5'd12,
+      rake_shift: 5'd0,
       payload_shift: 5'd9,
       fp_shift: 5'd8,
       fp_noise_log2: 3'd5,

@@ -106,10 +106,8 @@ module mnr_rx_fp
   logic pass_end;
   logic start;
 
-  logic power_valid_p2;
-  logic [TAP_WIDTH-1:0] power_tap_p2;
-  mnr_iq8_t [NUM_ANTENNAS-1:0] weight_p2;
-  logic signed [PLACE_WIDTH-1:0] weight_offset_p2;
+  logic signed [PLACE_WIDTH-1:0] weight_offset_p5;
+  logic weight_tap_p5;
   logic power_valid_p5;
   logic power_last_p5;
   logic [TAP_WIDTH-1:0] power_tap_p5;
@@ -127,7 +125,6 @@ module mnr_rx_fp
   logic above_p7;
   logic above_early_p7;
 
-  rake_weights_t [NUM_ANTENNAS-1:0] weight_q;
   logic [POWER_WIDTH-1:0] peak_q;
   logic [TAP_WIDTH-1:0] peak_tap_q;
   logic signed [PLACE_WIDTH-1:0] noise_start_q;
@@ -206,15 +203,11 @@ module mnr_rx_fp
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_power_shift     (cfg.fp_shift),
-      .cfg_power_rake_shift(cfg.rake_shift),
       .fp_power_flush      (flush),
       .fp_power_valid_p0   (accept_p0),
       .fp_power_last_p0    (last_p0),
       .fp_power_tap_p0     (eng_fp_read_tap[0]),
       .fp_power_h_p0       (h_p0),
-      .power_fp_valid_p2   (power_valid_p2),
-      .power_fp_tap_p2     (power_tap_p2),
-      .power_fp_weight_p2  (weight_p2),
       .power_fp_valid_p5   (power_valid_p5),
       .power_fp_last_p5    (power_last_p5),
       .power_fp_tap_p5     (power_tap_p5),
@@ -222,23 +215,29 @@ module mnr_rx_fp
       .power_fp_power_p5   (power_p5)
   );
 
-  // Capture the RAKE weights in the peak pass
+  // Scale the RAKE weights from the taps of the peak pass
   always_comb begin
-    weight_offset_p2 = PLACE_WIDTH'(power_tap_p2) - PLACE_WIDTH'(weight_base_q);
-    if (weight_offset_p2 < 0) begin
-      weight_offset_p2 = weight_offset_p2 + PLACE_WIDTH'(taps_q);
+    weight_offset_p5 = PLACE_WIDTH'(power_tap_p5) - PLACE_WIDTH'(weight_base_q);
+    if (weight_offset_p5 < 0) begin
+      weight_offset_p5 = weight_offset_p5 + PLACE_WIDTH'(taps_q);
     end
+    weight_tap_p5 = power_valid_p5 && (state_q == FP_PEAK)
+        && (weight_offset_p5 < PLACE_WIDTH'(RAKE_TAPS));
   end
 
-  always_ff @(posedge clk) begin
-    if (power_valid_p2 && (state_q == FP_PEAK) && (weight_offset_p2 < PLACE_WIDTH'(RAKE_TAPS))) begin
-      for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        weight_q[a][weight_offset_p2[RAKE_INDEX_WIDTH-1:0]] <= weight_p2[a];
-      end
-    end
-  end
-
-  assign fp_hdr_weight = weight_q;
+  mnr_rx_fp_weight u_weight (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_weight_rake_shift(cfg.rake_shift),
+      .fp_weight_clear      (start),
+      .fp_weight_abort      (ctl_fp_abort),
+      .fp_weight_valid_p0   (weight_tap_p5),
+      .fp_weight_index_p0   (weight_offset_p5[RAKE_INDEX_WIDTH-1:0]),
+      .fp_weight_h_p0       (power_h_p5),
+      .fp_weight_scale      ((state_q == FP_PEAK) && pass_end && !ctl_fp_abort),
+      .weight_hdr_load      (fp_hdr_weight_load),
+      .weight_hdr_weight    (fp_hdr_weight)
+  );
 
   // Place each tap against the noise span and the search window
   always_comb begin
@@ -395,7 +394,6 @@ module mnr_rx_fp
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
       stamp_start_q <= 1'b0;
-      fp_hdr_weight_load <= 1'b0;
       level_step_q <= LEVEL_FLOOR;
     end else if (ctl_fp_abort) begin
       state_q <= FP_IDLE;
@@ -403,13 +401,11 @@ module mnr_rx_fp
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
       stamp_start_q <= 1'b0;
-      fp_hdr_weight_load <= 1'b0;
       level_step_q <= LEVEL_FLOOR;
     end else begin
       launch_q <= 1'b0;
       fit_start_q <= 1'b0;
       stamp_start_q <= 1'b0;
-      fp_hdr_weight_load <= 1'b0;
       if (accept_p0 && last_p0) begin
         receiving_q <= 1'b0;
       end
@@ -424,7 +420,6 @@ module mnr_rx_fp
         FP_PEAK: begin
           if (pass_end) begin
             state_q <= FP_PLACE;
-            fp_hdr_weight_load <= 1'b1;
           end
         end
         FP_PLACE: begin

@@ -2,7 +2,6 @@
 
 module mnr_rx_fp_power
   import mnr_pkg::*;
-  import mnr_rx_header_pkg::*;
 #(
     parameter int POWER_WIDTH = 32
 ) (
@@ -10,17 +9,12 @@ module mnr_rx_fp_power
     input logic rst_n,
 
     input logic [4:0] cfg_power_shift,
-    input logic [4:0] cfg_power_rake_shift,
 
     input logic                         fp_power_flush,
     input logic                         fp_power_valid_p0,
     input logic                         fp_power_last_p0,
     input logic      [   TAP_WIDTH-1:0] fp_power_tap_p0,
     input mnr_iq27_t [NUM_ANTENNAS-1:0] fp_power_h_p0,
-
-    output logic                        power_fp_valid_p2,
-    output logic     [   TAP_WIDTH-1:0] power_fp_tap_p2,
-    output mnr_iq8_t [NUM_ANTENNAS-1:0] power_fp_weight_p2,
 
     output logic                         power_fp_valid_p5,
     output logic                         power_fp_last_p5,
@@ -34,8 +28,6 @@ module mnr_rx_fp_power
   localparam int PAIR_WIDTH = POWER_WIDTH + 1;
   localparam int TOTAL_WIDTH = PAIR_WIDTH + $clog2(NUM_ANTENNAS);
   localparam logic [POWER_WIDTH-1:0] POWER_MAX = '1;
-  localparam logic signed [EST_WIDTH-1:0] WEIGHT_HIGH = EST_WIDTH'(WEIGHT_LIMIT);
-  localparam logic signed [EST_WIDTH-1:0] WEIGHT_LOW = -EST_WIDTH'(WEIGHT_LIMIT);
 
   typedef struct packed {
     logic last;
@@ -61,14 +53,6 @@ module mnr_rx_fp_power
   logic overflow_p4;
   logic [TOTAL_WIDTH-1:0] total_p4;
   logic [POWER_WIDTH-1:0] power_p5;
-  mnr_iq8_t [NUM_ANTENNAS-1:0] weight_p2;
-
-  // Limit to the symmetric weight range
-  function automatic logic signed [SAMPLE_WIDTH-1:0] sat8(input logic signed [EST_WIDTH-1:0] value);
-    if (value > WEIGHT_HIGH) return SAMPLE_WIDTH'(WEIGHT_HIGH);
-    if (value < WEIGHT_LOW) return SAMPLE_WIDTH'(WEIGHT_LOW);
-    return SAMPLE_WIDTH'(value);
-  endfunction
 
   // Advance valid bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,16 +96,8 @@ module mnr_rx_fp_power
           overflow_p2 <= 1'b1;
         end
       end
-      for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        weight_p2[a].i <= sat8(carry_p1.h[a].i >>> cfg_power_rake_shift);
-        weight_p2[a].q <= sat8(carry_p1.h[a].q >>> cfg_power_rake_shift);
-      end
     end
   end
-
-  assign power_fp_valid_p2  = valid_q[2];
-  assign power_fp_tap_p2    = carry_p2.tap;
-  assign power_fp_weight_p2 = weight_p2;
 
   // Square each component
   always_ff @(posedge clk) begin

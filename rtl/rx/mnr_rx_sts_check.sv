@@ -216,29 +216,24 @@ module mnr_rx_sts_check
   end
 
   // Form q[u] with the power pipeline of the first-path unit
-  // Only its power output is used here, so the weight and tap outputs of the
-  // earlier stage stay open.
+  // Only its power output is used here, so the estimate output stays open.
   // verilator lint_off PINCONNECTEMPTY
   mnr_rx_fp_power #(
       .POWER_WIDTH(STS_POWER_WIDTH)
   ) u_power (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg_power_shift     (POWER_SHIFT),
-      .cfg_power_rake_shift('0),
-      .fp_power_flush      (flush),
-      .fp_power_valid_p0   (accept_p0),
-      .fp_power_last_p0    (last_p0),
-      .fp_power_tap_p0     (TAP_WIDTH'(acc_chk_read_tap[0])),
-      .fp_power_h_p0       (h_p0),
-      .power_fp_valid_p2   (),
-      .power_fp_tap_p2     (),
-      .power_fp_weight_p2  (),
-      .power_fp_valid_p5   (power_valid_p5),
-      .power_fp_last_p5    (power_last_p5),
-      .power_fp_tap_p5     (power_tap_p5),
-      .power_fp_h_p5       (),
-      .power_fp_power_p5   (power_p5)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_power_shift  (POWER_SHIFT),
+      .fp_power_flush   (flush),
+      .fp_power_valid_p0(accept_p0),
+      .fp_power_last_p0 (last_p0),
+      .fp_power_tap_p0  (TAP_WIDTH'(acc_chk_read_tap[0])),
+      .fp_power_h_p0    (h_p0),
+      .power_fp_valid_p5(power_valid_p5),
+      .power_fp_last_p5 (power_last_p5),
+      .power_fp_tap_p5  (power_tap_p5),
+      .power_fp_h_p5    (),
+      .power_fp_power_p5(power_p5)
   );
   // verilator lint_on PINCONNECTEMPTY
 

@@ -62,15 +62,16 @@ class mnr_test_random_settings;
   constraint reference_c {p_ref inside {[1 : 8 * code_len - 62]};}
 
   // Keep the weights well above zero when a payload is sent, so that its bytes are compared. A
-  // RAKE_SHIFT that clears every weight gives a header error, and no payload is demodulated.
+  // RAKE_SHIFT of 7 or more clears every weight and gives a header error, and no payload is
+  // demodulated.
   constraint rake_c {
     rake_any dist {
       0 := 4,
       1 := 1
     };
     rake_shift inside {[0 : 31]};
-    (payload_len != 0) -> rake_shift inside {[6 : 12]};
-    (!rake_any) -> rake_shift inside {[6 : 14]};
+    (payload_len != 0) -> rake_shift inside {[0 : 2]};
+    (!rake_any) -> rake_shift inside {[0 : 3]};
   }
 
   function void post_randomize();

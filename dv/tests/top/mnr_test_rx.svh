@@ -218,6 +218,28 @@ class mnr_test_rx_loopback extends mnr_test_rx_base;
     super.new(name, env);
   endfunction
 
+  // Loopback gain in 1/64 that gives the preamble a mean I^2 + Q^2 of +adc_power=N per sample
+  // ahead of the ADC range, or 96 without the plusarg
+  function int loopback_gain(mnr_model_pkg::mnr_model_frame frame);
+    int target = 0;
+    longint symbol = longint'(frame.symbol_samples());
+    real power = 0.0;
+    int gain;
+    if (!$value$plusargs("adc_power=%d", target)) return 96;
+    for (
+        longint index = longint'(launch_index) + symbol;
+        index < longint'(launch_index) + 2 * symbol;
+        index++
+    ) begin
+      real value = real'(env.dac.sample_at(index));
+      power += value * value;
+    end
+    power = power / real'(symbol);
+    gain  = int'($floor(64.0 * $sqrt(real'(target) / power) + 0.5));
+    info($sformatf("ADC level: mean power %0d per sample from gain %0d/64", target, gain));
+    return gain;
+  endfunction
+
   virtual task run();
     int code_lengths[$] = '{31, 127, 31, 127};
     int preambles[$] = '{16, 16, 64, 64};
@@ -256,7 +278,7 @@ class mnr_test_rx_loopback extends mnr_test_rx_base;
            ));
       send(frame, tx_stamp);
       delay = env.board.tx_model.frame_samples(frame) + 9000 + $urandom_range(0, 191);
-      env.adc.set_loopback(delay, 96);
+      env.adc.set_loopback(delay, loopback_gain(frame));
       env.adc.set_offset(0.0, 8179, 0);
       rx_config(1024, 4112, 0);
       env.read_counters(start_counts);

@@ -108,10 +108,16 @@ module mnr_fp_search_tb;
     return ((t % n) + n) % n;
   endfunction
 
-  function automatic int sat_weight(longint value);
-    if (value > 127) return 127;
-    if (value < -127) return -127;
-    return int'(value);
+  function automatic longint max_magnitude(longint largest, longint value);
+    longint magnitude = (value < 0) ? -value : value;
+    return (magnitude > largest) ? magnitude : largest;
+  endfunction
+
+  // Shift a magnitude and keep the sign, truncating toward zero
+  function automatic int truncate_weight(longint value, int shift);
+    longint magnitude = (value < 0) ? -value : value;
+    longint kept = (shift >= 63) ? 0 : (magnitude >>> shift);
+    return int'((value < 0) ? -kept : kept);
   endfunction
 
   // Model from the specification and the unit's documented rules
@@ -128,6 +134,9 @@ module mnr_fp_search_tb;
     longint ai, aq, bi, bq;
     int t;
     int distance;
+    longint largest;
+    int lead;
+    int weight_shift;
 
     expected_peak = -1;
     for (int tap = 0; tap < n; tap++) begin
@@ -197,13 +206,25 @@ module mnr_fp_search_tb;
     expected_timestamp = TIME_WIDTH'((longint'(rmarker) + 64 * (longint'(cfg.p_ref) + longint'(distance))
         + longint'(expected_fraction) + longint'(correction) - longint'(cfg.rx_ant_delay)) & TIME_MASK);
 
+    // Scale the weights from the largest component of the window
+    largest = 0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < RAKE_TAPS; k++) begin
+        t = wrap_tap(int'(cfg.p_ref) - RAKE_LEAD + k);
+        largest = max_magnitude(largest, longint'(u_engine.estimate[a][t].i));
+        largest = max_magnitude(largest, longint'(u_engine.estimate[a][t].q));
+      end
+    end
+    lead = 0;
+    while ((largest >> (lead + 1)) != 0) lead++;
+    weight_shift = ((lead > 6) ? lead - 6 : 0) + int'(cfg.rake_shift);
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int k = 0; k < RAKE_TAPS; k++) begin
         t = wrap_tap(int'(cfg.p_ref) - RAKE_LEAD + k);
         expected_weight[a][k].i =
-            SAMPLE_WIDTH'(sat_weight(floor_shift(longint'(u_engine.estimate[a][t].i), int'(cfg.rake_shift))));
+            SAMPLE_WIDTH'(truncate_weight(longint'(u_engine.estimate[a][t].i), weight_shift));
         expected_weight[a][k].q =
-            SAMPLE_WIDTH'(sat_weight(floor_shift(longint'(u_engine.estimate[a][t].q), int'(cfg.rake_shift))));
+            SAMPLE_WIDTH'(truncate_weight(longint'(u_engine.estimate[a][t].q), weight_shift));
       end
     end
   endfunction
@@ -257,7 +278,7 @@ module mnr_fp_search_tb;
     cfg = '0;
     cfg.code_len = CODE_LEN_WIDTH'(length);
     cfg.fp_shift = 5'(shift);
-    cfg.rake_shift = 5'($urandom_range(20));
+    cfg.rake_shift = ($urandom_range(3) == 0) ? 5'($urandom_range(8)) : 5'd0;
     cfg.fp_noise_log2 = 3'($urandom_range(7));
     cfg.fp_window = TAP_WIDTH'($urandom_range(1023));
     if ($urandom_range(3) != 0) cfg.fp_window = TAP_WIDTH'($urandom_range(120));

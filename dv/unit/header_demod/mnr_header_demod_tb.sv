@@ -7,8 +7,8 @@ module mnr_header_demod_tb;
   localparam int MAX_CLOCKS = 400_000;
   localparam int HEADER_CLOCK_LIMIT = 20_000;
   localparam int DONE_LATENCY = 25;
-  localparam int RAKE_SHIFT_RESET = 12;
-  localparam int FRAME_COUNTS[3] = '{11, 64, 4096};
+  localparam int FRAME_COUNTS[3] = '{16, 64, 4096};
+  localparam int WEIGHT_LEAD = 6;
 
   typedef enum int {
     SLIP_NONE,
@@ -313,11 +313,35 @@ module mnr_header_demod_tb;
     end
   endfunction
 
-  // Weight of an estimate tap over a number of frames, with the correlator gain
+  // Estimate of a tap over a number of frames, with the correlator gain
   // taken as the 2L/3 non-zero elements of a random code
-  function automatic int estimate_weight(int tap, int frames, int length);
-    longint estimate = longint'(frames) * longint'(2 * length / 3) * longint'(tap);
-    return clip(int'(estimate >>> RAKE_SHIFT_RESET));
+  function automatic longint estimate_of(int tap, int frames, int length);
+    return longint'(frames) * longint'(2 * length / 3) * longint'(tap);
+  endfunction
+
+  // Scale the estimates to weights from the leading one of the largest component
+  function automatic void scale_weights(longint estimate_i[NUM_ANTENNAS][RAKE_TAPS],
+                                        longint estimate_q[NUM_ANTENNAS][RAKE_TAPS]);
+    longint largest = 0;
+    int lead = 0;
+    int shift;
+    foreach (estimate_i[a, k]) begin
+      if (estimate_i[a][k] > largest) largest = estimate_i[a][k];
+      if (-estimate_i[a][k] > largest) largest = -estimate_i[a][k];
+      if (estimate_q[a][k] > largest) largest = estimate_q[a][k];
+      if (-estimate_q[a][k] > largest) largest = -estimate_q[a][k];
+    end
+    while ((largest >> (lead + 1)) != 0) lead++;
+    shift = ((lead > WEIGHT_LEAD) ? lead - WEIGHT_LEAD : 0) + int'(cfg.rake_shift);
+    foreach (estimate_i[a, k]) begin
+      weight[a][k].i = SAMPLE_WIDTH'(truncate(estimate_i[a][k], shift));
+      weight[a][k].q = SAMPLE_WIDTH'(truncate(estimate_q[a][k], shift));
+    end
+  endfunction
+
+  function automatic int truncate(longint value, int shift);
+    longint kept = ((value < 0) ? -value : value) >> shift;
+    return int'((value < 0) ? -kept : kept);
   endfunction
 
   // Leading one of the largest weight magnitude
@@ -337,8 +361,11 @@ module mnr_header_demod_tb;
   endfunction
 
   // A frame count of 0 takes the channel taps as the weights
-  task automatic setup(int length, int p_ref, int frame, bit corrupt, int noise, int frames = 0);
+  task automatic setup(int length, int p_ref, int frame, bit corrupt, int noise, int frames = 0,
+                       int gain_percent = 100);
     logic [15:0] crc;
+    longint estimate_i[NUM_ANTENNAS][RAKE_TAPS];
+    longint estimate_q[NUM_ANTENNAS][RAKE_TAPS];
     cfg = '0;
     cfg.code_len = CODE_LEN_WIDTH'(length);
     cfg.p_ref = TAP_WIDTH'(p_ref);
@@ -376,17 +403,18 @@ module mnr_header_demod_tb;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int k = 0; k < RAKE_TAPS; k++) begin
         int scale = (k == RAKE_LEAD) ? 48 : (k == RAKE_LEAD + 1 || k == RAKE_LEAD + 3) ? 20 : 6;
+        scale = (scale * gain_percent + 50) / 100;
         channel.channel_i[a][k] = int'($urandom_range(2 * scale)) - scale;
         channel.channel_q[a][k] = int'($urandom_range(2 * scale)) - scale;
         if (frames == 0) begin
           weight[a][k].i = SAMPLE_WIDTH'(channel.channel_i[a][k]);
           weight[a][k].q = SAMPLE_WIDTH'(channel.channel_q[a][k]);
-        end else begin
-          weight[a][k].i = SAMPLE_WIDTH'(estimate_weight(channel.channel_i[a][k], frames, length));
-          weight[a][k].q = SAMPLE_WIDTH'(estimate_weight(channel.channel_q[a][k], frames, length));
         end
+        estimate_i[a][k] = estimate_of(channel.channel_i[a][k], frames, length);
+        estimate_q[a][k] = estimate_of(channel.channel_q[a][k], frames, length);
       end
     end
+    if (frames != 0) scale_weights(estimate_i, estimate_q);
     weights_cleared = 0;
     weight_log2 = largest_weight_log2();
   endtask
@@ -530,14 +558,17 @@ module mnr_header_demod_tb;
       slip_at[header_clock + int'($urandom_range(30 * bit_clocks))] = k % 2 ? SLIP_SKIP : SLIP_REPEAT;
     run_header("settle gap, dropped lanes", header_clock - 150, header_clock, 0, 1);
 
-    // Weights from estimates of 11, 64 and 4,096 frames
+    // Weights from estimates of 16, 64 and 4,096 frames, on a strong and a weak channel
     foreach (FRAME_COUNTS[n]) begin
       setup(31 + int'($urandom_range(96)), 64, 900 + n, 0, 6, FRAME_COUNTS[n]);
       header_clock = clock_of(header_origin);
       run_header($sformatf("%0d frames", FRAME_COUNTS[n]), header_clock - 200, 2, 0, 1);
+      setup(31 + int'($urandom_range(96)), 64, 910 + n, 0, 1, FRAME_COUNTS[n], 12);
+      header_clock = clock_of(header_origin);
+      run_header($sformatf("%0d frames, weak channel", FRAME_COUNTS[n]), header_clock - 200, 2, 0, 1);
     end
 
-    // Every weight cleared, as by a RAKE_SHIFT too large for the estimate
+    // Every weight cleared, as by a RAKE_SHIFT of 7 or more
     // All soft values are then zero, every bit decides as 0, and the CRC that
     // starts at 0xFFFF rejects the all-zero header.
     setup(127, 64, 950, 0, 6);

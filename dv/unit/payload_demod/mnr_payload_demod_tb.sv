@@ -10,9 +10,9 @@ module mnr_payload_demod_tb;
   localparam int FrameMarginClocks = 2_000;
   localparam int CodedBitsMax = 2 * (8 * PAYLOAD_BYTES_MAX + PAYLOAD_CRC_BITS + TAIL_BITS);
   localparam int PayloadShiftReset = 9;
-  localparam int RakeShiftReset = 12;
+  localparam int WeightLead = 6;
   localparam logic [15:0] FrameCheckInit = 16'hFFFF;
-  localparam int FrameCounts[3] = '{11, 64, 4096};
+  localparam int FrameCounts[3] = '{16, 64, 4096};
 
   typedef struct {
     int channel_i[NUM_ANTENNAS][RAKE_TAPS];
@@ -387,12 +387,36 @@ module mnr_payload_demod_tb;
     end
   end
 
-  // Weights as the first-path unit forms them from an estimate of a given frame count
+  // Estimate of a tap over a given frame count
   // The estimate of one tap is the frame count times the channel tap times the
   // correlator gain, taken here as the 2L/3 non-zero elements of a random code.
-  function automatic int estimate_weight(int tap, int frames, int code_length);
-    longint estimate = longint'(frames) * longint'(2 * code_length / 3) * longint'(tap);
-    return clip(int'(estimate >>> RakeShiftReset));
+  function automatic longint estimate_of(int tap, int frames, int code_length);
+    return longint'(frames) * longint'(2 * code_length / 3) * longint'(tap);
+  endfunction
+
+  // Scale the estimates to weights as the first-path unit does
+  function automatic void scale_weights(longint estimate_i[NUM_ANTENNAS][RAKE_TAPS],
+                                        longint estimate_q[NUM_ANTENNAS][RAKE_TAPS]);
+    longint largest = 0;
+    int lead = 0;
+    int shift;
+    foreach (estimate_i[a, k]) begin
+      if (estimate_i[a][k] > largest) largest = estimate_i[a][k];
+      if (-estimate_i[a][k] > largest) largest = -estimate_i[a][k];
+      if (estimate_q[a][k] > largest) largest = estimate_q[a][k];
+      if (-estimate_q[a][k] > largest) largest = -estimate_q[a][k];
+    end
+    while ((largest >> (lead + 1)) != 0) lead++;
+    shift = ((lead > WeightLead) ? lead - WeightLead : 0) + int'(cfg.rake_shift);
+    foreach (estimate_i[a, k]) begin
+      weight[a][k].i = SAMPLE_WIDTH'(truncate(estimate_i[a][k], shift));
+      weight[a][k].q = SAMPLE_WIDTH'(truncate(estimate_q[a][k], shift));
+    end
+  endfunction
+
+  function automatic int truncate(longint value, int shift);
+    longint kept = ((value < 0) ? -value : value) >> shift;
+    return int'((value < 0) ? -kept : kept);
   endfunction
 
   // Leading one of the largest weight magnitude
@@ -411,12 +435,14 @@ module mnr_payload_demod_tb;
     return result_log2;
   endfunction
 
-  task automatic setup(int code_length, int p_ref, int noise, int frames);
+  task automatic setup(int code_length, int p_ref, int noise, int frames, int gain_percent);
+    longint estimate_i[NUM_ANTENNAS][RAKE_TAPS];
+    longint estimate_q[NUM_ANTENNAS][RAKE_TAPS];
     cfg = '0;
     cfg.code_len = CODE_LEN_WIDTH'(code_length);
     cfg.p_ref = TAP_WIDTH'(p_ref);
     cfg.rx_buf_len = 11'(PAYLOAD_BYTES_MAX);
-    cfg.rake_shift = 5'(RakeShiftReset);
+    cfg.rake_shift = 5'd0;
     cfg.payload_shift = 5'(PayloadShiftReset);
     taps = 8 * code_length;
     first_frame = int'($urandom_range(65535));
@@ -442,14 +468,14 @@ module mnr_payload_demod_tb;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       for (int k = 0; k < RAKE_TAPS; k++) begin
         int scale = (k == RAKE_LEAD) ? 48 : (k == RAKE_LEAD + 1 || k == RAKE_LEAD + 3) ? 20 : 6;
+        scale = (scale * gain_percent + 50) / 100;
         channel.channel_i[a][k] = int'($urandom_range(2 * scale)) - scale;
         channel.channel_q[a][k] = int'($urandom_range(2 * scale)) - scale;
-        weight[a][k].i =
-            SAMPLE_WIDTH'(estimate_weight(channel.channel_i[a][k], frames, code_length));
-        weight[a][k].q =
-            SAMPLE_WIDTH'(estimate_weight(channel.channel_q[a][k], frames, code_length));
+        estimate_i[a][k] = estimate_of(channel.channel_i[a][k], frames, code_length);
+        estimate_q[a][k] = estimate_of(channel.channel_q[a][k], frames, code_length);
       end
     end
+    scale_weights(estimate_i, estimate_q);
     weight_log2 = largest_weight_log2();
   endtask
 
@@ -459,14 +485,14 @@ module mnr_payload_demod_tb;
   task automatic run_frame(string name, int length, bit corrupt, int flip_spacing, int noise,
                            int buffer_length = PAYLOAD_BYTES_MAX, int abort_clock = -1,
                            int frames = 64, int payload_shift = PayloadShiftReset,
-                           bit check_scale = 0);
+                           bit check_scale = 0, int gain_percent = 100);
     int limit;
     int begin_cycle;
     bit expect_payload;
     bit inputs_cleared;
     int code_length = 31 + int'($urandom_range(96));
 
-    setup(code_length, int'($urandom_range(8 * code_length - 1)), noise, frames);
+    setup(code_length, int'($urandom_range(8 * code_length - 1)), noise, frames, gain_percent);
     cfg.rx_buf_len = 11'(buffer_length);
     cfg.payload_shift = 5'(payload_shift);
     inputs_cleared = (payload_shift == 31);
@@ -601,12 +627,14 @@ module mnr_payload_demod_tb;
     run_frame("bad frame check", int'($urandom_range(1, 40)), 1, 0, 8);
     run_frame("bad check bits, empty", 0, 1, 0, 8);
 
-    // Preambles of 11, 64 and 4,096 accumulated frames at the reset PAYLOAD_SHIFT
+    // Preambles of 16, 64 and 4,096 accumulated frames at the reset PAYLOAD_SHIFT
     foreach (FrameCounts[n]) begin
       run_frame($sformatf("%0d frames", FrameCounts[n]), 24, 0, 0, 4, PAYLOAD_BYTES_MAX, -1,
                 FrameCounts[n], PayloadShiftReset, 1);
       run_frame($sformatf("%0d frames, coded errors", FrameCounts[n]), 24, 0, 16, 16,
                 PAYLOAD_BYTES_MAX, -1, FrameCounts[n]);
+      run_frame($sformatf("%0d frames, weak channel", FrameCounts[n]), 24, 0, 0, 1,
+                PAYLOAD_BYTES_MAX, -1, FrameCounts[n], PayloadShiftReset, 0, 50);
     end
 
     // Every decoder input rounded to zero, for a payload and an empty one

@@ -528,7 +528,7 @@ module mnr_top_smoke_tb;
     write_register(REG_ACQ_CONFIG, (length == 31) ? 32'h0000_0408 : 32'h0000_0508);
     write_register(REG_ACQ_THRESHOLD, 32'(acq_threshold));
     write_register(REG_DELIM_CONFIG, (length == 31) ? 32'h0000_A006 : 32'h0000_A008);
-    write_register(REG_RAKE_SHIFT, 32'(PayloadShift << 8) | ((length == 31) ? 32'd10 : 32'd12));
+    write_register(REG_RAKE_SHIFT, 32'(PayloadShift << 8));
     write_register(REG_FP_CONFIG, 32'h0040_0508);
     write_register(REG_FP_NOISE_OFFSET, 32'd100);
     write_register(REG_IRQ_ENABLE, 32'h3B);

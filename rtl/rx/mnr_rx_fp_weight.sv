@@ -1,0 +1,142 @@
+// RAKE weight scaler
+
+module mnr_rx_fp_weight
+  import mnr_pkg::*;
+  import mnr_rx_header_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [4:0] cfg_weight_rake_shift,
+
+    input logic                             fp_weight_clear,
+    input logic                             fp_weight_abort,
+    input logic                             fp_weight_valid_p0,
+    input logic      [RAKE_INDEX_WIDTH-1:0] fp_weight_index_p0,
+    input mnr_iq27_t [    NUM_ANTENNAS-1:0] fp_weight_h_p0,
+    input logic                             fp_weight_scale,
+
+    output logic                             weight_hdr_load,
+    output rake_weights_t [NUM_ANTENNAS-1:0] weight_hdr_weight
+);
+
+  localparam int SHIFT_WIDTH = 6;
+  localparam int LEAD_WIDTH = $clog2(EST_WIDTH);
+  localparam int WEIGHT_LEAD = $clog2(WEIGHT_LIMIT + 1) - 1;
+  localparam int WEIGHT_BITS = WEIGHT_LEAD + 1;
+
+  typedef struct packed {
+    logic negative;
+    logic [EST_WIDTH-1:0] magnitude;
+  } polar_t;
+
+  typedef struct packed {
+    polar_t i;
+    polar_t q;
+  } polar_iq_t;
+
+  polar_iq_t [NUM_ANTENNAS-1:0] polar_p0;
+  logic [EST_WIDTH-1:0] bits_p0;
+  polar_iq_t [NUM_ANTENNAS-1:0][RAKE_TAPS-1:0] taps_q;
+  logic [EST_WIDTH-1:0] bits_q;
+
+  logic [LEAD_WIDTH-1:0] lead;
+  logic [SHIFT_WIDTH-1:0] shift;
+  logic [SHIFT_WIDTH-1:0] shift_q;
+  logic scale_q;
+
+  function automatic polar_t to_polar(input logic signed [EST_WIDTH-1:0] value);
+    polar_t result;
+    result.negative  = value[EST_WIDTH-1];
+    result.magnitude = value[EST_WIDTH-1] ? EST_WIDTH'(-value) : EST_WIDTH'(value);
+    return result;
+  endfunction
+
+  // Truncate toward zero, so h and -h give weights of equal magnitude
+  function automatic logic signed [SAMPLE_WIDTH-1:0] to_weight(
+      input polar_t value, input logic [SHIFT_WIDTH-1:0] amount);
+    // The shift leaves nothing above the weight bits, as the checker asserts
+    // verilator lint_off UNUSEDSIGNAL
+    logic [EST_WIDTH-1:0] shifted;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [SAMPLE_WIDTH-1:0] kept;
+    shifted = value.magnitude >> amount;
+    kept = {1'b0, shifted[WEIGHT_BITS-1:0]};
+    return value.negative ? -kept : kept;
+  endfunction
+
+  // Split the streamed taps into sign and magnitude
+  always_comb begin
+    bits_p0 = '0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      polar_p0[a].i = to_polar(fp_weight_h_p0[a].i);
+      polar_p0[a].q = to_polar(fp_weight_h_p0[a].q);
+      bits_p0 |= polar_p0[a].i.magnitude | polar_p0[a].q.magnitude;
+    end
+  end
+
+  // Keep the window taps and the OR of their magnitudes
+  // The OR has its leading one where the largest magnitude has it, so the
+  // stream needs no compare.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bits_q <= '0;
+    end else if (fp_weight_clear) begin
+      bits_q <= '0;
+    end else if (fp_weight_valid_p0) begin
+      bits_q <= bits_q | bits_p0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fp_weight_valid_p0) begin
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        taps_q[a][fp_weight_index_p0] <= polar_p0[a];
+      end
+    end
+  end
+
+  // Find the shift from the leading one
+  always_comb begin
+    lead = '0;
+    for (int b = 1; b < EST_WIDTH; b++) begin
+      if (bits_q[b]) begin
+        lead = LEAD_WIDTH'(b);
+      end
+    end
+    shift = SHIFT_WIDTH'(cfg_weight_rake_shift);
+    if (lead > LEAD_WIDTH'(WEIGHT_LEAD)) begin
+      shift = shift + SHIFT_WIDTH'(lead - LEAD_WIDTH'(WEIGHT_LEAD));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_q <= 1'b0;
+      shift_q <= '0;
+      weight_hdr_load <= 1'b0;
+    end else if (fp_weight_abort) begin
+      scale_q <= 1'b0;
+      weight_hdr_load <= 1'b0;
+    end else begin
+      scale_q <= fp_weight_scale;
+      weight_hdr_load <= scale_q;
+      if (fp_weight_scale) begin
+        shift_q <= shift;
+      end
+    end
+  end
+
+  // Scale every weight in one clock
+  always_ff @(posedge clk) begin
+    if (scale_q) begin
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        for (int w = 0; w < RAKE_TAPS; w++) begin
+          weight_hdr_weight[a][w].i <= to_weight(taps_q[a][w].i, shift_q);
+          weight_hdr_weight[a][w].q <= to_weight(taps_q[a][w].q, shift_q);
+        end
+      end
+    end
+  end
+
+endmodule

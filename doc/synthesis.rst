@@ -373,11 +373,21 @@ macros only. No path of these units exceeds the period at the slow corner.
      - 801.8
      - 1,590.2
      - estimate_q to itself, the estimate low-pass
+   * - mnr_rx_fp_weight
+     - 11,055
+     - 1,361.6
+     - 1,367.5
+     - 2,227.6
+     - shift_q to weight_hdr_weight, shift and sign of one weight
 
 The notch unit (mnr_rx_notch) was run with the default file list
 (rtl/mnr_top.f), from which the flow keeps only the notch below its top. Its
 worst port path (801.8 ps) runs from cfg (NOTCH_MU) to the estimate. The cell
 count is that of one notch, and the design holds four.
+
+The RAKE weight scaler (mnr_rx_fp_weight) was run alone after the weights
+were made to follow the estimate. Its worst port path (1,367.5 ps) runs from
+the streamed estimate through the magnitude into the OR of the magnitudes.
 
 The worst port paths of mnr_rx_front (565.0 ps, from cfg to the tap labels)
 and mnr_sequencer (685.7 ps, from time_now to deadline_q) carry the full

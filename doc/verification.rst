@@ -49,6 +49,10 @@ separately.
      - Accesses in reg_access, 400 by default
    * - +long=N
      - rx_loopback runs one L = 31 case with an N-symbol preamble
+   * - +adc_power=N
+     - rx_loopback sets the loopback gain so that the preamble reaches the ADC
+       with a mean I^2 + Q^2 of N per sample, measured over one symbol of the
+       DAC stream before the ADC range. Without it the gain is 96/64
    * - +payload=N
      - Payload bytes (the header LENGTH) of the frames of rx_loopback, rx_dump
        and rx_header_error, 0 by default

@@ -344,11 +344,41 @@ module mnr_fp_search_tb;
              expected_fraction, clocks);
   endtask
 
+  // Compare the weights with the reference model's from the same estimate
+  mnr_model_pkg::mnr_model_first_path weight_model;
+  int model_weight_errors = 0;
+
+  function automatic void check_model_weights();
+    mnr_model_pkg::mnr_model_engine engines[NUM_ANTENNAS];
+    if (weight_model == null) weight_model = new();
+    foreach (engines[a]) begin
+      engines[a] = new(int'(cfg.code_len));
+      for (int t = 0; t < int'(taps); t++) begin
+        mnr_model_pkg::mnr_model_complex_t value;
+        value.i = longint'(u_engine.estimate[a][t].i);
+        value.q = longint'(u_engine.estimate[a][t].q);
+        engines[a].put_estimate(t, value);
+      end
+    end
+    weight_model.capture_weights(engines, cfg);
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      for (int k = 0; k < RAKE_TAPS; k++) begin
+        if (longint'(weight[a][k].i) != weight_model.weight[a][k].i ||
+            longint'(weight[a][k].q) != weight_model.weight[a][k].q) begin
+          model_weight_errors++;
+          fail($sformatf("weight antenna %0d tap %0d: %0d %0d, model %0d %0d", a, k, weight[a][k].i,
+                         weight[a][k].q, weight_model.weight[a][k].i, weight_model.weight[a][k].q));
+        end
+      end
+    end
+  endfunction
+
   // Check the RAKE weights at their load pulse
   always @(posedge clk) begin
     if (rst_n && weight_load) begin
       weight_loads++;
       loads_since_start++;
+      check_model_weights();
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
         for (int k = 0; k < RAKE_TAPS; k++) begin
           if (weight[a][k] !== expected_weight[a][k]) begin
@@ -510,7 +540,8 @@ module mnr_fp_search_tb;
     repeat (20) @(posedge clk);
     $display("[fp] %0d searches, %0d saturated, %0d wrapped windows, %0d two-path fits", trials_checked,
              saturated_trials, wrapped_windows, two_path_trials);
-    $display("[fp] %0d weight loads, worst latency without gaps %0d clocks", weight_loads, worst_clocks);
+    $display("[fp] %0d weight loads, equal to the model at each, worst latency without gaps %0d clocks",
+             weight_loads, worst_clocks);
     if (u_engine.overlapping_starts != 0) fail("read start during a stream");
     if (two_path_trials == 0) fail("no trial took the two-path fit");
     if (errors != 0) begin

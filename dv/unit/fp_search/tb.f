@@ -10,6 +10,8 @@ rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp.sv
 rtl/checkers/mnr_rx_fp_chk.sv
 rtl/checkers/mnr_rx_fp_weight_chk.sv
++incdir+dv/model
+dv/model/mnr_model_pkg.sv
 dv/unit/fp_fit/mnr_fp_fit_model_pkg.sv
 dv/unit/fp_search/mnr_fp_engine_stub.sv
 dv/unit/fp_search/mnr_fp_search_tb.sv

@@ -485,10 +485,15 @@ count equal but changes the dump under a clock offset.
        fields and PAYLOAD_OK received, and every payload byte in the receive
        buffer, which is filled with the inverted bytes beforehand. The list
        runs it with LENGTH = 0, with 2 payload bytes, with N = 1,024, and with
-       N = 4,096 and 24 payload bytes at the reset PAYLOAD_SHIFT
+       N = 4,096 and 24 payload bytes at the reset PAYLOAD_SHIFT. Four more
+       lines send 24 bytes after N = 16 and N = 4,096 with +adc_power at
+       1,024 and 4,096, the reset AGC_LOW and AGC_HIGH, so that the weights
+       and the decoder inputs are tried at both ends of the band that the AGC
+       holds
      - Requirements, correctness points. Design review, RMARKER case.
        Specification, Header and payload demodulation
-     - Passes on all four lines
+     - Passes on all eight lines. The loopback gains come out at 84/64 and
+       168/64 for N = 16 and 86/64 and 182/64 for N = 4,096
    * - rx_dump
      - Estimate dump word for word against the model, RX_FRAMES and
        RX_CARRIER_RATE, at 0, +40 and -40 ppm over random start phases. When
@@ -694,18 +699,20 @@ count equal but changes the dump under a clock offset.
        advance by 32 for each message
      - Specification, Ranging rounds and Antenna delays. Interface guide,
        Operations
-     - The three lines on equal clocks and whole-sample distances pass
-       through the channel, and so does seed 72 with an offset and a
-       fraction. The other lines with a fraction or an offset fail and are
-       listed as expected to fail. Where the response
-       is received, every stamp lies within 4 units of the channel's
-       arrival, the clock rates within 0.2 ppm of the true difference, and
-       the distance within 12 mm, single-sided at a 40 ppm difference
-       included. The failures are the initiator's receive of the response:
-       received one symbol early with HEADER_ERROR (also with the loops
-       off), or lost at the header with RX_CLOCK_RATE -46.4 ppm for -40 ppm.
-       Seed 72, whose poll payload failed its frame check on an earlier tree,
-       passes
+     - Every line passes. Seeds 87, 151 and 152 run three rounds with the
+       clocks at +20 and -20 ppm, seed 153 at +40 and 0 ppm and seed 154 at 0
+       and -40 ppm, so each difference is the specification's 40 ppm. Over
+       the ten lines every stamp lies within 1.7 units of the channel's
+       arrival, the measured clock rates within 1.06 ppm of the true
+       difference, and the distances within 5.4 mm. Seed 87 ended message 0
+       of round 2 with PAYLOAD_ERROR while RAKE_SHIFT was a fixed shift of
+       12, because that shift left every weight of its 16-symbol preamble at
+       0 or -1. The weight scale E was then 0, so the decoder inputs were 0
+       or +/-1, and the RAKE summed the taps in no relation to the phase of
+       H. As the residual carrier phase turned, the soft values fell from
+       about 490 to 130 from payload period 10 on and rounded to zero, and
+       the decoder delivered byte 0 with three wrong bits. With the weights
+       scaled from the estimate the round passes
    * - round_lost
      - The channel into the receiving end of message +lost is silenced for
        that message. The receiving end must fail in that message with cause

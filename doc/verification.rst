@@ -701,8 +701,9 @@ count equal but changes the dump under a clock offset.
        Operations
      - Every line passes. Seeds 87, 151 and 152 run three rounds with the
        clocks at +20 and -20 ppm, seed 153 at +40 and 0 ppm and seed 154 at 0
-       and -40 ppm, so each difference is the specification's 40 ppm. Over
-       the ten lines every stamp lies within 1.7 units of the channel's
+       and -40 ppm, so each difference is the specification's 40 ppm. Seeds
+       155 and 156 run at +40 and -40 ppm, twice that difference. Over the
+       twelve lines every stamp lies within 1.9 units of the channel's
        arrival, the measured clock rates within 1.06 ppm of the true
        difference, and the distances within 5.4 mm. Seed 87 ended message 0
        of round 2 with PAYLOAD_ERROR while RAKE_SHIFT was a fixed shift of

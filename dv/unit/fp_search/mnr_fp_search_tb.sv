@@ -366,8 +366,9 @@ module mnr_fp_search_tb;
         if (longint'(weight[a][k].i) != weight_model.weight[a][k].i ||
             longint'(weight[a][k].q) != weight_model.weight[a][k].q) begin
           model_weight_errors++;
-          fail($sformatf("weight antenna %0d tap %0d: %0d %0d, model %0d %0d", a, k, weight[a][k].i,
-                         weight[a][k].q, weight_model.weight[a][k].i, weight_model.weight[a][k].q));
+          fail($sformatf("weight antenna %0d tap %0d: %0d %0d, model %0d %0d", a, k,
+                         int'($signed(weight[a][k].i)), int'($signed(weight[a][k].q)),
+                         weight_model.weight[a][k].i, weight_model.weight[a][k].q));
         end
       end
     end

@@ -10,6 +10,8 @@
 //   correction                   fractional-timing correction C, set before run
 //   two_paths                    the fit took two paths
 //   weight[a][w]                 RAKE weight w of antenna a, tap P_REF - 2 + w
+//   capture_weights(engines, cfg)  weights alone, as run sets them
+//   weight_shift                 shift K of the last weights
 //   fraction_of(a, b, c)         signed fraction of the parabola through three powers
 //   offset                       sub-grid offset o of the fit, in 1/64 sample
 
@@ -20,7 +22,7 @@ localparam int MODEL_FRACTION_MIN = -32;
 localparam int MODEL_ANGLE_SCALE_BITS = 16;
 localparam int MODEL_ANGLE_CORDIC_WIDTH = 2 * MODEL_ANGLE_SCALE_BITS + 1;
 localparam int MODEL_RAKE_TAPS = 8;
-localparam int MODEL_RAKE_LIMIT = 127;
+localparam int MODEL_RAKE_BITS = 7;
 localparam int MODEL_FIT_PHASES = 8;
 localparam int MODEL_FIT_TEMPLATE_TAPS = 8;
 localparam int MODEL_FIT_WINDOW = 15;
@@ -52,6 +54,7 @@ class mnr_model_first_path;
   bit two_paths;
   int offset;
   mnr_model_complex_t weight[NUM_ANTENNAS][MODEL_RAKE_TAPS];
+  int weight_shift;
 
   // Fit tables
   longint template[MODEL_FIT_PHASES][MODEL_FIT_TEMPLATE_TAPS];
@@ -396,12 +399,42 @@ class mnr_model_first_path;
     peak_power = 32'(peak);
     noise_power = 32'(noise);
 
-    // Capture the RAKE weights
+    capture_weights(engines, cfg);
+  endfunction
+
+  static function longint magnitude_of(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Shift toward zero, so that h and -h give weights of equal magnitude
+  static function longint truncate_shift(longint value, int shift);
+    return (value < 0) ? -((-value) >>> shift) : value >>> shift;
+  endfunction
+
+  // Scale the RAKE weights from the largest component at the eight taps
+  function void capture_weights(mnr_model_engine engines[NUM_ANTENNAS], mnr_cfg_t cfg);
+    int taps = engines[0].taps;
+    longint largest = 0;
+    int highest = 0;
+    mnr_model_complex_t h[NUM_ANTENNAS][MODEL_RAKE_TAPS];
+
+    // Find the largest magnitude and its leading one
     for (int n = 0; n < NUM_ANTENNAS; n++) begin
       for (int w = 0; w < MODEL_RAKE_TAPS; w++) begin
-        mnr_model_complex_t h = engines[n].h(((int'(cfg.p_ref) - 2 + w) % taps + taps) % taps);
-        weight[n][w].i = mnr_model_math::saturate(h.i >>> cfg.rake_shift, MODEL_RAKE_LIMIT);
-        weight[n][w].q = mnr_model_math::saturate(h.q >>> cfg.rake_shift, MODEL_RAKE_LIMIT);
+        h[n][w] = engines[n].h(((int'(cfg.p_ref) - 2 + w) % taps + taps) % taps);
+        if (magnitude_of(h[n][w].i) > largest) largest = magnitude_of(h[n][w].i);
+        if (magnitude_of(h[n][w].q) > largest) largest = magnitude_of(h[n][w].q);
+      end
+    end
+    for (int b = 0; b < 63; b++) if (largest[b]) highest = b;
+    weight_shift = ((highest > MODEL_RAKE_BITS - 1) ? highest - (MODEL_RAKE_BITS - 1) : 0) +
+        int'(cfg.rake_shift);
+
+    // Shift every component
+    for (int n = 0; n < NUM_ANTENNAS; n++) begin
+      for (int w = 0; w < MODEL_RAKE_TAPS; w++) begin
+        weight[n][w].i = truncate_shift(h[n][w].i, weight_shift);
+        weight[n][w].q = truncate_shift(h[n][w].q, weight_shift);
       end
     end
   endfunction

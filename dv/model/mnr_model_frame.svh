@@ -40,7 +40,7 @@ class mnr_model_frame;
     cfg.sts_offset = 10'd96;
     cfg.delim_shift = 5'd12;
     cfg.delim_beta = 8'd160;
-    cfg.rake_shift = 5'd12;
+    cfg.rake_shift = 5'd0;
     cfg.fp_shift = 5'd8;
     cfg.fp_noise_log2 = 3'd5;
     cfg.fp_window = 10'd64;

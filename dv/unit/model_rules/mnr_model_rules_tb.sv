@@ -275,8 +275,8 @@ module mnr_model_rules_tb;
     // Weights are the whole H, whatever DELIM_SHIFT holds
     frame.cfg.delim_shift = 5'd12;
     delimiter = new(frame.cfg);
-    check(delimiter.weight(40000) == 40000 && delimiter.weight(-(longint'(1) << 26)) ==
-          -(longint'(1) << 26), "whole H as the weight");
+    check(delimiter.weight(40000) == 40000 && delimiter.weight(-(longint'(1) << 26)
+          ) == -(longint'(1) << 26), "whole H as the weight");
     outcome = int'(delimiter.weight(-32768));
     check(outcome == -32768, "sat16 keeps -32768");
     $display("[model_rules] delimiter rule checked");
@@ -330,26 +330,85 @@ module mnr_model_rules_tb;
     // Tap 1 ties with tap 2, so the earlier one is the peak
     check(search.peak == 2 * 1000 * 1000 && search.peak_tap == 1, "peak, earliest on a tie");
     check(search.noise == 2 * 9, $sformatf("noise floor %0d over the wrapped span", search.noise));
-    check(search.leading_tap == 246,
-          $sformatf("leading edge %0d in the wrapped window", search.leading_tap));
-    check((search.tap >= 242 || search.tap <= 2) && search.fraction >= -32 &&
+    check(search.leading_tap == 246, $sformatf(
+          "leading edge %0d in the wrapped window", search.leading_tap));
+    check(
+        (search.tap >= 242 || search.tap <= 2) && search.fraction >= -32 &&
           search.fraction <= 31 && search.offset >= -4 && search.offset <= 4,
-          $sformatf("fit at tap %0d fraction %0d", search.tap, search.fraction));
-    check(search.timestamp == 40'(longint'(40'hFF_FFFF_FFF0) +
+        $sformatf("fit at tap %0d fraction %0d", search.tap, search.fraction));
+    check(
+        search.timestamp == 40'(longint'(40'hFF_FFFF_FFF0) +
                                   64 * ((search.tap >= 1 + taps / 2) ? search.tap - taps : search.tap) +
                                   search.fraction - 10),
-          "timestamp across the wrap, the path before tap 0 counted from P_REF");
-    check(search.weight[0][0].i == 31 && search.weight[1][1].i == 62 && search.weight[0][3].i == 62,
-          "RAKE weights from tap P_REF - 2 modulo 8L");
+        "timestamp across the wrap, the path before tap 0 counted from P_REF");
+    check(
+        search.weight_shift == 7 && search.weight[0][0].i == 3 && search.weight[1][1].i == 7 &&
+          search.weight[0][3].i == 7,
+        "RAKE weights from tap P_REF - 2 modulo 8L, M 1000 and RAKE_SHIFT 4");
     check(search.weight[0][7].i == 0, "RAKE weight of a small tap");
 
+    // Scale the weights from the largest component, truncating toward zero
+    frame.cfg.rake_shift = 5'd0;
+    clear_estimates(engines);
+    value.i = 300;
+    value.q = -300;
+    engines[0].put_estimate(1, value);
+    value.i = 3;
+    value.q = -3;
+    engines[1].put_estimate(6, value);
+    value.i = 299;
+    value.q = -299;
+    engines[1].put_estimate(247, value);
+    value.i = 1000;
+    value.q = 1000;
+    engines[0].put_estimate(7, value);
+    search.capture_weights(engines, frame.cfg);
+    check(
+        search.weight_shift == 2 && search.weight[0][2].i == 75 && search.weight[0][2].q == -75 &&
+          search.weight[1][7].i == 0 && search.weight[1][7].q == 0,
+        "M 300 gives K 2, and 300, -300, 3, -3 give 75, -75, 0, 0");
+    check(search.weight[1][0].i == 74 && search.weight[1][0].q == -74,
+          "299 and -299 truncate to 74 and -74");
+
+    // Check the largest estimate, -2^26, on antenna B
+    value.i = -(longint'(1) << 26);
+    value.q = 63;
+    engines[1].put_estimate(3, value);
+    search.capture_weights(engines, frame.cfg);
+    check(
+        search.weight_shift == 20 && search.weight[1][4].i == -64 && search.weight[1][4].q == 0 &&
+          search.weight[0][2].i == 0,
+        "H of -2^26 gives K 20 and a weight of -64");
+
+    // Check small estimates, the step at M = 128 and a RAKE_SHIFT that clears the weights
+    clear_estimates(engines);
+    value.i = 63;
+    value.q = -1;
+    foreach (engines[a]) engines[a].put_estimate(3, value);
+    search.capture_weights(engines, frame.cfg);
+    check(search.weight_shift == 0 && search.weight[0][4].i == 63 && search.weight[1][4].q == -1,
+          "M below 64 gives weights equal to H");
+    frame.cfg.rake_shift = 5'd7;
+    search.capture_weights(engines, frame.cfg);
+    check(search.weight_shift == 7 && search.weight[0][4].i == 0 && search.weight[1][4].q == 0,
+          "RAKE_SHIFT 7 clears every weight");
+    frame.cfg.rake_shift = 5'd0;
+    value.i = -128;
+    value.q = 127;
+    engines[0].put_estimate(2, value);
+    search.capture_weights(engines, frame.cfg);
+    check(
+        search.weight_shift == 1 && search.weight[0][3].i == -64 && search.weight[0][3].q == 63 &&
+          search.weight[0][4].i == 31,
+        "M 128 gives K 1");
+
     // Round the sub-grid vertex half away from zero
-    check(mnr_model_first_path::vertex(0, 10, 10) == 4 &&
-          mnr_model_first_path::vertex(10, 10, 0) == -4, "vertex at the edge of its range");
-    check(mnr_model_first_path::vertex(6, 10, 8) == 1 && mnr_model_first_path::vertex(5, 10, 8) == 2,
-          "vertex rounded to the nearest");
-    check(mnr_model_first_path::vertex(0, 13, 10) == 3 &&
-          mnr_model_first_path::vertex(10, 13, 0) == -3, "vertex halves away from zero");
+    check(mnr_model_first_path::vertex(0, 10, 10) == 4 && mnr_model_first_path::vertex(10, 10, 0
+          ) == -4, "vertex at the edge of its range");
+    check(mnr_model_first_path::vertex(6, 10, 8) == 1 && mnr_model_first_path::vertex(5, 10, 8
+          ) == 2, "vertex rounded to the nearest");
+    check(mnr_model_first_path::vertex(0, 13, 10) == 3 && mnr_model_first_path::vertex(10, 13, 0
+          ) == -3, "vertex halves away from zero");
     check(mnr_model_first_path::vertex(4, 4, 4) == 0, "vertex of a flat top");
     check(search.template[1][3] == 126 && search.template[7][7] == -14, "template table");
 
@@ -366,6 +425,11 @@ module mnr_model_rules_tb;
     check(search.leading_tap == 100, "window of zero gives the peak tap as the edge");
     $display("[model_rules] first path checked");
   endtask
+
+  function automatic void clear_estimates(mnr_model_engine engines[NUM_ANTENNAS]);
+    mnr_model_complex_t zero = '0;
+    foreach (engines[a]) for (int t = 0; t < engines[a].taps; t++) engines[a].put_estimate(t, zero);
+  endfunction
 
   function automatic int new_frame_fraction();
     mnr_model_frame frame = new();
@@ -443,6 +507,8 @@ module mnr_model_rules_tb;
           "DELIM_CONFIG reset");
     check(regs.read(REG_FP_THRESHOLD, data) == RESP_OKAY && data == 32'h0000_8040,
           "FP_THRESHOLD reset");
+    check(regs.read(REG_RAKE_SHIFT, data) == RESP_OKAY && data == 32'h0000_0900,
+          "RAKE_SHIFT reset");
     void'(regs.write(REG_CODE_LEN, 32'd31));
     check(regs.read(REG_CODE_LEN | 12'h2, data) == RESP_OKAY && data == 31,
           "address bits 1:0 ignored on a read");

@@ -21,12 +21,14 @@ You run every figure from the repository root with
    make figures
 
 This builds the testbench through scripts/sim.sh at -O2 (SIM_OPT overrides
-it), runs 500 frames for each frame figure and 10,000 symbol windows of noise
-on four jobs, prints one line per frame as it finishes, then the misses of each
-figure as a list, and closes with a table of every figure, its target, its
-verdict and its measured value. The line of a frame ends with the seconds
-spent writing its stimulus and simulating it. Every trial is also written to
-trials.tsv in the build folder.
+it) and runs 500 frames for each frame figure and at least 10,000 whole symbol
+windows of noise on four jobs. The script first prints the commit it runs on
+(git rev-parse HEAD), with the number of changed files when the tree is not
+clean. It prints one line per frame as it finishes. When a figure is done, it
+prints the figure's target, its measured value and pass or fail, then its
+misses as a list. It closes with a table of every figure and the commit again.
+The line of a frame ends with the seconds spent writing its stimulus and
+simulating it. Every trial is also written to trials.tsv in the build folder.
 
 For a quick check you can pick figures and fewer frames:
 
@@ -35,9 +37,10 @@ For a quick check you can pick figures and fewer frames:
    make figures FIGURES="acquisition tamper" TRIALS=20 NOISE_SYMBOLS=1000
 
 The figure names are acquisition (which also gives the timestamp accuracy),
-noise, multipath, interference and tamper. The script
-dv/figures/run_figures.py takes the same choices as --figure, --trials and
---noise-symbols, and also --seed (first trial seed, 1,000 by default),
+noise, multipath, interference and tamper. NOISE_SYMBOLS is the number of
+whole symbol windows that the noise figure must count (10,000 by default).
+The script dv/figures/run_figures.py takes the same choices as --figure,
+--trials and --noise-symbols, and also --seed (first trial seed, 1,000 by default),
 --snr-db, --jobs, --keep (keep the stimulus files) and --binary (use a
 testbench that is already built).
 
@@ -46,7 +49,9 @@ about 82,000. The run time is given with the results below.
 
 Every draw comes from a NumPy generator seeded with the trial seed, and each
 figure has its own seed range, so a run with the same arguments repeats every
-number.
+number. The noise stimulus of each job holds its share of NOISE_SYMBOLS plus
+100 windows, which cover the start of the receive, the reads at both ends of
+a search and the delimiter wait of one false acquisition.
 
 Testbench
 ---------
@@ -87,6 +92,13 @@ preamble symbols and LENGTH = 0. The draws common to every frame are these:
   at gain index 32. The reset AGC band is 1,024 to 4,096, so the AGC must
   step by up to 15 dB in the first preamble symbols.
 
+The acquisition frames also draw an arrival angle uniform within +/-60
+degrees, after every other draw, so a seed keeps the offset, launch, phase and
+level it had before the angle was added. The antennas are half a wavelength
+apart at 8 GHz, so antenna B receives the frame later by sin(angle)/16 ns and
+its carrier phase lags that of antenna A by sin(angle)/2 turn. The other
+figures keep the angle at 0.
+
 Noise is complex white Gaussian noise at the stated SNR per sample, relative to
 the mean preamble power.
 
@@ -96,9 +108,9 @@ the mean preamble power.
    * - Figure
      - Frames
      - Channel
-   * - Acquisition and timestamp
+   * - Acquisition, timestamp and angle
      - P = 0
-     - One path, -15 dB per sample
+     - One path, -15 dB per sample, arrival angle within +/-60 degrees
    * - False acquisitions
      - Noise only, the receive restarted whenever it ends
      - -15 dB per sample against the preamble power of a frame
@@ -110,14 +122,18 @@ the mean preamble power.
      - One path, -12 dB per sample, and a tone 25 dB above the mean
        preamble power at an offset uniform within 20 to 220 MHz on either
        side of the carrier, present from the first sample
-   * - Tamper, clean
+   * - Tamper, clean one path
      - P = 1,024, a random key, nonce and counter for each frame
      - One path, -15 dB per sample
+   * - Tamper, clean multipath
+     - As the clean one-path frames
+     - The multipath profiles below, -15 dB per sample
    * - Tamper, early copy
-     - As the clean frames
-     - Each sequence pulse is sent again, 6 to 48 samples earlier and 3 dB
-       weaker to 6 dB stronger than the true path (both uniform). The
-       preamble, delimiter and header are untouched
+     - As the clean one-path frames
+     - Each sequence pulse is sent again, 4 to 48 samples earlier and 3 dB
+       weaker to 6 dB stronger than the true path (both uniform, so the copy
+       lies at any sub-sample position). The preamble, delimiter and header
+       are untouched
 
 Multipath profiles
 ~~~~~~~~~~~~~~~~~~
@@ -203,14 +219,27 @@ Scoring
    * - Multipath
      - The share of frames whose timestamp error is at most 10 cm. A frame
        without a timestamp counts as a miss.
+   * - Angle
+     - RX_ANGLE plus ANGLE_OFFSET (0, its reset value), read as a phase in
+       2^-16 turn, less the channel model's phase of antenna A against
+       antenna B, wrapped to within half a turn, on every frame with
+       RX_STATUS.VALID. The RMS and the worst error are printed in degrees
+       of phase. The requirements give no target, so the figure has no
+       verdict.
    * - False acquisitions
      - Moves from the preamble search to the delimiter wait on noise alone,
-       divided by the symbol periods spent in the preamble search.
+       divided by the whole symbol windows (1,016 samples) of the preamble
+       search. A search is timed from the first to the last STATUS read that
+       shows it, and only reads before the end of the stimulus count. Each
+       search gives 3 x clocks / 1,016 windows rounded down, so every counted
+       window lies wholly inside a search. The figure needs at least 10,000
+       windows.
    * - Interference
      - As acquisition.
    * - Tamper
      - The share of frames with an early copy that end with RX_STATUS.TAMPER
-       set, and of clean frames that do.
+       set. The false flags are counted apart on the clean one-path frames
+       and on the clean multipath frames, each against the 1 % target.
    * - Latency
      - The clock of the RX_TIMESTAMP interrupt (or, where it never rises, of
        TS_VALID or of the last change of RX_TS) less the clock of the last
@@ -354,13 +383,16 @@ P = 1,024 and the noise windows (about 3.4 million clocks at the rate of the
 P = 0 frames), a full run takes about 56,000 CPU seconds, against 69,000 at
 -O1. That is about 3.9 hours on four free cores and 2.0 hours on eight, not
 counting the load of other jobs, which slowed every job on the shared machine
-by a factor of about two. Use TRIALS for a quicker look.
+by a factor of about two. The tamper figure has since grown to 1,500 frames of
+P = 1,024 (the clean multipath frames were added), which adds about 16,000 CPU
+seconds at the rate above. Use TRIALS for a quicker look.
 
 Not measured
 ------------
 
-- The counts the requirements ask for (500 frames for each frame figure and
-  at least 500 clean and 500 copied tamper frames) were not run, because of
+- The counts the requirements ask for (500 frames for each frame figure, and
+  for the tamper figure at least 500 frames with an early copy, 500 clean
+  one-path frames and 500 clean multipath frames) were not run, because of
   the run time. The counts that were run are in the table.
 - The latency of the quality figures and of the angle was not scored apart.
   The RX_TIMESTAMP interrupt marks the publication of the timestamp group.

@@ -153,6 +153,10 @@ package mnr_figures_pkg;
       longint unsigned effect;
       longint unsigned detect_cycle = 0;
       longint unsigned preamble_cycles = 0;
+      longint unsigned search_first = 0;
+      longint unsigned search_last = 0;
+      bit searching = 0;
+      string search_spans = "";
       longint unsigned last_poll = 0;
       longint unsigned ts_cycle = 0;
       longint unsigned ts_valid_cycle = 0;
@@ -278,6 +282,17 @@ package mnr_figures_pkg;
         end
         if (state != SEQ_IDLE) busy_seen = 1;
 
+        // Keep each search from the first to the last poll that saw it, so that no clock outside
+        // the search and no clock after the stimulus is counted
+        if (state == SEQ_RX_PREAMBLE && !radio.done) begin
+          if (!searching) search_first = handshake;
+          searching   = 1;
+          search_last = handshake;
+        end else if (searching) begin
+          search_spans = {search_spans, $sformatf(",%0d", search_last - search_first)};
+          searching = 0;
+        end
+
         // Give up on a receive that never started, as after a refused command
         if (!busy_seen && env.sys.cycle > start_cycle + REFUSED_CLOCKS) begin
           mnr_tb_log::info("figures", "receive never started");
@@ -297,6 +312,9 @@ package mnr_figures_pkg;
         end
       end
 
+      // Close a search cut short by the end of the run
+      if (searching) search_spans = {search_spans, $sformatf(",%0d", search_last - search_first)};
+
       // Report every result in one line
       $write("FIGURE stream_first=%0d stream_time=%0d", radio.first_cycle, env.time_at(
              radio.first_cycle));
@@ -315,6 +333,8 @@ package mnr_figures_pkg;
         peek(REG_COUNTER0 + 12'(4 * counter), value);
         $write(" counter%0d=%0d", counter, value);
       end
+      $write(" search_spans=%s", search_spans == "" ? "none" : search_spans.substr(
+             1, search_spans.len() - 1));
       $write(" refused=%s\n", refused == "" ? "none" : refused.substr(1, refused.len() - 1));
     endtask
   endclass

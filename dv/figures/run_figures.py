@@ -31,6 +31,10 @@ BAND_CENTRE = 2048.0
 LEVEL_SPAN_DB = 15.0
 CW_DB = 25.0
 INTERFERENCE_SNR_DB = -12.0
+ANGLE_SPAN_DEG = 60.0
+COPY_ADVANCE = (4.0, 48.0)
+COPY_DB = (-3.0, 6.0)
+ANGLE_OFFSET = 0
 
 # Targets of the requirements
 ACQ_SYMBOLS = 32
@@ -42,6 +46,8 @@ MULTIPATH_TARGET = 0.90
 TAMPER_TARGET = 0.99
 FALSE_FLAG_TARGET = 0.01
 LATENCY_CLOCKS = 6656
+NOISE_WINDOWS = 10_000
+FRAMES_NEEDED = 500
 
 # Register fields used here
 STATE_DELIMITER = 5
@@ -51,6 +57,7 @@ RX_STS_CHECKED = 1 << 3
 RX_TAMPER = 1 << 4
 RX_TS_VALID = 1 << 6
 NOTCH_FOUND = 1 << 31
+RX_DELIM_LIMIT = 96
 COUNTER_NAMES = ("RX_TIMEOUT", "DELIM_TIMEOUT", "HEADER_ERROR", "PAYLOAD_ERROR", "TAMPER", "UNVERIFIED",
                  "LATE_TX", "TX_UNDERRUN", "RX_OVERRUN", "DMA_ERROR", "DMA_TIMEOUT", "AGC_RESTART", "ABORT",
                  "CONFIG_ERROR")
@@ -82,7 +89,7 @@ def settings(code, sts=None, notch=False, noise=False):
     writes += [(REG["CODE_LEN"], len(code)), (REG["PRE_SYMBOLS"], PRE_SYMBOLS),
                (REG["OP_CTRL"], OP_DC | OP_CFAR | OP_AGC), (REG["ACQ_CONFIG"], 8 | (4 << 8)),
                (REG["ACQ_ALPHA"], 128), (REG["ACQ_THRESHOLD"], 0x400), (REG["DELIM_CONFIG"], 8 | (160 << 8)),
-               (REG["RX_WINDOW"], 65535 if noise else 256), (REG["RX_DELIM_LIMIT"], 96),
+               (REG["RX_WINDOW"], 65535 if noise else 256), (REG["RX_DELIM_LIMIT"], RX_DELIM_LIMIT),
                (REG["IRQ_ENABLE"], IRQ_RX_TIMESTAMP)]
     if notch:
         writes.append((REG["NOTCH_CONFIG"], NOTCH_BOTH))
@@ -121,7 +128,7 @@ def simulate(binary, stimulus, writes, watchdog, restart=False):
         tail = " | ".join((lines + run.stderr.splitlines())[-4:])
         raise RuntimeError(f"{stimulus.name}: testbench failed ({tail})")
     fields = dict(item.split("=", 1) for item in figure[0].split()[1:])
-    return {key: (value if key == "refused" else int(value)) for key, value in fields.items()}
+    return {key: (value if key in ("refused", "search_spans") else int(value)) for key, value in fields.items()}
 
 
 def scaled_gain(power, level_db):
@@ -132,6 +139,24 @@ def scaled_gain(power, level_db):
 def signed_units(value):
     value %= mnr_air.TIME_MODULUS
     return value - mnr_air.TIME_MODULUS if value >= mnr_air.TIME_MODULUS // 2 else value
+
+
+def wrapped_turns(turns):
+    return (turns + 0.5) % 1.0 - 0.5
+
+
+def commit_text():
+    """Commit of the tree, and whether it has changes that are not committed."""
+    try:
+        head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True, text=True,
+                              check=True).stdout.strip()
+        changed = subprocess.run(["git", "status", "--porcelain"], cwd=ROOT, capture_output=True, text=True,
+                                 check=True).stdout.splitlines()
+    except (OSError, subprocess.CalledProcessError) as error:
+        return f"unknown ({error})"
+    if changed:
+        return f"{head} with uncommitted changes in {len(changed)} files"
+    return head
 
 
 def run_trial(job):
@@ -150,7 +175,7 @@ def run_trial(job):
     channel.carrier_phase = rng.uniform()
     channel.snr_db = job["snr_db"]
     profile = "single"
-    if kind == "multipath":
+    if kind == "multipath" or job.get("multipath"):
         profile = "dense" if index % 2 else "two"
         channel.paths = mnr_channel.multipath_profile(rng, profile)
     if kind == "interference":
@@ -158,9 +183,13 @@ def run_trial(job):
         channel.cw_db = CW_DB
         channel.cw_offset_hz = rng.choice((-1.0, 1.0)) * rng.uniform(20e6, 220e6)
 
+    # Draw the arrival angle last, so that the other draws of a seed stay as they were
+    if kind == "acquisition":
+        channel.angle_deg = rng.uniform(-ANGLE_SPAN_DEG, ANGLE_SPAN_DEG)
+
     # Frame, with a sequence and an early copy for the tamper figure
     sts = None
-    injected = kind == "tamper" and job["injected"]
+    injected = kind == "tamper" and job.get("injected", False)
     advance = copy_db = None
     if kind == "tamper":
         key = rng.bytes(16)
@@ -172,8 +201,8 @@ def run_trial(job):
         frame = mnr_air.Frame(code, PRE_SYMBOLS)
     sent = frame
     if injected:
-        advance = rng.uniform(6.0, 48.0)
-        copy_db = rng.uniform(-3.0, 6.0)
+        advance = rng.uniform(*COPY_ADVANCE)
+        copy_db = rng.uniform(*COPY_DB)
         sent = mnr_channel.early_copy(frame, advance, copy_db)
 
     # Scale the input for the drawn level at the reference gain
@@ -184,9 +213,10 @@ def run_trial(job):
     channel.gain = scaled_gain(total, level_db)
     length = int(math.ceil(launch + frame.length * 1.0001 + 64))
     result = mnr_channel.simulate(sent, channel, [launch], length)
-    path = job["work"] / f"{kind}_{index:04d}{'_copy' if injected else ''}.ana"
+    suffix = "_copy" if injected else "_multipath" if kind == "tamper" and job.get("multipath") else ""
+    path = job["work"] / f"{kind}_{index:04d}{suffix}.ana"
     fields = {"kind": kind, "seed": seed, "ppm": f"{ppm:.4f}", "launch": f"{launch:.4f}",
-              "paths": mnr_channel.paths_text(channel.paths)}
+              "paths": mnr_channel.paths_text(channel.paths), "angle_deg": f"{channel.angle_deg:.4f}"}
     mnr_channel.write_analog(path, result, 0, fields)
     written = time.time()
     figure = simulate(job["binary"], path, settings(code, sts, notch=kind == "interference"),
@@ -208,9 +238,16 @@ def run_trial(job):
     published = figure["irq_cycle"] or figure["ts_valid_cycle"] or figure["ts_cycle"]
     latency = published - (figure["stream_first"] + int(sequence_end) // 3) if confirmed and published else None
     notch_found = any(figure[f"notch{n}"] & NOTCH_FOUND for n in range(4))
+
+    # RX_ANGLE is the phase difference less ANGLE_OFFSET, in 2^-16 turn
+    angle_error = None
+    if confirmed:
+        measured = ((figure["angle"] + ANGLE_OFFSET) & 0xFFFF) / 65536.0
+        angle_error = 360.0 * wrapped_turns(measured - channel.antenna_turns)
     return {
         "kind": kind, "index": index, "seed": seed, "ppm": ppm, "launch": launch, "level_db": level_db,
         "profile": profile, "paths": mnr_channel.paths_text(channel.paths), "injected": injected,
+        "multipath": bool(job.get("multipath")), "angle_deg": channel.angle_deg, "angle_error_deg": angle_error,
         "advance": advance, "copy_db": copy_db, "confirmed": confirmed,
         "received": confirmed and bool(figure["rx_status"] & RX_HEADER_OK),
         "rx_status": figure["rx_status"], "detections": figure["detections"], "detect_symbols": detect_symbols,
@@ -227,7 +264,7 @@ def run_trial(job):
 
 
 def run_noise(job):
-    """Noise alone for a number of symbol periods, restarting every receive."""
+    """Noise alone for a number of symbol windows, restarting every receive."""
     started = time.time()
     rng = np.random.default_rng(job["seed"])
     channel = mnr_channel.Channel(job["seed"])
@@ -236,16 +273,22 @@ def run_noise(job):
     power = mnr_channel.signal_power(frame, channel)
     level_db = rng.uniform(-LEVEL_SPAN_DB, LEVEL_SPAN_DB)
     channel.gain = scaled_gain(power * 10.0 ** (-channel.snr_db / 10.0), level_db)
-    # Add two symbol periods, because each receive starts a few clocks into the stimulus
-    samples = (job["symbols"] + 2) * SYMBOL + 64
+
+    # Add windows for the receive start and the polls at both ends of a search, and for the
+    # delimiter wait of one false acquisition, which is not search time
+    samples = (job["symbols"] + RX_DELIM_LIMIT + 4) * SYMBOL + 64
     result = mnr_channel.simulate(frame, channel, [], samples)
     path = job["work"] / f"noise_{job['index']:02d}.ana"
     mnr_channel.write_analog(path, result, 0, {"kind": "noise", "seed": job["seed"]})
     figure = simulate(job["binary"], path, settings(frame.code, noise=True), samples // 3 + 200_000, restart=True)
     if not job["keep"]:
         path.unlink()
-    return {"index": job["index"], "seed": job["seed"], "level_db": level_db,
-            "windows": 3.0 * figure["preamble_cycles"] / SYMBOL, "detections": figure["detections"],
+
+    # Count only whole windows inside each search, from the first to the last poll that saw it
+    spans = [] if figure["search_spans"] == "none" else [int(span) for span in figure["search_spans"].split(",")]
+    return {"index": job["index"], "seed": job["seed"], "level_db": level_db, "searches": len(spans),
+            "windows": sum(3 * span // SYMBOL for span in spans), "detections": figure["detections"],
+            "detect_cycle": figure["detect_cycle"], "stream_first": figure["stream_first"],
             "seconds": time.time() - started}
 
 
@@ -267,8 +310,10 @@ def centimetres(trial):
 def describe(trial):
     """One line of a miss."""
     text = f"seed {trial['seed']} ppm {trial['ppm']:+.2f} launch {trial['launch']:.1f} level {trial['level_db']:+.1f} dB"
-    if trial["kind"] == "multipath":
-        text += f" paths {trial['paths']}"
+    if trial["profile"] != "single":
+        text += f" {trial['profile']} paths {trial['paths']}"
+    if trial["kind"] == "acquisition":
+        text += f" angle {trial['angle_deg']:+.1f} deg"
     if trial["injected"]:
         text += f" copy {trial['advance']:.1f} samples early at {trial['copy_db']:+.1f} dB"
     if trial["detect_symbols"] is None:
@@ -277,6 +322,10 @@ def describe(trial):
         text += f": detected at {trial['detect_symbols']:.1f} symbols"
     if trial["error_units"] is not None:
         text += f", error {centimetres(trial):+.1f} cm"
+    if trial["kind"] == "acquisition" and trial["angle_error_deg"] is not None:
+        text += f", RX_ANGLE error {trial['angle_error_deg']:+.2f} deg"
+    if trial["latency_clocks"] is not None:
+        text += f", latency {trial['latency_clocks']} clocks"
     text += f", RX_STATUS 0x{trial['rx_status']:02x}, gain {trial['gain']} after {trial['gain_steps']} steps"
     return text + f", counters {','.join(trial['counters']) or 'none'}"
 
@@ -289,12 +338,15 @@ def run_batch(pool, jobs, label, function=run_trial):
         trial = future.result()
         done.append(trial)
         if function is run_noise:
-            print(f"[figures] {label} part {trial['index']}: {trial['windows']:.0f} symbol windows, "
-                  f"{trial['detections']} detections ({trial['seconds']:.0f} s)", flush=True)
+            print(f"[figures] {label} part {trial['index']}: {trial['windows']} whole symbol windows in "
+                  f"{trial['searches']} searches, {trial['detections']} detections ({trial['seconds']:.0f} s)",
+                  flush=True)
             continue
         detect = "none" if trial["detect_symbols"] is None else f"{trial['detect_symbols']:.1f}"
         error = "-" if trial["error_units"] is None else f"{centimetres(trial):+.1f} cm"
         extra = f", flagged {trial['tamper']}" if trial["kind"] == "tamper" else ""
+        if trial["kind"] == "acquisition" and trial["angle_error_deg"] is not None:
+            extra = f", angle {trial['angle_deg']:+.1f} deg, RX_ANGLE error {trial['angle_error_deg']:+.2f} deg"
         print(f"[figures] {label} {len(done)}/{len(jobs)} seed {trial['seed']} ppm {trial['ppm']:+.1f}: "
               f"detect {detect} symbols, error {error}{extra} ({trial['stimulus_seconds']:.1f} s stimulus, "
               f"{trial['simulation_seconds']:.0f} s simulation)", flush=True)
@@ -302,10 +354,22 @@ def run_batch(pool, jobs, label, function=run_trial):
     return done
 
 
-def print_misses(title, misses):
-    print(f"[figures] {title}: {len(misses)} misses")
+def print_misses(title, misses, line=describe):
+    print(f"[figures] {title}: {len(misses)} misses", flush=True)
     for trial in misses:
-        print(f"  {describe(trial)}")
+        print(f"  {line(trial)}", flush=True)
+
+
+def report(rows, name, target, measured, verdict):
+    """Keep a figure for the closing table and print it at once."""
+    rows.append((name, target, measured, verdict))
+    print(f"[figures] {name}: target {target}, measured {measured}, {verdict or 'no target'}", flush=True)
+
+
+def verdict(passed, frames=FRAMES_NEEDED):
+    """Pass or fail, and whether the run had the frames that the requirements ask for."""
+    text = "pass" if passed else "fail"
+    return text if frames >= FRAMES_NEEDED else f"{text} on {frames} < {FRAMES_NEEDED} frames"
 
 
 def frame_jobs(args, binary, work, kind, offset, count, **extra):
@@ -318,7 +382,7 @@ def main():
     parser.add_argument("--build", default="build/figures", help="build folder")
     parser.add_argument("--figure", action="append", choices=FIGURES, help="figure to run, repeatable, default all")
     parser.add_argument("--trials", type=int, default=500, help="frames per figure")
-    parser.add_argument("--noise-symbols", type=int, default=10_000)
+    parser.add_argument("--noise-symbols", type=int, default=NOISE_WINDOWS, help="whole symbol windows of noise")
     parser.add_argument("--snr-db", type=float, default=-15.0)
     parser.add_argument("--seed", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=4)
@@ -330,35 +394,55 @@ def main():
     build_dir = (ROOT / args.build).resolve()
     work = build_dir / "cases"
     work.mkdir(parents=True, exist_ok=True)
+    commit = commit_text()
+    print(f"[figures] commit {commit}", flush=True)
     binary = pathlib.Path(args.binary).resolve() if args.binary else build(build_dir, args.jobs)
     started = time.time()
-    print(f"[figures] {', '.join(chosen)}: {args.trials} frames each, {args.noise_symbols} noise symbols, "
+    print(f"[figures] {', '.join(chosen)}: {args.trials} frames each, {args.noise_symbols} noise symbol windows, "
           f"SNR {args.snr_db} dB per sample, {args.jobs} jobs", flush=True)
     rows = []
     trials = []
 
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
-        # Acquisition and timestamp accuracy
+        # Acquisition, timestamp accuracy and angle
         if "acquisition" in chosen:
             done = run_batch(pool, frame_jobs(args, binary, work, "acquisition", 0, args.trials), "acquisition")
             trials += done
             acquired = sum(t["acquired"] for t in done)
             low, high = clopper_pearson(acquired, len(done))
-            rows.append(("Acquisition within 32 symbols", f">= {ACQ_TARGET:.0%} of trials",
-                         f"{acquired}/{len(done)} (95% CI {low:.3f} to {high:.3f})",
-                         "met" if acquired >= ACQ_TARGET * len(done) else "missed"))
+            report(rows, "Acquisition within 32 symbols", f">= {ACQ_TARGET:.0%} of trials",
+                   f"{acquired}/{len(done)} (95% CI {low:.3f} to {high:.3f})",
+                   verdict(acquired >= ACQ_TARGET * len(done), len(done)))
+            print_misses("acquisition", [t for t in done if not t["acquired"]])
+
             stamped = [t for t in done if t["error_units"] is not None]
             if stamped:
                 errors = [centimetres(t) for t in stamped]
                 rms = math.sqrt(sum(e * e for e in errors) / len(errors))
-                rows.append(("Timestamp RMS error", f"<= {RMS_TARGET_CM} cm",
-                             f"{rms:.2f} cm over {len(errors)} frames with a timestamp, mean "
-                             f"{sum(errors) / len(errors):+.2f} cm, worst {max(abs(e) for e in errors):.2f} cm",
-                             "met" if rms <= RMS_TARGET_CM and len(stamped) == len(done) else "missed"))
-            rows.append(("Frames with a good header", "none", f"{sum(t['received'] for t in done)}/{len(done)}", ""))
-            print_misses("acquisition and timestamp",
-                         [t for t in done if not t["acquired"] or t["error_units"] is None
-                          or abs(centimetres(t)) > RMS_TARGET_CM])
+                report(rows, "Timestamp RMS error", f"<= {RMS_TARGET_CM} cm",
+                       f"{rms:.2f} cm over {len(errors)} frames with a timestamp, mean "
+                       f"{sum(errors) / len(errors):+.2f} cm, worst {max(abs(e) for e in errors):.2f} cm",
+                       verdict(rms <= RMS_TARGET_CM and len(stamped) == len(done), len(done)))
+            else:
+                report(rows, "Timestamp RMS error", f"<= {RMS_TARGET_CM} cm", "no frame with a timestamp", "fail")
+            print_misses(f"timestamp, no timestamp or more than {RMS_TARGET_CM} cm off",
+                         [t for t in done if t["error_units"] is None or abs(centimetres(t)) > RMS_TARGET_CM])
+
+            # The requirements give the angle no target, so it is reported only
+            angled = [t for t in done if t["angle_error_deg"] is not None]
+            if angled:
+                worst = max(angled, key=lambda t: abs(t["angle_error_deg"]))
+                rms = math.sqrt(sum(t["angle_error_deg"] ** 2 for t in angled) / len(angled))
+                measured = (f"RMS {rms:.2f} deg of phase over {len(angled)} frames with arrival angles within "
+                            f"+/-{ANGLE_SPAN_DEG:.0f} deg, worst {worst['angle_error_deg']:+.2f} deg (seed "
+                            f"{worst['seed']}, angle {worst['angle_deg']:+.1f} deg)")
+            else:
+                measured = "no frame with a result"
+            report(rows, "RX_ANGLE error against the channel phase difference", "none", measured, "")
+            print_misses("angle, no result", [t for t in done if t["angle_error_deg"] is None])
+
+            report(rows, "Frames with a good header", "none", f"{sum(t['received'] for t in done)}/{len(done)}", "")
+            print_misses("header not received", [t for t in done if not t["received"]])
 
         # False acquisitions on noise alone
         if "noise" in chosen and args.noise_symbols > 0:
@@ -368,10 +452,15 @@ def main():
             parts = run_batch(pool, jobs, "noise", run_noise)
             windows = sum(p["windows"] for p in parts)
             count = sum(p["detections"] for p in parts)
-            rows.append(("False acquisitions per symbol window", "<= 1 in 10,000",
-                         f"{count} in {windows:.0f} (95% upper bound {poisson_upper(count, windows):.1e})",
-                         "met" if count <= FALSE_TARGET * windows and windows >= 10_000 else
-                         "missed" if count > FALSE_TARGET * windows else "too few windows"))
+            passed = count <= FALSE_TARGET * windows and windows >= NOISE_WINDOWS
+            report(rows, "False acquisitions per symbol window", f"<= 1 in {NOISE_WINDOWS:,}",
+                   f"{count} in {windows:,} whole windows (95% upper bound {poisson_upper(count, windows):.1e})"
+                   + ("" if windows >= NOISE_WINDOWS else f", fewer than {NOISE_WINDOWS:,} windows"),
+                   verdict(passed))
+            print_misses("noise, parts with a false acquisition", [p for p in parts if p["detections"]],
+                         lambda p: (f"part {p['index']} seed {p['seed']} level {p['level_db']:+.1f} dB: "
+                                    f"{p['detections']} detections, the first in clock "
+                                    f"{p['detect_cycle'] - p['stream_first']} of the stream"))
 
         # Multipath accuracy
         if "multipath" in chosen:
@@ -380,19 +469,19 @@ def main():
             good = [t for t in done if t["error_units"] is not None and abs(centimetres(t)) <= MULTIPATH_CM]
             fitted = any(t["fit_residual"] for t in done)
             note = "" if fitted else ", RX_FIT_RESIDUAL always 0 (no least-squares fit in the design)"
-            rows.append(("Multipath errors within 10 cm", f">= {MULTIPATH_TARGET:.0%} of trials",
-                         f"{len(good)}/{len(done)}{note}",
-                         "met" if len(good) >= MULTIPATH_TARGET * len(done) else "missed"))
+            report(rows, "Multipath errors within 10 cm", f">= {MULTIPATH_TARGET:.0%} of trials",
+                   f"{len(good)}/{len(done)}{note}",
+                   verdict(len(good) >= MULTIPATH_TARGET * len(done), len(done)))
             print_misses("multipath", [t for t in done if t not in good])
 
         # Continuous-wave interferer, once a probe frame shows a notch at work
         if "interference" in chosen:
+            name = "Acquisition at -12 dB with a tone 25 dB above the signal"
             jobs = frame_jobs(args, binary, work, "interference", 40_000, args.trials)
             probe = run_batch(pool, jobs[:1], "interference probe")
-            refused = "w0b8" in probe[0]["refused"]
-            if refused:
-                rows.append(("Acquisition at -12 dB with a tone 25 dB above the signal", f">= {ACQ_TARGET:.0%}",
-                             "not measured: NOTCH_CONFIG was refused, so the notches are absent", "not measured"))
+            if "w0b8" in probe[0]["refused"]:
+                report(rows, name, f">= {ACQ_TARGET:.0%}",
+                       "not measured: NOTCH_CONFIG was refused, so the notches are absent", "not measured")
             else:
                 done = probe + run_batch(pool, jobs[1:], "interference")
                 trials += done
@@ -402,39 +491,42 @@ def main():
 
                 # Count no verdict for a run in which no notch ever found the tone
                 if found == 0:
-                    rows.append(("Acquisition at -12 dB with a tone 25 dB above the signal", f">= {ACQ_TARGET:.0%}",
-                                 f"not measured: {measured}, so the notches are taken to be absent",
-                                 "not measured"))
+                    report(rows, name, f">= {ACQ_TARGET:.0%}",
+                           f"not measured: {measured}, so the notches are taken to be absent", "not measured")
                 else:
-                    rows.append(("Acquisition at -12 dB with a tone 25 dB above the signal", f">= {ACQ_TARGET:.0%}",
-                                 measured, "met" if acquired >= ACQ_TARGET * len(done) else "missed"))
+                    report(rows, name, f">= {ACQ_TARGET:.0%}", measured,
+                           verdict(acquired >= ACQ_TARGET * len(done), len(done)))
                 print_misses("interference", [t for t in done if not t["acquired"]])
 
         # Tamper flags, once a clean probe frame shows a sequence check
         if "tamper" in chosen:
-            clean = frame_jobs(args, binary, work, "tamper", 60_000, args.trials, injected=False)
+            clean = frame_jobs(args, binary, work, "tamper", 60_000, args.trials)
+            clean_multipath = frame_jobs(args, binary, work, "tamper", 70_000, args.trials, multipath=True)
             copied = frame_jobs(args, binary, work, "tamper", 80_000, args.trials, injected=True)
             probe = run_batch(pool, clean[:1], "tamper probe")
+            false_names = ("False flags on clean one-path frames", "False flags on clean multipath frames")
             if not probe[0]["checked"]:
                 reason = (f"a clean frame with P = {STS_PULSES} ended with RX_STATUS 0x{probe[0]['rx_status']:02x} "
                           f"and counters {','.join(probe[0]['counters']) or 'none'}, so the design made no "
                           f"sequence check")
-                rows.append(("Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"not measured: {reason}",
-                             "not measured"))
-                rows.append(("False flags on clean frames", f"<= {FALSE_FLAG_TARGET:.0%}", "not measured", "not measured"))
+                report(rows, "Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"not measured: {reason}",
+                       "not measured")
+                for name in false_names:
+                    report(rows, name, f"<= {FALSE_FLAG_TARGET:.0%}", "not measured", "not measured")
             else:
                 clean_done = probe + run_batch(pool, clean[1:], "tamper clean")
+                multipath_done = run_batch(pool, clean_multipath, "tamper clean multipath")
                 copied_done = run_batch(pool, copied, "tamper copy")
-                trials += clean_done + copied_done
+                trials += clean_done + multipath_done + copied_done
                 flagged = sum(t["tamper"] for t in copied_done)
-                false_flags = sum(t["tamper"] for t in clean_done)
-                rows.append(("Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"{flagged}/{len(copied_done)}",
-                             "met" if flagged >= TAMPER_TARGET * len(copied_done) else "missed"))
-                rows.append(("False flags on clean frames", f"<= {FALSE_FLAG_TARGET:.0%}",
-                             f"{false_flags}/{len(clean_done)}",
-                             "met" if false_flags <= FALSE_FLAG_TARGET * len(clean_done) else "missed"))
+                report(rows, "Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"{flagged}/{len(copied_done)}",
+                       verdict(flagged >= TAMPER_TARGET * len(copied_done), len(copied_done)))
                 print_misses("tamper, copy not flagged", [t for t in copied_done if not t["tamper"]])
-                print_misses("tamper, clean frame flagged", [t for t in clean_done if t["tamper"]])
+                for name, done in zip(false_names, (clean_done, multipath_done)):
+                    false_flags = sum(t["tamper"] for t in done)
+                    report(rows, name, f"<= {FALSE_FLAG_TARGET:.0%}", f"{false_flags}/{len(done)}",
+                           verdict(false_flags <= FALSE_FLAG_TARGET * len(done), len(done)))
+                    print_misses(f"tamper, {name[len('False flags on '):]} flagged", [t for t in done if t["tamper"]])
 
     # Latency over every frame with a timestamp
     latencies = [t for t in trials if t["latency_clocks"] is not None]
@@ -442,26 +534,28 @@ def main():
         worst = max(t["latency_clocks"] for t in latencies)
         sources = sorted({t["latency_source"] for t in latencies})
         sequence = any(t["kind"] == "tamper" for t in latencies)
-        rows.append(("Timestamp latency after the last sequence sample", f"<= {LATENCY_CLOCKS} clocks",
-                     f"{min(t['latency_clocks'] for t in latencies)} to {worst} clocks ({'/'.join(sources)}"
-                     f"{'' if sequence else ', end of guard with P = 0'})",
-                     "met" if worst <= LATENCY_CLOCKS else "missed"))
+        report(rows, "Timestamp latency after the last sequence sample", f"<= {LATENCY_CLOCKS} clocks",
+               f"{min(t['latency_clocks'] for t in latencies)} to {worst} clocks over {len(latencies)} frames "
+               f"({'/'.join(sources)}{'' if sequence else ', end of guard with P = 0'})",
+               verdict(worst <= LATENCY_CLOCKS))
+        print_misses("latency", [t for t in latencies if t["latency_clocks"] > LATENCY_CLOCKS])
 
     # Keep every trial for later study
     with (build_dir / "trials.tsv").open("w", encoding="ascii") as table:
-        keys = ("kind", "seed", "ppm", "launch", "level_db", "profile", "paths", "injected", "detect_symbols",
-                "rx_status", "error_units", "latency_clocks", "tamper", "gain_steps", "gain", "clock_rate",
-                "timing_correction")
+        keys = ("kind", "seed", "ppm", "launch", "level_db", "profile", "paths", "injected", "multipath",
+                "advance", "copy_db", "angle_deg", "angle_error_deg", "detect_symbols", "rx_status", "error_units",
+                "latency_clocks", "tamper", "gain_steps", "gain", "clock_rate", "timing_correction")
         table.write("\t".join(keys) + "\n")
         for trial in trials:
             table.write("\t".join(str(trial[key]) for key in keys) + "\n")
 
     # Figures
-    print(f"[figures] finished in {time.time() - started:.0f} s")
+    print(f"[figures] finished in {time.time() - started:.0f} s on commit {commit}")
     width = max(len(row[0]) for row in rows) if rows else 10
-    print(f"{'Figure (make figures)':<{width}}  {'Target':<24}  {'Verdict':<13}  Measured")
-    for name, target, measured, verdict in rows:
-        print(f"{name:<{width}}  {target:<24}  {verdict or '-':<13}  {measured}")
+    verdict_width = max([len(row[3]) for row in rows] + [9])
+    print(f"{'Figure (make figures)':<{width}}  {'Target':<16}  {'Verdict':<{verdict_width}}  Measured")
+    for name, target, measured, result in rows:
+        print(f"{name:<{width}}  {target:<16}  {result or 'no target':<{verdict_width}}  {measured}")
     return 0
 
 

@@ -82,6 +82,11 @@ class Channel:
         """Extra delay of antenna B in samples for half-wavelength spacing."""
         return math.sin(math.radians(self.angle_deg)) / (2.0 * self.carrier_hz) * SAMPLE_RATE
 
+    @property
+    def antenna_turns(self):
+        """Carrier phase of antenna A less that of antenna B at every path, in turns."""
+        return self.carrier_hz * self.antenna_delay / SAMPLE_RATE
+
 
 def waveform(frame, launches, length, channel, extra_delay):
     """Noiseless complex baseband at one antenna, in receive samples."""

@@ -237,6 +237,13 @@ readings below. They may change when the documents decide.
   and no slip. Both rates start from CARRIER_RATE and CLOCK_RATE.
 - Repeat lanes give no acquisition stream entry. An invalid repeat lane
   still makes its frame dead.
+- Each engine takes its frame shift where the model starts a frame, which is
+  the first sample, invalid or skipped position with a new frame label. The
+  OR of the complemented components is gathered over the valid samples of
+  every frame before the header, whatever the engine does with them, so the
+  first frame after a return to acquisition takes its shift from an
+  estimator frame. No frames are tracked from the header on, because no
+  acquisition can follow there.
 - After a loading decision the later decisions of the same receive are
   ignored, which matters only with S = 1, where two decisions can be open.
 - With S = 1 the confirming decision is the next frame's, and the model
@@ -407,7 +414,9 @@ through its prepare.sh, and it fails when they are missing.
        package, DC removal, blanking, requantization, derotation, launch and
        lateness at 2,687 and 2,688 units and across the wrap, the transmit
        timestamp, header placement, register side effects, the engine's write
-       rules and slip counts (114 checks)
+       rules, its frame shift (e of 0, 1 and 6 from the frame before, 0 in
+       the first frame and after a frame without samples, clipping to 255 and
+       -255) and slip counts (122 checks)
      - Passed
    * - model_rules
      - 204 CORDIC known answers for 24-bit and 33-bit inputs and 20,000
@@ -416,9 +425,11 @@ through its prepare.sh, and it fails when they are missing.
        peak, tie, sum and jump offset, the CFAR boundary, 42 fraction cases,
        the delimiter's eighth-decision rule, threshold boundary, confirmation,
        replacement, rejection, held weights, limit and sat16, the first-path
-       peak tie, wrapped noise span and window, power limit and RAKE weights,
+       peak tie, wrapped noise span and window, power limit, the RAKE weight
+       shift from the largest component (M of 63, 128, 300, 1,000 and 2^26,
+       truncation toward zero, RAKE_SHIFT 4 and 7, taps outside the eight),
        header positions, despreading, soft value and CRC, and the register
-       rules above (85 checks)
+       rules above with the RAKE_SHIFT reset value (105 checks)
      - Passed
    * - model_loopback
      - Transmit model into receive model without noise for L = 31 and 127,
@@ -433,7 +444,8 @@ through its prepare.sh, and it fails when they are missing.
        window open and closed, an inverted header field bit and CRC bit, and
        the loopback entry point at a gain of 1.5 across the time base wrap,
        and a 16-symbol preamble with every other setting at its reset value
-       for L = 31 and 127 (183 checks)
+       for L = 31 and 127 (199 checks, the entry point on P_REF since the
+       frame shift)
      - Passed
    * - model_channel
      - The transmit model against the Python frame builder over a whole frame

@@ -28,7 +28,13 @@ clean. It prints one line per frame as it finishes. When a figure is done, it
 prints the figure's target, its measured value and pass or fail, then its
 misses as a list. It closes with a table of every figure and the commit again.
 The line of a frame ends with the seconds spent writing its stimulus and
-simulating it. Every trial is also written to trials.tsv in the build folder.
+simulating it. A miss is listed with its draws, its result, the stream clock
+of the receive start and the stream clocks in which the RF port accepted each
+gain. With these you can write the ADC samples of the miss for a top-level
+test (dv/py/mnr_channel.py with --gain-steps at each of those clocks plus one
+and --skip-clocks at the receive start plus two), as dv/tests/prepare_top.sh
+does for acc_figure_1195. Every trial is also written to trials.tsv in the
+build folder.
 
 For a quick check you can pick figures and fewer frames:
 

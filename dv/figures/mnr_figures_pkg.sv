@@ -157,6 +157,7 @@ package mnr_figures_pkg;
       longint unsigned search_last = 0;
       bit searching = 0;
       string search_spans = "";
+      string rf_log = "";
       longint unsigned last_poll = 0;
       longint unsigned ts_cycle = 0;
       longint unsigned ts_valid_cycle = 0;
@@ -320,7 +321,18 @@ package mnr_figures_pkg;
              radio.first_cycle));
       $write(" lines=%0d starts=%0d detections=%0d detect_cycle=%0d preamble_cycles=%0d",
              radio.lines, starts, detections, detect_cycle, preamble_cycles);
-      foreach (env.rf.requests[index]) if (env.rf.requests[index].mode == 2'd1) receive_requests++;
+      foreach (env.rf.requests[index]) begin
+        if (env.rf.requests[index].mode == 2'd1) receive_requests++;
+        rf_log = {
+          rf_log,
+          $sformatf(
+              ",%0d:%0d:%0d",
+              env.rf.requests[index].cycle,
+              env.rf.requests[index].mode,
+              env.rf.requests[index].gain
+          )
+        };
+      end
       $write(" ts_cycle=%0d ts_valid_cycle=%0d irq_cycle=%0d rf_requests=%0d gain=%0d clipped=%0d",
              ts_cycle, ts_valid_cycle, irq_cycle, receive_requests, radio.gain, radio.clipped);
       for (int index = 0; index < RESULT_COUNT; index++) begin
@@ -335,6 +347,8 @@ package mnr_figures_pkg;
       end
       $write(" search_spans=%s", search_spans == "" ? "none" : search_spans.substr(
              1, search_spans.len() - 1));
+      $write(" start_cycle=%0d rf_log=%s", start_cycle, rf_log == "" ? "none" : rf_log.substr(
+             1, rf_log.len() - 1));
       $write(" refused=%s\n", refused == "" ? "none" : refused.substr(1, refused.len() - 1));
     endtask
   endclass

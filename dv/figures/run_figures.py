@@ -128,7 +128,8 @@ def simulate(binary, stimulus, writes, watchdog, restart=False):
         tail = " | ".join((lines + run.stderr.splitlines())[-4:])
         raise RuntimeError(f"{stimulus.name}: testbench failed ({tail})")
     fields = dict(item.split("=", 1) for item in figure[0].split()[1:])
-    return {key: (value if key in ("refused", "search_spans") else int(value)) for key, value in fields.items()}
+    return {key: (value if key in ("refused", "search_spans", "rf_log") else int(value))
+            for key, value in fields.items()}
 
 
 def scaled_gain(power, level_db):
@@ -239,6 +240,14 @@ def run_trial(job):
     latency = published - (figure["stream_first"] + int(sequence_end) // 3) if confirmed and published else None
     notch_found = any(figure[f"notch{n}"] & NOTCH_FOUND for n in range(4))
 
+    # Keep the receive start and the accepted gains in stream clocks, to replay a frame elsewhere
+    gain_log = []
+    if figure["rf_log"] != "none":
+        for request in figure["rf_log"].split(","):
+            cycle, mode, gain = (int(field) for field in request.split(":"))
+            if mode == 1:
+                gain_log.append((cycle - figure["stream_first"], gain))
+
     # RX_ANGLE is the phase difference less ANGLE_OFFSET, in 2^-16 turn
     angle_error = None
     if confirmed:
@@ -259,6 +268,7 @@ def run_trial(job):
         "clock_rate": figure["clock_rate"], "timing_correction": figure["timing_correction"],
         "gain_steps": max(figure["rf_requests"] - figure["starts"], 0), "refused": figure["refused"],
         "counters": [COUNTER_NAMES[n] for n in range(14) if figure[f"counter{n}"]],
+        "start_clock": figure["start_cycle"] - figure["stream_first"], "gain_log": gain_log,
         "stimulus_seconds": written - started, "simulation_seconds": simulated - written,
     }
 
@@ -327,7 +337,8 @@ def describe(trial):
     if trial["latency_clocks"] is not None:
         text += f", latency {trial['latency_clocks']} clocks"
     text += f", RX_STATUS 0x{trial['rx_status']:02x}, gain {trial['gain']} after {trial['gain_steps']} steps"
-    return text + f", counters {','.join(trial['counters']) or 'none'}"
+    text += f", counters {','.join(trial['counters']) or 'none'}, receive start in stream clock {trial['start_clock']}"
+    return text + ", gains taken in stream clocks " + (",".join(f"{c}:{g}" for c, g in trial["gain_log"]) or "none")
 
 
 def run_batch(pool, jobs, label, function=run_trial):
@@ -544,7 +555,8 @@ def main():
     with (build_dir / "trials.tsv").open("w", encoding="ascii") as table:
         keys = ("kind", "seed", "ppm", "launch", "level_db", "profile", "paths", "injected", "multipath",
                 "advance", "copy_db", "angle_deg", "angle_error_deg", "detect_symbols", "rx_status", "error_units",
-                "latency_clocks", "tamper", "gain_steps", "gain", "clock_rate", "timing_correction")
+                "latency_clocks", "tamper", "gain_steps", "gain", "clock_rate", "timing_correction", "start_clock",
+                "gain_log")
         table.write("\t".join(keys) + "\n")
         for trial in trials:
             table.write("\t".join(str(trial[key]) for key in keys) + "\n")

@@ -147,6 +147,29 @@ def simulate(frame, channel, launches, length):
     return result
 
 
+def radio(result, steps, scale=256, reference=32):
+    """Requantize as the figures radio does, with the gain index taken from each (clock, index) step on."""
+    for antenna, analog in enumerate(result["analog"]):
+        clock = np.arange(len(analog)) // LANES
+        index = np.full(len(analog), reference)
+        for first, gain in sorted(steps):
+            index[clock >= first] = gain
+        factor = 10.0 ** ((index - reference) / 20.0)
+        parts = []
+        for part in (analog.real, analog.imag):
+            steps_256 = np.clip(np.round(part * scale), -(1 << 23), (1 << 23) - 1)
+            parts.append(np.clip(np.floor(steps_256 / scale * factor + 0.5), -128, 127).astype(np.int64))
+        result["i"][antenna], result["q"][antenna] = parts
+
+
+def skip_clocks(result, clocks):
+    """Leave out the first clocks of a stimulus and move the truth with them."""
+    samples = LANES * clocks
+    for key in ("i", "q", "analog"):
+        result[key] = [values[samples:] for values in result[key]]
+    result["truth"] = [[t - samples for t in times] for times in result["truth"]]
+
+
 class EarlyCopyFrame:
     """A frame whose ranging sequence also arrives early, as from an attacker's replay."""
 
@@ -321,6 +344,8 @@ def main():
     parser.add_argument("--step-ppm", type=float, help="offset after a step of the transmitter clock")
     parser.add_argument("--step-sample", type=float, default=0.0, help="receive sample of the clock step")
     parser.add_argument("--analog", action="store_true", help="write the samples ahead of the ADC")
+    parser.add_argument("--gain-steps", help="CLOCK:INDEX,... gain index of the figures radio from each clock on")
+    parser.add_argument("--skip-clocks", type=int, default=0, help="clocks left out at the start of the file")
     args = parser.parse_args()
 
     frame = build_frame(args)
@@ -344,6 +369,12 @@ def main():
     print(f"[channel] L={len(frame.code)} N={frame.pre_symbols} P={len(frame.sts)} "
           f"frames={args.frames} samples={length} seed={args.seed}")
     result = simulate(frame, channel, launches, length)
+
+    # Replay the ADC of a figures run, with its gain steps and from its receive start
+    if args.gain_steps:
+        radio(result, [tuple(int(v) for v in step.split(":")) for step in args.gain_steps.split(",")])
+    if args.skip_clocks:
+        skip_clocks(result, args.skip_clocks)
     fields = {
         "code_len": len(frame.code),
         "code": mnr_air.code_text(frame.code),
@@ -351,7 +382,7 @@ def main():
         "sts_pulses": len(frame.sts),
         "payload": len(frame.payload),
         "frames": args.frames,
-        "launch": ",".join(f"{value:.4f}" for value in launches),
+        "launch": ",".join(f"{value - LANES * args.skip_clocks:.4f}" for value in launches),
         "seed": args.seed,
         "snr_db": "none" if args.snr_db is None else args.snr_db,
         "ppm": args.ppm,
@@ -366,6 +397,8 @@ def main():
         "counter": args.counter,
         "step_ppm": "none" if args.step_ppm is None else args.step_ppm,
         "step_sample": args.step_sample,
+        "gain_steps": args.gain_steps or "none",
+        "skip_clocks": args.skip_clocks,
     }
     writer = write_analog if args.analog else write_adc
     clocks = writer(args.out, result, args.time0, fields)

@@ -530,7 +530,16 @@ count equal but changes the dump under a clock offset.
        P = 4,096, +40 and -40 ppm with P = 4,096 (at the reset ACQ_SHIFT and
        at 6), -40, -20, +20 and +40 ppm, a step from +20 to +30 ppm in
        preamble symbol 24, and two paths 6 dB apart at 1, 1.5 and 2 samples
-       with the weaker first. The header must be received, a sequence
+       with the weaker first. One more file (acc_figure_1195) holds the frame
+       of the acquisition figure with the worst timestamp (seed 1195, -15 dB
+       per sample, +36.2 ppm, before the figure drew arrival angles) as the
+       figure's ADC gave it from the receive start, with the two gain steps
+       its AGC took (to index 29 and 26, from the run's RF log). It runs with
+       the figure's settings (+figure=1: AGC, CFAR, ACQ_ALPHA 128,
+       DELIM_SHIFT 8, DELIM_BETA 160). The design's own AGC requests land
+       within a few clocks of the file's steps, because the RF model answers
+       after a random delay. The phases of single header bits are not
+       checked on it, because noise moves them. The header must be received, a sequence
        checked and clean, RX_CARRIER_RATE and RX_CLOCK_RATE within 1 ppm of
        the channel's final offset, RX_TS within 3 cm of the first path (10 cm
        with two paths), and the sequence estimate in phase with the preamble
@@ -555,7 +564,10 @@ count equal but changes the dump under a clock offset.
        0.001 turn at P = 4,096, and the model's header bits lie within
        0.004 turn of H with P = 0 and P = 4,096. After the clock step the loss of lock counts one
        DELIM_TIMEOUT, acquisition loads again at +30 ppm and the frame is
-       received
+       received. The line on acc_figure_1195 is a known issue: the design
+       equals the model (first path on tap 62 at -3/64, RX_FRAMES 53), and
+       RX_TS lies 56.7 cm before the first path, where the figure's own run
+       gave 56.2 cm
    * - sts_polarity
      - For the three keystream files, a frame (L = 31, N = 16) is sent under
        the file's key, nonce and counter. The peak of every sequence pulse on

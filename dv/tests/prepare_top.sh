@@ -104,6 +104,12 @@ accuracy acc_two_path_1.adc --launch 1200.125 --paths 0:-6:0.1,1:0:0.6 --seed 57
 accuracy acc_two_path_1p5.adc --launch 1200.5 --paths 0:-6:0.3,1.5:0:0.9 --seed 58
 accuracy acc_two_path_2.adc --launch 1200.875 --paths 0:-6:0.7,2:0:0.2 --seed 59
 
+# Worst timestamp of the acquisition figure (seed 1195, before its angle draw), as its ADC gave it
+# from the receive start, with the gains the AGC took in that run
+stimulus acc_figure_1195.adc --code-len 127 --pre-symbols 64 --launch 969.4847077365353 \
+  --snr-db -15 --ppm 36.158376779190945 --carrier-phase 0.6947479329562781 \
+  --gain 0.49982653068402155 --samples 116662 --gain-steps 557:29,1832:26 --skip-clocks 26 --seed 1195
+
 # Longest sequence and payload, cut 20,000 samples into the payload
 sequence sts_long.adc --sts-pulses 4096 --payload 1023 --launch 900 --samples 682000 --seed 52
 

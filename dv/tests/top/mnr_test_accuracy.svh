@@ -15,6 +15,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
   localparam int P_REF_TAP = 64;
   localparam real TURN_RADIANS = 2.0 * 3.14159265358979;
 
+  // Detector settings of the figures, for a frame taken from a figure run
+  localparam logic [31:0] OP_CFAR = 32'h20;
+  localparam logic [31:0] OP_AGC = 32'h40;
+  localparam int FIGURE_ACQ_ALPHA = 128;
+  localparam int FIGURE_DELIM_SHIFT = 8;
+  localparam int FIGURE_DELIM_BETA = 160;
+
   mnr_model_pkg::mnr_model_adc_file reader;
   int code_len;
   int sts_pulses;
@@ -144,6 +151,8 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     bit multipath;
     int bursts;
     int acq_shift;
+    int figure = 0;
+    bit noisy;
 
     // Load the stimulus and its truth, with the loops on as after reset
     if (!track_loops()) mnr_tb_log::fail("acc_file runs with the tracking loops on, give +track=1");
@@ -157,6 +166,8 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     ppm = (reader.text("step_ppm") == "none") ? reader.real_value("ppm", 0) :
         reader.real_value("step_ppm", 0);
     multipath = reader.text("paths") != "0:0:0";
+    noisy = reader.text("snr_db") != "none";
+    void'($value$plusargs("figure=%d", figure));
     limit_cm = multipath ? MULTIPATH_LIMIT_CM : SINGLE_PATH_LIMIT_CM;
     ratio = int'(SAMPLE_RATE / carrier_hz * 65536.0 + 0.5);
     expected_carrier = ppm * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0;
@@ -202,6 +213,19 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       info($sformatf("ACQ_SHIFT %0d", acq_shift));
     end
     rx_config(1024, 4112, 1);
+
+    // Receive as the figures do, with the AGC and CFAR at a peak 8 times the mean
+    if (figure != 0) begin
+      frame.cfg.agc_enable  = 1'b1;
+      frame.cfg.cfar_enable = 1'b1;
+      frame.cfg.acq_alpha   = 16'(FIGURE_ACQ_ALPHA);
+      frame.cfg.delim_shift = 5'(FIGURE_DELIM_SHIFT);
+      frame.cfg.delim_beta  = 8'(FIGURE_DELIM_BETA);
+      env.set_op_ctrl(32'h14 | OP_CFAR | OP_AGC);
+      env.write(REG_ACQ_ALPHA, 32'(FIGURE_ACQ_ALPHA));
+      env.write(REG_DELIM_CONFIG, 32'(FIGURE_DELIM_BETA) << 8 | 32'(FIGURE_DELIM_SHIFT));
+      info("figure settings: AGC, CFAR, ACQ_ALPHA 128, DELIM_SHIFT 8, DELIM_BETA 160");
+    end
 
     // Play the file from the receive enable
     rx_cycle = env.sys.cycle + 400;
@@ -331,7 +355,10 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          expected.clock_integral
          ));
     compare_dump(expected, "stimulus", bursts);
-    check_header_phase(expected);
+
+    // Skip the phase of single header bits under noise, where it says nothing of a half-turn step
+    if (noisy) info("noisy stimulus, header bit phases not checked");
+    else check_header_phase(expected);
     env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
     env.expect_reg(REG_RX_TS_LO, expected.timestamp[31:0], "RX_TS_LO");
     env.expect_reg(REG_RX_TIMING_CORRECTION, 32'(expected.timing_correction),

@@ -414,9 +414,10 @@ through its prepare.sh, and it fails when they are missing.
        package, DC removal, blanking, requantization, derotation, launch and
        lateness at 2,687 and 2,688 units and across the wrap, the transmit
        timestamp, header placement, register side effects, the engine's write
-       rules, its frame shift (e of 0, 1 and 6 from the frame before, 0 in
-       the first frame and after a frame without samples, clipping to 255 and
-       -255) and slip counts (122 checks)
+       rules, its frame shift (e_f of 0, 1 and 6 from the frame before, 0 in
+       the first frame and after a frame without samples, a sample's own
+       larger shift of 1 and 6, and the limit of -255) and slip counts
+       (124 checks)
      - Passed
    * - model_rules
      - 204 CORDIC known answers for 24-bit and 33-bit inputs and 20,000

@@ -336,9 +336,16 @@ target needs is stated as such.
 The AGC made 0 to 3 gain steps in each frame.
 
 The worst acquisition frame (seed 1195, +36.2 ppm) was stamped 56.2 cm
-early. It was not traced. The other misses of that run lie 3.2 to 17.5 cm
-early, where noise lifts a tap ahead of the first path over the leading-edge
-threshold.
+early. Its ADC samples, with the two gain steps its AGC took, are kept as the
+top-level case acc_figure_1195 of acc_file. There the design equals the model,
+the first path is tap 62 at -3/64, about two samples ahead of the true path,
+and RX_TS lies 56.7 cm early. The same frame at the gain where the AGC settled,
+played without the steps, is stamped within 1.3 cm, so the miss depends on the
+frames that the gain steps leave out of the estimate. The first-path search
+was not traced further. The other misses of that run lie 3.2 to 17.5 cm early,
+where noise lifts a tap ahead of the first path over the leading-edge
+threshold. Since the arrival angle is drawn, seed 1195 arrives at -41.9
+degrees, and one trial of it was stamped 1.8 cm early.
 
 Most of the 17 multipath misses of the earlier tree are late, with a first
 path 2 to 6 dB below the strongest and 0.5 to 3.9 samples ahead of it. The

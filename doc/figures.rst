@@ -341,8 +341,9 @@ top-level case acc_figure_1195 of acc_file. There the design equals the model,
 the first path is tap 62 at -3/64, about two samples ahead of the true path,
 and RX_TS lies 56.7 cm early. The same frame at the gain where the AGC settled,
 played without the steps, is stamped 0.35 cm early in acc_file and 0.1 cm
-late in the figures testbench without AGC, so the miss depends on the
-frames that the gain steps leave out of the estimate. The first-path search
+late in the figures testbench without AGC. The miss therefore comes with the
+gain steps, which delay the detection by five symbol periods and leave 53
+frames in the estimate instead of 58. The first-path search
 was not traced further. The other misses of that run lie 3.2 to 17.5 cm early,
 where noise lifts a tap ahead of the first path over the leading-edge
 threshold. Since the arrival angle is drawn, seed 1195 arrives at -41.9

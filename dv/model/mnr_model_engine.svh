@@ -9,6 +9,7 @@ typedef enum int {
 class mnr_model_engine;
 
   localparam int Y_LIMIT = 255;
+  localparam int Y_BITS = 8;
   localparam int SCALE_MAX = 7;
   localparam int D_LSB = 0;
   localparam int PREVIOUS_LSB = 2 * ACQ_D_WIDTH;
@@ -17,10 +18,18 @@ class mnr_model_engine;
   int taps;
   logic [63:0] word[];
 
+  // Frame shift e and the OR of the current frame's components
+  int frame_shift;
+  longint frame_bits;
+  bit frame_seen;
+
   function new(int code_len);
     taps = SAMPLES_PER_ELEMENT * code_len;
     word = new[taps];
     foreach (word[t]) word[t] = '0;
+    frame_shift = 0;
+    frame_bits  = 0;
+    frame_seen  = 0;
   endfunction
 
   // Field views of a word
@@ -57,16 +66,37 @@ class mnr_model_engine;
     return value >= -(Y_LIMIT + 1) && value <= Y_LIMIT;
   endfunction
 
+  // Smallest shift that brings every component of the OR within 9 bits
+  static function int shift_for(longint bits);
+    int highest = -1;
+    for (int b = 0; b < 63; b++) if (bits[b]) highest = b;
+    return (highest > Y_BITS - 1) ? highest - (Y_BITS - 1) : 0;
+  endfunction
+
+  // The first frame after receive enable has no frame before, so it uses e = 0
+  function void start_frame();
+    frame_shift = frame_seen ? shift_for(frame_bits) : 0;
+    frame_bits  = 0;
+    frame_seen  = 1;
+  endfunction
+
+  function void observe(mnr_iq15_t y, int shift);
+    longint u_i = mnr_model_math::round_shift(longint'(y.i), shift);
+    longint u_q = mnr_model_math::round_shift(longint'(y.q), shift);
+    frame_bits |= (u_i < 0) ? ~u_i : u_i;
+    frame_bits |= (u_q < 0) ? ~u_q : u_q;
+  endfunction
+
   function void acquire(int t, mnr_iq15_t y, int shift, mnr_model_acq_mode_e mode);
     mnr_model_complex_t v;
     mnr_model_complex_t old = previous(t);
     mnr_model_complex_t sum = d(t);
     mnr_model_complex_t product;
 
-    // Round y, then scale both parts alike into 9 bits so that the angle keeps its direction
+    // Round y, then shift by the frame shift or, for a sample that grew past it, by its own
     longint u_i = mnr_model_math::round_shift(longint'(y.i), shift);
     longint u_q = mnr_model_math::round_shift(longint'(y.q), shift);
-    int scale = 0;
+    int scale = frame_shift;
     while (scale < SCALE_MAX && !(fits(u_i >>> scale) && fits(u_q >>> scale))) scale++;
     v.i = mnr_model_math::saturate(u_i >>> scale, Y_LIMIT);
     v.q = mnr_model_math::saturate(u_q >>> scale, Y_LIMIT);

@@ -661,9 +661,8 @@ tap mod 8 with row tap div 8. It runs in one of two modes.
      - bits 63:46 previous y (9-bit I, 9-bit Q), bits 45:0 D (23-bit I, 23-bit Q)
      - u = (y + 2^(a-1)) >>> a per component, a = ACQ_SHIFT (no rounding
        term when a = 0). v = sat9(u >>> e) per component, where e is the
-       smallest shift (0 to 7) that puts both u_I >>> e and u_Q >>> e within
-       -256 to +255, and sat9 limits to -255 to +255. D += v conj(previous).
-       Previous := v.
+       frame shift (see Acquisition, Frame shift) and sat9 limits to -255 to +255.
+       D += v conj(previous). Previous := v.
    * - Estimator
      - bits 53:27 H I, bits 26:0 H Q (27 bits each), bits 63:54 zero
      - H += y
@@ -686,6 +685,30 @@ mixes a symbol taken before a gain step with one taken after it. The block's S
 accumulating frames follow the store-only frame, and the first of them also
 writes (D := v conj(previous)). A dead frame inside a block restarts the block
 in the same way.
+
+Frame shift
+^^^^^^^^^^^
+
+Each engine has one frame shift e, which every acquisition update of a frame
+uses. It is set when the frame starts, from the samples of the frame before.
+A frame starts at the first engine position (a non-repeat lane, or a skipped
+tap, which comes before lane 0 of its clock) whose frame label differs from
+that of the position before it. The frame before is the previous frame in this
+order, whatever mode the engine was in during it. Let m be the bitwise OR of
+u_I and u_Q over every valid, non-repeat sample of that frame, each component
+complemented (bitwise NOT) when negative, with u formed as in the table above
+from the ACQ_SHIFT in force. With b the highest set bit of m, e = b - 7 when
+b is 8 or more, and e = 0 otherwise (also when m is zero). This is the
+smallest shift that brings every component of u in the frame before within
+-256 to +255, and it never exceeds 7. The first frame after receive enable uses
+e = 0. The two antennas keep their own frame shifts.
+
+Because e is the same for every tap of a frame, v keeps the order of the
+magnitudes across taps, so a strong peak cannot lose the peak search to a
+weaker neighbour. A sample that still lies outside the 9-bit range after the
+shift is clipped by sat9. This happens only when the input grows from one
+frame to the next, for example in the frame after the preamble starts, and the
+confirmation described below does not rely on such a block.
 
 During the last frame of a block both engines stream the magnitude of
 D_A[t] + D_B[t] to the detector, with mag(x) = max(abs(I), abs(Q)) +
@@ -745,12 +768,13 @@ follows every load, by acquisition or by the carrier loop. After a return to
 acquisition, R is therefore the carrier loop's last rate, at which the
 derotator still runs. The clock rate becomes rho = (R' CLOCK_RATIO) >>> 16, where
 CLOCK_RATIO is the sample rate over the carrier frequency in units of 2^-16.
-The common shift e keeps the angle of v when the correlator peak exceeds
+The frame shift keeps the angle of v when the correlator peak exceeds
 255 x 2^ACQ_SHIFT. Clipping I and Q apart would pull the angle of a strong
 peak towards the axes and diagonals by an amount that depends on the carrier
 phase, and the carrier estimate of a strong frame would then be several ppm
-off. The angle is therefore within the CORDIC's 2^-12 turn plus the rounding
-of v at any input level.
+off. On a preamble of steady level the angle is therefore within the CORDIC's
+2^-12 turn plus the rounding of v.
+
 The frame
 counter is re-phased so that t_max becomes tap P_REF. This is done by adding
 (P_REF - t_max) mod 8L to the tap of the next label, without changing the frame

@@ -156,7 +156,7 @@ port.
    * - p0
      - Find the first position of a new frame, mark the reference taps
    * - p1
-     - Sample the frame policy, choose the operation of each position, issue the reads
+     - Sample the frame policy and the frame shift, choose the operation of each position, issue the reads
    * - p2
      - Read data returns and is routed to the positions
    * - p3
@@ -167,6 +167,14 @@ port.
      - Write back, acquisition stream
    * - p6
      - Reference-tap record
+
+The frame shift of the specification (Acquisition, Frame shift) is formed in
+p1. Each valid lane contributes the bits of u above the 9-bit range that differ
+from its sign, and these are ORed over the frame. When a position starts a
+frame, the highest of those bits of the frame before gives the new shift, and
+the OR starts again from that position. A frame that starts after a clock
+without any position takes shift 0. Positions of two frames can share a clock,
+so the OR and the shift are chained through the positions in arrival order.
 
 A word is written four clocks after it is read. A tap comes back only after
 about 8L samples, so no forwarding is needed.

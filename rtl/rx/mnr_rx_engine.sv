@@ -47,6 +47,7 @@ module mnr_rx_engine
     logic lane;
     logic valid;
     logic start;
+    logic after_gap;
     logic in_new;
     logic [REF_TAPS-1:0] ref_match;
     logic [FRAME_WIDTH-1:0] frame;
@@ -60,6 +61,7 @@ module mnr_rx_engine
     mnr_engine_mode_t mode;
     logic stream;
     logic start;
+    logic [SCALE_WIDTH-1:0] scale;
     logic [REF_TAPS-1:0] ref_hit;
     logic [FRAME_WIDTH-1:0] frame;
     logic [TAP_WIDTH-1:0] tap;
@@ -122,6 +124,12 @@ module mnr_rx_engine
   logic read_enable;
   logic [TAP_WIDTH-1:0] read_tap;
   logic busy;
+  logic [OUTSIDE_WIDTH-1:0] slot_outside[SLOTS];
+  logic [SCALE_WIDTH-1:0] slot_scale[SLOTS];
+  logic [OUTSIDE_WIDTH-1:0] frame_outside_q;
+  logic [SCALE_WIDTH-1:0] frame_scale_q;
+  logic [OUTSIDE_WIDTH-1:0] frame_outside;
+  logic [SCALE_WIDTH-1:0] frame_scale;
   logic [FRAME_WIDTH-1:0] record_frame_q;
   logic [REF_TAPS-1:0] record_seen_q;
   logic record_sent_q;
@@ -188,11 +196,13 @@ module mnr_rx_engine
     start_any_p0   = 1'b0;
     start_frame_p0 = '0;
     for (int order = 0; order < SLOTS; order++) begin
-      position_p0[arrival_slot(order)].start  = 1'b0;
+      position_p0[arrival_slot(order)].start = 1'b0;
+      position_p0[arrival_slot(order)].after_gap = 1'b0;
       position_p0[arrival_slot(order)].in_new = start_any_p0;
       if (position_p0[arrival_slot(order)].present) begin
         if (chain_fresh || position_p0[arrival_slot(order)].frame != chain_frame) begin
           position_p0[arrival_slot(order)].start = 1'b1;
+          position_p0[arrival_slot(order)].after_gap = chain_fresh;
           position_p0[arrival_slot(order)].in_new = 1'b1;
           start_any_p0 = 1'b1;
           start_frame_p0 = position_p0[arrival_slot(order)].frame;
@@ -242,6 +252,53 @@ module mnr_rx_engine
       policy_q <= '{mode: ENGINE_IDLE, default: '0};
     end else begin
       policy_q <= policy_next;
+    end
+  end
+
+  // Scale each frame by the largest sample of the frame before
+  // A shift of its own per tap would let a clipped peak fall below its
+  // neighbour, so every tap of a frame takes the same one.
+  function automatic logic [SCALE_WIDTH-1:0] scale_of(logic [OUTSIDE_WIDTH-1:0] outside);
+    logic [SCALE_WIDTH-1:0] scale;
+    scale = '0;
+    for (int index = 0; index < OUTSIDE_WIDTH; index++) begin
+      if (outside[index]) begin
+        scale = SCALE_WIDTH'(index + 1);
+      end
+    end
+    return scale;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_outside[s] = '0;
+      if (position_p1[s].present && position_p1[s].lane && position_p1[s].valid) begin
+        slot_outside[s] = outside_bits(round_shift(position_p1[s].y.i, shift_q)) |
+            outside_bits(round_shift(position_p1[s].y.q, shift_q));
+      end
+    end
+  end
+
+  always_comb begin
+    frame_outside = frame_outside_q;
+    frame_scale   = frame_scale_q;
+    for (int order = 0; order < SLOTS; order++) begin
+      if (position_p1[arrival_slot(order)].start) begin
+        frame_scale   = position_p1[arrival_slot(order)].after_gap ? '0 : scale_of(frame_outside);
+        frame_outside = '0;
+      end
+      slot_scale[arrival_slot(order)] = frame_scale;
+      frame_outside = frame_outside | slot_outside[arrival_slot(order)];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_outside_q <= '0;
+      frame_scale_q   <= '0;
+    end else begin
+      frame_outside_q <= frame_outside;
+      frame_scale_q   <= frame_scale;
     end
   end
 
@@ -325,6 +382,7 @@ module mnr_rx_engine
         work_p2[s].mode <= policy_slot[s].mode;
         work_p2[s].stream <= policy_slot[s].stream;
         work_p2[s].start <= position_p1[s].start;
+        work_p2[s].scale <= slot_scale[s];
         work_p2[s].frame <= position_p1[s].frame;
         work_p2[s].tap <= position_p1[s].tap;
         work_p2[s].y <= position_p1[s].y;
@@ -347,13 +405,14 @@ module mnr_rx_engine
   // Update each lane
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_update
     mnr_rx_engine_update u_update (
-        .clk               (clk),
-        .cfg_update_shift  (shift_q),
-        .ctl_update_op_p2  (work_p2[l].op),
-        .ctl_update_mode_p2(work_p2[l].mode),
-        .corr_update_y_p2  (work_p2[l].y),
-        .ram_update_word_p2(word_p2[l]),
-        .update_ram_word_p5(word_p5[l])
+        .clk                (clk),
+        .cfg_update_shift   (shift_q),
+        .ctl_update_scale_p2(work_p2[l].scale),
+        .ctl_update_op_p2   (work_p2[l].op),
+        .ctl_update_mode_p2 (work_p2[l].mode),
+        .corr_update_y_p2   (work_p2[l].y),
+        .ram_update_word_p2 (word_p2[l]),
+        .update_ram_word_p5 (word_p5[l])
     );
   end
 

@@ -11,6 +11,9 @@ package mnr_rx_engine_pkg;
   localparam int ROW_WIDTH = $clog2(ENGINE_ROWS);
   localparam int PRODUCT_WIDTH = 2 * ACQ_Y_WIDTH;
   localparam int REF_TAPS = 3;
+  localparam int ROUND_WIDTH = CORR_WIDTH + 1;
+  localparam int OUTSIDE_WIDTH = ROUND_WIDTH - ACQ_Y_WIDTH;
+  localparam int SCALE_WIDTH = $clog2(OUTSIDE_WIDTH + 1);
 
   // Work done for one tap in one clock
   typedef enum logic [2:0] {
@@ -35,6 +38,22 @@ package mnr_rx_engine_pkg;
     logic [ENGINE_WORD_WIDTH-2*EST_WIDTH-1:0] zero;
     mnr_iq27_t h;
   } est_word_t;
+
+  // Round and shift y by ACQ_SHIFT
+  function automatic logic signed [ROUND_WIDTH-1:0] round_shift(logic signed [CORR_WIDTH-1:0] y,
+                                                                logic [2:0] shift);
+    logic signed [ROUND_WIDTH-1:0] rounded;
+    rounded = ROUND_WIDTH'(y);
+    if (shift != '0) begin
+      rounded = rounded + (ROUND_WIDTH'(1) << (shift - 1'b1));
+    end
+    return rounded >>> shift;
+  endfunction
+
+  // Mark the bits above the 9-bit range that differ from the sign
+  function automatic logic [OUTSIDE_WIDTH-1:0] outside_bits(logic signed [ROUND_WIDTH-1:0] value);
+    return value[ROUND_WIDTH-2:ACQ_Y_WIDTH-1] ^ {OUTSIDE_WIDTH{value[ROUND_WIDTH-1]}};
+  endfunction
 
   function automatic logic needs_read(engine_op_t op);
     return (op == OP_ADD) || (op == OP_FIRST) || (op == OP_PEEK);

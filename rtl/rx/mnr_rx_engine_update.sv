@@ -6,6 +6,7 @@ module mnr_rx_engine_update
 (
     input logic clk,
     input logic [2:0] cfg_update_shift,
+    input logic [SCALE_WIDTH-1:0] ctl_update_scale_p2,
     input engine_op_t ctl_update_op_p2,
     input mnr_engine_mode_t ctl_update_mode_p2,
     input mnr_iq15_t corr_update_y_p2,
@@ -13,11 +14,8 @@ module mnr_rx_engine_update
     output logic [ENGINE_WORD_WIDTH-1:0] update_ram_word_p5
 );
 
-  localparam int ROUND_WIDTH = CORR_WIDTH + 1;
   localparam int SUM_WIDTH = PRODUCT_WIDTH + 1;
   localparam logic signed [ROUND_WIDTH-1:0] V_MAX = ROUND_WIDTH'(255);
-  localparam int OUTSIDE_WIDTH = ROUND_WIDTH - ACQ_Y_WIDTH;
-  localparam int EXTRA_WIDTH = $clog2(OUTSIDE_WIDTH + 1);
 
   engine_op_t op_p3;
   engine_op_t op_p4;
@@ -43,25 +41,9 @@ module mnr_rx_engine_update
   acq_word_t acq_next;
   est_word_t est_next;
 
-  // Round and shift y by ACQ_SHIFT
-  function automatic logic signed [ROUND_WIDTH-1:0] round_shift(logic signed [CORR_WIDTH-1:0] y,
-                                                                logic [2:0] shift);
-    logic signed [ROUND_WIDTH-1:0] rounded;
-    rounded = ROUND_WIDTH'(y);
-    if (shift != '0) begin
-      rounded = rounded + (ROUND_WIDTH'(1) << (shift - 1'b1));
-    end
-    return rounded >>> shift;
-  endfunction
-
-  // Mark the bits above the 9-bit range that differ from the sign
-  function automatic logic [OUTSIDE_WIDTH-1:0] outside_bits(logic signed [ROUND_WIDTH-1:0] value);
-    return value[ROUND_WIDTH-2:ACQ_Y_WIDTH-1] ^ {OUTSIDE_WIDTH{value[ROUND_WIDTH-1]}};
-  endfunction
-
   // Shift further and saturate to 9 bits
   function automatic logic signed [ACQ_Y_WIDTH-1:0] limit(logic signed [ROUND_WIDTH-1:0] value,
-                                                          logic [EXTRA_WIDTH-1:0] amount);
+                                                          logic [SCALE_WIDTH-1:0] amount);
     logic signed [ROUND_WIDTH-1:0] shifted;
     shifted = value >>> amount;
     if (shifted > V_MAX) begin
@@ -72,25 +54,12 @@ module mnr_rx_engine_update
     return shifted[ACQ_Y_WIDTH-1:0];
   endfunction
 
-  // Scale both parts of v by one extra shift when either leaves the 9-bit range
-  // Clipping I and Q apart would bend the angle that the carrier estimate reads.
+  // Scale v by the shift of its frame
   logic signed [ROUND_WIDTH-1:0] u_i;
   logic signed [ROUND_WIDTH-1:0] u_q;
-  logic [OUTSIDE_WIDTH-1:0] outside;
-  logic [EXTRA_WIDTH-1:0] extra_shift;
 
   assign u_i = round_shift(corr_update_y_p2.i, cfg_update_shift);
   assign u_q = round_shift(corr_update_y_p2.q, cfg_update_shift);
-  assign outside = outside_bits(u_i) | outside_bits(u_q);
-
-  always_comb begin
-    extra_shift = '0;
-    for (int index = 0; index < OUTSIDE_WIDTH; index++) begin
-      if (outside[index]) begin
-        extra_shift = EXTRA_WIDTH'(index + 1);
-      end
-    end
-  end
 
   // Register the read word and v
   always_ff @(posedge clk) begin
@@ -98,8 +67,8 @@ module mnr_rx_engine_update
     mode_p3 <= ctl_update_mode_p2;
     y_p3    <= corr_update_y_p2;
     word_p3 <= ram_update_word_p2;
-    v_i_p3  <= limit(u_i, extra_shift);
-    v_q_p3  <= limit(u_q, extra_shift);
+    v_i_p3  <= limit(u_i, ctl_update_scale_p2);
+    v_q_p3  <= limit(u_q, ctl_update_scale_p2);
   end
 
   assign acq_p3 = acq_word_t'(word_p3);

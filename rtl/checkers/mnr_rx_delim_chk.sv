@@ -12,11 +12,15 @@ module mnr_rx_delim_chk
     input logic                                        delim_ctl_confirm,
     input logic                                        delim_ctl_reject,
     input logic                                        pending_q,
-    input logic          [$clog2(DELIM_SYMBOLS+1)-1:0] count_q
+    input logic          [$clog2(DELIM_SYMBOLS+1)-1:0] count_q,
+    input logic          [                        3:0] step_q,
+    input logic          [                        3:0] window_step_q
 );
 
   // Records must be further apart than the decision pipeline
   localparam int PIPELINE_CLOCKS = 12;
+  localparam int STEP_ENTER = 9;
+  localparam int STEP_REPORT = 12;
 
   logic [$clog2(PIPELINE_CLOCKS+1)-1:0] since_record_q;
 
@@ -33,6 +37,16 @@ module mnr_rx_delim_chk
   a_record_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_accept |-> int'(since_record_q) >= PIPELINE_CLOCKS - 1);
+
+  // A record finds the step sequencer free
+  a_sequencer_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_accept |-> step_q == '0 || int'(step_q) == STEP_REPORT);
+
+  // The older window sums are ready before the next decision enters
+  a_window_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(step_q) == STEP_ENTER |-> window_step_q == '0);
 
   // Engines report in lockstep
   for (genvar antenna = 1; antenna < NUM_ANTENNAS; antenna++) begin : g_lockstep
@@ -81,5 +95,7 @@ bind mnr_rx_delim mnr_rx_delim_chk u_delim_chk (
     .delim_ctl_confirm  (delim_ctl_event.confirm),
     .delim_ctl_reject   (delim_ctl_event.reject),
     .pending_q          (pending_q),
-    .count_q            (count_q)
+    .count_q            (count_q),
+    .step_q             (step_q),
+    .window_step_q      (window_step_q)
 );

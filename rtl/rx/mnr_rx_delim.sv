@@ -30,37 +30,37 @@ module mnr_rx_delim
   localparam int REF_TAPS = 3;
   localparam int TAPS = NUM_ANTENNAS * REF_TAPS;
   localparam int MULTIPLIERS = 4;
+  localparam int WINDOW = DELIM_SYMBOLS - 1;
   localparam int WEIGHT_WIDTH = EST_WIDTH;
   localparam int WEIGHT_LOW_WIDTH = WEIGHT_WIDTH / 2;
   localparam int WEIGHT_HIGH_WIDTH = WEIGHT_WIDTH - WEIGHT_LOW_WIDTH;
-  localparam int FACTOR_A_WIDTH = 16;
+  localparam int CHUNK_WIDTH = 14;
+  localparam int FACTOR_A_WIDTH = CORR_WIDTH;
   localparam int FACTOR_B_WIDTH = WEIGHT_HIGH_WIDTH;
   localparam int PRODUCT_WIDTH = FACTOR_A_WIDTH + FACTOR_B_WIDTH;
-  localparam int PART_SUM_WIDTH = PRODUCT_WIDTH + $clog2(2 * TAPS) + 1;
-  localparam int DECISION_WIDTH = 47;
+  localparam int PART_SUM_WIDTH = 32;
+  localparam int DECISION_WIDTH = 45;
   localparam int METRIC_WIDTH = DECISION_WIDTH + 3;
   localparam int REFERENCE_WIDTH = DECISION_WIDTH + 3;
-  localparam int BETA_WIDTH = 8;
   localparam int BETA_FRACTION_BITS = 8;
-  localparam int CHUNK_WIDTH = 15;
-  localparam int CHUNK_SUM_WIDTH = REFERENCE_WIDTH + BETA_WIDTH + 2;
-  localparam int MARGIN_WIDTH = CHUNK_SUM_WIDTH + 1;
+  localparam int MARGIN_WIDTH = METRIC_WIDTH + BETA_FRACTION_BITS + 2;
   localparam int COUNT_WIDTH = $clog2(DELIM_SYMBOLS + 1);
+  localparam int INDEX_WIDTH = $clog2(DELIM_SYMBOLS);
 
   // Steps of one record, counted from the clock after it is taken
   localparam int STEP_WIDTH = 4;
   localparam int STEP_LAST_PRODUCT = TAPS;
   localparam int STEP_SUM_FIRST = 2;
   localparam int STEP_SUM_LAST = TAPS + 1;
-  localparam int STEP_DECISION_VALUE = TAPS + 2;
-  localparam int STEP_METRIC = TAPS + 3;
+  localparam int STEP_DECISION = TAPS + 2;
+  localparam int STEP_ENTER = TAPS + 3;
   localparam int STEP_SCALED = TAPS + 4;
   localparam int STEP_COMPARE = TAPS + 5;
   localparam int STEP_REPORT = TAPS + 6;
 
-  // Steps of the window sum, which runs after the decision enters the history
+  // Steps of the window sums, which run after z enters the history
   localparam int WINDOW_STEP_WIDTH = 4;
-  localparam int WINDOW_STEP_LAST = DELIM_SYMBOLS + 1;
+  localparam int WINDOW_STEP_MARGIN = WINDOW + 1;
 
   typedef logic signed [WEIGHT_WIDTH-1:0] weight_t;
   typedef logic signed [FACTOR_A_WIDTH-1:0] factor_a_t;
@@ -70,7 +70,6 @@ module mnr_rx_delim
   typedef logic signed [DECISION_WIDTH-1:0] decision_t;
   typedef logic signed [METRIC_WIDTH-1:0] metric_t;
   typedef logic [REFERENCE_WIDTH-1:0] reference_t;
-  typedef logic signed [CHUNK_SUM_WIDTH-1:0] chunk_sum_t;
   typedef logic signed [MARGIN_WIDTH-1:0] margin_t;
 
   typedef struct packed {
@@ -89,26 +88,33 @@ module mnr_rx_delim
   // Shared multipliers
   factor_a_t  [      MULTIPLIERS-1:0] factor_a;
   factor_b_t  [      MULTIPLIERS-1:0] factor_b;
+  factor_b_t                          decision_scale;
   logic                               multiply;
   product_t   [      MULTIPLIERS-1:0] product_q;
-  chunk_sum_t                         chunk_sum;
+  margin_t                            chunk_sum;
 
-  // Decision z and the window terms
+  // Decision z and the window of the older decisions
   part_sum_t                          high_sum_q;
   part_sum_t                          low_sum_q;
   decision_t                          decision_q;
-  decision_t  [    DELIM_SYMBOLS-1:0] history_q;
+  decision_t  [           WINDOW-1:0] history_q;
   logic       [      COUNT_WIDTH-1:0] count_q;
-  metric_t                            metric_q;
-  margin_t                            margin_base_q;
-  reference_t                         reference_q;
-  reference_t                         older_reference_q;
-  chunk_sum_t                         scaled_decision_q;
-  chunk_sum_t                         older_scaled_reference_q;
-  metric_t                            older_metric_q;
-  margin_t                            older_margin_q;
   logic       [WINDOW_STEP_WIDTH-1:0] window_step_q;
-  margin_t                            margin;
+  logic                               window_active;
+  metric_t                            metric_q;
+  metric_t                            older_metric_q;
+  reference_t                         older_reference_q;
+  margin_t                            older_margin_q;
+  margin_t                            scaled_decision_q;
+  decision_t                          metric_value;
+  logic                               metric_negative;
+  decision_t                          metric_flipped;
+  metric_t                            metric_sum;
+  decision_t                          reference_value;
+  logic                               reference_flip;
+  decision_t                          reference_flipped;
+  margin_t                            margin_addend;
+  margin_t                            margin_sum;
 
   // Candidate state
   logic                               pending_q;
@@ -180,33 +186,38 @@ module mnr_rx_delim
   end
 
   // Pick the factors of each step
-  // Steps 1 to 6 multiply y by the high and low halves of the weights. The
-  // decision step multiplies z by DELIM_BETA, and the compare step the
-  // window reference of the next decision, both in 15-bit chunks.
+  // The product steps multiply y by the high and low halves of the weights.
+  // The enter step multiplies z by 256 d[7] - DELIM_BETA sign(z), which gives
+  // the whole term of z in 256 M - DELIM_BETA Q. The compare step multiplies
+  // the reference of the next window by -DELIM_BETA. Both use 14-bit chunks.
   function automatic factor_a_t chunk_of(input logic [REFERENCE_WIDTH-1:0] value, input int index);
     return factor_a_t'({1'b0, CHUNK_WIDTH'(value >> (CHUNK_WIDTH * index))});
   endfunction
 
+  assign decision_scale = (DELIM_NEGATIVE[DELIM_SYMBOLS-1] ? -factor_b_t'(256) : factor_b_t'(256))
+      - (decision_q[DECISION_WIDTH-1] ? -factor_b_t'(cfg.delim_beta) : factor_b_t'(cfg.delim_beta));
+
   always_comb begin
     for (int multiplier = 0; multiplier < MULTIPLIERS; multiplier++) begin
-      factor_b[multiplier] = factor_b_t'({1'b0, cfg.delim_beta});
-      if (step_q == STEP_WIDTH'(STEP_METRIC)) begin
+      if (step_q == STEP_WIDTH'(STEP_ENTER)) begin
         factor_a[multiplier] = chunk_of(REFERENCE_WIDTH'(unsigned'(decision_q)), multiplier);
+        factor_b[multiplier] = decision_scale;
       end else begin
         factor_a[multiplier] = chunk_of(older_reference_q, multiplier);
+        factor_b[multiplier] = -factor_b_t'(cfg.delim_beta);
       end
     end
 
     // Keep the sign of z in its top chunk
-    if (step_q == STEP_WIDTH'(STEP_METRIC)) begin
+    if (step_q == STEP_WIDTH'(STEP_ENTER)) begin
       factor_a[MULTIPLIERS-1] = factor_a_t'(decision_q >>> (CHUNK_WIDTH * (MULTIPLIERS - 1)));
     end
 
     if (step_q <= STEP_WIDTH'(STEP_LAST_PRODUCT)) begin
-      factor_a[0] = factor_a_t'(y_q[0].i);
-      factor_a[1] = factor_a_t'(y_q[0].q);
-      factor_a[2] = factor_a_t'(y_q[0].i);
-      factor_a[3] = factor_a_t'(y_q[0].q);
+      factor_a[0] = y_q[0].i;
+      factor_a[1] = y_q[0].q;
+      factor_a[2] = y_q[0].i;
+      factor_a[3] = y_q[0].q;
       factor_b[0] = factor_b_t'(weight_q[0].i[WEIGHT_WIDTH-1:WEIGHT_LOW_WIDTH]);
       factor_b[1] = factor_b_t'(weight_q[0].q[WEIGHT_WIDTH-1:WEIGHT_LOW_WIDTH]);
       factor_b[2] = factor_b_t'({1'b0, weight_q[0].i[WEIGHT_LOW_WIDTH-1:0]});
@@ -215,7 +226,7 @@ module mnr_rx_delim
   end
 
   assign multiply = (step_q != '0 && step_q <= STEP_WIDTH'(STEP_LAST_PRODUCT)) ||
-      step_q == STEP_WIDTH'(STEP_METRIC) || step_q == STEP_WIDTH'(STEP_COMPARE);
+      step_q == STEP_WIDTH'(STEP_ENTER) || step_q == STEP_WIDTH'(STEP_COMPARE);
 
   always_ff @(posedge clk) begin
     if (multiply) begin
@@ -225,13 +236,12 @@ module mnr_rx_delim
     end
   end
 
-  // Add the chunk products of DELIM_BETA
-  // Only the top chunk of z can be negative, so every product is read as signed.
+  // Add the chunk products
   always_comb begin
-    chunk_sum_t low_pair;
-    chunk_sum_t high_pair;
-    low_pair  = chunk_sum_t'(product_q[0]) + (chunk_sum_t'(product_q[1]) <<< CHUNK_WIDTH);
-    high_pair = chunk_sum_t'(product_q[2]) + (chunk_sum_t'(product_q[3]) <<< CHUNK_WIDTH);
+    margin_t low_pair;
+    margin_t high_pair;
+    low_pair  = margin_t'(product_q[0]) + (margin_t'(product_q[1]) <<< CHUNK_WIDTH);
+    high_pair = margin_t'(product_q[2]) + (margin_t'(product_q[3]) <<< CHUNK_WIDTH);
     chunk_sum = low_pair + (high_pair <<< (2 * CHUNK_WIDTH));
   end
 
@@ -246,21 +256,15 @@ module mnr_rx_delim
   end
 
   always_ff @(posedge clk) begin
-    if (step_q == STEP_WIDTH'(STEP_DECISION_VALUE)) begin
+    if (step_q == STEP_WIDTH'(STEP_DECISION)) begin
       decision_q <= (DECISION_WIDTH'(high_sum_q) <<< WEIGHT_LOW_WIDTH) + DECISION_WIDTH'(low_sum_q);
     end
   end
 
-  // Enter z into the window
-  // M and the compare margin come from sums over the seven older entries,
-  // prepared after the previous decision, plus the term of z itself.
-  function automatic reference_t magnitude(input decision_t value);
-    return value[DECISION_WIDTH-1] ? reference_t'(-metric_t'(value)) : reference_t'(metric_t'(value));
-  endfunction
-
-  function automatic metric_t signed_term(input decision_t value, input logic negative);
-    return negative ? -metric_t'(value) : metric_t'(value);
-  endfunction
+  // Enter z into the history and turn the history once round
+  // Entry k of the next window passes position 0 at window step k + 1, and
+  // the order is back in place after the last step.
+  assign window_active = window_step_q != '0 && window_step_q <= WINDOW_STEP_WIDTH'(WINDOW);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,91 +273,102 @@ module mnr_rx_delim
     end else if (ctl_delim_start) begin
       history_q <= '0;
       count_q   <= '0;
-    end else if (step_q == STEP_WIDTH'(STEP_METRIC)) begin
-      history_q <= {decision_q, history_q[DELIM_SYMBOLS-1:1]};
+    end else if (step_q == STEP_WIDTH'(STEP_ENTER)) begin
+      history_q <= {decision_q, history_q[WINDOW-1:1]};
       if (count_q != COUNT_WIDTH'(DELIM_SYMBOLS)) begin
         count_q <= count_q + 1'b1;
       end
-    end else if (window_step_q != '0 && window_step_q < WINDOW_STEP_WIDTH'(WINDOW_STEP_LAST)) begin
-      history_q <= {history_q[0], history_q[DELIM_SYMBOLS-1:1]};
+    end else if (window_active) begin
+      history_q <= {history_q[0], history_q[WINDOW-1:1]};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step_q == STEP_WIDTH'(STEP_METRIC)) begin
-      metric_q <= older_metric_q + signed_term(decision_q, DELIM_NEGATIVE[DELIM_SYMBOLS-1]);
-      margin_base_q <= older_margin_q + (margin_t'(signed_term(
-          decision_q, DELIM_NEGATIVE[DELIM_SYMBOLS-1]
-      )) <<< BETA_FRACTION_BITS);
-      reference_q <= older_reference_q + magnitude(decision_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_q == STEP_WIDTH'(STEP_SCALED)) begin
-      scaled_decision_q <= chunk_sum;
-    end
-  end
-
-  // Slide the reference of the older entries
-  // After the shift, entry 0 is the one that just left the window.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      older_reference_q <= '0;
-      older_scaled_reference_q <= '0;
-    end else if (ctl_delim_start) begin
-      older_reference_q <= '0;
-      older_scaled_reference_q <= '0;
-    end else if (step_q == STEP_WIDTH'(STEP_SCALED)) begin
-      older_reference_q <= reference_q - magnitude(history_q[0]);
-    end else if (step_q == STEP_WIDTH'(STEP_REPORT)) begin
-      older_scaled_reference_q <= chunk_sum;
-    end
-  end
-
-  // Sum the older entries by the pattern
-  // The history turns once round, so entry k of the next window passes
-  // position 0 at window step k + 1 and the order is restored at the end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_step_q <= '0;
     end else if (ctl_delim_start) begin
       window_step_q <= '0;
-    end else if (step_q == STEP_WIDTH'(STEP_METRIC)) begin
+    end else if (step_q == STEP_WIDTH'(STEP_ENTER)) begin
       window_step_q <= WINDOW_STEP_WIDTH'(1);
-    end else if (window_step_q == WINDOW_STEP_WIDTH'(WINDOW_STEP_LAST)) begin
+    end else if (window_step_q == WINDOW_STEP_WIDTH'(WINDOW_STEP_MARGIN)) begin
       window_step_q <= '0;
     end else if (window_step_q != '0) begin
       window_step_q <= window_step_q + 1'b1;
     end
   end
 
+  // Add a signed decision for M, or an older one for the next window
+  assign metric_value = window_active ? history_q[0] : decision_q;
+  assign metric_negative = window_active ?
+      DELIM_NEGATIVE[INDEX_WIDTH'(window_step_q-1'b1)] : DELIM_NEGATIVE[DELIM_SYMBOLS-1];
+  assign metric_flipped = metric_value ^ {DECISION_WIDTH{metric_negative}};
+  assign metric_sum = (window_step_q == WINDOW_STEP_WIDTH'(1) ? '0 : older_metric_q) +
+      metric_t'(metric_flipped) + METRIC_WIDTH'(metric_negative);
+
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_WIDTH'(STEP_ENTER)) begin
+      metric_q <= metric_sum;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       older_metric_q <= '0;
-      older_margin_q <= '0;
     end else if (ctl_delim_start) begin
       older_metric_q <= '0;
+    end else if (window_active) begin
+      older_metric_q <= metric_sum;
+    end
+  end
+
+  // Slide the reference of the older decisions
+  // The oldest entry leaves before z enters, so one adder serves both.
+  assign reference_value = (step_q == STEP_WIDTH'(STEP_DECISION)) ? history_q[0] : decision_q;
+  assign reference_flip = reference_value[DECISION_WIDTH-1] ^ (step_q == STEP_WIDTH'(STEP_DECISION));
+
+  assign reference_flipped = reference_value ^ {DECISION_WIDTH{reference_flip}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_reference_q <= '0;
+    end else if (ctl_delim_start) begin
+      older_reference_q <= '0;
+    end else if (step_q == STEP_WIDTH'(STEP_DECISION) || step_q == STEP_WIDTH'(STEP_ENTER)) begin
+      older_reference_q <= older_reference_q +
+          reference_t'(metric_t'(reference_flipped)) +
+          REFERENCE_WIDTH'(reference_flip);
+    end
+  end
+
+  // Hold the scaled term of z
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_WIDTH'(STEP_SCALED)) begin
+      scaled_decision_q <= chunk_sum;
+    end
+  end
+
+  // Form the margin 256 M - DELIM_BETA Q, or the margin of the older entries
+  // The report step loads -DELIM_BETA Q of the next window, and the last
+  // window step adds 256 M of the next window to it.
+  assign margin_addend = (window_step_q == WINDOW_STEP_WIDTH'(WINDOW_STEP_MARGIN)) ?
+      margin_t'(older_metric_q) <<< BETA_FRACTION_BITS : scaled_decision_q;
+  assign margin_sum = older_margin_q + margin_addend;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       older_margin_q <= '0;
-    end else if (window_step_q == WINDOW_STEP_WIDTH'(1)) begin
-      older_metric_q <= '0;
-    end else if (window_step_q != '0 && window_step_q < WINDOW_STEP_WIDTH'(WINDOW_STEP_LAST)) begin
-      older_metric_q <= older_metric_q +
-          signed_term(history_q[0],
-                      DELIM_NEGATIVE[$clog2(DELIM_SYMBOLS)'(window_step_q-WINDOW_STEP_WIDTH'(2))]);
-    end else if (window_step_q == WINDOW_STEP_WIDTH'(WINDOW_STEP_LAST)) begin
-      older_margin_q <= (margin_t'(older_metric_q) <<< BETA_FRACTION_BITS) -
-          margin_t'(older_scaled_reference_q);
+    end else if (ctl_delim_start) begin
+      older_margin_q <= '0;
+    end else if (step_q == STEP_WIDTH'(STEP_REPORT)) begin
+      older_margin_q <= chunk_sum;
+    end else if (window_step_q == WINDOW_STEP_WIDTH'(WINDOW_STEP_MARGIN)) begin
+      older_margin_q <= margin_sum;
     end
   end
 
   // Test the candidate and the confirmation
-  // The margin is 256 M - DELIM_BETA Q, with DELIM_BETA |z| taken as the
-  // magnitude of DELIM_BETA z.
-  assign margin = margin_base_q - (scaled_decision_q[CHUNK_SUM_WIDTH-1] ?
-      -margin_t'(scaled_decision_q) : margin_t'(scaled_decision_q));
-
-  assign is_candidate = count_q == COUNT_WIDTH'(DELIM_SYMBOLS) && metric_q > 0 && !margin[MARGIN_WIDTH-1];
+  assign is_candidate = count_q == COUNT_WIDTH'(DELIM_SYMBOLS) && metric_q > 0 &&
+      !margin_sum[MARGIN_WIDTH-1];
   assign confirms = pending_q && metric_q < candidate_metric_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,7 +3,9 @@
 // API
 //   new(code_len)                   8L words, all zero
 //   word[t]                         64-bit RAM word of tap t
-//   acquire(t, y, shift, mode)      acquisition update of one lane
+//   start_frame()                   take the frame shift from the frame before
+//   observe(y, shift)               valid sample of the frame, in any mode
+//   acquire(t, y, shift, mode)      acquisition update of one lane with the frame shift
 //   estimate(t, y, write)           estimator update of one lane
 //   clear(t)                        zero write of a skipped or invalid tap
 //   d(t), previous(t), h(t)         fields of a word
@@ -17,7 +19,7 @@ typedef enum int {
 class mnr_model_engine;
 
   localparam int Y_LIMIT = 255;
-  localparam int SCALE_MAX = 7;
+  localparam int Y_BITS = 8;
   localparam int D_LSB = 0;
   localparam int PREVIOUS_LSB = 2 * ACQ_D_WIDTH;
   localparam int H_LSB = 0;
@@ -25,10 +27,18 @@ class mnr_model_engine;
   int taps;
   logic [63:0] word[];
 
+  // Frame shift e and the OR of the current frame's components
+  int frame_shift;
+  longint frame_bits;
+  bit frame_seen;
+
   function new(int code_len);
     taps = SAMPLES_PER_ELEMENT * code_len;
     word = new[taps];
     foreach (word[t]) word[t] = '0;
+    frame_shift = 0;
+    frame_bits  = 0;
+    frame_seen  = 0;
   endfunction
 
   // Field views of a word
@@ -61,8 +71,25 @@ class mnr_model_engine;
     word[t] = {10'b0, EST_WIDTH'(value.i), EST_WIDTH'(value.q)};
   endfunction
 
-  static function bit fits(longint value);
-    return value >= -(Y_LIMIT + 1) && value <= Y_LIMIT;
+  // Smallest shift that brings every component of the OR within 9 bits
+  static function int shift_for(longint bits);
+    int highest = -1;
+    for (int b = 0; b < 63; b++) if (bits[b]) highest = b;
+    return (highest > Y_BITS - 1) ? highest - (Y_BITS - 1) : 0;
+  endfunction
+
+  // The first frame after receive enable has no frame before, so it uses e = 0
+  function void start_frame();
+    frame_shift = frame_seen ? shift_for(frame_bits) : 0;
+    frame_bits  = 0;
+    frame_seen  = 1;
+  endfunction
+
+  function void observe(mnr_iq15_t y, int shift);
+    longint u_i = mnr_model_math::round_shift(longint'(y.i), shift);
+    longint u_q = mnr_model_math::round_shift(longint'(y.q), shift);
+    frame_bits |= (u_i < 0) ? ~u_i : u_i;
+    frame_bits |= (u_q < 0) ? ~u_q : u_q;
   endfunction
 
   function void acquire(int t, mnr_iq15_t y, int shift, mnr_model_acq_mode_e mode);
@@ -71,13 +98,11 @@ class mnr_model_engine;
     mnr_model_complex_t sum = d(t);
     mnr_model_complex_t product;
 
-    // Round y, then scale both parts alike into 9 bits so that the angle keeps its direction
+    // Round y, then apply the frame shift common to every tap and clip to 9 bits
     longint u_i = mnr_model_math::round_shift(longint'(y.i), shift);
     longint u_q = mnr_model_math::round_shift(longint'(y.q), shift);
-    int scale = 0;
-    while (scale < SCALE_MAX && !(fits(u_i >>> scale) && fits(u_q >>> scale))) scale++;
-    v.i = mnr_model_math::saturate(u_i >>> scale, Y_LIMIT);
-    v.q = mnr_model_math::saturate(u_q >>> scale, Y_LIMIT);
+    v.i = mnr_model_math::saturate(u_i >>> frame_shift, Y_LIMIT);
+    v.q = mnr_model_math::saturate(u_q >>> frame_shift, Y_LIMIT);
 
     // Multiply by the conjugate of the previous symbol
     product.i = v.i * old.i + v.q * old.q;

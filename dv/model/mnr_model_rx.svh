@@ -269,11 +269,15 @@ class mnr_model_rx;
       if (phase >= RX_HEADER) return;
     end
     if (!frame_open || frame_number != current_frame) start_frame(frame_number);
+
+    // Gather the next frame shift in every mode
+    if (kind == TAP_SAMPLE) foreach (engines[a]) engines[a].observe(y[a], int'(cfg.acq_shift));
     if (phase == RX_ACQUIRE) acquire(tap, kind, y, input_clock);
     else if (phase == RX_ESTIMATE) estimate(tap, kind, y, input_clock);
   endfunction
 
   function void start_frame(int frame_number);
+    foreach (engines[a]) engines[a].start_frame();
     previous_dead = frame_open && current_dead;
     if (frame_open) result.dead_frames[current_frame] = current_dead;
     frame_open = 1;

@@ -359,6 +359,40 @@ module mnr_model_kat_tb;
     check(engine.h(5).i == 32766 && engine.h(5).q == -96, "estimator add");
     engine.clear(6);
     check(engine.word[6] == 0, "zero write");
+
+    // Check the frame shift, taken from the frame before and common to every tap
+    engine = new(31);
+    y.i = 15'sd4095;
+    y.q = -15'sd4104;
+    engine.start_frame();
+    engine.observe(y, 4);
+    engine.acquire(3, y, 4, ACQ_WRITE_ZERO);
+    check(engine.frame_shift == 0 && engine.previous(3).i == 255 && engine.previous(3).q == -255,
+          "first frame unshifted and clipped");
+    engine.start_frame();
+    check(engine.frame_shift == 1, "u of 256 and -256 give e = 1");
+    y.i = 15'sd160;
+    y.q = -15'sd48;
+    engine.acquire(7, y, 4, ACQ_WRITE_ZERO);
+    check(engine.previous(7).i == 5 && engine.previous(7).q == -2,
+          "small tap takes the frame shift");
+    engine.observe(y, 4);
+    engine.start_frame();
+    check(engine.frame_shift == 0, "u of 10 and -3 give e = 0");
+    y.i = 15'sd255;
+    y.q = -15'sd256;
+    engine.observe(y, 0);
+    engine.start_frame();
+    check(engine.frame_shift == 0, "u of 255 and -256 give e = 0");
+    y.i = 15'sd16383;
+    y.q = -15'sd16384;
+    engine.observe(y, 0);
+    engine.start_frame();
+    check(engine.frame_shift == 6, "full-scale u gives e = 6");
+    engine.acquire(8, y, 0, ACQ_WRITE_ZERO);
+    check(engine.previous(8).i == 255 && engine.previous(8).q == -255, "full scale shifted by 6");
+    engine.start_frame();
+    check(engine.frame_shift == 0, "a frame without samples gives e = 0");
     $display("[model_kat] engine checked");
   endtask
 

@@ -50,6 +50,9 @@ rtl/rx/mnr_rx_engine_read.sv
 rtl/rx/mnr_rx_engine.sv
 rtl/rx/mnr_rx_acq_recip.sv
 rtl/rx/mnr_rx_cordic.sv
+rtl/rx/mnr_rx_acq_pkg.sv
+rtl/rx/mnr_rx_acq_peak.sv
+rtl/rx/mnr_rx_acq_cordic.sv
 rtl/rx/mnr_rx_acq.sv
 rtl/rx/mnr_rx_delim.sv
 rtl/rx/mnr_rx_track_divide.sv

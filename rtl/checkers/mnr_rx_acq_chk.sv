@@ -13,7 +13,12 @@ module mnr_rx_acq_chk
     input logic                                                  acq_front_rate_load,
     input logic                                                  acq_front_jump,
     input logic [   TAP_WIDTH-1:0]                               acq_front_jump_offset,
-    input logic [     TAP_WIDTH:0]                               taps_per_symbol
+    input logic [     TAP_WIDTH:0]                               taps_per_symbol,
+    input logic                                                  final_valid_p6,
+    input logic                                                  cordic_valid,
+    input logic                                                  rate_valid_r2,
+    input logic                                                  detect_valid_p9,
+    input logic                                                  cordic_busy
 );
 
   // Engines stream in lockstep
@@ -49,6 +54,16 @@ module mnr_rx_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_front_jump |-> {1'b0, acq_front_jump_offset} < taps_per_symbol);
 
+  // The shared multipliers serve one stage at a time
+  a_shared_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {final_valid_p6, cordic_valid, rate_valid_r2}
+  ));
+
+  // The CORDIC takes a new input only when the previous angle is out
+  a_cordic_free :
+  assert property (@(posedge clk) disable iff (!rst_n) detect_valid_p9 |-> !cordic_busy);
+
   // One decision per streamed frame
   a_done_single :
   assert property (@(posedge clk) disable iff (!rst_n) acq_ctl_done |=> !acq_ctl_done);
@@ -66,5 +81,10 @@ bind mnr_rx_acq mnr_rx_acq_chk u_acq_chk (
     .acq_front_rate_load  (acq_front_rate_load),
     .acq_front_jump       (acq_front_jump),
     .acq_front_jump_offset(acq_front_jump_offset),
-    .taps_per_symbol      (taps_per_symbol)
+    .taps_per_symbol      (taps_per_symbol),
+    .final_valid_p6       (final_valid_p6),
+    .cordic_valid         (cordic_valid),
+    .rate_valid_r2        (rate_valid_r2),
+    .detect_valid_p9      (detect_valid_p9),
+    .cordic_busy          (cordic_busy)
 );

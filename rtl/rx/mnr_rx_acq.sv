@@ -2,6 +2,7 @@
 
 module mnr_rx_acq
   import mnr_pkg::*;
+  import mnr_rx_acq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -38,9 +39,9 @@ module mnr_rx_acq
     output logic [TAP_WIDTH-1:0] acq_front_jump_offset
 );
 
-  localparam int SUM_WIDTH = ACQ_D_WIDTH + $clog2(NUM_ANTENNAS);
-  localparam int MAG_WIDTH = SUM_WIDTH + 1;
-  localparam int TOTAL_WIDTH = MAG_WIDTH + TAP_WIDTH;
+  localparam int SUM_WIDTH = ACQ_SUM_WIDTH;
+  localparam int MAG_WIDTH = ACQ_MAG_WIDTH;
+  localparam int TOTAL_WIDTH = ACQ_TOTAL_WIDTH;
   localparam int ALPHA_WIDTH = 16;
   localparam int TOTAL_LOW_WIDTH = TOTAL_WIDTH / 2;
   localparam int TOTAL_HIGH_WIDTH = TOTAL_WIDTH - TOTAL_LOW_WIDTH;
@@ -58,44 +59,22 @@ module mnr_rx_acq
   localparam int RATIO_WIDTH = 16;
   localparam int RATIO_SHIFT = 16;
   localparam int CLOCK_PRODUCT_WIDTH = RATE_WIDTH + RATIO_WIDTH + 1;
+  localparam int CLOCK_HIGH_WIDTH = RATE_HIGH_WIDTH + RATIO_WIDTH + 1;
+  localparam int CLOCK_LOW_WIDTH = RATE_LOW_WIDTH + RATIO_WIDTH;
+
+  // Shared multipliers of the decision and rate stages
+  localparam int SHARED_A_X_WIDTH = ALPHA_WIDTH + 1;
+  localparam int SHARED_A_Y_WIDTH = TOTAL_HIGH_WIDTH + 1;
+  localparam int SHARED_A_WIDTH = SHARED_A_X_WIDTH + SHARED_A_Y_WIDTH;
+  localparam int SHARED_B_X_WIDTH = ALPHA_WIDTH;
+  localparam int SHARED_B_Y_WIDTH = TOTAL_LOW_WIDTH;
+  localparam int SHARED_B_WIDTH = SHARED_B_X_WIDTH + SHARED_B_Y_WIDTH;
 
   // Pulse grid of the acquired frame, one code element wide
   localparam int GRID_WIDTH = $clog2(SAMPLES_PER_ELEMENT);
 
-  typedef logic signed [ACQ_D_WIDTH-1:0] d_component_t;
-  typedef logic signed [SUM_WIDTH-1:0] sum_component_t;
-  typedef logic [MAG_WIDTH-1:0] magnitude_t;
-
-  typedef struct packed {
-    sum_component_t i;
-    sum_component_t q;
-  } sum_iq_t;
-
-  typedef struct packed {
-    logic [NUM_LANES-1:0][TAP_WIDTH-1:0] tap;
-    sum_iq_t [NUM_LANES-1:0] combined;
-  } lanes_stage_t;
-
-  typedef struct packed {
-    logic [NUM_LANES-1:0][TAP_WIDTH-1:0] tap;
-    sum_iq_t [NUM_LANES-1:0] combined;
-    logic [NUM_LANES-1:0][SUM_WIDTH-1:0] abs_i;
-    logic [NUM_LANES-1:0][SUM_WIDTH-1:0] abs_q;
-  } abs_stage_t;
-
-  typedef struct packed {
-    logic [NUM_LANES-1:0][TAP_WIDTH-1:0] tap;
-    sum_iq_t [NUM_LANES-1:0] combined;
-    magnitude_t [NUM_LANES-1:0] magnitude;
-  } mag_stage_t;
-
-  typedef struct packed {
-    magnitude_t magnitude;
-    logic [TAP_WIDTH-1:0] tap;
-    sum_iq_t combined;
-    logic [MAG_WIDTH+1:0] clock_total;
-    logic opens_frame;
-  } best_stage_t;
+  typedef acq_magnitude_t magnitude_t;
+  typedef acq_sum_iq_t sum_iq_t;
 
   typedef struct packed {
     logic detect;
@@ -103,50 +82,26 @@ module mnr_rx_acq
     magnitude_t magnitude;
   } cordic_tag_t;
 
-  // Stream registers
-  logic [NUM_LANES-1:0] valid_p1;
-  logic [NUM_LANES-1:0][TAP_WIDTH-1:0] tap_p1;
-  logic [NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] d_p1;
-  logic [TAP_WIDTH-1:0] last_tap;
-  logic [TAP_WIDTH-1:0] penultimate_tap;
-  logic has_last_p1;
-  logic has_penultimate_p1;
-  logic ended_early_p1;
-  logic penultimate_seen_q;
-  lanes_stage_t lanes_p2;
-  abs_stage_t abs_p3;
-  mag_stage_t mag_p4;
-  best_stage_t best_p5;
-  logic [NUM_LANES-1:0] lanes_valid_p2;
-  logic [NUM_LANES-1:0] abs_valid_p3;
-  logic [NUM_LANES-1:0] mag_valid_p4;
-  logic best_clock_valid;
-  logic best_clock_last;
-  logic best_valid_p5;
-  logic lanes_last_p2;
-  logic abs_last_p3;
-  logic mag_last_p4;
-  logic best_last_p5;
-
-  // Running maximum and total
-  logic active_q;
-  magnitude_t max_q;
-  logic [TAP_WIDTH-1:0] max_tap_q;
-  sum_iq_t max_sum_q;
-  logic [TOTAL_WIDTH-1:0] total_q;
-  logic take_clock;
-  logic counted;
-  magnitude_t next_max;
-  logic [TAP_WIDTH-1:0] next_max_tap;
-  sum_iq_t next_max_sum;
-  logic [TOTAL_WIDTH-1:0] next_total;
-
-  // Decision pipeline
+  // Peak of the closed frame
   logic final_valid_p6;
   magnitude_t final_max_p6;
   logic [TAP_WIDTH-1:0] final_tap_p6;
   sum_iq_t final_sum_p6;
   logic [TOTAL_WIDTH-1:0] final_total_p6;
+
+  // Shared multipliers
+  logic signed [SHARED_A_X_WIDTH-1:0] shared_a_x;
+  logic signed [SHARED_A_Y_WIDTH-1:0] shared_a_y;
+  // Each use reads only the bits its own operands can reach
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [SHARED_A_WIDTH-1:0] shared_a_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SHARED_B_X_WIDTH-1:0] shared_b_x;
+  logic [SHARED_B_Y_WIDTH-1:0] shared_b_y;
+  logic [SHARED_B_WIDTH-1:0] shared_b_q;
+  logic shared_load;
+
+  // Decision pipeline
   logic product_valid_p7;
   logic [CODE_LEN_WIDTH+MAG_WIDTH-1:0] code_product_p7;
   logic [ALPHA_WIDTH+TOTAL_HIGH_WIDTH-1:0] alpha_high_p7;
@@ -172,6 +127,10 @@ module mnr_rx_acq
   sum_iq_t sum_p9;
 
   // Angle to rates
+  // The busy flag is kept for the checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic cordic_busy;
+  // verilator lint_on UNUSEDSIGNAL
   logic cordic_valid;
   logic [ANGLE_WIDTH-1:0] cordic_angle;
   cordic_tag_t cordic_tag;
@@ -189,8 +148,8 @@ module mnr_rx_acq
   logic [ANGLE_WIDTH-1:0] angle_r2;
   cordic_tag_t tag_r2;
   logic rate_valid_r3;
-  logic signed [RATE_HIGH_WIDTH+RATIO_WIDTH:0] clock_high_r3;
-  logic [RATE_LOW_WIDTH+RATIO_WIDTH-1:0] clock_low_r3;
+  logic signed [CLOCK_HIGH_WIDTH-1:0] clock_high_r3;
+  logic [CLOCK_LOW_WIDTH-1:0] clock_low_r3;
   logic signed [RATE_WIDTH-1:0] carrier_rate_r3;
   logic [TAP_WIDTH-1:0] jump_offset_r3;
   logic [ANGLE_WIDTH-1:0] angle_r3;
@@ -213,8 +172,8 @@ module mnr_rx_acq
   logic [RATE_WIDTH-1:0] clock_rate_r3;
   logic [CODE_LEN_WIDTH-1:0] length;
   logic [TAP_WIDTH:0] taps_per_symbol;
-  best_stage_t best_clock;
-  logic best_found;
+  logic [TAP_WIDTH-1:0] last_tap;
+  logic [TAP_WIDTH-1:0] penultimate_tap;
 
   // Clamp the code length
   assign length = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
@@ -224,215 +183,59 @@ module mnr_rx_acq
   assign last_tap = TAP_WIDTH'(taps_per_symbol - 1'b1);
   assign penultimate_tap = TAP_WIDTH'(taps_per_symbol - 2'd2);
 
-  // Register the stream, antenna 0 carries valid and tap for both
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_p1 <= '0;
-    end else begin
-      valid_p1 <= ctl_acq_enable ? eng_acq_valid[0] : '0;
-    end
-  end
+  // Find the peak and the sum of the streamed frame
+  mnr_rx_acq_peak u_peak (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctl_acq_enable          (ctl_acq_enable),
+      .eng_acq_valid           (eng_acq_valid[0]),
+      .eng_acq_tap             (eng_acq_tap[0]),
+      .eng_acq_d               (eng_acq_d),
+      .acq_peak_last_tap       (last_tap),
+      .acq_peak_penultimate_tap(penultimate_tap),
+      .peak_acq_valid_p6       (final_valid_p6),
+      .peak_acq_max_p6         (final_max_p6),
+      .peak_acq_tap_p6         (final_tap_p6),
+      .peak_acq_sum_p6         (final_sum_p6),
+      .peak_acq_total_p6       (final_total_p6)
+  );
 
-  always_ff @(posedge clk) begin
-    if (|eng_acq_valid[0]) begin
-      tap_p1 <= eng_acq_tap[0];
-      d_p1   <= eng_acq_d;
-    end
-  end
-
-  // Find the end of the streamed frame
+  // Share two multipliers between the CFAR and rate stages
+  // A decision passes p7, r1 and r3 at different clocks, and decisions are a
+  // frame apart, so no two of these loads meet.
   always_comb begin
-    has_last_p1 = 1'b0;
-    has_penultimate_p1 = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      has_last_p1 = has_last_p1 | (valid_p1[lane] && tap_p1[lane] == last_tap);
-      has_penultimate_p1 = has_penultimate_p1 | (valid_p1[lane] && tap_p1[lane] == penultimate_tap);
-    end
-  end
-
-  // A skip over the last tap leaves the penultimate tap as the end of the frame
-  assign ended_early_p1 = penultimate_seen_q && !has_last_p1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      penultimate_seen_q <= 1'b0;
+    if (final_valid_p6) begin
+      shared_a_x = SHARED_A_X_WIDTH'({1'b0, cfg.acq_alpha});
+      shared_a_y = SHARED_A_Y_WIDTH'({1'b0, final_total_p6[TOTAL_WIDTH-1:TOTAL_LOW_WIDTH]});
+      shared_b_x = cfg.acq_alpha;
+      shared_b_y = final_total_p6[TOTAL_LOW_WIDTH-1:0];
+    end else if (cordic_valid) begin
+      shared_a_x = SHARED_A_X_WIDTH'($signed(cordic_angle));
+      shared_a_y = SHARED_A_Y_WIDTH'({1'b0, recip_value});
+      shared_b_x = '0;
+      shared_b_y = '0;
     end else begin
-      penultimate_seen_q <= ctl_acq_enable && has_penultimate_p1 && !has_last_p1;
+      shared_a_x = SHARED_A_X_WIDTH'($signed(carrier_rate_r2[RATE_WIDTH-1:RATE_LOW_WIDTH]));
+      shared_a_y = SHARED_A_Y_WIDTH'({1'b0, cfg.clock_ratio});
+      shared_b_x = carrier_rate_r2[RATE_LOW_WIDTH-1:0];
+      shared_b_y = SHARED_B_Y_WIDTH'(cfg.clock_ratio);
     end
   end
 
-  // Sum the antennas
-  function automatic sum_iq_t antenna_sum(
-      input logic [NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] words, input int lane);
-    sum_iq_t result;
-    result.i = '0;
-    result.q = '0;
-    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-      result.i = result.i + SUM_WIDTH'(d_component_t'(words[antenna][lane][2*ACQ_D_WIDTH-1:ACQ_D_WIDTH]));
-      result.q = result.q + SUM_WIDTH'(d_component_t'(words[antenna][lane][ACQ_D_WIDTH-1:0]));
-    end
-    return result;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lanes_valid_p2 <= '0;
-      lanes_last_p2  <= 1'b0;
-    end else begin
-      lanes_valid_p2 <= ended_early_p1 ? '0 : valid_p1;
-      lanes_last_p2  <= ctl_acq_enable && (has_last_p1 || ended_early_p1);
-    end
-  end
+  assign shared_load = final_valid_p6 || cordic_valid || rate_valid_r2;
 
   always_ff @(posedge clk) begin
-    if (|valid_p1) begin
-      lanes_p2.tap <= tap_p1;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lanes_p2.combined[lane] <= antenna_sum(d_p1, lane);
-      end
+    if (shared_load) begin
+      shared_a_q <= shared_a_x * shared_a_y;
+      shared_b_q <= shared_b_x * shared_b_y;
     end
   end
 
-  // Take absolute values
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abs_valid_p3 <= '0;
-      abs_last_p3  <= 1'b0;
-    end else begin
-      abs_valid_p3 <= ctl_acq_enable ? lanes_valid_p2 : '0;
-      abs_last_p3  <= ctl_acq_enable && lanes_last_p2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|lanes_valid_p2) begin
-      abs_p3.tap <= lanes_p2.tap;
-      abs_p3.combined <= lanes_p2.combined;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        abs_p3.abs_i[lane] <= lanes_p2.combined[lane].i[SUM_WIDTH-1] ? SUM_WIDTH'(-lanes_p2.combined[lane].i)
-                                                                : SUM_WIDTH'(lanes_p2.combined[lane].i);
-        abs_p3.abs_q[lane] <= lanes_p2.combined[lane].q[SUM_WIDTH-1] ? SUM_WIDTH'(-lanes_p2.combined[lane].q)
-                                                                : SUM_WIDTH'(lanes_p2.combined[lane].q);
-      end
-    end
-  end
-
-  // Approximate the magnitude as max + min / 2
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mag_valid_p4 <= '0;
-      mag_last_p4  <= 1'b0;
-    end else begin
-      mag_valid_p4 <= ctl_acq_enable ? abs_valid_p3 : '0;
-      mag_last_p4  <= ctl_acq_enable && abs_last_p3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|abs_valid_p3) begin
-      mag_p4.tap <= abs_p3.tap;
-      mag_p4.combined <= abs_p3.combined;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (abs_p3.abs_i[lane] >= abs_p3.abs_q[lane]) begin
-          mag_p4.magnitude[lane] <= MAG_WIDTH'(abs_p3.abs_i[lane]) + MAG_WIDTH'(abs_p3.abs_q[lane] >> 1);
-        end else begin
-          mag_p4.magnitude[lane] <= MAG_WIDTH'(abs_p3.abs_q[lane]) + MAG_WIDTH'(abs_p3.abs_i[lane] >> 1);
-        end
-      end
-    end
-  end
-
-  // Reduce the lanes of one clock, the earliest lane wins a tie
-  always_comb begin
-    best_clock_valid = |mag_valid_p4;
-    best_clock_last = mag_last_p4;
-    best_clock.magnitude = '0;
-    best_clock.tap = mag_p4.tap[0];
-    best_clock.combined = mag_p4.combined[0];
-    best_clock.clock_total = '0;
-    best_clock.opens_frame = 1'b0;
-    best_found = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (mag_valid_p4[lane]) begin
-        if (!best_found) begin
-          best_clock.opens_frame = mag_p4.tap[lane] <= TAP_WIDTH'(1);
-        end
-        best_clock.clock_total = best_clock.clock_total + (MAG_WIDTH + 2)'(mag_p4.magnitude[lane]);
-        if (!best_found || mag_p4.magnitude[lane] > best_clock.magnitude) begin
-          best_clock.magnitude = mag_p4.magnitude[lane];
-          best_clock.tap = mag_p4.tap[lane];
-          best_clock.combined = mag_p4.combined[lane];
-        end
-        best_found = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      best_valid_p5 <= 1'b0;
-      best_last_p5  <= 1'b0;
-    end else begin
-      best_valid_p5 <= ctl_acq_enable && best_clock_valid;
-      best_last_p5  <= ctl_acq_enable && best_clock_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (best_clock_valid) begin
-      best_p5.magnitude   <= best_clock.magnitude;
-      best_p5.tap         <= best_clock.tap;
-      best_p5.combined    <= best_clock.combined;
-      best_p5.clock_total <= best_clock.clock_total;
-      best_p5.opens_frame <= best_clock.opens_frame;
-    end
-  end
-
-  // Update the running maximum and total
-  // A stream joined after its first taps is dropped whole, so an enable in mid-frame gives no decision.
-  assign counted = best_valid_p5 && (active_q || best_p5.opens_frame);
-  assign take_clock = counted && (!active_q || best_p5.magnitude > max_q);
-  assign next_max = take_clock ? best_p5.magnitude : max_q;
-  assign next_max_tap = take_clock ? best_p5.tap : max_tap_q;
-  assign next_max_sum = take_clock ? best_p5.combined : max_sum_q;
-  assign next_total = (active_q ? total_q : '0) + (counted ? TOTAL_WIDTH'(best_p5.clock_total) : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else if (!ctl_acq_enable || best_last_p5) begin
-      active_q <= 1'b0;
-    end else if (counted) begin
-      active_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (counted) begin
-      max_q     <= next_max;
-      max_tap_q <= next_max_tap;
-      max_sum_q <= next_max_sum;
-      total_q   <= next_total;
-    end
-  end
-
-  // Close the frame
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      final_valid_p6 <= 1'b0;
-    end else begin
-      final_valid_p6 <= ctl_acq_enable && best_last_p5 && (active_q || counted);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (best_last_p5) begin
-      final_max_p6   <= next_max;
-      final_tap_p6   <= next_max_tap;
-      final_sum_p6   <= next_max_sum;
-      final_total_p6 <= next_total;
-    end
-  end
+  assign alpha_high_p7 = (ALPHA_WIDTH + TOTAL_HIGH_WIDTH)'(shared_a_q);
+  assign alpha_low_p7 = (ALPHA_WIDTH + TOTAL_LOW_WIDTH)'(shared_b_q);
+  assign recip_product_r1 = RECIP_PRODUCT_WIDTH'(shared_a_q);
+  assign clock_high_r3 = CLOCK_HIGH_WIDTH'(shared_a_q);
+  assign clock_low_r3 = CLOCK_LOW_WIDTH'(shared_b_q);
 
   // Form the partial products of both sides
   always_ff @(posedge clk or negedge rst_n) begin
@@ -446,8 +249,6 @@ module mnr_rx_acq
   always_ff @(posedge clk) begin
     if (final_valid_p6) begin
       code_product_p7 <= length * final_max_p6;
-      alpha_high_p7 <= cfg.acq_alpha * final_total_p6[TOTAL_WIDTH-1:TOTAL_LOW_WIDTH];
-      alpha_low_p7 <= cfg.acq_alpha * final_total_p6[TOTAL_LOW_WIDTH-1:0];
       threshold_ok_p7 <= final_max_p6 >= cfg.acq_threshold;
       max_p7 <= final_max_p6;
       tap_p7 <= final_tap_p6;
@@ -511,7 +312,7 @@ module mnr_rx_acq
   end
 
   // Angle of D at the peak
-  mnr_rx_cordic #(
+  mnr_rx_acq_cordic #(
       .IN_WIDTH (SUM_WIDTH),
       .TAG_WIDTH($bits(cordic_tag_t))
   ) u_cordic (
@@ -522,6 +323,7 @@ module mnr_rx_acq
       .acq_cordic_i    (sum_p9.i),
       .acq_cordic_q    (sum_p9.q),
       .acq_cordic_tag  (tag_p9),
+      .cordic_acq_busy (cordic_busy),
       .cordic_acq_valid(cordic_valid),
       .cordic_acq_angle(cordic_angle),
       .cordic_acq_tag  (cordic_tag)
@@ -543,7 +345,6 @@ module mnr_rx_acq
 
   always_ff @(posedge clk) begin
     if (cordic_valid) begin
-      recip_product_r1 <= $signed(cordic_angle) * $signed({1'b0, recip_value});
       jump_difference_r1 <= $signed({2'b00, cfg.p_ref}) - $signed({2'b00, cordic_tag.tap});
       angle_r1 <= cordic_angle;
       tag_r1 <= cordic_tag;
@@ -584,12 +385,6 @@ module mnr_rx_acq
 
   always_ff @(posedge clk) begin
     if (rate_valid_r2) begin
-      clock_high_r3 <= $signed(
-          carrier_rate_r2[RATE_WIDTH-1:RATE_LOW_WIDTH]
-      ) * $signed(
-          {1'b0, cfg.clock_ratio}
-      );
-      clock_low_r3 <= carrier_rate_r2[RATE_LOW_WIDTH-1:0] * cfg.clock_ratio;
       carrier_rate_r3 <= carrier_rate_r2;
       jump_offset_r3 <= jump_offset_r2;
       same_signal_r3 <= jump_offset_r2[GRID_WIDTH-1:0] == '0 ||

@@ -1,6 +1,9 @@
 rtl/pkg/mnr_pkg.sv
 rtl/rx/mnr_rx_cordic.sv
 rtl/rx/mnr_rx_acq_recip.sv
+rtl/rx/mnr_rx_acq_pkg.sv
+rtl/rx/mnr_rx_acq_peak.sv
+rtl/rx/mnr_rx_acq_cordic.sv
 rtl/rx/mnr_rx_acq.sv
 rtl/checkers/mnr_rx_acq_chk.sv
 dv/unit/acq_detect/mnr_acq_detect_tb.sv

@@ -4,7 +4,8 @@ Receive control
 The receive control is made of three units. The receive controller
 (mnr_rx_ctrl) decides, frame by frame, what both accumulation engines do, and
 reports receive events to the sequencer. The acquisition detector
-(mnr_rx_acq, with mnr_rx_cordic and the table mnr_rx_acq_recip) finds the
+(mnr_rx_acq, with mnr_rx_acq_peak, mnr_rx_acq_cordic and the table
+mnr_rx_acq_recip) finds the
 peak of the differential accumulation, decides detection and loads the carrier
 rate, the clock rate and the frame jump into the front end. The delimiter unit
 (mnr_rx_delim) forms one decision per frame, finds and confirms the delimiter
@@ -192,6 +193,19 @@ A[i] = round(2^20 atan(2^-i) / (2 pi)). All shifts are arithmetic. The
 result is within 2^-12 turn of the true angle of (I, Q) for every input other
 than zero.
 
+The detector is built from two modules and the CORDIC. mnr_rx_acq_peak takes
+the stream, sums the antennas, forms the magnitudes and closes the frame with
+M, t_max, D at t_max and Z. mnr_rx_acq forms the CFAR compare, the joint
+angle, the rates, the arming and the loads. Two multipliers in mnr_rx_acq
+serve the ACQ_ALPHA product of the CFAR compare, the scaling of the angle by
+RECIP[L] and the clock-rate product in turn. A decision passes these stages
+at different clocks, and decisions are at least a frame apart, so the loads
+never meet. mnr_rx_acq_cordic runs the 16 iterations above on one reused
+stage. Its latency equals that of the pipelined mnr_rx_cordic used by the
+tracking and first-path units, but it takes a new input only after the
+previous angle is out, 20 clocks later. The bound checker asserts both
+(a_shared_single and a_cordic_free).
+
 Estimator start, stop and resume
 --------------------------------
 
@@ -243,9 +257,61 @@ The rules it leaves open are these:
 * After a confirmation the unit takes no records until the next start.
 
 RMARKER is the boundary time of last_frame + 1, read from the front-end
-history. The frame number is presented on delim_front_lookup_frame and the
-time is taken from front_delim_boundary_time one clock later. The events come
-13 clocks after the record.
+history. delim_front_lookup_frame always presents the pending candidate's
+frame plus one, and the time is taken from front_delim_boundary_time in the
+clock before the events. The candidate is set at least one record earlier, so
+the lookup is settled by then. The events come 13 clocks after the record.
+
+Decision arithmetic
+~~~~~~~~~~~~~~~~~~~
+
+The unit forms every value of the specification exactly, with the whole
+27-bit H, but shares four 15 x 14-bit signed multipliers and a few adders over a fixed
+sequence of steps. Each multiplier takes its operands from registers. The y
+and H registers of the record turn one tap per product step, and the weights
+go round exactly once, so they still hold the candidate's weights while a
+candidate is pending.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock after the record
+     - Work
+   * - 1 to 6
+     - y_I and y_Q of one tap times the high (14-bit signed) and low
+       (13-bit unsigned) halves of H_I and H_Q
+   * - 2 to 7
+     - Sum of the high products and sum of the low products
+   * - 8
+     - z from the two sums. The oldest decision of the window leaves the
+       reference sum of the older decisions
+   * - 9
+     - z enters the history, and M is formed. z is multiplied, in 14-bit
+       chunks, by 256 d[7] - DELIM_BETA sign(z). The reference sum of the
+       older decisions gains abs(z)
+   * - 10
+     - The chunk products give 256 d[7] z - DELIM_BETA abs(z)
+   * - 11
+     - Margin 256 M - DELIM_BETA Q, candidate and confirmation. The
+       reference sum of the next window is multiplied by -DELIM_BETA
+   * - 12
+     - Report, and -DELIM_BETA Q of the next window is stored
+   * - 13
+     - Decision and events at the ports
+
+Meanwhile, in clocks 10 to 16, the unit sums the seven older decisions of the
+next window by the pattern, turning the seven-entry history once round, and
+in clock 17 it adds 256 times that sum to the stored -DELIM_BETA Q. The next
+decision then adds only the term of its own z. The reference sum of the older
+decisions is kept as a running sum. Every sum and product is exact, so each
+decision equals that of the direct rule bit for bit.
+
+The unit is busy for 18 clocks after each record. At L = 31 a frame lasts
+about 83 clocks, so about 65 clocks are left before the next record. The
+constraint below on P_REF still holds, because the events keep their latency
+of 13 clocks. At L = 31 with the reset P_REF of 64, the candidate reaches the
+controller about 40 clocks before the engines start the next frame. At the
+limit P_REF = 8L - 62 (186 at L = 31) no clock is left.
 
 Requirements on the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -340,7 +406,9 @@ Constraints
 
 You must keep these, and the bound checkers flag a violation:
 
-* Records reach the delimiter unit at least 12 clocks apart.
+* Records reach the delimiter unit at least 12 clocks apart, so the step
+  sequence of a record is free when the next one arrives (a_sequencer_free),
+  and the window sums are ready before its z enters (a_window_ready).
 * A candidate for frame s must reach the controller before the engines start
   frame s + 1 (a_stop_in_time). The record leaves the engine five clocks after
   tap P_REF + 1 enters it, the delimiter adds 13 clocks and the controller two,

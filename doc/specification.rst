@@ -660,9 +660,11 @@ tap mod 8 with row tap div 8. It runs in one of two modes.
    * - Acquisition
      - bits 63:46 previous y (9-bit I, 9-bit Q), bits 45:0 D (23-bit I, 23-bit Q)
      - u = (y + 2^(a-1)) >>> a per component, a = ACQ_SHIFT (no rounding
-       term when a = 0). v = sat9(u >>> e) per component, where e is the
-       frame shift (see Acquisition, Frame shift) and sat9 limits to -255 to +255.
-       D += v conj(previous). Previous := v.
+       term when a = 0). v = sat9(u >>> e) per component, with
+       e = max(e_f, e_s), where e_f is the frame shift (see Acquisition,
+       Frame shift), e_s is the smallest shift (0 to 7) that puts both
+       u_I >>> e_s and u_Q >>> e_s within -256 to +255, and sat9 limits to
+       -255 to +255. D += v conj(previous). Previous := v.
    * - Estimator
      - bits 53:27 H I, bits 26:0 H Q (27 bits each), bits 63:54 zero
      - H += y
@@ -689,26 +691,27 @@ in the same way.
 Frame shift
 ^^^^^^^^^^^
 
-Each engine has one frame shift e, which every acquisition update of a frame
-uses. It is set when the frame starts, from the samples of the frame before.
+Each engine has one frame shift e_f, which every acquisition update of a frame
+uses as the least shift of v. It is set when the frame starts, from the samples
+of the frame before.
 A frame starts at the first engine position (a non-repeat lane, or a skipped
 tap, which comes before lane 0 of its clock) whose frame label differs from
 that of the position before it. The frame before is the previous frame in this
 order, whatever mode the engine was in during it. Let m be the bitwise OR of
 u_I and u_Q over every valid, non-repeat sample of that frame, each component
 complemented (bitwise NOT) when negative, with u formed as in the table above
-from the ACQ_SHIFT in force. With b the highest set bit of m, e = b - 7 when
-b is 8 or more, and e = 0 otherwise (also when m is zero). This is the
+from the ACQ_SHIFT in force. With b the highest set bit of m, e_f = b - 7
+when b is 8 or more, and e_f = 0 otherwise (also when m is zero). This is the
 smallest shift that brings every component of u in the frame before within
 -256 to +255, and it never exceeds 7. The first frame after receive enable uses
-e = 0. The two antennas keep their own frame shifts.
+e_f = 0. The two antennas keep their own frame shifts.
 
-Because e is the same for every tap of a frame, v keeps the order of the
-magnitudes across taps, so a strong peak cannot lose the peak search to a
-weaker neighbour. A sample that still lies outside the 9-bit range after the
-shift is clipped by sat9. This happens only when the input grows from one
-frame to the next, for example in the frame after the preamble starts, and the
-confirmation described below does not rely on such a block.
+On a preamble of steady level no sample needs more than e_f, so every tap of a
+frame takes the same shift and v keeps the order of the magnitudes across
+taps. A strong peak therefore cannot lose the peak search to a weaker
+neighbour. A sample that grew beyond the frame before, for example in the
+frame after the preamble starts, takes its own larger shift e_s instead of
+being clipped, so its angle is kept for the carrier estimate.
 
 During the last frame of a block both engines stream the magnitude of
 D_A[t] + D_B[t] to the detector, with mag(x) = max(abs(I), abs(Q)) +

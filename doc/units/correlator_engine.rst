@@ -169,7 +169,7 @@ port.
      - Reference-tap record
 
 The frame shift of the specification (Acquisition, Frame shift) is formed in
-p1. Each valid lane contributes the bits of u above the 9-bit range that differ
+p1, and the update in p2 takes the larger of it and the sample's own shift. Each valid lane contributes the bits of u above the 9-bit range that differ
 from its sign, and these are ORed over the frame. When a position starts a
 frame, the highest of those bits of the frame before gives the new shift, and
 the OR starts again from that position. A frame that starts after a clock

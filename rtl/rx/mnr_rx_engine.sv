@@ -257,7 +257,7 @@ module mnr_rx_engine
 
   // Scale each frame by the largest sample of the frame before
   // A shift of its own per tap would let a clipped peak fall below its
-  // neighbour, so every tap of a frame takes the same one.
+  // neighbour, so every tap of a frame takes at least this one.
   function automatic logic [SCALE_WIDTH-1:0] scale_of(logic [OUTSIDE_WIDTH-1:0] outside);
     logic [SCALE_WIDTH-1:0] scale;
     scale = '0;

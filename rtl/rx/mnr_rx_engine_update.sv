@@ -54,12 +54,29 @@ module mnr_rx_engine_update
     return shifted[ACQ_Y_WIDTH-1:0];
   endfunction
 
-  // Scale v by the shift of its frame
+  // Scale v by the frame shift, or by its own shift when that is larger
+  // A sample that outgrew the frame before keeps its angle this way instead
+  // of being clipped.
   logic signed [ROUND_WIDTH-1:0] u_i;
   logic signed [ROUND_WIDTH-1:0] u_q;
+  logic [OUTSIDE_WIDTH-1:0] outside;
+  logic [SCALE_WIDTH-1:0] own_scale;
+  logic [SCALE_WIDTH-1:0] scale;
 
   assign u_i = round_shift(corr_update_y_p2.i, cfg_update_shift);
   assign u_q = round_shift(corr_update_y_p2.q, cfg_update_shift);
+  assign outside = outside_bits(u_i) | outside_bits(u_q);
+
+  always_comb begin
+    own_scale = '0;
+    for (int index = 0; index < OUTSIDE_WIDTH; index++) begin
+      if (outside[index]) begin
+        own_scale = SCALE_WIDTH'(index + 1);
+      end
+    end
+  end
+
+  assign scale = (own_scale > ctl_update_scale_p2) ? own_scale : ctl_update_scale_p2;
 
   // Register the read word and v
   always_ff @(posedge clk) begin
@@ -67,8 +84,8 @@ module mnr_rx_engine_update
     mode_p3 <= ctl_update_mode_p2;
     y_p3    <= corr_update_y_p2;
     word_p3 <= ram_update_word_p2;
-    v_i_p3  <= limit(u_i, ctl_update_scale_p2);
-    v_q_p3  <= limit(u_q, ctl_update_scale_p2);
+    v_i_p3  <= limit(u_i, scale);
+    v_q_p3  <= limit(u_q, scale);
   end
 
   assign acq_p3 = acq_word_t'(word_p3);

@@ -38,6 +38,9 @@ module mnr_rx_delim
   localparam int FACTOR_A_WIDTH = CORR_WIDTH;
   localparam int FACTOR_B_WIDTH = WEIGHT_HIGH_WIDTH;
   localparam int PRODUCT_WIDTH = FACTOR_A_WIDTH + FACTOR_B_WIDTH;
+
+  // Twelve products of a 15-bit y and a 27-bit H stay below 2^44, so z fits
+  // 45 bits and each sum of half products 32 bits, with no overflow.
   localparam int PART_SUM_WIDTH = 32;
   localparam int DECISION_WIDTH = 45;
   localparam int METRIC_WIDTH = DECISION_WIDTH + 3;

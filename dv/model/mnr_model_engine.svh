@@ -5,7 +5,7 @@
 //   word[t]                         64-bit RAM word of tap t
 //   start_frame()                   take the frame shift from the frame before
 //   observe(y, shift)               valid sample of the frame, in any mode
-//   acquire(t, y, shift, mode)      acquisition update of one lane with the frame shift
+//   acquire(t, y, shift, mode)      acquisition update of one lane, shifted by max(e_f, e_s)
 //   estimate(t, y, write)           estimator update of one lane
 //   clear(t)                        zero write of a skipped or invalid tap
 //   d(t), previous(t), h(t)         fields of a word
@@ -20,6 +20,7 @@ class mnr_model_engine;
 
   localparam int Y_LIMIT = 255;
   localparam int Y_BITS = 8;
+  localparam int SCALE_MAX = 7;
   localparam int D_LSB = 0;
   localparam int PREVIOUS_LSB = 2 * ACQ_D_WIDTH;
   localparam int H_LSB = 0;
@@ -71,6 +72,10 @@ class mnr_model_engine;
     word[t] = {10'b0, EST_WIDTH'(value.i), EST_WIDTH'(value.q)};
   endfunction
 
+  static function bit fits(longint value);
+    return value >= -(Y_LIMIT + 1) && value <= Y_LIMIT;
+  endfunction
+
   // Smallest shift that brings every component of the OR within 9 bits
   static function int shift_for(longint bits);
     int highest = -1;
@@ -98,11 +103,13 @@ class mnr_model_engine;
     mnr_model_complex_t sum = d(t);
     mnr_model_complex_t product;
 
-    // Round y, then apply the frame shift common to every tap and clip to 9 bits
+    // Round y, then shift by the frame shift or, for a sample that grew past it, by its own
     longint u_i = mnr_model_math::round_shift(longint'(y.i), shift);
     longint u_q = mnr_model_math::round_shift(longint'(y.q), shift);
-    v.i = mnr_model_math::saturate(u_i >>> frame_shift, Y_LIMIT);
-    v.q = mnr_model_math::saturate(u_q >>> frame_shift, Y_LIMIT);
+    int scale = frame_shift;
+    while (scale < SCALE_MAX && !(fits(u_i >>> scale) && fits(u_q >>> scale))) scale++;
+    v.i = mnr_model_math::saturate(u_i >>> scale, Y_LIMIT);
+    v.q = mnr_model_math::saturate(u_q >>> scale, Y_LIMIT);
 
     // Multiply by the conjugate of the previous symbol
     product.i = v.i * old.i + v.q * old.q;

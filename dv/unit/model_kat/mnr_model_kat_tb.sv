@@ -367,8 +367,8 @@ module mnr_model_kat_tb;
     engine.start_frame();
     engine.observe(y, 4);
     engine.acquire(3, y, 4, ACQ_WRITE_ZERO);
-    check(engine.frame_shift == 0 && engine.previous(3).i == 255 && engine.previous(3).q == -255,
-          "first frame unshifted and clipped");
+    check(engine.frame_shift == 0 && engine.previous(3).i == 128 && engine.previous(3).q == -128,
+          "first frame, u of 256 and -256 take their own shift of 1");
     engine.start_frame();
     check(engine.frame_shift == 1, "u of 256 and -256 give e = 1");
     y.i = 15'sd160;
@@ -379,6 +379,15 @@ module mnr_model_kat_tb;
     engine.observe(y, 4);
     engine.start_frame();
     check(engine.frame_shift == 0, "u of 10 and -3 give e = 0");
+    y.i = 15'sd16383;
+    y.q = 15'sd100;
+    engine.acquire(9, y, 0, ACQ_WRITE_ZERO);
+    check(engine.previous(9).i == 255 && engine.previous(9).q == 1,
+          "a sample past the frame shift takes its own shift of 6");
+    y.i = -15'sd300;
+    y.q = 15'sd0;
+    engine.acquire(10, y, 0, ACQ_WRITE_ZERO);
+    check(engine.previous(10).i == -150 && engine.previous(10).q == 0, "u of -300 takes e_s = 1");
     y.i = 15'sd255;
     y.q = -15'sd256;
     engine.observe(y, 0);

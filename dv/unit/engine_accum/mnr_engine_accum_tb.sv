@@ -104,6 +104,14 @@ module mnr_engine_accum_tb;
   bit ref_invalid_frame[FRAMES];
   mnr_lanes_t lanes_log[HISTORY];
   mnr_label_bundle_t label_log[HISTORY];
+  bit enable_log[HISTORY];
+  bit label_enable;
+
+  // Frame shift of the model engine
+  bit shift_started;
+  int shift_frame;
+  int frame_shift;
+  int shift_bits;
   int bad_prefix[3*HISTORY+1];
   int cycle = 0;
   int errors = 0;
@@ -452,19 +460,47 @@ module mnr_engine_accum_tb;
     good = (bad_prefix[n+8*(length-1)+1] == bad_prefix[n]);
   endfunction
 
-  // Shift both parts further while either lies outside -256 to 255, then saturate
+  function automatic int rounded(int y);
+    return (shift == 0) ? y : ((y + (1 << (shift - 1))) >>> shift);
+  endfunction
+
+  // Shift both parts by the frame shift, and further while either lies outside -256 to 255, then
+  // saturate
   function automatic void quantize(int y_i, int y_q, output logic signed [8:0] v_i,
                                    output logic signed [8:0] v_q);
-    int u_i = (shift == 0) ? y_i : ((y_i + (1 << (shift - 1))) >>> shift);
-    int u_q = (shift == 0) ? y_q : ((y_q + (1 << (shift - 1))) >>> shift);
-    while (u_i > 255 || u_i < -256 || u_q > 255 || u_q < -256) begin
+    int u_i = rounded(y_i) >>> frame_shift;
+    int u_q = rounded(y_q) >>> frame_shift;
+    int scale = frame_shift;
+    while ((u_i > 255 || u_i < -256 || u_q > 255 || u_q < -256) && scale < 7) begin
       u_i = u_i >>> 1;
       u_q = u_q >>> 1;
+      scale++;
     end
+    if (u_i > 255) u_i = 255;
     if (u_i < -255) u_i = -255;
+    if (u_q > 255) u_q = 255;
     if (u_q < -255) u_q = -255;
     v_i = 9'(u_i);
     v_q = 9'(u_q);
+  endfunction
+
+  // Take the frame shift from the frame before at the first position of a new frame label
+  function automatic void frame_position(int frame);
+    int highest = -1;
+    if (shift_started && frame == shift_frame) return;
+    for (int b = 0; b < 31; b++) if (shift_bits[b]) highest = b;
+    frame_shift = (shift_started && highest > 7) ? highest - 7 : 0;
+    shift_bits = 0;
+    shift_frame = frame;
+    shift_started = 1'b1;
+  endfunction
+
+  // Gather the OR of the complemented components of every valid sample, in any mode
+  function automatic void observe(int y_i, int y_q);
+    int u_i = rounded(y_i);
+    int u_q = rounded(y_q);
+    shift_bits |= (u_i < 0) ? ~u_i : u_i;
+    shift_bits |= (u_q < 0) ? ~u_q : u_q;
   endfunction
 
   // Apply one tap to the model
@@ -477,6 +513,7 @@ module mnr_engine_accum_tb;
     bit writing;
     int ref_index;
     policy = policy_of(frame);
+    frame_position(frame);
     accumulating = policy.mode == ENGINE_ACQUIRE || policy.mode == ENGINE_ESTIMATE;
     writing = policy.write || (policy.mode == ENGINE_ACQUIRE && policy.block_start);
     if (accumulating && is_lane && good) begin
@@ -506,6 +543,7 @@ module mnr_engine_accum_tb;
     end else if (accumulating && writing) begin
       model_word[tap] = '0;
     end
+    if (is_lane && good) observe(y_i, y_q);
 
     // Build the reference record
     if (policy.mode != ENGINE_ESTIMATE && policy.mode != ENGINE_IDLE) return;
@@ -536,6 +574,9 @@ module mnr_engine_accum_tb;
   function automatic void model_clock(int clock);
     mnr_label_bundle_t bundle;
     bundle = label_log[clock];
+
+    // The first frame after the receiver is turned on has no frame before
+    if (enable_log[clock]) shift_started = 1'b0;
     if (bundle.skip) model_tap(bundle.skip_tap, bundle.skip_frame, 1'b0, 1'b0, 0, 0);
     for (int l = 0; l < NUM_LANES; l++) begin
       int y_i, y_q;
@@ -555,8 +596,9 @@ module mnr_engine_accum_tb;
   always @(negedge clk) begin
     if (rst_n && running) begin
       int source;
-      lanes_log[cycle] = lanes;
-      label_log[cycle] = label;
+      lanes_log[cycle]  = lanes;
+      label_log[cycle]  = label;
+      enable_log[cycle] = label_enable;
       for (int l = 0; l < NUM_LANES; l++) begin
         bad_prefix[3*cycle+l+1] = bad_prefix[3*cycle+l]
             + ((lanes.valid[l] && label.lane[l].valid) ? 0 : 1);
@@ -741,6 +783,10 @@ module mnr_engine_accum_tb;
     cfg.p_ref = TAP_WIDTH'(p_ref);
     cfg.acq_shift = 3'(shift);
     foreach (model_word[t]) model_word[t] = '0;
+    shift_started = 1'b0;
+    shift_bits = 0;
+    frame_shift = 0;
+    label_enable <= 1'b0;
     foreach (lane_of_tap[t]) lane_of_tap[t] = 0;
     foreach (forced_per_frame[f]) forced_per_frame[f] = 0;
     stream_queue.delete();
@@ -785,6 +831,7 @@ module mnr_engine_accum_tb;
     while (last_frame < end_frame || !enabled) begin
       mnr_lanes_t lanes_next;
       mnr_label_bundle_t label_next;
+      bit enable_next;
       if (cycle == 10) enabled = 1'b1;
 
       // Turn the receiver off for a while, then start a new reception
@@ -806,9 +853,11 @@ module mnr_engine_accum_tb;
           stray_request = 1'b1;
         end
       end
+      enable_next = fresh && enabled;
       make_clock(lanes_next, label_next);
       lanes <= lanes_next;
       label <= label_next;
+      label_enable <= enable_next;
       @(posedge clk);
       if (enabled && last_frame % 10 == 0 && last_tap < 3 && !label_next.lane[0].repeat_tap) begin
         $display("[engine] input frame %0d at clock %0d", last_frame, cycle);

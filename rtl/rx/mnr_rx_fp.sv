@@ -43,15 +43,12 @@ module mnr_rx_fp
   localparam int PEAK_FRACTION_BITS = 8;
   localparam int LEVEL_WIDTH = POWER_WIDTH + PEAK_FRACTION_BITS;
   localparam int HALF_WIDTH = POWER_WIDTH / 2;
-  localparam int PARTIAL_WIDTH = HALF_WIDTH + 8;
+  localparam int FACTOR_WIDTH = 8;
+  localparam int PARTIAL_WIDTH = HALF_WIDTH + FACTOR_WIDTH;
   localparam int PLACE_WIDTH = TAP_WIDTH + 2;
   localparam int COUNT_WIDTH = 8;
   localparam int POINT_WIDTH = $clog2(FIT_POINTS);
-  localparam int SLOT_WIDTH = $clog2(FIT_WINDOW_TAPS);
-  localparam int GRID_SHIFT = $clog2(FIT_FRACTIONS);
-  localparam int GRID_STEP = (1 << UNIT_FRACTION_WIDTH) / FIT_FRACTIONS;
   localparam int FIT_OFFSET_WIDTH = 4;
-  localparam int FINE_WIDTH = POINT_WIDTH + GRID_SHIFT + 1;
 
   typedef enum logic [3:0] {
     FP_IDLE,
@@ -67,21 +64,28 @@ module mnr_rx_fp
 
   typedef enum logic [1:0] {
     LEVEL_FLOOR,
-    LEVEL_PRODUCTS,
-    LEVEL_SUMS
+    LEVEL_HIGH,
+    LEVEL_SUM
   } level_step_t;
+
+  // Products of the peak levels, taken in the noise pass
+  typedef enum logic [2:0] {
+    PEAK_LOW,
+    PEAK_HIGH,
+    EARLY_LOW,
+    EARLY_HIGH,
+    EARLY_SUM,
+    PEAK_DONE
+  } peak_step_t;
 
   typedef struct packed {
     logic last;
     logic [TAP_WIDTH-1:0] tap;
     logic [POWER_WIDTH-1:0] power;
-    mnr_iq27_t [NUM_ANTENNAS-1:0] h;
     logic member;
     logic [TAP_WIDTH-1:0] key;
     logic in_window;
     logic is_peak;
-    logic in_capture;
-    logic [SLOT_WIDTH-1:0] slot;
   } tap_record_t;
 
   typedef struct packed {
@@ -118,7 +122,6 @@ module mnr_rx_fp
 
   logic signed [PLACE_WIDTH-1:0] noise_distance_p5;
   logic signed [PLACE_WIDTH-1:0] window_distance_p5;
-  logic signed [PLACE_WIDTH-1:0] capture_distance_p5;
   tap_record_t record_p5;
   logic valid_p6;
   tap_record_t record_p6;
@@ -136,15 +139,14 @@ module mnr_rx_fp
   logic [COUNT_WIDTH-1:0] noise_count_q;
   logic [SUM_WIDTH-1:0] sum_q;
   logic [POWER_WIDTH-1:0] floor_q;
+  logic [POWER_WIDTH-1:0] floor_next;
   level_step_t level_step_q;
-  logic [PARTIAL_WIDTH-1:0] noise_low_q;
-  logic [PARTIAL_WIDTH-1:0] noise_high_q;
-  logic [PARTIAL_WIDTH-1:0] peak_low_q;
-  logic [PARTIAL_WIDTH-1:0] peak_high_q;
+  peak_step_t peak_step_q;
+  logic [FACTOR_WIDTH-1:0] factor;
+  logic [HALF_WIDTH-1:0] half;
+  logic [PARTIAL_WIDTH-1:0] partial_q;
   logic [LEVEL_WIDTH-1:0] noise_level_q;
   logic [LEVEL_WIDTH-1:0] peak_level_q;
-  logic [PARTIAL_WIDTH-1:0] early_low_q;
-  logic [PARTIAL_WIDTH-1:0] early_high_q;
   logic [LEVEL_WIDTH-1:0] early_level_q;
 
   logic found_q;
@@ -156,9 +158,7 @@ module mnr_rx_fp
   logic [TAP_WIDTH-1:0] early_tap_q;
   logic candidate_early_p7;
 
-  logic [TAP_WIDTH-1:0] capture_start_q;
-  mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h_q;
-  logic [POWER_WIDTH-1:0] window_power_q[FIT_WINDOW_TAPS];
+  mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h;
 
   logic fit_start_q;
   logic fit_done;
@@ -169,9 +169,6 @@ module mnr_rx_fp
   logic fit_two_paths;
   // verilator lint_on UNUSEDSIGNAL
   logic [POWER_WIDTH-1:0] fit_residual;
-  logic [FINE_WIDTH-1:0] fine_place;
-  logic [SLOT_WIDTH-1:0] fp_slot;
-  logic signed [PLACE_WIDTH-1:0] fp_place;
   logic stamp_start_q;
   logic [TAP_WIDTH-1:0] fp_tap_q;
   logic [UNIT_FRACTION_WIDTH-1:0] fp_fraction_q;
@@ -250,20 +247,13 @@ module mnr_rx_fp
     if (window_distance_p5 < 0) begin
       window_distance_p5 = window_distance_p5 + PLACE_WIDTH'(taps_q);
     end
-    capture_distance_p5 = PLACE_WIDTH'(power_tap_p5) - PLACE_WIDTH'(capture_start_q);
-    if (capture_distance_p5 < 0) begin
-      capture_distance_p5 = capture_distance_p5 + PLACE_WIDTH'(taps_q);
-    end
     record_p5.last = power_last_p5;
     record_p5.tap = power_tap_p5;
     record_p5.power = power_p5;
-    record_p5.h = power_h_p5;
     record_p5.member = noise_distance_p5 < PLACE_WIDTH'(noise_count_q);
     record_p5.key = window_distance_p5[TAP_WIDTH-1:0];
     record_p5.in_window = window_distance_p5 < PLACE_WIDTH'(window_taps_q);
     record_p5.is_peak = (power_tap_p5 == peak_tap_q);
-    record_p5.in_capture = capture_distance_p5 < PLACE_WIDTH'(FIT_WINDOW_TAPS);
-    record_p5.slot = capture_distance_p5[SLOT_WIDTH-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,24 +358,27 @@ module mnr_rx_fp
   end
 
   // Capture the fit window around the leading edge
-  // The start is placed in the first clock of the capture pass, because the
-  // last tap of the edge pass can still move the edge in the clock of pass_end.
-  always_ff @(posedge clk) begin
-    if ((state_q == FP_CAPTURE) && launch_q) begin
-      if (best_tap_q < TAP_WIDTH'(FIT_WINDOW_LEAD)) begin
-        capture_start_q <= best_tap_q + taps_q - TAP_WIDTH'(FIT_WINDOW_LEAD);
-      end else begin
-        capture_start_q <= best_tap_q - TAP_WIDTH'(FIT_WINDOW_LEAD);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_p6 && (state_q == FP_CAPTURE) && record_p6.in_capture) begin
-      window_h_q[record_p6.slot] <= record_p6.h;
-      window_power_q[record_p6.slot] <= record_p6.power;
-    end
-  end
+  mnr_rx_fp_window #(
+      .POWER_WIDTH(POWER_WIDTH)
+  ) u_window (
+      .clk                 (clk),
+      .fp_window_taps      (taps_q),
+      .fp_window_edge_tap  (best_tap_q),
+      .fp_window_locate    ((state_q == FP_CAPTURE) && launch_q),
+      .fp_window_valid_p5  (power_valid_p5),
+      .fp_window_tap_p5    (power_tap_p5),
+      .fp_window_h_p5      (power_h_p5),
+      .fp_window_power_p5  (power_p5),
+      .fp_window_write_p6  (valid_p6 && (state_q == FP_CAPTURE)),
+      .fp_window_fit_done  (fit_done),
+      .fp_window_fit_point (fit_point),
+      .fp_window_fit_offset(fit_offset),
+      .window_fit_taps     (window_h),
+      .window_fp_tap       (fp_tap_q),
+      .window_fp_fraction  (fp_fraction_q),
+      .window_fp_power     (fp_power_q),
+      .window_fp_h         (fp_h_q)
+  );
 
   // Pass sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -442,7 +435,7 @@ module mnr_rx_fp
           end
         end
         FP_LEVEL: begin
-          if (level_step_q == LEVEL_SUMS) begin
+          if (level_step_q == LEVEL_SUM) begin
             state_q <= FP_EDGE;
             launch_q <= 1'b1;
             receiving_q <= 1'b1;
@@ -518,24 +511,75 @@ module mnr_rx_fp
     end
   end
 
-  // Form the floor and both levels
+  // Form the floor and the three levels on one multiplier
+  // Each level is the factor times the 32-bit power, taken in two 16-bit
+  // halves. The peak and early levels need only the peak, so they are formed
+  // in the noise pass and the level step forms the noise level alone.
+  assign floor_next = POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
+
+  always_comb begin
+    factor = cfg.fp_noise_factor;
+    half   = floor_q[POWER_WIDTH-1:HALF_WIDTH];
+    if (state_q == FP_LEVEL) begin
+      if (level_step_q == LEVEL_FLOOR) begin
+        half = floor_next[HALF_WIDTH-1:0];
+      end
+    end else begin
+      case (peak_step_q)
+        PEAK_LOW: begin
+          factor = cfg.fp_peak_fraction;
+          half   = peak_q[HALF_WIDTH-1:0];
+        end
+        PEAK_HIGH: begin
+          factor = cfg.fp_peak_fraction;
+          half   = peak_q[POWER_WIDTH-1:HALF_WIDTH];
+        end
+        EARLY_LOW: begin
+          factor = cfg.tamper_early_fraction;
+          half   = peak_q[HALF_WIDTH-1:0];
+        end
+        default: begin
+          factor = cfg.tamper_early_fraction;
+          half   = peak_q[POWER_WIDTH-1:HALF_WIDTH];
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == FP_LEVEL) || ((state_q == FP_NOISE) && (peak_step_q < EARLY_SUM))) begin
+      partial_q <= factor * half;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_step_q <= PEAK_LOW;
+    end else if (state_q == FP_PLACE) begin
+      peak_step_q <= PEAK_LOW;
+    end else if ((state_q == FP_NOISE) && (peak_step_q != PEAK_DONE)) begin
+      peak_step_q <= peak_step_t'(peak_step_q + 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == FP_NOISE) begin
+      case (peak_step_q)
+        PEAK_HIGH: peak_level_q <= LEVEL_WIDTH'(partial_q);
+        EARLY_LOW: peak_level_q <= peak_level_q + {partial_q, HALF_WIDTH'(0)};
+        EARLY_HIGH: early_level_q <= LEVEL_WIDTH'(partial_q);
+        EARLY_SUM: early_level_q <= early_level_q + {partial_q, HALF_WIDTH'(0)};
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == FP_LEVEL) begin
       case (level_step_q)
-        LEVEL_FLOOR: floor_q <= POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
-        LEVEL_PRODUCTS: begin
-          noise_low_q  <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
-          noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[POWER_WIDTH-1:HALF_WIDTH]);
-          peak_low_q   <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
-          peak_high_q  <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
-          early_low_q  <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[HALF_WIDTH-1:0]);
-          early_high_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
-        end
-        LEVEL_SUMS: begin
-          noise_level_q <= {noise_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(noise_low_q);
-          peak_level_q  <= {peak_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(peak_low_q);
-          early_level_q <= {early_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(early_low_q);
-        end
+        LEVEL_FLOOR: floor_q <= floor_next;
+        LEVEL_HIGH: noise_level_q <= LEVEL_WIDTH'(partial_q);
+        LEVEL_SUM: noise_level_q <= noise_level_q + {partial_q, HALF_WIDTH'(0)};
         default: ;
       endcase
     end
@@ -550,7 +594,7 @@ module mnr_rx_fp
       .cfg_fit_shift   (cfg.fp_shift),
       .fp_fit_flush    (flush),
       .fp_fit_start    (fit_start_q),
-      .fp_fit_window   (window_h_q),
+      .fp_fit_window   (window_h),
       .fp_fit_floor    (floor_q),
       .fit_fp_done     (fit_done),
       .fit_fp_point    (fit_point),
@@ -559,27 +603,8 @@ module mnr_rx_fp
       .fit_fp_residual (fit_residual)
   );
 
-  // Turn the grid point and its offset into a tap and a fraction
-  // The fit gives no offset on grid point 0, so the sum never goes negative.
-  assign fine_place = FINE_WIDTH'(GRID_STEP * fit_point) + FINE_WIDTH'(fit_offset)
-      + FINE_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
-  assign fp_slot = SLOT_WIDTH'(FIT_WINDOW_LEAD - FIT_GRID_LEAD) + SLOT_WIDTH'(fine_place[FINE_WIDTH-1:UNIT_FRACTION_WIDTH]);
-
-  always_comb begin
-    fp_place = PLACE_WIDTH'(best_tap_q) - PLACE_WIDTH'(FIT_GRID_LEAD) + PLACE_WIDTH'(fine_place[FINE_WIDTH-1:UNIT_FRACTION_WIDTH]);
-    if (fp_place < 0) begin
-      fp_place = fp_place + PLACE_WIDTH'(taps_q);
-    end else if (fp_place >= PLACE_WIDTH'(taps_q)) begin
-      fp_place = fp_place - PLACE_WIDTH'(taps_q);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (fit_done) begin
-      fp_tap_q <= fp_place[TAP_WIDTH-1:0];
-      fp_fraction_q <= fine_place[UNIT_FRACTION_WIDTH-1:0] - UNIT_FRACTION_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
-      fp_power_q <= window_power_q[fp_slot];
-      fp_h_q <= window_h_q[fp_slot];
       fit_residual_q <= fit_residual;
     end
   end

@@ -38,25 +38,22 @@ module mnr_rx_fp_fit
   localparam int CORRELATION_SHIFT = 9;
   localparam int HALF_WIDTH = PRODUCT_WIDTH + 1;
   localparam int WINDOW_ENERGY_WIDTH = PRODUCT_WIDTH + 6;
-  localparam int ENERGY_SHIFT = 8;
   localparam int TERM_SHIFT = 16;
   localparam int TERM_SUM_WIDTH = PRODUCT_WIDTH + 2;
   localparam int FIT_WIDTH = PRODUCT_WIDTH + 2;
-  localparam int GAIN_WIDTH = FIT_WIDTH + 1;
-  localparam int GAIN_SHIFT = 7;
-  localparam int EXPONENT_WIDTH = 8;
-  localparam int NOISE_EXPONENT_BIAS = 5;
-  localparam int SHIFT_SPAN = 64;
-  localparam int WIDE_WIDTH = GAIN_WIDTH + SHIFT_SPAN;
   localparam int READS = FIT_WINDOW_TAPS + FIT_POINTS * FIT_TEMPLATE_TAPS;
   localparam int READ_COUNT_WIDTH = $clog2(READS + 1);
-  localparam logic [POWER_WIDTH-1:0] RESIDUAL_MAX = '1;
   localparam int SIDE_STEPS = 6;
   localparam int SIDE_STEP_WIDTH = $clog2(SIDE_STEPS);
-  localparam int CURVE_WIDTH = FIT_WIDTH + 2;
   localparam int QUOTIENT_STEPS = 3;
-  localparam int QUOTIENT_WIDTH = QUOTIENT_STEPS + 1;
   localparam int STEP_COUNT_WIDTH = $clog2(QUOTIENT_STEPS + 1);
+  localparam int CORRELATION_DEPTH = 128;
+  localparam int CORRELATION_ADDR_WIDTH = $clog2(CORRELATION_DEPTH);
+  localparam int CORRELATION_WORD_WIDTH = COMPONENTS * SCALED_WIDTH;
+  localparam int POWER_DEPTH = 32;
+  localparam int POWER_ADDR_WIDTH = $clog2(POWER_DEPTH);
+  localparam int POWER_WORD_WIDTH = 46;
+  localparam int SQUARE_COUNT_WIDTH = $clog2(COMPONENTS);
 
   typedef enum logic [3:0] {
     FIT_IDLE,
@@ -116,13 +113,39 @@ module mnr_rx_fp_fit
   scaled_t factor_p1[COMPONENTS];
   logic read_valid_p2;
   read_tag_t read_tag_p2;
-  logic signed [PRODUCT_WIDTH-1:0] read_product_p2[COMPONENTS];
+  logic lane_valid_p1;
+  scaled_t lane_left_p1[COMPONENTS];
+  scaled_t lane_right_p1[COMPONENTS];
+  logic signed [PRODUCT_WIDTH-1:0] lane_product_p2[COMPONENTS];
   logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_q[COMPONENTS];
   logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_next[COMPONENTS];
   logic half_valid_p3;
   logic [HALF_WIDTH-1:0] half_p3[2];
   logic [WINDOW_ENERGY_WIDTH-1:0] window_energy_q;
-  scaled_t correlation_q[FIT_POINTS][COMPONENTS];
+
+  logic correlation_write;
+  logic [CORRELATION_WORD_WIDTH-1:0] correlation_write_word;
+  logic [CORRELATION_WORD_WIDTH-1:0] correlation_read_word;
+
+  logic square_active_q;
+  logic [SQUARE_COUNT_WIDTH-1:0] square_count_q;
+  logic [POINT_WIDTH-1:0] square_point_q;
+  scaled_t square_operand_q[COMPONENTS];
+  logic square_valid_p1;
+  logic square_last_p1;
+  logic square_first_p1;
+  logic [POINT_WIDTH-1:0] square_point_p1;
+  logic signed [PRODUCT_WIDTH-1:0] square_product_p1;
+  logic signed [TERM_SUM_WIDTH-1:0] square_sum_q;
+  logic signed [TERM_SUM_WIDTH-1:0] square_sum_next;
+  scaled_t even_power_q;
+  logic power_write;
+  logic [POWER_ADDR_WIDTH-1:0] power_write_addr;
+  logic [POWER_WORD_WIDTH-1:0] power_write_word;
+  // Two points fill 32 of the 46 bits of a power word
+  // verilator lint_off UNUSEDSIGNAL
+  logic [POWER_WORD_WIDTH-1:0] power_read_word;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [POINT_WIDTH-1:0] first_point_q;
   logic [POINT_WIDTH-1:0] second_point_q;
@@ -150,48 +173,16 @@ module mnr_rx_fp_fit
   weights_t weights_p3;
   scaled_t own_p1[COMPONENTS];
   scaled_t held_q[COMPONENTS];
-  logic signed [PRODUCT_WIDTH-1:0] square_p2[COMPONENTS];
-  logic signed [PRODUCT_WIDTH-1:0] cross_p2[COMPONENTS];
-  logic signed [TERM_SUM_WIDTH-1:0] square_sum;
   logic signed [TERM_SUM_WIDTH-1:0] cross_sum;
-  logic signed [SCALED_WIDTH-1:0] power_p3;
-  logic signed [SCALED_WIDTH-1:0] cross_p3;
-  logic signed [SCALED_WIDTH-1:0] held_power_q;
+  scaled_t power_p3;
+  scaled_t cross_p3;
+  scaled_t held_power_q;
   logic signed [PRODUCT_WIDTH-1:0] term_p4[3];
   logic signed [FIT_WIDTH-1:0] fit_p5;
 
-  logic single_found_q;
-  logic pair_found_q;
-  logic signed [FIT_WIDTH-1:0] single_best_q;
-  logic signed [FIT_WIDTH-1:0] pair_best_q;
-  logic [POINT_WIDTH-1:0] single_point_q;
-  logic [POINT_WIDTH-1:0] pair_point_q;
-  logic [POINT_WIDTH-1:0] pair_second_q;
-  logic signed [FIT_WIDTH-1:0] single_side_q[2];
-  logic signed [FIT_WIDTH-1:0] pair_side_q[2];
-
-  logic signed [EXPONENT_WIDTH-1:0] noise_exponent;
-  logic signed [EXPONENT_WIDTH-1:0] residual_exponent;
-  logic [WIDE_WIDTH-1:0] noise_wide;
-  logic [GAIN_WIDTH-1:0] noise_level;
-  logic signed [GAIN_WIDTH-1:0] gain;
-  logic signed [FIT_WIDTH-1:0] chosen_fit;
-  logic signed [GAIN_WIDTH-1:0] remainder;
-  logic [GAIN_WIDTH-1:0] leftover_q;
-  logic [WIDE_WIDTH-1:0] residual_wide;
-
-  logic sides_inside;
-  logic signed [CURVE_WIDTH-1:0] lower_fit;
-  logic signed [CURVE_WIDTH-1:0] upper_fit;
-  logic signed [CURVE_WIDTH-1:0] slope;
-  logic signed [CURVE_WIDTH-1:0] curvature;
-  logic [CURVE_WIDTH:0] doubled;
-  logic [CURVE_WIDTH:0] slope_q;
-  logic [CURVE_WIDTH:0] curvature_q;
-  logic falling_q;
-  logic curve_ok_q;
-  logic [QUOTIENT_WIDTH-1:0] quotient_q;
-  logic [QUOTIENT_WIDTH-1:0] rounded_quotient;
+  logic [POINT_WIDTH-1:0] single_point;
+  logic [POINT_WIDTH-1:0] pair_point;
+  logic [POINT_WIDTH-1:0] pair_second;
   logic [STEP_COUNT_WIDTH-1:0] divide_step_q;
 
   // Find the scale that fills 16 bits
@@ -244,39 +235,74 @@ module mnr_rx_fp_fit
     end
   end
 
-  // Multiply by the template or by the sample itself
+  // Share four multipliers between the window reads and the cross products
+  // The reads end two clocks before the first candidate needs a lane, so the
+  // operands are chosen by the read valid alone.
+  assign lane_valid_p1 = read_valid_p1 || search_valid_q[1];
+
+  always_comb begin
+    for (int c = 0; c < COMPONENTS; c++) begin
+      lane_left_p1[c]  = read_valid_p1 ? sample_p1[c] : held_q[c];
+      lane_right_p1[c] = read_valid_p1 ? factor_p1[c] : own_p1[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_valid_p1) begin
+      for (int c = 0; c < COMPONENTS; c++) begin
+        lane_product_p2[c] <= lane_left_p1[c] * lane_right_p1[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (read_valid_p1) begin
       read_tag_p2 <= read_tag_p1;
-      for (int c = 0; c < COMPONENTS; c++) begin
-        read_product_p2[c] <= sample_p1[c] * factor_p1[c];
-      end
     end
   end
 
   // Accumulate the correlations
   always_comb begin
     for (int c = 0; c < COMPONENTS; c++) begin
-      accumulator_next[c] = (read_tag_p2.first ? ACCUMULATOR_WIDTH'(0) : accumulator_q[c]) + ACCUMULATOR_WIDTH'(read_product_p2[c]);
+      accumulator_next[c] = (read_tag_p2.first ? ACCUMULATOR_WIDTH'(0) : accumulator_q[c])
+          + ACCUMULATOR_WIDTH'(lane_product_p2[c]);
+      correlation_write_word[c*SCALED_WIDTH+:SCALED_WIDTH] = SCALED_WIDTH'(accumulator_next[c] >>> CORRELATION_SHIFT);
     end
   end
+
+  assign correlation_write = read_valid_p2 && !read_tag_p2.energy && read_tag_p2.last;
 
   always_ff @(posedge clk) begin
     if (read_valid_p2 && !read_tag_p2.energy) begin
       accumulator_q <= accumulator_next;
-      if (read_tag_p2.last) begin
-        for (int c = 0; c < COMPONENTS; c++) begin
-          correlation_q[read_tag_p2.point][c] <= SCALED_WIDTH'(accumulator_next[c] >>> CORRELATION_SHIFT);
-        end
-      end
+    end
+  end
+
+  // Store the correlations in a register file
+  mnr_ram_1r1w #(
+      .DEPTH(CORRELATION_DEPTH),
+      .WIDTH(CORRELATION_WORD_WIDTH)
+  ) u_correlation (
+      .clk         (clk),
+      .read_enable (issue_valid),
+      .read_addr   (CORRELATION_ADDR_WIDTH'(issue_second)),
+      .read_data   (correlation_read_word),
+      .write_enable(correlation_write),
+      .write_addr  (CORRELATION_ADDR_WIDTH'(read_tag_p2.point)),
+      .write_data  (correlation_write_word)
+  );
+
+  always_comb begin
+    for (int c = 0; c < COMPONENTS; c++) begin
+      own_p1[c] = correlation_read_word[c*SCALED_WIDTH+:SCALED_WIDTH];
     end
   end
 
   // Sum the window energy
   always_ff @(posedge clk) begin
     if (read_valid_p2 && read_tag_p2.energy) begin
-      half_p3[0] <= HALF_WIDTH'(read_product_p2[0]) + HALF_WIDTH'(read_product_p2[1]);
-      half_p3[1] <= HALF_WIDTH'(read_product_p2[2]) + HALF_WIDTH'(read_product_p2[3]);
+      half_p3[0] <= HALF_WIDTH'(lane_product_p2[0]) + HALF_WIDTH'(lane_product_p2[1]);
+      half_p3[1] <= HALF_WIDTH'(lane_product_p2[2]) + HALF_WIDTH'(lane_product_p2[3]);
     end
   end
 
@@ -304,6 +330,89 @@ module mnr_rx_fp_fit
     end
   end
 
+  // Square each stored point on one multiplier
+  // A point completes every eight clocks and its four squares take six, so the
+  // power P of every point is stored before the search reads it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_active_q <= 1'b0;
+      square_count_q  <= '0;
+      square_valid_p1 <= 1'b0;
+    end else if (fp_fit_flush) begin
+      square_active_q <= 1'b0;
+      square_count_q  <= '0;
+      square_valid_p1 <= 1'b0;
+    end else begin
+      square_valid_p1 <= square_active_q;
+      if (correlation_write) begin
+        square_active_q <= 1'b1;
+        square_count_q  <= '0;
+      end else if (square_active_q) begin
+        square_count_q <= square_count_q + 1'b1;
+        if (square_count_q == SQUARE_COUNT_WIDTH'(COMPONENTS - 1)) begin
+          square_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (correlation_write) begin
+      square_point_q <= read_tag_p2.point;
+      for (int c = 0; c < COMPONENTS; c++) begin
+        square_operand_q[c] <= SCALED_WIDTH'(accumulator_next[c] >>> CORRELATION_SHIFT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (square_active_q) begin
+      square_product_p1 <= square_operand_q[square_count_q] * square_operand_q[square_count_q];
+      square_first_p1 <= (square_count_q == '0);
+      square_last_p1 <= (square_count_q == SQUARE_COUNT_WIDTH'(COMPONENTS - 1));
+      square_point_p1 <= square_point_q;
+    end
+  end
+
+  assign square_sum_next = (square_first_p1 ? TERM_SUM_WIDTH'(0) : square_sum_q) + TERM_SUM_WIDTH'(square_product_p1);
+
+  always_ff @(posedge clk) begin
+    if (square_valid_p1) begin
+      square_sum_q <= square_sum_next;
+    end
+  end
+
+  // Store P in pairs of points
+  // The power file has no write mask, so an even point waits for its odd
+  // neighbour and both are written together.
+  assign power_write = square_valid_p1 && square_last_p1 && square_point_p1[0];
+  assign power_write_addr = POWER_ADDR_WIDTH'(square_point_p1 >> 1);
+  assign power_write_word = POWER_WORD_WIDTH'({
+    SCALED_WIDTH'(square_sum_next >>> TERM_SHIFT), even_power_q
+  });
+
+  always_ff @(posedge clk) begin
+    if (square_valid_p1 && square_last_p1 && !square_point_p1[0]) begin
+      even_power_q <= SCALED_WIDTH'(square_sum_next >>> TERM_SHIFT);
+    end
+  end
+
+  mnr_ram_1r1w #(
+      .DEPTH(POWER_DEPTH),
+      .WIDTH(POWER_WORD_WIDTH)
+  ) u_power (
+      .clk         (clk),
+      .read_enable (search_valid_q[2]),
+      .read_addr   (POWER_ADDR_WIDTH'(candidate_p2.second >> 1)),
+      .read_data   (power_read_word),
+      .write_enable(power_write),
+      .write_addr  (power_write_addr),
+      .write_data  (power_write_word)
+  );
+
+  assign power_p3 = candidate_p3.second[0] ? power_read_word[SCALED_WIDTH+:SCALED_WIDTH] :
+      power_read_word[0+:SCALED_WIDTH];
+
   // Walk the candidates, each point alone and then its pairs
   assign issue_last = single_q && (first_point_q == POINT_WIDTH'(FIT_POINTS - 1));
 
@@ -320,36 +429,36 @@ module mnr_rx_fp_fit
       case (side_step_q)
         SIDE_STEP_WIDTH'(0): begin
           issue_single = 1'b1;
-          issue_first  = pair_point_q - 1'b1;
-          issue_second = pair_point_q - 1'b1;
+          issue_first  = pair_point - 1'b1;
+          issue_second = pair_point - 1'b1;
         end
         SIDE_STEP_WIDTH'(1): begin
           issue_single = 1'b0;
-          issue_first  = pair_point_q - 1'b1;
-          issue_second = pair_second_q;
+          issue_first  = pair_point - 1'b1;
+          issue_second = pair_second;
         end
         SIDE_STEP_WIDTH'(2): begin
           issue_single = 1'b1;
           issue_upper  = 1'b1;
-          issue_first  = pair_point_q + 1'b1;
-          issue_second = pair_point_q + 1'b1;
+          issue_first  = pair_point + 1'b1;
+          issue_second = pair_point + 1'b1;
         end
         SIDE_STEP_WIDTH'(3): begin
           issue_single = 1'b0;
           issue_upper  = 1'b1;
-          issue_first  = pair_point_q + 1'b1;
-          issue_second = pair_second_q;
+          issue_first  = pair_point + 1'b1;
+          issue_second = pair_second;
         end
         SIDE_STEP_WIDTH'(4): begin
           issue_single = 1'b1;
-          issue_first  = single_point_q - 1'b1;
-          issue_second = single_point_q - 1'b1;
+          issue_first  = single_point - 1'b1;
+          issue_second = single_point - 1'b1;
         end
         default: begin
           issue_single = 1'b1;
           issue_upper  = 1'b1;
-          issue_first  = single_point_q + 1'b1;
-          issue_second = single_point_q + 1'b1;
+          issue_first  = single_point + 1'b1;
+          issue_second = single_point + 1'b1;
         end
       endcase
     end
@@ -400,39 +509,32 @@ module mnr_rx_fp_fit
     end
   end
 
-  // Read the correlation and the weights
+  // Read the weights beside the correlation
   always_ff @(posedge clk) begin
     if (issue_valid) begin
       candidate_p1 <= candidate_p0;
-      weights_p1 <= weights_p0;
-      own_p1 <= correlation_q[issue_second];
+      weights_p1   <= weights_p0;
     end
   end
 
-  // Square the point and cross it with the held one
-  // A single candidate reads its own point through the second address and
-  // becomes the held point, two clocks before its first pair needs it.
+  // Hold the point of a single candidate for the pairs that follow it
   always_ff @(posedge clk) begin
     if (search_valid_q[1]) begin
       candidate_p2 <= candidate_p1;
       weights_p2   <= weights_p1;
-      for (int c = 0; c < COMPONENTS; c++) begin
-        square_p2[c] <= own_p1[c] * own_p1[c];
-        cross_p2[c]  <= candidate_p1.single ? PRODUCT_WIDTH'(0) : held_q[c] * own_p1[c];
-      end
       if (candidate_p1.single) begin
         held_q <= own_p1;
       end
     end
   end
 
-  // Form P and X
+  // Form X
+  // A single candidate leaves a stale cross product in the lanes, which its
+  // zero cross weight removes.
   always_comb begin
-    square_sum = '0;
-    cross_sum  = '0;
+    cross_sum = '0;
     for (int c = 0; c < COMPONENTS; c++) begin
-      square_sum = square_sum + TERM_SUM_WIDTH'(square_p2[c]);
-      cross_sum  = cross_sum + TERM_SUM_WIDTH'(cross_p2[c]);
+      cross_sum = cross_sum + TERM_SUM_WIDTH'(lane_product_p2[c]);
     end
   end
 
@@ -440,7 +542,6 @@ module mnr_rx_fp_fit
     if (search_valid_q[2]) begin
       candidate_p3 <= candidate_p2;
       weights_p3 <= weights_p2;
-      power_p3 <= SCALED_WIDTH'(square_sum >>> TERM_SHIFT);
       cross_p3 <= SCALED_WIDTH'(cross_sum >>> TERM_SHIFT);
     end
   end
@@ -475,146 +576,41 @@ module mnr_rx_fp_fit
     end
   end
 
-  // Keep the best of each kind, the earlier candidate on a tie
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      single_found_q <= 1'b0;
-      pair_found_q   <= 1'b0;
-    end else if (fp_fit_flush || (state_q == FIT_SCALE)) begin
-      single_found_q <= 1'b0;
-      pair_found_q   <= 1'b0;
-    end else if (search_valid_q[5] && !candidate_p5.side) begin
-      if (candidate_p5.single) begin
-        single_found_q <= 1'b1;
-      end else begin
-        pair_found_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (search_valid_q[5] && !candidate_p5.side) begin
-      if (candidate_p5.single && (!single_found_q || (fit_p5 > single_best_q))) begin
-        single_best_q  <= fit_p5;
-        single_point_q <= candidate_p5.point;
-      end
-      if (!candidate_p5.single && (!pair_found_q || (fit_p5 > pair_best_q))) begin
-        pair_best_q   <= fit_p5;
-        pair_point_q  <= candidate_p5.point;
-        pair_second_q <= candidate_p5.second;
-      end
-    end
-  end
-
-  // Keep the fits beside each winner
-  always_ff @(posedge clk) begin
-    if (search_valid_q[5] && candidate_p5.side) begin
-      if (candidate_p5.single) begin
-        single_side_q[candidate_p5.upper] <= fit_p5;
-      end else begin
-        pair_side_q[candidate_p5.upper] <= fit_p5;
-      end
-    end
-  end
-
-  // Bring the noise floor into fit units
-  assign noise_exponent = $signed(
-      EXPONENT_WIDTH'({cfg_fit_shift, 1'b0})
-  ) - (EXPONENT_WIDTH'(scale_q) <<< 1) - EXPONENT_WIDTH'(NOISE_EXPONENT_BIAS);
-  assign residual_exponent = (EXPONENT_WIDTH'(scale_q) <<< 1) + EXPONENT_WIDTH'(ENERGY_SHIFT) - $signed(
-      EXPONENT_WIDTH'({cfg_fit_shift, 1'b0})
+  // Pick the winners and finish the fit
+  mnr_rx_fp_fit_decide #(
+      .POWER_WIDTH        (POWER_WIDTH),
+      .FIT_WIDTH          (FIT_WIDTH),
+      .WINDOW_ENERGY_WIDTH(WINDOW_ENERGY_WIDTH),
+      .SCALE_WIDTH        (SCALE_WIDTH)
+  ) u_decide (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_decide_shift       (cfg_fit_shift),
+      .fit_decide_flush       (fp_fit_flush),
+      .fit_decide_clear       (state_q == FIT_SCALE),
+      .fit_decide_decide      (state_q == FIT_DECIDE),
+      .fit_decide_curve       (state_q == FIT_CURVE),
+      .fit_decide_divide      (state_q == FIT_DIVIDE),
+      .fit_decide_residual    (state_q == FIT_RESIDUAL),
+      .fit_decide_publish     (state_q == FIT_DONE),
+      .fit_decide_valid_p5    (search_valid_q[5]),
+      .fit_decide_single_p5   (candidate_p5.single),
+      .fit_decide_side_p5     (candidate_p5.side),
+      .fit_decide_upper_p5    (candidate_p5.upper),
+      .fit_decide_point_p5    (candidate_p5.point),
+      .fit_decide_second_p5   (candidate_p5.second),
+      .fit_decide_fit_p5      (fit_p5),
+      .fit_decide_scale       (scale_q),
+      .fit_decide_energy      (window_energy_q),
+      .fit_decide_floor       (fp_fit_floor),
+      .decide_fit_single_point(single_point),
+      .decide_fit_pair_point  (pair_point),
+      .decide_fit_pair_second (pair_second),
+      .decide_fit_two_paths   (fit_fp_two_paths),
+      .decide_fit_point       (fit_fp_point),
+      .decide_fit_offset      (fit_fp_offset),
+      .decide_fit_residual    (fit_fp_residual)
   );
-
-  always_comb begin
-    if (noise_exponent < 0) begin
-      noise_wide = WIDE_WIDTH'(fp_fit_floor) >> (-noise_exponent);
-    end else if (noise_exponent >= EXPONENT_WIDTH'(SHIFT_SPAN)) begin
-      noise_wide = (fp_fit_floor == '0) ? '0 : '1;
-    end else begin
-      noise_wide = WIDE_WIDTH'(fp_fit_floor) << noise_exponent;
-    end
-    noise_level = (noise_wide[WIDE_WIDTH-1:GAIN_WIDTH-1] != '0) ? {1'b0, {(GAIN_WIDTH - 1) {1'b1}}} :
-        noise_wide[GAIN_WIDTH-1:0];
-  end
-
-  // Decide between one and two paths
-  assign gain = GAIN_WIDTH'(pair_best_q) - GAIN_WIDTH'(single_best_q);
-  assign chosen_fit = fit_fp_two_paths ? pair_best_q : single_best_q;
-  assign remainder = GAIN_WIDTH'(window_energy_q >> ENERGY_SHIFT) - GAIN_WIDTH'(chosen_fit);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fit_fp_two_paths <= 1'b0;
-    end else if (state_q == FIT_DECIDE) begin
-      fit_fp_two_paths <= (gain > GAIN_WIDTH'(pair_best_q >>> GAIN_SHIFT)) && (gain > $signed(noise_level));
-    end
-  end
-
-  // Set up the parabola through the winner and its sides
-  assign sides_inside = fit_fp_two_paths ?
-      ((pair_point_q != '0) && (pair_point_q != POINT_WIDTH'(FIT_PAIR_FIRST_POINTS - 1))
-          && ((pair_second_q - pair_point_q) != POINT_WIDTH'(FIT_SPACING_MIN))) :
-      ((single_point_q != '0) && (single_point_q != POINT_WIDTH'(FIT_POINTS - 1)));
-  assign lower_fit = CURVE_WIDTH'(fit_fp_two_paths ? pair_side_q[0] : single_side_q[0]);
-  assign upper_fit = CURVE_WIDTH'(fit_fp_two_paths ? pair_side_q[1] : single_side_q[1]);
-  assign slope = upper_fit - lower_fit;
-  assign curvature = (CURVE_WIDTH'(chosen_fit) <<< 1) - lower_fit - upper_fit;
-
-  // Divide the slope by the curvature, one quotient bit a clock
-  // The sides never exceed the winner, so the slope is at most the curvature
-  // and three quotient bits are enough. A slope equal to the curvature gives 7
-  // in place of 8, which rounds to the same offset of 4.
-  assign doubled = slope_q << 1;
-
-  always_ff @(posedge clk) begin
-    if (state_q == FIT_CURVE) begin
-      falling_q <= (slope < 0);
-      slope_q <= (slope < 0) ? (CURVE_WIDTH + 1)'(-slope) : (CURVE_WIDTH + 1)'(slope);
-      curvature_q <= (CURVE_WIDTH + 1)'(curvature);
-      curve_ok_q <= sides_inside && (curvature > 0);
-      quotient_q <= '0;
-    end else if (state_q == FIT_DIVIDE) begin
-      if (doubled >= curvature_q) begin
-        slope_q <= doubled - curvature_q;
-        quotient_q <= {quotient_q[QUOTIENT_WIDTH-2:0], 1'b1};
-      end else begin
-        slope_q <= doubled;
-        quotient_q <= {quotient_q[QUOTIENT_WIDTH-2:0], 1'b0};
-      end
-    end
-  end
-
-  assign rounded_quotient = (quotient_q + 1'b1) >> 1;
-
-  always_ff @(posedge clk) begin
-    if (state_q == FIT_RESIDUAL) begin
-      fit_fp_point <= fit_fp_two_paths ? pair_point_q : single_point_q;
-      leftover_q   <= (remainder < 0) ? '0 : remainder;
-      if (!curve_ok_q) begin
-        fit_fp_offset <= '0;
-      end else if (falling_q) begin
-        fit_fp_offset <= -OFFSET_WIDTH'(rounded_quotient);
-      end else begin
-        fit_fp_offset <= OFFSET_WIDTH'(rounded_quotient);
-      end
-    end
-  end
-
-  // Express the residual in units of p
-  always_comb begin
-    if (residual_exponent < 0) begin
-      residual_wide = WIDE_WIDTH'(leftover_q) >> (-residual_exponent);
-    end else begin
-      residual_wide = WIDE_WIDTH'(leftover_q) << residual_exponent;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == FIT_DONE) begin
-      fit_fp_residual <= (residual_wide[WIDE_WIDTH-1:POWER_WIDTH] != '0) ? RESIDUAL_MAX :
-          residual_wide[POWER_WIDTH-1:0];
-    end
-  end
 
   // Step through the fit
   always_ff @(posedge clk or negedge rst_n) begin

@@ -26,32 +26,11 @@ module mnr_rx_fp_stamp
     output logic [ TIME_WIDTH-1:0] stamp_fp_timestamp
 );
 
-  localparam int NORM_WIDTH = 16;
-  localparam int NORM_SHIFT_WIDTH = $clog2(EST_WIDTH);
-  localparam int PRODUCT_WIDTH = 2 * NORM_WIDTH;
-  localparam int CORDIC_WIDTH = PRODUCT_WIDTH + 1;
   localparam int OFFSET_WIDTH = TAP_WIDTH + UNIT_FRACTION_WIDTH + 2;
   localparam int POSITION_WIDTH = TAP_WIDTH + 2;
 
-  logic [NUM_ANTENNAS-1:0][EST_WIDTH-1:0] spread;
-  logic [NUM_ANTENNAS-1:0][NORM_SHIFT_WIDTH-1:0] norm_shift;
-  logic norm_valid_p1;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] h_p1;
-  logic [NUM_ANTENNAS-1:0][NORM_SHIFT_WIDTH-1:0] norm_shift_p1;
-  logic norm_valid_p2;
-  logic signed [NORM_WIDTH-1:0] norm_i_p2[NUM_ANTENNAS];
-  logic signed [NORM_WIDTH-1:0] norm_q_p2[NUM_ANTENNAS];
-  logic product_valid_p3;
-  logic signed [PRODUCT_WIDTH-1:0] product_p3[4];
-  logic cordic_valid_p4;
-  logic signed [CORDIC_WIDTH-1:0] cordic_i_p4;
-  logic signed [CORDIC_WIDTH-1:0] cordic_q_p4;
-  logic cordic_valid;
-  // Only one request is in flight, so the tag carries nothing
-  // verilator lint_off UNUSEDSIGNAL
-  logic cordic_tag;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ANGLE_WIDTH-1:0] cordic_angle;
+  logic angle_valid;
+  logic [ANGLE_WIDTH-1:0] angle;
   logic angle_ready_q;
   logic signed [POSITION_WIDTH-1:0] distance;
   logic signed [POSITION_WIDTH-1:0] half_frame;
@@ -64,88 +43,15 @@ module mnr_rx_fp_stamp
   logic signed [OFFSET_WIDTH-1:0] offset_p2;
   logic stamp_ready_q;
 
-  // Find the shift that brings each antenna into 16 bits
-  // Each antenna is scaled on its own, which keeps the angle of the product.
-  always_comb begin
-    for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      spread[a] = (fp_stamp_h[a].i ^ {EST_WIDTH{fp_stamp_h[a].i[EST_WIDTH-1]}})
-                | (fp_stamp_h[a].q ^ {EST_WIDTH{fp_stamp_h[a].q[EST_WIDTH-1]}});
-      norm_shift[a] = '0;
-      for (int b = NORM_WIDTH - 1; b < EST_WIDTH; b++) begin
-        if (spread[a][b]) begin
-          norm_shift[a] = NORM_SHIFT_WIDTH'(b - NORM_WIDTH + 2);
-        end
-      end
-    end
-  end
-
-  // Angle pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      norm_valid_p1    <= 1'b0;
-      norm_valid_p2    <= 1'b0;
-      product_valid_p3 <= 1'b0;
-      cordic_valid_p4  <= 1'b0;
-    end else if (fp_stamp_flush) begin
-      norm_valid_p1    <= 1'b0;
-      norm_valid_p2    <= 1'b0;
-      product_valid_p3 <= 1'b0;
-      cordic_valid_p4  <= 1'b0;
-    end else begin
-      norm_valid_p1    <= fp_stamp_start;
-      norm_valid_p2    <= norm_valid_p1;
-      product_valid_p3 <= norm_valid_p2;
-      cordic_valid_p4  <= product_valid_p3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fp_stamp_start) begin
-      h_p1 <= fp_stamp_h;
-      norm_shift_p1 <= norm_shift;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (norm_valid_p1) begin
-      for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        norm_i_p2[a] <= NORM_WIDTH'(h_p1[a].i >>> norm_shift_p1[a]);
-        norm_q_p2[a] <= NORM_WIDTH'(h_p1[a].q >>> norm_shift_p1[a]);
-      end
-    end
-  end
-
-  // Multiply antenna 0 by the conjugate of antenna 1
-  always_ff @(posedge clk) begin
-    if (norm_valid_p2) begin
-      product_p3[0] <= norm_i_p2[0] * norm_i_p2[1];
-      product_p3[1] <= norm_q_p2[0] * norm_q_p2[1];
-      product_p3[2] <= norm_q_p2[0] * norm_i_p2[1];
-      product_p3[3] <= norm_i_p2[0] * norm_q_p2[1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (product_valid_p3) begin
-      cordic_i_p4 <= CORDIC_WIDTH'(product_p3[0]) + CORDIC_WIDTH'(product_p3[1]);
-      cordic_q_p4 <= CORDIC_WIDTH'(product_p3[2]) - CORDIC_WIDTH'(product_p3[3]);
-    end
-  end
-
-  mnr_rx_cordic #(
-      .IN_WIDTH (CORDIC_WIDTH),
-      .TAG_WIDTH(1)
-  ) u_cordic (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acq_cordic_flush(fp_stamp_flush),
-      .acq_cordic_valid(cordic_valid_p4),
-      .acq_cordic_i    (cordic_i_p4),
-      .acq_cordic_q    (cordic_q_p4),
-      .acq_cordic_tag  (1'b0),
-      .cordic_acq_valid(cordic_valid),
-      .cordic_acq_angle(cordic_angle),
-      .cordic_acq_tag  (cordic_tag)
+  // Take the angle of H_A conj(H_B)
+  mnr_rx_fp_angle u_angle (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stamp_angle_flush(fp_stamp_flush),
+      .stamp_angle_start(fp_stamp_start),
+      .stamp_angle_h    (fp_stamp_h),
+      .angle_stamp_valid(angle_valid),
+      .angle_stamp_angle(angle)
   );
 
   // Remove the calibration offset
@@ -154,14 +60,14 @@ module mnr_rx_fp_stamp
       angle_ready_q <= 1'b0;
     end else if (fp_stamp_flush || fp_stamp_start || stamp_fp_done) begin
       angle_ready_q <= 1'b0;
-    end else if (cordic_valid) begin
+    end else if (angle_valid) begin
       angle_ready_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cordic_valid) begin
-      stamp_fp_angle <= cordic_angle - fp_stamp_angle_offset;
+    if (angle_valid) begin
+      stamp_fp_angle <= angle - fp_stamp_angle_offset;
     end
   end
 

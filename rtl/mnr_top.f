@@ -70,10 +70,13 @@ rtl/rx/mnr_rx_payload.sv
 rtl/rx/mnr_rx_fp_power.sv
 rtl/rx/mnr_rx_fp_fit_table_pkg.sv
 rtl/rx/mnr_rx_fp_fit_decide.sv
+rtl/rx/mnr_rx_fp_fit_square.sv
+rtl/rx/mnr_rx_fp_fit_walk.sv
 rtl/rx/mnr_rx_fp_fit.sv
 rtl/rx/mnr_rx_fp_angle.sv
 rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp_window.sv
+rtl/rx/mnr_rx_fp_level.sv
 rtl/rx/mnr_rx_fp.sv
 rtl/rx/mnr_rx_sts_pkg.sv
 rtl/rx/mnr_rx_sts_place.sv

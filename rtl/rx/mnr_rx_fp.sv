@@ -42,9 +42,6 @@ module mnr_rx_fp
   localparam int NOISE_FACTOR_FRACTION_BITS = 4;
   localparam int PEAK_FRACTION_BITS = 8;
   localparam int LEVEL_WIDTH = POWER_WIDTH + PEAK_FRACTION_BITS;
-  localparam int HALF_WIDTH = POWER_WIDTH / 2;
-  localparam int FACTOR_WIDTH = 8;
-  localparam int PARTIAL_WIDTH = HALF_WIDTH + FACTOR_WIDTH;
   localparam int PLACE_WIDTH = TAP_WIDTH + 2;
   localparam int COUNT_WIDTH = 8;
   localparam int POINT_WIDTH = $clog2(FIT_POINTS);
@@ -61,22 +58,6 @@ module mnr_rx_fp
     FP_FIT,
     FP_STAMP
   } fp_state_t;
-
-  typedef enum logic [1:0] {
-    LEVEL_FLOOR,
-    LEVEL_HIGH,
-    LEVEL_SUM
-  } level_step_t;
-
-  // Products of the peak levels, taken in the noise pass
-  typedef enum logic [2:0] {
-    PEAK_LOW,
-    PEAK_HIGH,
-    EARLY_LOW,
-    EARLY_HIGH,
-    EARLY_SUM,
-    PEAK_DONE
-  } peak_step_t;
 
   typedef struct packed {
     logic last;
@@ -137,14 +118,8 @@ module mnr_rx_fp
   logic signed [PLACE_WIDTH-1:0] window_start_q;
   logic [TAP_WIDTH-1:0] window_taps_q;
   logic [COUNT_WIDTH-1:0] noise_count_q;
-  logic [SUM_WIDTH-1:0] sum_q;
   logic [POWER_WIDTH-1:0] floor_q;
-  logic [POWER_WIDTH-1:0] floor_next;
-  level_step_t level_step_q;
-  peak_step_t peak_step_q;
-  logic [FACTOR_WIDTH-1:0] factor;
-  logic [HALF_WIDTH-1:0] half;
-  logic [PARTIAL_WIDTH-1:0] partial_q;
+  logic level_ready;
   logic [LEVEL_WIDTH-1:0] noise_level_q;
   logic [LEVEL_WIDTH-1:0] peak_level_q;
   logic [LEVEL_WIDTH-1:0] early_level_q;
@@ -303,17 +278,6 @@ module mnr_rx_fp
     end
   end
 
-  // Sum the noise span
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_q <= '0;
-    end else if (state_q == FP_PLACE) begin
-      sum_q <= '0;
-    end else if (valid_p6 && (state_q == FP_NOISE) && record_p6.member) begin
-      sum_q <= sum_q + SUM_WIDTH'(record_p6.power);
-    end
-  end
-
   // Track the earliest candidate
   // The peak tap is always a candidate and is the last tap of the window, so
   // any tap above both levels inside the window wins over it.
@@ -389,7 +353,6 @@ module mnr_rx_fp
       fit_start_q <= 1'b0;
       stamp_start_q <= 1'b0;
       fp_hdr_weight_load <= 1'b0;
-      level_step_q <= LEVEL_FLOOR;
     end else if (ctl_fp_abort) begin
       state_q <= FP_IDLE;
       launch_q <= 1'b0;
@@ -397,7 +360,6 @@ module mnr_rx_fp
       fit_start_q <= 1'b0;
       stamp_start_q <= 1'b0;
       fp_hdr_weight_load <= 1'b0;
-      level_step_q <= LEVEL_FLOOR;
     end else begin
       launch_q <= 1'b0;
       fit_start_q <= 1'b0;
@@ -431,16 +393,13 @@ module mnr_rx_fp
         FP_NOISE: begin
           if (pass_end) begin
             state_q <= FP_LEVEL;
-            level_step_q <= LEVEL_FLOOR;
           end
         end
         FP_LEVEL: begin
-          if (level_step_q == LEVEL_SUM) begin
+          if (level_ready) begin
             state_q <= FP_EDGE;
             launch_q <= 1'b1;
             receiving_q <= 1'b1;
-          end else begin
-            level_step_q <= level_step_t'(level_step_q + 1'b1);
           end
         end
         FP_EDGE: begin
@@ -511,79 +470,30 @@ module mnr_rx_fp
     end
   end
 
-  // Form the floor and the three levels on one multiplier
-  // Each level is the factor times the 32-bit power, taken in two 16-bit
-  // halves. The peak and early levels need only the peak, so they are formed
-  // in the noise pass and the level step forms the noise level alone.
-  assign floor_next = POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
-
-  always_comb begin
-    factor = cfg.fp_noise_factor;
-    half   = floor_q[POWER_WIDTH-1:HALF_WIDTH];
-    if (state_q == FP_LEVEL) begin
-      if (level_step_q == LEVEL_FLOOR) begin
-        half = floor_next[HALF_WIDTH-1:0];
-      end
-    end else begin
-      case (peak_step_q)
-        PEAK_LOW: begin
-          factor = cfg.fp_peak_fraction;
-          half   = peak_q[HALF_WIDTH-1:0];
-        end
-        PEAK_HIGH: begin
-          factor = cfg.fp_peak_fraction;
-          half   = peak_q[POWER_WIDTH-1:HALF_WIDTH];
-        end
-        EARLY_LOW: begin
-          factor = cfg.tamper_early_fraction;
-          half   = peak_q[HALF_WIDTH-1:0];
-        end
-        default: begin
-          factor = cfg.tamper_early_fraction;
-          half   = peak_q[POWER_WIDTH-1:HALF_WIDTH];
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((state_q == FP_LEVEL) || ((state_q == FP_NOISE) && (peak_step_q < EARLY_SUM))) begin
-      partial_q <= factor * half;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_step_q <= PEAK_LOW;
-    end else if (state_q == FP_PLACE) begin
-      peak_step_q <= PEAK_LOW;
-    end else if ((state_q == FP_NOISE) && (peak_step_q != PEAK_DONE)) begin
-      peak_step_q <= peak_step_t'(peak_step_q + 1'b1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == FP_NOISE) begin
-      case (peak_step_q)
-        PEAK_HIGH: peak_level_q <= LEVEL_WIDTH'(partial_q);
-        EARLY_LOW: peak_level_q <= peak_level_q + {partial_q, HALF_WIDTH'(0)};
-        EARLY_HIGH: early_level_q <= LEVEL_WIDTH'(partial_q);
-        EARLY_SUM: early_level_q <= early_level_q + {partial_q, HALF_WIDTH'(0)};
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == FP_LEVEL) begin
-      case (level_step_q)
-        LEVEL_FLOOR: floor_q <= floor_next;
-        LEVEL_HIGH: noise_level_q <= LEVEL_WIDTH'(partial_q);
-        LEVEL_SUM: noise_level_q <= noise_level_q + {partial_q, HALF_WIDTH'(0)};
-        default: ;
-      endcase
-    end
-  end
+  // Form the floor and the three levels
+  mnr_rx_fp_level #(
+      .POWER_WIDTH(POWER_WIDTH),
+      .SUM_WIDTH  (SUM_WIDTH),
+      .LEVEL_WIDTH(LEVEL_WIDTH)
+  ) u_level (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_level_noise_log2    (cfg.fp_noise_log2),
+      .cfg_level_noise_factor  (cfg.fp_noise_factor),
+      .cfg_level_peak_fraction (cfg.fp_peak_fraction),
+      .cfg_level_early_fraction(cfg.tamper_early_fraction),
+      .fp_level_clear          (state_q == FP_PLACE),
+      .fp_level_noise          (state_q == FP_NOISE),
+      .fp_level_form           (state_q == FP_LEVEL),
+      .fp_level_add_p6         (valid_p6 && (state_q == FP_NOISE) && record_p6.member),
+      .fp_level_power_p6       (record_p6.power),
+      .fp_level_peak           (peak_q),
+      .level_fp_ready          (level_ready),
+      .level_fp_floor          (floor_q),
+      .level_fp_noise          (noise_level_q),
+      .level_fp_peak           (peak_level_q),
+      .level_fp_early          (early_level_q)
+  );
 
   // Fit the pulse shape
   mnr_rx_fp_fit #(

@@ -32,7 +32,6 @@ module mnr_rx_fp_fit
   localparam int INDEX_WIDTH = $clog2(FIT_WINDOW_TAPS);
   localparam int TAP_INDEX_WIDTH = $clog2(FIT_TEMPLATE_TAPS);
   localparam int FRACTION_WIDTH = $clog2(FIT_FRACTIONS);
-  localparam int TABLE_INDEX_WIDTH = FRACTION_WIDTH + POINT_WIDTH;
   localparam int PRODUCT_WIDTH = 2 * SCALED_WIDTH;
   localparam int ACCUMULATOR_WIDTH = SCALED_WIDTH + FIT_TEMPLATE_WIDTH + 3;
   localparam int CORRELATION_SHIFT = 9;
@@ -43,17 +42,11 @@ module mnr_rx_fp_fit
   localparam int FIT_WIDTH = PRODUCT_WIDTH + 2;
   localparam int READS = FIT_WINDOW_TAPS + FIT_POINTS * FIT_TEMPLATE_TAPS;
   localparam int READ_COUNT_WIDTH = $clog2(READS + 1);
-  localparam int SIDE_STEPS = 6;
-  localparam int SIDE_STEP_WIDTH = $clog2(SIDE_STEPS);
   localparam int QUOTIENT_STEPS = 3;
   localparam int STEP_COUNT_WIDTH = $clog2(QUOTIENT_STEPS + 1);
   localparam int CORRELATION_DEPTH = 128;
   localparam int CORRELATION_ADDR_WIDTH = $clog2(CORRELATION_DEPTH);
   localparam int CORRELATION_WORD_WIDTH = COMPONENTS * SCALED_WIDTH;
-  localparam int POWER_DEPTH = 32;
-  localparam int POWER_ADDR_WIDTH = $clog2(POWER_DEPTH);
-  localparam int POWER_WORD_WIDTH = 46;
-  localparam int SQUARE_COUNT_WIDTH = $clog2(COMPONENTS);
 
   typedef enum logic [3:0] {
     FIT_IDLE,
@@ -127,38 +120,10 @@ module mnr_rx_fp_fit
   logic [CORRELATION_WORD_WIDTH-1:0] correlation_write_word;
   logic [CORRELATION_WORD_WIDTH-1:0] correlation_read_word;
 
-  logic square_active_q;
-  logic [SQUARE_COUNT_WIDTH-1:0] square_count_q;
-  logic [POINT_WIDTH-1:0] square_point_q;
-  scaled_t square_operand_q[COMPONENTS];
-  logic square_valid_p1;
-  logic square_last_p1;
-  logic square_first_p1;
-  logic [POINT_WIDTH-1:0] square_point_p1;
-  logic signed [PRODUCT_WIDTH-1:0] square_product_p1;
-  logic signed [TERM_SUM_WIDTH-1:0] square_sum_q;
-  logic signed [TERM_SUM_WIDTH-1:0] square_sum_next;
-  scaled_t even_power_q;
-  logic power_write;
-  logic [POWER_ADDR_WIDTH-1:0] power_write_addr;
-  logic [POWER_WORD_WIDTH-1:0] power_write_word;
-  // Two points fill 32 of the 46 bits of a power word
-  // verilator lint_off UNUSEDSIGNAL
-  logic [POWER_WORD_WIDTH-1:0] power_read_word;
-  // verilator lint_on UNUSEDSIGNAL
 
-  logic [POINT_WIDTH-1:0] first_point_q;
-  logic [POINT_WIDTH-1:0] second_point_q;
-  logic single_q;
-  logic [SIDE_STEP_WIDTH-1:0] side_step_q;
-  logic issue_single;
-  logic issue_upper;
-  logic [POINT_WIDTH-1:0] issue_first;
-  logic [POINT_WIDTH-1:0] issue_second;
   logic issue_valid;
   logic issue_last;
-  logic [POINT_WIDTH-1:0] spacing;
-  logic [TABLE_INDEX_WIDTH-1:0] table_index;
+  logic sides_last;
   candidate_t candidate_p0;
   weights_t weights_p0;
 
@@ -285,7 +250,7 @@ module mnr_rx_fp_fit
   ) u_correlation (
       .clk         (clk),
       .read_enable (issue_valid),
-      .read_addr   (CORRELATION_ADDR_WIDTH'(issue_second)),
+      .read_addr   (CORRELATION_ADDR_WIDTH'(candidate_p0.second)),
       .read_data   (correlation_read_word),
       .write_enable(correlation_write),
       .write_addr  (CORRELATION_ADDR_WIDTH'(read_tag_p2.point)),
@@ -330,184 +295,44 @@ module mnr_rx_fp_fit
     end
   end
 
-  // Square each stored point on one multiplier
-  // A point completes every eight clocks and its four squares take six, so the
-  // power P of every point is stored before the search reads it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      square_active_q <= 1'b0;
-      square_count_q  <= '0;
-      square_valid_p1 <= 1'b0;
-    end else if (fp_fit_flush) begin
-      square_active_q <= 1'b0;
-      square_count_q  <= '0;
-      square_valid_p1 <= 1'b0;
-    end else begin
-      square_valid_p1 <= square_active_q;
-      if (correlation_write) begin
-        square_active_q <= 1'b1;
-        square_count_q  <= '0;
-      end else if (square_active_q) begin
-        square_count_q <= square_count_q + 1'b1;
-        if (square_count_q == SQUARE_COUNT_WIDTH'(COMPONENTS - 1)) begin
-          square_active_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (correlation_write) begin
-      square_point_q <= read_tag_p2.point;
-      for (int c = 0; c < COMPONENTS; c++) begin
-        square_operand_q[c] <= SCALED_WIDTH'(accumulator_next[c] >>> CORRELATION_SHIFT);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (square_active_q) begin
-      square_product_p1 <= square_operand_q[square_count_q] * square_operand_q[square_count_q];
-      square_first_p1 <= (square_count_q == '0);
-      square_last_p1 <= (square_count_q == SQUARE_COUNT_WIDTH'(COMPONENTS - 1));
-      square_point_p1 <= square_point_q;
-    end
-  end
-
-  assign square_sum_next = (square_first_p1 ? TERM_SUM_WIDTH'(0) : square_sum_q) + TERM_SUM_WIDTH'(square_product_p1);
-
-  always_ff @(posedge clk) begin
-    if (square_valid_p1) begin
-      square_sum_q <= square_sum_next;
-    end
-  end
-
-  // Store P in pairs of points
-  // The power file has no write mask, so an even point waits for its odd
-  // neighbour and both are written together.
-  assign power_write = square_valid_p1 && square_last_p1 && square_point_p1[0];
-  assign power_write_addr = POWER_ADDR_WIDTH'(square_point_p1 >> 1);
-  assign power_write_word = POWER_WORD_WIDTH'({
-    SCALED_WIDTH'(square_sum_next >>> TERM_SHIFT), even_power_q
-  });
-
-  always_ff @(posedge clk) begin
-    if (square_valid_p1 && square_last_p1 && !square_point_p1[0]) begin
-      even_power_q <= SCALED_WIDTH'(square_sum_next >>> TERM_SHIFT);
-    end
-  end
-
-  mnr_ram_1r1w #(
-      .DEPTH(POWER_DEPTH),
-      .WIDTH(POWER_WORD_WIDTH)
-  ) u_power (
-      .clk         (clk),
-      .read_enable (search_valid_q[2]),
-      .read_addr   (POWER_ADDR_WIDTH'(candidate_p2.second >> 1)),
-      .read_data   (power_read_word),
-      .write_enable(power_write),
-      .write_addr  (power_write_addr),
-      .write_data  (power_write_word)
+  // Square each stored point for the search
+  mnr_rx_fp_fit_square #(
+      .SCALED_WIDTH(SCALED_WIDTH)
+  ) u_square (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fit_square_flush        (fp_fit_flush),
+      .fit_square_write        (correlation_write),
+      .fit_square_point        (read_tag_p2.point),
+      .fit_square_correlation  (correlation_write_word),
+      .fit_square_read_p2      (search_valid_q[2]),
+      .fit_square_read_point_p2(candidate_p2.second),
+      .square_fit_power_p3     (power_p3)
   );
 
-  assign power_p3 = candidate_p3.second[0] ? power_read_word[SCALED_WIDTH+:SCALED_WIDTH] :
-      power_read_word[0+:SCALED_WIDTH];
-
-  // Walk the candidates, each point alone and then its pairs
-  assign issue_last = single_q && (first_point_q == POINT_WIDTH'(FIT_POINTS - 1));
-
-  // Revisit the neighbours of both winners
-  // The pair sides go first because their single steps only load the held
-  // point, and the single sides of steps 4 and 5 then overwrite what those
-  // steps captured.
-  always_comb begin
-    issue_single = single_q;
-    issue_upper  = 1'b0;
-    issue_first  = first_point_q;
-    issue_second = second_point_q;
-    if (state_q == FIT_SIDES) begin
-      case (side_step_q)
-        SIDE_STEP_WIDTH'(0): begin
-          issue_single = 1'b1;
-          issue_first  = pair_point - 1'b1;
-          issue_second = pair_point - 1'b1;
-        end
-        SIDE_STEP_WIDTH'(1): begin
-          issue_single = 1'b0;
-          issue_first  = pair_point - 1'b1;
-          issue_second = pair_second;
-        end
-        SIDE_STEP_WIDTH'(2): begin
-          issue_single = 1'b1;
-          issue_upper  = 1'b1;
-          issue_first  = pair_point + 1'b1;
-          issue_second = pair_point + 1'b1;
-        end
-        SIDE_STEP_WIDTH'(3): begin
-          issue_single = 1'b0;
-          issue_upper  = 1'b1;
-          issue_first  = pair_point + 1'b1;
-          issue_second = pair_second;
-        end
-        SIDE_STEP_WIDTH'(4): begin
-          issue_single = 1'b1;
-          issue_first  = single_point - 1'b1;
-          issue_second = single_point - 1'b1;
-        end
-        default: begin
-          issue_single = 1'b1;
-          issue_upper  = 1'b1;
-          issue_first  = single_point + 1'b1;
-          issue_second = single_point + 1'b1;
-        end
-      endcase
-    end
-  end
+  // Walk the candidates and look up their weights
+  mnr_rx_fp_fit_walk u_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fit_walk_restart      (state_q == FIT_SCALE),
+      .fit_walk_search       (state_q == FIT_SEARCH),
+      .fit_walk_sides        (state_q == FIT_SIDES),
+      .fit_walk_single_point (single_point),
+      .fit_walk_pair_point   (pair_point),
+      .fit_walk_pair_second  (pair_second),
+      .walk_fit_last         (issue_last),
+      .walk_fit_sides_last   (sides_last),
+      .walk_fit_single       (candidate_p0.single),
+      .walk_fit_upper        (candidate_p0.upper),
+      .walk_fit_first        (candidate_p0.point),
+      .walk_fit_second       (candidate_p0.second),
+      .walk_fit_weight_first (weights_p0.first),
+      .walk_fit_weight_second(weights_p0.second),
+      .walk_fit_weight_mixed (weights_p0.mixed)
+  );
 
   assign issue_valid = (state_q == FIT_SEARCH) || (state_q == FIT_SIDES);
-  assign spacing = issue_second - issue_first;
-  assign table_index = {issue_first[FRACTION_WIDTH-1:0], spacing};
-
-  assign candidate_p0.single = issue_single;
   assign candidate_p0.side = (state_q == FIT_SIDES);
-  assign candidate_p0.upper = issue_upper;
-  assign candidate_p0.point = issue_first;
-  assign candidate_p0.second = issue_second;
-
-  always_comb begin
-    if (issue_single) begin
-      weights_p0.first  = '0;
-      weights_p0.second = FIT_SINGLE[issue_first[FRACTION_WIDTH-1:0]];
-      weights_p0.mixed  = '0;
-    end else begin
-      weights_p0.first  = FIT_PAIR_FIRST[table_index];
-      weights_p0.second = FIT_PAIR_SECOND[table_index];
-      weights_p0.mixed  = FIT_PAIR_CROSS[table_index];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_point_q <= '0;
-      second_point_q <= '0;
-      single_q <= 1'b1;
-    end else if (state_q == FIT_SCALE) begin
-      first_point_q <= '0;
-      second_point_q <= '0;
-      single_q <= 1'b1;
-    end else if (state_q == FIT_SEARCH) begin
-      if (single_q && (first_point_q < POINT_WIDTH'(FIT_PAIR_FIRST_POINTS))) begin
-        single_q <= 1'b0;
-        second_point_q <= first_point_q + POINT_WIDTH'(FIT_SPACING_MIN);
-      end else if (!single_q && (second_point_q != POINT_WIDTH'(FIT_POINTS - 1))) begin
-        second_point_q <= second_point_q + 1'b1;
-      end else begin
-        single_q <= 1'b1;
-        first_point_q <= first_point_q + 1'b1;
-        second_point_q <= first_point_q + 1'b1;
-      end
-    end
-  end
 
   // Read the weights beside the correlation
   always_ff @(posedge clk) begin
@@ -619,7 +444,6 @@ module mnr_rx_fp_fit
       read_count_q <= '0;
       read_point_q <= '0;
       read_tap_q <= '0;
-      side_step_q <= '0;
       divide_step_q <= '0;
       fit_fp_done <= 1'b0;
     end else if (fp_fit_flush) begin
@@ -627,7 +451,6 @@ module mnr_rx_fp_fit
       read_count_q <= '0;
       read_point_q <= '0;
       read_tap_q <= '0;
-      side_step_q <= '0;
       divide_step_q <= '0;
       fit_fp_done <= 1'b0;
     end else begin
@@ -642,7 +465,6 @@ module mnr_rx_fp_fit
           read_count_q <= '0;
           read_point_q <= '0;
           read_tap_q <= '0;
-          side_step_q <= '0;
           state_q <= FIT_READ;
         end
         FIT_READ: begin
@@ -668,8 +490,7 @@ module mnr_rx_fp_fit
           end
         end
         FIT_SIDES: begin
-          side_step_q <= side_step_q + 1'b1;
-          if (side_step_q == SIDE_STEP_WIDTH'(SIDE_STEPS - 1)) begin
+          if (sides_last) begin
             state_q <= FIT_SETTLE;
           end
         end

@@ -5,10 +5,13 @@ rtl/rx/mnr_rx_fp_power.sv
 rtl/rx/mnr_rx_fp_fit_table_pkg.sv
 rtl/lib/mnr_ram_1r1w.sv
 rtl/rx/mnr_rx_fp_fit_decide.sv
+rtl/rx/mnr_rx_fp_fit_square.sv
+rtl/rx/mnr_rx_fp_fit_walk.sv
 rtl/rx/mnr_rx_fp_fit.sv
 rtl/rx/mnr_rx_fp_angle.sv
 rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp_window.sv
+rtl/rx/mnr_rx_fp_level.sv
 rtl/rx/mnr_rx_fp.sv
 rtl/checkers/mnr_rx_fp_chk.sv
 dv/unit/fp_fit/mnr_fp_fit_model_pkg.sv

@@ -22,6 +22,7 @@ rtl/checkers/mnr_rx_dump_chk.sv
 rtl/checkers/mnr_rx_engine_chk.sv
 rtl/checkers/mnr_rx_engine_read_chk.sv
 rtl/checkers/mnr_rx_fp_chk.sv
+rtl/checkers/mnr_rx_fp_fit_chk.sv
 rtl/checkers/mnr_rx_front_chk.sv
 rtl/checkers/mnr_rx_header_chk.sv
 rtl/checkers/mnr_rx_label_chk.sv

@@ -11,6 +11,7 @@ module mnr_rx_fp_chk
     input logic in_search,
     input logic in_edge,
     input logic in_capture,
+    input logic in_level,
     input logic in_fit,
     input logic in_stamp,
     input logic ctl_fp_start,
@@ -34,7 +35,12 @@ module mnr_rx_fp_chk
     input logic [TAP_WIDTH-1:0] fp_tap,
     input logic signed [3:0] fit_offset,
     input logic fp_ctl_busy,
-    input logic fp_ctl_done
+    input logic fp_ctl_done,
+    input logic level_ready,
+    input logic stamp_start,
+    input logic power_valid,
+    input logic angle_active,
+    input logic angle_valid
 );
 
   default clocking @(posedge clk);
@@ -47,10 +53,14 @@ module mnr_rx_fp_chk
 
   localparam int PLACE_LIMIT = 10;
   localparam int FIT_LIMIT = 2300;
+  localparam int LEVEL_CLOCKS = 3;
+  localparam int ANGLE_CLOCKS = 24;
 
   logic [TAP_WIDTH-1:0] next_tap_q;
   int place_clocks_q;
   int fit_clocks_q;
+  int level_clocks_q;
+  int angle_clocks_q;
 
   // Expected tap of the next accepted word
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,6 +68,8 @@ module mnr_rx_fp_chk
       next_tap_q <= '0;
       place_clocks_q <= 0;
       fit_clocks_q <= 0;
+      level_clocks_q <= 0;
+      angle_clocks_q <= 0;
     end else begin
       if (fp_eng_read_start || ctl_fp_abort) begin
         next_tap_q <= '0;
@@ -66,6 +78,8 @@ module mnr_rx_fp_chk
       end
       place_clocks_q <= in_place ? place_clocks_q + 1 : 0;
       fit_clocks_q   <= in_fit ? fit_clocks_q + 1 : 0;
+      level_clocks_q <= in_level ? level_clocks_q + 1 : 0;
+      angle_clocks_q <= angle_active ? angle_clocks_q + 1 : 0;
     end
   end
 
@@ -101,6 +115,26 @@ module mnr_rx_fp_chk
 
   a_edge_finds_candidate :
   assert property ((in_edge && pass_end) |=> found_q || $past(ctl_fp_abort));
+
+  // Level steps on the shared multiplier
+  a_level_steps :
+  assert property (level_ready |-> in_level && (level_clocks_q == LEVEL_CLOCKS - 1));
+
+  a_level_bounded :
+  assert property (in_level |-> level_clocks_q < LEVEL_CLOCKS);
+
+  // Angle steps and the power of the first-path tap
+  a_angle_in_stamp :
+  assert property (angle_valid |-> in_stamp && (angle_clocks_q == ANGLE_CLOCKS - 1));
+
+  a_angle_ends :
+  assert property (angle_valid |=> !angle_active);
+
+  a_angle_after_start :
+  assert property (stamp_start |-> in_stamp && !angle_active);
+
+  a_stamp_power_alone :
+  assert property ((power_valid && !fp_eng_read_ready) |-> stamp_start);
 
   // Outputs
   a_weights_after_peak_pass :
@@ -145,6 +179,7 @@ bind mnr_rx_fp mnr_rx_fp_chk u_mnr_rx_fp_chk (
     .in_search         (state_q == FP_NOISE || state_q == FP_EDGE || state_q == FP_CAPTURE),
     .in_edge           (state_q == FP_EDGE),
     .in_capture        (state_q == FP_CAPTURE),
+    .in_level          (state_q == FP_LEVEL),
     .in_fit            (state_q == FP_FIT),
     .in_stamp          (state_q == FP_STAMP),
     .ctl_fp_start      (ctl_fp_start),
@@ -168,5 +203,10 @@ bind mnr_rx_fp mnr_rx_fp_chk u_mnr_rx_fp_chk (
     .fp_tap            (fp_tap_q),
     .fit_offset        (fit_offset),
     .fp_ctl_busy       (fp_ctl_busy),
-    .fp_ctl_done       (fp_ctl_result.done)
+    .fp_ctl_done       (fp_ctl_result.done),
+    .level_ready       (level_ready),
+    .stamp_start       (stamp_start_q),
+    .power_valid       (power_valid_p0),
+    .angle_active      (u_stamp.u_angle.active_q),
+    .angle_valid       (u_stamp.angle_valid)
 );

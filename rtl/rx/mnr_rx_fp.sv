@@ -87,6 +87,9 @@ module mnr_rx_fp
   logic accept_p0;
   logic last_p0;
   mnr_iq27_t [NUM_ANTENNAS-1:0] h_p0;
+  logic power_valid_p0;
+  logic power_last_p0;
+  mnr_iq27_t [NUM_ANTENNAS-1:0] power_h_p0;
   logic flush;
   logic pass_end;
   logic start;
@@ -172,6 +175,13 @@ module mnr_rx_fp
     end
   end
 
+  // Feed the stream, or the first-path tap once more for its power
+  // The window keeps no powers, so the stamp step sends H at the first path
+  // through the idle power pipeline. Its power arrives long before the angle.
+  assign power_valid_p0 = accept_p0 || stamp_start_q;
+  assign power_last_p0 = accept_p0 && last_p0;
+  assign power_h_p0 = stamp_start_q ? fp_h_q : h_p0;
+
   mnr_rx_fp_power #(
       .POWER_WIDTH(POWER_WIDTH)
   ) u_power (
@@ -180,10 +190,10 @@ module mnr_rx_fp
       .cfg_power_shift     (cfg.fp_shift),
       .cfg_power_rake_shift(cfg.rake_shift),
       .fp_power_flush      (flush),
-      .fp_power_valid_p0   (accept_p0),
-      .fp_power_last_p0    (last_p0),
+      .fp_power_valid_p0   (power_valid_p0),
+      .fp_power_last_p0    (power_last_p0),
       .fp_power_tap_p0     (eng_fp_read_tap[0]),
-      .fp_power_h_p0       (h_p0),
+      .fp_power_h_p0       (power_h_p0),
       .power_fp_valid_p2   (power_valid_p2),
       .power_fp_tap_p2     (power_tap_p2),
       .power_fp_weight_p2  (weight_p2),
@@ -322,9 +332,7 @@ module mnr_rx_fp
   end
 
   // Capture the fit window around the leading edge
-  mnr_rx_fp_window #(
-      .POWER_WIDTH(POWER_WIDTH)
-  ) u_window (
+  mnr_rx_fp_window u_window (
       .clk                 (clk),
       .fp_window_taps      (taps_q),
       .fp_window_edge_tap  (best_tap_q),
@@ -332,7 +340,6 @@ module mnr_rx_fp
       .fp_window_valid_p5  (power_valid_p5),
       .fp_window_tap_p5    (power_tap_p5),
       .fp_window_h_p5      (power_h_p5),
-      .fp_window_power_p5  (power_p5),
       .fp_window_write_p6  (valid_p6 && (state_q == FP_CAPTURE)),
       .fp_window_fit_done  (fit_done),
       .fp_window_fit_point (fit_point),
@@ -340,7 +347,6 @@ module mnr_rx_fp
       .window_fit_taps     (window_h),
       .window_fp_tap       (fp_tap_q),
       .window_fp_fraction  (fp_fraction_q),
-      .window_fp_power     (fp_power_q),
       .window_fp_h         (fp_h_q)
   );
 
@@ -516,6 +522,12 @@ module mnr_rx_fp
   always_ff @(posedge clk) begin
     if (fit_done) begin
       fit_residual_q <= fit_residual;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid_p5 && (state_q == FP_STAMP)) begin
+      fp_power_q <= power_p5;
     end
   end
 

@@ -4,7 +4,6 @@ module mnr_rx_fp_window
   import mnr_pkg::*;
   import mnr_rx_fp_fit_table_pkg::*;
 #(
-    parameter  int POWER_WIDTH      = 32,
     localparam int POINT_WIDTH      = $clog2(FIT_POINTS),
     localparam int FIT_OFFSET_WIDTH = 4
 ) (
@@ -17,7 +16,6 @@ module mnr_rx_fp_window
     input logic                         fp_window_valid_p5,
     input logic      [   TAP_WIDTH-1:0] fp_window_tap_p5,
     input mnr_iq27_t [NUM_ANTENNAS-1:0] fp_window_h_p5,
-    input logic      [ POWER_WIDTH-1:0] fp_window_power_p5,
     input logic                         fp_window_write_p6,
 
     input logic                               fp_window_fit_done,
@@ -28,7 +26,6 @@ module mnr_rx_fp_window
 
     output logic      [          TAP_WIDTH-1:0] window_fp_tap,
     output logic      [UNIT_FRACTION_WIDTH-1:0] window_fp_fraction,
-    output logic      [        POWER_WIDTH-1:0] window_fp_power,
     output mnr_iq27_t [       NUM_ANTENNAS-1:0] window_fp_h
 );
 
@@ -43,8 +40,6 @@ module mnr_rx_fp_window
   logic in_capture_p6;
   logic [SLOT_WIDTH-1:0] slot_p6;
   mnr_iq27_t [NUM_ANTENNAS-1:0] h_p6;
-  logic [POWER_WIDTH-1:0] power_p6;
-  logic [POWER_WIDTH-1:0] window_power_q[FIT_WINDOW_TAPS];
 
   logic [FINE_WIDTH-1:0] fine_place;
   logic [SLOT_WIDTH-1:0] fp_slot;
@@ -75,7 +70,6 @@ module mnr_rx_fp_window
       in_capture_p6 <= capture_distance_p5 < PLACE_WIDTH'(FIT_WINDOW_TAPS);
       slot_p6 <= capture_distance_p5[SLOT_WIDTH-1:0];
       h_p6 <= fp_window_h_p5;
-      power_p6 <= fp_window_power_p5;
     end
   end
 
@@ -83,7 +77,6 @@ module mnr_rx_fp_window
   always_ff @(posedge clk) begin
     if (fp_window_write_p6 && in_capture_p6) begin
       window_fit_taps[slot_p6] <= h_p6;
-      window_power_q[slot_p6]  <= power_p6;
     end
   end
 
@@ -107,7 +100,6 @@ module mnr_rx_fp_window
     if (fp_window_fit_done) begin
       window_fp_tap <= fp_place[TAP_WIDTH-1:0];
       window_fp_fraction <= fine_place[UNIT_FRACTION_WIDTH-1:0] - UNIT_FRACTION_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
-      window_fp_power <= window_power_q[fp_slot];
       window_fp_h <= window_fit_taps[fp_slot];
     end
   end

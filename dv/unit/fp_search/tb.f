@@ -14,6 +14,7 @@ rtl/rx/mnr_rx_fp_window.sv
 rtl/rx/mnr_rx_fp_level.sv
 rtl/rx/mnr_rx_fp.sv
 rtl/checkers/mnr_rx_fp_chk.sv
+rtl/checkers/mnr_rx_fp_fit_chk.sv
 dv/unit/fp_fit/mnr_fp_fit_model_pkg.sv
 dv/unit/fp_search/mnr_fp_engine_stub.sv
 dv/unit/fp_search/mnr_fp_search_tb.sv

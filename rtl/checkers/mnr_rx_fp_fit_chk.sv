@@ -19,9 +19,7 @@ module mnr_rx_fp_fit_chk
     input logic                   power_write,
     input logic [POINT_WIDTH-1:0] power_write_point,
     input logic                   power_read,
-    input logic [POINT_WIDTH-1:0] power_read_point,
-    input logic                   deciding,
-    input logic                   noise_shifting
+    input logic [POINT_WIDTH-1:0] power_read_point
 );
 
   default clocking @(posedge clk);
@@ -71,10 +69,6 @@ module mnr_rx_fp_fit_chk
   a_power_pair_complete :
   assert property (power_write |-> power_write_point[0]);
 
-  // Serial noise shift
-  a_noise_level_ready :
-  assert property (deciding |-> !noise_shifting);
-
   a_correlation_no_collision :
   assert property ((correlation_write && correlation_read) |-> (correlation_write_point != correlation_read_point));
 
@@ -95,7 +89,5 @@ bind mnr_rx_fp_fit mnr_rx_fp_fit_chk u_mnr_rx_fp_fit_chk (
     .power_write            (u_square.power_write),
     .power_write_point      (u_square.point_p1),
     .power_read             (search_valid_q[2]),
-    .power_read_point       (candidate_p2.second),
-    .deciding               (state_q == FIT_DECIDE),
-    .noise_shifting         (u_decide.noise_steps_q != '0)
+    .power_read_point       (candidate_p2.second)
 );

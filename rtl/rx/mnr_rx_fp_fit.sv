@@ -413,7 +413,6 @@ module mnr_rx_fp_fit
       .cfg_decide_shift       (cfg_fit_shift),
       .fit_decide_flush       (fp_fit_flush),
       .fit_decide_clear       (state_q == FIT_SCALE),
-      .fit_decide_load        ((state_q == FIT_READ) && (read_count_q == '0)),
       .fit_decide_decide      (state_q == FIT_DECIDE),
       .fit_decide_curve       (state_q == FIT_CURVE),
       .fit_decide_divide      (state_q == FIT_DIVIDE),

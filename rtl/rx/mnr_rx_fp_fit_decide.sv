@@ -18,7 +18,6 @@ module mnr_rx_fp_fit_decide
 
     input logic fit_decide_flush,
     input logic fit_decide_clear,
-    input logic fit_decide_load,
     input logic fit_decide_decide,
     input logic fit_decide_curve,
     input logic fit_decide_divide,
@@ -53,7 +52,6 @@ module mnr_rx_fp_fit_decide
   localparam int NOISE_EXPONENT_BIAS = 5;
   localparam int SHIFT_SPAN = 64;
   localparam int WIDE_WIDTH = GAIN_WIDTH + SHIFT_SPAN;
-  localparam int NOISE_WIDTH = GAIN_WIDTH - 1;
   localparam logic [POWER_WIDTH-1:0] RESIDUAL_MAX = '1;
   localparam int CURVE_WIDTH = FIT_WIDTH + 2;
   localparam int QUOTIENT_STEPS = 3;
@@ -68,10 +66,7 @@ module mnr_rx_fp_fit_decide
 
   logic signed [EXPONENT_WIDTH-1:0] noise_exponent;
   logic signed [EXPONENT_WIDTH-1:0] residual_exponent;
-  logic [NOISE_WIDTH-1:0] noise_value_q;
-  logic [EXPONENT_WIDTH-1:0] noise_steps_q;
-  logic noise_left_q;
-  logic noise_over_q;
+  logic [WIDE_WIDTH-1:0] noise_wide;
   logic [GAIN_WIDTH-1:0] noise_level;
   logic signed [GAIN_WIDTH-1:0] gain;
   logic signed [FIT_WIDTH-1:0] chosen_fit;
@@ -142,38 +137,17 @@ module mnr_rx_fp_fit_decide
       EXPONENT_WIDTH'({cfg_decide_shift, 1'b0})
   );
 
-  // Shift the floor one bit a clock during the search
-  // A 99-bit shifter would cost far more than the 87 clocks of the longest
-  // shift. A one that leaves the top of the 34 bits saturates the level, as
-  // it does in the wide form, also for exponents of 64 and more.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_steps_q <= '0;
-    end else if (fit_decide_flush) begin
-      noise_steps_q <= '0;
-    end else if (fit_decide_load) begin
-      noise_steps_q <= (noise_exponent < 0) ? EXPONENT_WIDTH'(-noise_exponent) : EXPONENT_WIDTH'(noise_exponent);
-    end else if (noise_steps_q != '0) begin
-      noise_steps_q <= noise_steps_q - 1'b1;
+  always_comb begin
+    if (noise_exponent < 0) begin
+      noise_wide = WIDE_WIDTH'(fit_decide_floor) >> (-noise_exponent);
+    end else if (noise_exponent >= EXPONENT_WIDTH'(SHIFT_SPAN)) begin
+      noise_wide = (fit_decide_floor == '0) ? '0 : '1;
+    end else begin
+      noise_wide = WIDE_WIDTH'(fit_decide_floor) << noise_exponent;
     end
+    noise_level = (noise_wide[WIDE_WIDTH-1:GAIN_WIDTH-1] != '0) ? {1'b0, {(GAIN_WIDTH - 1) {1'b1}}} :
+        noise_wide[GAIN_WIDTH-1:0];
   end
-
-  always_ff @(posedge clk) begin
-    if (fit_decide_load) begin
-      noise_value_q <= NOISE_WIDTH'(fit_decide_floor);
-      noise_left_q  <= (noise_exponent >= 0);
-      noise_over_q  <= 1'b0;
-    end else if (noise_steps_q != '0) begin
-      if (noise_left_q) begin
-        noise_value_q <= noise_value_q << 1;
-        noise_over_q  <= noise_over_q || noise_value_q[NOISE_WIDTH-1];
-      end else begin
-        noise_value_q <= noise_value_q >> 1;
-      end
-    end
-  end
-
-  assign noise_level = noise_over_q ? {1'b0, {NOISE_WIDTH{1'b1}}} : {1'b0, noise_value_q};
 
   // Decide between one and two paths
   assign gain = GAIN_WIDTH'(pair_best_q) - GAIN_WIDTH'(single_best_q);

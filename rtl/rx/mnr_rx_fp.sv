@@ -42,16 +42,10 @@ module mnr_rx_fp
   localparam int NOISE_FACTOR_FRACTION_BITS = 4;
   localparam int PEAK_FRACTION_BITS = 8;
   localparam int LEVEL_WIDTH = POWER_WIDTH + PEAK_FRACTION_BITS;
-  localparam int HALF_WIDTH = POWER_WIDTH / 2;
-  localparam int PARTIAL_WIDTH = HALF_WIDTH + 8;
   localparam int PLACE_WIDTH = TAP_WIDTH + 2;
   localparam int COUNT_WIDTH = 8;
   localparam int POINT_WIDTH = $clog2(FIT_POINTS);
-  localparam int SLOT_WIDTH = $clog2(FIT_WINDOW_TAPS);
-  localparam int GRID_SHIFT = $clog2(FIT_FRACTIONS);
-  localparam int GRID_STEP = (1 << UNIT_FRACTION_WIDTH) / FIT_FRACTIONS;
   localparam int FIT_OFFSET_WIDTH = 4;
-  localparam int FINE_WIDTH = POINT_WIDTH + GRID_SHIFT + 1;
 
   typedef enum logic [3:0] {
     FP_IDLE,
@@ -65,23 +59,14 @@ module mnr_rx_fp
     FP_STAMP
   } fp_state_t;
 
-  typedef enum logic [1:0] {
-    LEVEL_FLOOR,
-    LEVEL_PRODUCTS,
-    LEVEL_SUMS
-  } level_step_t;
-
   typedef struct packed {
     logic last;
     logic [TAP_WIDTH-1:0] tap;
     logic [POWER_WIDTH-1:0] power;
-    mnr_iq27_t [NUM_ANTENNAS-1:0] h;
     logic member;
     logic [TAP_WIDTH-1:0] key;
     logic in_window;
     logic is_peak;
-    logic in_capture;
-    logic [SLOT_WIDTH-1:0] slot;
   } tap_record_t;
 
   typedef struct packed {
@@ -102,6 +87,9 @@ module mnr_rx_fp
   logic accept_p0;
   logic last_p0;
   mnr_iq27_t [NUM_ANTENNAS-1:0] h_p0;
+  logic power_valid_p0;
+  logic power_last_p0;
+  mnr_iq27_t [NUM_ANTENNAS-1:0] power_h_p0;
   logic flush;
   logic pass_end;
   logic start;
@@ -116,7 +104,6 @@ module mnr_rx_fp
 
   logic signed [PLACE_WIDTH-1:0] noise_distance_p5;
   logic signed [PLACE_WIDTH-1:0] window_distance_p5;
-  logic signed [PLACE_WIDTH-1:0] capture_distance_p5;
   tap_record_t record_p5;
   logic valid_p6;
   tap_record_t record_p6;
@@ -131,17 +118,10 @@ module mnr_rx_fp
   logic signed [PLACE_WIDTH-1:0] window_start_q;
   logic [TAP_WIDTH-1:0] window_taps_q;
   logic [COUNT_WIDTH-1:0] noise_count_q;
-  logic [SUM_WIDTH-1:0] sum_q;
   logic [POWER_WIDTH-1:0] floor_q;
-  level_step_t level_step_q;
-  logic [PARTIAL_WIDTH-1:0] noise_low_q;
-  logic [PARTIAL_WIDTH-1:0] noise_high_q;
-  logic [PARTIAL_WIDTH-1:0] peak_low_q;
-  logic [PARTIAL_WIDTH-1:0] peak_high_q;
+  logic level_ready;
   logic [LEVEL_WIDTH-1:0] noise_level_q;
   logic [LEVEL_WIDTH-1:0] peak_level_q;
-  logic [PARTIAL_WIDTH-1:0] early_low_q;
-  logic [PARTIAL_WIDTH-1:0] early_high_q;
   logic [LEVEL_WIDTH-1:0] early_level_q;
 
   logic found_q;
@@ -153,9 +133,7 @@ module mnr_rx_fp
   logic [TAP_WIDTH-1:0] early_tap_q;
   logic candidate_early_p7;
 
-  logic [TAP_WIDTH-1:0] capture_start_q;
-  mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h_q;
-  logic [POWER_WIDTH-1:0] window_power_q[FIT_WINDOW_TAPS];
+  mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h;
 
   logic fit_start_q;
   logic fit_done;
@@ -166,9 +144,6 @@ module mnr_rx_fp
   logic fit_two_paths;
   // verilator lint_on UNUSEDSIGNAL
   logic [POWER_WIDTH-1:0] fit_residual;
-  logic [FINE_WIDTH-1:0] fine_place;
-  logic [SLOT_WIDTH-1:0] fp_slot;
-  logic signed [PLACE_WIDTH-1:0] fp_place;
   logic stamp_start_q;
   logic [TAP_WIDTH-1:0] fp_tap_q;
   logic [UNIT_FRACTION_WIDTH-1:0] fp_fraction_q;
@@ -197,6 +172,13 @@ module mnr_rx_fp
     end
   end
 
+  // Feed the stream, or the first-path tap once more for its power
+  // The window keeps no powers, so the stamp step sends H at the first path
+  // through the idle power pipeline. Its power arrives long before the angle.
+  assign power_valid_p0 = accept_p0 || stamp_start_q;
+  assign power_last_p0 = accept_p0 && last_p0;
+  assign power_h_p0 = stamp_start_q ? fp_h_q : h_p0;
+
   mnr_rx_fp_power #(
       .POWER_WIDTH(POWER_WIDTH)
   ) u_power (
@@ -204,10 +186,10 @@ module mnr_rx_fp
       .rst_n               (rst_n),
       .cfg_power_shift     (cfg.fp_shift),
       .fp_power_flush      (flush),
-      .fp_power_valid_p0   (accept_p0),
-      .fp_power_last_p0    (last_p0),
+      .fp_power_valid_p0   (power_valid_p0),
+      .fp_power_last_p0    (power_last_p0),
       .fp_power_tap_p0     (eng_fp_read_tap[0]),
-      .fp_power_h_p0       (h_p0),
+      .fp_power_h_p0       (power_h_p0),
       .power_fp_valid_p5   (power_valid_p5),
       .power_fp_last_p5    (power_last_p5),
       .power_fp_tap_p5     (power_tap_p5),
@@ -249,20 +231,13 @@ module mnr_rx_fp
     if (window_distance_p5 < 0) begin
       window_distance_p5 = window_distance_p5 + PLACE_WIDTH'(taps_q);
     end
-    capture_distance_p5 = PLACE_WIDTH'(power_tap_p5) - PLACE_WIDTH'(capture_start_q);
-    if (capture_distance_p5 < 0) begin
-      capture_distance_p5 = capture_distance_p5 + PLACE_WIDTH'(taps_q);
-    end
     record_p5.last = power_last_p5;
     record_p5.tap = power_tap_p5;
     record_p5.power = power_p5;
-    record_p5.h = power_h_p5;
     record_p5.member = noise_distance_p5 < PLACE_WIDTH'(noise_count_q);
     record_p5.key = window_distance_p5[TAP_WIDTH-1:0];
     record_p5.in_window = window_distance_p5 < PLACE_WIDTH'(window_taps_q);
     record_p5.is_peak = (power_tap_p5 == peak_tap_q);
-    record_p5.in_capture = capture_distance_p5 < PLACE_WIDTH'(FIT_WINDOW_TAPS);
-    record_p5.slot = capture_distance_p5[SLOT_WIDTH-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,17 +287,6 @@ module mnr_rx_fp
     end
   end
 
-  // Sum the noise span
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_q <= '0;
-    end else if (state_q == FP_PLACE) begin
-      sum_q <= '0;
-    end else if (valid_p6 && (state_q == FP_NOISE) && record_p6.member) begin
-      sum_q <= sum_q + SUM_WIDTH'(record_p6.power);
-    end
-  end
-
   // Track the earliest candidate
   // The peak tap is always a candidate and is the last tap of the window, so
   // any tap above both levels inside the window wins over it.
@@ -367,24 +331,23 @@ module mnr_rx_fp
   end
 
   // Capture the fit window around the leading edge
-  // The start is placed in the first clock of the capture pass, because the
-  // last tap of the edge pass can still move the edge in the clock of pass_end.
-  always_ff @(posedge clk) begin
-    if ((state_q == FP_CAPTURE) && launch_q) begin
-      if (best_tap_q < TAP_WIDTH'(FIT_WINDOW_LEAD)) begin
-        capture_start_q <= best_tap_q + taps_q - TAP_WIDTH'(FIT_WINDOW_LEAD);
-      end else begin
-        capture_start_q <= best_tap_q - TAP_WIDTH'(FIT_WINDOW_LEAD);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_p6 && (state_q == FP_CAPTURE) && record_p6.in_capture) begin
-      window_h_q[record_p6.slot] <= record_p6.h;
-      window_power_q[record_p6.slot] <= record_p6.power;
-    end
-  end
+  mnr_rx_fp_window u_window (
+      .clk                 (clk),
+      .fp_window_taps      (taps_q),
+      .fp_window_edge_tap  (best_tap_q),
+      .fp_window_locate    ((state_q == FP_CAPTURE) && launch_q),
+      .fp_window_valid_p5  (power_valid_p5),
+      .fp_window_tap_p5    (power_tap_p5),
+      .fp_window_h_p5      (power_h_p5),
+      .fp_window_write_p6  (valid_p6 && (state_q == FP_CAPTURE)),
+      .fp_window_fit_done  (fit_done),
+      .fp_window_fit_point (fit_point),
+      .fp_window_fit_offset(fit_offset),
+      .window_fit_taps     (window_h),
+      .window_fp_tap       (fp_tap_q),
+      .window_fp_fraction  (fp_fraction_q),
+      .window_fp_h         (fp_h_q)
+  );
 
   // Pass sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -394,14 +357,12 @@ module mnr_rx_fp
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
       stamp_start_q <= 1'b0;
-      level_step_q <= LEVEL_FLOOR;
     end else if (ctl_fp_abort) begin
       state_q <= FP_IDLE;
       launch_q <= 1'b0;
       receiving_q <= 1'b0;
       fit_start_q <= 1'b0;
       stamp_start_q <= 1'b0;
-      level_step_q <= LEVEL_FLOOR;
     end else begin
       launch_q <= 1'b0;
       fit_start_q <= 1'b0;
@@ -433,16 +394,13 @@ module mnr_rx_fp
         FP_NOISE: begin
           if (pass_end) begin
             state_q <= FP_LEVEL;
-            level_step_q <= LEVEL_FLOOR;
           end
         end
         FP_LEVEL: begin
-          if (level_step_q == LEVEL_SUMS) begin
+          if (level_ready) begin
             state_q <= FP_EDGE;
             launch_q <= 1'b1;
             receiving_q <= 1'b1;
-          end else begin
-            level_step_q <= level_step_t'(level_step_q + 1'b1);
           end
         end
         FP_EDGE: begin
@@ -513,28 +471,30 @@ module mnr_rx_fp
     end
   end
 
-  // Form the floor and both levels
-  always_ff @(posedge clk) begin
-    if (state_q == FP_LEVEL) begin
-      case (level_step_q)
-        LEVEL_FLOOR: floor_q <= POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
-        LEVEL_PRODUCTS: begin
-          noise_low_q  <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
-          noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[POWER_WIDTH-1:HALF_WIDTH]);
-          peak_low_q   <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
-          peak_high_q  <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
-          early_low_q  <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[HALF_WIDTH-1:0]);
-          early_high_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[POWER_WIDTH-1:HALF_WIDTH]);
-        end
-        LEVEL_SUMS: begin
-          noise_level_q <= {noise_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(noise_low_q);
-          peak_level_q  <= {peak_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(peak_low_q);
-          early_level_q <= {early_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(early_low_q);
-        end
-        default: ;
-      endcase
-    end
-  end
+  // Form the floor and the three levels
+  mnr_rx_fp_level #(
+      .POWER_WIDTH(POWER_WIDTH),
+      .SUM_WIDTH  (SUM_WIDTH),
+      .LEVEL_WIDTH(LEVEL_WIDTH)
+  ) u_level (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_level_noise_log2    (cfg.fp_noise_log2),
+      .cfg_level_noise_factor  (cfg.fp_noise_factor),
+      .cfg_level_peak_fraction (cfg.fp_peak_fraction),
+      .cfg_level_early_fraction(cfg.tamper_early_fraction),
+      .fp_level_clear          (state_q == FP_PLACE),
+      .fp_level_noise          (state_q == FP_NOISE),
+      .fp_level_form           (state_q == FP_LEVEL),
+      .fp_level_add_p6         (valid_p6 && (state_q == FP_NOISE) && record_p6.member),
+      .fp_level_power_p6       (record_p6.power),
+      .fp_level_peak           (peak_q),
+      .level_fp_ready          (level_ready),
+      .level_fp_floor          (floor_q),
+      .level_fp_noise          (noise_level_q),
+      .level_fp_peak           (peak_level_q),
+      .level_fp_early          (early_level_q)
+  );
 
   // Fit the pulse shape
   mnr_rx_fp_fit #(
@@ -545,7 +505,7 @@ module mnr_rx_fp
       .cfg_fit_shift   (cfg.fp_shift),
       .fp_fit_flush    (flush),
       .fp_fit_start    (fit_start_q),
-      .fp_fit_window   (window_h_q),
+      .fp_fit_window   (window_h),
       .fp_fit_floor    (floor_q),
       .fit_fp_done     (fit_done),
       .fit_fp_point    (fit_point),
@@ -554,28 +514,15 @@ module mnr_rx_fp
       .fit_fp_residual (fit_residual)
   );
 
-  // Turn the grid point and its offset into a tap and a fraction
-  // The fit gives no offset on grid point 0, so the sum never goes negative.
-  assign fine_place = FINE_WIDTH'(GRID_STEP * fit_point) + FINE_WIDTH'(fit_offset)
-      + FINE_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
-  assign fp_slot = SLOT_WIDTH'(FIT_WINDOW_LEAD - FIT_GRID_LEAD) + SLOT_WIDTH'(fine_place[FINE_WIDTH-1:UNIT_FRACTION_WIDTH]);
-
-  always_comb begin
-    fp_place = PLACE_WIDTH'(best_tap_q) - PLACE_WIDTH'(FIT_GRID_LEAD) + PLACE_WIDTH'(fine_place[FINE_WIDTH-1:UNIT_FRACTION_WIDTH]);
-    if (fp_place < 0) begin
-      fp_place = fp_place + PLACE_WIDTH'(taps_q);
-    end else if (fp_place >= PLACE_WIDTH'(taps_q)) begin
-      fp_place = fp_place - PLACE_WIDTH'(taps_q);
+  always_ff @(posedge clk) begin
+    if (fit_done) begin
+      fit_residual_q <= fit_residual;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fit_done) begin
-      fp_tap_q <= fp_place[TAP_WIDTH-1:0];
-      fp_fraction_q <= fine_place[UNIT_FRACTION_WIDTH-1:0] - UNIT_FRACTION_WIDTH'(1 << (UNIT_FRACTION_WIDTH - 1));
-      fp_power_q <= window_power_q[fp_slot];
-      fp_h_q <= window_h_q[fp_slot];
-      fit_residual_q <= fit_residual;
+    if (power_valid_p5 && (state_q == FP_STAMP)) begin
+      fp_power_q <= power_p5;
     end
   end
 

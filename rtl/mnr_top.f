@@ -95,5 +95,6 @@ rtl/rx/mnr_rx_sts_multiply.sv
 rtl/rx/mnr_rx_sts_scale.sv
 rtl/rx/mnr_rx_sts_check.sv
 rtl/rx/mnr_rx_dump.sv
+rtl/rx/mnr_rx_result.sv
 rtl/rx/mnr_rx.sv
 rtl/top/mnr_top.sv

@@ -2,6 +2,7 @@
 
 module mnr_rx_fp_weight_chk
   import mnr_pkg::*;
+  import mnr_rx_header_pkg::*;
 #(
     parameter int SHIFT_WIDTH = 6,
     parameter int WEIGHT_BITS = 7
@@ -39,7 +40,7 @@ module mnr_rx_fp_weight_chk
 
   // Load
   a_load_after_scale :
-  assert property (weight_hdr_load |-> $past(fp_weight_scale, 2));
+  assert property (weight_hdr_load |-> $past(fp_weight_scale, RAKE_TAPS + 1));
 
   a_no_load_after_abort :
   assert property (fp_weight_abort |=> !weight_hdr_load);

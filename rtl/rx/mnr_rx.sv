@@ -20,19 +20,19 @@ module mnr_rx
     input  logic                     rf_rx_settle,
     input  logic                     rf_rx_pending,
 
-    input  logic           seq_rx_enable,
-    input  logic           seq_rx_reacquire,
-    input  logic           seq_rx_dump_start,
-    input  logic           seq_rx_abort,
+    input logic seq_rx_enable,
+    input logic seq_rx_reacquire,
+    input logic seq_rx_dump_start,
+    input logic seq_rx_abort,
 
     output logic                             rx_sts_ready,
     input  logic                             sts_rx_valid,
     input  logic                             sts_rx_bit,
     input  logic [STS_PULSE_COUNT_WIDTH-1:0] sts_rx_pulse,
 
-    output mnr_rx_event_t  rx_seq_event,
-    output mnr_rx_result_t rx_seq_result,
-    output logic           rx_seq_dump_done,
+    output mnr_rx_event_t                                                 rx_seq_event,
+    output mnr_rx_result_t                                                rx_seq_result,
+    output logic                                                          rx_seq_dump_done,
     output mnr_notch_status_t [NUM_ANTENNAS-1:0][NOTCHES_PER_ANTENNA-1:0] rx_regs_notch_status,
 
     output logic                      rx_dma_dump_valid,
@@ -394,22 +394,22 @@ module mnr_rx
   assign receive_stop = !seq_rx_enable;
 
   mnr_rx_fp u_fp (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .ctl_fp_start      (delim_ctl_event.confirm),
-      .ctl_fp_abort      (receive_stop),
-      .ctl_fp_rmarker    (delim_ctl_event.rmarker),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .ctl_fp_start       (delim_ctl_event.confirm),
+      .ctl_fp_abort       (receive_stop),
+      .ctl_fp_rmarker     (delim_ctl_event.rmarker),
       .track_fp_correction(track_fp_correction),
-      .fp_eng_read_start (fp_read_start),
-      .eng_fp_read_valid (eng_read_valid),
-      .eng_fp_read_tap   (eng_read_tap),
-      .eng_fp_read_word  (eng_read_word),
-      .fp_eng_read_ready (fp_read_ready),
-      .fp_hdr_weight_load(fp_hdr_weight_load),
-      .fp_hdr_weight     (fp_hdr_weight),
-      .fp_ctl_busy       (fp_busy),
-      .fp_ctl_result     (fp_result)
+      .fp_eng_read_start  (fp_read_start),
+      .eng_fp_read_valid  (eng_read_valid),
+      .eng_fp_read_tap    (eng_read_tap),
+      .eng_fp_read_word   (eng_read_word),
+      .fp_eng_read_ready  (fp_read_ready),
+      .fp_hdr_weight_load (fp_hdr_weight_load),
+      .fp_hdr_weight      (fp_hdr_weight),
+      .fp_ctl_busy        (fp_busy),
+      .fp_ctl_result      (fp_result)
   );
 
   // Sequence first path and consistency check
@@ -423,8 +423,7 @@ module mnr_rx
   logic check_weak;
   logic [TAP_WIDTH-1:0] check_tap;
   logic [STS_POWER_WIDTH-1:0] check_power;
-  logic sequence_q;
-  logic check_seen_q;
+  logic dump_sequence;
 
   mnr_rx_sts_check u_sts_check (
       .clk               (clk),
@@ -533,7 +532,7 @@ module mnr_rx
       .rst_n              (rst_n),
       .cfg                (cfg),
       .ctl_dump_start     (seq_rx_dump_start),
-      .ctl_dump_sequence  (sequence_q && check_seen_q),
+      .ctl_dump_sequence  (dump_sequence),
       .ctl_dump_abort     (seq_rx_abort),
       .dump_ctl_busy      (),
       .dump_ctl_done      (rx_seq_dump_done),
@@ -554,7 +553,7 @@ module mnr_rx
 
   // Share the engines' read port, first path before dump
   assign read_ctl_request = fp_read_start || dump_read_start;
-  assign read_eng_ready   = fp_busy ? fp_read_ready : dump_read_ready;
+  assign read_eng_ready = fp_busy ? fp_read_ready : dump_read_ready;
 
   // Share the sequence read ports, check before dump
   assign sts_read_start = check_read_start || dump_sts_read_start;
@@ -564,152 +563,36 @@ module mnr_rx
   assign ctl_front_notch_freeze = ctl_front_enable && !ctl_acq_enable;
 
   // Collect events and results
-  logic header_length_ok;
-  logic result_valid;
-  logic timestamp_valid;
-
-  assign header_length_ok = {1'b0, hdr_result.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <= cfg.rx_buf_len;
-
-  always_comb begin
-    rx_seq_event = ctl_seq_event;
-    rx_seq_event.header_done = hdr_result.done;
-    rx_seq_event.header_ok = hdr_result.done && hdr_result.crc_ok && header_length_ok;
-    rx_seq_event.fp_done = result_valid;
-  end
-
-  // Hold the early results
-  logic enable_q;
-  logic [HEADER_FIELD_BITS-1:0] header_q;
-  logic header_ok_q;
-  logic header_seen_q;
-  logic fp_seen_q;
-  logic payload_seen_q;
-  logic payload_ok_q;
-  logic published_q;
-  logic timestamp_published_q;
-  logic unverified_q;
-  logic [SYMBOL_COUNT_WIDTH-1:0] frames_q;
-  logic [RATE_WIDTH-1:0] carrier_rate_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_q <= 1'b0;
-    end else begin
-      enable_q <= seq_rx_enable;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      header_q <= '0;
-      header_ok_q <= 1'b0;
-      header_seen_q <= 1'b0;
-      fp_seen_q <= 1'b0;
-      payload_seen_q <= 1'b0;
-      payload_ok_q <= 1'b0;
-      published_q <= 1'b0;
-      timestamp_published_q <= 1'b0;
-      sequence_q <= 1'b0;
-      check_seen_q <= 1'b0;
-      unverified_q <= 1'b0;
-      frames_q <= '0;
-      carrier_rate_q <= '0;
-    end else if (seq_rx_enable && !enable_q) begin
-      header_q <= '0;
-      header_ok_q <= 1'b0;
-      header_seen_q <= 1'b0;
-      fp_seen_q <= 1'b0;
-      payload_seen_q <= 1'b0;
-      payload_ok_q <= 1'b0;
-      published_q <= 1'b0;
-      timestamp_published_q <= 1'b0;
-      sequence_q <= 1'b0;
-      check_seen_q <= 1'b0;
-      unverified_q <= 1'b0;
-      frames_q <= '0;
-      carrier_rate_q <= '0;
-    end else begin
-      if (timestamp_valid) begin
-        timestamp_published_q <= 1'b1;
-        unverified_q <= agc_seq_unverified;
-      end
-      if (sequence_start) begin
-        sequence_q <= 1'b1;
-      end
-      if (check_done) begin
-        check_seen_q <= 1'b1;
-      end
-      if (payload_done) begin
-        payload_seen_q <= 1'b1;
-        payload_ok_q   <= payload_ok;
-      end
-      if (result_valid) begin
-        published_q <= 1'b1;
-      end
-      if (hdr_result.done) begin
-        header_q <= hdr_result.fields;
-        header_ok_q <= rx_seq_event.header_ok;
-        header_seen_q <= 1'b1;
-      end
-      if (fp_result.done) begin
-        fp_seen_q <= 1'b1;
-      end
-      if (delim_ctl_event.confirm) begin
-        frames_q <= ctl_seq_frames;
-      end
-      if (acq_front_rate_load) begin
-        carrier_rate_q <= acq_front_carrier_rate;
-      end
-    end
-  end
-
-  // Publish the timestamp group once the first path and any check are done
-  // The header group follows once the header and any payload are done, and
-  // never before the timestamp group. The sequencer collects both with the
-  // second pulse. A forced gain step after the timestamp no longer changes
-  // UNVERIFIED, so the register and the counter agree.
-  logic check_known;
-  logic header_failed;
-  logic payload_known;
-  logic unverified;
-  logic sequence_trusted;
-
-  assign fp_known = fp_result.done || fp_seen_q;
-  assign check_known = !sequence_q || check_done || check_seen_q;
-  assign timestamp_valid = !timestamp_published_q && fp_known && check_known;
-  assign header_failed = (hdr_result.done && !rx_seq_event.header_ok) ||
-      (header_seen_q && !header_ok_q);
-  assign payload_known = payload_done || payload_seen_q;
-  assign result_valid = !published_q && (timestamp_published_q || timestamp_valid)
-      && (header_failed || payload_known);
-
-  assign unverified = timestamp_valid ? agc_seq_unverified : unverified_q;
-  assign sequence_trusted = sequence_q && !unverified;
-
-  always_comb begin
-    rx_seq_result = '0;
-    rx_seq_result.ts_valid = timestamp_valid;
-    rx_seq_result.valid = result_valid;
-    rx_seq_result.header_ok = hdr_result.done ? rx_seq_event.header_ok : header_ok_q;
-    rx_seq_result.header = hdr_result.done ? hdr_result.fields : header_q;
-    rx_seq_result.payload_ok = payload_done ? payload_ok : payload_ok_q;
-    rx_seq_result.timestamp = fp_result.timestamp;
-    rx_seq_result.fp_tap = fp_result.tap;
-    rx_seq_result.fp_fraction = fp_result.fraction;
-    rx_seq_result.peak_power = fp_result.peak_power;
-    rx_seq_result.noise_power = fp_result.noise_power;
-    rx_seq_result.fp_power = fp_result.fp_power;
-    rx_seq_result.fit_residual = fp_result.fit_residual;
-    rx_seq_result.frames = frames_q;
-    rx_seq_result.angle = fp_result.angle;
-    rx_seq_result.carrier_rate = carrier_rate_q;
-    rx_seq_result.clock_rate = trk_result_clock_rate;
-    rx_seq_result.timing_correction = track_fp_correction;
-    rx_seq_result.unverified = unverified;
-    rx_seq_result.sts_checked = sequence_trusted;
-    rx_seq_result.tamper = sequence_trusted && (check_late || check_early || check_weak);
-    rx_seq_result.sts_tap = sequence_q ? check_tap : '0;
-    rx_seq_result.sts_power = sequence_q ? check_power : '0;
-  end
+  mnr_rx_result #(
+      .RATE_WIDTH(RATE_WIDTH)
+  ) u_result (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_result_buf_len     (cfg.rx_buf_len),
+      .seq_result_enable      (seq_rx_enable),
+      .ctl_result_event       (ctl_seq_event),
+      .ctl_result_frames      (ctl_seq_frames),
+      .delim_result_confirm   (delim_ctl_event.confirm),
+      .sts_result_start       (sequence_start),
+      .acq_result_rate_load   (acq_front_rate_load),
+      .acq_result_carrier_rate(acq_front_carrier_rate),
+      .trk_result_clock_rate  (trk_result_clock_rate),
+      .trk_result_correction  (track_fp_correction),
+      .agc_result_unverified  (agc_seq_unverified),
+      .fp_result_data         (fp_result),
+      .hdr_result_data        (hdr_result),
+      .pay_result_done        (payload_done),
+      .pay_result_ok          (payload_ok),
+      .chk_result_done        (check_done),
+      .chk_result_late        (check_late),
+      .chk_result_early       (check_early),
+      .chk_result_weak        (check_weak),
+      .chk_result_tap         (check_tap),
+      .chk_result_power       (check_power),
+      .result_fp_known        (fp_known),
+      .result_dump_sequence   (dump_sequence),
+      .result_seq_event       (rx_seq_event),
+      .result_seq_result      (rx_seq_result)
+  );
 
 endmodule

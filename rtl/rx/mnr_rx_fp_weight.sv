@@ -44,6 +44,8 @@ module mnr_rx_fp_weight
   logic [SHIFT_WIDTH-1:0] shift;
   logic [SHIFT_WIDTH-1:0] shift_q;
   logic scale_q;
+  logic [RAKE_INDEX_WIDTH-1:0] tap_q;
+  logic scale_last;
 
   function automatic polar_t to_polar(input logic signed [EST_WIDTH-1:0] value);
     polar_t result;
@@ -110,31 +112,41 @@ module mnr_rx_fp_weight
     end
   end
 
+  // Scale one tap of both antennas a clock
+  // Four shifters serve the 32 components, because the header needs the
+  // weights only after the guard.
+  assign scale_last = scale_q && (tap_q == RAKE_INDEX_WIDTH'(RAKE_TAPS - 1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_q <= 1'b0;
+      tap_q <= '0;
       shift_q <= '0;
       weight_hdr_load <= 1'b0;
     end else if (fp_weight_abort) begin
       scale_q <= 1'b0;
+      tap_q <= '0;
       weight_hdr_load <= 1'b0;
     end else begin
-      scale_q <= fp_weight_scale;
-      weight_hdr_load <= scale_q;
+      weight_hdr_load <= scale_last;
       if (fp_weight_scale) begin
+        scale_q <= 1'b1;
+        tap_q   <= '0;
         shift_q <= shift;
+      end else if (scale_last) begin
+        scale_q <= 1'b0;
+        tap_q   <= '0;
+      end else if (scale_q) begin
+        tap_q <= tap_q + 1'b1;
       end
     end
   end
 
-  // Scale every weight in one clock
   always_ff @(posedge clk) begin
     if (scale_q) begin
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        for (int w = 0; w < RAKE_TAPS; w++) begin
-          weight_hdr_weight[a][w].i <= to_weight(taps_q[a][w].i, shift_q);
-          weight_hdr_weight[a][w].q <= to_weight(taps_q[a][w].q, shift_q);
-        end
+        weight_hdr_weight[a][tap_q].i <= to_weight(taps_q[a][tap_q].i, shift_q);
+        weight_hdr_weight[a][tap_q].q <= to_weight(taps_q[a][tap_q].q, shift_q);
       end
     end
   end

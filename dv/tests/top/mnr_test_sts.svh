@@ -1012,8 +1012,11 @@ class mnr_test_sts_latency extends mnr_test_sts_base;
       if (latency > LATENCY_LIMIT_CLOCKS || latency < 0)
         error($sformatf("latency %0d clocks, limit %0d", latency, LATENCY_LIMIT_CLOCKS));
     end
-    if (!status[STATUS_STS_CHECKED] || status[STATUS_TAMPER] || status[STATUS_UNVERIFIED])
-      error($sformatf("RX_STATUS 0x%02h, a clean sequence expected", status));
+    // Expect a clean check, or no check for a frame without a sequence
+    if (status[STATUS_STS_CHECKED] != (frame.sts_pulses() != 0) || status[STATUS_TAMPER] ||
+        status[STATUS_UNVERIFIED])
+      error($sformatf("RX_STATUS 0x%02h, a clean sequence expected with P = %0d", status,
+                      frame.sts_pulses()));
 
     // Print the timestamp against the channel truth
     env.read(REG_RX_TS_LO, low);

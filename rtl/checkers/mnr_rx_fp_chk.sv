@@ -2,6 +2,7 @@
 
 module mnr_rx_fp_chk
   import mnr_pkg::*;
+  import mnr_rx_header_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -138,7 +139,7 @@ module mnr_rx_fp_chk
 
   // Outputs
   a_weights_after_peak_pass :
-  assert property (fp_hdr_weight_load |-> $past(in_peak && pass_end, 2));
+  assert property (fp_hdr_weight_load |-> $past(in_peak && pass_end, RAKE_TAPS + 1));
 
   a_fit_after_capture :
   assert property (fit_start |-> in_fit && $past(in_capture));

@@ -3,19 +3,20 @@
 module mnr_counters
   import mnr_pkg::*;
 #(
+    parameter  int WIDTH     = COUNTER_WIDTH,
     localparam int StepWidth = 2
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  mnr_events_t                                       seq_counters_events,
-    input  mnr_events_t                                       seq_counters_extra_events,
-    input  logic                                              regs_counters_clear,
-    output logic        [NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counters_regs_value
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  mnr_events_t                               seq_counters_events,
+    input  mnr_events_t                               seq_counters_extra_events,
+    input  logic                                      regs_counters_clear,
+    output logic        [NUM_COUNTERS-1:0][WIDTH-1:0] counters_regs_value
 );
 
   logic [NUM_COUNTERS-1:0] event_p0;
   logic [NUM_COUNTERS-1:0] extra_event_p0;
-  logic [NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] count_q;
+  logic [NUM_COUNTERS-1:0][WIDTH-1:0] count_q;
 
   assign event_p0 = seq_counters_events;
   assign extra_event_p0 = seq_counters_extra_events;
@@ -23,12 +24,12 @@ module mnr_counters
   // Add both event inputs, saturating, with the clear first
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     logic [StepWidth-1:0] step_p0;
-    logic [COUNTER_WIDTH:0] sum_p0;
+    logic [WIDTH:0] sum_p0;
     logic full_p0;
     logic enable_p0;
 
     assign step_p0 = StepWidth'(event_p0[index]) + StepWidth'(extra_event_p0[index]);
-    assign sum_p0 = (COUNTER_WIDTH + 1)'(count_q[index]) + (COUNTER_WIDTH + 1)'(step_p0);
+    assign sum_p0 = (WIDTH + 1)'(count_q[index]) + (WIDTH + 1)'(step_p0);
     assign full_p0 = &count_q[index];
     assign enable_p0 = regs_counters_clear || (step_p0 != '0 && !full_p0);
 
@@ -36,8 +37,7 @@ module mnr_counters
       if (!rst_n) begin
         count_q[index] <= '0;
       end else if (enable_p0) begin
-        count_q[index] <= regs_counters_clear ? '0 :
-            sum_p0[COUNTER_WIDTH] ? '1 : sum_p0[COUNTER_WIDTH-1:0];
+        count_q[index] <= regs_counters_clear ? '0 : sum_p0[WIDTH] ? '1 : sum_p0[WIDTH-1:0];
       end
     end
   end

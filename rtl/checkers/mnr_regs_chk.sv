@@ -8,7 +8,9 @@ module mnr_regs_chk
     // verilator lint_off SYNCASYNCNET
     input logic                                                 rst_n,
     // verilator lint_on SYNCASYNCNET
+    input logic                                                 s_axil_awvalid,
     input logic                                                 s_axil_awready,
+    input logic                                                 s_axil_wvalid,
     input logic                                                 s_axil_wready,
     input logic                                                 s_axil_bvalid,
     input logic                                                 s_axil_bready,
@@ -87,6 +89,83 @@ module mnr_regs_chk
                    s_axil_arvalid && s_axil_arready |=> s_axil_rvalid)
   else $error("regs: read without a response");
 
+  // Count requests and responses at the port
+  // A write is complete once both its address and its data are taken.
+  logic aw_take;
+  logic w_take;
+  logic b_take;
+  logic ar_take;
+  logic r_take;
+  logic write_complete;
+  logic [1:0] address_open_q;
+  logic [1:0] data_open_q;
+  logic [1:0] writes_owed_q;
+  logic [1:0] reads_owed_q;
+  logic accepting_q;
+
+  assign aw_take = s_axil_awvalid && s_axil_awready;
+  assign w_take = s_axil_wvalid && s_axil_wready;
+  assign b_take = s_axil_bvalid && s_axil_bready;
+  assign ar_take = s_axil_arvalid && s_axil_arready;
+  assign r_take = s_axil_rvalid && s_axil_rready;
+  assign write_complete = (address_open_q != '0 || aw_take) && (data_open_q != '0 || w_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_open_q <= '0;
+      data_open_q <= '0;
+      writes_owed_q <= '0;
+      reads_owed_q <= '0;
+    end else begin
+      address_open_q <= address_open_q + 2'(aw_take) - 2'(write_complete);
+      data_open_q <= data_open_q + 2'(w_take) - 2'(write_complete);
+      writes_owed_q <= writes_owed_q + 2'(write_complete) - 2'(b_take);
+      reads_owed_q <= reads_owed_q + 2'(ar_take) - 2'(r_take);
+    end
+  end
+
+  // Follow the port from the first clock that can accept
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepting_q <= 1'b0;
+    end else begin
+      accepting_q <= 1'b1;
+    end
+  end
+
+  // Answer every request exactly once
+  write_answered :
+  assert property (@(posedge clk) disable iff (!accepting_q) s_axil_bvalid == (writes_owed_q != '0))
+  else $error("regs: B responses do not match the completed writes");
+
+  writes_single :
+  assert property (@(posedge clk) disable iff (!accepting_q)
+                   writes_owed_q <= 2'd1 && address_open_q <= 2'd1 && data_open_q <= 2'd1)
+  else $error("regs: more than one write open");
+
+  read_answered :
+  assert property (@(posedge clk) disable iff (!accepting_q) s_axil_rvalid == (reads_owed_q != '0))
+  else $error("regs: R responses do not match the accepted reads");
+
+  reads_single :
+  assert property (@(posedge clk) disable iff (!accepting_q) reads_owed_q <= 2'd1)
+  else $error("regs: more than one read open");
+
+  // Block the channel of a held half write or an open response
+  address_ready :
+  assert property (@(posedge clk) disable iff (!accepting_q)
+                   s_axil_awready == (address_open_q == '0 && !s_axil_bvalid))
+  else $error("regs: AWREADY does not follow the open write");
+
+  data_ready :
+  assert property (@(posedge clk) disable iff (!accepting_q)
+                   s_axil_wready == (data_open_q == '0 && !s_axil_bvalid))
+  else $error("regs: WREADY does not follow the open write");
+
+  halves_paired :
+  assert property (@(posedge clk) disable iff (!accepting_q) address_open_q == '0 || data_open_q == '0)
+  else $error("regs: address and data both held without a write");
+
   // Interrupt level and status
   assert property (@(posedge clk) disable iff (!rst_n) mnr_host_irq == |(irq_status & irq_enable))
   else $error("regs: interrupt level does not match status and enable");
@@ -129,6 +208,23 @@ module mnr_regs_chk
             seq_regs_extra_events[index])
     ))
     else $error("regs: counter %0d stepped wrongly", index);
+  end
+
+  // Saturate, and count two events of one clock as two
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter_rules
+    counter_held_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !counter_clear_p0 && counter_value[index] == '1 |=> counter_value[index] == '1)
+    else $error("regs: counter %0d left saturation without a clear", index);
+
+    counter_counts_two :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !counter_clear_p0 && seq_regs_events[index] && seq_regs_extra_events[index] &&
+                     counter_value[index] < COUNTER_WIDTH'(32'hFFFF_FFFE) |=>
+                     counter_value[index] == $past(
+        counter_value[index]
+    ) + COUNTER_WIDTH'(2))
+    else $error("regs: counter %0d did not count two events as two", index);
   end
 
   // Stored counter, commit before advance
@@ -227,7 +323,9 @@ endmodule
 bind mnr_regs mnr_regs_chk u_regs_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .s_axil_awvalid          (s_axil_awvalid),
     .s_axil_awready          (s_axil_awready),
+    .s_axil_wvalid           (s_axil_wvalid),
     .s_axil_wready           (s_axil_wready),
     .s_axil_bvalid           (s_axil_bvalid),
     .s_axil_bready           (s_axil_bready),

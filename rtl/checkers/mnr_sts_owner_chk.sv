@@ -22,7 +22,9 @@ module mnr_sts_owner_chk
     input logic                  sts_tx_bit,
     input logic                  sts_rx_valid,
     input logic                  sts_rx_bit,
-    input logic [PulseWidth-1:0] sts_rx_pulse
+    input logic [PulseWidth-1:0] sts_rx_pulse,
+    input logic                  tx_seq_done,
+    input logic                  launch_draining
 );
 
   logic checking_q;
@@ -103,6 +105,52 @@ module mnr_sts_owner_chk
   assert property (!(sts_tx_valid && tx_sts_ready && sts_rx_valid && rx_sts_ready))
   else $error("mnr_sts_owner_chk: one bit taken by both sides");
 
+  // Follow the side and the pulses of the frame in the generator
+  logic tx_transfer;
+  logic rx_transfer;
+  logic captured_q;
+  logic frame_rx_q;
+  logic [PulseWidth-1:0] taken_q;
+
+  assign tx_transfer = sts_tx_valid && tx_sts_ready;
+  assign rx_transfer = sts_rx_valid && rx_sts_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      captured_q <= 1'b0;
+      frame_rx_q <= 1'b0;
+      taken_q <= '0;
+    end else if (seq_sts_capture) begin
+      captured_q <= 1'b1;
+      frame_rx_q <= !seq_tx_arm;
+      taken_q <= '0;
+    end else if (tx_transfer || rx_transfer) begin
+      taken_q <= taken_q + 1'b1;
+    end
+  end
+
+  // Give each frame's bits to its own side, in order from pulse zero
+  tx_frame_owned :
+  assert property (tx_transfer |-> captured_q && !frame_rx_q)
+  else $error("mnr_sts_owner_chk: transmitter takes a bit of a receive frame");
+
+  rx_frame_owned :
+  assert property (rx_transfer |-> captured_q && frame_rx_q)
+  else $error("mnr_sts_owner_chk: receiver takes a bit of a transmit frame");
+
+  pulses_tied :
+  assert property (sts_owner_pulse == taken_q)
+  else $error("mnr_sts_owner_chk: pulse %0d offered after %0d taken", sts_owner_pulse, taken_q);
+
+  // Rules the ownership proof takes from the receiver and the transmitter
+  rx_ready_after_enable :
+  assert property (rx_sts_ready |-> $past(rx_owns))
+  else $error("mnr_sts_owner_chk: receiver ready in the first clock of its enable");
+
+  done_while_draining :
+  assert property (tx_seq_done |-> launch_draining)
+  else $error("mnr_sts_owner_chk: transmit done while the launch is not draining");
+
   // Capture at every frame start and nowhere else
   capture_at_start :
   assert property (seq_sts_capture |-> seq_tx_arm || (seq_rx_enable && !$past(seq_rx_enable)))
@@ -136,5 +184,7 @@ bind mnr_top mnr_sts_owner_chk u_mnr_sts_owner_chk (
     .sts_tx_bit     (sts_tx_bit),
     .sts_rx_valid   (sts_rx_valid),
     .sts_rx_bit     (sts_rx_bit),
-    .sts_rx_pulse   (sts_rx_pulse)
+    .sts_rx_pulse   (sts_rx_pulse),
+    .tx_seq_done    (tx_seq_status.done),
+    .launch_draining(u_tx.u_launch.state_q == 3'd4)
 );

@@ -254,6 +254,34 @@ module mnr_sequencer_chk
                    state_q == SEQ_DUMP && clocks >= EntryClocks |-> within_bound)
   else $error("seq: SEQ_DUMP past the dump length and bus timeout");
 
+  // Leave an unarmed transmit wait within two clocks
+  logic armed_q;
+  logic armed;
+
+  assign armed = !entered && (armed_q || seq_tx_arm.arm);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= armed;
+    end
+  end
+
+  tx_wait_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == SEQ_TX_WAIT && clocks >= 2 |-> armed)
+  else $error("seq: SEQ_TX_WAIT held past two clocks without an arm");
+
+  round_next_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SEQ_ROUND_NEXT |-> clocks < 3)
+  else $error("seq: SEQ_ROUND_NEXT longer than three clocks");
+
+  abort_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   previous_state_q == SEQ_ABORT && entered |-> clocks_q >= 3)
+  else $error("seq: SEQ_ABORT left before four clocks");
+
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == SEQ_ROUND_NEXT |-> clocks < RoundNextClocks)
   else $error("seq: SEQ_ROUND_NEXT longer than %0d clocks", RoundNextClocks);

@@ -162,6 +162,15 @@ module mnr_regs_chk
                    s_axil_wready == (data_open_q == '0 && !s_axil_bvalid))
   else $error("regs: WREADY does not follow the open write");
 
+  read_ready :
+  assert property (@(posedge clk) disable iff (!accepting_q) s_axil_arready == !s_axil_rvalid)
+  else $error("regs: ARREADY does not follow the open read");
+
+  response_alone :
+  assert property (@(posedge clk) disable iff (!accepting_q)
+                   writes_owed_q == '0 || (address_open_q == '0 && data_open_q == '0))
+  else $error("regs: write half held while a response is open");
+
   halves_paired :
   assert property (@(posedge clk) disable iff (!accepting_q) address_open_q == '0 || data_open_q == '0)
   else $error("regs: address and data both held without a write");

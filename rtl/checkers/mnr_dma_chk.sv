@@ -44,7 +44,17 @@ module mnr_dma_chk
     input logic                      m_axi_rlast,
 
     input logic [3:0] error_total,
-    input logic [3:0] timeout_total
+    input logic [3:0] timeout_total,
+    input logic seq_dma_tx_start,
+    input logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length,
+    input logic [AXI_ADDR_WIDTH-ByteShift-1:0] tx_word_addr,
+    input logic seq_dma_abort,
+    input logic seq_dma_dump_start,
+    input logic rx_dma_dump_valid,
+    input logic dma_rx_dump_ready,
+    input logic [AXI_DATA_WIDTH-1:0] rx_dma_dump_word,
+    input logic dma_seq_dump_done,
+    input logic dma_seq_dump_failed
 );
 
   logic checking_q;
@@ -229,6 +239,111 @@ module mnr_dma_chk
         r_fire && m_axi_rid == AXI_ID_WIDTH'(id) |-> reads_open_q[id] != '0)
     else $error("slave: R on ID %0d with no read open", id);
   end
+
+  // Mark each write burst with its ID and the dump it appeared in
+  // The beats of a timed-out dump still leave after the next dump starts, so
+  // only bursts of the current dump are compared with its words.
+  localparam logic [AXI_ID_WIDTH-1:0] TxId = AXI_ID_WIDTH'(0);
+  localparam logic [AXI_ID_WIDTH-1:0] DumpId = AXI_ID_WIDTH'(1);
+  localparam int WordWidth = AXI_ADDR_WIDTH - ByteShift;
+
+  logic [AXI_ID_WIDTH-1:0] burst_id_q[LengthQueueDepth];
+  logic [2:0] burst_epoch_q[LengthQueueDepth];
+  logic [2:0] dump_epoch_q;
+  logic [AXI_DATA_WIDTH-1:0] dump_words_q[$];
+  logic dump_push;
+  logic dump_beat;
+  logic dump_beat_expected;
+  logic [AXI_DATA_WIDTH-1:0] dump_expected_word;
+  logic fetch_checked_q;
+  logic [WordWidth-1:0] next_word_q;
+  logic [PAYLOAD_LENGTH_WIDTH:0] words_left_q;
+
+  assign dump_push = rx_dma_dump_valid && dma_rx_dump_ready;
+  assign dump_beat = w_fire && m_axi_wstrb != '0 && burst_id_q[length_read_q] == DumpId &&
+      burst_epoch_q[length_read_q] == dump_epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (aw_new) begin
+      burst_id_q[length_write_q] <= m_axi_awid;
+      burst_epoch_q[length_write_q] <= dump_epoch_q;
+    end
+  end
+
+  // Queue the accepted dump words and take one per dump beat
+  always_comb begin
+    dump_beat_expected = dump_words_q.size() != 0 || dump_push;
+    dump_expected_word = dump_words_q.size() != 0 ? dump_words_q[0] : rx_dma_dump_word;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_epoch_q <= '0;
+      dump_words_q.delete();
+    end else if (seq_dma_dump_start) begin
+      dump_epoch_q <= dump_epoch_q + 1'b1;
+      dump_words_q.delete();
+    end else begin
+      if (dump_push) begin
+        dump_words_q.push_back(rx_dma_dump_word);
+      end
+      if (dump_beat && dump_beat_expected) begin
+        void'(dump_words_q.pop_front());
+      end
+    end
+  end
+
+  dump_beat_taken :
+  assert property (@(posedge clk) disable iff (!checking_q) dump_beat |-> dump_beat_expected)
+  else $error("dump beat without an accepted word");
+
+  dump_beat_in_place :
+  assert property (@(posedge clk) disable iff (!checking_q)
+                   dump_beat && dump_beat_expected |-> m_axi_wdata == dump_expected_word)
+  else $error("dump beat %h, expected %h", m_axi_wdata, dump_expected_word);
+
+  dump_all_written :
+  assert property (@(posedge clk) disable iff (!checking_q)
+                   dma_seq_dump_done && !dma_seq_dump_failed |-> dump_words_q.size() == 0)
+  else $error("dump done with %0d words not written", dump_words_q.size());
+
+  // Follow the read bursts of the transmit fetch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_checked_q <= 1'b0;
+      next_word_q <= '0;
+      words_left_q <= '0;
+    end else begin
+      if (seq_dma_tx_start) begin
+        fetch_checked_q <= !m_axi_arvalid;
+        next_word_q <= tx_word_addr;
+        words_left_q <= (PAYLOAD_LENGTH_WIDTH + 1)'((seq_dma_tx_length + 10'd7) >> 3);
+      end else begin
+        if (seq_dma_abort) begin
+          fetch_checked_q <= 1'b0;
+        end
+        if (ar_fire && m_axi_arid == TxId) begin
+          next_word_q  <= next_word_q + WordWidth'(m_axi_arlen) + 1'b1;
+          words_left_q <= words_left_q - (PAYLOAD_LENGTH_WIDTH + 1)'(m_axi_arlen) - 1'b1;
+        end
+      end
+    end
+  end
+
+  fetch_in_order :
+  assert property (@(posedge clk) disable iff (!checking_q)
+                   ar_fire && m_axi_arid == TxId && fetch_checked_q |->
+                   m_axi_araddr[AXI_ADDR_WIDTH-1:ByteShift] == next_word_q)
+  else
+    $error(
+        "fetch burst at word %h, expected %h", m_axi_araddr[AXI_ADDR_WIDTH-1:ByteShift], next_word_q
+    );
+
+  fetch_in_length :
+  assert property (@(posedge clk) disable iff (!checking_q)
+                   ar_fire && m_axi_arid == TxId && fetch_checked_q |->
+                   (PAYLOAD_LENGTH_WIDTH + 1)'(m_axi_arlen) < words_left_q)
+  else $error("fetch burst of %0d words past the length", m_axi_arlen + 1);
 
   // Keep the event backlog
   event_backlog :

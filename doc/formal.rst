@@ -440,9 +440,12 @@ the command, so the command clock still reads the flag of the old round.
      - Window and preamble bound from RX_WINDOW
      - Window and preamble bound from ROUND_RX_WINDOW
 
-The bound is still finite, so the block does not hang. The sequencer proof
-assumes that this command does not occur, and the fault is listed as a known
-issue.
+A cover run of the sequencer wrapper without the assumption below reaches the
+case 12 clocks after reset (a round that fails in its receive, then RX_START),
+with the preamble span of the round loaded. That run is not part of
+``make formal``. The bound is still finite, so the block does not hang. The
+sequencer proof assumes that this command does not occur, and the fault is
+listed as a known issue.
 
 Faults the proofs find
 ----------------------

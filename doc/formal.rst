@@ -171,9 +171,9 @@ which leaves seven clocks for an operation after the first command. Because the
 spans and the time base are free, the solver can choose spans of a few clocks
 and a time base next to the wrap, so every exit by a deadline is exercised
 within that depth, but a state that lasts longer than the depth is not
-covered. A k-induction run of the same wrapper (depth 2 and 4, with the
-helpers below) did not finish within 15 minutes and is not part of
-``make formal``. The checker twins run in every simulation that contains the
+covered. A k-induction run of the same wrapper with the helpers below did not
+finish within 10 minutes at depth 2 or 15 minutes at depth 4, and the abc pdr
+engine gave no result in 12 minutes, so neither is part of ``make formal``. The checker twins run in every simulation that contains the
 sequencer.
 
 A bound of a timed state is counted from the clock of the event that caused

@@ -10,8 +10,8 @@ module mnr_dma_formal
     parameter int RX_FIFO_DEPTH = 16,
     parameter int TAG_DEPTH = 2,
     parameter int DUMP_COUNT_WIDTH = 5,
-    localparam int StrobeWidth = AXI_DATA_WIDTH / 8,
-    localparam int ByteShift = $clog2(StrobeWidth)
+    localparam int STROBE_WIDTH = AXI_DATA_WIDTH / 8,
+    localparam int BYTE_SHIFT = $clog2(STROBE_WIDTH)
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -46,12 +46,12 @@ module mnr_dma_formal
     input logic [    DUMP_COUNT_WIDTH-1:0] pick
 );
 
-  localparam int QueueDepth = 8;
-  localparam int QueueWidth = $clog2(QueueDepth);
-  localparam logic [AXI_ID_WIDTH-1:0] TxId = AXI_ID_WIDTH'(0);
-  localparam logic [AXI_ID_WIDTH-1:0] DumpId = AXI_ID_WIDTH'(1);
-  localparam logic [AXI_ID_WIDTH-1:0] RxId = AXI_ID_WIDTH'(2);
-  localparam int WordWidth = AXI_ADDR_WIDTH - ByteShift;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_WIDTH = $clog2(QUEUE_DEPTH);
+  localparam logic [AXI_ID_WIDTH-1:0] TX_ID = AXI_ID_WIDTH'(0);
+  localparam logic [AXI_ID_WIDTH-1:0] DUMP_ID = AXI_ID_WIDTH'(1);
+  localparam logic [AXI_ID_WIDTH-1:0] RX_ID = AXI_ID_WIDTH'(2);
+  localparam int WORD_WIDTH = AXI_ADDR_WIDTH - BYTE_SHIFT;
 
   mnr_cfg_t cfg;
   logic dma_seq_tx_done;
@@ -77,7 +77,7 @@ module mnr_dma_formal
   logic [2:0] m_axi_awprot;
   logic m_axi_wvalid;
   logic [AXI_DATA_WIDTH-1:0] m_axi_wdata;
-  logic [StrobeWidth-1:0] m_axi_wstrb;
+  logic [STROBE_WIDTH-1:0] m_axi_wstrb;
   logic m_axi_wlast;
   logic m_axi_bready;
   logic m_axi_arvalid;
@@ -95,10 +95,10 @@ module mnr_dma_formal
   logic aw_new;
   logic w_fire;
   logic ar_fire;
-  logic [AXI_ID_WIDTH-1:0] queue_id_q[QueueDepth];
-  logic [QueueWidth-1:0] queue_write_q;
-  logic [QueueWidth-1:0] queue_read_q;
-  logic [QueueWidth:0] queue_count_q;
+  logic [AXI_ID_WIDTH-1:0] queue_id_q[QUEUE_DEPTH];
+  logic [QUEUE_WIDTH-1:0] queue_write_q;
+  logic [QUEUE_WIDTH-1:0] queue_read_q;
+  logic [QUEUE_WIDTH:0] queue_count_q;
   logic dump_beat;
   logic dump_push;
   logic dump_open_q;
@@ -108,16 +108,16 @@ module mnr_dma_formal
   logic [AXI_DATA_WIDTH-1:0] picked_data_q;
   logic fetch_open_q;
   logic aborted_q;
-  logic [2:0] queue_epoch_q[QueueDepth];
+  logic [2:0] queue_epoch_q[QUEUE_DEPTH];
   logic [2:0] epoch_q;
   logic [3:0] dump_unanswered_q;
   logic [3:0] rx_unanswered_q;
   logic [3:0] reads_open_q;
   logic ar_held_q;
   logic [DUMP_COUNT_WIDTH-1:0] pick_q;
-  logic [WordWidth-1:0] next_word_q;
+  logic [WORD_WIDTH-1:0] next_word_q;
   logic [PAYLOAD_LENGTH_WIDTH:0] words_left_q;
-  logic [WordWidth-1:0] tx_word_start;
+  logic [WORD_WIDTH-1:0] tx_word_start;
 
   // Drive only the fields the unit reads
   always_comb begin
@@ -238,22 +238,22 @@ module mnr_dma_formal
       reads_open_q <= '0;
     end else begin
       dump_unanswered_q <= dump_unanswered_q +
-          4'(w_fire && m_axi_wlast && queue_id_q[queue_read_q] == DumpId) -
-          4'(m_axi_bvalid && m_axi_bready && m_axi_bid == DumpId);
+          4'(w_fire && m_axi_wlast && queue_id_q[queue_read_q] == DUMP_ID) -
+          4'(m_axi_bvalid && m_axi_bready && m_axi_bid == DUMP_ID);
       rx_unanswered_q <= rx_unanswered_q +
-          4'(w_fire && m_axi_wlast && queue_id_q[queue_read_q] == RxId) -
-          4'(m_axi_bvalid && m_axi_bready && m_axi_bid == RxId);
+          4'(w_fire && m_axi_wlast && queue_id_q[queue_read_q] == RX_ID) -
+          4'(m_axi_bvalid && m_axi_bready && m_axi_bid == RX_ID);
       reads_open_q <= reads_open_q + 4'(ar_fire) - 4'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
     end
   end
 
   always_comb begin
     if (rst_n && m_axi_bvalid) begin
-      assume ((m_axi_bid == DumpId && dump_unanswered_q != '0) ||
-              (m_axi_bid == RxId && rx_unanswered_q != '0));
+      assume ((m_axi_bid == DUMP_ID && dump_unanswered_q != '0) ||
+              (m_axi_bid == RX_ID && rx_unanswered_q != '0));
     end
     if (rst_n && m_axi_rvalid) begin
-      assume (m_axi_rid == TxId && reads_open_q != '0);
+      assume (m_axi_rid == TX_ID && reads_open_q != '0);
     end
   end
 
@@ -278,8 +278,8 @@ module mnr_dma_formal
       if (w_fire && m_axi_wlast) begin
         queue_read_q <= queue_read_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + (QueueWidth + 1)'(aw_new) -
-          (QueueWidth + 1)'(w_fire && m_axi_wlast);
+      queue_count_q <= queue_count_q + (QUEUE_WIDTH + 1)'(aw_new) -
+          (QUEUE_WIDTH + 1)'(w_fire && m_axi_wlast);
     end
   end
 
@@ -287,7 +287,7 @@ module mnr_dma_formal
   // Bursts are marked with the dump they were presented in, because the beats of
   // a timed-out dump still leave after the next dump starts.
   assign dump_push = rx_dma_dump_valid && dma_rx_dump_ready;
-  assign dump_beat = w_fire && queue_id_q[queue_read_q] == DumpId && m_axi_wstrb != '0 &&
+  assign dump_beat = w_fire && queue_id_q[queue_read_q] == DUMP_ID && m_axi_wstrb != '0 &&
       queue_epoch_q[queue_read_q] == epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,8 +340,8 @@ module mnr_dma_formal
   end
 
   // Request the fetch words once each, in address order
-  assign tx_word_start = tx_buf_addr[AXI_ADDR_WIDTH-1:ByteShift] +
-      WordWidth'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:ByteShift]);
+  assign tx_word_start = tx_buf_addr[AXI_ADDR_WIDTH-1:BYTE_SHIFT] +
+      WORD_WIDTH'(seq_dma_buf_offset[ROUND_OFFSET_WIDTH-1:BYTE_SHIFT]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,16 +362,16 @@ module mnr_dma_formal
         aborted_q <= 1'b1;
       end
       if (ar_fire) begin
-        next_word_q  <= next_word_q + WordWidth'(m_axi_arlen) + 1'b1;
+        next_word_q  <= next_word_q + WORD_WIDTH'(m_axi_arlen) + 1'b1;
         words_left_q <= words_left_q - (PAYLOAD_LENGTH_WIDTH + 1)'(m_axi_arlen) - 1'b1;
       end
     end
   end
 
   always_comb begin
-    if (checking_q && ar_fire && m_axi_arid == TxId && !aborted_q) begin
+    if (checking_q && ar_fire && m_axi_arid == TX_ID && !aborted_q) begin
       fetch_in_order :
-      assert ((fetch_open_q || ar_held_q) && m_axi_araddr[AXI_ADDR_WIDTH-1:ByteShift] == next_word_q);
+      assert ((fetch_open_q || ar_held_q) && m_axi_araddr[AXI_ADDR_WIDTH-1:BYTE_SHIFT] == next_word_q);
       fetch_in_length : assert ((PAYLOAD_LENGTH_WIDTH + 1)'(m_axi_arlen) < words_left_q);
     end
   end

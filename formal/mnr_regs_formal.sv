@@ -3,10 +3,10 @@
 module mnr_regs_formal
   import mnr_pkg::*;
 #(
-    localparam int KeyWidth = 128,
-    localparam int NonceWidth = 96,
-    localparam int CodeBits = 2 * CODE_LEN_MAX,
-    localparam int StrobeWidth = AXIL_DATA_WIDTH / 8
+    localparam int KEY_WIDTH = 128,
+    localparam int NONCE_WIDTH = 96,
+    localparam int CODE_BITS = 2 * CODE_LEN_MAX,
+    localparam int STROBE_WIDTH = AXIL_DATA_WIDTH / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +15,7 @@ module mnr_regs_formal
     input logic [2:0] s_axil_awprot,
     input logic s_axil_wvalid,
     input logic [AXIL_DATA_WIDTH-1:0] s_axil_wdata,
-    input logic [StrobeWidth-1:0] s_axil_wstrb,
+    input logic [STROBE_WIDTH-1:0] s_axil_wstrb,
     input logic s_axil_bready,
     input logic s_axil_arvalid,
     input logic [AXIL_ADDR_WIDTH-1:0] s_axil_araddr,
@@ -56,9 +56,9 @@ module mnr_regs_formal
   logic [TIME_WIDTH-1:0] regs_timebase_value;
   mnr_cfg_t regs_all_cfg;
   mnr_cmd_t regs_seq_cmd;
-  logic [CodeBits-1:0] regs_acq_code;
-  logic [KeyWidth-1:0] regs_sts_key;
-  logic [NonceWidth-1:0] regs_sts_nonce;
+  logic [CODE_BITS-1:0] regs_acq_code;
+  logic [KEY_WIDTH-1:0] regs_sts_key;
+  logic [NONCE_WIDTH-1:0] regs_sts_nonce;
   logic [COUNTER_WIDTH-1:0] regs_sts_counter;
   logic mnr_host_irq;
 

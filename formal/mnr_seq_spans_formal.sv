@@ -3,16 +3,16 @@
 module mnr_seq_spans_formal
   import mnr_pkg::*;
 #(
-    localparam int DumpWordsWidth = 16
+    localparam int DUMP_WORDS_WIDTH = 16
 ) (
     input logic     clk,
     input logic     rst_n,
     input mnr_cfg_t cfg
 );
 
-  localparam int StableClocks = 2;
+  localparam int STABLE_CLOCKS = 2;
   localparam longint SymbolUnits = 512;
-  localparam logic [TIME_WIDTH-1:0] SpanLimit = TIME_WIDTH'(64'h40_0000_0000);
+  localparam logic [TIME_WIDTH-1:0] SPAN_LIMIT = TIME_WIDTH'(64'h40_0000_0000);
 
   logic [TIME_WIDTH-1:0] slack_span;
   logic [TIME_WIDTH-1:0] window_span;
@@ -24,7 +24,7 @@ module mnr_seq_spans_formal
   logic [TIME_WIDTH-1:0] payload_fixed;
   logic [TIME_WIDTH-1:0] tx_frame_span;
   logic [TIME_WIDTH-1:0] dump_span;
-  logic [DumpWordsWidth-1:0] dump_words;
+  logic [DUMP_WORDS_WIDTH-1:0] dump_words;
   logic [TIME_WIDTH-1:0] reply_offset;
   mnr_cfg_t cfg_q;
   logic [1:0] stable_q;
@@ -64,7 +64,7 @@ module mnr_seq_spans_formal
       cfg_q <= cfg;
       if (cfg != cfg_q) begin
         stable_q <= '0;
-      end else if (stable_q != 2'(StableClocks)) begin
+      end else if (stable_q != 2'(STABLE_CLOCKS)) begin
         stable_q <= stable_q + 1'b1;
       end
     end
@@ -76,7 +76,7 @@ module mnr_seq_spans_formal
 
   // Check every span once the configuration has held for two clocks
   always_comb begin
-    if (rst_n && stable_q == 2'(StableClocks) && cfg == cfg_q) begin
+    if (rst_n && stable_q == 2'(STABLE_CLOCKS) && cfg == cfg_q) begin
       slack_matches : assert (longint'(slack_span) == slack_units);
       window_matches :
       assert (longint'(window_span) == length_units * longint'(cfg.rx_window) + UNITS_PER_CLOCK);
@@ -105,16 +105,16 @@ module mnr_seq_spans_formal
 
   // Check the relations the sequencer proof takes
   always_comb begin
-    if (rst_n && stable_q == 2'(StableClocks)) begin
+    if (rst_n && stable_q == 2'(STABLE_CLOCKS)) begin
       preamble_sum : assert (preamble_span == window_span + slack_span);
       round_preamble_sum : assert (round_preamble_span == round_window_span + slack_span);
       window_minimum : assert (window_span >= TIME_WIDTH'(UNITS_PER_CLOCK));
       round_window_minimum : assert (round_window_span >= TIME_WIDTH'(UNITS_PER_CLOCK));
       spans_limited :
-      assert (slack_span < SpanLimit && window_span < SpanLimit && preamble_span < SpanLimit &&
-              round_window_span < SpanLimit && round_preamble_span < SpanLimit &&
-              delim_span < SpanLimit && header_span < SpanLimit && payload_fixed < SpanLimit &&
-              tx_frame_span < SpanLimit && dump_span < SpanLimit);
+      assert (slack_span < SPAN_LIMIT && window_span < SPAN_LIMIT && preamble_span < SPAN_LIMIT &&
+              round_window_span < SPAN_LIMIT && round_preamble_span < SPAN_LIMIT &&
+              delim_span < SPAN_LIMIT && header_span < SPAN_LIMIT && payload_fixed < SPAN_LIMIT &&
+              tx_frame_span < SPAN_LIMIT && dump_span < SPAN_LIMIT);
     end
   end
 

@@ -3,8 +3,8 @@
 module mnr_sequencer_formal
   import mnr_pkg::*;
 #(
-    localparam int ModeWidth = 2,
-    localparam int DumpWordsWidth = 16
+    localparam int MODE_WIDTH = 2,
+    localparam int DUMP_WORDS_WIDTH = 16
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -29,15 +29,15 @@ module mnr_sequencer_formal
     input logic                            rf_seq_timeout_tag
 );
 
-  localparam int EntryClocks = 3;
-  localparam int StartClocks = 3;
-  localparam int TxSlackClocks = 64;
-  localparam int FirstPathClocks = 6656;
-  localparam int AbortStateClocks = 32;
-  localparam int AbortMinClocks = 4;
-  localparam int RoundNextClocks = 3;
-  localparam int UnarmedClocks = 2;
-  localparam logic [TIME_WIDTH-1:0] SpanLimit = TIME_WIDTH'(64'h40_0000_0000);
+  localparam int ENTRY_CLOCKS = 3;
+  localparam int START_CLOCKS = 3;
+  localparam int TX_SLACK_CLOCKS = 64;
+  localparam int FIRST_PATH_CLOCKS = 6656;
+  localparam int ABORT_STATE_CLOCKS = 32;
+  localparam int ABORT_MIN_CLOCKS = 4;
+  localparam int ROUND_NEXT_CLOCKS = 3;
+  localparam int UNARMED_CLOCKS = 2;
+  localparam logic [TIME_WIDTH-1:0] SPAN_LIMIT = TIME_WIDTH'(64'h40_0000_0000);
 
   mnr_seq_state_t seq_regs_state;
   logic seq_regs_busy;
@@ -63,13 +63,13 @@ module mnr_sequencer_formal
   logic seq_dma_tx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length;
   logic seq_dma_dump_start;
-  logic [DumpWordsWidth-1:0] seq_dma_dump_words;
+  logic [DUMP_WORDS_WIDTH-1:0] seq_dma_dump_words;
   logic seq_dma_rx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length;
   logic [ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset;
   logic seq_dma_abort;
   logic seq_rf_request;
-  logic [ModeWidth-1:0] seq_rf_mode;
+  logic [MODE_WIDTH-1:0] seq_rf_mode;
   logic seq_rf_tag;
 
   logic [TIME_WIDTH-1:0] time_now;
@@ -189,7 +189,7 @@ module mnr_sequencer_formal
       checking_q <= 1'b0;
       cfg_q <= '0;
     end else begin
-      started_q <= started_q + 2'(started_q != 2'(StartClocks));
+      started_q <= started_q + 2'(started_q != 2'(START_CLOCKS));
       checking_q <= 1'b1;
       cfg_q <= cfg;
     end
@@ -199,7 +199,7 @@ module mnr_sequencer_formal
     if (rst_n && started_q != '0) begin
       assume (cfg == cfg_q);
     end
-    if (rst_n && started_q != 2'(StartClocks)) begin
+    if (rst_n && started_q != 2'(START_CLOCKS)) begin
       assume (regs_seq_cmd == '0);
     end
   end
@@ -269,7 +269,7 @@ module mnr_sequencer_formal
     unique case (seq_regs_state)
       SEQ_TX_WAIT: begin
         base = seq_tx_arm.launch_time;
-        span = longint'(UNITS_PER_CLOCK * TxSlackClocks);
+        span = longint'(UNITS_PER_CLOCK * TX_SLACK_CLOCKS);
       end
       SEQ_TX_RUN: begin
         base = seq_tx_arm.launch_time;
@@ -298,7 +298,7 @@ module mnr_sequencer_formal
       end
       SEQ_RX_FIRST_PATH: begin
         base = decision_time;
-        span = UNITS_PER_CLOCK * FirstPathClocks;
+        span = UNITS_PER_CLOCK * FIRST_PATH_CLOCKS;
       end
       SEQ_DUMP: begin
         base = decision_time;
@@ -374,11 +374,11 @@ module mnr_sequencer_formal
   // Keep the relations between the spans that mnr_seq_spans_formal proves
   always_comb begin
     if (rst_n) begin
-      assume (u_seq.slack_span_q < SpanLimit && u_seq.window_span_q < SpanLimit &&
-            u_seq.preamble_span_q < SpanLimit && u_seq.round_window_span_q < SpanLimit &&
-            u_seq.round_preamble_span_q < SpanLimit && u_seq.delim_span_q < SpanLimit &&
-            u_seq.header_span_q < SpanLimit && u_seq.payload_fixed_q < SpanLimit &&
-            u_seq.tx_frame_span_q < SpanLimit && u_seq.dump_span_q < SpanLimit);
+      assume (u_seq.slack_span_q < SPAN_LIMIT && u_seq.window_span_q < SPAN_LIMIT &&
+            u_seq.preamble_span_q < SPAN_LIMIT && u_seq.round_window_span_q < SPAN_LIMIT &&
+            u_seq.round_preamble_span_q < SPAN_LIMIT && u_seq.delim_span_q < SPAN_LIMIT &&
+            u_seq.header_span_q < SPAN_LIMIT && u_seq.payload_fixed_q < SPAN_LIMIT &&
+            u_seq.tx_frame_span_q < SPAN_LIMIT && u_seq.dump_span_q < SPAN_LIMIT);
       assume (u_seq.window_span_q >= TIME_WIDTH'(UNITS_PER_CLOCK) &&
             u_seq.round_window_span_q >= TIME_WIDTH'(UNITS_PER_CLOCK));
       assume (u_seq.preamble_span_q == u_seq.window_span_q + u_seq.slack_span_q &&
@@ -432,34 +432,34 @@ module mnr_sequencer_formal
   // Leave every timed state by its bound
   always_comb begin
     if (checking_q) begin
-      if (seq_regs_state == SEQ_TX_WAIT && clocks >= 8'(UnarmedClocks)) begin
+      if (seq_regs_state == SEQ_TX_WAIT && clocks >= 8'(UNARMED_CLOCKS)) begin
         tx_wait_armed : assert (armed);
       end
-      if (seq_regs_state == SEQ_TX_WAIT && armed && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_TX_WAIT && armed && clocks >= 8'(ENTRY_CLOCKS)) begin
         tx_wait_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_TX_RUN && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_TX_RUN && clocks >= 8'(ENTRY_CLOCKS)) begin
         tx_run_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_RX_WAIT && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_RX_WAIT && clocks >= 8'(ENTRY_CLOCKS)) begin
         rx_wait_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_RX_PREAMBLE && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_RX_PREAMBLE && clocks >= 8'(ENTRY_CLOCKS)) begin
         rx_preamble_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_RX_DELIMITER && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_RX_DELIMITER && clocks >= 8'(ENTRY_CLOCKS)) begin
         rx_delimiter_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_RX_HEADER && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_RX_HEADER && clocks >= 8'(ENTRY_CLOCKS)) begin
         rx_header_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_RX_PAYLOAD && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_RX_PAYLOAD && clocks >= 8'(ENTRY_CLOCKS)) begin
         rx_payload_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_RX_FIRST_PATH && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_RX_FIRST_PATH && clocks >= 8'(ENTRY_CLOCKS)) begin
         rx_first_path_bound : assert (within_bound);
       end
-      if (seq_regs_state == SEQ_DUMP && clocks >= 8'(EntryClocks)) begin
+      if (seq_regs_state == SEQ_DUMP && clocks >= 8'(ENTRY_CLOCKS)) begin
         dump_bound : assert (within_bound);
       end
     end
@@ -469,13 +469,13 @@ module mnr_sequencer_formal
   always_comb begin
     if (checking_q) begin
       if (seq_regs_state == SEQ_ROUND_NEXT) begin
-        round_next_bound : assert (clocks < 8'(RoundNextClocks));
+        round_next_bound : assert (clocks < 8'(ROUND_NEXT_CLOCKS));
       end
       if (seq_regs_state == SEQ_ABORT) begin
-        abort_bound : assert (clocks < 8'(AbortStateClocks));
+        abort_bound : assert (clocks < 8'(ABORT_STATE_CLOCKS));
       end
       if (previous_state_q == SEQ_ABORT && entered) begin
-        abort_minimum : assert (clocks_q >= 8'(AbortMinClocks - 1));
+        abort_minimum : assert (clocks_q >= 8'(ABORT_MIN_CLOCKS - 1));
       end
     end
   end

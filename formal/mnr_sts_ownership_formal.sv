@@ -5,10 +5,10 @@ module mnr_sts_ownership_formal
   import mnr_aes128_pkg::*;
   import mnr_tx_pkg::*;
 #(
-    localparam int ModeWidth = 2,
-    localparam int DumpWordsWidth = 16,
-    localparam int NonceWidth = AES_BLOCK_WIDTH - COUNTER_WIDTH,
-    localparam int PulseWidth = $clog2(STS_PULSES_MAX + 1)
+    localparam int MODE_WIDTH = 2,
+    localparam int DUMP_WORDS_WIDTH = 16,
+    localparam int NONCE_WIDTH = AES_BLOCK_WIDTH - COUNTER_WIDTH,
+    localparam int PULSE_WIDTH = $clog2(STS_PULSES_MAX + 1)
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -33,7 +33,7 @@ module mnr_sts_ownership_formal
     input logic                               builder_launch_stop,
     input logic                               shaper_launch_done,
     input aes_key_t                           regs_sts_key,
-    input logic           [   NonceWidth-1:0] regs_sts_nonce,
+    input logic           [   NONCE_WIDTH-1:0] regs_sts_nonce,
     input logic           [COUNTER_WIDTH-1:0] regs_sts_counter,
     input logic                               tx_sts_ready,
     input logic                               rx_sts_ready
@@ -63,13 +63,13 @@ module mnr_sts_ownership_formal
   logic seq_dma_tx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length;
   logic seq_dma_dump_start;
-  logic [DumpWordsWidth-1:0] seq_dma_dump_words;
+  logic [DUMP_WORDS_WIDTH-1:0] seq_dma_dump_words;
   logic seq_dma_rx_start;
   logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_rx_length;
   logic [ROUND_OFFSET_WIDTH-1:0] seq_dma_buf_offset;
   logic seq_dma_abort;
   logic seq_rf_request;
-  logic [ModeWidth-1:0] seq_rf_mode;
+  logic [MODE_WIDTH-1:0] seq_rf_mode;
   logic seq_rf_tag;
 
   logic [TIME_WIDTH-1:0] time_now;
@@ -81,20 +81,20 @@ module mnr_sts_ownership_formal
   logic [TIME_WIDTH-1:0] launch_timestamp;
   logic sts_owner_valid;
   logic sts_owner_bit;
-  logic [PulseWidth-1:0] sts_owner_pulse;
+  logic [PULSE_WIDTH-1:0] sts_owner_pulse;
   logic owner_sts_ready;
   logic sts_tx_valid;
   logic sts_tx_bit;
   logic sts_rx_valid;
   logic sts_rx_bit;
-  logic [PulseWidth-1:0] sts_rx_pulse;
+  logic [PULSE_WIDTH-1:0] sts_rx_pulse;
   logic tx_transfer;
   mnr_tx_status_t tx_status;
   logic rx_transfer;
   logic rx_enable_q;
   logic captured_q;
   logic frame_rx_q;
-  logic [PulseWidth-1:0] taken_q;
+  logic [PULSE_WIDTH-1:0] taken_q;
   logic checking_q;
 
   mnr_sequencer u_seq (

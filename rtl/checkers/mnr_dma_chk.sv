@@ -47,7 +47,7 @@ module mnr_dma_chk
     input logic [3:0] timeout_total,
     input logic seq_dma_tx_start,
     input logic [PAYLOAD_LENGTH_WIDTH-1:0] seq_dma_tx_length,
-    input logic [AXI_ADDR_WIDTH-ByteShift-1:0] tx_word_addr,
+    input logic [AXI_ADDR_WIDTH-BYTE_SHIFT-1:0] tx_word_addr,
     input logic seq_dma_abort,
     input logic seq_dma_dump_start,
     input logic rx_dma_dump_valid,
@@ -243,12 +243,12 @@ module mnr_dma_chk
   // Mark each write burst with its ID and the dump it appeared in
   // The beats of a timed-out dump still leave after the next dump starts, so
   // only bursts of the current dump are compared with its words.
-  localparam logic [AXI_ID_WIDTH-1:0] TxId = AXI_ID_WIDTH'(0);
-  localparam logic [AXI_ID_WIDTH-1:0] DumpId = AXI_ID_WIDTH'(1);
-  localparam int WordWidth = AXI_ADDR_WIDTH - ByteShift;
+  localparam logic [AXI_ID_WIDTH-1:0] TX_ID = AXI_ID_WIDTH'(0);
+  localparam logic [AXI_ID_WIDTH-1:0] DUMP_ID = AXI_ID_WIDTH'(1);
+  localparam int WORD_WIDTH = AXI_ADDR_WIDTH - BYTE_SHIFT;
 
-  logic [AXI_ID_WIDTH-1:0] burst_id_q[LengthQueueDepth];
-  logic [2:0] burst_epoch_q[LengthQueueDepth];
+  logic [AXI_ID_WIDTH-1:0] burst_id_q[LENGTH_QUEUE_DEPTH];
+  logic [2:0] burst_epoch_q[LENGTH_QUEUE_DEPTH];
   logic [2:0] dump_epoch_q;
   logic [AXI_DATA_WIDTH-1:0] dump_words_q[$];
   logic dump_push;
@@ -256,11 +256,11 @@ module mnr_dma_chk
   logic dump_beat_expected;
   logic [AXI_DATA_WIDTH-1:0] dump_expected_word;
   logic fetch_checked_q;
-  logic [WordWidth-1:0] next_word_q;
+  logic [WORD_WIDTH-1:0] next_word_q;
   logic [PAYLOAD_LENGTH_WIDTH:0] words_left_q;
 
   assign dump_push = rx_dma_dump_valid && dma_rx_dump_ready;
-  assign dump_beat = w_fire && m_axi_wstrb != '0 && burst_id_q[length_read_q] == DumpId &&
+  assign dump_beat = w_fire && m_axi_wstrb != '0 && burst_id_q[length_read_q] == DUMP_ID &&
       burst_epoch_q[length_read_q] == dump_epoch_q;
 
   always_ff @(posedge clk) begin
@@ -322,8 +322,8 @@ module mnr_dma_chk
         if (seq_dma_abort) begin
           fetch_checked_q <= 1'b0;
         end
-        if (ar_fire && m_axi_arid == TxId) begin
-          next_word_q  <= next_word_q + WordWidth'(m_axi_arlen) + 1'b1;
+        if (ar_fire && m_axi_arid == TX_ID) begin
+          next_word_q  <= next_word_q + WORD_WIDTH'(m_axi_arlen) + 1'b1;
           words_left_q <= words_left_q - (PAYLOAD_LENGTH_WIDTH + 1)'(m_axi_arlen) - 1'b1;
         end
       end
@@ -332,16 +332,16 @@ module mnr_dma_chk
 
   fetch_in_order :
   assert property (@(posedge clk) disable iff (!checking_q)
-                   ar_fire && m_axi_arid == TxId && fetch_checked_q |->
-                   m_axi_araddr[AXI_ADDR_WIDTH-1:ByteShift] == next_word_q)
+                   ar_fire && m_axi_arid == TX_ID && fetch_checked_q |->
+                   m_axi_araddr[AXI_ADDR_WIDTH-1:BYTE_SHIFT] == next_word_q)
   else
     $error(
-        "fetch burst at word %h, expected %h", m_axi_araddr[AXI_ADDR_WIDTH-1:ByteShift], next_word_q
+        "fetch burst at word %h, expected %h", m_axi_araddr[AXI_ADDR_WIDTH-1:BYTE_SHIFT], next_word_q
     );
 
   fetch_in_length :
   assert property (@(posedge clk) disable iff (!checking_q)
-                   ar_fire && m_axi_arid == TxId && fetch_checked_q |->
+                   ar_fire && m_axi_arid == TX_ID && fetch_checked_q |->
                    (PAYLOAD_LENGTH_WIDTH + 1)'(m_axi_arlen) < words_left_q)
   else $error("fetch burst of %0d words past the length", m_axi_arlen + 1);
 

@@ -12,7 +12,7 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang mnr_pkg.sv mnr_irq.sv mnr_counters.sv mnr_key.sv mnr_regs.sv mnr_formal_reset.sv mnr_regs_formal.sv --top mnr_regs_formal
+read_slang mnr_pkg.sv mnr_irq.sv mnr_counters.sv mnr_key.sv mnr_regs_axil.sv mnr_regs_map.sv mnr_regs_cfg.sv mnr_regs.sv mnr_formal_reset.sv mnr_regs_formal.sv --top mnr_regs_formal
 prep -top mnr_regs_formal
 
 [files]
@@ -20,6 +20,9 @@ prep -top mnr_regs_formal
 ../rtl/host/mnr_irq.sv
 ../rtl/host/mnr_counters.sv
 ../rtl/host/mnr_key.sv
+../rtl/host/mnr_regs_axil.sv
+../rtl/host/mnr_regs_map.sv
+../rtl/host/mnr_regs_cfg.sv
 ../rtl/host/mnr_regs.sv
 mnr_formal_reset.sv
 mnr_regs_formal.sv

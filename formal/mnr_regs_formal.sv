@@ -214,8 +214,8 @@ module mnr_regs_formal
   // These only strengthen the induction step and say nothing new.
   always_comb begin
     if (checking_q) begin
-      address_held_tied : assert (u_regs.aw_held_q == (address_open_q != '0));
-      data_held_tied : assert (u_regs.w_held_q == (data_open_q != '0));
+      address_held_tied : assert (u_regs.u_axil.aw_held_q == (address_open_q != '0));
+      data_held_tied : assert (u_regs.u_axil.w_held_q == (data_open_q != '0));
     end
   end
 

@@ -276,7 +276,7 @@ module mnr_sequencer_formal
         span = longint'(u_seq.tx_frame_span_q);
       end
       SEQ_RX_WAIT: begin
-        base = round_receive ? u_seq.deadline_base_q : cfg.rx_time;
+        base = round_receive ? u_seq.u_timing.deadline_base_q : cfg.rx_time;
         span = 0;
       end
       SEQ_RX_PREAMBLE: begin
@@ -396,17 +396,17 @@ module mnr_sequencer_formal
       if (seq_regs_state == SEQ_TX_WAIT && clocks >= 8'd2) begin
         armed_kept : assert (armed_q);
       end
-      loaded_tied : assert (!u_seq.deadline_loaded_q || entered || seq_tx_arm.arm);
-      if (!u_seq.deadline_loaded_q && !time_loaded_q) begin
+      loaded_tied : assert (!u_seq.u_timing.deadline_loaded_q || entered || seq_tx_arm.arm);
+      if (!u_seq.u_timing.deadline_loaded_q && !time_loaded_q) begin
         near_tied :
-        assert (u_seq.deadline_near_q == (time_diff(
-            time_now - TIME_WIDTH'(UNITS_PER_CLOCK), u_seq.deadline_base_q
-        ) >= u_seq.deadline_limit_q));
+        assert (u_seq.u_timing.deadline_near_q == (time_diff(
+            time_now - TIME_WIDTH'(UNITS_PER_CLOCK), u_seq.u_timing.deadline_base_q
+        ) >= u_seq.u_timing.deadline_limit_q));
       end
-      if (timed_state && !(seq_regs_state == SEQ_TX_WAIT && !armed) && !(entered && !u_seq.deadline_loaded_q)) begin
-        deadline_base_tied : assert (u_seq.deadline_base_q == deadline_base);
+      if (timed_state && !(seq_regs_state == SEQ_TX_WAIT && !armed) && !(entered && !u_seq.u_timing.deadline_loaded_q)) begin
+        deadline_base_tied : assert (u_seq.u_timing.deadline_base_q == deadline_base);
         deadline_limit_tied :
-        assert (u_seq.deadline_limit_q == TIME_WIDTH'(deadline_limit - 2 * UNITS_PER_CLOCK));
+        assert (u_seq.u_timing.deadline_limit_q == TIME_WIDTH'(deadline_limit - 2 * UNITS_PER_CLOCK));
       end
       if (seq_regs_state inside {SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER, SEQ_RX_HEADER, SEQ_RX_PAYLOAD,
                                  SEQ_RX_FIRST_PATH, SEQ_DUMP}) begin

@@ -12,7 +12,7 @@ cover: depth 27
 smtbmc bitwuzla
 
 [script]
-read_slang mnr_pkg.sv mnr_tx_pkg.sv mnr_aes128_pkg.sv mnr_aes128.sv mnr_sts_keystream.sv mnr_sts_owner.sv mnr_tx_launch.sv mnr_seq_spans.sv mnr_seq_record.sv mnr_seq_round.sv mnr_sequencer.sv mnr_formal_reset.sv mnr_sts_ownership_formal.sv --top mnr_sts_ownership_formal
+read_slang mnr_pkg.sv mnr_tx_pkg.sv mnr_aes128_pkg.sv mnr_aes128.sv mnr_sts_keystream.sv mnr_sts_owner.sv mnr_tx_launch.sv mnr_seq_spans.sv mnr_seq_record.sv mnr_seq_round.sv mnr_seq_timing.sv mnr_seq_requests.sv mnr_sequencer.sv mnr_formal_reset.sv mnr_sts_ownership_formal.sv --top mnr_sts_ownership_formal
 prep -top mnr_sts_ownership_formal
 cutpoint w:u_seq.u_spans.*_span_q w:u_seq.u_spans.payload_fixed_q w:u_seq.u_spans.reply_offset_q
 
@@ -27,6 +27,8 @@ cutpoint w:u_seq.u_spans.*_span_q w:u_seq.u_spans.payload_fixed_q w:u_seq.u_span
 ../rtl/seq/mnr_seq_spans.sv
 ../rtl/seq/mnr_seq_record.sv
 ../rtl/seq/mnr_seq_round.sv
+../rtl/seq/mnr_seq_timing.sv
+../rtl/seq/mnr_seq_requests.sv
 ../rtl/seq/mnr_sequencer.sv
 mnr_formal_reset.sv
 mnr_sts_ownership_formal.sv

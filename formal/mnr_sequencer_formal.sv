@@ -204,16 +204,6 @@ module mnr_sequencer_formal
     end
   end
 
-  // Leave out an immediate receive after a round that ended in a receive
-  // Such a receive opens its window with ROUND_RX_WINDOW, a known issue of the
-  // sequencer, and the bounds below hold it to RX_WINDOW.
-  always_comb begin
-    if (rst_n && seq_regs_state == SEQ_IDLE && !cfg.rx_delayed &&
-        (regs_seq_cmd.rx_start || regs_seq_cmd.round_start)) begin
-      assume (!round_receive_q);
-    end
-  end
-
   // Time each state from its entry
   assign entered = seq_regs_state != previous_state_q;
   assign clocks = entered ? '0 : clocks_q;

@@ -207,7 +207,8 @@ module mnr_seq_round
   assign round_seq_launch = launch_p0;
   assign round_seq_late = time_diff(launch_p0, time_now) < TX_LATE_UNITS;
   assign round_seq_open_time = open_time_q;
-  assign round_seq_window = window_q;
+  // Pass the new flag on in the clock of the start, which may enable the receiver
+  assign round_seq_window = seq_round_start ? seq_round_dispatch_rx : window_q;
   assign round_seq_messages_left = MESSAGE_COUNT_WIDTH'(last_message_q) + MESSAGE_COUNT_WIDTH'(1) -
       MESSAGE_COUNT_WIDTH'(message_q);
 

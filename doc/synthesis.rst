@@ -374,10 +374,10 @@ macros only. No path of these units exceeds the period at the slow corner.
      - 1,590.2
      - estimate_q to itself, the estimate low-pass
    * - mnr_rx_fp_weight
-     - 11,055
-     - 1,361.6
-     - 1,367.5
-     - 2,227.6
+     - 7,715
+     - 1,058.2
+     - 1,397.3
+     - 2,202.8
      - shift_q to weight_hdr_weight, shift and sign of one weight
 
 The notch unit (mnr_rx_notch) was run with the default file list
@@ -386,7 +386,9 @@ worst port path (801.8 ps) runs from cfg (NOTCH_MU) to the estimate. The cell
 count is that of one notch, and the design holds four.
 
 The RAKE weight scaler (mnr_rx_fp_weight) was run alone after the weights
-were made to follow the estimate. Its worst port path (1,367.5 ps) runs from
+were made to follow the estimate. It scales one tap of both antennas a clock
+on four shifters, over eight clocks. The first version, which held a shifter
+for each of the 32 components, measured 11,055 cells. Its worst port path (1,367.5 ps) runs from
 the streamed estimate through the magnitude into the OR of the magnitudes.
 
 The worst port paths of mnr_rx_front (565.0 ps, from cfg to the tap labels)

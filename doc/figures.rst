@@ -263,13 +263,13 @@ bound at 95 %.
 Results
 -------
 
-The acquisition figure, which also gives the timestamp accuracy, was run on
-500 frames on the final tree of this release and on the tree before its
-receive changes (the confirming acquisition, the loop data updates and loss of
-lock, and the new first-path templates). The multipath figure was run on 200
-frames of both trees. The other figures come from smaller runs on
-earlier trees, as the table says, and a verdict on fewer frames than the
-target needs is stated as such.
+Each run below names the commit it ran on. The RTL of every run is that of
+commit 65fbdb8. The acquisition and noise runs used the harness of commit
+a107cd1, which draws the arrival angle and counts whole noise windows, on
+that RTL. None of them ran on the receive changes of the current tree (the frame
+shift of acquisition, the RAKE weights scaled from the estimate, the shared
+arithmetic of the first-path, tracking and delimiter units, and the early
+rule of the sequence check), so they must be run again on it.
 
 .. list-table::
    :header-rows: 1
@@ -281,57 +281,49 @@ target needs is stated as such.
      - Verdict
    * - Acquisition within 32 symbols
      - At least 99 % of 500 trials
-     - make figures FIGURES=acquisition TRIALS=500
-     - 500 of 500 (95 % interval 99.3 % to 100 %), every load 11.7 to 25.0
-       symbol periods after the first preamble sample. The earlier tree also
-       gave 500 of 500, 9.7 to 23.0 symbol periods
+     - make figures FIGURES=acquisition TRIALS=500 (harness a107cd1)
+     - 500 of 500 (95 % interval 99.3 % to 100 %), loads 11.7 to 25.0
+       symbol periods after the first preamble sample
      - Met
    * - Timestamp RMS error
      - At most 3 cm
      - The same run
-     - 2.76 cm over 500 frames, mean -0.16 cm, worst -56.2 cm (seed 1195),
-       and about 1.5 cm without that frame. Six frames lie more than 3 cm
-       off. Every frame had a good header. The earlier tree gave 2.35 cm,
-       worst -17.0 cm, with 20 frames more than 3 cm off
+     - 1.86 cm over 500 frames, mean -0.18 cm, worst -20.4 cm (seed 1343).
+       Nine frames lie more than 3 cm off, every one early. Every frame had
+       a good header
      - Met
+   * - Angle of arrival, RX_ANGLE against the channel's phase difference
+     - None
+     - The same run, arrival angles uniform within +/-60 degrees
+     - RMS 2.29 degrees of phase, worst +6.93 degrees (seed 1117)
+     - Reported only
    * - Multipath errors within 10 cm
      - At least 90 % of 500
-     - make figures FIGURES=multipath TRIALS=200
-     - 193 of 200 (183 of 200 on the earlier tree)
-     - Met on 200 frames, not established at 500
-   * - Early copies flagged
-     - At least 99 % of at least 500
-     - make figures FIGURES=tamper TRIALS=30, after the EARLY rule got its
-       own level (EARLY_FRACTION)
-     - 30 of 30. The run before the change flagged 29 of 30 and missed a
-       copy 2.8 dB below the true path
-     - Met on 30 frames, which cannot show 99 %
-   * - False flags on clean frames
-     - At most 1 % of at least 500
-     - The same run
-     - 0 of 30
-     - Met on 30 frames, which cannot show 1 %
-   * - Timestamp latency after the last sequence sample
-     - At most 6,656 clocks (20 us)
-     - The same run (P = 1,024)
-     - 281 to 283 clocks
+     - make figures FIGURES=multipath TRIALS=500 (65fbdb8)
+     - 484 of 500, 16 misses, all late but one (-14.2 cm), the worst
+       +204.5 cm (seed 21145)
      - Met
    * - Acquisition at -12 dB with a tone 25 dB above the signal
-     - At least 99 %
-     - make figures FIGURES=interference TRIALS=30
-     - 30 of 30, and a notch reported FOUND in all 30
-     - Met on 30 frames, which cannot show 99 %
-   * - Timestamp latency after the guard, P = 0
-     - At most 6,656 clocks
-     - The acquisition run of 500 frames
-     - 5,714 to 5,716 clocks (5,698 to 5,706 on the earlier tree)
+     - At least 99 % of 500
+     - make figures FIGURES=interference TRIALS=500 (65fbdb8)
+     - 500 of 500, and a notch reported FOUND in all 500
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows
-     - make figures FIGURES=noise NOISE_SYMBOLS=10000, on an earlier build
-     - 0 in just under 10,000 windows (each receive starts a few clocks into
-       the stimulus), 95 % upper bound 3 in 10,000
-     - Met as counted, but 10,000 windows cannot show the rate at 95 %
+     - make figures FIGURES=noise NOISE_SYMBOLS=10000 (harness a107cd1)
+     - 0 in 10,299 whole windows, 95 % upper bound 2.9 in 10,000
+     - Met as counted, but 10,299 windows cannot show the rate at 95 %
+   * - Timestamp latency after the guard, P = 0
+     - At most 6,656 clocks
+     - The acquisition and multipath runs
+     - 5,714 to 5,726 clocks
+     - Met
+   * - Early copies flagged, false flags on clean one-path and multipath
+       frames
+     - At least 99 % of at least 500, at most 1 % of at least 500 of each
+     - make figures FIGURES=tamper
+     - TAMPER_RESULTS_PLACEHOLDER
+     - Not established at 500
 
 The AGC made 0 to 3 gain steps in each frame.
 
@@ -349,18 +341,13 @@ where noise lifts a tap ahead of the first path over the leading-edge
 threshold. Since the arrival angle is drawn, seed 1195 arrives at -41.9
 degrees, and one trial of it was stamped 1.8 cm early.
 
-Most of the 17 multipath misses of the earlier tree are late, with a first
-path 2 to 6 dB below the strongest and 0.5 to 3.9 samples ahead of it. The
-final tree's fit window reaches one sample further ahead for such paths, and
-7 misses remain, all late, the worst at +95.2 cm (seed 21123, a first path
-5.8 dB down and 3.2 samples ahead). The script lists every miss with its
-profile.
+The 16 multipath misses of the 500-frame run have a first path 0 to 6 dB
+below the strongest and 0.55 to 3.2 samples ahead of it, and 15 of them are
+late. The worst (seed 21145, +204.5 cm) has a first path 0.02 dB below a
+path 0.6 samples later and further paths 6.7 to 18.4 samples later. The script
+lists every miss with its profile.
 
-The copy that was not flagged (seed 81015) came 38.7 samples early at 2.8 dB
-below the true path. On the earlier build one copy at 2.2 dB below was missed
-in the same way. Both lie within 1 dB of the reset FP_PEAK_FRACTION of 128,
-which takes no tap more than 3 dB below the peak as the sequence first path,
-so with noise such a copy can stay below the threshold.
+TAMPER_TEXT_PLACEHOLDER
 
 Run time
 ~~~~~~~~
@@ -405,10 +392,10 @@ seconds at the rate above. Use TRIALS for a quicker look.
 Not measured
 ------------
 
-- The counts the requirements ask for (500 frames for each frame figure, and
-  for the tamper figure at least 500 frames with an early copy, 500 clean
-  one-path frames and 500 clean multipath frames) were not run, because of
-  the run time. The counts that were run are in the table.
+- The tamper figure at its full count (at least 500 frames with an early
+  copy, 500 clean one-path frames and 500 clean multipath frames) was not
+  run, because of its run time.
+- No figure was run on the receive changes of the current tree.
 - The latency of the quality figures and of the angle was not scored apart.
   The RX_TIMESTAMP interrupt marks the publication of the timestamp group.
 - Short preambles, other code lengths and other SNRs were not run. The

@@ -129,8 +129,7 @@ module mnr_rf_ctrl_formal
   // Report a stalled request within its bound
   always_comb begin
     if (checking_q) begin
-      stall_reported :
-      assert (!(mnr_rf_valid && !rf_mnr_ready && overdue >= 2'd2) || timeout_seen);
+      stall_reported : assert (!(mnr_rf_valid && !rf_mnr_ready && overdue >= 2'd2) || timeout_seen);
       timeout_with_request : assert (!rf_seq_timeout || mnr_rf_valid || past_valid_q);
       timeout_tag : assert (!rf_seq_timeout || rf_seq_timeout_tag == past_tag_q);
     end

@@ -33,7 +33,7 @@ module mnr_sts_ownership_formal
     input logic                               builder_launch_stop,
     input logic                               shaper_launch_done,
     input aes_key_t                           regs_sts_key,
-    input logic           [   NONCE_WIDTH-1:0] regs_sts_nonce,
+    input logic           [  NONCE_WIDTH-1:0] regs_sts_nonce,
     input logic           [COUNTER_WIDTH-1:0] regs_sts_counter,
     input logic                               tx_sts_ready,
     input logic                               rx_sts_ready

@@ -336,7 +336,9 @@ module mnr_dma_chk
                    m_axi_araddr[AXI_ADDR_WIDTH-1:BYTE_SHIFT] == next_word_q)
   else
     $error(
-        "fetch burst at word %h, expected %h", m_axi_araddr[AXI_ADDR_WIDTH-1:BYTE_SHIFT], next_word_q
+        "fetch burst at word %h, expected %h",
+        m_axi_araddr[AXI_ADDR_WIDTH-1:BYTE_SHIFT],
+        next_word_q
     );
 
   fetch_in_length :

@@ -48,7 +48,7 @@ module mnr_rx_ctrl
     input  logic                              acq_ctl_armed,
 
     // Tracking loops
-    input  logic                              trk_ctl_lock_lost,
+    input logic trk_ctl_lock_lost,
 
     // Delimiter unit
     output logic                               ctl_delim_enable,

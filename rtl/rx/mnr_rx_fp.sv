@@ -182,19 +182,19 @@ module mnr_rx_fp
   mnr_rx_fp_power #(
       .POWER_WIDTH(POWER_WIDTH)
   ) u_power (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg_power_shift     (cfg.fp_shift),
-      .fp_power_flush      (flush),
-      .fp_power_valid_p0   (power_valid_p0),
-      .fp_power_last_p0    (power_last_p0),
-      .fp_power_tap_p0     (eng_fp_read_tap[0]),
-      .fp_power_h_p0       (power_h_p0),
-      .power_fp_valid_p5   (power_valid_p5),
-      .power_fp_last_p5    (power_last_p5),
-      .power_fp_tap_p5     (power_tap_p5),
-      .power_fp_h_p5       (power_h_p5),
-      .power_fp_power_p5   (power_p5)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_power_shift  (cfg.fp_shift),
+      .fp_power_flush   (flush),
+      .fp_power_valid_p0(power_valid_p0),
+      .fp_power_last_p0 (power_last_p0),
+      .fp_power_tap_p0  (eng_fp_read_tap[0]),
+      .fp_power_h_p0    (power_h_p0),
+      .power_fp_valid_p5(power_valid_p5),
+      .power_fp_last_p5 (power_last_p5),
+      .power_fp_tap_p5  (power_tap_p5),
+      .power_fp_h_p5    (power_h_p5),
+      .power_fp_power_p5(power_p5)
   );
 
   // Scale the RAKE weights from the taps of the peak pass

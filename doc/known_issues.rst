@@ -4,7 +4,7 @@ Known issues
 This list holds every feature of the requirements that is not built or not
 complete, every target that is not met or not measured, every test that fails
 and every weakness that is known. Each has a line and a reason. A release has
-all its features and no known data corruption or hang. This one is not a
+all its features and no known data corruption or hang. This tree is not a
 release, because features and figures below are missing.
 
 Features not built or not complete
@@ -20,30 +20,30 @@ Features not built or not complete
        clock error is not formed from sequence blocks, because one block spans
        up to two thirds of a sample of drift at 40 ppm. The clock loop holds
        through the sequence and resumes on the header's data records.
+   * - Loss of lock after the delimiter
+     - Loss of lock is watched only in the preamble. A slip in the sequence,
+       header or payload goes unseen until the header CRC or the frame check
+       fails.
    * - Formal proofs
-     - make formal proves the DMA FIFO, the RF control timeout and the
-       keystream owner multiplexer (doc/formal.rst). The exclusive ownership
-       of the AES core is assumed at the multiplexer, not proved, because the
-       sequencer guarantees it, and no sequencer state bound is proved.
-   * - Layout of the whole design, gate-level test, start from X in Icarus
-     - Not run. Only mnr_tx and mnr_sequencer were laid out, on an earlier
-       tree. The design is far above 40,000 cells, so make pnr needs reduced
-       sizes or a unit-by-unit run, which is not defined yet.
-   * - Synthesis of the latest receive changes
-     - The confirming acquisition, the common shift of the block words, the
-       data records of the header and payload, the loss of lock and the
-       first-path parabola were neither synthesized nor timed. The full
-       synthesis in doc/synthesis.rst is of an earlier tree.
+     - The sequencer state bounds and the DMA transfer order are bounded
+       proofs (10 and 12 clocks from reset), because induction on the 40-bit
+       deadlines did not finish within 15 minutes and the DMA run grows
+       steeply with depth. The DMA proof leaves out the receive-payload
+       client and the transmit byte stream. The configuration is held
+       constant in both sequencer proofs (doc/formal.rst).
+   * - Layout of every unit, gate-level test, start from X in Icarus
+     - LAYOUT_PLACEHOLDER
+   * - Synthesis of the current tree
+     - The whole design was not synthesized after the rework of this tree.
+       The units that changed were synthesized alone (doc/synthesis.rst).
+       The full synthesis in doc/synthesis.rst is of an earlier tree.
 
 Targets not met or not measured
 -------------------------------
 
-The acquisition figure and the timestamp RMS error were measured on 500
-frames and the multipath figure on 200 (doc/figures.rst), all on the final
-RTL. The interference
-and tamper figures still rest on 30 frames each, and the noise figure on an
-earlier build. A full `make figures` run of every figure at the requirements'
-counts was not made.
+The acquisition, timestamp, angle, multipath, interference and noise figures
+were measured at the requirements' counts on the RTL of commit 65fbdb8
+(doc/figures.rst), not on the receive changes of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -51,33 +51,28 @@ counts was not made.
    * - Figure
      - Target
      - Best measured
-   * - Multipath, first path up to 6 dB below the strongest
-     - 90% of 500 within 10 cm
-     - 193 of 200 within 10 cm (`make figures FIGURES=multipath
-       TRIALS=200`). Not established at 500.
-   * - Continuous-wave interferer 25 dB above the signal, acquisition at
-       -12 dB
-     - 99% of 500
-     - 30 of 30 with the notches at their reset values, the tone found in all
-       30, on an earlier tree. Not established at 500.
-   * - Early copy of the sequence flagged
-     - 99% of at least 500
-     - 30 of 30 with the EARLY rule on its own level, before the rule was
-       measured from the preamble's early tap. Not established at 500.
-   * - False tamper flags on clean frames
-     - At most 1% of at least 500
-     - 0 of 30, on the same tree. Not established at 500.
-   * - False acquisitions on noise
-     - At most 1 in 10,000 windows
-     - 0 in just under 10,000 windows on an earlier tree, which cannot show
-       the rate at 95%.
+   * - Early copy of the sequence flagged, and false flags on clean frames
+     - 99% of at least 500 flagged, at most 1% of at least 500 clean
+       one-path and 500 clean multipath frames flagged
+     - TAMPER_KNOWN_PLACEHOLDER
+   * - First-path unit area
+     - At most 35,000 cells (`make -C syn synth DESIGN_NAME=mnr_rx_fp`)
+     - 71,220 cells after two attempts (127,832 before), without the RAKE
+       weight scaler of 7,715 cells added later. Testing one fit candidate a
+       clock within the fit's 2,400 clocks keeps seven multipliers busy, and
+       the power pipeline and the 15-tap window add about 21,000 cells.
+   * - Tracking unit area
+     - At most 20,000 cells (`make -C syn synth DESIGN_NAME=mnr_rx_track`)
+     - 26,343 cells after two attempts (69,606 before). The detector's two
+       multipliers and CORDIC and the phase unit, which was not reworked,
+       hold most of it.
+   * - Delimiter area
+     - At most 15,000 cells (`make -C syn synth DESIGN_NAME=mnr_rx_delim`)
+     - 16,119 cells after two attempts (60,075 before). The 13-clock event
+       latency that the P_REF limit relies on needs four multipliers.
    * - CI run time
-     - Ten minutes for lint, test and elab, half an hour once every unit
-       runs at the top level
-     - 1,362 s (23 minutes) for the whole .ci/run on 8 shared cores, with the
-       tests built for coverage, and 1,190 s to the end of `make test`. The
-       last eqy proof of the mutants ends the run. On 2 cores the estimate
-       is 47 to 67 minutes (doc/verification.rst, Regression run time).
+     - Half an hour once every unit runs at the top level
+     - CI_PLACEHOLDER
 
 Failing tests
 -------------
@@ -92,22 +87,18 @@ gives its reason there.
 
    * - Tests
      - Failure
-   * - model_loopback (unit test of the model)
-     - In the entry-point case (gain 1.5) the estimate's peak lies on
-       P_REF + 1 instead of P_REF. Acquisition scales each tap's block word
-       by its own power of two to fit 9 bits, so that clipping keeps the
-       angle. That scaling is not monotonic in magnitude, and a clipped peak
-       can lose the peak search to its neighbour. RX_TS stays exact. A shift
-       common to the whole block, or a direction-keeping limit that is
-       monotonic, would place the peak again.
-   * - round_pair +seed=87 (+/-20 ppm)
-     - Rounds 0 and 1 pass. In round 2 the responder ends message 0 with
-       PAYLOAD_ERROR (payload byte 0 reads 0x2b for 0xeb). Not traced.
-   * - sts_tamper on sts_copy4.adc
-     - EARLY is now measured from the preamble's own early tap, which lies
-       about one tap before the first path, so a copy 4 taps ahead is no
-       longer flagged. The model agrees with the design. A reset EARLY_TAPS
-       of 3 would restore the old edge.
+   * - acc_file on acc_figure_1195.adc
+     - The worst frame of the acquisition figure on an earlier tree (seed
+       1195, +36.2 ppm, two AGC steps). The first-path search returns tap 62
+       at -3/64, about two samples ahead of the true path, so RX_TS is
+       56.7 cm early. The model agrees with the design. The same frame at a
+       fixed gain is stamped within 0.4 cm, so the miss comes with the gain
+       steps, which leave 53 frames in the estimate instead of 58. Not
+       traced further.
+   * - sts_loopback +seed=81 with a 16-symbol preamble and a payload
+     - The model and the design both acquire in frame 11 of the 16-symbol
+       preamble and miss the header. A short preamble needs E + N >= S + 9
+       frames (see Weaknesses).
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.
@@ -128,7 +119,9 @@ cases open:
   candidate marks nothing, while H holds frames with the tone not removed
   (medium).
 - The P_REF upper limit of 8L - 62 rests on a stop clock that the
-  specification does not state (low).
+  specification does not state (low). The delimiter now publishes its events
+  13 clocks after the record and is busy for 18 clocks a record, so at
+  P_REF = 8L - 62 no clock of margin is left.
 - The sequence power rule still scales by the frame count, which is off by up
   to two frames after a replaced or rejected candidate, and by the gain of
   the frames before a forced step while a candidate was pending (low).
@@ -149,52 +142,50 @@ Weaknesses
        states.
      - Unit guide of the sequence estimate
    * - The header and payload demodulator testbenches share a stimulus
-       builder by copy, and the first-path and early-tap searches of the
-       sequence check are two blocks of the same shape.
-     - dv/unit/header_demod, payload_demod, mnr_rx_sts_check
+       builder by copy.
+     - dv/unit/header_demod, payload_demod
    * - After a detection, acquisition refuses every later detection on the
        acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) for the
        rest of the enable, unless the loops lose lock, so another
        transmitter's frame that lands on those taps (about 3 in 8) is missed
        until the window closes.
      - Specification, Acquisition, and unit test acq_detect
-   * - Every acquisition loads about two symbols later than before, because
-       a detection only arms and frame 2 of the next block confirms. A short
-       preamble needs E + N >= S + 9 frames (E frames of lead before the
-       receive), so a receive opened late on a 16-symbol preamble at
-       ACQ_BLOCK 8 misses it. With ACQ_BLOCK 1 the confirming decision is a
-       single frame, and the fault of a block that the preamble enters late
-       can remain there.
+   * - Every acquisition loads about two symbols after its detecting block,
+       because a detection only arms and frame 2 of the next block confirms.
+       A short preamble needs E + N >= S + 9 frames (E frames of lead before
+       the receive), so a receive opened late on a 16-symbol preamble at
+       ACQ_BLOCK 8 misses it.
      - Specification, Acquisition
+   * - Acquisition scales a block word by the larger of the frame shift and
+       its own shift. A sample that grew beyond the frame before takes its
+       own larger shift, so within such a frame the scaling is monotonic
+       only up to the frame shift.
+     - Specification, Acquisition, Frame shift
    * - The rxctrl_policy testbench ties the armed input and the loss of lock
        low, so the controller's confirming stream, its window hold while
-       armed and its end on a loss of lock run only in top-level tests
-       (round_lost, round_pair, acc_file on acc_ppm_step). The two new
-       assertions of the acquisition checker ran in acq_detect only.
+       armed and its end on a loss of lock run only in top-level tests.
      - Unit tests rxctrl_policy and acq_detect
-   * - The top_smoke case with +delim_limit=20 now ends with ERROR and no
-       false timestamp, but its later cases failed on the testbench's own
-       follow-up and then on an assertion of the conditioning checker
-       (mnr_rx_cond_chk). That run is not in the listed cases. Not traced.
-     - Unit test top_smoke with +delim_limit=20
    * - The eight delimiter frames add noise but no signal to H, a loss of
        N/(N + 8): 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
      - The design review
    * - With N = 16 the carrier integrator does not settle at the reset gains
-       (RX_CLOCK_RATE -0.2 ppm at 0 ppm).
+       (RX_CLOCK_RATE up to 1.06 ppm off the true clock difference in
+       round_pair seeds 151 to 156).
      - Round tests with 16-symbol preambles
-   * - RAKE weights saturate at +/-127 from about 100 frames of a strong
-       signal at RAKE_SHIFT 12, which flattens the RAKE for long preambles,
-       and a short preamble leaves weights of a few units. A RAKE_SHIFT that
-       clears every weight is never drawn by random_frames, and a negative
-       component shifted that far gives -1, not 0.
-     - Unit tests payload_demod and header_demod, random_frames
-   * - The delimiter decision uses the whole 27-bit H, so its datapath holds
-       adds of about 47 bits and a compare of about 60 bits. It met timing in
-       the full synthesis, but the delimiter, the first-path unit and the
-       tracking unit are several times larger than their work of one
-       decision per frame needs (doc/synthesis.rst).
-     - make synth
+   * - The payload decoder inputs follow the signal level at the ADC, because
+       the weight scale E is 6 for every estimate of 64 or more. In
+       payload_demod a channel at 12% of the test's amplitude rounded every
+       input to zero in one draw of six (PAYLOAD_OK clear, header good). At
+       AGC_LOW (mean power 1,024) the 16- and 4,096-symbol loopbacks decode.
+     - Unit test payload_demod, rx_loopback with +adc_power
+   * - The ADC range of the rx_loopback lines with +adc_power is taken as the
+       band that the AGC holds at reset (mean power 1,024 to 4,096), because
+       the specification states no other.
+     - Top-level rx_loopback +adc_power
+   * - The tracking detectors read H in place, so an estimator record within
+       20 clocks after a used record would corrupt that update. Records come
+       at least 82 clocks apart, and the tracking checker asserts the rule.
+     - Unit guide of the tracking unit
    * - A write data channel that stalls for good holds back the other write
        client of the DMA until BUS_TIMEOUT, as the specification states,
        because AXI4 has no write interleaving.
@@ -220,8 +211,7 @@ Weaknesses
    * - The loss of lock compares each preamble record with H, which lags the
        signal. A half-turn slip early in the accumulation, which H follows
        after as many frames again, can set the flag on those frames and end
-       a frame that would have been received. The loss is watched only in
-       the preamble, not through the sequence, header or payload.
+       a frame that would have been received.
      - Specification, Tracking loops, Loss of lock
    * - Data records of the header and payload are flipped by hard decisions
        before the Viterbi decoder has corrected them, a record whose span
@@ -240,9 +230,6 @@ Weaknesses
    * - The correlator's label delay is rated for 8 irregular events (skip,
        repeat, jump, enable) per correlator latency.
      - Unit test corr_random
-   * - mnr_rx.sv and mnr_top.sv are not in the Verible format, and several
-       model files begin with a summary of their functions.
-     - verible-verilog-format, dv/model
    * - Coverage counts what Verilator instruments: statements and the arms
        of if and case. Continuous assignments at module level carry no
        points, a run that ends on an assertion writes no data, and the
@@ -258,12 +245,20 @@ Weaknesses
        the logs of four top-level lines, identical before and after, support
        it.
      - Unit test corr_random, equivalence runs of the correlator
+   * - The split register file was not proved equivalent to the one before
+       the split. eqy left the configuration-register partitions undecided
+       at depth 10, so the split rests on lint, the register tests and the
+       register port proof. The split sequencer was proved equivalent.
+     - eqy runs of the split
    * - random_rounds draws no 16-symbol preamble and opens every window a
        quarter to two symbols early. An immediate receive of the responder's
        first message is not compared with the model, and UNVERIFIED is not
        predicted.
      - Top-level random_rounds
-   * - Mutant rows 32 and 35 survive and are waived: seq_round does not read
-       ROUND_STATUS.MESSAGE inside a round, and track_loop never aborts the
-       timing detector in the middle of a record.
+   * - The immediate receive after a round that ended in a receive opened
+       its window with ROUND_RX_WINDOW before this tree. The fix is proved by
+       the sequencer proof within its depth, and no simulation test issues
+       that command sequence.
+     - Formal proof of the sequencer
+   * - MUTANT_PLACEHOLDER
      - The mutant table

@@ -506,8 +506,6 @@ What is not proved
 - The sequencer and ownership proofs hold the configuration constant. A
   configuration write during an operation leaves its result undefined (the
   interface description says so), and the bounds are not proved for it.
-- The immediate receive after a round that ended in a receive is excluded
-  from the sequencer proof (see above).
 - In mnr_rf_ctrl, the rule that the mode is never 3 depends on the
   sequencer's request and is not proved.
 - The register proof does not check register contents, and the counter proof

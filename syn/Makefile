@@ -6,10 +6,28 @@ NUM_CORES ?= 4
 DESIGN_NAME ?= mnr_top
 UNITS ?= mnr_rx_corr mnr_rx_engine mnr_rx_front mnr_tx mnr_sequencer mnr_dma
 
-FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
-  WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(DESIGN_NAME)
+# Units laid out by make pnr, one after another
+# The full design is far past 40,000 cells, so every unit is laid out as its
+# own top. The units that change least come first.
+PNR_UNITS ?= mnr_tx mnr_sequencer mnr_dma mnr_regs mnr_sts_keystream \
+  mnr_rx_payload mnr_rx_corr mnr_rx_engine mnr_rx_notch mnr_rx_cond \
+  mnr_rx_derot mnr_rx_label mnr_rx_sts mnr_rx_sts_check mnr_rx_sts_place \
+  mnr_rx_agc mnr_rx_ctrl mnr_rx_dump mnr_rf_ctrl mnr_timebase mnr_sts_owner \
+  mnr_reset_sync mnr_rx_fp_fit mnr_rx_fp_power mnr_rx_fp_stamp mnr_rx_fp \
+  mnr_rx_track mnr_rx_delim mnr_rx_acq mnr_rx_header
 
-.PHONY: synth synth-units pnr
+# Reduced sizes of units above 40,000 cells, as parameter and value pairs
+# (PNR_PARAMS_<unit> = NAME VALUE)
+
+PNR_RESULTS = $(WORK)/pnr_results.txt
+PNR_COMMIT ?= $(shell git -C $(CURDIR) rev-parse --short HEAD)$(shell \
+  git -C $(CURDIR)/.. diff --quiet HEAD -- rtl syn || echo +changes)
+
+FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
+  WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(DESIGN_NAME) \
+  VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(DESIGN_NAME))"
+
+.PHONY: synth synth-units pnr pnr-unit pnr-check
 
 synth:
 	@echo "[synth] $(DESIGN_NAME) at the slow corner"
@@ -23,8 +41,33 @@ synth-units:
 	  $(MAKE) synth DESIGN_NAME=$$unit || exit 1; \
 	done
 
+# Lay out every unit, then fail if any of them failed
+# A failing unit does not stop the list, so one run reports every unit.
 pnr:
-	@echo "[pnr] $(DESIGN_NAME) through detailed route"
+	@mkdir -p $(WORK)
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  echo "[pnr] $$unit: layout starts at $$(date -u +%H:%M)"; \
+	  if $(MAKE) pnr-unit DESIGN_NAME=$$unit; then \
+	    echo "[pnr] $$unit: pass"; \
+	  else \
+	    echo "[pnr] $$unit: FAIL"; \
+	    failed="$$failed $$unit"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then \
+	  echo "[pnr] FAIL:$$failed"; \
+	  exit 1; \
+	fi; \
+	echo "[pnr] PASS, every unit of the list"
+
+pnr-unit:
+	@echo "[pnr] $(DESIGN_NAME) through detailed route, parameters: $(or $(PNR_PARAMS_$(DESIGN_NAME)),none)"
 	$(FLOW)
-	@echo "[pnr] sign-off timing of $(DESIGN_NAME) at both corners"
-	$(FLOW) run RUN_SCRIPT=$(CURDIR)/pnr_check.tcl RUN_LOG_NAME_STEM=6_3_pnr_check
+	$(MAKE) pnr-check
+
+# Check the reports of a unit that is already laid out
+pnr-check:
+	@echo "[pnr] sign-off checks of $(DESIGN_NAME) at both corners"
+	PNR_RESULTS=$(PNR_RESULTS) PNR_COMMIT=$(PNR_COMMIT) PNR_PARAMS="$(PNR_PARAMS_$(DESIGN_NAME))" \
+	  $(FLOW) run RUN_SCRIPT=$(CURDIR)/pnr_check.tcl RUN_LOG_NAME_STEM=6_3_pnr_check

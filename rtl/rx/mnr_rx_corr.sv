@@ -3,7 +3,9 @@
 module mnr_rx_corr
   import mnr_pkg::*;
   import mnr_rx_corr_pkg::*;
-(
+#(
+    parameter int MAX_CODE_LENGTH = CODE_LEN_MAX
+) (
     input logic clk,
     input logic rst_n,
     // Only the code length is used from the configuration
@@ -23,14 +25,16 @@ module mnr_rx_corr
   localparam int COUNT_GROUP_SIZE = 8;
   localparam int GROUP_COUNT_WIDTH = $clog2(COUNT_GROUP_SIZE + 1);
   localparam int COUNT_PARTS = COUNT_GROUPS / 4;
+  localparam int LINE_GROUPS = group_of_length(MAX_CODE_LENGTH) + 1;
+  localparam int LINE_SLOTS = NUM_LANES * LINE_GROUPS;
 
   logic [CODE_LEN_WIDTH-1:0] length_in;
   logic [CODE_LEN_WIDTH-1:0] length_q;
   logic length_change;
-  logic [CORR_GROUPS-1:0] insert_next;
-  logic [CORR_GROUPS-1:0] shift_next;
-  logic [CORR_GROUPS-1:0] insert_q;
-  logic [CORR_GROUPS-1:0] shift_q;
+  logic [LINE_GROUPS-1:0] insert_next;
+  logic [LINE_GROUPS-1:0] shift_next;
+  logic [LINE_GROUPS-1:0] insert_q;
+  logic [LINE_GROUPS-1:0] shift_q;
   logic [TAP_WIDTH-1:0] taps_q;
   logic [TAP_WIDTH-1:0] span_q;
   logic [CODE_LEN_MAX-1:0] code_nonzero_q;
@@ -41,20 +45,34 @@ module mnr_rx_corr
   logic [TAP_WIDTH-1:0] run_q;
   logic [TAP_WIDTH-1:0] run_lane[NUM_LANES];
   logic [NUM_LANES-1:0] span_ok;
-  mnr_iq8_t line_sample_q[CORR_SLOTS];
-  logic line_span_q[CORR_SLOTS];
+  mnr_iq8_t line_sample_q[LINE_SLOTS];
+  logic line_span_q[LINE_SLOTS];
   logic [NUM_LANES-1:0] window_valid_p1;
   mnr_iq15_t [NUM_LANES-1:0] y_p5;
   logic [NUM_LANES-1:0] valid_p5;
   mnr_label_bundle_t label_p5;
 
   // Clamp the code length
-  assign length_in = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
-      CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+  // A line built for a shorter maximum length, for layout at a reduced size,
+  // runs longer codes at its maximum.
+  if (MAX_CODE_LENGTH < CODE_LEN_MAX) begin : g_limit
+    always_comb begin
+      if (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) begin
+        length_in = CODE_LEN_WIDTH'(CODE_LEN_MIN);
+      end else if (cfg.code_len > CODE_LEN_WIDTH'(MAX_CODE_LENGTH)) begin
+        length_in = CODE_LEN_WIDTH'(MAX_CODE_LENGTH);
+      end else begin
+        length_in = cfg.code_len;
+      end
+    end
+  end else begin : g_full
+    assign length_in = (cfg.code_len < CODE_LEN_WIDTH'(CODE_LEN_MIN)) ?
+        CODE_LEN_WIDTH'(CODE_LEN_MIN) : cfg.code_len;
+  end
   assign length_change = (length_in != length_q);
 
   // Decode the delay line shape
-  for (genvar g = 0; g < CORR_GROUPS; g++) begin : g_shape
+  for (genvar g = 0; g < LINE_GROUPS; g++) begin : g_shape
     localparam int ShiftLength = shortest_length_reaching(g);
 
     if (is_insertion_group(g)) begin : g_insert
@@ -150,7 +168,7 @@ module mnr_rx_corr
   // New samples enter at the group that matches the code length, so the
   // window taps stay at fixed slots and the delay tracks L. Every slot is its
   // own register so that synthesis sees flops and not a memory.
-  for (genvar g = 0; g < CORR_GROUPS; g++) begin : g_line
+  for (genvar g = 0; g < LINE_GROUPS; g++) begin : g_line
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
       localparam int Slot = NUM_LANES * g + l;
       mnr_iq8_t sample_next;
@@ -158,7 +176,7 @@ module mnr_rx_corr
       logic span_next;
       logic slot_span_q;
 
-      if (g == CORR_GROUPS - 1) begin : g_top
+      if (g == LINE_GROUPS - 1) begin : g_top
         assign sample_next = front_corr_lanes_p0.sample[l];
         assign span_next   = span_ok[l];
       end else if (is_insertion_group(g)) begin : g_insert
@@ -192,23 +210,25 @@ module mnr_rx_corr
 
   // Correlate each lane
   for (genvar j = 0; j < NUM_LANES; j++) begin : g_corr_lane
-    mnr_iq8_t window[CODE_LEN_MAX];
+    mnr_iq8_t window[MAX_CODE_LENGTH];
 
-    for (genvar k = 0; k < CODE_LEN_MAX; k++) begin : g_tap
+    for (genvar k = 0; k < MAX_CODE_LENGTH; k++) begin : g_tap
       assign window[k] = line_sample_q[j+SAMPLES_PER_ELEMENT*k];
     end
 
     // Select the newest sample of the window
     always_comb begin
       window_valid_p1[j] = 1'b0;
-      for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
+      for (int length = CODE_LEN_MIN; length <= MAX_CODE_LENGTH; length++) begin
         if (insert_q[INSERTION_GROUP[length]]) begin
           window_valid_p1[j] = line_span_q[j+SAMPLES_PER_ELEMENT*(length-1)];
         end
       end
     end
 
-    mnr_rx_corr_lane u_lane (
+    mnr_rx_corr_lane #(
+        .MAX_CODE_LENGTH(MAX_CODE_LENGTH)
+    ) u_lane (
         .clk                  (clk),
         .rst_n                (rst_n),
         .line_lane_window_p1  (window),
@@ -222,7 +242,9 @@ module mnr_rx_corr
   end
 
   // Delay labels
-  mnr_rx_corr_label u_label (
+  mnr_rx_corr_label #(
+      .MAX_CODE_LENGTH(MAX_CODE_LENGTH)
+  ) u_label (
       .clk                  (clk),
       .rst_n                (rst_n),
       .corr_label_flush     (length_change || ctl_corr_flush),

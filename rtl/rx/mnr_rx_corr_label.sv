@@ -4,13 +4,15 @@ module mnr_rx_corr_label
   import mnr_pkg::*;
   import mnr_rx_corr_pkg::*;
 #(
-    parameter int EVENT_DEPTH = 8
+    parameter int EVENT_DEPTH = 8,
+    parameter int MAX_CODE_LENGTH = CODE_LEN_MAX,
+    localparam int LINE_GROUPS = group_of_length(MAX_CODE_LENGTH) + 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic corr_label_flush,
     input logic [TAP_WIDTH-1:0] corr_label_taps,
-    input logic [CORR_GROUPS-1:0] corr_label_insert,
+    input logic [LINE_GROUPS-1:0] corr_label_insert,
     input mnr_label_bundle_t front_label_bundle_p0,
     output mnr_label_bundle_t label_corr_bundle_p5
 );
@@ -24,7 +26,7 @@ module mnr_rx_corr_label
     STEP_LOAD = 2'd3
   } step_t;
 
-  localparam int LINE_LENGTH = CORR_GROUPS + CORR_TREE_STAGES - 1;
+  localparam int LINE_LENGTH = LINE_GROUPS + CORR_TREE_STAGES - 1;
   localparam int POINTER_WIDTH = $clog2(EVENT_DEPTH);
   localparam int COUNT_WIDTH = $clog2(EVENT_DEPTH + 1);
 
@@ -120,7 +122,7 @@ module mnr_rx_corr_label
   // Pick the step that matches the window delay
   always_comb begin
     step_out = STEP_LOST;
-    for (int length = CODE_LEN_MIN; length <= CODE_LEN_MAX; length++) begin
+    for (int length = CODE_LEN_MIN; length <= MAX_CODE_LENGTH; length++) begin
       if (corr_label_insert[INSERTION_GROUP[length]]) begin
         step_out = line_q[int'(INSERTION_GROUP[length])+CORR_TREE_STAGES-1];
       end

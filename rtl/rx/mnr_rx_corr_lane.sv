@@ -2,10 +2,12 @@
 
 module mnr_rx_corr_lane
   import mnr_pkg::*;
-(
+#(
+    parameter int MAX_CODE_LENGTH = CODE_LEN_MAX
+) (
     input logic clk,
     input logic rst_n,
-    input mnr_iq8_t line_lane_window_p1[CODE_LEN_MAX],
+    input mnr_iq8_t line_lane_window_p1[MAX_CODE_LENGTH],
     input logic line_lane_valid_p1,
     input logic [CODE_LEN_MAX-1:0] code_lane_nonzero,
     input logic [CODE_LEN_MAX-1:0] code_lane_negative,
@@ -37,11 +39,16 @@ module mnr_rx_corr_lane
   // A minus element contributes the inverted sample here, and the +1 that
   // completes each negation is added once for the whole code through the
   // last leaf, to avoid an incrementer per element.
-  for (genvar k = 0; k < CODE_LEN_MAX; k++) begin : g_leaf
+  for (genvar k = 0; k < MAX_CODE_LENGTH; k++) begin : g_leaf
     assign leaf_i[k] = (LEAF_WIDTH'(line_lane_window_p1[k].i) ^ {LEAF_WIDTH{code_lane_negative[k]}})
         & {LEAF_WIDTH{code_lane_nonzero[k]}};
     assign leaf_q[k] = (LEAF_WIDTH'(line_lane_window_p1[k].q) ^ {LEAF_WIDTH{code_lane_negative[k]}})
         & {LEAF_WIDTH{code_lane_nonzero[k]}};
+  end
+
+  for (genvar k = MAX_CODE_LENGTH; k < TREE_LEAVES - 1; k++) begin : g_empty_leaf
+    assign leaf_i[k] = '0;
+    assign leaf_q[k] = '0;
   end
 
   assign leaf_i[TREE_LEAVES-1] = LEAF_WIDTH'({1'b0, code_lane_minus_count});

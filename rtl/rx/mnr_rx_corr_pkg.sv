@@ -10,7 +10,6 @@ package mnr_rx_corr_pkg;
   endfunction
 
   localparam int CORR_GROUPS = group_of_length(CODE_LEN_MAX) + 1;
-  localparam int CORR_SLOTS = NUM_LANES * CORR_GROUPS;
   localparam int CORR_TREE_STAGES = 4;
   localparam int CORR_GROUP_WIDTH = $clog2(CORR_GROUPS);
 

@@ -10,7 +10,7 @@ PYTHON ?= python3
 # state the width at the use
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror
 
-.PHONY: all ci lint elab test coverage mutants mutants-draw figures formal synth pnr clean
+.PHONY: all ci lint elab test coverage mutants mutants-draw figures formal synth pnr gls clean
 
 all: lint elab test
 
@@ -64,6 +64,10 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# Gate-level checks on the netlist of make synth, outside CI
+gls:
+	scripts/gls.sh
 
 clean:
 	rm -rf $(BUILD)

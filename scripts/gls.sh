@@ -9,7 +9,7 @@ netlist=$(realpath -m "${GLS_NETLIST:-build/flow/results/asap7/mnr_top/base/1_2_
 steps=${GLS_STEPS:-reset loopback}
 jobs=${GLS_JOBS:-2}
 memory_gb=${GLS_MEMORY_GB:-12}
-loopback_test=${GLS_TEST:-+test=sts_loopback +seed=81 +code_len=31 +pre_symbols=16 +pulses=128 +payload=4}
+loopback_test=${GLS_TEST:-+test=sts_loopback +seed=81 +code_len=31 +pre_symbols=32 +pulses=128 +payload=4}
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM

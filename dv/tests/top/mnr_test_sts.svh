@@ -420,6 +420,9 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       frame.cfg.dump_enable = 1'b1;
       env.read_counters(start_counts);
       bursts = env.memory.write_bursts;
+
+      // Fill the buffer with the inverted payload, so that only a written byte can match
+      foreach (frame.payload[n]) env.memory.write_byte(rx_buffer + 64'(n), ~frame.payload[n]);
       start_rx_at(rx_cycle, effect);
       info($sformatf("%s: receive from clock %0d, delay %0d samples", what, rx_cycle, delay));
       wait_rx_done(clocks + 40000, done, irq);
@@ -466,6 +469,7 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       // Compare the dump, the status and the counters
       compare_dump(expected, what, bursts);
       if (expected.header_ok) compared++;
+      if (expected.header_ok) check_payload_bytes(frame, what);
       expected_cfg  = frame.cfg;
       expected_code = frame.code;
       check_sequence(1'b0, expected, what);

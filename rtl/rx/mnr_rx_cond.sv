@@ -5,7 +5,8 @@ module mnr_rx_cond
   import mnr_rx_notch_pkg::*;
 #(
     parameter int POWER_WIDTH = 32,
-    parameter int CLIP_COUNT_WIDTH = 17
+    parameter int CLIP_COUNT_WIDTH = 17,
+    parameter int NOTCHES = NOTCHES_PER_ANTENNA
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,8 +23,8 @@ module mnr_rx_cond
 
     output mnr_lanes_t cond_derot_lanes_p19,
 
-    output mnr_notch_status_t [NOTCHES_PER_ANTENNA-1:0] cond_host_notch_status_q,
-    output logic                                        cond_agc_notch_restart_q,
+    output mnr_notch_status_t [NOTCHES-1:0] cond_host_notch_status_q,
+    output logic                            cond_agc_notch_restart_q,
 
     output logic                        cond_agc_window_done_q,
     output logic                        cond_agc_window_settle_q,
@@ -301,15 +302,17 @@ module mnr_rx_cond
   // The first notch takes about a hundred clocks to settle on a new tone, and a window of the
   // second notch that overlaps that settling would find the same tone again.
   localparam int NOTCH_HOLD_WIDTH = NOTCH_WINDOW_LOG2 + 2;
+  localparam int HELD_NOTCHES = (NOTCHES > 1) ? NOTCHES - 1 : 1;
+  localparam int ENABLE_DELAY = (NOTCHES > 1) ? (NOTCHES - 1) * NOTCH_LATENCY : 1;
 
-  logic [NOTCHES_PER_ANTENNA-1:0] notch_found;
-  logic [NOTCHES_PER_ANTENNA-2:0][NOTCH_HOLD_WIDTH-1:0] notch_held_q;
+  logic [NOTCHES-1:0] notch_found;
+  logic [HELD_NOTCHES-1:0][NOTCH_HOLD_WIDTH-1:0] notch_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       notch_held_q <= '0;
     end else begin
-      for (int notch = 0; notch < NOTCHES_PER_ANTENNA - 1; notch++) begin
+      for (int notch = 0; notch < NOTCHES - 1; notch++) begin
         if (!notch_found[notch]) begin
           notch_held_q[notch] <= '0;
         end else if (!notch_held_q[notch][NOTCH_HOLD_WIDTH-1]) begin
@@ -320,23 +323,23 @@ module mnr_rx_cond
   end
 
   // Two notches in cascade
-  mnr_notch_cfg_t [NOTCHES_PER_ANTENNA-1:0] notch_cfg;
-  logic [NOTCHES_PER_ANTENNA-1:0][NUM_LANES-1:0] notch_valid_in, notch_valid_out;
-  mnr_notch_iq_t [NOTCHES_PER_ANTENNA-1:0][NUM_LANES-1:0] notch_sample_in, notch_sample_out;
-  logic [NOTCHES_PER_ANTENNA-1:0] notch_enable_in, notch_find_allow, notch_restart;
-  logic [NOTCHES_PER_ANTENNA-1:0][NOTCH_FREQ_WIDTH-1:0] notch_frequency;
-  logic [(NOTCHES_PER_ANTENNA-1)*NOTCH_LATENCY:1] enable_notch_p;
+  mnr_notch_cfg_t [NOTCHES-1:0] notch_cfg;
+  logic [NOTCHES-1:0][NUM_LANES-1:0] notch_valid_in, notch_valid_out;
+  mnr_notch_iq_t [NOTCHES-1:0][NUM_LANES-1:0] notch_sample_in, notch_sample_out;
+  logic [NOTCHES-1:0] notch_enable_in, notch_find_allow, notch_restart;
+  logic [NOTCHES-1:0][NOTCH_FREQ_WIDTH-1:0] notch_frequency;
+  logic [ENABLE_DELAY:1] enable_notch_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_notch_p <= '0;
     end else begin
-      enable_notch_p <= {enable_notch_p[(NOTCHES_PER_ANTENNA-1)*NOTCH_LATENCY-1:1], enable_p5};
+      enable_notch_p <= ENABLE_DELAY'({enable_notch_p, enable_p5});
     end
   end
 
   always_comb begin
-    for (int notch = 0; notch < NOTCHES_PER_ANTENNA; notch++) begin
+    for (int notch = 0; notch < NOTCHES; notch++) begin
       notch_cfg[notch].enable = cfg.notch_enable[notch];
       notch_cfg[notch].mu_shift = cfg.notch_mu_shift;
       notch_cfg[notch].freq_shift = cfg.notch_freq_shift;
@@ -352,7 +355,7 @@ module mnr_rx_cond
       notch_sample_in[0][lane].i = sample_p5[lane].i;
       notch_sample_in[0][lane].q = sample_p5[lane].q;
     end
-    for (int notch = 1; notch < NOTCHES_PER_ANTENNA; notch++) begin
+    for (int notch = 1; notch < NOTCHES; notch++) begin
       notch_enable_in[notch] = enable_notch_p[notch*NOTCH_LATENCY];
       notch_valid_in[notch] = notch_valid_out[notch-1];
       notch_sample_in[notch] = notch_sample_out[notch-1];
@@ -361,7 +364,7 @@ module mnr_rx_cond
     end
   end
 
-  for (genvar notch = 0; notch < NOTCHES_PER_ANTENNA; notch++) begin : g_notch
+  for (genvar notch = 0; notch < NOTCHES; notch++) begin : g_notch
     mnr_rx_notch u_notch (
         .clk                   (clk),
         .rst_n                 (rst_n),
@@ -387,10 +390,10 @@ module mnr_rx_cond
   // The last notch output is the conditioned output, already in the symmetric range
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      cond_derot_lanes_p19.sample[lane].i = notch_sample_out[NOTCHES_PER_ANTENNA-1][lane].i;
-      cond_derot_lanes_p19.sample[lane].q = notch_sample_out[NOTCHES_PER_ANTENNA-1][lane].q;
+      cond_derot_lanes_p19.sample[lane].i = notch_sample_out[NOTCHES-1][lane].i;
+      cond_derot_lanes_p19.sample[lane].q = notch_sample_out[NOTCHES-1][lane].q;
     end
-    cond_derot_lanes_p19.valid = notch_valid_out[NOTCHES_PER_ANTENNA-1];
+    cond_derot_lanes_p19.valid = notch_valid_out[NOTCHES-1];
   end
 
   // Lane powers and clip count

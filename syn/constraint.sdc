@@ -4,14 +4,26 @@
 # The flow reads clk_period by name to pass the period to ABC.
 set clk_period 3004.8
 create_clock -name core_clock -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
+
+# Time the ports against a virtual clock with the clock tree delay
+# The flops that drive and capture the ports sit behind a clock tree like the
+# flops inside, so the port clock carries that tree's delay as source latency.
+# Against the bare clock root, every input that reaches a flop directly failed
+# hold by the tree delay (4,839 endpoints, worst -170.7 ps, in the first
+# mnr_dma layout). Before the tree is built, core_clock carries the same delay
+# as ideal latency.
+set clk_tree_delay 250
+create_clock -name port_clock -period $clk_period
+set_clock_latency -source $clk_tree_delay [get_clocks port_clock]
+set_clock_latency $clk_tree_delay [get_clocks core_clock]
+set_clock_uncertainty 50 [get_clocks {core_clock port_clock}]
 
 # Port delays, separate maximum and minimum
 set port_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-set_input_delay -max [expr {$clk_period * 0.3}] -clock core_clock $port_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $port_inputs
-set_output_delay -max [expr {$clk_period * 0.3}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.3}] -clock port_clock $port_inputs
+set_input_delay -min [expr {$clk_period * 0.05}] -clock port_clock $port_inputs
+set_output_delay -max [expr {$clk_period * 0.3}] -clock port_clock [all_outputs]
+set_output_delay -min [expr {$clk_period * 0.05}] -clock port_clock [all_outputs]
 
 # The asynchronous reset enters through the synchronizer, so only its release is timed there
 set_false_path -from [get_ports rst_n]

@@ -40,12 +40,19 @@ Makefile in syn/, which also takes the variables below.
    * - UNITS
      - mnr_rx_corr mnr_rx_engine mnr_rx_front mnr_tx mnr_sequencer mnr_dma
      - Units that ``make -C syn synth-units`` runs one after another
+   * - PNR_UNITS
+     - the list in `Layout unit by unit`_
+     - Units that ``make pnr`` lays out one after another
+   * - PNR_PARAMS_<unit>
+     - set for mnr_rx_corr and mnr_rx_cond
+     - Parameter and value pairs that set the reduced size of a unit, used by
+       both synthesis and layout of that unit
 
 To synthesize one unit as its own top, run for example
-``make -C syn synth DESIGN_NAME=mnr_rx_corr``. To lay out one unit, run
-``make -C syn pnr DESIGN_NAME=mnr_tx``. Every run writes to its own folders,
-named after DESIGN_NAME, below build/flow/results/asap7, build/flow/logs/asap7
-and build/flow/reports/asap7.
+``make -C syn synth DESIGN_NAME=mnr_rx_corr``. To lay out a few units, run for
+example ``make pnr PNR_UNITS="mnr_tx mnr_dma"``. Every run writes to its own
+folders, named after DESIGN_NAME, below build/flow/results/asap7,
+build/flow/logs/asap7 and build/flow/reports/asap7.
 
 ``make synth`` runs Yosys and ABC at the slow corner, then times the netlist
 with OpenSTA (syn/synth_timing.tcl). The run prints the worst setup slack and
@@ -67,13 +74,30 @@ the number of failing endpoints, and writes these reports.
        two levels below the top, with both antennas of a unit merged
 
 ``make synth`` does not fail on negative slack, because timing before placement
-is an estimate. ``make pnr`` runs the flow through detailed routing and
-extraction, then syn/pnr_check.tcl, which fails if any of these holds:
+is an estimate.
+
+``make pnr`` takes each unit of PNR_UNITS through the flow to detailed routing
+and extraction, then runs syn/pnr_check.tcl on it. A unit that fails does not
+stop the list, and ``make pnr`` fails at the end if any unit failed. The check
+fails a unit if any of these holds:
 
 - a corner (WC or BC) has negative setup or hold slack on the extracted
-  parasitics,
+  parasitics, or no timed path,
 - a signal net with two or more pins has no wire,
-- the detailed router reports a DRC violation.
+- the detailed router reports a DRC violation,
+- the final database, its SDC, the extracted parasitics or the router DRC
+  report is missing.
+
+The check prints each figure and appends one line for the unit to
+build/flow/pnr_results.txt, tab-separated: unit, parameters, commit (marked
++changes where rtl/ or syn/ differ from it), instances, die area in um\ :sup:`2`,
+setup slack at WC and BC, hold slack at WC and BC in ps, unrouted nets, router
+DRC violations and the verdict. To check a unit that is already laid out
+again, run ``make -C syn pnr-check DESIGN_NAME=<unit>``.
+
+A unit of about 30,000 cells routes in about an hour with NUM_CORES=2, and a
+unit of 60,000 cells needs about 18 GB. On a shared machine you should run one
+layout at a time.
 
 Constraints
 -----------
@@ -87,9 +111,15 @@ Constraints
    * - Clock core_clock
      - 3004.8 ps period
      - Port clk
+   * - Virtual clock port_clock
+     - 3004.8 ps period, 250 ps source latency
+     - Reference of every port delay
+   * - Ideal latency of core_clock
+     - 250 ps, until the clock tree is built
+     - core_clock
    * - Clock uncertainty
      - 50 ps, setup and hold
-     - core_clock
+     - core_clock and port_clock
    * - Input delay
      - 901.4 ps maximum, 150.2 ps minimum (30% and 5% of the period)
      - Every input but clk and rst_n
@@ -99,6 +129,16 @@ Constraints
    * - False path
      - From rst_n
      - The asynchronous reset, which enters through mnr_reset_sync
+
+The port delays are given against port_clock, because the flops that drive and
+capture the ports sit behind a clock tree just as the flops inside do. Its
+source latency of 250 ps stands for that tree, which had five buffer levels in
+the mnr_dma layout. Against the bare clock root, the first mnr_dma layout
+found 4,839 endpoints with negative hold slack after clock tree synthesis, the
+worst of them (-170.7 ps) flops loaded from input ports, and it stopped when
+hold repair reached its buffer limit. Before clock
+tree synthesis, core_clock carries the same 250 ps as ideal latency, so that
+port paths keep their budget in synthesis and placement.
 
 The false path on rst_n is the only timing exception. Its assertion is
 asynchronous, and its release reaches the design through the synchronizer

@@ -424,51 +424,336 @@ and mnr_sequencer (685.7 ps, from time_now to deadline_q) carry the full
 901.4 ps input delay. In the full design the same logic starts at a register
 and keeps more than 1,000 ps of slack.
 
-Layout
-~~~~~~
+Layout unit by unit
+-------------------
 
-Each unit below was laid out as its own top with
-``make -C syn pnr DESIGN_NAME=<unit>``, and syn/pnr_check.tcl passed for both.
+The full design is far past 40,000 cells, so ``make pnr`` lays out the units
+of mnr_top as their own tops, one after another, from the same configuration
+and SDC. A unit takes everything it instantiates along, so mnr_regs comes with
+its counters, interrupt logic and key registers, mnr_sts_keystream with the
+AES core, mnr_rx_payload with the Viterbi decoder and its register files,
+mnr_rx_engine and mnr_rx_sts with their register-file macros, mnr_rx_acq with
+its CORDIC and reciprocal, and mnr_rx_sts_check with its power estimate (the
+same module as in the first-path unit).
+
+Two units are laid out at a reduced size, set by a parameter whose default is
+the full size used in mnr_top:
+
+- mnr_rx_corr with MAX_CODE_LENGTH = 31 instead of 127, which synthesizes to
+  34,482 cells. Its delay line shrinks from 169 to 41 groups of three slots,
+  and each lane correlates 31 taps. A longer code is run at the maximum
+  length. The lane adder tree keeps its 128 leaves, the unused ones tied to
+  zero.
+- mnr_rx_cond with NOTCHES = 1 instead of 2, which synthesizes to 37,588
+  cells. The notch itself is laid out at full size as mnr_rx_notch.
+
+The register-file macros are placed with a halo of 2 um (MACRO_PLACE_HALO) and
+connected by the platform's power grid, which reaches each macro on M4 and M5.
+
+The table gives the result of each unit from ``make pnr``, with the commit that
+it ran on. The tree of a commit marked +changes differed from it in rtl/ or
+syn/.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - mnr_tx
-     - mnr_sequencer
-   * - Instances after layout
-     - 5,987
-     - 7,695
-   * - Die area (um\ :sup:`2`)
-     - 1,475.7
-     - 2,183.0
-   * - Worst setup slack at WC (ps)
-     - +767.4
-     - +494.4
-   * - Worst setup slack at BC (ps)
-     - +1,475.0
-     - +1,348.0
-   * - Worst hold slack at WC (ps)
-     - +37.0
-     - +32.1
-   * - Worst hold slack at BC (ps)
-     - +13.9
-     - +16.3
-   * - Unrouted nets
-     - 0
-     - 0
-   * - Router DRC violations
-     - 0
-     - 0
+   * - Unit
+     - Size
+     - Commit
+     - Instances
+     - Die area (um\ :sup:`2`)
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Unrouted nets
+     - DRC
+   * - mnr_tx
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_sequencer
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_dma
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_regs
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_sts_keystream
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_payload
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_corr
+     - MAX_CODE_LENGTH = 31
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_engine
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_notch
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_cond
+     - NOTCHES = 1
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_derot
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_label
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_sts
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_sts_check
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_sts_place
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_agc
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_ctrl
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_dump
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rf_ctrl
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_timebase
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_sts_owner
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_reset_sync
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_acq
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_header
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging
+sequence and the rounds are no longer listed, because their commit was not
+recorded.
+
+Not laid out
+~~~~~~~~~~~~
+
+These parts of mnr_top are in no unit of the list:
+
+- mnr_rx_fp (123,314 cells in the full design), mnr_rx_track (66,735) and
+  mnr_rx_delim (59,878). They are above 40,000 cells and have no size
+  parameter yet.
+- The logic of mnr_rx_front itself, which joins two conditioning chains, the
+  derotator and the labeller. Each of those is laid out on its own.
+- The glue logic written in mnr_rx and mnr_top themselves.
 
 Not run
 -------
 
-- Layout of the full design. At 503,834 cells it is far past the 40,000 cells
-  above which the block is laid out unit by unit, so the full design was
-  synthesized and timed only.
-- Layout of mnr_rx_corr, mnr_rx_front, mnr_rx_engine, mnr_dma and the units
-  not listed above. Their timing is from synthesis only.
+- Layout of the full design. At 951,695 cells it is far past the 40,000 cells
+  above which the block is laid out unit by unit.
+- Layout of the units marked not run in the table above and of the parts
+  listed under `Not laid out`_.
 - Hold timing and the fast corner before layout.
-- The top-level test on the synthesized netlist and the start-from-X reset
-  check in Icarus.

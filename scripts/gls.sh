@@ -19,21 +19,28 @@ if [ ! -f "$netlist" ]; then
   exit 1
 fi
 mkdir -p "$build"
+rm -f "$build/reset_time.log" "$build/loopback_time.log"
 ulimit -v $((memory_gb * 1024 * 1024))
 echo "[gls] netlist $netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") cells"
 failed=()
 
+# Time a command and note its peak memory in the log named first
+measure() {
+  local log=$1
+  shift
+  /usr/bin/time -f "[gls] %e s, peak memory %M kB" -a -o "$log" "$@"
+}
+
 # Reset from X in Icarus
 if [[ " $steps " == *" reset "* ]]; then
-  started=$SECONDS
   echo "[gls] reset: compiling the netlist for Icarus"
-  if timeout 7200 iverilog -g2012 -s mnr_gls_reset_tb -o "$build/reset.vvp" \
+  if measure "$build/reset_build.log" timeout 7200 iverilog -g2012 -s mnr_gls_reset_tb -o "$build/reset.vvp" \
     dv/gls/mnr_gls_reset_tb.sv dv/gls/fakeregfile_128x64.v dv/gls/fakeregfile_32x46.v \
     "$netlist" "$cells"/asap7sc7p5t_*.v >"$build/reset_build.log" 2>&1; then
-    echo "[gls] reset: compiled in $((SECONDS - started)) s"
-    started=$SECONDS
-    timeout 7200 vvp -n "$build/reset.vvp" 2>&1 | tee "$build/reset.log" || true
-    echo "[gls] reset: ran in $((SECONDS - started)) s"
+    tail -1 "$build/reset_build.log"
+    measure "$build/reset_time.log" timeout 7200 vvp -n "$build/reset.vvp" 2>&1 |
+      tee "$build/reset.log" || true
+    cat "$build/reset_time.log"
     grep -q "^TEST PASSED" "$build/reset.log" || failed+=(reset)
   else
     grep -v "sorry: ifnone" "$build/reset_build.log" | tail -20
@@ -57,18 +64,17 @@ if [[ " $steps " == *" loopback "* ]]; then
 
   # The netlist has no parameter, so the harness's AXI_ADDR_WIDTH finds no pin
   echo "[gls] loopback: building the testbench on the netlist"
-  if timeout 10800 verilator --binary --timing --assert -O2 \
+  if measure "$build/loopback_build.log" timeout 10800 verilator --binary --timing --assert -O2 \
     -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
     --x-assign unique --x-initial unique --output-split-cfuncs 2000 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O1" --build-jobs "$jobs" \
     -Mdir "$build/obj" --top-module mnr_tb_top -f dv/gls/tb.f "$netlist" "$build/cells.v" \
     -o "$build/sim_gls" >"$build/loopback_build.log" 2>&1; then
-    echo "[gls] loopback: built in $((SECONDS - started)) s"
-    started=$SECONDS
+    tail -1 "$build/loopback_build.log"
     # shellcheck disable=SC2086
-    (cd "$build" && timeout 21600 ./sim_gls +verilator+rand+reset+2 $loopback_test) 2>&1 |
-      tee "$build/loopback.log" || true
-    echo "[gls] loopback: ran in $((SECONDS - started)) s"
+    (cd "$build" && measure loopback_time.log timeout 21600 ./sim_gls +verilator+rand+reset+2 \
+      $loopback_test) 2>&1 | tee "$build/loopback.log" || true
+    cat "$build/loopback_time.log"
     grep -q "^TEST PASSED" "$build/loopback.log" || failed+=(loopback)
   else
     tail -20 "$build/loopback_build.log"

@@ -19,7 +19,6 @@ if [ ! -f "$netlist" ]; then
   exit 1
 fi
 mkdir -p "$build"
-rm -f "$build/reset_time.log" "$build/loopback_time.log"
 ulimit -v $((memory_gb * 1024 * 1024))
 echo "[gls] netlist $netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") cells"
 failed=()
@@ -34,6 +33,7 @@ measure() {
 # Reset from X in Icarus
 if [[ " $steps " == *" reset "* ]]; then
   echo "[gls] reset: compiling the netlist for Icarus"
+  rm -f "$build/reset_time.log"
   if measure "$build/reset_build.log" timeout 7200 iverilog -g2012 -s mnr_gls_reset_tb -o "$build/reset.vvp" \
     dv/gls/mnr_gls_reset_tb.sv dv/gls/fakeregfile_128x64.v dv/gls/fakeregfile_32x46.v \
     "$netlist" "$cells"/asap7sc7p5t_*.v >"$build/reset_build.log" 2>&1; then
@@ -64,6 +64,7 @@ if [[ " $steps " == *" loopback "* ]]; then
 
   # The netlist has no parameter, so the harness's AXI_ADDR_WIDTH finds no pin
   echo "[gls] loopback: building the testbench on the netlist"
+  rm -f "$build/loopback_time.log"
   if measure "$build/loopback_build.log" timeout 10800 verilator --binary --timing --assert -O2 \
     -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
     --x-assign unique --x-initial unique --output-split-cfuncs 2000 \

@@ -451,8 +451,8 @@ The register-file macros are placed with a halo of 2 um (MACRO_PLACE_HALO) and
 connected by the platform's power grid, which reaches each macro on M4 and M5.
 
 The table gives the result of each unit from ``make pnr``, with the commit that
-it ran on. The tree of a commit marked +changes differed from it in rtl/ or
-syn/.
+it ran on. Instances count every instance of the final database, the tap,
+end-cap and filler cells among them.
 
 .. list-table::
    :header-rows: 1
@@ -470,30 +470,30 @@ syn/.
      - DRC
    * - mnr_tx
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - c6aaf08
+     - 13,615
+     - 1,542.7
+     - +557.5
+     - +1,387.8
+     - +31.3
+     - +14.3
+     - 0
+     - 0
    * - mnr_sequencer
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 136abba
+     - 32,634
+     - 3,970.0
+     - +577.2
+     - +1,262.9
+     - +88.3
+     - +0.2
+     - 0
+     - 0
    * - mnr_dma
      - full
-     - not run
-     -
+     - 65fbdb8
+     - stopped in clock tree synthesis
      -
      -
      -
@@ -732,6 +732,17 @@ syn/.
      -
      -
      -
+
+mnr_tx ran with the constraints before the port clock (see Constraints), and
+it is laid out again near the end of the list. In mnr_sequencer, hold repair
+inserted 1,040 buffers after clock tree synthesis, and its hold slack at BC
+is the smallest of the table.
+
+The first layout of mnr_dma (commit 65fbdb8, before the port clock) stopped in
+clock tree synthesis. Hold repair found 4,839 endpoints with negative hold
+slack, inserted 5,763 buffers and reached its buffer limit with -84.0 ps
+left (-170.7 ps before repair). Its second layout, on the port clock, had not
+finished when the table was written.
 
 The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging
 sequence and the rounds are no longer listed, because their commit was not

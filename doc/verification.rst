@@ -1232,6 +1232,81 @@ The documents leave these points open. The tests check them as stated.
   request moves by a few clocks from one receive to the next. It stays inside
   frame 0 for L = 31 and L = 127.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs two checks on the netlist of mnr_top that ``make synth``
+writes (build/flow/results/asap7/mnr_top/base/1_2_yosys.v). It runs outside CI,
+and GLS_NETLIST points it at another netlist. The register-file macros are
+simulated with the project's own models in dv/gls, because the PDK's model
+does not have their two clocks and two addresses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Simulator
+     - Check
+   * - reset
+     - Icarus Verilog, with the PDK's cell models
+     - The netlist starts from X. rst_n is held low for 16 clocks with every
+       input idle, then released for 256 clocks. Every control output
+       (valid, ready, last, enable, RF mode and interrupt) must be 0 or 1 on
+       every clock from the third on. The unknown bits of the data outputs
+       are counted and printed.
+   * - loopback
+     - Verilator, with cell models that Yosys writes from the PDK's liberty
+       files
+     - The top-level test ``sts_loopback +seed=81 +code_len=31
+       +pre_symbols=32 +pulses=128 +payload=4`` on the testbench of
+       dv/tb, with the netlist in place of the RTL. It checks the timestamp
+       against the delay and the model, the sequence check and the four
+       payload bytes in the receive buffer.
+
+The loopback step uses 32 preamble symbols rather than the shortest 16,
+because with 16 the RTL and the model both miss the header of that frame (a
+known failure of the same test line with +pre_symbols=16). The same line with
+32 symbols passes on the RTL in ``make test``.
+
+GLS_STEPS picks the steps, GLS_JOBS the compile jobs, and GLS_MEMORY_GB caps
+the memory of each tool (12 GB by default). Verilator cannot read the UDP
+tables of the PDK's Verilog models, which is why the loopback step uses models
+written from the liberty files. The design checkers are not bound to the
+netlist.
+
+Results
+~~~~~~~
+
+Both steps were run on the netlist of ``make synth`` at commit 65fbdb8, with
+976,007 cells (the netlist's cell instances, macros included). The RTL of this
+branch differs from that commit only by the two size parameters of
+mnr_rx_corr and mnr_rx_cond, whose defaults give the same logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Cost
+   * - reset
+     - Passed. Every control output was 0 or 1 on each of the 270 clocks
+       checked, and every valid output was 0 after reset. 64 of the 290 data
+       output bits were unknown after reset.
+     - Icarus compile 190 s and 10.5 GB peak, run of 272 clocks about
+       3.5 minutes with at least 3.5 GB resident
+   * - loopback
+     - Not run. The Verilator build stopped with std::bad_alloc at the
+       8 GB cap (GLS_MEMORY_GB=8) after 100 s, still elaborating the netlist.
+     - Above 8 GB in Verilator alone, before any C++ compile
+
+The machine has 23 GB shared by eight engineers, a layout and a figure run, so
+the loopback build was not tried with a higher cap. A small testbench on the
+netlist of mnr_dma (27,549 cells) built in 79 s with 0.6 GB in Verilator with
+the same cell models. Scaled by the cell count, the full netlist would need
+about 20 GB in Verilator alone. The top-level test on the synthesized netlist
+therefore remains open.
+
+
 Known limits
 ------------
 

@@ -1301,7 +1301,7 @@ mnr_rx_corr and mnr_rx_cond, whose defaults give the same logic.
 
 The machine has 23 GB shared by eight engineers, a layout and a figure run, so
 the loopback build was not tried with a higher cap. A small testbench on the
-netlist of mnr_dma (27,549 cells) built in 79 s with 0.6 GB in Verilator with
+netlist of mnr_dma (about 27,000 cells) built in 79 s with 0.6 GB in Verilator with
 the same cell models. Scaled by the cell count, the full netlist would need
 about 20 GB in Verilator alone. The top-level test on the synthesized netlist
 therefore remains open.

@@ -257,6 +257,14 @@ Full design
      - 87 minutes, 2.7 GB, on the shared machine
      - make synth
 
+``make synth`` was run again at commit 65fbdb8, which contains every change
+named above, with the constraints before the port clock. It gave 976,032 cells,
+134,731.5 um\ :sup:`2` and 110,253 flops with the same macros, and a worst
+setup slack of +1,073.9 ps at WC with no failing endpoint, from a
+configuration register to the carrier product of the tracking unit. Yosys
+took 112 minutes and 2.8 GB on the shared machine. The table by unit below is
+from the earlier run.
+
 No path of the full design exceeds the 3.0048 ns period at the slow corner.
 The worst path starts at a configuration register and ends in the carrier
 product of the tracking unit.

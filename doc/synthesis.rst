@@ -40,12 +40,19 @@ Makefile in syn/, which also takes the variables below.
    * - UNITS
      - mnr_rx_corr mnr_rx_engine mnr_rx_front mnr_tx mnr_sequencer mnr_dma
      - Units that ``make -C syn synth-units`` runs one after another
+   * - PNR_UNITS
+     - the list in `Layout unit by unit`_
+     - Units that ``make pnr`` lays out one after another
+   * - PNR_PARAMS_<unit>
+     - set for mnr_rx_corr and mnr_rx_cond
+     - Parameter and value pairs that set the reduced size of a unit, used by
+       both synthesis and layout of that unit
 
 To synthesize one unit as its own top, run for example
-``make -C syn synth DESIGN_NAME=mnr_rx_corr``. To lay out one unit, run
-``make -C syn pnr DESIGN_NAME=mnr_tx``. Every run writes to its own folders,
-named after DESIGN_NAME, below build/flow/results/asap7, build/flow/logs/asap7
-and build/flow/reports/asap7.
+``make -C syn synth DESIGN_NAME=mnr_rx_corr``. To lay out a few units, run for
+example ``make pnr PNR_UNITS="mnr_tx mnr_dma"``. Every run writes to its own
+folders, named after DESIGN_NAME, below build/flow/results/asap7,
+build/flow/logs/asap7 and build/flow/reports/asap7.
 
 ``make synth`` runs Yosys and ABC at the slow corner, then times the netlist
 with OpenSTA (syn/synth_timing.tcl). The run prints the worst setup slack and
@@ -67,13 +74,30 @@ the number of failing endpoints, and writes these reports.
        two levels below the top, with both antennas of a unit merged
 
 ``make synth`` does not fail on negative slack, because timing before placement
-is an estimate. ``make pnr`` runs the flow through detailed routing and
-extraction, then syn/pnr_check.tcl, which fails if any of these holds:
+is an estimate.
+
+``make pnr`` takes each unit of PNR_UNITS through the flow to detailed routing
+and extraction, then runs syn/pnr_check.tcl on it. A unit that fails does not
+stop the list, and ``make pnr`` fails at the end if any unit failed. The check
+fails a unit if any of these holds:
 
 - a corner (WC or BC) has negative setup or hold slack on the extracted
-  parasitics,
+  parasitics, or no timed path,
 - a signal net with two or more pins has no wire,
-- the detailed router reports a DRC violation.
+- the detailed router reports a DRC violation,
+- the final database, its SDC, the extracted parasitics or the router DRC
+  report is missing.
+
+The check prints each figure and appends one line for the unit to
+build/flow/pnr_results.txt, tab-separated: unit, parameters, commit (marked
++changes where rtl/ or syn/ differ from it), instances, die area in um\ :sup:`2`,
+setup slack at WC and BC, hold slack at WC and BC in ps, unrouted nets, router
+DRC violations and the verdict. To check a unit that is already laid out
+again, run ``make -C syn pnr-check DESIGN_NAME=<unit>``.
+
+A unit of about 30,000 cells routes in about an hour with NUM_CORES=2, and a
+unit of 60,000 cells needs about 18 GB. On a shared machine you should run one
+layout at a time.
 
 Constraints
 -----------
@@ -87,9 +111,15 @@ Constraints
    * - Clock core_clock
      - 3004.8 ps period
      - Port clk
+   * - Virtual clock port_clock
+     - 3004.8 ps period, 250 ps source latency
+     - Reference of every port delay
+   * - Ideal latency of core_clock
+     - 250 ps, until the clock tree is built
+     - core_clock
    * - Clock uncertainty
      - 50 ps, setup and hold
-     - core_clock
+     - core_clock and port_clock
    * - Input delay
      - 901.4 ps maximum, 150.2 ps minimum (30% and 5% of the period)
      - Every input but clk and rst_n
@@ -99,6 +129,16 @@ Constraints
    * - False path
      - From rst_n
      - The asynchronous reset, which enters through mnr_reset_sync
+
+The port delays are given against port_clock, because the flops that drive and
+capture the ports sit behind a clock tree just as the flops inside do. Its
+source latency of 250 ps stands for that tree, which had five buffer levels in
+the mnr_dma layout. Against the bare clock root, the first mnr_dma layout
+found 4,839 endpoints with negative hold slack after clock tree synthesis, the
+worst of them (-170.7 ps) flops loaded from input ports, and it stopped when
+hold repair reached its buffer limit. Before clock
+tree synthesis, core_clock carries the same 250 ps as ideal latency, so that
+port paths keep their budget in synthesis and placement.
 
 The false path on rst_n is the only timing exception. Its assertion is
 asynchronous, and its release reaches the design through the synchronizer
@@ -216,6 +256,14 @@ Full design
    * - Yosys run time and peak memory
      - 87 minutes, 2.7 GB, on the shared machine
      - make synth
+
+``make synth`` was run again at commit 65fbdb8, which contains every change
+named above, with the constraints before the port clock. It gave 976,032 cells,
+134,731.5 um\ :sup:`2` and 110,253 flops with the same macros, and a worst
+setup slack of +1,073.9 ps at WC with no failing endpoint, from a
+configuration register to the carrier product of the tracking unit. Yosys
+took 112 minutes and 2.8 GB on the shared machine. The table by unit below is
+from the earlier run.
 
 No path of the full design exceeds the 3.0048 ns period at the slow corner.
 The worst path starts at a configuration register and ends in the carrier
@@ -396,51 +444,347 @@ and mnr_sequencer (685.7 ps, from time_now to deadline_q) carry the full
 901.4 ps input delay. In the full design the same logic starts at a register
 and keeps more than 1,000 ps of slack.
 
-Layout
-~~~~~~
+Layout unit by unit
+-------------------
 
-Each unit below was laid out as its own top with
-``make -C syn pnr DESIGN_NAME=<unit>``, and syn/pnr_check.tcl passed for both.
+The full design is far past 40,000 cells, so ``make pnr`` lays out the units
+of mnr_top as their own tops, one after another, from the same configuration
+and SDC. A unit takes everything it instantiates along, so mnr_regs comes with
+its counters, interrupt logic and key registers, mnr_sts_keystream with the
+AES core, mnr_rx_payload with the Viterbi decoder and its register files,
+mnr_rx_engine and mnr_rx_sts with their register-file macros, mnr_rx_acq with
+its CORDIC and reciprocal, and mnr_rx_sts_check with its power estimate (the
+same module as in the first-path unit).
+
+Two units are laid out at a reduced size, set by a parameter whose default is
+the full size used in mnr_top:
+
+- mnr_rx_corr with MAX_CODE_LENGTH = 31 instead of 127, which synthesizes to
+  34,482 cells. Its delay line shrinks from 169 to 41 groups of three slots,
+  and each lane correlates 31 taps. A longer code is run at the maximum
+  length. The lane adder tree keeps its 128 leaves, the unused ones tied to
+  zero.
+- mnr_rx_cond with NOTCHES = 1 instead of 2, which synthesizes to 37,588
+  cells. The notch itself is laid out at full size as mnr_rx_notch.
+
+The register-file macros are placed with a halo of 2 um (MACRO_PLACE_HALO) and
+connected by the platform's power grid, which reaches each macro on M4 and M5.
+
+The table gives the result of each unit from ``make pnr``, with the commit that
+it ran on. Instances count every instance of the final database, the tap,
+end-cap and filler cells among them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - mnr_tx
-     - mnr_sequencer
-   * - Instances after layout
-     - 5,987
-     - 7,695
-   * - Die area (um\ :sup:`2`)
-     - 1,475.7
-     - 2,183.0
-   * - Worst setup slack at WC (ps)
-     - +767.4
-     - +494.4
-   * - Worst setup slack at BC (ps)
-     - +1,475.0
-     - +1,348.0
-   * - Worst hold slack at WC (ps)
-     - +37.0
-     - +32.1
-   * - Worst hold slack at BC (ps)
-     - +13.9
-     - +16.3
-   * - Unrouted nets
+   * - Unit
+     - Size
+     - Commit
+     - Instances
+     - Die area (um\ :sup:`2`)
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Unrouted nets
+     - DRC
+   * - mnr_tx
+     - full
+     - c6aaf08
+     - 13,615
+     - 1,542.7
+     - +557.5
+     - +1,387.8
+     - +31.3
+     - +14.3
      - 0
      - 0
-   * - Router DRC violations
+   * - mnr_sequencer
+     - full
+     - 136abba
+     - 32,634
+     - 3,970.0
+     - +577.2
+     - +1,262.9
+     - +88.3
+     - +0.2
      - 0
      - 0
+   * - mnr_dma
+     - full
+     - 65fbdb8
+     - stopped in clock tree synthesis
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_regs
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_sts_keystream
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_payload
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_corr
+     - MAX_CODE_LENGTH = 31
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_engine
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_notch
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_cond
+     - NOTCHES = 1
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_derot
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_label
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_sts
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_sts_check
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_sts_place
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_agc
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_ctrl
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_dump
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rf_ctrl
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_timebase
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_sts_owner
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_reset_sync
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_acq
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_header
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+mnr_tx ran with the constraints before the port clock (see Constraints), and
+it is laid out again near the end of the list. In mnr_sequencer, hold repair
+inserted 1,040 buffers after clock tree synthesis, and its hold slack at BC
+is the smallest of the table.
+
+The first layout of mnr_dma (commit 65fbdb8, before the port clock) stopped in
+clock tree synthesis. Hold repair found 4,839 endpoints with negative hold
+slack, inserted 5,763 buffers and reached its buffer limit with -84.0 ps
+left (-170.7 ps before repair). Its second layout, on the port clock, had not
+finished when the table was written.
+
+The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging
+sequence and the rounds are no longer listed, because their commit was not
+recorded.
+
+Not laid out
+~~~~~~~~~~~~
+
+These parts of mnr_top are in no unit of the list:
+
+- mnr_rx_fp (123,314 cells in the full design), mnr_rx_track (66,735) and
+  mnr_rx_delim (59,878). They are above 40,000 cells and have no size
+  parameter yet.
+- The logic of mnr_rx_front itself, which joins two conditioning chains, the
+  derotator and the labeller. Each of those is laid out on its own.
+- The glue logic written in mnr_rx and mnr_top themselves.
 
 Not run
 -------
 
-- Layout of the full design. At 503,834 cells it is far past the 40,000 cells
-  above which the block is laid out unit by unit, so the full design was
-  synthesized and timed only.
-- Layout of mnr_rx_corr, mnr_rx_front, mnr_rx_engine, mnr_dma and the units
-  not listed above. Their timing is from synthesis only.
+- Layout of the full design. At 951,695 cells it is far past the 40,000 cells
+  above which the block is laid out unit by unit.
+- Layout of the units marked not run in the table above and of the parts
+  listed under `Not laid out`_.
 - Hold timing and the fast corner before layout.
-- The top-level test on the synthesized netlist and the start-from-X reset
-  check in Icarus.

@@ -752,6 +752,28 @@ end-cap and filler cells among them.
      -
      -
      -
+   * - mnr_rx_delim
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - mnr_rx_track
+     - full
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
 
 mnr_tx ran with the constraints before the port clock (see Constraints), and
 it is laid out again near the end of the list. In mnr_sequencer, hold repair
@@ -773,9 +795,11 @@ Not laid out
 
 These parts of mnr_top are in no unit of the list:
 
-- mnr_rx_fp (123,314 cells in the full design), mnr_rx_track (66,735) and
-  mnr_rx_delim (59,878). They are above 40,000 cells and have no size
-  parameter yet.
+- mnr_rx_fp, the first-path unit with its fit, power pipeline, RAKE weight
+  scaler and stamp (71,220 cells alone before the weight scaler of 7,715
+  cells was added). It is above 40,000 cells and has no size parameter yet.
+  The reworked tracking unit (26,343 cells) and delimiter (16,119 cells) now
+  fit and were added at the end of the list.
 - The logic of mnr_rx_front itself, which joins two conditioning chains, the
   derotator and the labeller. Each of those is laid out on its own.
 - The glue logic written in mnr_rx and mnr_top themselves.

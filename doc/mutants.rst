@@ -43,11 +43,48 @@ list, three rows for each of the six largest units and two for the others.
 Later draws added two rows, one control and one data, for each unit that was
 built afterwards and whose own tests passed: the ranging rounds (rows 31 and
 32), the least-squares fit (33 and 34), the tracking loops (35 and 36), the
-reworked notch (37 and 38) and the sequence estimate (39 and 40). Rows 18 (the
-old divider of the parabola fraction), 30 (the old notch recursion) and 34 (a
-weight of the fit's template table before it was generated again from the
-transmit pulse) left the table because their lines are gone. The 37 rows hold
-21 control rows and 16 data rows.
+reworked notch (37 and 38) and the sequence estimate (39 and 40).
+
+Rows whose lines are gone have left the table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line that is gone
+   * - 16
+     - delimiter
+     - The declaration of fresh_weight_p1 in mnr_rx_delim.sv, which the
+       delimiter's rework to shared multipliers removed.
+   * - 18
+     - first path
+     - The old divider of the parabola fraction.
+   * - 19
+     - acquisition
+     - The reset branch of penultimate_seen_q in mnr_rx_acq.sv. The flop now
+       sits in mnr_rx_acq_peak.sv. Relocation follows a line only inside the
+       file that the row names, and its text (if (!rst_n) begin) is on ten
+       lines of mnr_rx_acq.sv, so the line counts as gone.
+   * - 30
+     - notch
+     - The old notch recursion.
+   * - 34
+     - fit
+     - A weight of the fit's template table before it was generated again
+       from the transmit pulse.
+   * - 35
+     - tracking loops
+     - The abort branch of the timing detector in mnr_rx_track_detect.sv,
+       which no longer has an abort input.
+
+After the rework of the receive path, `scripts/mutants.py relocate` moved rows
+15, 17, 22, 33, 36, 39 and 40 to the new numbers of their unchanged lines and
+found rows 16, 19 and 35 gone. The 34 rows hold 19 control rows and 15 data
+rows. The draw accepts only a unit that has no rows yet, so the delimiter,
+acquisition and the tracking loops each hold one row fewer than before the
+rework, and the new result collection (mnr_rx_result.sv) belongs to no unit of
+the draw and has no row.
 
 `make mutants` applies every row of a unit listed in
 dv/mutants/active_units.txt to a copy of rtl/, dv/ and scripts/, and runs the
@@ -74,17 +111,31 @@ one changed line alters most of them.
 Results
 -------
 
-Measured by `make mutants` in a clean run of .ci/run on the current table:
-32 rows killed, rows 9, 16 and 36 proved equivalent by eqy, and rows 32 and
-35 waived, which uses both
-waivers the requirements allow. Row 32 (ROUND_STATUS.MESSAGE not stepping
-inside a round) survives because seq_round reads the status only after the
-round ends, and the specification does not fix the clock at which MESSAGE
-steps. Row 35 (the timing detector's accumulation flag set on an abort)
-survives because track_loop never aborts the detector in the middle of a
-record. Both test gaps are in the known issues. The units of every row are
-active, because each unit's own tests pass.
+The table was last run with `MUTANT_JOBS=2 scripts/mutants.py run`, which is
+`make mutants` on two jobs, after the relocation above and with every unit
+active. It passed in about 15 minutes of wall time.
 
-Since that run, seq_round checks ROUND_STATUS.MESSAGE in every clock. Row 32,
-applied to a copy and run against seq_round alone, fails it with 20 errors, so
-the row is no longer waived. make mutants has not been run again since.
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - Killed by the row's test
+     - 32
+   * - Survived, proved equivalent by eqy
+     - 2 (rows 9 and 36)
+   * - Waived
+     - 0
+   * - Other survivor, no build or line gone
+     - 0
+
+Row 36 now sits in the tracking unit that shares its arithmetic over the steps
+of an update, and eqy proved it equivalent to the original mnr_rx_track again.
+No row is waived, so both waivers that the requirements allow are unused. Row
+32 is killed since seq_round checks ROUND_STATUS.MESSAGE in every clock. Row
+35, the only other waived row, left the table with its line, and no test was
+added for it, because the timing detector has no abort left to test.
+
+The rows in mnr_rx_sts_check.sv (39 and 40) were relocated on the version of
+that file that this run used. You must run `scripts/mutants.py relocate` again
+after the file changes, and check that every row still points at its old text.

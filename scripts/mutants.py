@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants.
 
-draw UNIT   draws the unit's share of lines with shuf and appends rows
+draw UNIT   draws what the unit lacks of its share of lines with shuf and appends rows
 run         applies each row of an active unit to a copy and runs its test
 equiv ID    proves a surviving row equivalent to the original with eqy
 relocate    follows each row's line through edits made since the table's last commit
@@ -141,8 +141,16 @@ def test_for(path, tests):
 
 def draw(unit, tests):
     rows = read_table()
-    if any(row["unit"] == unit for row in rows):
-        sys.exit(f"unit {unit} already has rows; later draws only add rows for new units")
+    _, control_share, data_share = UNITS[unit]
+
+    # Draw only what the unit lacks of its share, so a unit whose rows left
+    # with their lines gets new rows and no unit ever loses a row to a draw
+    held = {kind: sum(1 for row in rows if row["unit"] == unit and row["class"] == kind)
+            for kind in ("control", "data")}
+    wanted = {"control": max(0, control_share - held["control"]),
+              "data": max(0, data_share - held["data"])}
+    if not any(wanted.values()):
+        sys.exit(f"unit {unit} already holds its share of rows; later draws only add rows")
     files = unit_files(unit)
     if not files:
         sys.exit(f"unit {unit} has no RTL files yet")
@@ -151,9 +159,8 @@ def draw(unit, tests):
         for number, text in statement_lines(path):
             kind = "control" if CONTROL_WORDS.search(text) else "data"
             candidates[kind].append(f"{path}:{number}")
-    _, control_share, data_share = UNITS[unit]
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
-    for kind, share in (("control", control_share), ("data", data_share)):
+    for kind, share in wanted.items():
         pool = "\n".join(candidates[kind]) + "\n"
         picked = subprocess.run(["shuf", "-n", str(share)], input=pool, text=True,
                                 capture_output=True, check=True).stdout.split()

@@ -58,8 +58,8 @@ COUNTER_NAMES = ("RX_TIMEOUT", "DELIM_TIMEOUT", "HEADER_ERROR", "PAYLOAD_ERROR",
 # Register settings of every run, in the order written
 REG = {"CMD": 0x004, "IRQ_ENABLE": 0x010, "OP_CTRL": 0x01C, "CODE_LEN": 0x020, "PRE_SYMBOLS": 0x024,
        "STS_PULSES": 0x028, "RX_WINDOW": 0x048, "RX_DELIM_LIMIT": 0x04C, "ACQ_CONFIG": 0x070,
-       "ACQ_THRESHOLD": 0x074, "ACQ_ALPHA": 0x078, "DELIM_CONFIG": 0x090, "NOTCH_CONFIG": 0x0B8,
-       "KEY0": 0x100, "NONCE0": 0x110, "COUNTER_BASE": 0x11C, "CODE0": 0x140}
+       "ACQ_THRESHOLD": 0x074, "ACQ_ALPHA": 0x078, "DELIM_CONFIG": 0x090, "TAMPER_CONFIG": 0x0A8,
+       "NOTCH_CONFIG": 0x0B8, "KEY0": 0x100, "NONCE0": 0x110, "COUNTER_BASE": 0x11C, "CODE0": 0x140}
 OP_DC = 1 << 4
 OP_CFAR = 1 << 5
 OP_AGC = 1 << 6
@@ -76,7 +76,7 @@ def code_words(code):
     return words
 
 
-def settings(code, sts=None, notch=False, noise=False):
+def settings(code, sts=None, notch=False, noise=False, tamper_config=None):
     """Register writes of one run as (address, value) pairs."""
     writes = [(REG["CODE0"] + 4 * n, word) for n, word in enumerate(code_words(code))]
     writes += [(REG["CODE_LEN"], len(code)), (REG["PRE_SYMBOLS"], PRE_SYMBOLS),
@@ -91,6 +91,8 @@ def settings(code, sts=None, notch=False, noise=False):
         writes += [(REG["KEY0"] + 4 * n, int.from_bytes(key[4 * n:4 * n + 4], "big")) for n in range(4)]
         writes += [(REG["NONCE0"] + 4 * n, int.from_bytes(nonce[4 * n:4 * n + 4], "big")) for n in range(3)]
         writes += [(REG["COUNTER_BASE"], counter), (REG["CMD"], CMD_KEY_COMMIT), (REG["STS_PULSES"], STS_PULSES)]
+    if tamper_config is not None:
+        writes.append((REG["TAMPER_CONFIG"], tamper_config))
     return writes
 
 
@@ -150,7 +152,7 @@ def run_trial(job):
     channel.carrier_phase = rng.uniform()
     channel.snr_db = job["snr_db"]
     profile = "single"
-    if kind == "multipath":
+    if kind == "multipath" or job.get("multipath"):
         profile = "dense" if index % 2 else "two"
         channel.paths = mnr_channel.multipath_profile(rng, profile)
     if kind == "interference":
@@ -160,7 +162,7 @@ def run_trial(job):
 
     # Frame, with a sequence and an early copy for the tamper figure
     sts = None
-    injected = kind == "tamper" and job["injected"]
+    injected = kind == "tamper" and job.get("injected", False)
     advance = copy_db = None
     if kind == "tamper":
         key = rng.bytes(16)
@@ -172,8 +174,8 @@ def run_trial(job):
         frame = mnr_air.Frame(code, PRE_SYMBOLS)
     sent = frame
     if injected:
-        advance = rng.uniform(6.0, 48.0)
-        copy_db = rng.uniform(-3.0, 6.0)
+        advance = rng.uniform(*job["copy_advance"])
+        copy_db = rng.uniform(*job["copy_db"])
         sent = mnr_channel.early_copy(frame, advance, copy_db)
 
     # Scale the input for the drawn level at the reference gain
@@ -184,12 +186,14 @@ def run_trial(job):
     channel.gain = scaled_gain(total, level_db)
     length = int(math.ceil(launch + frame.length * 1.0001 + 64))
     result = mnr_channel.simulate(sent, channel, [launch], length)
-    path = job["work"] / f"{kind}_{index:04d}{'_copy' if injected else ''}.ana"
+    suffix = "_copy" if injected else "_multipath" if kind == "tamper" and job.get("multipath") else ""
+    path = job["work"] / f"{kind}_{index:04d}{suffix}.ana"
     fields = {"kind": kind, "seed": seed, "ppm": f"{ppm:.4f}", "launch": f"{launch:.4f}",
               "paths": mnr_channel.paths_text(channel.paths)}
     mnr_channel.write_analog(path, result, 0, fields)
     written = time.time()
-    figure = simulate(job["binary"], path, settings(code, sts, notch=kind == "interference"),
+    figure = simulate(job["binary"], path, settings(code, sts, notch=kind == "interference",
+                                                    tamper_config=job["tamper_config"]),
                       length // 3 + 200_000)
     simulated = time.time()
     if not job["keep"]:
@@ -267,8 +271,8 @@ def centimetres(trial):
 def describe(trial):
     """One line of a miss."""
     text = f"seed {trial['seed']} ppm {trial['ppm']:+.2f} launch {trial['launch']:.1f} level {trial['level_db']:+.1f} dB"
-    if trial["kind"] == "multipath":
-        text += f" paths {trial['paths']}"
+    if trial["profile"] != "single":
+        text += f" {trial['profile']} paths {trial['paths']}"
     if trial["injected"]:
         text += f" copy {trial['advance']:.1f} samples early at {trial['copy_db']:+.1f} dB"
     if trial["detect_symbols"] is None:
@@ -310,7 +314,9 @@ def print_misses(title, misses):
 
 def frame_jobs(args, binary, work, kind, offset, count, **extra):
     return [dict(kind=kind, index=n, seed=args.seed + offset + n, binary=binary, work=work, keep=args.keep,
-                 snr_db=args.snr_db, **extra) for n in range(count)]
+                 snr_db=args.snr_db, copy_advance=args.copy_advance, copy_db=args.copy_db,
+                 tamper_config=args.tamper_config, **extra)
+            for n in range(count)]
 
 
 def main():
@@ -324,7 +330,18 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--keep", action="store_true", help="keep the stimulus files")
     parser.add_argument("--binary", help="testbench already built, instead of building one")
+    parser.add_argument("--copy-advance", type=float, nargs="+", default=[6.0, 48.0], metavar="SAMPLES",
+                        help="early copy distance, one value or a range to draw from")
+    parser.add_argument("--copy-db", type=float, nargs="+", default=[-3.0, 6.0], metavar="DB",
+                        help="early copy power against the frame, one value or a range to draw from")
+    parser.add_argument("--tamper-config", type=lambda text: int(text, 0),
+                        help="TAMPER_CONFIG value written before every receive")
+    parser.add_argument("--tamper-sets", default="clean,multipath,copy",
+                        help="tamper frame sets to run, from clean, multipath and copy")
     args = parser.parse_args()
+    for span in (args.copy_advance, args.copy_db):
+        if len(span) == 1:
+            span *= 2
     chosen = args.figure or list(FIGURES)
 
     build_dir = (ROOT / args.build).resolve()
@@ -410,31 +427,38 @@ def main():
                                  measured, "met" if acquired >= ACQ_TARGET * len(done) else "missed"))
                 print_misses("interference", [t for t in done if not t["acquired"]])
 
-        # Tamper flags, once a clean probe frame shows a sequence check
+        # Tamper flags, once a probe frame shows a sequence check
         if "tamper" in chosen:
-            clean = frame_jobs(args, binary, work, "tamper", 60_000, args.trials, injected=False)
-            copied = frame_jobs(args, binary, work, "tamper", 80_000, args.trials, injected=True)
-            probe = run_batch(pool, clean[:1], "tamper probe")
+            sets = {"clean": ("clean one-path frames", 60_000, {}),
+                    "multipath": ("clean multipath frames", 70_000, {"multipath": True}),
+                    "copy": ("frames with an early copy", 80_000, {"injected": True})}
+            chosen_sets = [name for name in args.tamper_sets.split(",") if name]
+            jobs = {name: frame_jobs(args, binary, work, "tamper", sets[name][1], args.trials, **sets[name][2])
+                    for name in chosen_sets}
+            probe = run_batch(pool, jobs[chosen_sets[0]][:1], "tamper probe")
             if not probe[0]["checked"]:
-                reason = (f"a clean frame with P = {STS_PULSES} ended with RX_STATUS 0x{probe[0]['rx_status']:02x} "
+                reason = (f"a frame with P = {STS_PULSES} ended with RX_STATUS 0x{probe[0]['rx_status']:02x} "
                           f"and counters {','.join(probe[0]['counters']) or 'none'}, so the design made no "
                           f"sequence check")
-                rows.append(("Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"not measured: {reason}",
-                             "not measured"))
-                rows.append(("False flags on clean frames", f"<= {FALSE_FLAG_TARGET:.0%}", "not measured", "not measured"))
+                rows.append(("Tamper flags", "-", f"not measured: {reason}", "not measured"))
             else:
-                clean_done = probe + run_batch(pool, clean[1:], "tamper clean")
-                copied_done = run_batch(pool, copied, "tamper copy")
-                trials += clean_done + copied_done
-                flagged = sum(t["tamper"] for t in copied_done)
-                false_flags = sum(t["tamper"] for t in clean_done)
-                rows.append(("Early copies flagged", f">= {TAMPER_TARGET:.0%}", f"{flagged}/{len(copied_done)}",
-                             "met" if flagged >= TAMPER_TARGET * len(copied_done) else "missed"))
-                rows.append(("False flags on clean frames", f"<= {FALSE_FLAG_TARGET:.0%}",
-                             f"{false_flags}/{len(clean_done)}",
-                             "met" if false_flags <= FALSE_FLAG_TARGET * len(clean_done) else "missed"))
-                print_misses("tamper, copy not flagged", [t for t in copied_done if not t["tamper"]])
-                print_misses("tamper, clean frame flagged", [t for t in clean_done if t["tamper"]])
+                for index, name in enumerate(chosen_sets):
+                    done = run_batch(pool, jobs[name][1:] if index == 0 else jobs[name], f"tamper {name}")
+                    done = probe + done if index == 0 else done
+                    trials += done
+                    flagged = sum(t["tamper"] for t in done)
+                    if name == "copy":
+                        low, high = args.copy_advance
+                        span = f"{low:g}" if low == high else f"{low:g} to {high:g}"
+                        rows.append((f"Early copies flagged, {span} samples ahead", f">= {TAMPER_TARGET:.0%}",
+                                     f"{flagged}/{len(done)}",
+                                     "met" if flagged >= TAMPER_TARGET * len(done) else "missed"))
+                        print_misses("tamper, copy not flagged", [t for t in done if not t["tamper"]])
+                    else:
+                        rows.append((f"False flags on {sets[name][0]}", f"<= {FALSE_FLAG_TARGET:.0%}",
+                                     f"{flagged}/{len(done)}",
+                                     "met" if flagged <= FALSE_FLAG_TARGET * len(done) else "missed"))
+                        print_misses(f"tamper, {sets[name][0]} flagged", [t for t in done if t["tamper"]])
 
     # Latency over every frame with a timestamp
     latencies = [t for t in trials if t["latency_clocks"] is not None]

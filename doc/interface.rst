@@ -277,7 +277,7 @@ command) and TL (reads as given, and a write goes to the time base load).
    * - 0x0A8
      - TAMPER_CONFIG
      - RW
-     - LATE_TAPS (7:0), 4, EARLY_TAPS (15:8), 4, POWER_FRACTION in 1/256
+     - LATE_TAPS (7:0), 4, EARLY_TAPS (15:8), 2, POWER_FRACTION in 1/256
        (23:16), 64, and EARLY_FRACTION in 1/256 (31:24), 16
    * - 0x0AC
      - AGC_CONFIG

@@ -1580,16 +1580,23 @@ carry is flagged.
 
 With the reset values, the EARLY rule flags a copy whose power in E is above
 1/16 of the strongest sequence path when the copy's earliest tap above that
-level lies 5 to 63 taps (1.5 to 19 m) before the preamble early tap, within
-the window. A copy 3 dB below the true path is therefore flagged at any
-sub-sample position. The pulse stays above the early level for one to one and
-a half samples on either side of its peak, in p as in q, so the copy and the
-preamble early tap both lie that far ahead of their peaks. A copy of equal
-power is therefore flagged from about 5 taps ahead (4 taps at some sub-sample
-positions), and one 64 taps ahead can still be flagged through its trailing
-tap. The true path alone reaches at most 2 taps before its own first
-path, and the preamble early tap sits at the same place, which keeps it clear
-of EARLY_TAPS.
+level lies 3 to 63 taps (0.9 to 18.9 m) before the preamble early tap, within
+the window. The pulse stays above the early level for one to one and a half
+samples on either side of its peak, in p as in q. A copy as strong as the
+true path or stronger therefore has its earliest tap as many taps ahead of
+the preamble early tap as the copy is ahead of the true path, give or take
+one tap for the sub-sample position. A copy up to 3 dB weaker than the true
+path is held to a level up to 3 dB higher against its own peak, and this
+moves its earliest tap later by at most one more tap. A copy 4 samples or
+more ahead, from 3 dB below to 6 dB above the true path, is therefore flagged
+at every sub-sample position. Without noise, a copy 3 samples ahead is
+flagged at most sub-sample positions, and a copy 2 samples ahead is never
+flagged. A copy 64 taps ahead can still be flagged through its trailing tap.
+
+On a clean frame both early taps lie on the leading edge of the same first
+path, in one path as in a multipath channel, so they differ only by noise
+and by the residual timing offset between the two estimates. The rule leaves
+room for a difference of up to 2 taps.
 
 Result timing
 ~~~~~~~~~~~~~

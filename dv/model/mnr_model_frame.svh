@@ -48,7 +48,7 @@ class mnr_model_frame;
     cfg.fp_noise_factor = 8'd64;
     cfg.fp_peak_fraction = 8'd128;
     cfg.tamper_late_taps = 8'd4;
-    cfg.tamper_early_taps = 8'd4;
+    cfg.tamper_early_taps = 8'd2;
     cfg.tamper_power_fraction = 8'd64;
     cfg.tamper_early_fraction = 8'd16;
     cfg.agc_window = 4'd8;

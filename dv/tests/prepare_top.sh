@@ -65,6 +65,7 @@ sequence sts_clean.adc --sts-pulses 128 --launch 1200 --seed 41
 sequence sts_noisy.adc --sts-pulses 128 --launch 1300.4 --snr-db 5 --seed 42
 
 # Early copies of the sequence alone, at the edges of the EARLY rule
+sequence sts_copy2.adc --sts-pulses 128 --launch 1200 --advance 2 --copy-db 0 --seed 62
 sequence sts_copy3.adc --sts-pulses 128 --launch 1200 --advance 3 --copy-db 0 --seed 53
 sequence sts_copy4.adc --sts-pulses 128 --launch 1200 --advance 4 --copy-db 0 --seed 43
 sequence sts_copy5.adc --sts-pulses 128 --launch 1200 --advance 5 --copy-db 0 --seed 44

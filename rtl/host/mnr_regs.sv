@@ -134,7 +134,7 @@ module mnr_regs
       fp_noise_factor: 8'd64,
       fp_peak_fraction: 8'd128,
       tamper_late_taps: 8'd4,
-      tamper_early_taps: 8'd4,
+      tamper_early_taps: 8'd2,
       tamper_power_fraction: 8'd64,
       tamper_early_fraction: 8'd16,
       agc_window: 4'd8,

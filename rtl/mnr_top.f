@@ -77,6 +77,7 @@ rtl/rx/mnr_rx_sts_place.sv
 rtl/rx/mnr_rx_sts.sv
 rtl/rx/mnr_rx_sts_multiply.sv
 rtl/rx/mnr_rx_sts_scale.sv
+rtl/rx/mnr_rx_sts_edge.sv
 rtl/rx/mnr_rx_sts_check.sv
 rtl/rx/mnr_rx_dump.sv
 rtl/rx/mnr_rx.sv

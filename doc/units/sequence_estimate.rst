@@ -32,12 +32,17 @@ Structure
        as the engine's, set to 128 taps, four banks and 46-bit words. The
        accumulation holds it off while a slot is in the pipeline
    * - mnr_rx_sts_check
-     - Search passes over both estimates, sequence first path and the timing
-       rules of the check
+     - Search passes over both estimates, the four search levels, sequence
+       first path and the timing rules of the check
+   * - mnr_rx_sts_edge
+     - Leading-edge search of the second pass against a noise level and a
+       fraction level. One instance finds the sequence first path and one
+       the early tap
    * - mnr_rx_sts_scale
      - Non-zero code count, the products of the power rule and its comparison
    * - mnr_rx_sts_multiply
-     - Shift-and-add multiplier, one multiplier bit a clock
+     - Shift-and-add multiplier, one multiplier bit a clock. One instance
+       forms the products of the power rule and one the search levels
    * - mnr_rx_sts_pkg
      - Slot type, widths and the power shift
 
@@ -72,9 +77,15 @@ zero through the bank that the three lanes leave idle.
 When the last window position has passed and the last write has landed, the
 check reads both estimates twice as streams. The first pass forms
 q[u], keeps the peak, sums the noise span and takes q at the preamble first
-path. The second pass finds the first tap above both levels and, with
-EARLY_FRACTION in place of the peak fraction and the fixed level of 12 floors
-added, the early tap u_e. The early distance is taken from the preamble early
+path. Between the passes the four levels are formed one after another on one
+shift-and-add multiplier, in 9 clocks each: FP_NOISE_FACTOR times the floor,
+the early noise factor times the floor, FP_PEAK_FRACTION times the peak and
+EARLY_FRACTION times the peak. The early noise factor is the larger of
+FP_NOISE_FACTOR and 192 (12 floors in sixteenths), because a tap above that
+one level is exactly a tap above both noise levels of the early search. The
+second pass then finds the first tap above the noise level and the peak
+fraction level and, in a second instance of the same search, the early tap
+u_e above the early noise level and the EARLY_FRACTION level. The early distance is taken from the preamble early
 tap (fp_chk_early_tap), which is placed on the sequence taps the same way as
 the preamble first path while the unit waits for the accumulation. Meanwhile
 mnr_rx_sts_scale has counted the non-zero code elements after the start and
@@ -151,7 +162,10 @@ evaluates WEAK without a wide shift of the right-hand side. With R =
 POWER_FRACTION m^2 p_p, the rule 2^16 q_p G^2 < POWER_FRACTION p_p P^2
 4^FP_SHIFT becomes 4 q_p G^2 < R 4^FP_SHIFT, which for FP_SHIFT >= 1 is
 exactly (q_p G^2 >> (2 FP_SHIFT - 2)) < R. FP_SHIFT = 0 compares 4 q_p G^2
-with R. The distance d is formed in two steps (into 0 to 8L - 1, then into
+with R. The shift is made two bits a clock after the last product (up to 30
+clocks, 7 at FP_SHIFT = 8). It normally ends while the second search pass is
+still running, and it adds to the latency only when the preamble first path
+comes late. The distance d is formed in two steps (into 0 to 8L - 1, then into
 -4L to 4L - 1).
 
 Tracking records
@@ -178,8 +192,8 @@ Latency
      - 6
    * - First pass (128 taps, stream and power pipeline)
      - about 136
-   * - Levels
-     - 3
+   * - Floor and levels
+     - 39
    * - Second pass
      - about 136
    * - Frame tap, distance and decision
@@ -187,7 +201,7 @@ Latency
    * - Register capture
      - 1
 
-The unit test sts_accum measures 282 to 288 clocks from the last window
+The unit test sts_accum measures 318 to 323 clocks from the last window
 sample to the result. The window ends S_PRE samples before the last sequence
 sample, and the front end adds its own latency. The timestamp group also
 waits for the preamble first path, which can end after the window when the
@@ -211,8 +225,9 @@ in which the timestamp group reaches the registers.
      - 281 clocks
      - the sequence check
 
-Both are far inside the specification's limit of 6,656 clocks, a margin of
-more than 6,100 clocks.
+Both were measured before the search levels were moved onto one multiplier,
+which adds 36 clocks to the check, so the second case now needs about 317
+clocks. Both are far inside the specification's limit of 6,656 clocks.
 
 Ports
 -----

@@ -46,12 +46,10 @@ module mnr_rx_sts_check
   localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int PLACE_WIDTH = TAP_WIDTH + 3;
   localparam int SUM_WIDTH = STS_POWER_WIDTH + STS_TAP_WIDTH;
-  localparam int HALF_WIDTH = STS_POWER_WIDTH / 2;
-  localparam int PARTIAL_WIDTH = HALF_WIDTH + 8;
-  localparam int LEVEL_WIDTH = STS_POWER_WIDTH + 8;
-  localparam int NOISE_FRACTION_BITS = 4;
-  localparam int PEAK_FRACTION_BITS = 8;
+  localparam int FACTOR_WIDTH = 8;
+  localparam int LEVEL_WIDTH = STS_POWER_WIDTH + FACTOR_WIDTH;
   localparam int COUNT_WIDTH = STS_TAP_WIDTH + 1;
+  localparam logic [FACTOR_WIDTH-1:0] EARLY_NOISE_FACTOR = 8'd192;
   localparam logic [4:0] POWER_SHIFT = 5'(STS_POWER_SHIFT);
 
   typedef enum logic [3:0] {
@@ -66,6 +64,13 @@ module mnr_rx_sts_check
     CHK_DISTANCE,
     CHK_DECIDE
   } chk_state_t;
+
+  typedef enum logic [1:0] {
+    LEVEL_NOISE,
+    LEVEL_EARLY_NOISE,
+    LEVEL_PEAK,
+    LEVEL_EARLY
+  } level_t;
 
   chk_state_t state_q;
   logic [CODE_LEN_WIDTH-1:0] length;
@@ -110,24 +115,27 @@ module mnr_rx_sts_check
   logic [STS_POWER_WIDTH-1:0] floor_q;
   logic [STS_POWER_WIDTH-1:0] target_power_q;
   logic target_power_valid;
-  logic [PARTIAL_WIDTH-1:0] noise_low_q;
-  logic [PARTIAL_WIDTH-1:0] noise_high_q;
-  logic [PARTIAL_WIDTH-1:0] peak_low_q;
-  logic [PARTIAL_WIDTH-1:0] peak_high_q;
-  logic [LEVEL_WIDTH-1:0] noise_level_q;
-  logic [LEVEL_WIDTH-1:0] peak_level_q;
-  logic [PARTIAL_WIDTH-1:0] early_low_q;
-  logic [PARTIAL_WIDTH-1:0] early_high_q;
-  logic [LEVEL_WIDTH-1:0] early_level_q;
-  logic [LEVEL_WIDTH-1:0] early_noise_level_q;
   logic [STS_TAP_WIDTH-1:0] window_start_q;
   logic window_empty_q;
-  logic qualifies;
+  logic in_window_p5;
   logic found_q;
   logic [STS_TAP_WIDTH-1:0] first_q;
-  logic qualifies_early;
   logic early_found_q;
   logic [STS_TAP_WIDTH-1:0] early_first_q;
+
+  // Levels, formed one after another on one multiplier
+  logic [LEVEL_WIDTH-1:0] noise_level_q;
+  logic [LEVEL_WIDTH-1:0] early_noise_level_q;
+  logic [LEVEL_WIDTH-1:0] peak_level_q;
+  logic [LEVEL_WIDTH-1:0] early_level_q;
+  level_t level_q;
+  level_t operand_level;
+  logic products_start_q;
+  logic level_start;
+  logic [FACTOR_WIDTH-1:0] level_factor;
+  logic [STS_POWER_WIDTH-1:0] level_value;
+  logic level_done;
+  logic [LEVEL_WIDTH-1:0] level_product;
 
   // Result
   logic signed [PLACE_WIDTH-1:0] frame_tap_q;
@@ -275,73 +283,128 @@ module mnr_rx_sts_check
     end
   end
 
-  // Form the floor, both levels and the window
+  // Form the floor and the window
   always_ff @(posedge clk) begin
-    unique case (state_q)
-      CHK_FLOOR: begin
-        floor_q <= STS_POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
-        window_empty_q <= (cfg.fp_window == '0);
-        if (cfg.fp_window > TAP_WIDTH'(peak_tap_q)) begin
-          window_start_q <= '0;
-        end else begin
-          window_start_q <= STS_TAP_WIDTH'(TAP_WIDTH'(peak_tap_q) + 1'b1 - cfg.fp_window);
-        end
+    if (state_q == CHK_FLOOR) begin
+      floor_q <= STS_POWER_WIDTH'(sum_q >> cfg.fp_noise_log2);
+      window_empty_q <= (cfg.fp_window == '0);
+      if (cfg.fp_window > TAP_WIDTH'(peak_tap_q)) begin
+        window_start_q <= '0;
+      end else begin
+        window_start_q <= STS_TAP_WIDTH'(TAP_WIDTH'(peak_tap_q) + 1'b1 - cfg.fp_window);
       end
-      CHK_PRODUCTS: begin
-        noise_low_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[HALF_WIDTH-1:0]);
-        noise_high_q <= PARTIAL_WIDTH'(cfg.fp_noise_factor * floor_q[STS_POWER_WIDTH-1:HALF_WIDTH]);
-        peak_low_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[HALF_WIDTH-1:0]);
-        peak_high_q <= PARTIAL_WIDTH'(cfg.fp_peak_fraction * peak_q[STS_POWER_WIDTH-1:HALF_WIDTH]);
-        early_low_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[HALF_WIDTH-1:0]);
-        early_high_q <= PARTIAL_WIDTH'(cfg.tamper_early_fraction * peak_q[STS_POWER_WIDTH-1:HALF_WIDTH]);
-        // Set the early noise level to 12 floors in sixteenths (128 + 64)
-        early_noise_level_q <= (LEVEL_WIDTH'(floor_q) << 7) + (LEVEL_WIDTH'(floor_q) << 6);
+    end
+  end
+
+  // Form the four levels on one multiplier
+  // The early search needs q above both FP_NOISE_FACTOR and 12 floors (192
+  // sixteenths), which is the larger factor times the floor, so its two noise
+  // compares become one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      products_start_q <= 1'b0;
+      level_q <= LEVEL_NOISE;
+    end else begin
+      products_start_q <= (state_q == CHK_FLOOR) && !flush;
+      if (state_q == CHK_FLOOR) begin
+        level_q <= LEVEL_NOISE;
+      end else if (state_q == CHK_PRODUCTS && level_done) begin
+        level_q <= level_t'(level_q + 1'b1);
       end
-      CHK_LEVELS: begin
-        noise_level_q <= {noise_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(noise_low_q);
-        peak_level_q  <= {peak_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(peak_low_q);
-        early_level_q <= {early_high_q, HALF_WIDTH'(0)} + LEVEL_WIDTH'(early_low_q);
+    end
+  end
+
+  assign level_start = products_start_q
+      || (state_q == CHK_PRODUCTS && level_done && level_q != LEVEL_EARLY);
+
+  // Take the next level's operands in the clock that starts its product
+  assign operand_level = (state_q == CHK_PRODUCTS && level_done) ? level_t'(level_q + 1'b1) : level_q;
+
+  always_comb begin
+    unique case (operand_level)
+      LEVEL_NOISE: begin
+        level_factor = cfg.fp_noise_factor;
+        level_value  = floor_q;
       end
-      default: ;
+      LEVEL_EARLY_NOISE: begin
+        level_factor = (cfg.fp_noise_factor > EARLY_NOISE_FACTOR) ? cfg.fp_noise_factor :
+            EARLY_NOISE_FACTOR;
+        level_value = floor_q;
+      end
+      LEVEL_PEAK: begin
+        level_factor = cfg.fp_peak_fraction;
+        level_value  = peak_q;
+      end
+      default: begin
+        level_factor = cfg.tamper_early_fraction;
+        level_value  = peak_q;
+      end
     endcase
   end
 
-  // Keep the earliest tap above both levels in the window
-  assign qualifies = !window_empty_q && (u_p5 >= window_start_q) && (u_p5 <= peak_tap_q)
-      && (LEVEL_WIDTH'({power_p5, NOISE_FRACTION_BITS'(0)}) > noise_level_q)
-      && ({power_p5, PEAK_FRACTION_BITS'(0)} > peak_level_q);
+  mnr_rx_sts_multiply #(
+      .A_WIDTH(STS_POWER_WIDTH),
+      .B_WIDTH(FACTOR_WIDTH)
+  ) u_level_multiply (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mul_start  (level_start),
+      .mul_abort  (flush),
+      .mul_a      (level_value),
+      .mul_b      (level_factor),
+      .mul_done   (level_done),
+      .mul_product(level_product)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      found_q <= 1'b0;
-      first_q <= '0;
-    end else if (flush || state_q == CHK_LEVELS) begin
-      found_q <= 1'b0;
-    end else if (power_valid_p5 && state_q == CHK_EDGE && qualifies && !found_q) begin
-      found_q <= 1'b1;
-      first_q <= u_p5;
+  always_ff @(posedge clk) begin
+    if (state_q == CHK_PRODUCTS && level_done) begin
+      unique case (level_q)
+        LEVEL_NOISE: noise_level_q <= level_product;
+        LEVEL_EARLY_NOISE: early_noise_level_q <= level_product;
+        LEVEL_PEAK: peak_level_q <= level_product;
+        default: early_level_q <= level_product;
+      endcase
     end
   end
 
-  // Keep the earliest tap above the early level in the same window
+  // Search both edges in the same window
   // The early level sits well below the peak fraction, so a copy a few dB
   // under the true path still counts, whatever its sub-sample position.
-  assign qualifies_early = !window_empty_q && (u_p5 >= window_start_q) && (u_p5 <= peak_tap_q)
-      && (LEVEL_WIDTH'({power_p5, NOISE_FRACTION_BITS'(0)}) > noise_level_q)
-      && (LEVEL_WIDTH'({power_p5, NOISE_FRACTION_BITS'(0)}) > early_noise_level_q)
-      && ({power_p5, PEAK_FRACTION_BITS'(0)} > early_level_q);
+  assign in_window_p5 = !window_empty_q && (u_p5 >= window_start_q) && (u_p5 <= peak_tap_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_found_q <= 1'b0;
-      early_first_q <= '0;
-    end else if (flush || state_q == CHK_LEVELS) begin
-      early_found_q <= 1'b0;
-    end else if (power_valid_p5 && state_q == CHK_EDGE && qualifies_early && !early_found_q) begin
-      early_found_q <= 1'b1;
-      early_first_q <= u_p5;
-    end
-  end
+  mnr_rx_sts_edge #(
+      .TAP_WIDTH  (STS_TAP_WIDTH),
+      .POWER_WIDTH(STS_POWER_WIDTH)
+  ) u_first_edge (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .chk_edge_clear         (flush || state_q == CHK_LEVELS),
+      .chk_edge_valid_p5      (power_valid_p5 && state_q == CHK_EDGE),
+      .chk_edge_in_window_p5  (in_window_p5),
+      .chk_edge_tap_p5        (u_p5),
+      .chk_edge_power_p5      (power_p5),
+      .chk_edge_noise_level   (noise_level_q),
+      .chk_edge_fraction_level(peak_level_q),
+      .edge_chk_found         (found_q),
+      .edge_chk_first         (first_q)
+  );
+
+  mnr_rx_sts_edge #(
+      .TAP_WIDTH  (STS_TAP_WIDTH),
+      .POWER_WIDTH(STS_POWER_WIDTH)
+  ) u_early_edge (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .chk_edge_clear         (flush || state_q == CHK_LEVELS),
+      .chk_edge_valid_p5      (power_valid_p5 && state_q == CHK_EDGE),
+      .chk_edge_in_window_p5  (in_window_p5),
+      .chk_edge_tap_p5        (u_p5),
+      .chk_edge_power_p5      (power_p5),
+      .chk_edge_noise_level   (early_noise_level_q),
+      .chk_edge_fraction_level(early_level_q),
+      .edge_chk_found         (early_found_q),
+      .edge_chk_first         (early_first_q)
+  );
 
   // Measure the early tap from the preamble early tap on the sequence taps
   // Both lie on the sequence taps, so one step of 8L brings the difference
@@ -440,7 +503,7 @@ module mnr_rx_sts_check
         receiving_q <= 1'b0;
       end
       unique case (state_q)
-        CHK_IDLE: ;
+        CHK_IDLE:  ;
         CHK_WAIT: begin
           if (acc_done_q && target_loaded_q && target_reduced && early_target_reduced) begin
             state_q <= CHK_PEAK;
@@ -454,7 +517,11 @@ module mnr_rx_sts_check
           end
         end
         CHK_FLOOR: state_q <= CHK_PRODUCTS;
-        CHK_PRODUCTS: state_q <= CHK_LEVELS;
+        CHK_PRODUCTS: begin
+          if (level_done && level_q == LEVEL_EARLY) begin
+            state_q <= CHK_LEVELS;
+          end
+        end
         CHK_LEVELS: begin
           state_q <= CHK_EDGE;
           launch_q <= 1'b1;
@@ -487,7 +554,7 @@ module mnr_rx_sts_check
             chk_ctl_power <= target_power_q;
           end
         end
-        default: state_q <= CHK_IDLE;
+        default:   state_q <= CHK_IDLE;
       endcase
     end
   end

@@ -37,7 +37,6 @@ module mnr_rx_sts_scale
   localparam int B_WIDTH = STS_POWER_WIDTH;
   localparam int PRODUCT_WIDTH = A_WIDTH + B_WIDTH;
   localparam int COMPARE_WIDTH = PRODUCT_WIDTH + 2;
-  localparam int SHIFT_WIDTH = 6;
 
   typedef enum logic [3:0] {
     SCALE_IDLE,
@@ -63,11 +62,11 @@ module mnr_rx_sts_scale
   logic [COPIES_WIDTH-1:0] copies_q;
   logic [A_WIDTH-1:0] copies_square_q;
   logic [PRODUCT_WIDTH-1:0] reference_q;
-  logic [PRODUCT_WIDTH-1:0] sequence_q;
   logic [COMPARE_WIDTH-1:0] shifted_q;
   logic [STS_POWER_WIDTH-1:0] power_q;
   logic power_seen_q;
   logic [4:0] fp_shift_q;
+  logic [4:0] shift_steps_q;
 
   logic mul_start;
   logic [A_WIDTH-1:0] mul_a;
@@ -139,7 +138,9 @@ module mnr_rx_sts_scale
           end
         end
         SCALE_SHIFT: begin
-          state_q <= SCALE_COMPARE;
+          if (shift_steps_q == '0) begin
+            state_q <= SCALE_COMPARE;
+          end
         end
         SCALE_COMPARE: begin
           state_q <= SCALE_IDLE;
@@ -235,7 +236,6 @@ module mnr_rx_sts_scale
       unique case (state_q)
         SCALE_SQUARE: copies_square_q <= mul_product[A_WIDTH-1:0];
         SCALE_REFERENCE: reference_q <= mul_product;
-        SCALE_SEQUENCE: sequence_q <= mul_product;
         default: ;
       endcase
     end
@@ -243,14 +243,23 @@ module mnr_rx_sts_scale
 
   // Undo the shifts of q and p
   // WEAK is 4 q_p G^2 < R 4^FP_SHIFT with R = POWER_FRACTION m^2 p_p, which
-  // for FP_SHIFT >= 1 is (q_p G^2 >> (2 FP_SHIFT - 2)) < R, exactly.
+  // for FP_SHIFT >= 1 is (q_p G^2 >> (2 FP_SHIFT - 2)) < R, exactly. The
+  // shift runs two bits a clock while the second search pass is still busy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_steps_q <= '0;
+    end else if (state_q == SCALE_SEQUENCE && mul_done) begin
+      shift_steps_q <= (fp_shift_q == '0) ? '0 : fp_shift_q - 1'b1;
+    end else if (state_q == SCALE_SHIFT && shift_steps_q != '0) begin
+      shift_steps_q <= shift_steps_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (state_q == SCALE_SHIFT) begin
-      if (fp_shift_q == '0) begin
-        shifted_q <= {sequence_q, 2'b00};
-      end else begin
-        shifted_q <= COMPARE_WIDTH'(sequence_q >> SHIFT_WIDTH'({fp_shift_q, 1'b0} - 2'd2));
-      end
+    if (state_q == SCALE_SEQUENCE && mul_done) begin
+      shifted_q <= (fp_shift_q == '0) ? {mul_product, 2'b00} : COMPARE_WIDTH'(mul_product);
+    end else if (state_q == SCALE_SHIFT && shift_steps_q != '0) begin
+      shifted_q <= shifted_q >> 2;
     end
   end
 

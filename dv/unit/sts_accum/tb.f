@@ -11,6 +11,7 @@ rtl/checkers/mnr_rx_engine_read_chk.sv
 rtl/rx/mnr_rx_sts.sv
 rtl/rx/mnr_rx_sts_multiply.sv
 rtl/rx/mnr_rx_sts_scale.sv
+rtl/rx/mnr_rx_sts_edge.sv
 rtl/rx/mnr_rx_sts_check.sv
 rtl/checkers/mnr_rx_sts_place_chk.sv
 rtl/checkers/mnr_rx_sts_chk.sv

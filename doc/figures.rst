@@ -41,6 +41,12 @@ dv/figures/run_figures.py takes the same choices as --figure, --trials and
 --snr-db, --jobs, --keep (keep the stimulus files) and --binary (use a
 testbench that is already built).
 
+For a focused tamper run, --copy-advance and --copy-db take one value or a
+range to draw from (6 to 48 samples and -3 to +6 dB by default),
+--tamper-config writes a TAMPER_CONFIG value before every receive, and
+--tamper-sets picks the frame sets to run from clean (one path), multipath
+(the profiles of the multipath figure, without a copy) and copy.
+
 A frame without a sequence takes about 39,000 clocks and one with P = 1,024
 about 82,000. The run time is given with the results below.
 

@@ -148,7 +148,7 @@ sequence.
    * - sts_copyA.adc, sts_copyA_strong, _weak, _faint, _trace
      - 127, 64
      - P = 128, a copy of the sequence alone A samples ahead of the frame
-       (A = 3, 4, 5, 20, 63, 64 and 65) at 0 dB, or +6, -2, -4 and -15 dB for
+       (A = 2, 3, 4, 5, 20, 63, 64 and 65) at 0 dB, or +6, -2, -4 and -15 dB for
        A = 20 and -2 dB for A = 63, 64 and 65
    * - fp_two_path_l31.adc
      - 31, 64
@@ -591,20 +591,19 @@ count equal but changes the dump under a clock offset.
      - One channel-model file is received with the file's key. RX_STATUS.TAMPER
        and the TAMPER counter must match the outcome given on the list line,
        which follows the EARLY rule of the specification: a copy whose
-       earliest tap above 1/16 of the sequence peak lies 5 to 63 taps before
-       the preamble first path is flagged (4, 5, 20, 63 and 64 taps at 0 or
+       earliest tap above 1/16 of the sequence peak lies 3 to 63 taps before
+       the preamble early tap is flagged (3, 4, 5, 20, 63 and 64 taps at 0 or
        -2 dB, 20 taps at +6, -2 and -4 dB, and the review case with
-       P_REF = 300), while a copy 3 taps ahead at 0 dB, 65 taps ahead at
+       P_REF = 300), while a copy 2 taps ahead at 0 dB, 65 taps ahead at
        -2 dB or 20 taps ahead at -15 dB, and the clean and noisy frames are
        not. The model must agree, and the dump, RX_STS_FIRST_PATH and
        RX_STS_POWER must equal the model's
      - Specification, Consistency check. Design review, early copy case.
        Early copy figure
-     - Passes on 13 of the 14 lines. The line with sts_copy4.adc fails and
-       is marked expected to fail: EARLY counts from the preamble's early
-       tap, so a copy 4 taps ahead is no longer flagged. The line with
-       sts_copy3.adc failed on its estimate while the notch find rule was
-       older and passes now. The lines with sts_copy4, sts_copy64
+     - Passes on all 15 lines with the reset EARLY_TAPS of 2. The line with
+       sts_copy3.adc expected no flag while EARLY_TAPS reset to 4, and
+       sts_copy2.adc now holds the case below the edge. The lines with
+       sts_copy4, sts_copy64
        and sts_copy20_faint expected no flag under the former rule, which
        used FP_PEAK_FRACTION (one half) and missed copies a little below
        half the power of the true path

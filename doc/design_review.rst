@@ -314,8 +314,8 @@ fixed.
        tap t_pe (specification, Consistency check).
      - Unit test sts_accum, 20 clean two-path frames 3 to 12 dB down with the
        first path 5 to 63 taps ahead, none flagged (16 of 20 with the old
-       rule). A copy 4 taps ahead is no longer flagged (sts_tamper on
-       sts_copy4, a known issue).
+       rule). A copy 4 taps ahead is flagged with the reset EARLY_TAPS of 2
+       (sts_tamper on sts_copy4).
    * - Clean frames at -15 dB with P of 512 or less. The EARLY level then lies
        below four noise floors, and with about 59 window taps ahead of the
        first path about 16% of clean frames are flagged at P = 128 or 256 and

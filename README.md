@@ -42,11 +42,11 @@ This release contains:
   frame-boundary times.
 - Second-order carrier and clock tracking loops, sign-corrected with the symbol
   decision, holding from a delimiter candidate to the first sequence block,
-  updated once per AES block in the sequence and decision directed through
-  the header and payload (one update per header bit and per eight payload
-  periods). A loss of lock in the preamble returns the receive to
-  acquisition inside its window. Fractional-timing correction of the
-  timestamp.
+  updated once per AES block in the sequence (carrier only) and decision
+  directed through the header and payload (one update per header bit and per
+  eight payload periods). A loss of lock in the preamble returns the receive
+  to acquisition inside its window. Fractional-timing correction of the
+  timestamp. Each update runs in 64 clocks on two shared multipliers.
 - AGC loop with hysteresis, settle handling, freeze at acquisition, forced
   step-down on sustained clipping, and the estimator restart and unverified
   rules for forced steps.
@@ -55,9 +55,10 @@ This release contains:
   skipped taps.
 - Acquisition by differential accumulation with threshold and CFAR detection,
   in which a detecting block arms and the next block's second frame confirms
-  and loads, CORDIC carrier-offset estimate and frame re-phasing. Channel estimation over
-  whole frames, delimiter detection with confirmation, RMARKER from the
-  frame-boundary history.
+  and loads, block words scaled by a shift common to the frame, CORDIC
+  carrier-offset estimate and frame re-phasing. Channel estimation over whole
+  frames, delimiter detection with confirmation on shared multipliers,
+  RMARKER from the frame-boundary history.
 - Sequence estimate per antenna (128 taps in four 1R1W banks of 32 x 46), its
   first path, and the consistency check against the preamble estimate (late,
   early and power rules), with TAMPER, UNVERIFIED and STS_CHECKED.
@@ -65,9 +66,11 @@ This release contains:
   fit of the transmit pulse's correlation for one and two paths on a
   1/8-sample grid and a sub-grid parabola to 1/64 sample, angle of arrival, quality figures and receive timestamp. The timestamp group
   is published before the header and payload are decoded.
-- Header RAKE demodulation with CRC check, payload demodulation with soft
-  values scaled by the RAKE weights, a 64-state Viterbi decoder (traceback
-  64) and frame check, payload to host memory. Estimate dump of both estimates over the AXI4 master.
+- Header RAKE demodulation with CRC check, with the RAKE weights scaled from
+  the leading one of the largest estimate component and truncated toward
+  zero, payload demodulation with soft values scaled by the RAKE weights, a
+  64-state Viterbi decoder (traceback 64) and frame check, payload to host
+  memory. Estimate dump of both estimates over the AXI4 master.
 - AXI4-Lite register file, 14 saturating event counters that count two events
   in one clock as two, level interrupt. AXI4 master with bursts of up to 16
   beats, no 4 KB crossing, several transactions outstanding, bus timeout with
@@ -98,15 +101,21 @@ as it finishes with its run time, and closes with a line `N passed, N failed`.
 Known issues run and are reported apart. `make test COVERAGE=1` builds every
 test with line, branch and cover point coverage, and `make coverage` then
 checks 90% of the RTL's lines and branches and every cover point of the test
-plan. `make ci` runs what continuous integration runs: `lint` (Verilator -Wall and slang on mnr_top), `formal`
-(SymbiYosys proofs of the DMA FIFO, the RF control timeout and the keystream
-owner multiplexer, see doc/formal.rst), `elab` (Yosys reads the whole design
-and rejects latches, loops, undriven and multiply driven nets), `test` with
-coverage, `coverage` and `mutants` (37 one-line faults, each applied to a copy
-and run against its unit test). `.ci/run` installs the Python packages and
-ccache and runs the same targets, with `elab` and `mutants` beside `test`. `make synth` and `make pnr`
-call the OpenROAD flow with `syn/config.mk`, and doc/synthesis.rst says how to
-run units one at a time.
+plan. `make ci` runs what continuous integration runs: `lint` (Verilator
+-Wall and slang on mnr_top), `formal` (SymbiYosys: induction proofs of the
+register port, the event counters, the keystream ownership, the sequencer
+spans, the DMA FIFO, the RF control timeout and the owner multiplexer, and
+bounded proofs of the sequencer state bounds and the DMA transfer order, see
+doc/formal.rst), `elab` (Yosys reads the whole design and rejects latches,
+loops, undriven and multiply driven nets), `test` with coverage, `coverage`
+and `mutants` (one-line faults, each applied to a copy and run against its
+unit test, doc/mutants.rst). `.ci/run` installs the Python packages and
+ccache and runs the same targets, with `elab` and `mutants` beside `test`.
+`make synth` and `make pnr` call the OpenROAD flow with `syn/config.mk`.
+`make pnr` lays out a list of units one after another, the correlator at a
+maximum code length of 31 and the conditioning with one notch, and
+doc/synthesis.rst names the units and their sizes. `make gls` runs the
+gate-level checks outside CI (doc/verification.rst).
 
 The documents are in doc/: the specification, the interface guide (ports and
 registers), one guide per unit in doc/units/, the verification plan, the
@@ -115,29 +124,32 @@ The register header for software is sw/include/mnr_regs.h.
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it, and the figures of
+`make figures` name the commit they ran on.
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` (in .ci/run) | 166 passed, 0 failed, 3 listed known issues ran and failed |
-| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.3% of lines, 96.7% of branches, 50 of 50 cover points |
-| One-line faults caught | `make mutants` | 32 of 37 killed, rows 9, 16 and 36 proved equivalent by eqy, rows 32 and 35 waived |
-| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 7 proof tasks pass |
-| CI run time (aim half an hour) | `.ci/run` | 1,362 s on 8 shared cores, the tests done at 1,190 s; estimated at 47 to 67 minutes on 2 cores |
+| Unit and top-level tests | `make test` (in .ci/run) | TESTS_PLACEHOLDER |
+| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | COVERAGE_PLACEHOLDER |
+| One-line faults caught | `make mutants` | MUTANTS_PLACEHOLDER |
+| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 4 min 23 s on four jobs |
+| CI run time (aim half an hour) | `.ci/run` | CI_TIME_PLACEHOLDER |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
-| Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload |
-| One notch, slow corner before placement (target 30,000 cells) | `make -C syn synth DESIGN_NAME=mnr_rx_notch` | 28,981 cells, no negative slack |
-| Full design, slow corner before placement | `make synth` | 951,695 cells, 131,730 um2, +1,042.5 ps worst setup slack, no failing endpoint, on an earlier tree (doc/synthesis.rst) |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts |
-| Timestamp RMS error at -15 dB (target 3 cm) | the same run | 2.76 cm over 500 frames, worst -56.2 cm, every header good |
-| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=200` | 193 of 200, not established at 500 |
-| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=30` | 30 of 30 on an earlier tree, not established at 500 |
-| Early copy flagged (target 99%), false flags (target at most 1%) | `make figures FIGURES=tamper TRIALS=30` | 30 of 30 flagged, 0 of 30 false, on an earlier tree, not established at 500 |
-| False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures` | 0 in just under 10,000, on an earlier build |
+| Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
+| First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 71,220 (plus the 7,715-cell weight scaler), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
+| Full design, slow corner before placement | `make synth` | 976,032 cells, 134,731.5 um2, +1,073.9 ps worst setup slack, no failing endpoint, at commit 65fbdb8, before the area rework |
+| Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | PNR_PLACEHOLDER |
+| Gate-level netlist of mnr_top from X in Icarus | `make gls` | every control output known after reset, at commit 65fbdb8. The loopback test on the netlist was not run, because its Verilator build needs about 20 GB |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | ACQ_PLACEHOLDER |
+| Timestamp RMS error at -15 dB (target 3 cm) | the same run | RMS_PLACEHOLDER |
+| Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | AOA_PLACEHOLDER |
+| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit 65fbdb8 |
+| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, at commit 65fbdb8 |
+| Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper` | TAMPER_PLACEHOLDER |
+| False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,299 whole windows, on the RTL of 65fbdb8 |
 
-doc/figures.rst gives the method, the settings and every run. The layout of
-mnr_tx and mnr_sequencer predates the ranging sequence and the rounds, and
-the whole design has not been laid out.
+doc/figures.rst gives the method, the settings and every run, and
+doc/synthesis.rst the synthesis and layout of every unit.
 
 ## Known issues
 

@@ -80,11 +80,13 @@ Rows whose lines are gone have left the table:
 
 After the rework of the receive path, `scripts/mutants.py relocate` moved rows
 15, 17, 22, 33, 36, 39 and 40 to the new numbers of their unchanged lines and
-found rows 16, 19 and 35 gone. The 34 rows hold 19 control rows and 15 data
-rows. The draw accepts only a unit that has no rows yet, so the delimiter,
-acquisition and the tracking loops each hold one row fewer than before the
-rework, and the new result collection (mnr_rx_result.sv) belongs to no unit of
-the draw and has no row.
+found rows 16, 19 and 35 gone. A draw now adds only what a unit lacks of its
+share of control and data rows, so a unit whose rows left with their lines
+gets new rows, and a unit that holds its share is refused. Rows 41 to 45 were
+drawn that way for the reworked acquisition (control), delimiter (data),
+first path (data), fit (data) and tracking loops (control). The 39 rows hold
+21 control rows and 18 data rows. The result collection of the receive path
+(mnr_rx_result.sv) belongs to no unit of the draw and has no row.
 
 `make mutants` applies every row of a unit listed in
 dv/mutants/active_units.txt to a copy of rtl/, dv/ and scripts/, and runs the
@@ -111,9 +113,19 @@ one changed line alters most of them.
 Results
 -------
 
-The table was last run with `MUTANT_JOBS=2 scripts/mutants.py run`, which is
-`make mutants` on two jobs, after the relocation above and with every unit
-active. It passed in about 15 minutes of wall time.
+The 34 rows before the new draws were run with `MUTANT_JOBS=2
+scripts/mutants.py run`, which is `make mutants` on two jobs, after the
+relocation above and with every unit active. It passed in about 15 minutes of
+wall time: 32 rows killed and rows 9 and 36 proved equivalent by eqy. Row 36
+now sits in the tracking unit that shares its arithmetic over the steps of an
+update, and eqy proved it equivalent to the original mnr_rx_track again. Row
+32 is killed since seq_round checks ROUND_STATUS.MESSAGE in every clock.
+
+Rows 41 to 45 were then run alone, in a copy of the tree whose table held
+only them, with the same command on three jobs. Rows 41 to 44 were killed by
+their tests (acq_detect and delim_detect report wrong results, fp_search ends
+on its cycle watchdog, fp_fit reports 505 mismatches). Row 45 survived and is
+waived.
 
 .. list-table::
    :header-rows: 1
@@ -121,20 +133,20 @@ active. It passed in about 15 minutes of wall time.
    * - Outcome
      - Rows
    * - Killed by the row's test
-     - 32
+     - 36
    * - Survived, proved equivalent by eqy
      - 2 (rows 9 and 36)
    * - Waived
-     - 0
+     - 1 (row 45)
    * - Other survivor, no build or line gone
      - 0
 
-Row 36 now sits in the tracking unit that shares its arithmetic over the steps
-of an update, and eqy proved it equivalent to the original mnr_rx_track again.
-No row is waived, so both waivers that the requirements allow are unused. Row
-32 is killed since seq_round checks ROUND_STATUS.MESSAGE in every clock. Row
-35, the only other waived row, left the table with its line, and no test was
-added for it, because the timing detector has no abort left to test.
+Row 45 marks every entry of the phase unit's window of eight records valid
+when an accumulation starts, instead of the first one only. A stale entry
+then counts in the weighted phase sum only when the accumulation restarts
+within eight frames of the frame that is later taken as the last delimiter
+symbol, and no test restarts the estimate there. Row 35, which was waived
+before, left the table with its line.
 
 The rows in mnr_rx_sts_check.sv (39 and 40) were relocated on the version of
 that file that this run used. You must run `scripts/mutants.py relocate` again

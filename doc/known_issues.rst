@@ -260,5 +260,11 @@ Weaknesses
        the sequencer proof within its depth, and no simulation test issues
        that command sequence.
      - Formal proof of the sequencer
-   * - MUTANT_PLACEHOLDER
+   * - Mutant row 45 survives and is waived. It marks every entry of the
+       phase unit's window valid when an accumulation starts, which counts a
+       stale entry only when the estimate restarts within eight frames of
+       the last delimiter frame, and no test restarts it there.
      - The mutant table
+   * - The result collection of the receive path (mnr_rx_result.sv) belongs
+       to no unit of the mutant draw and has no row.
+     - scripts/mutants.py

@@ -322,7 +322,12 @@ rule of the sequence check), so they must be run again on it.
        frames
      - At least 99 % of at least 500, at most 1 % of at least 500 of each
      - make figures FIGURES=tamper
-     - TAMPER_RESULTS_PLACEHOLDER
+     - With EARLY_TAPS at its new reset of 2: 60 of 60 copies 4 to 48
+       samples ahead flagged, 0 of 60 clean one-path and 0 of 60 clean
+       multipath frames flagged (run_figures.py --figure tamper --trials 60
+       on the RTL of the sequence-check change, harness of commit d738c45).
+       Copies exactly 4 samples ahead: 80 of 80 flagged at -3 to +6 dB and
+       60 of 60 at -3 dB
      - Not established at 500
 
 The AGC made 0 to 3 gain steps in each frame.
@@ -347,7 +352,16 @@ late. The worst (seed 21145, +204.5 cm) has a first path 0.02 dB below a
 path 0.6 samples later and further paths 6.7 to 18.4 samples later. The script
 lists every miss with its profile.
 
-TAMPER_TEXT_PLACEHOLDER
+The tamper runs above used options of the harness of commit d738c45 that fix
+the copy distance and power (--copy-advance, --copy-db) and write
+TAMPER_CONFIG (--tamper-config). Those options were not carried into the
+current harness, which draws the copies from 4 to 48 samples and -3 to +6 dB.
+With EARLY_TAPS at 3, copies exactly 4 samples ahead and 3 dB below the true
+path were flagged in only 40 of 60 frames, because the copy's edge at the
+early level moves one tap later at some sub-sample positions. With 2, a copy
+is flagged from 3.25 samples ahead at every sub-sample position in a
+noiseless sweep, at 3.0 samples at some positions only, and not at 2.0
+samples, as the specification states under Consistency check.
 
 Run time
 ~~~~~~~~

@@ -54,7 +54,10 @@ were measured at the requirements' counts on the RTL of commit 65fbdb8
    * - Early copy of the sequence flagged, and false flags on clean frames
      - 99% of at least 500 flagged, at most 1% of at least 500 clean
        one-path and 500 clean multipath frames flagged
-     - TAMPER_KNOWN_PLACEHOLDER
+     - 60 of 60 copies flagged (4 to 48 samples ahead), 0 of 60 clean
+       one-path and 0 of 60 clean multipath frames flagged, with EARLY_TAPS
+       at its reset of 2 (doc/figures.rst). Not established at 500, because
+       a full run of 1,500 frames with P = 1,024 did not fit the session.
    * - First-path unit area
      - At most 35,000 cells (`make -C syn synth DESIGN_NAME=mnr_rx_fp`)
      - 71,220 cells after two attempts (127,832 before), without the RAKE

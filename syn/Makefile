@@ -19,13 +19,21 @@ PNR_UNITS ?= mnr_tx mnr_sequencer mnr_dma mnr_regs mnr_sts_keystream \
 PNR_PARAMS_mnr_rx_corr = MAX_CODE_LENGTH 31
 PNR_PARAMS_mnr_rx_cond = NOTCHES 1
 
+# Units of a few hundred cells: a lower utilization gives their ports and
+# hold buffers room, and their shallow clock tree a smaller port clock delay
+SMALL_UNITS = mnr_reset_sync mnr_rf_ctrl mnr_timebase mnr_sts_owner
+$(foreach unit,$(SMALL_UNITS),$(eval PNR_UTILIZATION_$(unit) = 10))
+$(foreach unit,$(SMALL_UNITS),$(eval PNR_CLOCK_DELAY_$(unit) = 50))
+
 PNR_RESULTS = $(WORK)/pnr_results.txt
 PNR_COMMIT ?= $(shell git -C $(CURDIR) rev-parse --short HEAD)$(shell \
   git -C $(CURDIR)/.. diff --quiet HEAD -- rtl syn || echo +changes)
 
-FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
+FLOW = PORT_CLOCK_DELAY=$(PNR_CLOCK_DELAY_$(DESIGN_NAME)) \
+  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(DESIGN_NAME) \
-  VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(DESIGN_NAME))"
+  VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(DESIGN_NAME))" \
+  $(if $(PNR_UTILIZATION_$(DESIGN_NAME)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(DESIGN_NAME)))
 
 .PHONY: synth synth-units pnr pnr-unit pnr-check
 

@@ -12,7 +12,13 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 # hold by the tree delay (4,839 endpoints, worst -170.7 ps, in the first
 # mnr_dma layout). Before the tree is built, core_clock carries the same delay
 # as ideal latency.
+# A small unit has a shallow tree, so syn/Makefile passes a smaller delay
+# for it in PORT_CLOCK_DELAY. Its outputs would otherwise fail hold by the
+# difference, and hold repair ran out of buffers in mnr_timebase.
 set clk_tree_delay 250
+if {[info exists ::env(PORT_CLOCK_DELAY)] && $::env(PORT_CLOCK_DELAY) ne ""} {
+  set clk_tree_delay $::env(PORT_CLOCK_DELAY)
+}
 create_clock -name port_clock -period $clk_period
 set_clock_latency -source $clk_tree_delay [get_clocks port_clock]
 set_clock_latency $clk_tree_delay [get_clocks core_clock]

@@ -263,13 +263,18 @@ bound at 95 %.
 Results
 -------
 
-Each run below names the commit it ran on. The RTL of every run is that of
-commit 65fbdb8. The acquisition and noise runs used the harness of commit
-a107cd1, which draws the arrival angle and counts whole noise windows, on
-that RTL. None of them ran on the receive changes of the current tree (the frame
-shift of acquisition, the RAKE weights scaled from the estimate, the shared
-arithmetic of the first-path, tracking and delimiter units, and the early
-rule of the sequence check), so they must be run again on it.
+Each run below names the commit it ran on. The multipath and interference
+runs used commit 65fbdb8. The noise run used the RTL of that commit with the
+harness of commit a107cd1, which draws the arrival angle and counts whole
+noise windows. The acquisition figure was run twice on 500 frames, on the
+same pair and on commit 02abfb7, which holds the frame shift of acquisition,
+the RAKE weights scaled from the estimate and the shared arithmetic of the
+first-path, tracking and delimiter units. Both runs gave the same detection,
+error and angle on every frame, because the area rework is bit-exact and no
+block word of these frames reaches the frame shift. The multipath,
+interference and noise figures were not run on the receive changes, and no
+figure ran on the early rule of the sequence check except the tamper runs
+below.
 
 .. list-table::
    :header-rows: 1
@@ -281,7 +286,8 @@ rule of the sequence check), so they must be run again on it.
      - Verdict
    * - Acquisition within 32 symbols
      - At least 99 % of 500 trials
-     - make figures FIGURES=acquisition TRIALS=500 (harness a107cd1)
+     - make figures FIGURES=acquisition TRIALS=500 (02abfb7, and the RTL of
+       65fbdb8 with harness a107cd1)
      - 500 of 500 (95 % interval 99.3 % to 100 %), loads 11.7 to 25.0
        symbol periods after the first preamble sample
      - Met
@@ -409,7 +415,8 @@ Not measured
 - The tamper figure at its full count (at least 500 frames with an early
   copy, 500 clean one-path frames and 500 clean multipath frames) was not
   run, because of its run time.
-- No figure was run on the receive changes of the current tree.
+- The multipath, interference and noise figures were not run on the receive
+  changes of the current tree.
 - The latency of the quality figures and of the angle was not scored apart.
   The RX_TIMESTAMP interrupt marks the publication of the timestamp group.
 - Short preambles, other code lengths and other SNRs were not run. The

@@ -42,8 +42,9 @@ Targets not met or not measured
 -------------------------------
 
 The acquisition, timestamp, angle, multipath, interference and noise figures
-were measured at the requirements' counts on the RTL of commit 65fbdb8
-(doc/figures.rst), not on the receive changes of this tree.
+were measured at the requirements' counts (doc/figures.rst). The acquisition
+figure ran on the receive changes of this tree, and the multipath,
+interference and noise figures on the RTL of commit 65fbdb8 before them.
 
 .. list-table::
    :header-rows: 1

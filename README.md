@@ -140,12 +140,12 @@ Each figure names the make target that measured it, and the figures of
 | Full design, slow corner before placement | `make synth` | 976,032 cells, 134,731.5 um2, +1,073.9 ps worst setup slack, no failing endpoint, at commit 65fbdb8, before the area rework |
 | Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | PNR_PLACEHOLDER |
 | Gate-level netlist of mnr_top from X in Icarus | `make gls` | every control output known after reset, at commit 65fbdb8. The loopback test on the netlist was not run, because its Verilator build needs about 20 GB |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | ACQ_PLACEHOLDER |
-| Timestamp RMS error at -15 dB (target 3 cm) | the same run | RMS_PLACEHOLDER |
-| Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | AOA_PLACEHOLDER |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 02abfb7 |
+| Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
+| Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |
 | Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit 65fbdb8 |
 | Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, at commit 65fbdb8 |
-| Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper` | TAMPER_PLACEHOLDER |
+| Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper` | 60 of 60 copies 4 to 48 samples ahead flagged, 0 of 60 clean one-path and 0 of 60 clean multipath frames flagged, not established at 500 |
 | False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,299 whole windows, on the RTL of 65fbdb8 |
 
 doc/figures.rst gives the method, the settings and every run, and

@@ -54,7 +54,6 @@ rtl/rx/mnr_rx_engine_update.sv
 rtl/rx/mnr_rx_engine_read.sv
 rtl/rx/mnr_rx_engine.sv
 rtl/rx/mnr_rx_acq_recip.sv
-rtl/rx/mnr_rx_cordic.sv
 rtl/rx/mnr_rx_acq_pkg.sv
 rtl/rx/mnr_rx_acq_peak.sv
 rtl/rx/mnr_rx_acq_cordic.sv

@@ -88,7 +88,9 @@ module mnr_acq_detect_tb;
   logic        [               15:0] sweep_angle;
   logic        [ANGLE_TAG_WIDTH-1:0] sweep_out_tag;
 
-  mnr_rx_cordic #(
+  logic                              sweep_busy;
+
+  mnr_rx_acq_cordic #(
       .IN_WIDTH (SUM_WIDTH),
       .TAG_WIDTH(ANGLE_TAG_WIDTH)
   ) u_cordic (
@@ -99,6 +101,7 @@ module mnr_acq_detect_tb;
       .acq_cordic_i    (sweep_i),
       .acq_cordic_q    (sweep_q),
       .acq_cordic_tag  (sweep_tag),
+      .cordic_acq_busy (sweep_busy),
       .cordic_acq_valid(sweep_out_valid),
       .cordic_acq_angle(sweep_angle),
       .cordic_acq_tag  (sweep_out_tag)
@@ -238,15 +241,17 @@ module mnr_acq_detect_tb;
       add_sweep_case(random_component(bits), random_component(bits));
     end
 
+    // Present one vector at a time, because the CORDIC reuses one stage
     for (int index = 0; index < sweep_case_i.size(); index++) begin
       @(negedge clk);
       sweep_valid = 1'b1;
       sweep_i = SUM_WIDTH'(sweep_case_i[index]);
       sweep_q = SUM_WIDTH'(sweep_case_q[index]);
       sweep_tag = ANGLE_TAG_WIDTH'(index);
+      @(negedge clk);
+      sweep_valid = 1'b0;
+      while (sweep_busy) @(negedge clk);
     end
-    @(negedge clk);
-    sweep_valid = 1'b0;
     repeat (40) @(negedge clk);
     if (sweep_received != sweep_case_i.size()) begin
       errors++;

@@ -1,5 +1,4 @@
 rtl/pkg/mnr_pkg.sv
-rtl/rx/mnr_rx_cordic.sv
 rtl/rx/mnr_rx_acq_recip.sv
 rtl/rx/mnr_rx_acq_pkg.sv
 rtl/rx/mnr_rx_acq_peak.sv

@@ -1,6 +1,5 @@
 rtl/pkg/mnr_pkg.sv
 rtl/rx/mnr_rx_acq_recip.sv
-rtl/rx/mnr_rx_cordic.sv
 rtl/rx/mnr_rx_track_divide.sv
 rtl/rx/mnr_rx_track_phase.sv
 rtl/rx/mnr_rx_track_detect.sv

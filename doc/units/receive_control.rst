@@ -201,9 +201,8 @@ serve the ACQ_ALPHA product of the CFAR compare, the scaling of the angle by
 RECIP[L] and the clock-rate product in turn. A decision passes these stages
 at different clocks, and decisions are at least a frame apart, so the loads
 never meet. mnr_rx_acq_cordic runs the 16 iterations above on one reused
-stage. Its latency equals that of the pipelined mnr_rx_cordic used by the
-tracking and first-path units, but it takes a new input only after the
-previous angle is out, 20 clocks later. The bound checker asserts both
+stage, with the latency of a pipeline of one stage per iteration, but it
+takes a new input only after the previous angle is out, 20 clocks later. The bound checker asserts both
 (a_shared_single and a_cordic_free).
 
 Estimator start, stop and resume

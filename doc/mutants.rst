@@ -77,6 +77,11 @@ Rows whose lines are gone have left the table:
      - tracking loops
      - The abort branch of the timing detector in mnr_rx_track_detect.sv,
        which no longer has an abort input.
+   * - 20
+     - acquisition
+     - The rounding of the pipelined CORDIC (mnr_rx_cordic.sv), which left the
+       design because acquisition uses its own CORDIC of one reused stage and
+       nothing placed the pipelined one.
 
 After the rework of the receive path, `scripts/mutants.py relocate` moved rows
 15, 17, 22, 33, 36, 39 and 40 to the new numbers of their unchanged lines and
@@ -84,8 +89,9 @@ found rows 16, 19 and 35 gone. A draw now adds only what a unit lacks of its
 share of control and data rows, so a unit whose rows left with their lines
 gets new rows, and a unit that holds its share is refused. Rows 41 to 45 were
 drawn that way for the reworked acquisition (control), delimiter (data),
-first path (data), fit (data) and tracking loops (control). The 39 rows hold
-21 control rows and 18 data rows. The result collection of the receive path
+first path (data), fit (data) and tracking loops (control), and row 46
+(data) for acquisition after row 20 left. The 39 rows hold 21 control rows and
+18 data rows. The result collection of the receive path
 (mnr_rx_result.sv) belongs to no unit of the draw and has no row.
 
 `make mutants` applies every row of a unit listed in
@@ -125,7 +131,10 @@ Rows 41 to 45 were then run alone, in a copy of the tree whose table held
 only them, with the same command on three jobs. Rows 41 to 44 were killed by
 their tests (acq_detect and delim_detect report wrong results, fp_search ends
 on its cycle watchdog, fp_fit reports 505 mismatches). Row 45 survived and is
-waived.
+waived. Row 46, run the same way against corr_random, survived, and
+`scripts/mutants.py equiv 46` proved it equivalent with eqy: its added last
+pass of the adder loop writes past the end of the third-level sums and
+changes no flop.
 
 .. list-table::
    :header-rows: 1
@@ -133,9 +142,9 @@ waived.
    * - Outcome
      - Rows
    * - Killed by the row's test
-     - 36
+     - 35
    * - Survived, proved equivalent by eqy
-     - 2 (rows 9 and 36)
+     - 3 (rows 9, 36 and 46)
    * - Waived
      - 1 (row 45)
    * - Other survivor, no build or line gone

@@ -8,6 +8,7 @@ module mnr_sts_owner_chk
     input logic                   clk,
     input logic                   rst_n,
     input logic                   seq_sts_capture,
+    input logic                   seq_sts_abort,
     input logic                   seq_tx_arm,
     input logic                   seq_rx_enable,
     input logic                   tx_owns,
@@ -124,6 +125,8 @@ module mnr_sts_owner_chk
       captured_q <= 1'b1;
       frame_rx_q <= !seq_tx_arm;
       taken_q <= '0;
+    end else if (seq_sts_abort) begin
+      taken_q <= '0;
     end else if (tx_transfer || rx_transfer) begin
       taken_q <= taken_q + 1'b1;
     end
@@ -170,6 +173,7 @@ bind mnr_top mnr_sts_owner_chk u_mnr_sts_owner_chk (
     .clk            (clk),
     .rst_n          (rst_n_sync),
     .seq_sts_capture(seq_sts_capture),
+    .seq_sts_abort  (seq_dma_abort),
     .seq_tx_arm     (seq_tx_arm.arm),
     .seq_rx_enable  (seq_rx_enable),
     .tx_owns        (tx_seq_busy),

@@ -25,6 +25,9 @@ SMALL_UNITS = mnr_reset_sync mnr_rf_ctrl mnr_timebase mnr_sts_owner
 $(foreach unit,$(SMALL_UNITS),$(eval PNR_UTILIZATION_$(unit) = 10))
 $(foreach unit,$(SMALL_UNITS),$(eval PNR_CLOCK_DELAY_$(unit) = 50))
 
+# The dump unit has more ports than a die at 40% holds along its edge
+PNR_UTILIZATION_mnr_rx_dump = 10
+
 PNR_RESULTS = $(WORK)/pnr_results.txt
 PNR_COMMIT ?= $(shell git -C $(CURDIR) rev-parse --short HEAD)$(shell \
   git -C $(CURDIR)/.. diff --quiet HEAD -- rtl syn || echo +changes)

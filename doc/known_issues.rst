@@ -76,7 +76,10 @@ interference and noise figures on the RTL of commit 65fbdb8 before them.
        latency that the P_REF limit relies on needs four multipliers.
    * - CI run time
      - Half an hour once every unit runs at the top level
-     - CI_PLACEHOLDER
+     - 3,392 s for the clean run of this tree on 8 cores, with five figure
+       jobs and a layout beside it (doc/verification.rst). The last run
+       without them took 1,362 s. On 2 cores the run was estimated at 47 to
+       67 minutes before the new formal tasks and tests.
 
 Failing tests
 -------------

@@ -1518,8 +1518,9 @@ Results
 ~~~~~~~
 
 The figures below come from `make coverage` after `make test COVERAGE=1` in
-a clean run of .ci/run, on the coverage files of the passing tests. A test
-that fails writes no data, so the three listed known issues added none.
+a clean run of .ci/run on commit a79d6f5, on the coverage files of the passing
+tests. A test that fails writes no data, so the two listed known issues and
+the one failing line of that run added none.
 
 .. list-table::
    :header-rows: 1
@@ -1529,10 +1530,10 @@ that fails writes no data, so the three listed known issues added none.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 6,656 of 6,773 (98.3%)
+     - 6,931 of 7,040 (98.5%)
    * - Branches of the RTL
      - 90%
-     - 2,862 of 2,961 (96.7%)
+     - 3,074 of 3,167 (97.1%)
    * - Cover points hit
      - All 50
      - 50
@@ -1576,6 +1577,17 @@ test, because Verilator flattens a unit into a few large files. .ci/run
 installs ccache, starts each run from an empty cache in build/ccache, and runs
 `make mutants` at nice 10 beside `make test`, so that the tests keep their
 cores and the mutants take what is left.
+
+The clean run of .ci/run on commit a79d6f5, with an empty HOME on the 8-core
+machine, took 3,392 s: lint 14 s, formal to 214 s, the tests to 3,305 s,
+coverage to 3,310 s and the mutants to 3,392 s. Five figure jobs and a layout
+ran beside it for the whole run, and the top-level build alone took 1,360 s,
+against 190 s for the same build earlier with less beside it. The run is no
+measure of the half hour that CI aims at. Its tests gave 181 passed and 1
+failed. The failing line, sts_latency +seed=60, ended on the keystream owner
+checker after its abort, and the checker was corrected afterwards (see the
+known issues). That line and 37 other sequence lines pass on the corrected
+tree.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~

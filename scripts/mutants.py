@@ -39,7 +39,7 @@ UNITS = {
     "sequencer": (["rtl/seq/*.sv"], 1, 1),
     "conditioning": (["rtl/rx/mnr_rx_cond*.sv"], 1, 1),
     "tracking": (["rtl/rx/mnr_rx_derot*.sv", "rtl/rx/mnr_rx_label*.sv"], 1, 2),
-    "acquisition": (["rtl/rx/mnr_rx_corr*.sv", "rtl/rx/mnr_rx_acq*.sv", "rtl/rx/mnr_rx_cordic*.sv"], 1, 2),
+    "acquisition": (["rtl/rx/mnr_rx_corr*.sv", "rtl/rx/mnr_rx_acq*.sv"], 1, 2),
     "estimator": (["rtl/rx/mnr_rx_engine*.sv", "rtl/rx/mnr_rx_ctrl*.sv"], 2, 1),
     "delimiter": (["rtl/rx/mnr_rx_delim*.sv", "rtl/rx/mnr_rx_header*.sv"], 2, 1),
     "first_path": (["rtl/rx/mnr_rx_fp*.sv"], 1, 1),

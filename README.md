@@ -129,11 +129,11 @@ Each figure names the make target that measured it, and the figures of
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` (in .ci/run) | TESTS_PLACEHOLDER |
-| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | COVERAGE_PLACEHOLDER |
-| One-line faults caught | `make mutants` | MUTANTS_PLACEHOLDER |
+| Unit and top-level tests | `make test` (in .ci/run) | 181 passed, 1 failed, 2 listed known issues ran and failed, in the clean run of commit a79d6f5. The failing line (sts_latency +seed=60) ended on a checker fault that was corrected afterwards, and it passes on this tree |
+| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.5% of lines, 97.1% of branches, 50 of 50 cover points |
+| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst) |
 | Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 4 min 23 s on four jobs |
-| CI run time (aim half an hour) | `.ci/run` | CI_TIME_PLACEHOLDER |
+| CI run time (aim half an hour) | `.ci/run` | 3,392 s on 8 cores with five figure jobs and a layout beside it, so not a measure of the aim. Earlier runs without them took about 1,360 s |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 71,220 (plus the 7,715-cell weight scaler), 26,343 and 16,119 cells, no negative slack, all three short of their targets |

@@ -265,10 +265,10 @@ Results
 
 Each run below names the commit it ran on. Commit b657944 differs from the
 current tree in its RTL only by a pipelined CORDIC that nothing placed, and
-its runs printed two changed files, which were their own build folders. The multipath run and the first interference run
-used commit 65fbdb8. The noise run used the RTL of that commit with the
+its runs printed two changed files, which were their own build folders. The multipath, interference and noise figures were
+run on b657944 and on the RTL of commit 65fbdb8 (the noise run there with the
 harness of commit a107cd1, which draws the arrival angle and counts whole
-noise windows. The acquisition figure was run twice on 500 frames, on the
+noise windows). The acquisition figure was run twice on 500 frames, on the
 same pair and on commit 02abfb7, which holds the frame shift of acquisition,
 the RAKE weights scaled from the estimate and the shared arithmetic of the
 first-path, tracking and delimiter units. Both runs gave the same detection,
@@ -304,8 +304,8 @@ block word of these frames reaches the frame shift.
      - Reported only
    * - Multipath errors within 10 cm
      - At least 90 % of 500
-     - make figures FIGURES=multipath TRIALS=500 (65fbdb8)
-     - 484 of 500, 16 misses, all late but one (-14.2 cm), the worst
+     - make figures FIGURES=multipath TRIALS=500 (b657944, and 65fbdb8)
+     - 484 of 500 on both, 16 misses, all late but one (-14.2 cm), the worst
        +204.5 cm (seed 21145)
      - Met
    * - Acquisition at -12 dB with a tone 25 dB above the signal
@@ -315,9 +315,11 @@ block word of these frames reaches the frame shift.
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows
-     - make figures FIGURES=noise NOISE_SYMBOLS=10000 (harness a107cd1)
-     - 0 in 10,299 whole windows, 95 % upper bound 2.9 in 10,000
-     - Met as counted, but 10,299 windows cannot show the rate at 95 %
+     - make figures FIGURES=noise NOISE_SYMBOLS=10000 (b657944, and the
+       RTL of 65fbdb8 with harness a107cd1)
+     - 0 in 10,198 whole windows (0 in 10,299 on the earlier RTL), 95 %
+       upper bound 2.9 in 10,000
+     - Met as counted, but about 10,000 windows cannot show the rate at 95 %
    * - Timestamp latency after the guard, P = 0
      - At most 6,656 clocks
      - The acquisition and multipath runs

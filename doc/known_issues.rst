@@ -42,9 +42,8 @@ Targets not met or not measured
 -------------------------------
 
 The acquisition, timestamp, angle, multipath, interference and noise figures
-were measured at the requirements' counts (doc/figures.rst). The acquisition
-figure ran on the receive changes of this tree, and the multipath,
-interference and noise figures on the RTL of commit 65fbdb8 before them.
+were measured at the requirements' counts on the receive changes of this tree
+(doc/figures.rst).
 
 .. list-table::
    :header-rows: 1

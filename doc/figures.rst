@@ -263,17 +263,20 @@ bound at 95 %.
 Results
 -------
 
-Each run below names the commit it ran on. Commit b657944 differs from the
-current tree in its RTL only by a pipelined CORDIC that nothing placed, and
-its runs printed two changed files, which were their own build folders. The multipath, interference and noise figures were
-run on b657944 and on the RTL of commit 65fbdb8 (the noise run there with the
-harness of commit a107cd1, which draws the arrival angle and counts whole
-noise windows). The acquisition figure was run twice on 500 frames, on the
-same pair and on commit 02abfb7, which holds the frame shift of acquisition,
-the RAKE weights scaled from the estimate and the shared arithmetic of the
-first-path, tracking and delimiter units. Both runs gave the same detection,
-error and angle on every frame, because the area rework is bit-exact and no
-block word of these frames reaches the frame shift.
+Each run below names the commit it ran on. Commit 044f5c0 holds the RTL of
+the current tree. Commit b657944 differs from it only by a pipelined CORDIC
+that nothing placed and by the keystream owner checker, which then did not
+restart its count on an abort. Runs on b657944 printed two changed files,
+which were their own build folders. The multipath, interference and noise
+figures were run on b657944 and on the RTL of commit 65fbdb8 (the noise run
+there with the harness of commit a107cd1, which draws the arrival angle and
+counts whole noise windows). The acquisition figure was run on 500 frames on
+the RTL of 65fbdb8 with harness a107cd1 and on commit 02abfb7, which holds the
+frame shift of acquisition, the RAKE weights scaled from the estimate and the
+shared arithmetic of the first-path, tracking and delimiter units. Both runs
+gave the same detection, error and angle on every frame, because the area
+rework is bit-exact and no block word of these frames reaches the frame
+shift.
 
 .. list-table::
    :header-rows: 1

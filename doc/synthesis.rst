@@ -644,26 +644,26 @@ end-cap and filler cells among them.
      -
    * - mnr_rx_sts_place
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 07d21ac
+     - 12,652
+     - 1,586.3
+     - +1,083.4
+     - +1,480.9
+     - +90.7
+     - +2.6
+     - 0
+     - 0
    * - mnr_rx_agc
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 07d21ac
+     - 8,372
+     - 1,077.7
+     - +1,272.0
+     - +1,564.7
+     - +90.0
+     - +7.5
+     - 0
+     - 0
    * - mnr_rx_ctrl
      - full
      - not run
@@ -677,59 +677,59 @@ end-cap and filler cells among them.
      -
    * - mnr_rx_dump
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 044f5c0
+     - 7,457
+     - 1,554.5
+     - +914.0
+     - +1,049.0
+     - +98.8
+     - +4.4
+     - 0
+     - 0
    * - mnr_rf_ctrl
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 07d21ac
+     - 2,725
+     - 627.3
+     - +1,502.1
+     - +1,778.2
+     - +99.3
+     - +16.1
+     - 0
+     - 0
    * - mnr_timebase
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 07d21ac
+     - 1,895
+     - 411.3
+     - +1,721.9
+     - +1,882.0
+     - +89.9
+     - +16.7
+     - 0
+     - 0
    * - mnr_sts_owner
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 07d21ac
+     - 102
+     - 33.2
+     - +1,061.2
+     - +1,110.6
+     - +250.5
+     - +250.5
+     - 0
+     - 0
    * - mnr_reset_sync
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 07d21ac
+     - 113
+     - 33.0
+     - +1,919.7
+     - +2,018.2
+     - +90.8
+     - +26.4
+     - 0
+     - 0
    * - mnr_rx_acq
      - full
      - not run
@@ -783,8 +783,18 @@ is the smallest of the table.
 The first layout of mnr_dma (commit 65fbdb8, before the port clock) stopped in
 clock tree synthesis. Hold repair found 4,839 endpoints with negative hold
 slack, inserted 5,763 buffers and reached its buffer limit with -84.0 ps
-left (-170.7 ps before repair). Its second layout, on the port clock, had not
-finished when the table was written.
+left (-170.7 ps before repair). Its second layout, on the port clock, was
+stopped in placement when its session ended, and it has not run again.
+
+The units under a few thousand cells are laid out with two settings of their
+own in syn/Makefile. mnr_reset_sync, mnr_rf_ctrl, mnr_timebase and
+mnr_sts_owner run at a core utilization of 10% and with a port clock delay of
+50 ps, and mnr_rx_dump at 10%. At the common 40% and 250 ps, mnr_reset_sync
+failed detailed placement after hold repair, mnr_rf_ctrl (945 pins) and
+mnr_rx_dump (1,252 pins) had more ports than their die edge holds, and
+mnr_timebase ran out of hold buffers, because their outputs left a shallow
+clock tree against a port clock that carried 250 ps. The units of the table
+that are marked not run were still queued when the session ended.
 
 The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging
 sequence and the rounds are no longer listed, because their commit was not

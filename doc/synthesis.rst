@@ -138,7 +138,10 @@ found 4,839 endpoints with negative hold slack after clock tree synthesis, the
 worst of them (-170.7 ps) flops loaded from input ports, and it stopped when
 hold repair reached its buffer limit. Before clock
 tree synthesis, core_clock carries the same 250 ps as ideal latency, so that
-port paths keep their budget in synthesis and placement.
+port paths keep their budget in synthesis and placement. A unit of a few
+hundred cells has a much shallower tree, so syn/Makefile sets PORT_CLOCK_DELAY
+to 50 ps for the smallest units (see Layout unit by unit), and the SDC takes
+that value in place of 250 ps.
 
 The false path on rst_n is the only timing exception. Its assertion is
 asynchronous, and its release reaches the design through the synchronizer

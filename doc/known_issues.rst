@@ -32,7 +32,20 @@ Features not built or not complete
        client and the transmit byte stream. The configuration is held
        constant in both sequencer proofs (doc/formal.rst).
    * - Layout of every unit, gate-level test, start from X in Icarus
-     - LAYOUT_PLACEHOLDER
+     - make pnr lays out 26 units one after another. Nine pass
+       (doc/synthesis.rst): mnr_tx and mnr_sequencer on earlier commits, and
+       mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc,
+       mnr_rx_sts_place and mnr_rx_dump on this tree. The others were not
+       laid out. The first layout of mnr_dma stopped in hold repair before
+       the port clock was introduced, and its second was stopped unfinished.
+       mnr_rx_fp (about 79,000 cells with the weight scaler) has no reduced
+       size and is in no run, and the glue of mnr_rx_front, mnr_rx and
+       mnr_top is laid out only within the whole design, which is not laid
+       out. The port clock delay is a fixed 250 ps (50 ps for the smallest
+       units), which need not match each unit's tree. The gate-level
+       loopback test on the synthesized mnr_top was not run, because its
+       Verilator build needs about 20 GB. The reset from X in Icarus passed
+       on the netlist of commit 65fbdb8.
    * - Synthesis of the current tree
      - The whole design was not synthesized after the rework of this tree.
        The units that changed were synthesized alone (doc/synthesis.rst).

@@ -331,14 +331,10 @@ shift.
    * - Early copies flagged, false flags on clean one-path and multipath
        frames
      - At least 99 % of at least 500, at most 1 % of at least 500 of each
-     - make figures FIGURES=tamper
-     - With EARLY_TAPS at its new reset of 2: 60 of 60 copies 4 to 48
-       samples ahead flagged, 0 of 60 clean one-path and 0 of 60 clean
-       multipath frames flagged (run_figures.py --figure tamper --trials 60
-       on the RTL of the sequence-check change, harness of commit d738c45).
-       Copies exactly 4 samples ahead: 80 of 80 flagged at -3 to +6 dB and
-       60 of 60 at -3 dB
-     - Not established at 500
+     - make figures FIGURES=tamper TRIALS=500 (044f5c0)
+     - 500 of 500 copies flagged, 0 of 500 clean one-path and 3 of 500 clean
+       multipath frames flagged, latency 317 to 1,334 clocks
+     - Met
 
 The AGC made 0 to 3 gain steps in each frame.
 
@@ -362,8 +358,13 @@ late. The worst (seed 21145, +204.5 cm) has a first path 0.02 dB below a
 path 0.6 samples later and further paths 6.7 to 18.4 samples later. The script
 lists every miss with its profile.
 
-The tamper runs above used options of the harness of commit d738c45 that fix
-the copy distance and power (--copy-advance, --copy-db) and write
+The three clean multipath frames that were flagged (seeds 71131, 71151 and
+71383) have a first path within 0.6 dB of the strongest, 1.8 to 3.2 samples
+ahead of it. Each counted a delimiter timeout and a header error in its
+window, and one was stamped 915 m off. They were not traced further.
+
+The EARLY_TAPS setting was chosen on shorter runs that used options of the
+harness of commit d738c45 that fix the copy distance and power (--copy-advance, --copy-db) and write
 TAMPER_CONFIG (--tamper-config). Those options were not carried into the
 current harness, which draws the copies from 4 to 48 samples and -3 to +6 dB.
 With EARLY_TAPS at 3, copies exactly 4 samples ahead and 3 dB below the true
@@ -416,9 +417,6 @@ seconds at the rate above. Use TRIALS for a quicker look.
 Not measured
 ------------
 
-- The tamper figure at its full count (at least 500 frames with an early
-  copy, 500 clean one-path frames and 500 clean multipath frames) was not
-  run, because of its run time.
 - The latency of the quality figures and of the angle was not scored apart.
   The RX_TIMESTAMP interrupt marks the publication of the timestamp group.
 - Short preambles, other code lengths and other SNRs were not run. The

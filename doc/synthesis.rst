@@ -603,8 +603,8 @@ end-cap and filler cells among them.
      -
    * - mnr_rx_derot
      - full
-     - not run
-     -
+     - 07d21ac
+     - failed, hold slack -5.1 ps at BC
      -
      -
      -
@@ -669,8 +669,8 @@ end-cap and filler cells among them.
      - 0
    * - mnr_rx_ctrl
      - full
-     - not run
-     -
+     - 044f5c0
+     - stopped in pin placement, 1,270 pins for 1,136 places
      -
      -
      -
@@ -796,8 +796,11 @@ mnr_sts_owner run at a core utilization of 10% and with a port clock delay of
 failed detailed placement after hold repair, mnr_rf_ctrl (945 pins) and
 mnr_rx_dump (1,252 pins) had more ports than their die edge holds, and
 mnr_timebase ran out of hold buffers, because their outputs left a shallow
-clock tree against a port clock that carried 250 ps. The units of the table
-that are marked not run were still queued when the session ended.
+clock tree against a port clock that carried 250 ps. mnr_rx_derot routed
+but failed the check with -5.1 ps of hold slack at BC, and mnr_rx_ctrl has
+more pins than its die edge holds at 40%, so each needs a second attempt.
+The units of the table that are marked not run were still queued when the
+session ended.
 
 The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging
 sequence and the rounds are no longer listed, because their commit was not

@@ -25,8 +25,14 @@ SMALL_UNITS = mnr_reset_sync mnr_rf_ctrl mnr_timebase mnr_sts_owner
 $(foreach unit,$(SMALL_UNITS),$(eval PNR_UTILIZATION_$(unit) = 10))
 $(foreach unit,$(SMALL_UNITS),$(eval PNR_CLOCK_DELAY_$(unit) = 50))
 
-# The dump unit has more ports than a die at 40% holds along its edge
+# The dump and receive control units have more ports than a die at 40% holds
+# along its edge
 PNR_UTILIZATION_mnr_rx_dump = 10
+PNR_UTILIZATION_mnr_rx_ctrl = 10
+
+# The derotator met hold on the global route and lost 25 ps of it to the
+# detailed-route parasitics at the fast corner, so its repair keeps a wider margin
+PNR_HOLD_MARGIN_mnr_rx_derot = 50
 
 PNR_RESULTS = $(WORK)/pnr_results.txt
 PNR_COMMIT ?= $(shell git -C $(CURDIR) rev-parse --short HEAD)$(shell \
@@ -36,7 +42,8 @@ FLOW = PORT_CLOCK_DELAY=$(PNR_CLOCK_DELAY_$(DESIGN_NAME)) \
   $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(DESIGN_NAME) \
   VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(DESIGN_NAME))" \
-  $(if $(PNR_UTILIZATION_$(DESIGN_NAME)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(DESIGN_NAME)))
+  $(if $(PNR_UTILIZATION_$(DESIGN_NAME)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(DESIGN_NAME))) \
+  $(if $(PNR_HOLD_MARGIN_$(DESIGN_NAME)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(DESIGN_NAME)))
 
 .PHONY: synth synth-units pnr pnr-unit pnr-check
 

@@ -118,7 +118,7 @@ Constraints
      - 250 ps, until the clock tree is built
      - core_clock
    * - Clock uncertainty
-     - 50 ps, setup and hold
+     - 50 ps for setup, 20 ps for hold
      - core_clock and port_clock
    * - Input delay
      - 901.4 ps maximum, 150.2 ps minimum (30% and 5% of the period)
@@ -142,6 +142,13 @@ port paths keep their budget in synthesis and placement. A unit of a few
 hundred cells has a much shallower tree, so syn/Makefile sets PORT_CLOCK_DELAY
 to 50 ps for the smallest units (see Layout unit by unit), and the SDC takes
 that value in place of 250 ps.
+
+The hold check compares a launch and a capture on the same clock edge, so the
+period jitter that the 50 ps setup uncertainty covers does not enter it, and
+hold uses 20 ps. With 50 ps on hold as well, every flop loaded straight from
+another flop needed a hold buffer, and hold repair reached its buffer limit in
+mnr_dma (4,664 endpoints) and mnr_rx_corr (5,232). The units laid out before
+this change (their rows below name the commit) met hold with the 50 ps figure.
 
 The false path on rst_n is the only timing exception. Its assertion is
 asynchronous, and its release reaches the design through the synchronizer

@@ -22,7 +22,13 @@ if {[info exists ::env(PORT_CLOCK_DELAY)] && $::env(PORT_CLOCK_DELAY) ne ""} {
 create_clock -name port_clock -period $clk_period
 set_clock_latency -source $clk_tree_delay [get_clocks port_clock]
 set_clock_latency $clk_tree_delay [get_clocks core_clock]
-set_clock_uncertainty 50 [get_clocks {core_clock port_clock}]
+# Clock uncertainty, wider for setup than for hold
+# Hold compares the launch and capture of one edge, so the period jitter that
+# the setup figure covers does not enter it. With 50 ps on hold as well, every
+# flop fed straight from another flop needed a hold buffer, and hold repair
+# ran out of buffers in mnr_dma (4,664 endpoints) and mnr_rx_corr (5,232).
+set_clock_uncertainty -setup 50 [get_clocks {core_clock port_clock}]
+set_clock_uncertainty -hold 20 [get_clocks {core_clock port_clock}]
 
 # Port delays, separate maximum and minimum
 set port_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]

@@ -44,11 +44,16 @@ report_checks -path_delay max -scenes $corner -group_path_count $path_count \
 # Name the block of an endpoint
 # Generate scopes are kept with the instance below them, and their indices are
 # merged, so both antennas of a unit fall into one block. A hierarchical
-# netlist separates its levels with slashes and a flat one with dots.
+# netlist separates its levels with slashes and a flat one with dots. The pin
+# and the cell that owns it are dropped, so that a flop placed directly in a
+# block counts for that block and not as a block of its own.
 proc endpoint_block { pin_name } {
+  if { [string first / $pin_name] < 0 } {
+    return "(top)"
+  }
   set block {}
   set levels 0
-  foreach part [lrange [split [string map {/ .} $pin_name] .] 0 end-1] {
+  foreach part [lrange [split [string map {/ .} $pin_name] .] 0 end-2] {
     lappend block [regsub {\[[0-9]+\]} $part {[*]}]
     if { ![string match g_* $part] } {
       incr levels

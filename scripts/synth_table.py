@@ -40,12 +40,6 @@ def unit_of(parts):
     return ".".join(unit) if unit else "(top)"
 
 
-def unit_levels(unit):
-    if unit == "(top)":
-        return 0
-    return sum(1 for part in unit.split(".") if not part.startswith("g_"))
-
-
 def read_stat(path, top):
     """Read the local figures and submodules of every module in synth_stat.txt."""
     if not path.is_file():
@@ -120,51 +114,60 @@ def read_stat(path, top):
     return modules, hierarchy_total
 
 
-def module_path(name, top):
-    """Return the instance path that a module name records, below the top."""
-    if name == top:
-        return []
-    base, _, path = name.partition("$")
-    parts = path.split(".")
-    if not path or parts[0] != top:
-        raise ReportError(f"module {name} does not name its instance below {top}")
-    return parts[1:]
-
-
-def add_units(modules, top):
+def add_units(modules, instances, top):
     """Add up the figures of every module instance into its unit."""
     units = {}
 
-    def add(name, unit, copies, parents):
-        if name not in modules:
-            raise ReportError(f"synth_stat.txt has no section for {name}")
+    def add(name, path, parents):
         if name in parents:
             raise ReportError(f"synth_stat.txt instantiates {name} inside itself")
         module = modules[name]
-        total = units.setdefault(unit, {"cells": 0, "area": 0.0, "flops": 0, "macros": {}})
-        total["cells"] += copies * module["cells"]
-        total["area"] += copies * module["area"]
-        total["flops"] += copies * module["flops"]
+        total = units.setdefault(unit_of(path), {"cells": 0, "area": 0.0, "flops": 0,
+                                                 "macros": {}})
+        total["cells"] += module["cells"]
+        total["area"] += module["area"]
+        total["flops"] += module["flops"]
         for cell, count in module["macros"].items():
-            total["macros"][cell] = total["macros"].get(cell, 0) + copies * count
+            total["macros"][cell] = total["macros"].get(cell, 0) + count
+        for child, instance in instances[name]:
+            add(child, path + instance.split("."), parents | {name})
 
-        for child, count in module["children"]:
-            # A shared module records one instance path only, so below a unit
-            # the child joins the unit of its parent
-            if unit_levels(unit) >= UNIT_LEVELS:
-                child_unit = unit
-            else:
-                child_unit = unit_of(module_path(child, top))
-                parent_prefix = "" if unit == "(top)" else unit + "."
-                if not child_unit.startswith(parent_prefix):
-                    raise ReportError(f"cannot place {child} below unit {unit}")
-                if count > 1 and "[*]" not in child_unit:
-                    raise ReportError(f"{count} instances of {child} in {unit} "
-                                      "have no generate index to tell their units apart")
-            add(child, child_unit, copies * count, parents | {name})
-
-    add(top, "(top)", 1, frozenset())
+    add(top, [], frozenset())
     return units
+
+
+def read_instances(path, modules):
+    """Read the instance names of every kept module from the netlist."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    header = re.compile(r"^module \\?(\S+) ?\(")
+    instance = re.compile(r"^\s+\\?(\S+)\s+\\?(\S+)\s+\($")
+    instances = {name: [] for name in modules}
+    current = None
+    with path.open() as netlist:
+        for line in netlist:
+            if line.startswith("module "):
+                match = header.match(line)
+                if not match:
+                    raise ReportError(f"{path}: module line cannot be read: {line.strip()}")
+                current = match.group(1)
+                continue
+            if current is None or not line.startswith("  ") or not line.endswith("(\n"):
+                continue
+            match = instance.match(line)
+            if match and match.group(1) in modules:
+                if current not in instances:
+                    raise ReportError(f"{path}: module {current} is not in synth_stat.txt")
+                instances[current].append((match.group(1), match.group(2)))
+
+    # Check the netlist against the statistics
+    for name, module in modules.items():
+        listed = {}
+        for child, _ in instances[name]:
+            listed[child] = listed.get(child, 0) + 1
+        if listed != dict(module["children"]):
+            raise ReportError(f"{path}: the instances in {name} differ from synth_stat.txt")
+    return instances
 
 
 def read_blocks(path):
@@ -254,7 +257,10 @@ def main():
     try:
         progress(f"reading {reports / 'synth_stat.txt'}")
         modules, hierarchy_total = read_stat(reports / "synth_stat.txt", args.design)
-        units = add_units(modules, args.design)
+        netlist = args.work / "results" / PLATFORM / args.design / args.variant / "1_2_yosys.v"
+        progress(f"reading the instance names of {netlist}")
+        instances = read_instances(netlist, modules)
+        units = add_units(modules, instances, args.design)
         cells = sum(unit["cells"] for unit in units.values())
         if cells != hierarchy_total:
             raise ReportError(f"the units add up to {cells} cells, and the design "

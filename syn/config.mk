@@ -12,14 +12,16 @@ export VERILOG_DEFINES = -DMNR_ASAP7_MACROS
 export SDC_FILE = $(MNR_ROOT)/syn/constraint.sdc
 
 # Front end and synthesis
-# The correlator adder trees unroll past the default slang loop limit.
+# The correlator adder trees unroll past the default slang loop limit. Without
+# instance caching, slang writes a module of its own for every instance, and
+# ABC maps the six correlator lanes, six engine updates and four notches once
+# per copy. With it, identical instances share one module that is mapped once.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = --unroll-limit 100000
+export SYNTH_SLANG_ARGS = --unroll-limit 100000 --disable-instance-caching=false
 export SYNTH_ARGS = -noabc
 
 # Map each module above 5,000 gate equivalents on its own. ABC on the whole
-# flattened design did not finish within 70 minutes, while module by module
-# the full design maps in about 90.
+# flattened design did not finish within 70 minutes.
 export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 5000
 export ADDER_MAP_FILE :=

@@ -71,7 +71,8 @@ the number of failing endpoints, and writes these reports.
      - The 40 worst setup paths that start and end at a flop or macro
    * - synth_setup_blocks.rpt
      - The worst setup path that ends in each block, a block being an instance
-       two levels below the top, with both antennas of a unit merged
+       two levels below the top, with both antennas of a unit merged. A flop
+       that sits directly in a block counts for that block.
 
 ``make synth`` does not fail on negative slack, because timing before placement
 is an estimate.
@@ -178,8 +179,10 @@ Flow settings
      - slang
      - SystemVerilog front end of the flow
    * - SYNTH_SLANG_ARGS
-     - --unroll-limit 100000
-     - The correlator adder trees unroll past the default loop limit of slang
+     - --unroll-limit 100000 --disable-instance-caching=false
+     - The correlator adder trees unroll past the default loop limit of slang.
+       With instance caching, identical instances share one module, which
+       ABC maps once (see `Run time`_).
    * - SYNTH_ARGS
      - -noabc
      - The flow runs its own ABC pass with the clock period after synthesis
@@ -216,66 +219,58 @@ Results
 The results below were measured with Yosys 0.69 and OpenROAD 26Q2. The full
 design was synthesized with everything that mnr_top contains: the notches, the
 AGC, the tracking loops, the least-squares fit, the sequence unit with its AES
-core and fakeregfile_32x46 banks, the payload decoder and the round logic. The
-run used the tree before the latest changes to the notch find rule, the
-tracking steps, the receive flush on enable and the time base load, which were
-not synthesized again as a whole design.
+core and fakeregfile_32x46 banks, the payload decoder and the round logic.
 
 Technology mapping of the flattened design did not finish within 70 minutes,
-so the flow now keeps every module above 5,000 gate equivalents as its own
-level (SYNTH_HIERARCHICAL and SYNTH_MINIMUM_KEEP_SIZE in syn/config.mk) and ABC
-maps them one at a time.
+so the flow keeps every module above 5,000 gate equivalents as its own level
+(SYNTH_HIERARCHICAL and SYNTH_MINIMUM_KEEP_SIZE in syn/config.mk) and ABC maps
+them one at a time.
 
 Full design
 ~~~~~~~~~~~
+
+The two tables below were printed by scripts/synth_table.py from the reports,
+the netlist and the Yosys log of ``make synth`` at commit 162db78, run with
+NUM_CORES=1 on the shared machine. To print them for your own run, you call
+``python3 scripts/synth_table.py build/flow``. The script stops with an error
+if a report, a section that it reads or the netlist is missing.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
-     - Measured by
    * - Cells
-     - 951,695
-     - make synth
+     - 814,547
    * - Area
-     - 131,730 um\ :sup:`2`
-     - make synth
+     - 114,408.6 um\ :sup:`2`
    * - Flops
-     - 108,573
-     - make synth
+     - 97,517
    * - Register-file macros
-     - 17 fakeregfile_128x64, 8 fakeregfile_32x46
-     - make synth
+     - 18 fakeregfile_128x64, 9 fakeregfile_32x46
    * - Worst setup slack at WC
-     - +1,042.5 ps
-     - make synth
-   * - Worst setup slack between flops at WC
-     - +1,042.5 ps
-     - make synth
-   * - Endpoints with negative setup slack at WC
-     - 0
-     - make synth
-   * - Yosys run time and peak memory
-     - 87 minutes, 2.7 GB, on the shared machine
-     - make synth
+     - +950.7 ps
+   * - Worst path
+     - ``u_rx/u_track/count_q[1]`` to ``u_rx/u_track/u_detect/cordic_y_q[38]``
+   * - Yosys run time
+     - 24 minutes (19 minutes in ABC), 18 minutes of CPU time
+   * - Yosys peak memory
+     - 1.4 GB
 
-``make synth`` was run again at commit 65fbdb8, which contains every change
-named above, with the constraints before the port clock. It gave 976,032 cells,
-134,731.5 um\ :sup:`2` and 110,253 flops with the same macros, and a worst
-setup slack of +1,073.9 ps at WC with no failing endpoint, from a
-configuration register to the carrier product of the tracking unit. Yosys
-took 112 minutes and 2.8 GB on the shared machine. The table by unit below is
-from the earlier run.
+No path of the full design exceeds the 3.0048 ns period at the slow corner,
+and no endpoint has negative setup slack. The worst path runs from the count
+register of the tracking unit into the CORDIC of its detector.
 
-No path of the full design exceeds the 3.0048 ns period at the slow corner.
-The worst path starts at a configuration register and ends in the carrier
-product of the tracking unit.
-
-The table gives cells and area by unit, with both antennas, every lane and
-every notch of a unit added together. A module under 5,000 gate equivalents is
-counted in the unit above it, so the line for mnr_top holds the transmitter
-builder and shaper, the DMA read side and other small blocks.
+The table by unit adds up every instance of a unit, so both antennas, every
+lane and every notch are in one line. A unit is an instance two levels below
+the top. A module under 5,000 gate equivalents is counted in the kept module
+above it, so the line for ``(top)`` holds the transmitter builder and shaper,
+the DMA read side, the time base, the RF control and other small blocks, and
+the line for
+``u_rx`` holds the receive control and the result logic. The worst setup slack
+and path of each unit come from synth_setup_blocks.rpt. The register maps
+(``u_regs.u_read_map`` and ``u_regs.u_write_map``) are combinational and end
+no timed path.
 
 .. list-table::
    :header-rows: 1
@@ -283,66 +278,178 @@ builder and shaper, the DMA read side and other small blocks.
    * - Unit
      - Cells
      - Area (um\ :sup:`2`)
-   * - Correlators and engines, both antennas (u_rx.g_antenna)
-     - 329,818
-     - 51,519
-   * - Receive front, with four notches (u_rx.u_front)
-     - 159,945
-     - 19,935
-   * - First path with the fit (u_rx.u_fp)
-     - 123,314
-     - 15,742
-   * - Tracking (u_rx.u_track)
-     - 66,735
-     - 8,349
-   * - Delimiter (u_rx.u_delim)
-     - 59,878
-     - 7,660
-   * - Acquisition (u_rx.u_acq)
-     - 37,838
-     - 5,071
-   * - Header (u_rx.u_header)
-     - 30,132
-     - 3,888
-   * - Sequence check (u_rx.u_sts_check)
-     - 22,023
-     - 2,786
-   * - DMA write (u_dma.u_write)
-     - 20,647
-     - 2,813
-   * - Sequence estimates, both antennas (u_rx.g_sequence)
-     - 19,169
-     - 3,057
-   * - Registers (u_regs)
-     - 18,624
-     - 2,466
-   * - AES core (u_sts_keystream.u_aes)
-     - 13,776
-     - 1,481
-   * - mnr_top and its small blocks
-     - 11,605
-     - 1,574
-   * - Payload and Viterbi decoder (u_rx.u_payload)
-     - 9,827
-     - 1,664
-   * - Sequencer, rounds and spans (u_sequencer)
-     - 11,088
-     - 1,451
-   * - Receive top level (u_rx)
-     - 4,823
-     - 638
-   * - Sequence placement (u_rx.u_sts_place)
-     - 4,151
-     - 552
-   * - Counters (u_regs.u_counters)
-     - 3,122
-     - 409
-   * - AGC (u_rx.u_agc)
-     - 2,915
-     - 394
-   * - Transmit launch (u_tx.u_launch)
-     - 2,265
-     - 282
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+     - Worst path
+   * - ``u_rx.g_antenna[*].u_corr``
+     - 267,342
+     - 39,041.9
+     - 44,686
+     - none
+     - +1,748.0
+     - ``u_regs/u_cfg.cfg_regs_cfg[909]`` to ``u_rx/g_antenna[0].u_corr/u_label/label_corr_bundle_p5[96]``
+   * - ``u_rx.u_front``
+     - 159,906
+     - 19,870.3
+     - 10,427
+     - none
+     - +1,173.5
+     - ``u_regs/u_cfg.cfg_regs_cfg[909]`` to ``u_rx/u_front.u_label/last_q[23]``
+   * - ``u_rx.u_fp``
+     - 75,288
+     - 9,896.6
+     - 6,641
+     - 1 fakeregfile_128x64, 1 fakeregfile_32x46
+     - +1,237.2
+     - ``u_rx/u_fp/u_stamp.u_angle/product_q[1]`` to ``u_rx/u_fp/u_stamp.u_angle/real_q[31]``
+   * - ``u_rx.g_antenna[*].u_engine``
+     - 65,402
+     - 12,713.4
+     - 6,962
+     - 16 fakeregfile_128x64
+     - +1,512.8
+     - ``u_rx/g_antenna[0].u_engine/shift_q[0]`` to ``u_rx/g_antenna[0].u_engine/g_update[0].u_update/v_i_p3[0]``
+   * - ``u_rx.u_header``
+     - 37,783
+     - 4,895.0
+     - 4,555
+     - none
+     - +1,264.2
+     - ``u_rx/u_header/read_pointer_q[0]`` to ``u_rx/u_header/u_rake/product_i_p1[23]``
+   * - ``u_rx.u_track``
+     - 26,441
+     - 3,351.8
+     - 2,374
+     - none
+     - +950.7
+     - ``u_rx/u_track/count_q[1]`` to ``u_rx/u_track/u_detect/cordic_y_q[38]``
+   * - ``u_rx.u_acq``
+     - 23,559
+     - 3,207.9
+     - 2,898
+     - none
+     - +1,207.1
+     - ``u_regs/u_cfg.cfg_regs_cfg[904]`` to ``u_rx/u_acq/shared_a_q[32]``
+   * - ``u_dma.u_write``
+     - 20,718
+     - 2,813.3
+     - 3,681
+     - none
+     - +1,289.9
+     - ``m_axi_bid[2]`` to ``u_dma.u_write/u_dump.client_write_word_addr[20]``
+   * - ``u_rx.g_sequence[*].u_sts``
+     - 18,942
+     - 3,035.6
+     - 1,978
+     - 8 fakeregfile_32x46
+     - +2,098.9
+     - ``u_rx/g_sequence[0].u_sts/g_bank[0].u_ram.g_rf32x46.u_macro/rdata_out[24]`` to ``u_rx/g_sequence[0].u_sts/write_word_p5[2][45]``
+   * - ``u_rx.u_sts_check``
+     - 18,268
+     - 2,388.3
+     - 1,903
+     - none
+     - +1,548.6
+     - ``u_rx/u_sts_check/u_power/root_p2[1][2]`` to ``u_rx/u_sts_check/u_power/square_p3[1][31]``
+   * - ``u_rx.u_delim``
+     - 16,480
+     - 2,172.8
+     - 1,494
+     - none
+     - +1,277.9
+     - ``u_rx/u_delim/step_q[0]`` to ``u_rx/u_delim/product_q[28]``
+   * - ``u_sts_keystream.u_aes``
+     - 13,773
+     - 1,479.1
+     - 303
+     - none
+     - +1,651.8
+     - ``u_rx/u_sts_place/window_end_q[8]`` to ``u_sts_keystream.u_aes/aes_client_block[70]``
+   * - ``u_regs``
+     - 12,651
+     - 1,802.5
+     - 2,676
+     - none
+     - +1,262.2
+     - ``s_axil_awaddr[9]`` to ``u_regs/u_irq.mnr_host_irq``
+   * - ``(top)``
+     - 11,943
+     - 1,596.4
+     - 1,955
+     - none
+     - +1,325.7
+     - ``u_regs/u_cfg.cfg_regs_cfg[907]`` to ``u_tx.u_builder.symbol_q[12]``
+   * - ``u_rx.u_payload``
+     - 9,805
+     - 1,663.3
+     - 1,848
+     - 1 fakeregfile_128x64
+     - +1,938.6
+     - ``u_rx/u_payload.shift_q[1]`` to ``u_rx/u_payload.rounded_p1[25]``
+   * - ``u_sequencer``
+     - 6,303
+     - 806.7
+     - 602
+     - none
+     - +1,353.7
+     - ``u_rx/u_header/hdr_ctl_result[4]`` to ``u_sequencer/u_timing.deadline_limit_q[39]``
+   * - ``u_sequencer.u_spans``
+     - 4,968
+     - 658.7
+     - 443
+     - none
+     - +1,618.7
+     - ``u_regs/u_cfg.cfg_regs_cfg[909]`` to ``u_sequencer/u_spans/reply_product_p1[18]``
+   * - ``u_rx``
+     - 4,938
+     - 651.2
+     - 640
+     - none
+     - +1,306.0
+     - ``u_regs/u_cfg.cfg_regs_cfg[904]`` to ``u_rx/u_ctrl.disturbed_q[3]``
+   * - ``u_rx.u_sts_place``
+     - 4,302
+     - 566.2
+     - 453
+     - none
+     - +1,914.9
+     - ``u_regs/u_cfg.cfg_regs_cfg[527]`` to ``u_rx/u_sts_place/base_q[20]``
+   * - ``u_regs.u_read_map``
+     - 3,802
+     - 362.6
+     - 0
+     - none
+     - no path
+     - no timed endpoint
+   * - ``u_regs.u_write_map``
+     - 3,802
+     - 362.6
+     - 0
+     - none
+     - no path
+     - no timed endpoint
+   * - ``u_regs.u_counters``
+     - 3,051
+     - 402.9
+     - 448
+     - none
+     - +1,427.9
+     - ``s_axil_awaddr[9]`` to ``u_regs/u_counters/counters_regs_value[102]``
+   * - ``u_rx.u_agc``
+     - 2,802
+     - 382.1
+     - 377
+     - none
+     - +2,170.8
+     - ``u_regs/u_cfg.cfg_regs_cfg[101]`` to ``u_rx/u_agc/wait_bound_c1[14]``
+   * - ``u_tx.u_launch``
+     - 2,278
+     - 287.4
+     - 173
+     - none
+     - +1,642.4
+     - ``u_regs/u_cfg.cfg_regs_cfg[904]`` to ``u_tx.u_launch/span_q[18]``
 
 The correlator is the largest unit because its job is large. Each antenna
 correlates three samples per clock against a code of up to 127 ternary elements
@@ -350,20 +457,159 @@ spread by 4, so every lane sums up to 127 signed samples in I and in Q every
 clock, and the 1,011-slot delay line that feeds the lanes must stay in flops
 because every slot is read in every clock.
 
-Three units are larger than their work needs. The first-path unit, the
-tracking unit and the delimiter each make at most one decision per frame of
-1,016 samples, yet they hold wide adders and multipliers for every term of
-their formulas side by side (the fit's candidate arithmetic, the loop filters
-and CORDIC, the 47-bit sums and 60-bit compare of the delimiter). Sharing one
-multiplier and one adder over many clocks would shrink each of them several
-times. They are listed in the known issues.
+The first-path unit, the tracking unit and the delimiter are still above their
+area targets, and they are listed in the known issues.
 
-The worst path that ends in each block (synth_setup_blocks.rpt of
-``make synth``) is above 1,040 ps of slack in every block. The closest blocks
-are the tracking unit (1,042.5 ps, configuration register to the carrier
-product), the receive front (1,073.3 ps, configuration to the frame-boundary
-time of the label unit) and the interrupt logic (1,298.9 ps, from the AXI4-Lite
-write address).
+Run time
+~~~~~~~~
+
+Most of the time of ``make synth`` is spent in ABC, which maps every kept
+module on its own, one after another on one thread. The slang front end
+writes a module for every instance unless instance caching is on. Without it,
+the six correlator lanes, the six engine updates, the four notches with their
+adaptation, and both copies of the correlator, engine, conditioning chain and
+sequence estimate were each mapped once per copy, although no parameter
+differs between the copies. syn/config.mk therefore passes
+``--disable-instance-caching=false`` to slang. Instances of one module with
+the same parameters then share one module, and ABC maps 45 modules of the
+full design instead of 68.
+
+Note that a shared module is named after the path of one of its instances.
+All six lanes, for example, are instances of
+``mnr_rx_corr_lane$mnr_top.u_rx.g_antenna[0].u_corr.g_corr_lane[0].u_lane``.
+The instance names, and so every path in the timing reports, do not change.
+
+The table compares the runs with and without instance caching, and two other
+settings that were tried on units. Every run used NUM_CORES=1 on the shared
+machine at the same time as other jobs, so the wall times vary with the load.
+The CPU time is that of Yosys and ABC together, and the ABC column gives the
+wall time of the abc pass, which exceeds its CPU time under load. The units
+were synthesized at full size (``PNR_PARAMS_mnr_rx_corr=`` and
+``PNR_PARAMS_mnr_rx_cond=`` on the command line), and a run without caching
+sets ``SYNTH_SLANG_ARGS="--unroll-limit 100000"``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Settings
+     - Yosys (min:s)
+     - CPU (s)
+     - ABC wall (s)
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack (ps)
+     - Between flops (ps)
+   * - mnr_top
+     - without caching
+     - 36:23
+     - 1,849
+     - 1,742
+     - 812,493
+     - 114,194.4
+     - +940.7
+     - +940.7
+   * - mnr_top
+     - instance caching
+     - 24:06
+     - 1,087
+     - 1,156
+     - 814,547
+     - 114,408.6
+     - +950.7
+     - +950.7
+   * - mnr_rx_corr
+     - without caching
+     - 3:50
+     - 205
+     - 171
+     - 132,401
+     - 19,425.1
+     - +1,157.2
+     - +1,800.1
+   * - mnr_rx_corr
+     - instance caching
+     - 1:45
+     - 94
+     - 66
+     - 132,653
+     - 19,422.7
+     - +1,157.2
+     - +1,800.1
+   * - mnr_rx_corr
+     - instance caching, ABC_AREA=1
+     - 1:15
+     - 45
+     - 33
+     - 153,006
+     - 20,988.6
+     - +502.5
+     - +502.5
+   * - mnr_rx_engine
+     - without caching
+     - 1:22
+     - 61
+     - 60
+     - 32,300
+     - 6,325.4
+     - +1,357.7
+     - +1,623.2
+   * - mnr_rx_engine
+     - instance caching
+     - 0:51
+     - 41
+     - 36
+     - 32,704
+     - 6,386.9
+     - +1,352.4
+     - +1,510.1
+   * - mnr_rx_cond
+     - without caching
+     - 4:36
+     - 178
+     - 230
+     - 67,267
+     - 8,327.5
+     - +873.2
+     - +1,532.9
+   * - mnr_rx_cond
+     - instance caching
+     - 3:02
+     - 120
+     - 151
+     - 67,165
+     - 8,323.6
+     - +934.4
+     - +1,649.4
+   * - mnr_rx_cond
+     - instance caching, SYNTH_MINIMUM_KEEP_SIZE=2000
+     - 2:22
+     - 112
+     - 110
+     - 67,632
+     - 8,391.8
+     - +948.2
+     - +1,565.5
+
+Both runs of mnr_top were made on the tree of commit 5fb2321, the one without
+caching as it stood and the other with the setting of commit 162db78. The
+whole ``make synth`` took 46 minutes without caching and 34 minutes with it,
+of which about 9 minutes went to the timing step after Yosys, whose OpenSTA
+process peaks at 4.5 GB. On a machine without other load, Yosys takes about
+its CPU time, and you can expect ``make synth`` of the full design to take 25
+to 35 minutes. The earlier run at commit 65fbdb8 took 112 minutes, but Yosys had only 59 minutes
+of CPU time in it, because the machine was heavily loaded.
+
+Caching leaves the netlist within the spread that ABC and the Yosys passes
+show between identical copies that differ only in their names. In the run
+without caching, the four notches came out at 18,754 to 19,361 cells, and the
+two engines at 1,544 and 1,560 flops with asynchronous reset. With caching,
+the full design has 0.25% more cells, 0.19% more area and 10 ps more worst
+slack, and the worst slack of the units moves by -92 to +210 ps.
+
+ABC_AREA=1 maps the correlator in half the CPU time but gives 15% more cells
+and 655 ps less slack, and a smaller SYNTH_MINIMUM_KEEP_SIZE (2000) saves 6% of
+the CPU time of mnr_rx_cond at 0.7% more cells. Neither is used.
 
 Units on their own
 ~~~~~~~~~~~~~~~~~~
@@ -823,7 +1069,7 @@ These parts of mnr_top are in no unit of the list:
 Not run
 -------
 
-- Layout of the full design. At 951,695 cells it is far past the 40,000 cells
+- Layout of the full design. At 814,547 cells it is far past the 40,000 cells
   above which the block is laid out unit by unit.
 - Layout of the units marked not run in the table above and of the parts
   listed under `Not laid out`_.

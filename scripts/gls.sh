@@ -20,7 +20,7 @@ if [ ! -f "$netlist" ]; then
 fi
 mkdir -p "$build"
 ulimit -v $((memory_gb * 1024 * 1024))
-echo "[gls] netlist $netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") cells"
+echo "[gls] netlist $netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") cell instances in its module bodies"
 failed=()
 
 # Time a command and note its peak memory in the log named first

@@ -137,7 +137,7 @@ Each figure names the make target that measured it, and the figures of
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 71,220 (plus the 7,715-cell weight scaler), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
-| Full design, slow corner before placement | `make synth` | 976,032 cells, 134,731.5 um2, +1,073.9 ps worst setup slack, no failing endpoint, at commit 65fbdb8, before the area rework |
+| Full design, slow corner before placement | `make synth` | 814,547 cells, 114,408.6 um2, +950.7 ps worst setup slack, no failing endpoint, 34 minutes on one core of the shared machine, at commit 162db78 |
 | Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 9 of the 26 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place and mnr_rx_dump), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC) and mnr_rx_ctrl (pins beyond the die edge) failed on their first attempt. The others, among them the DMA, the correlator, the engine and the notches, were not laid out, and the first-path unit has no reduced size yet |
 | Gate-level netlist of mnr_top from X in Icarus | `make gls` | every control output known after reset, at commit 65fbdb8. The loopback test on the netlist was not run, because its Verilator build needs about 20 GB |
 | Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 02abfb7 |
@@ -150,8 +150,7 @@ Each figure names the make target that measured it, and the figures of
 
 doc/figures.rst gives the method, the settings and every run, and
 doc/synthesis.rst the synthesis and layout of every unit. The tree is not a
-release: the layouts, the full synthesis of the reworked design, the clock
-loop through the sequence and the other items of doc/known_issues.rst are
+release: the layouts, the clock loop through the sequence and the other items of doc/known_issues.rst are
 open.
 
 ## Known issues

@@ -600,7 +600,11 @@ its CPU time, and you can expect ``make synth`` of the full design to take 25
 to 35 minutes. The earlier run at commit 65fbdb8 took 112 minutes, but Yosys had only 59 minutes
 of CPU time in it, because the machine was heavily loaded.
 
-Caching leaves the netlist within the spread that ABC and the Yosys passes
+Caching does not change what is elaborated. The elaborated modules of both
+runs (1_1_yosys_canonicalize.rtlil) were compared once, with source attributes
+dropped and automatic names numbered in order of appearance. Each of the 155
+modules without caching is then identical to one of the 93 modules with it.
+The mapped netlist stays within the spread that ABC and the Yosys passes
 show between identical copies that differ only in their names. In the run
 without caching, the four notches came out at 18,754 to 19,361 cells, and the
 two engines at 1,544 and 1,560 flops with asynchronous reset. With caching,

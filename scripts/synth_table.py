@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Synthesis result tables"""
 
-# Generates the full-design tables of doc/synthesis.rst from the reports of one
-# make synth run. A missing or unreadable report section is an error.
+# Generates the full-design tables of doc/synthesis.rst from the reports,
+# netlist and Yosys log of one make synth run. A missing or unreadable report
+# section is an error.
 
 import argparse
 import re

@@ -424,6 +424,18 @@ macros only. No path of these units exceeds the period at the slow corner.
      - 801.8
      - 1,590.2
      - estimate_q to itself, the estimate low-pass
+   * - mnr_rx_fp, full size
+     - 75,754
+     - 9,947.5 (2 macros)
+     - 873.8
+     - 1,122.2
+     - u_fit.u_square point power macro to u_fit.term_p4, weighted term
+   * - mnr_rx_fp, ESTIMATE_WIDTH = 12, OPERAND_WIDTH = 8
+     - 35,654
+     - 4,934.0 (2 macros)
+     - 1,139.0
+     - 1,795.3
+     - the same path
    * - mnr_rx_fp_weight
      - 7,715
      - 1,058.2
@@ -442,6 +454,14 @@ on four shifters, over eight clocks. The first version, which held a shifter
 for each of the 32 components, measured 11,055 cells. Its worst port path (1,367.5 ps) runs from
 the streamed estimate through the magnitude into the OR of the magnitudes.
 
+The first-path unit (mnr_rx_fp) was run at both sizes, the full size on
+commit 5fb2321 and the reduced size on the change that added the size
+parameters. The ``synth`` target passes the layout parameters of a unit, so
+``make -C syn synth DESIGN_NAME=mnr_rx_fp`` gives the reduced size, and you
+add ``PNR_PARAMS_mnr_rx_fp=`` for the full size. The worst port path runs from
+cfg into the overflow flag of the power pipeline at full size and into the
+noise sum of the level unit at the reduced size.
+
 The worst port paths of mnr_rx_front (565.0 ps, from cfg to the tap labels)
 and mnr_sequencer (685.7 ps, from time_now to deadline_q) carry the full
 901.4 ps input delay. In the full design the same logic starts at a register
@@ -459,8 +479,8 @@ mnr_rx_engine and mnr_rx_sts with their register-file macros, mnr_rx_acq with
 its CORDIC and reciprocal, and mnr_rx_sts_check with its power estimate (the
 same module as in the first-path unit).
 
-Two units are laid out at a reduced size, set by a parameter whose default is
-the full size used in mnr_top:
+Three units are laid out at a reduced size, set by parameters whose defaults
+are the full size used in mnr_top:
 
 - mnr_rx_corr with MAX_CODE_LENGTH = 31 instead of 127, which synthesizes to
   34,482 cells. Its delay line shrinks from 169 to 41 groups of three slots,
@@ -469,6 +489,17 @@ the full size used in mnr_top:
   zero.
 - mnr_rx_cond with NOTCHES = 1 instead of 2, which synthesizes to 37,588
   cells. The notch itself is laid out at full size as mnr_rx_notch.
+- mnr_rx_fp with ESTIMATE_WIDTH = 12 instead of 27 and OPERAND_WIDTH = 8
+  instead of 16, which synthesizes to 35,654 cells against 75,754 at full
+  size. ESTIMATE_WIDTH is the width of I and Q of the estimate inside the
+  unit (window, power pipeline, fit scaling, RAKE weights and angle), and
+  OPERAND_WIDTH the operand width of its multipliers (fit lanes, point
+  powers, power squares and the angle product). Every module of the unit is
+  synthesized, only narrower, and both register-file macros stay, the fit's
+  correlation store at its full 64-bit word. The unit does not compute the
+  specified results at this size, so it is used for layout only. The tracking unit (26,343 cells)
+  and the delimiter (16,119 cells) fit at full size and were added at the end
+  of the list, with mnr_rx_fp after them.
 
 The register-file macros are placed with a halo of 2 um (MACRO_PLACE_HALO) and
 connected by the platform's power grid, which reaches each macro on M4 and M5.
@@ -777,6 +808,17 @@ end-cap and filler cells among them.
      -
      -
      -
+   * - mnr_rx_fp
+     - ESTIMATE_WIDTH = 12, OPERAND_WIDTH = 8
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
 
 mnr_tx ran with the constraints before the port clock (see Constraints), and
 it is laid out again near the end of the list. In mnr_sequencer, hold repair
@@ -811,11 +853,6 @@ Not laid out
 
 These parts of mnr_top are in no unit of the list:
 
-- mnr_rx_fp, the first-path unit with its fit, power pipeline, RAKE weight
-  scaler and stamp (71,220 cells alone before the weight scaler of 7,715
-  cells was added). It is above 40,000 cells and has no size parameter yet.
-  The reworked tracking unit (26,343 cells) and delimiter (16,119 cells) now
-  fit and were added at the end of the list.
 - The logic of mnr_rx_front itself, which joins two conditioning chains, the
   derotator and the labeller. Each of those is laid out on its own.
 - The glue logic written in mnr_rx and mnr_top themselves.

@@ -13,11 +13,12 @@ PNR_UNITS ?= mnr_tx mnr_sequencer mnr_dma mnr_regs mnr_sts_keystream \
   mnr_rx_payload mnr_rx_corr mnr_rx_engine mnr_rx_notch mnr_rx_cond mnr_rx_derot \
   mnr_rx_label mnr_rx_sts mnr_rx_sts_check mnr_rx_sts_place mnr_rx_agc \
   mnr_rx_ctrl mnr_rx_dump mnr_rf_ctrl mnr_timebase mnr_sts_owner \
-  mnr_reset_sync mnr_rx_acq mnr_rx_header mnr_rx_delim mnr_rx_track
+  mnr_reset_sync mnr_rx_acq mnr_rx_header mnr_rx_delim mnr_rx_track mnr_rx_fp
 
 # Reduced sizes of units above 40,000 cells, as parameter and value pairs
 PNR_PARAMS_mnr_rx_corr = MAX_CODE_LENGTH 31
 PNR_PARAMS_mnr_rx_cond = NOTCHES 1
+PNR_PARAMS_mnr_rx_fp = ESTIMATE_WIDTH 12 OPERAND_WIDTH 8
 
 # Units of a few hundred cells: a lower utilization gives their ports and
 # hold buffers room, and their shallow clock tree a smaller port clock delay

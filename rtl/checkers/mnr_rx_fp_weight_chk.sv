@@ -5,14 +5,15 @@ module mnr_rx_fp_weight_chk
   import mnr_rx_header_pkg::*;
 #(
     parameter int SHIFT_WIDTH = 6,
-    parameter int WEIGHT_BITS = 7
+    parameter int WEIGHT_BITS = 7,
+    parameter int BITS_WIDTH  = EST_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
     input logic fp_weight_abort,
     input logic fp_weight_scale,
     input logic [4:0] cfg_weight_rake_shift,
-    input logic [EST_WIDTH-1:0] bits_q,
+    input logic [BITS_WIDTH-1:0] bits_q,
     input logic [SHIFT_WIDTH-1:0] shift_q,
     input logic scale_q,
     input logic weight_hdr_load
@@ -26,7 +27,7 @@ module mnr_rx_fp_weight_chk
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  logic [EST_WIDTH-1:0] largest;
+  logic [BITS_WIDTH-1:0] largest;
 
   assign largest = bits_q >> shift_q;
 
@@ -49,7 +50,8 @@ endmodule
 
 bind mnr_rx_fp_weight mnr_rx_fp_weight_chk #(
     .SHIFT_WIDTH(SHIFT_WIDTH),
-    .WEIGHT_BITS(WEIGHT_BITS)
+    .WEIGHT_BITS(WEIGHT_BITS),
+    .BITS_WIDTH (ESTIMATE_WIDTH)
 ) u_mnr_rx_fp_weight_chk (
     .clk                  (clk),
     .rst_n                (rst_n),

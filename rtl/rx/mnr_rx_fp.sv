@@ -5,7 +5,10 @@ module mnr_rx_fp
   import mnr_rx_engine_pkg::*;
   import mnr_rx_header_pkg::*;
   import mnr_rx_fp_fit_table_pkg::*;
-(
+#(
+    parameter int ESTIMATE_WIDTH = EST_WIDTH,
+    parameter int OPERAND_WIDTH  = 16
+) (
     input logic clk,
     input logic rst_n,
 
@@ -36,7 +39,8 @@ module mnr_rx_fp
     output mnr_fp_result_t fp_ctl_result
 );
 
-  localparam int POWER_WIDTH = $bits(fp_ctl_result.peak_power);
+  localparam int RESULT_POWER_WIDTH = $bits(fp_ctl_result.peak_power);
+  localparam int POWER_WIDTH = 2 * OPERAND_WIDTH;
   localparam int ELEMENT_SHIFT = $clog2(SAMPLES_PER_ELEMENT);
   localparam int SUM_WIDTH = POWER_WIDTH + 7;
   localparam int NOISE_FACTOR_FRACTION_BITS = 4;
@@ -46,6 +50,11 @@ module mnr_rx_fp
   localparam int COUNT_WIDTH = 8;
   localparam int POINT_WIDTH = $clog2(FIT_POINTS);
   localparam int FIT_OFFSET_WIDTH = 4;
+
+  typedef struct packed {
+    logic signed [ESTIMATE_WIDTH-1:0] i;
+    logic signed [ESTIMATE_WIDTH-1:0] q;
+  } estimate_t;
 
   typedef enum logic [3:0] {
     FP_IDLE,
@@ -86,10 +95,10 @@ module mnr_rx_fp
   logic receiving_q;
   logic accept_p0;
   logic last_p0;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] h_p0;
+  estimate_t [NUM_ANTENNAS-1:0] h_p0;
   logic power_valid_p0;
   logic power_last_p0;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] power_h_p0;
+  estimate_t [NUM_ANTENNAS-1:0] power_h_p0;
   logic flush;
   logic pass_end;
   logic start;
@@ -99,7 +108,7 @@ module mnr_rx_fp
   logic power_valid_p5;
   logic power_last_p5;
   logic [TAP_WIDTH-1:0] power_tap_p5;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] power_h_p5;
+  estimate_t [NUM_ANTENNAS-1:0] power_h_p5;
   logic [POWER_WIDTH-1:0] power_p5;
 
   logic signed [PLACE_WIDTH-1:0] noise_distance_p5;
@@ -133,7 +142,7 @@ module mnr_rx_fp
   logic [TAP_WIDTH-1:0] early_tap_q;
   logic candidate_early_p7;
 
-  mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h;
+  estimate_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_h;
 
   logic fit_start_q;
   logic fit_done;
@@ -149,7 +158,7 @@ module mnr_rx_fp
   logic [UNIT_FRACTION_WIDTH-1:0] fp_fraction_q;
   logic [POWER_WIDTH-1:0] fp_power_q;
   logic [POWER_WIDTH-1:0] fit_residual_q;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] fp_h_q;
+  estimate_t [NUM_ANTENNAS-1:0] fp_h_q;
   logic stamp_done;
   logic [$bits(fp_ctl_result.angle)-1:0] stamp_angle;
   logic [TIME_WIDTH-1:0] stamp_timestamp;
@@ -168,7 +177,8 @@ module mnr_rx_fp
 
   always_comb begin
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      h_p0[a] = eng_fp_read_word[a][2*EST_WIDTH-1:0];
+      h_p0[a].i = eng_fp_read_word[a][2*EST_WIDTH-1-:ESTIMATE_WIDTH];
+      h_p0[a].q = eng_fp_read_word[a][EST_WIDTH-1-:ESTIMATE_WIDTH];
     end
   end
 
@@ -180,6 +190,7 @@ module mnr_rx_fp
   assign power_h_p0 = stamp_start_q ? fp_h_q : h_p0;
 
   mnr_rx_fp_power #(
+      .estimate_t (estimate_t),
       .POWER_WIDTH(POWER_WIDTH)
   ) u_power (
       .clk              (clk),
@@ -207,7 +218,9 @@ module mnr_rx_fp
         && (weight_offset_p5 < PLACE_WIDTH'(RAKE_TAPS));
   end
 
-  mnr_rx_fp_weight u_weight (
+  mnr_rx_fp_weight #(
+      .estimate_t(estimate_t)
+  ) u_weight (
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_weight_rake_shift(cfg.rake_shift),
@@ -331,7 +344,9 @@ module mnr_rx_fp
   end
 
   // Capture the fit window around the leading edge
-  mnr_rx_fp_window u_window (
+  mnr_rx_fp_window #(
+      .estimate_t(estimate_t)
+  ) u_window (
       .clk                 (clk),
       .fp_window_taps      (taps_q),
       .fp_window_edge_tap  (best_tap_q),
@@ -498,7 +513,9 @@ module mnr_rx_fp
 
   // Fit the pulse shape
   mnr_rx_fp_fit #(
-      .POWER_WIDTH(POWER_WIDTH)
+      .estimate_t  (estimate_t),
+      .POWER_WIDTH (POWER_WIDTH),
+      .SCALED_WIDTH(OPERAND_WIDTH)
   ) u_fit (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -527,7 +544,10 @@ module mnr_rx_fp
   end
 
   // Take the angle and stamp the first path
-  mnr_rx_fp_stamp u_stamp (
+  mnr_rx_fp_stamp #(
+      .estimate_t(estimate_t),
+      .NORM_WIDTH(OPERAND_WIDTH)
+  ) u_stamp (
       .clk                  (clk),
       .rst_n                (rst_n),
       .fp_stamp_flush       (flush),
@@ -558,10 +578,10 @@ module mnr_rx_fp
         fp_ctl_result.edge_tap <= best_tap_q;
         fp_ctl_result.early_tap <= early_tap_q;
         fp_ctl_result.peak_tap <= peak_tap_q;
-        fp_ctl_result.peak_power <= peak_q;
-        fp_ctl_result.noise_power <= floor_q;
-        fp_ctl_result.fp_power <= fp_power_q;
-        fp_ctl_result.fit_residual <= fit_residual_q;
+        fp_ctl_result.peak_power <= RESULT_POWER_WIDTH'(peak_q);
+        fp_ctl_result.noise_power <= RESULT_POWER_WIDTH'(floor_q);
+        fp_ctl_result.fp_power <= RESULT_POWER_WIDTH'(fp_power_q);
+        fp_ctl_result.fit_residual <= RESULT_POWER_WIDTH'(fit_residual_q);
         fp_ctl_result.angle <= stamp_angle;
         fp_ctl_result.timestamp <= stamp_timestamp;
       end

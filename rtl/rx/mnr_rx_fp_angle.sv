@@ -3,21 +3,23 @@
 module mnr_rx_fp_angle
   import mnr_pkg::*;
 #(
-    localparam int ANGLE_WIDTH = 16
+    parameter type estimate_t = mnr_iq27_t,
+    parameter int NORM_WIDTH = 16,
+    localparam int ANGLE_WIDTH = 16,
+    localparam int ESTIMATE_WIDTH = $bits(estimate_t) / 2
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                         stamp_angle_flush,
     input logic                         stamp_angle_start,
-    input mnr_iq27_t [NUM_ANTENNAS-1:0] stamp_angle_h,
+    input estimate_t [NUM_ANTENNAS-1:0] stamp_angle_h,
 
     output logic                   angle_stamp_valid,
     output logic [ANGLE_WIDTH-1:0] angle_stamp_angle
 );
 
-  localparam int NORM_WIDTH = 16;
-  localparam int NORM_SHIFT_WIDTH = $clog2(EST_WIDTH);
+  localparam int NORM_SHIFT_WIDTH = $clog2(ESTIMATE_WIDTH);
   localparam int PRODUCT_WIDTH = 2 * NORM_WIDTH;
   localparam int IN_WIDTH = PRODUCT_WIDTH + 1;
   localparam int WORK_WIDTH = IN_WIDTH + 3;
@@ -40,7 +42,7 @@ module mnr_rx_fp_angle
   localparam int STEP_RESULT = STEP_ROTATE + ITERATIONS;
   localparam int STEP_WIDTH = $clog2(STEP_RESULT + 1);
 
-  logic [NUM_ANTENNAS-1:0][EST_WIDTH-1:0] spread;
+  logic [NUM_ANTENNAS-1:0][ESTIMATE_WIDTH-1:0] spread;
   logic [NUM_ANTENNAS-1:0][NORM_SHIFT_WIDTH-1:0] norm_shift;
   logic active_q;
   logic [STEP_WIDTH-1:0] step_q;
@@ -71,10 +73,10 @@ module mnr_rx_fp_angle
   // Each antenna is scaled on its own, which keeps the angle of the product.
   always_comb begin
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      spread[a] = (stamp_angle_h[a].i ^ {EST_WIDTH{stamp_angle_h[a].i[EST_WIDTH-1]}})
-                | (stamp_angle_h[a].q ^ {EST_WIDTH{stamp_angle_h[a].q[EST_WIDTH-1]}});
+      spread[a] = (stamp_angle_h[a].i ^ {ESTIMATE_WIDTH{stamp_angle_h[a].i[ESTIMATE_WIDTH-1]}})
+                | (stamp_angle_h[a].q ^ {ESTIMATE_WIDTH{stamp_angle_h[a].q[ESTIMATE_WIDTH-1]}});
       norm_shift[a] = '0;
-      for (int b = NORM_WIDTH - 1; b < EST_WIDTH; b++) begin
+      for (int b = NORM_WIDTH - 1; b < ESTIMATE_WIDTH; b++) begin
         if (spread[a][b]) begin
           norm_shift[a] = NORM_SHIFT_WIDTH'(b - NORM_WIDTH + 2);
         end

@@ -4,8 +4,11 @@ module mnr_rx_fp_fit
   import mnr_pkg::*;
   import mnr_rx_fp_fit_table_pkg::*;
 #(
-    parameter  int POWER_WIDTH  = 32,
-    localparam int POINT_WIDTH  = $clog2(FIT_POINTS),
+    parameter type estimate_t = mnr_iq27_t,
+    parameter int POWER_WIDTH = 32,
+    parameter int SCALED_WIDTH = 16,
+    localparam int ESTIMATE_WIDTH = $bits(estimate_t) / 2,
+    localparam int POINT_WIDTH = $clog2(FIT_POINTS),
     localparam int OFFSET_WIDTH = 4
 ) (
     input logic clk,
@@ -15,7 +18,7 @@ module mnr_rx_fp_fit
 
     input logic                                              fp_fit_flush,
     input logic                                              fp_fit_start,
-    input mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] fp_fit_window,
+    input estimate_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] fp_fit_window,
     input logic      [    POWER_WIDTH-1:0]                   fp_fit_floor,
 
     output logic                    fit_fp_done,
@@ -26,7 +29,6 @@ module mnr_rx_fp_fit
 );
 
   localparam int COMPONENTS = 2 * NUM_ANTENNAS;
-  localparam int SCALED_WIDTH = 16;
   localparam int SCALE_WIDTH = 6;
   localparam int SPREAD_LIMIT = SCALED_WIDTH - 1;
   localparam int INDEX_WIDTH = $clog2(FIT_WINDOW_TAPS);
@@ -37,7 +39,7 @@ module mnr_rx_fp_fit
   localparam int CORRELATION_SHIFT = 9;
   localparam int HALF_WIDTH = PRODUCT_WIDTH + 1;
   localparam int WINDOW_ENERGY_WIDTH = PRODUCT_WIDTH + 6;
-  localparam int TERM_SHIFT = 16;
+  localparam int TERM_SHIFT = SCALED_WIDTH;
   localparam int TERM_SUM_WIDTH = PRODUCT_WIDTH + 2;
   localparam int FIT_WIDTH = PRODUCT_WIDTH + 2;
   localparam int READS = FIT_WINDOW_TAPS + FIT_POINTS * FIT_TEMPLATE_TAPS;
@@ -47,6 +49,7 @@ module mnr_rx_fp_fit
   localparam int CORRELATION_DEPTH = 128;
   localparam int CORRELATION_ADDR_WIDTH = $clog2(CORRELATION_DEPTH);
   localparam int CORRELATION_WORD_WIDTH = COMPONENTS * SCALED_WIDTH;
+  localparam int CORRELATION_RAM_WIDTH = 64;
 
   typedef enum logic [3:0] {
     FIT_IDLE,
@@ -95,9 +98,9 @@ module mnr_rx_fp_fit
   logic read_issue;
   logic [INDEX_WIDTH-1:0] read_index;
 
-  logic [EST_WIDTH-1:0] spread;
+  logic [ESTIMATE_WIDTH-1:0] spread;
   logic signed [SCALE_WIDTH-1:0] scale;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] tap_raw;
+  estimate_t [NUM_ANTENNAS-1:0] tap_raw;
   scaled_t scaled[COMPONENTS];
 
   logic read_valid_p1;
@@ -119,6 +122,10 @@ module mnr_rx_fp_fit
   logic correlation_write;
   logic [CORRELATION_WORD_WIDTH-1:0] correlation_write_word;
   logic [CORRELATION_WORD_WIDTH-1:0] correlation_read_word;
+  // A narrow fit leaves the top of the register-file word unused
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CORRELATION_RAM_WIDTH-1:0] correlation_read_ram;
+  // verilator lint_on UNUSEDSIGNAL
 
 
   logic issue_valid;
@@ -155,12 +162,12 @@ module mnr_rx_fp_fit
     spread = '0;
     for (int k = 0; k < FIT_WINDOW_TAPS; k++) begin
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        spread = spread | (fp_fit_window[k][a].i ^ {EST_WIDTH{fp_fit_window[k][a].i[EST_WIDTH-1]}})
-            | (fp_fit_window[k][a].q ^ {EST_WIDTH{fp_fit_window[k][a].q[EST_WIDTH-1]}});
+        spread = spread | (fp_fit_window[k][a].i ^ {ESTIMATE_WIDTH{fp_fit_window[k][a].i[ESTIMATE_WIDTH-1]}})
+            | (fp_fit_window[k][a].q ^ {ESTIMATE_WIDTH{fp_fit_window[k][a].q[ESTIMATE_WIDTH-1]}});
       end
     end
     scale = -SCALE_WIDTH'(SPREAD_LIMIT);
-    for (int b = 0; b < EST_WIDTH; b++) begin
+    for (int b = 0; b < ESTIMATE_WIDTH; b++) begin
       if (spread[b]) begin
         scale = SCALE_WIDTH'(b + 1 - SPREAD_LIMIT);
       end
@@ -246,16 +253,18 @@ module mnr_rx_fp_fit
   // Store the correlations in a register file
   mnr_ram_1r1w #(
       .DEPTH(CORRELATION_DEPTH),
-      .WIDTH(CORRELATION_WORD_WIDTH)
+      .WIDTH(CORRELATION_RAM_WIDTH)
   ) u_correlation (
       .clk         (clk),
       .read_enable (issue_valid),
       .read_addr   (CORRELATION_ADDR_WIDTH'(candidate_p0.second)),
-      .read_data   (correlation_read_word),
+      .read_data   (correlation_read_ram),
       .write_enable(correlation_write),
       .write_addr  (CORRELATION_ADDR_WIDTH'(read_tag_p2.point)),
-      .write_data  (correlation_write_word)
+      .write_data  (CORRELATION_RAM_WIDTH'(correlation_write_word))
   );
+
+  assign correlation_read_word = correlation_read_ram[CORRELATION_WORD_WIDTH-1:0];
 
   always_comb begin
     for (int c = 0; c < COMPONENTS; c++) begin

@@ -24,7 +24,7 @@ module mnr_rx_fp_fit_square
 
   localparam int PRODUCT_WIDTH = 2 * SCALED_WIDTH;
   localparam int SUM_WIDTH = PRODUCT_WIDTH + 2;
-  localparam int POWER_SHIFT = 16;
+  localparam int POWER_SHIFT = SCALED_WIDTH;
   localparam int COUNT_WIDTH = $clog2(COMPONENTS);
   localparam int POWER_DEPTH = 32;
   localparam int POWER_ADDR_WIDTH = $clog2(POWER_DEPTH);

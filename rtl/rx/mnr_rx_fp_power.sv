@@ -3,7 +3,9 @@
 module mnr_rx_fp_power
   import mnr_pkg::*;
 #(
-    parameter int POWER_WIDTH = 32
+    parameter type estimate_t = mnr_iq27_t,
+    parameter int POWER_WIDTH = 32,
+    localparam int ESTIMATE_WIDTH = $bits(estimate_t) / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,12 +16,12 @@ module mnr_rx_fp_power
     input logic                         fp_power_valid_p0,
     input logic                         fp_power_last_p0,
     input logic      [   TAP_WIDTH-1:0] fp_power_tap_p0,
-    input mnr_iq27_t [NUM_ANTENNAS-1:0] fp_power_h_p0,
+    input estimate_t [NUM_ANTENNAS-1:0] fp_power_h_p0,
 
     output logic                         power_fp_valid_p5,
     output logic                         power_fp_last_p5,
     output logic      [   TAP_WIDTH-1:0] power_fp_tap_p5,
-    output mnr_iq27_t [NUM_ANTENNAS-1:0] power_fp_h_p5,
+    output estimate_t [NUM_ANTENNAS-1:0] power_fp_h_p5,
     output logic      [ POWER_WIDTH-1:0] power_fp_power_p5
 );
 
@@ -32,7 +34,7 @@ module mnr_rx_fp_power
   typedef struct packed {
     logic last;
     logic [TAP_WIDTH-1:0] tap;
-    mnr_iq27_t [NUM_ANTENNAS-1:0] h;
+    estimate_t [NUM_ANTENNAS-1:0] h;
   } carry_t;
 
   logic [5:1] valid_q;
@@ -42,9 +44,9 @@ module mnr_rx_fp_power
   carry_t carry_p4;
   carry_t carry_p5;
 
-  logic signed [EST_WIDTH-1:0] component_p1[COMPONENTS];
-  logic signed [EST_WIDTH-1:0] shifted_p1[COMPONENTS];
-  logic [EST_WIDTH-1:0] magnitude_p1[COMPONENTS];
+  logic signed [ESTIMATE_WIDTH-1:0] component_p1[COMPONENTS];
+  logic signed [ESTIMATE_WIDTH-1:0] shifted_p1[COMPONENTS];
+  logic [ESTIMATE_WIDTH-1:0] magnitude_p1[COMPONENTS];
   logic [ROOT_WIDTH-1:0] root_p2[COMPONENTS];
   logic overflow_p2;
   logic [POWER_WIDTH-1:0] square_p3[COMPONENTS];
@@ -82,7 +84,7 @@ module mnr_rx_fp_power
     end
     for (int c = 0; c < COMPONENTS; c++) begin
       shifted_p1[c] = component_p1[c] >>> cfg_power_shift;
-      magnitude_p1[c] = shifted_p1[c][EST_WIDTH-1] ? EST_WIDTH'(-shifted_p1[c]) : EST_WIDTH'(shifted_p1[c]);
+      magnitude_p1[c] = shifted_p1[c][ESTIMATE_WIDTH-1] ? ESTIMATE_WIDTH'(-shifted_p1[c]) : ESTIMATE_WIDTH'(shifted_p1[c]);
     end
   end
 
@@ -92,7 +94,7 @@ module mnr_rx_fp_power
       overflow_p2 <= 1'b0;
       for (int c = 0; c < COMPONENTS; c++) begin
         root_p2[c] <= magnitude_p1[c][ROOT_WIDTH-1:0];
-        if (magnitude_p1[c][EST_WIDTH-1:ROOT_WIDTH] != '0) begin
+        if (magnitude_p1[c][ESTIMATE_WIDTH-1:ROOT_WIDTH] != '0) begin
           overflow_p2 <= 1'b1;
         end
       end

@@ -3,6 +3,8 @@
 module mnr_rx_fp_stamp
   import mnr_pkg::*;
 #(
+    parameter type estimate_t = mnr_iq27_t,
+    parameter int NORM_WIDTH = 16,
     localparam int ANGLE_WIDTH = 16,
     localparam int CORRECTION_WIDTH = 16
 ) (
@@ -15,7 +17,7 @@ module mnr_rx_fp_stamp
     input logic        [          TAP_WIDTH-1:0] fp_stamp_p_ref,
     input logic        [          TAP_WIDTH-1:0] fp_stamp_frame_taps,
     input logic        [UNIT_FRACTION_WIDTH-1:0] fp_stamp_fraction,
-    input mnr_iq27_t   [       NUM_ANTENNAS-1:0] fp_stamp_h,
+    input estimate_t   [       NUM_ANTENNAS-1:0] fp_stamp_h,
     input logic        [         TIME_WIDTH-1:0] fp_stamp_rmarker,
     input logic signed [   CORRECTION_WIDTH-1:0] fp_stamp_correction,
     input logic        [                   15:0] fp_stamp_ant_delay,
@@ -44,7 +46,10 @@ module mnr_rx_fp_stamp
   logic stamp_ready_q;
 
   // Take the angle of H_A conj(H_B)
-  mnr_rx_fp_angle u_angle (
+  mnr_rx_fp_angle #(
+      .estimate_t(estimate_t),
+      .NORM_WIDTH(NORM_WIDTH)
+  ) u_angle (
       .clk              (clk),
       .rst_n            (rst_n),
       .stamp_angle_flush(fp_stamp_flush),

@@ -3,7 +3,10 @@
 module mnr_rx_fp_weight
   import mnr_pkg::*;
   import mnr_rx_header_pkg::*;
-(
+#(
+    parameter type estimate_t = mnr_iq27_t,
+    localparam int ESTIMATE_WIDTH = $bits(estimate_t) / 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,7 +16,7 @@ module mnr_rx_fp_weight
     input logic                             fp_weight_abort,
     input logic                             fp_weight_valid_p0,
     input logic      [RAKE_INDEX_WIDTH-1:0] fp_weight_index_p0,
-    input mnr_iq27_t [    NUM_ANTENNAS-1:0] fp_weight_h_p0,
+    input estimate_t [    NUM_ANTENNAS-1:0] fp_weight_h_p0,
     input logic                             fp_weight_scale,
 
     output logic                             weight_hdr_load,
@@ -21,13 +24,13 @@ module mnr_rx_fp_weight
 );
 
   localparam int SHIFT_WIDTH = 6;
-  localparam int LEAD_WIDTH = $clog2(EST_WIDTH);
+  localparam int LEAD_WIDTH = $clog2(ESTIMATE_WIDTH);
   localparam int WEIGHT_LEAD = $clog2(WEIGHT_LIMIT + 1) - 1;
   localparam int WEIGHT_BITS = WEIGHT_LEAD + 1;
 
   typedef struct packed {
     logic negative;
-    logic [EST_WIDTH-1:0] magnitude;
+    logic [ESTIMATE_WIDTH-1:0] magnitude;
   } polar_t;
 
   typedef struct packed {
@@ -36,9 +39,9 @@ module mnr_rx_fp_weight
   } polar_iq_t;
 
   polar_iq_t [NUM_ANTENNAS-1:0] polar_p0;
-  logic [EST_WIDTH-1:0] bits_p0;
+  logic [ESTIMATE_WIDTH-1:0] bits_p0;
   polar_iq_t [NUM_ANTENNAS-1:0][RAKE_TAPS-1:0] taps_q;
-  logic [EST_WIDTH-1:0] bits_q;
+  logic [ESTIMATE_WIDTH-1:0] bits_q;
 
   logic [LEAD_WIDTH-1:0] lead;
   logic [SHIFT_WIDTH-1:0] shift;
@@ -47,10 +50,10 @@ module mnr_rx_fp_weight
   logic [RAKE_INDEX_WIDTH-1:0] tap_q;
   logic scale_last;
 
-  function automatic polar_t to_polar(input logic signed [EST_WIDTH-1:0] value);
+  function automatic polar_t to_polar(input logic signed [ESTIMATE_WIDTH-1:0] value);
     polar_t result;
-    result.negative  = value[EST_WIDTH-1];
-    result.magnitude = value[EST_WIDTH-1] ? EST_WIDTH'(-value) : EST_WIDTH'(value);
+    result.negative  = value[ESTIMATE_WIDTH-1];
+    result.magnitude = value[ESTIMATE_WIDTH-1] ? ESTIMATE_WIDTH'(-value) : ESTIMATE_WIDTH'(value);
     return result;
   endfunction
 
@@ -59,9 +62,9 @@ module mnr_rx_fp_weight
       input polar_t value, input logic [SHIFT_WIDTH-1:0] amount);
     // The shift leaves nothing above the weight bits, as the checker asserts
     // verilator lint_off UNUSEDSIGNAL
-    logic [EST_WIDTH-1:0] shifted;
+    logic [ESTIMATE_WIDTH-1:0] shifted;
     // verilator lint_on UNUSEDSIGNAL
-    logic [SAMPLE_WIDTH-1:0] kept;
+    logic [  SAMPLE_WIDTH-1:0] kept;
     shifted = value.magnitude >> amount;
     kept = {1'b0, shifted[WEIGHT_BITS-1:0]};
     return value.negative ? -kept : kept;
@@ -101,7 +104,7 @@ module mnr_rx_fp_weight
   // Find the shift from the leading one
   always_comb begin
     lead = '0;
-    for (int b = 1; b < EST_WIDTH; b++) begin
+    for (int b = 1; b < ESTIMATE_WIDTH; b++) begin
       if (bits_q[b]) begin
         lead = LEAD_WIDTH'(b);
       end

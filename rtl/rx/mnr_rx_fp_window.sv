@@ -4,8 +4,9 @@ module mnr_rx_fp_window
   import mnr_pkg::*;
   import mnr_rx_fp_fit_table_pkg::*;
 #(
-    localparam int POINT_WIDTH      = $clog2(FIT_POINTS),
-    localparam int FIT_OFFSET_WIDTH = 4
+    parameter  type estimate_t       = mnr_iq27_t,
+    localparam int  POINT_WIDTH      = $clog2(FIT_POINTS),
+    localparam int  FIT_OFFSET_WIDTH = 4
 ) (
     input logic clk,
 
@@ -15,18 +16,18 @@ module mnr_rx_fp_window
 
     input logic                         fp_window_valid_p5,
     input logic      [   TAP_WIDTH-1:0] fp_window_tap_p5,
-    input mnr_iq27_t [NUM_ANTENNAS-1:0] fp_window_h_p5,
+    input estimate_t [NUM_ANTENNAS-1:0] fp_window_h_p5,
     input logic                         fp_window_write_p6,
 
     input logic                               fp_window_fit_done,
     input logic        [     POINT_WIDTH-1:0] fp_window_fit_point,
     input logic signed [FIT_OFFSET_WIDTH-1:0] fp_window_fit_offset,
 
-    output mnr_iq27_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_fit_taps,
+    output estimate_t [FIT_WINDOW_TAPS-1:0][NUM_ANTENNAS-1:0] window_fit_taps,
 
     output logic      [          TAP_WIDTH-1:0] window_fp_tap,
     output logic      [UNIT_FRACTION_WIDTH-1:0] window_fp_fraction,
-    output mnr_iq27_t [       NUM_ANTENNAS-1:0] window_fp_h
+    output estimate_t [       NUM_ANTENNAS-1:0] window_fp_h
 );
 
   localparam int PLACE_WIDTH = TAP_WIDTH + 2;
@@ -39,7 +40,7 @@ module mnr_rx_fp_window
   logic signed [PLACE_WIDTH-1:0] capture_distance_p5;
   logic in_capture_p6;
   logic [SLOT_WIDTH-1:0] slot_p6;
-  mnr_iq27_t [NUM_ANTENNAS-1:0] h_p6;
+  estimate_t [NUM_ANTENNAS-1:0] h_p6;
 
   logic [FINE_WIDTH-1:0] fine_place;
   logic [SLOT_WIDTH-1:0] fp_slot;

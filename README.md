@@ -113,7 +113,8 @@ unit test, doc/mutants.rst). `.ci/run` installs the Python packages and
 ccache and runs the same targets, with `elab` and `mutants` beside `test`.
 `make synth` and `make pnr` call the OpenROAD flow with `syn/config.mk`.
 `make pnr` lays out a list of units one after another, the correlator at a
-maximum code length of 31 and the conditioning with one notch, and
+maximum code length of 31, the conditioning with one notch and the first-path
+unit with narrower estimates and multipliers, and
 doc/synthesis.rst names the units and their sizes. `make gls` runs the
 gate-level checks outside CI (doc/verification.rst).
 
@@ -136,9 +137,9 @@ Each figure names the make target that measured it, and the figures of
 | CI run time (aim half an hour) | `.ci/run` | 3,392 s on 8 cores with five figure jobs and a layout beside it, so not a measure of the aim. Earlier runs without them took about 1,360 s |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
-| First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 71,220 (plus the 7,715-cell weight scaler), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
+| First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
 | Full design, slow corner before placement | `make synth` | 976,032 cells, 134,731.5 um2, +1,073.9 ps worst setup slack, no failing endpoint, at commit 65fbdb8, before the area rework |
-| Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 9 of the 26 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place and mnr_rx_dump), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC) and mnr_rx_ctrl (pins beyond the die edge) failed on their first attempt. The others, among them the DMA, the correlator, the engine and the notches, were not laid out, and the first-path unit has no reduced size yet |
+| Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 9 of the 27 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place and mnr_rx_dump), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC) and mnr_rx_ctrl (pins beyond the die edge) failed on their first attempt. The others, among them the DMA, the correlator, the engine, the notches and the first-path unit at its reduced size of 35,654 cells, were not laid out |
 | Gate-level netlist of mnr_top from X in Icarus | `make gls` | every control output known after reset, at commit 65fbdb8. The loopback test on the netlist was not run, because its Verilator build needs about 20 GB |
 | Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 02abfb7 |
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |

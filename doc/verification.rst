@@ -1279,8 +1279,8 @@ does not have their two clocks and two addresses.
        every clock from the third on. The unknown bits of the data outputs
        are counted and printed.
    * - loopback
-     - Verilator, with cell models that Yosys writes from the PDK's liberty
-       files
+     - Verilator, one build per module of the netlist, with cell models that
+       Yosys writes from the PDK's liberty files
      - The top-level test ``sts_loopback +seed=81 +code_len=31
        +pre_symbols=32 +pulses=128 +payload=4`` on the testbench of
        dv/tb, with the netlist in place of the RTL. It checks the timestamp
@@ -1297,6 +1297,34 @@ the memory of each tool (12 GB by default). Verilator cannot read the UDP
 tables of the PDK's Verilog models, which is why the loopback step uses models
 written from the liberty files. The design checkers are not bound to the
 netlist.
+
+Building the netlist in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator elaborates a whole design before it splits it into hierarchical
+blocks, and on the netlist of mnr_top that step alone took more than 7 GB. The
+loopback step therefore plans the split on a small copy of the netlist and
+verilates every module on its own:
+
+#. The netlist is split into one file per module. Yosys names each copy of a
+   module ``\name$mnr_top.path``, which Verilator cannot carry into the name
+   of a block, so the names are rewritten as name_path in word characters.
+#. Every module below mnr_top is made a hierarchical block (``hier_block`` in
+   a configuration file in the build folder).
+#. Verilator plans the build on stubs of the modules that keep only their
+   ports and their module instances. ``-MAKEFLAGS -n`` stops it from
+   verilating the blocks itself.
+#. The commands of the plan are pointed at the full module files. The command
+   of a block loses the testbench files, ``--main`` and ``--timing``, because
+   a block holds no testbench code and ``--lib-create`` refuses
+   ``--timing`` with the delays of the testbench.
+#. make verilates and compiles every block and then the testbench, on
+   GLS_JOBS jobs and at -O0. Every process of the build runs under an
+   address-space cap of GLS_BUILD_MEMORY_GB (6 GB by default), so a build
+   that needs more fails instead of taking the machine.
+
+The netlist verilates to several hundred MB of C++, so the build runs at -O0
+to shorten the compile, at the cost of a slower run.
 
 Results
 ~~~~~~~

@@ -1329,34 +1329,49 @@ to shorten the compile, at the cost of a slower run.
 Results
 ~~~~~~~
 
-Both steps were run on the netlist of ``make synth`` at commit 65fbdb8, with
-976,007 cells (the netlist's cell instances, macros included). The RTL of this
-branch differs from that commit only by the two size parameters of
-mnr_rx_corr and mnr_rx_cond, whose defaults give the same logic.
+The reset step was run on the netlist of ``make synth`` at commit 65fbdb8,
+with 976,007 cells, and the loopback step on the netlist at commit 5fb2321,
+with 812,466 cells (the count that ``make gls`` prints). The RTL of this
+branch differs from 5fb2321 only by the two size parameters of mnr_rx_fp,
+whose defaults give the same logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
+     - Netlist
      - Result
      - Cost
    * - reset
+     - 65fbdb8
      - Passed. Every control output was 0 or 1 on each of the 270 clocks
        checked, and every valid output was 0 after reset. 64 of the 290 data
        output bits were unknown after reset.
      - Icarus compile 190 s and 10.5 GB peak, run of 272 clocks about
        3.5 minutes with at least 3.5 GB resident
    * - loopback
-     - Not run. The Verilator build stopped with std::bad_alloc at the
-       8 GB cap (GLS_MEMORY_GB=8) after 100 s, still elaborating the netlist.
-     - Above 8 GB in Verilator alone, before any C++ compile
+     - 5fb2321
+     - Passed. Receive minus transmit equalled the programmed delay
+       (5,333,632 units), the first path and the sequence first path were
+       tap 64 as in the model, the sequence check was clean and the four
+       payload bytes matched. The test ended at clock 54,125.
+     - Split and plan 14 s. Build of 67 blocks and the testbench 3,100 s,
+       largest process 1.39 GB, all processes together at most 1.9 GB. Run
+       462 s with 94 MB
+   * - loopback
+     - 65fbdb8
+     - Not run. The block-by-block build was stopped after about 20 minutes,
+       with 44 of its 60 blocks verilated, when the netlist of 5fb2321 was
+       ready.
+     - At most 1.8 GB for all processes of the build together while it ran
 
-The machine has 23 GB shared by eight engineers, a layout and a figure run, so
-the loopback build was not tried with a higher cap. A small testbench on the
-netlist of mnr_dma (about 27,000 cells) built in 79 s with 0.6 GB in Verilator with
-the same cell models. Scaled by the cell count, the full netlist would need
-about 20 GB in Verilator alone. The top-level test on the synthesized netlist
-therefore remains open.
+Verilator's own hierarchical mode on the whole netlist of 65fbdb8 stopped
+with std::bad_alloc in its planning step, at 6.5 GB resident under a 7 GB
+cap, which is why the plan is made on stubs. The build memory above is the
+largest single process as GNU time reports it, and the total was sampled
+every 5 s. The build ran on two jobs on a machine with a load of 20 to 30
+from other work, so its time is an upper figure. The reset step was not
+repeated on the netlist of 5fb2321.
 
 
 Known limits

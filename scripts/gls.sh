@@ -143,8 +143,8 @@ if [[ " $steps " == *" loopback "* ]]; then
 
   # Verilate and compile the blocks, then the testbench
   # Every tool of the build runs under its own address-space cap. The netlist
-  # verilates to several hundred MB of C++, which gcc compiles several times
-  # faster at -O0 than at -O1, so the build stays at -O0.
+  # verilates to several hundred MB of C++, so the build stays at -O0 to
+  # shorten the compile.
   echo "[gls] loopback: building the testbench on the netlist, $jobs jobs, ${build_memory_gb} GB per process"
   rm -f "$build/loopback_time.log" "$build/loopback_build_time.log"
   if (ulimit -v $((build_memory_gb * 1024 * 1024)) &&

@@ -140,7 +140,7 @@ Each figure names the make target that measured it, and the figures of
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
 | Full design, slow corner before placement | `make synth` | 976,032 cells, 134,731.5 um2, +1,073.9 ps worst setup slack, no failing endpoint, at commit 65fbdb8, before the area rework |
 | Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 9 of the 27 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place and mnr_rx_dump), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC) and mnr_rx_ctrl (pins beyond the die edge) failed on their first attempt. The others, among them the DMA, the correlator, the engine, the notches and the first-path unit at its reduced size of 35,654 cells, were not laid out |
-| Gate-level netlist of mnr_top from X in Icarus | `make gls` | every control output known after reset, at commit 65fbdb8. The loopback test on the netlist was not run, because its Verilator build needs about 20 GB |
+| Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | every control output known after reset, at commit 65fbdb8. sts_loopback passed on the netlist of commit 5fb2321 (receive minus transmit equal to the delay, sequence check clean, payload bytes correct), built block by block in 3,100 s with at most 1.9 GB |
 | Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 02abfb7 |
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
 | Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |

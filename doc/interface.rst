@@ -317,6 +317,10 @@ command) and TL (reads as given, and a write goes to the time base load).
      - BUS_TIMEOUT
      - RW
      - Clocks (15:0), 4096
+   * - 0x0DC
+     - TRACK_SEQUENCE
+     - RW
+     - SEQ_CARRIER_KP (4:0), 0, SEQ_CARRIER_KI (12:8), 3, SEQ_CLOCK_KP (20:16), 4, SEQ_CLOCK_KI (28:24), 10, as right shifts of the loop gains in the Sequence state
    * - 0x0E0
      - ROUND_CTRL
      - RW

@@ -977,7 +977,7 @@ quarter turn. Until the integrator catches up, a sudden change that turns the
 phase by delta turn a symbol leaves an error of about delta 2^CARRIER_KP. At
 the reset gains a sudden change of up to 1/64 turn a symbol (1.9 ppm on an
 8 GHz carrier at L = 127) is followed, and a larger one slips the loop by half
-turns. The loss of lock below catches such a slip in the preamble.
+turns. The loss of lock below catches such a slip.
 
 Loss of lock
 ^^^^^^^^^^^^
@@ -994,6 +994,24 @@ drops the loss with it, and the flag of a dropped record is not kept. The
 delimiter has four -1 symbols, so it needs two wrong decisions besides to
 cause a loss. A loop that slips by half a turn locks onto the -1 half-plane
 and sets the flag on the following records until H has turned with it.
+
+The confirmation clears the flags, and the used records of the Sequence and
+Data states then fill the same window of eight. A record is flagged when its
+carrier phase error exceeds 1/8 turn, read from the sums c_I and c_Q of
+Preamble detectors:
+
+- a sequence record, whose keystream polarity is removed, when
+  c_I < abs(c_Q),
+- a data record, which is flipped by its own decisions, when
+  abs(c_I) < abs(c_Q), which reads the error modulo half a turn.
+
+When four or more of the last eight flags are set after an update, the lock is
+lost, and the update, the state, the NCOs and the report follow the rules
+above. A loop that keeps slipping sweeps its error across the whole range and
+flags about three quarters of its sequence records and half of its data
+records, while a tracking loop at -15 dB flags almost none. A data loop that
+has slipped by exactly half a turn is not seen, because its decisions turn
+with it. The header CRC or the frame check then fails.
 
 Update timing
 ^^^^^^^^^^^^^
@@ -1053,8 +1071,7 @@ Loop states
        proportional terms. A replacing candidate repeats this load.
    * - Sequence
      - A confirmation with STS_PULSES above zero
-     - The carrier loop on every used sequence record. rho is reloaded with
-       every update.
+     - Both loops on every used sequence record, with the sequence shifts
    * - Data
      - A confirmation with STS_PULSES zero, or a data record in Sequence
      - Both loops on every used data record, until receive enable falls
@@ -1068,24 +1085,53 @@ A sequence record is presented once for every AES block j of the sequence,
 after the last sample of pulse 128j + 127 at tap S_PRE + 1 of the sequence
 window. It holds, for each antenna and d = -1, 0, +1, the sum of b_p x over
 the 128 pulses p of the block at window tap u = S_PRE + d, formed by the
-rules of Sequence estimate but starting from zero in every block. The carrier
-detector uses it in place of Y, against the H of the last estimator record,
-with the same shifts. Because a block spans 16,384 samples instead of one
-symbol, the step that would remove the error within one block is
+rules of Sequence estimate but starting from zero in every block. The
+detectors use it in place of Y, against the H of the last estimator record,
+with the shifts, sums and sign s of Preamble detectors.
 
-- a_c = 4 theta_c,
+The labels follow the clock NCO, so within a block the pulses drift against
+the labels only by the rate error that is left, and the record stands for
+the middle of the block. Its reference phase is
 
-and then, with the preamble's carrier shifts,
+tau16_r = wrap16(tau16_b - ((127 rho) >>> 10)),
 
-- I_c = I_c + (a_c >>> CARRIER_KI), F = A(I_c), R = I_c + (a_c >>> CARRIER_KP),
-- rho = F + I_t, while I_t keeps its value,
+where tau16_b is the phase tau' >>> 16 of the clock 5 clocks before the
+record (the front output clock whose labels carry the block's last sample at
+window tap S_PRE + 1) and rho is the clock rate that the unit last presented
+to the front. This is the phase 8,128 samples earlier at that rate, which is
+the mean position of the block's pulses at tap S_PRE to within one sample.
+The clock error is
 
-with the same 64-clock latency. At the reset gains the loop follows at most
-1/64 turn a block (0.12 ppm on an 8 GHz carrier), which can be less than the
-acquisition error that the preamble updates leave in a short preamble. The
-clock error is not formed in the
-sequence, because a block spans enough samples for the sample grid to drift
-by two thirds of a sample at 40 ppm.
+eps = sat16(tau_D - tau16_r - ((129 theta_t) >>> 4)),
+
+with tau_D as in Data updates. The rate steps that would remove each error
+within the 16,384 samples of the block are
+
+- a_c = 4 theta_c and a_t = 4 eps,
+
+and the loop filters then run as for a preamble update, with the shifts
+SEQ_CARRIER_KP, SEQ_CARRIER_KI, SEQ_CLOCK_KP and SEQ_CLOCK_KI in place of
+CARRIER_KP, CARRIER_KI, CLOCK_KP and CLOCK_KI. The update is presented with
+the same 64-clock latency. Because theta_c lies within a quarter turn and eps
+within half a sample, abs(a_c) <= 2^16 and abs(a_t) <= 2^17, and no limit is
+needed.
+
+The update of the last block, j = P/128 - 1, loads the integrators alone.
+I_c, F and I_t are updated as above, and then R = I_c and rho = F + I_t are
+presented. A proportional term turns the phase back over the block that
+follows it, and after the last block it would stay in the rates until the
+first data update. The blocks are counted from zero at the confirmation, one
+for every sequence record presented, whether or not it is used.
+
+One block spans 16 symbols at L = 127, so with the preamble shifts the loops
+would keep 1/16 of their preamble bandwidth in time, and the carrier loop
+could follow at most 1/64 turn a block. At the reset sequence shifts the
+carrier loop removes the whole phase error of a block over the next block
+and its integrator takes 1/8 of the rate step, and the clock loop removes
+1/16 of the timing error with a damping of about 1. With the acquisition
+1.2 ppm off at L = 127 and 30 preamble updates, the preamble leaves about
+0.57 ppm (0.06 turn a block), and the phase against H must stay within
+1/8 turn through the 32 blocks of the longest sequence.
 
 Data updates
 ^^^^^^^^^^^^

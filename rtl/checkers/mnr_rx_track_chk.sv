@@ -17,6 +17,7 @@ module mnr_rx_track_chk
     input logic                    commit,
     input logic                    sequence_q,
     input logic                    data_q,
+    input logic                    last_q,
     input logic                    hold_load,
     input logic                    lock_lost,
     input logic                    carrier_load_q,
@@ -83,15 +84,18 @@ module mnr_rx_track_chk
   a_one_kind :
   assert property (!(sequence_q && data_q));
 
-  // Keep the clock integrator during the sequence
-  a_sequence_clock_integral :
-  assert property (commit && sequence_q |=> carrier_load_q && clock_load_q && $stable(
-      clock_integral_q
-  ));
+  // Load the integrators alone after the last sequence block
+  a_last_block_sequence :
+  assert property (last_q |-> sequence_q);
 
-  // Lose the lock only in the preamble, and load nothing for it
-  a_lock_lost_preamble :
-  assert property (lock_lost |-> state_q == STATE_RUN && !sequence_q && !data_q);
+  a_last_block_integrators :
+  assert property (commit && last_q && !lock_lost |=> carrier_load_q && clock_load_q &&
+                   carrier_rate_q == carrier_integral_q &&
+                   clock_rate_q == carrier_aid_q + clock_integral_q);
+
+  // Lose the lock only while tracking, and load nothing for it
+  a_lock_lost_tracking :
+  assert property (lock_lost |-> state_q inside {STATE_RUN, STATE_SEQUENCE, STATE_DATA});
 
   a_lock_lost_quiet :
   assert property (lock_lost |=> state_q == STATE_OFF && !carrier_load_q && !clock_load_q);

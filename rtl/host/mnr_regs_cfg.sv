@@ -57,6 +57,10 @@ module mnr_regs_cfg
       carrier_ki_shift: 5'd8,
       clock_kp_shift: 5'd6,
       clock_ki_shift: 5'd14,
+      seq_carrier_kp_shift: 5'd0,
+      seq_carrier_ki_shift: 5'd3,
+      seq_clock_kp_shift: 5'd4,
+      seq_clock_ki_shift: 5'd10,
       notch_enable: '1,
       notch_mu_shift: 4'd6,
       notch_freq_shift: 4'd8,
@@ -156,6 +160,12 @@ module mnr_regs_cfg
           cfg_q.clock_kp_shift   <= regs_cfg_data[20:16];
           cfg_q.clock_ki_shift   <= regs_cfg_data[28:24];
           cfg_q.track_enable     <= regs_cfg_data[31];
+        end
+        REG_TRACK_SEQUENCE: begin
+          cfg_q.seq_carrier_kp_shift <= regs_cfg_data[4:0];
+          cfg_q.seq_carrier_ki_shift <= regs_cfg_data[12:8];
+          cfg_q.seq_clock_kp_shift   <= regs_cfg_data[20:16];
+          cfg_q.seq_clock_ki_shift   <= regs_cfg_data[28:24];
         end
         REG_NOTCH_CONFIG: begin
           cfg_q.notch_enable     <= regs_cfg_data[NOTCHES_PER_ANTENNA-1:0];

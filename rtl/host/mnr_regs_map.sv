@@ -62,7 +62,7 @@ module mnr_regs_map
       REG_ANGLE_OFFSET, REG_TAMPER_CONFIG, REG_AGC_CONFIG, REG_AGC_LEVELS, REG_TRACK_CONFIG,
       REG_NOTCH_CONFIG, REG_NOTCH_LEVEL, REG_DUMP_ADDR_LO, REG_DUMP_ADDR_HI,
       REG_RX_BUF_ADDR_LO, REG_RX_BUF_ADDR_HI, REG_TX_BUF_ADDR_LO, REG_TX_BUF_ADDR_HI,
-      REG_BUS_TIMEOUT, REG_ROUND_CTRL, REG_ROUND_REPLY_DELAY, REG_ROUND_RX_DELAY,
+      REG_BUS_TIMEOUT, REG_TRACK_SEQUENCE, REG_ROUND_CTRL, REG_ROUND_REPLY_DELAY, REG_ROUND_RX_DELAY,
       REG_ROUND_RX_WINDOW, REG_ROUND_BUF_STRIDE, REG_COUNTER_BASE, REG_COUNTER, REG_RX_STATUS,
       REG_RX_TS_LO, REG_RX_TS_HI, REG_RX_HEADER, REG_RX_FIRST_PATH, REG_RX_PEAK_POWER,
       REG_RX_NOISE_POWER, REG_RX_FRAMES, REG_RX_ANGLE, REG_RX_CARRIER_RATE,
@@ -201,6 +201,12 @@ module mnr_regs_map
         map_regs_image[20:16] = regs_map_cfg.clock_kp_shift;
         map_regs_image[28:24] = regs_map_cfg.clock_ki_shift;
         map_regs_image[31]    = regs_map_cfg.track_enable;
+      end
+      REG_TRACK_SEQUENCE: begin
+        map_regs_image[4:0]   = regs_map_cfg.seq_carrier_kp_shift;
+        map_regs_image[12:8]  = regs_map_cfg.seq_carrier_ki_shift;
+        map_regs_image[20:16] = regs_map_cfg.seq_clock_kp_shift;
+        map_regs_image[28:24] = regs_map_cfg.seq_clock_ki_shift;
       end
       REG_NOTCH_CONFIG: begin
         map_regs_image[NOTCHES_PER_ANTENNA-1:0] = regs_map_cfg.notch_enable;

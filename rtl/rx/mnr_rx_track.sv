@@ -67,9 +67,20 @@ module mnr_rx_track
   localparam int DATA_SPAN = DATA_PERIOD_SAMPLES * HEADER_PERIODS_PER_BIT;
   localparam int DATA_HALF_SHIFT = RATE_WIDTH - PHASE_WIDTH - $clog2(DATA_SPAN / 2);
 
-  // Loss of lock, six decisions below zero among the last eight preamble updates
+  // Sequence records follow the front output of their last sample by five
+  // clocks, and their middle lies 8,128 samples before it
+  localparam int SEQUENCE_DELAY = 5;
+  localparam int MIDDLE_FACTOR_BITS = 7;
+  localparam int MIDDLE_SHIFT = 10;
+  localparam int MIDDLE_WIDTH = PHASE_WIDTH + MIDDLE_SHIFT;
+  localparam int BLOCK_COUNT_WIDTH = $clog2(STS_BLOCKS_PER_MESSAGE + 1);
+  localparam int BLOCK_BITS = $clog2(STS_PULSES_PER_BLOCK);
+
+  // Loss of lock, six flags among the last eight preamble updates or four
+  // among the last eight updates after the confirmation
   localparam int LOCK_WINDOW = 8;
   localparam int LOCK_LIMIT = 6;
+  localparam int LOCK_LIMIT_CONFIRMED = 4;
   localparam int LOCK_COUNT_WIDTH = $clog2(LOCK_WINDOW + 1);
 
   // Correction in time units (2^-6 sample) from a phase in 2^-16 sample
@@ -171,6 +182,24 @@ module mnr_rx_track
     end
   end
 
+  // Count the sequence blocks since the confirmation
+  logic [BLOCK_COUNT_WIDTH-1:0] block_q;
+  logic [BLOCK_COUNT_WIDTH-1:0] block_last;
+  logic last_block;
+
+  assign block_last = BLOCK_COUNT_WIDTH'(cfg.sts_pulses[SYMBOL_COUNT_WIDTH-1:BLOCK_BITS]) - 1'b1;
+  assign last_block = block_q == block_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q <= '0;
+    end else if (!ctl_trk_enable || delim_trk_event.confirm) begin
+      block_q <= '0;
+    end else if (sts_trk_ref[0].valid) begin
+      block_q <= block_q + 1'b1;
+    end
+  end
+
   // Accept a record
   logic final_pending_q;
   logic divide_busy;
@@ -225,6 +254,7 @@ module mnr_rx_track
 
   logic [ANGLE_WIDTH-1:0] detect_angle;
   logic detect_negative;
+  logic detect_wide;
   logic signed [OPERAND_A_WIDTH-1:0] multiply_a0, multiply_a1;
   logic signed [OPERAND_B_WIDTH-1:0] multiply_b0, multiply_b1;
   logic signed [PRODUCT_WIDTH-1:0] product0, product1;
@@ -242,7 +272,8 @@ module mnr_rx_track
       .detect_trk_product0   (product0),
       .detect_trk_product1   (product1),
       .detect_trk_angle      (detect_angle),
-      .detect_trk_negative   (detect_negative)
+      .detect_trk_negative   (detect_negative),
+      .detect_trk_wide       (detect_wide)
   );
 
   // Step count of the update in flight
@@ -250,6 +281,7 @@ module mnr_rx_track
   // clearing the count drops the whole update.
   logic sequence_q;
   logic data_q;
+  logic last_q;
   logic commit;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,14 +289,17 @@ module mnr_rx_track
       count_q <= '0;
       sequence_q <= 1'b0;
       data_q <= 1'b0;
+      last_q <= 1'b0;
     end else if (restart) begin
       count_q <= '0;
       sequence_q <= 1'b0;
       data_q <= 1'b0;
+      last_q <= 1'b0;
     end else if (accept) begin
       count_q <= COUNT_WIDTH'(1);
       sequence_q <= accept_sequence && !accept_data;
       data_q <= accept_data;
+      last_q <= accept_sequence && !accept_data && last_block;
     end else if (count_q == COMMIT_COUNT) begin
       count_q <= '0;
     end else if (count_q != '0) begin
@@ -274,17 +309,32 @@ module mnr_rx_track
 
   assign commit = count_q == COMMIT_COUNT && !restart;
 
-  // Watch the preamble decisions for a loss of lock
-  // Preamble symbols are all +1, so a decision below zero means a phase error
-  // beyond a quarter turn. The delimiter alone gives at most four of them, so
-  // two wrong decisions are needed on top.
+  // Watch the updates for a loss of lock
+  // Preamble records carry no data polarity, so a decision below zero means a
+  // phase error beyond a quarter turn. The delimiter alone gives at most four
+  // of them, so two wrong decisions are needed on top. After the confirmation
+  // a record is flagged by a carrier error beyond 1/8 turn, taken modulo half
+  // a turn for data records because they are flipped by their own decisions.
+  // A loop that keeps slipping flags about half of its data records, hence
+  // the lower limit. The confirmation starts a new history.
   logic [LOCK_WINDOW-2:0] lock_history_q;
   logic [LOCK_WINDOW-1:0] lock_history_next;
   logic [LOCK_COUNT_WIDTH-1:0] lock_count;
-  logic preamble_commit;
+  logic [LOCK_COUNT_WIDTH-1:0] lock_limit;
+  logic lock_flag;
 
-  assign preamble_commit   = commit && !sequence_q && !data_q;
-  assign lock_history_next = {lock_history_q, detect_negative};
+  always_comb begin
+    if (data_q) begin
+      lock_flag = detect_wide;
+    end else if (sequence_q) begin
+      lock_flag = detect_negative || detect_wide;
+    end else begin
+      lock_flag = detect_negative;
+    end
+  end
+
+  assign lock_limit = LOCK_COUNT_WIDTH'((sequence_q || data_q) ? LOCK_LIMIT_CONFIRMED : LOCK_LIMIT);
+  assign lock_history_next = {lock_history_q, lock_flag};
 
   always_comb begin
     lock_count = '0;
@@ -293,7 +343,7 @@ module mnr_rx_track
     end
   end
 
-  assign lock_lost = preamble_commit && (lock_count >= LOCK_COUNT_WIDTH'(LOCK_LIMIT));
+  assign lock_lost = commit && lock_count >= lock_limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,9 +351,9 @@ module mnr_rx_track
       trk_ctl_lock_lost <= 1'b0;
     end else begin
       trk_ctl_lock_lost <= lock_lost;
-      if (!ctl_trk_enable || acq_trk_rate_load) begin
+      if (!ctl_trk_enable || acq_trk_rate_load || delim_trk_event.confirm) begin
         lock_history_q <= '0;
-      end else if (preamble_commit) begin
+      end else if (commit) begin
         lock_history_q <= lock_history_next[LOCK_WINDOW-2:0];
       end
     end
@@ -338,7 +388,7 @@ module mnr_rx_track
   assign final_weight = phase_weighted_count > 0;
   assign final_start = final_ready && final_weight;
   assign divide_start = final_start ||
-      (count_q == COUNT_WIDTH'(1) && !sequence_q && !(data_q && mean_valid_q) && !restart);
+      (count_q == COUNT_WIDTH'(1) && !((sequence_q || data_q) && mean_valid_q) && !restart);
   assign divide_dividend = final_start ? phase_weighted_sum : phase_sum;
   assign divide_divisor = final_start ? SYMBOL_COUNT_WIDTH'(phase_weighted_count) : phase_count;
 
@@ -367,6 +417,30 @@ module mnr_rx_track
   assign half_span_advance = PHASE_WIDTH'($signed(clock_applied_q) >>> DATA_HALF_SHIFT);
   assign data_reference = hdr_trk_phase - half_span_advance;
 
+  // Refer a sequence record to the middle of its block
+  // The advance is 127 rho >>> 10, formed as 128 rho - rho. Only its low 16
+  // bits are kept, so the product needs only the low bits of the rate.
+  phase_t sequence_phase_q[SEQUENCE_DELAY];
+  logic [MIDDLE_WIDTH-1:0] middle_rate;
+  // The bits below the shift are the fraction dropped by it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MIDDLE_WIDTH-1:0] middle_product;
+  // verilator lint_on UNUSEDSIGNAL
+  phase_t middle_advance;
+  phase_t sequence_reference;
+
+  always_ff @(posedge clk) begin
+    sequence_phase_q[0] <= phase_t'(front_trk_phase_p0[RATE_WIDTH-1:RATE_WIDTH-PHASE_WIDTH]);
+    for (int stage = 1; stage < SEQUENCE_DELAY; stage++) begin
+      sequence_phase_q[stage] <= sequence_phase_q[stage-1];
+    end
+  end
+
+  assign middle_rate = clock_applied_q[MIDDLE_WIDTH-1:0];
+  assign middle_product = (middle_rate << MIDDLE_FACTOR_BITS) - middle_rate;
+  assign middle_advance = middle_product[MIDDLE_WIDTH-1:MIDDLE_SHIFT];
+  assign sequence_reference = sequence_phase_q[SEQUENCE_DELAY-1] - middle_advance;
+
   // Collect the reference and the template phase
   phase_t reference_q;
   wide_t  template_q;
@@ -374,7 +448,13 @@ module mnr_rx_track
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      reference_q <= accept_data ? data_reference : phase_reference;
+      if (accept_data) begin
+        reference_q <= data_reference;
+      end else if (accept_sequence) begin
+        reference_q <= sequence_reference;
+      end else begin
+        reference_q <= phase_reference;
+      end
     end
     if (divide_done && !final_running_q) begin
       template_q <= WIDE_WIDTH'(divide_quotient);
@@ -402,32 +482,37 @@ module mnr_rx_track
   logic [RATE_WIDTH-1:0] carrier_rate_next, clock_rate_next;
 
   mnr_rx_track_filter u_filter (
-      .clk                        (clk),
-      .trk_filter_step            (count_q),
-      .trk_filter_sequence        (sequence_q),
-      .trk_filter_data            (data_q),
-      .trk_filter_recip           (recip),
-      .cfg_filter_clock_ratio     (cfg.clock_ratio),
+      .clk(clk),
+      .trk_filter_step(count_q),
+      .trk_filter_sequence(sequence_q),
+      .trk_filter_data(data_q),
+      .trk_filter_last(last_q),
+      .trk_filter_recip(recip),
+      .cfg_filter_clock_ratio(cfg.clock_ratio),
       .cfg_filter_carrier_kp_shift(cfg.carrier_kp_shift),
       .cfg_filter_carrier_ki_shift(cfg.carrier_ki_shift),
-      .cfg_filter_clock_kp_shift  (cfg.clock_kp_shift),
-      .cfg_filter_clock_ki_shift  (cfg.clock_ki_shift),
-      .detect_filter_angle        (detect_angle),
-      .trk_filter_reference       (reference_q),
-      .trk_filter_template        ((data_q && mean_valid_q) ? mean_q : template_q),
+      .cfg_filter_clock_kp_shift(cfg.clock_kp_shift),
+      .cfg_filter_clock_ki_shift(cfg.clock_ki_shift),
+      .cfg_filter_seq_carrier_kp_shift(cfg.seq_carrier_kp_shift),
+      .cfg_filter_seq_carrier_ki_shift(cfg.seq_carrier_ki_shift),
+      .cfg_filter_seq_clock_kp_shift(cfg.seq_clock_kp_shift),
+      .cfg_filter_seq_clock_ki_shift(cfg.seq_clock_ki_shift),
+      .detect_filter_angle(detect_angle),
+      .trk_filter_reference(reference_q),
+      .trk_filter_template(((sequence_q || data_q) && mean_valid_q) ? mean_q : template_q),
       .trk_filter_carrier_integral(carrier_integral_q),
-      .trk_filter_clock_integral  (clock_integral_q),
-      .filter_detect_multiply_a0  (multiply_a0),
-      .filter_detect_multiply_b0  (multiply_b0),
-      .filter_detect_multiply_a1  (multiply_a1),
-      .filter_detect_multiply_b1  (multiply_b1),
-      .detect_filter_product0     (product0),
-      .detect_filter_product1     (product1),
+      .trk_filter_clock_integral(clock_integral_q),
+      .filter_detect_multiply_a0(multiply_a0),
+      .filter_detect_multiply_b0(multiply_b0),
+      .filter_detect_multiply_a1(multiply_a1),
+      .filter_detect_multiply_b1(multiply_b1),
+      .detect_filter_product0(product0),
+      .detect_filter_product1(product1),
       .filter_trk_carrier_integral(carrier_integral_next),
-      .filter_trk_clock_integral  (clock_integral_next),
-      .filter_trk_aid             (aid_next),
-      .filter_trk_carrier_rate    (carrier_rate_next),
-      .filter_trk_clock_rate      (clock_rate_next)
+      .filter_trk_clock_integral(clock_integral_next),
+      .filter_trk_aid(aid_next),
+      .filter_trk_carrier_rate(carrier_rate_next),
+      .filter_trk_clock_rate(clock_rate_next)
   );
 
   // Integrators and the loads to the front
@@ -463,9 +548,7 @@ module mnr_rx_track
         clock_load_q <= 1'b1;
         carrier_rate_q <= carrier_rate_next;
         clock_rate_q <= clock_rate_next;
-        if (!sequence_q) begin
-          clock_integral_q <= clock_integral_next;
-        end
+        clock_integral_q <= clock_integral_next;
       end
     end
   end

@@ -27,7 +27,8 @@ module mnr_rx_track_detect
     output logic signed [PRODUCT_WIDTH-1:0] detect_trk_product0,
     output logic signed [PRODUCT_WIDTH-1:0] detect_trk_product1,
     output logic        [  ANGLE_WIDTH-1:0] detect_trk_angle,
-    output logic                            detect_trk_negative
+    output logic                            detect_trk_negative,
+    output logic                            detect_trk_wide
 );
 
   localparam int VALUE_WIDTH = 16;
@@ -265,9 +266,11 @@ module mnr_rx_track_detect
     end
   end
 
+  // Flag the decision and a carrier error beyond 1/8 turn
   always_ff @(posedge clk) begin
     if (load_carrier) begin
       detect_trk_negative <= carrier_i_q < 0;
+      detect_trk_wide <= magnitude_q > magnitude_i;
     end
   end
 

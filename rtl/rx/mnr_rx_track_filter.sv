@@ -20,6 +20,7 @@ module mnr_rx_track_filter
     input logic [STEP_WIDTH-1:0] trk_filter_step,
     input logic                  trk_filter_sequence,
     input logic                  trk_filter_data,
+    input logic                  trk_filter_last,
 
     input logic [RECIP_WIDTH-1:0] trk_filter_recip,
     input logic [RATIO_WIDTH-1:0] cfg_filter_clock_ratio,
@@ -27,6 +28,10 @@ module mnr_rx_track_filter
     input logic [SHIFT_WIDTH-1:0] cfg_filter_carrier_ki_shift,
     input logic [SHIFT_WIDTH-1:0] cfg_filter_clock_kp_shift,
     input logic [SHIFT_WIDTH-1:0] cfg_filter_clock_ki_shift,
+    input logic [SHIFT_WIDTH-1:0] cfg_filter_seq_carrier_kp_shift,
+    input logic [SHIFT_WIDTH-1:0] cfg_filter_seq_carrier_ki_shift,
+    input logic [SHIFT_WIDTH-1:0] cfg_filter_seq_clock_kp_shift,
+    input logic [SHIFT_WIDTH-1:0] cfg_filter_seq_clock_ki_shift,
 
     input logic        [ANGLE_WIDTH-1:0] detect_filter_angle,
     input logic signed [PHASE_WIDTH-1:0] trk_filter_reference,
@@ -70,7 +75,7 @@ module mnr_rx_track_filter
   localparam logic [STEP_WIDTH-1:0] CLOCK_PARTIAL_STEP = STEP_WIDTH'(57);
   localparam logic [STEP_WIDTH-1:0] CLOCK_RATE_STEP = STEP_WIDTH'(58);
 
-  // Rate step of a sequence block, an angle in 2^-16 turn spread over the block
+  // Rate step of a sequence block, an error spread over its 16,384 samples
   localparam int BLOCK_SHIFT = ANGLE_WIDTH - $clog2(STS_PULSES_PER_BLOCK * STS_PULSE_SPACING);
 
   // Rate step of a data record, spread over its 1,024 samples
@@ -123,17 +128,28 @@ module mnr_rx_track_filter
   wide_t step_q;
   logic [SHIFT_WIDTH-1:0] gain_shift;
   logic [RATE_WIDTH-1:0] scaled;
+  logic [RATE_WIDTH-1:0] proportional;
 
   always_comb begin
     unique case (1'b1)
-      trk_filter_step == CARRIER_INTEGRAL_STEP: gain_shift = cfg_filter_carrier_ki_shift;
-      trk_filter_step == CARRIER_RATE_STEP: gain_shift = cfg_filter_carrier_kp_shift;
-      trk_filter_step == CLOCK_INTEGRAL_STEP: gain_shift = cfg_filter_clock_ki_shift;
-      default: gain_shift = cfg_filter_clock_kp_shift;
+      trk_filter_step == CARRIER_INTEGRAL_STEP:
+      gain_shift = trk_filter_sequence ? cfg_filter_seq_carrier_ki_shift :
+          cfg_filter_carrier_ki_shift;
+      trk_filter_step == CARRIER_RATE_STEP:
+      gain_shift = trk_filter_sequence ? cfg_filter_seq_carrier_kp_shift :
+          cfg_filter_carrier_kp_shift;
+      trk_filter_step == CLOCK_INTEGRAL_STEP:
+      gain_shift = trk_filter_sequence ? cfg_filter_seq_clock_ki_shift : cfg_filter_clock_ki_shift;
+      default:
+      gain_shift = trk_filter_sequence ? cfg_filter_seq_clock_kp_shift : cfg_filter_clock_kp_shift;
     endcase
   end
 
   assign scaled = RATE_WIDTH'(step_q >>> gain_shift);
+
+  // The last block of the sequence loads the integrators alone, because its
+  // proportional terms would stay in the rates until the first data update.
+  assign proportional = trk_filter_last ? '0 : scaled;
 
   always_ff @(posedge clk) begin
     if (trk_filter_step == CARRIER_STEP_STEP) begin
@@ -146,8 +162,13 @@ module mnr_rx_track_filter
       end
     end
     if (trk_filter_step == TIMING_STEP_STEP) begin
-      step_q <= trk_filter_data ? wide_t'(error_q) <<< DATA_SHIFT :
-          WIDE_WIDTH'(detect_filter_product0 >>> RECIP_SHIFT);
+      if (trk_filter_sequence) begin
+        step_q <= wide_t'(error_q) <<< BLOCK_SHIFT;
+      end else if (trk_filter_data) begin
+        step_q <= wide_t'(error_q) <<< DATA_SHIFT;
+      end else begin
+        step_q <= WIDE_WIDTH'(detect_filter_product0 >>> RECIP_SHIFT);
+      end
     end
   end
 
@@ -159,7 +180,7 @@ module mnr_rx_track_filter
       carrier_integral_q <= trk_filter_carrier_integral + scaled;
     end
     if (trk_filter_step == CARRIER_RATE_STEP) begin
-      carrier_rate_q <= carrier_integral_q + scaled;
+      carrier_rate_q <= carrier_integral_q + proportional;
     end
     if (trk_filter_step == AID_STEP) begin
       aid_q <= RATE_WIDTH'(detect_filter_product0) +
@@ -182,7 +203,7 @@ module mnr_rx_track_filter
       clock_integral_q <= trk_filter_clock_integral + scaled;
     end
     if (trk_filter_step == CLOCK_PARTIAL_STEP) begin
-      scratch_q <= trk_filter_sequence ? trk_filter_clock_integral : clock_integral_q + scaled;
+      scratch_q <= clock_integral_q + proportional;
     end
     if (trk_filter_step == CLOCK_RATE_STEP) begin
       clock_rate_q <= aid_q + RATE_WIDTH'(scratch_q);

@@ -58,6 +58,7 @@
 #define MNR_TX_BUF_ADDR_LO      0x0D0u
 #define MNR_TX_BUF_ADDR_HI      0x0D4u
 #define MNR_BUS_TIMEOUT         0x0D8u
+#define MNR_TRACK_SEQUENCE      0x0DCu
 #define MNR_ROUND_CTRL          0x0E0u
 #define MNR_ROUND_REPLY_DELAY   0x0E4u
 #define MNR_ROUND_RX_DELAY      0x0E8u
@@ -145,6 +146,16 @@
 #define MNR_TRACK_CLOCK_KI_SHIFT   24u
 #define MNR_TRACK_CLOCK_KI_MASK    0x1F000000u
 #define MNR_TRACK_ENABLE           (1u << 31)
+
+/* TRACK_SEQUENCE fields */
+#define MNR_SEQ_CARRIER_KP_SHIFT   0u
+#define MNR_SEQ_CARRIER_KP_MASK    0x0000001Fu
+#define MNR_SEQ_CARRIER_KI_SHIFT   8u
+#define MNR_SEQ_CARRIER_KI_MASK    0x00001F00u
+#define MNR_SEQ_CLOCK_KP_SHIFT     16u
+#define MNR_SEQ_CLOCK_KP_MASK      0x001F0000u
+#define MNR_SEQ_CLOCK_KI_SHIFT     24u
+#define MNR_SEQ_CLOCK_KI_MASK      0x1F000000u
 
 /* NOTCH_CONFIG, NOTCH_LEVEL and NOTCH_STATUS fields */
 #define MNR_NOTCH_ENABLE(n)     (1u << (n))

@@ -37,6 +37,9 @@ module tb_track_loop;
   localparam longint FULL_SAMPLE = 64'sd4294967296;
   localparam real TWO_PI = 6.283185307179586;
   localparam int WATCHDOG_CLOCKS = 4_000_000;
+  localparam longint UNSETTLED_CARRIER_ERROR = 33_500;
+  localparam int SEQUENCE_RECORD_DELAY = 5;
+  localparam int BLOCK_MIDDLE = 8128;
 
   int code_length;
   int taps;
@@ -274,9 +277,11 @@ module tb_track_loop;
   } kind_t;
 
   task automatic ref_update(longint y[NUM_ANTENNAS][3][2], longint h[NUM_ANTENNAS][3][2],
-                            kind_t kind, longint phase, longint template_phase);
+                            kind_t kind, longint phase, longint template_phase,
+                            bit last_block = 1'b0);
     longint c_i, c_q, e, s, theta_c, theta_t, eps, step_c, step_t;
     int y_shift, h_shift;
+    int carrier_kp, carrier_ki, clock_kp, clock_ki;
     load_t load;
     pending_clock = now + LATENCY;
     saved_carrier_integral = ref_carrier_integral;
@@ -304,16 +309,25 @@ module tb_track_loop;
     end
     s = (c_i < 0) ? -1 : 1;
 
-    // Six decisions below zero in the last eight preamble updates lose the lock
-    if (kind == KIND_PREAMBLE) begin
-      int negatives = 0;
-      ref_decisions.push_back(c_i < 0);
+    // Six decisions below zero in the last eight preamble updates lose the
+    // lock. After the confirmation four carrier errors beyond 1/8 turn do,
+    // taken modulo half a turn for data records.
+    begin
+      int flags = 0;
+      longint magnitude_q = (c_q < 0) ? -c_q : c_q;
+      longint magnitude_i = (c_i < 0) ? -c_i : c_i;
+      case (kind)
+        KIND_PREAMBLE: ref_decisions.push_back(c_i < 0);
+        KIND_SEQUENCE: ref_decisions.push_back(c_i < magnitude_q);
+        default: ref_decisions.push_back(magnitude_i < magnitude_q);
+      endcase
       if (ref_decisions.size() > 8) void'(ref_decisions.pop_front());
-      foreach (ref_decisions[k]) negatives += ref_decisions[k];
-      if (negatives >= 6) begin
+      foreach (ref_decisions[k]) flags += ref_decisions[k];
+      if (flags >= (kind == KIND_PREAMBLE ? 6 : 4)) begin
         expected_losses.push_back(now + LATENCY);
         ref_state = REF_OFF;
-        $display("[track_loop] frame %0d: loss of lock expected", frame);
+        $display("[track_loop] %s %0d: loss of lock expected", kind.name(),
+                 kind == KIND_PREAMBLE ? frame : kind == KIND_SEQUENCE ? blocks : data_records);
         return;
       end
     end
@@ -329,7 +343,7 @@ module tb_track_loop;
     case (kind)
       KIND_SEQUENCE: begin
         step_c = theta_c * 4;
-        step_t = 0;
+        step_t = eps * 4;
       end
       KIND_DATA: begin
         step_c = theta_c * 64;
@@ -340,19 +354,33 @@ module tb_track_loop;
         step_t = (eps * recip()) >>> 8;
       end
     endcase
-    ref_carrier_integral = wrap32(ref_carrier_integral + (step_c >>> cfg.carrier_ki_shift));
+    if (kind == KIND_SEQUENCE) begin
+      carrier_kp = cfg.seq_carrier_kp_shift;
+      carrier_ki = cfg.seq_carrier_ki_shift;
+      clock_kp   = cfg.seq_clock_kp_shift;
+      clock_ki   = cfg.seq_clock_ki_shift;
+    end else begin
+      carrier_kp = cfg.carrier_kp_shift;
+      carrier_ki = cfg.carrier_ki_shift;
+      clock_kp   = cfg.clock_kp_shift;
+      clock_ki   = cfg.clock_ki_shift;
+    end
+    ref_carrier_integral = wrap32(ref_carrier_integral + (step_c >>> carrier_ki));
     ref_aid = wrap32((ref_carrier_integral * longint'(cfg.clock_ratio)) >>> 16);
+    ref_clock_integral = wrap32(ref_clock_integral + (step_t >>> clock_ki));
     load.clock = now + LATENCY;
     load.carrier = 1'b1;
-    load.carrier_value = wrap32(ref_carrier_integral + (step_c >>> cfg.carrier_kp_shift));
     load.timing = 1'b1;
-    if (kind == KIND_SEQUENCE) begin
-      load.clock_value = wrap32(ref_aid + ref_clock_integral);
+
+    // The last block loads the integrators alone
+    if (last_block) begin
+      load.carrier_value = ref_carrier_integral;
+      load.clock_value   = wrap32(ref_aid + ref_clock_integral);
     end else begin
-      ref_clock_integral = wrap32(ref_clock_integral + (step_t >>> cfg.clock_ki_shift));
-      load.clock_value   = wrap32(ref_aid + ref_clock_integral + (step_t >>> cfg.clock_kp_shift));
-      clock_updates++;
+      load.carrier_value = wrap32(ref_carrier_integral + (step_c >>> carrier_kp));
+      load.clock_value   = wrap32(ref_aid + ref_clock_integral + (step_t >>> clock_kp));
     end
+    clock_updates++;
     carrier_updates++;
     expected.push_back(load);
   endtask
@@ -517,11 +545,14 @@ module tb_track_loop;
   endfunction
 
   real block_phase_peak;
+  int  block_index;
 
   // One AES block of the sequence, 16,384 samples at the loaded rates
   task automatic run_block();
     longint y[NUM_ANTENNAS][3][2];
+    longint last_phase, reference_phase;
     real offset, middle, reference, error;
+    bit last_block;
 
     // Signal at the middle of the block, then at its end
     middle = carrier_phase + 0.5 * real'(BLOCK_SAMPLES) * real'(true_carrier - loaded_carrier) /
@@ -534,6 +565,8 @@ module tb_track_loop;
         real'(FULL_SAMPLE);
     pulse_position += 0.5 * real'(BLOCK_SAMPLES) * real'(loaded_clock - true_clock) /
         real'(FULL_SAMPLE);
+    last_phase = reduce(tau + (BLOCK_SAMPLES / 2 + P_REF + BLOCK_MIDDLE) * loaded_clock);
+    reference_phase = longint'($signed(16'((last_phase >>> 16) - ((127 * loaded_clock) >>> 10))));
     tau = reduce(tau + BLOCK_SAMPLES * loaded_clock);
 
     // Track the phase against the estimate
@@ -541,6 +574,12 @@ module tb_track_loop;
     error = wrap_turn(middle - reference);
     if (error > block_phase_peak) block_phase_peak = error;
     if (-error > block_phase_peak) block_phase_peak = -error;
+
+    // Phase of the last sample for one clock, five clocks before the record
+    label_phase = 32'(last_phase);
+    @(negedge clk);
+    label_phase = ~32'(last_phase);
+    wait_clocks(SEQUENCE_RECORD_DELAY - 1);
 
     // Present the block record
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
@@ -554,13 +593,16 @@ module tb_track_loop;
         sts_record[a].y[d].q = STS_EST_WIDTH'(y[a][d][0]);
       end
     end
+    last_block = block_index == cfg.sts_pulses / STS_PULSES_PER_BLOCK - 1;
     if (ref_state == REF_SEQUENCE && cfg.track_enable) begin
-      ref_update(y, ref_weights, KIND_SEQUENCE, 0, 0);
+      ref_update(y, ref_weights, KIND_SEQUENCE, reference_phase, ref_mean_valid ? ref_mean : divide(
+                 ref_sum, ref_count), last_block);
     end
     blocks++;
+    block_index++;
     @(negedge clk);
     sts_record = '0;
-    wait_clocks(FRAME_CLOCKS - 1);
+    wait_clocks(FRAME_CLOCKS - SEQUENCE_RECORD_DELAY - 1);
   endtask
 
   real data_phase_peak, data_pulse_peak;
@@ -644,6 +686,8 @@ module tb_track_loop;
       ref_state = REF_RUN;
     end else if (confirm) begin
       ref_state = cfg.sts_pulses != 0 ? REF_SEQUENCE : REF_DATA;
+      ref_decisions.delete();
+      block_index = 0;
     end
     @(negedge clk);
     delim_event = '0;
@@ -719,7 +763,8 @@ module tb_track_loop;
   // One reception from acquisition to the end of the sequence
   task automatic receive(int preamble_frames, longint carrier_error, longint clock_error,
                          int sequence_blocks, bit reject_first, bit replace_last = 1'b0,
-                         int records = 0, longint header_clock_step = 0);
+                         int records = 0, longint header_clock_step = 0,
+                         longint preamble_limit = 3000);
     int last;
     frame = 0;
     tau = 0;
@@ -761,7 +806,7 @@ module tb_track_loop;
     last = frame - 1;
     send_event(1'b1, 1'b0, 1'b0, last);
     wait_clocks(2);
-    if (cfg.track_enable) check_lock("preamble", 3000, 16000);
+    if (cfg.track_enable) check_lock("preamble", preamble_limit, 16000);
     run_frame(0, 1'b0, 1'b0);
     send_event(1'b0, 1'b1, 1'b0, last);
     check_correction(last, boundary_phase[last+1]);
@@ -845,6 +890,76 @@ module tb_track_loop;
     // Nothing loads after the loss
     run_frame(1, 1'b1, 1'b0);
     run_frame(1, 1'b1, 1'b0);
+    enable = 1'b0;
+    ref_state = REF_OFF;
+    ref_restart();
+    wait_clocks(10);
+  endtask
+
+  // A step of the transmitter offset after the delimiter, in the sequence or
+  // the data, which the loops cannot follow
+  task automatic receive_slip(int sequence_blocks, int records, real ppm_after, int loss_limit);
+    int last, updates, losses_before;
+    frame = 0;
+    tau = 0;
+    carrier_phase = 0.0;
+    pulse_position = 0.0;
+    block_phase_peak = 0.0;
+    taps = 8 * code_length;
+    cfg.code_len = CODE_LEN_WIDTH'(code_length);
+    cfg.sts_pulses = SYMBOL_COUNT_WIDTH'(sequence_blocks * STS_PULSES_PER_BLOCK);
+    loaded_carrier = true_carrier;
+    loaded_clock = (true_carrier * longint'(cfg.clock_ratio)) >>> 16;
+    losses_before = losses;
+
+    $display("[track_loop] reception with a step to %0.1f ppm after the delimiter, %0d blocks",
+             ppm_after, sequence_blocks);
+    enable = 1'b1;
+    wait_clocks(20);
+    acquire(loaded_carrier, loaded_clock);
+    run_frame(1, 1'b0, 1'b0);
+    run_frame(1, 1'b0, 1'b0);
+    for (int index = 0; index < 40; index++) run_frame(1, 1'b1, index == 0);
+    for (int index = 0; index < DELIM_SYMBOLS; index++) begin
+      run_frame(DELIM_NEGATIVE[index] ? -1 : 1, 1'b1, 1'b0);
+    end
+    last = frame - 1;
+    send_event(1'b1, 1'b0, 1'b0, last);
+    run_frame(0, 1'b0, 1'b0);
+    send_event(1'b0, 1'b1, 1'b0, last);
+    check_correction(last, boundary_phase[last+1]);
+    for (int index = 0; index < 3; index++) run_frame(0, 1'b0, 1'b0);
+    if (losses != losses_before) fail("lock lost before the step");
+
+    // Step, then run until the loss
+    set_offset(ppm_after);
+    updates = 0;
+    if (sequence_blocks != 0) begin
+      for (int index = 0; index < sequence_blocks && ref_state == REF_SEQUENCE; index++) begin
+        run_block();
+        updates++;
+      end
+    end else begin
+      for (int index = 0; index < records && ref_state == REF_DATA; index++) begin
+        run_data_record();
+        updates++;
+      end
+    end
+    wait_clocks(LATENCY + 5);
+    if (losses != losses_before + 1) begin
+      fail($sformatf("%0d losses of lock after the step", losses - losses_before));
+    end else begin
+      $display("[track_loop] lock lost %0d %s after the step", updates,
+               sequence_blocks != 0 ? "blocks" : "data records");
+      if (updates > loss_limit) fail("loss of lock found too late");
+    end
+
+    // Nothing loads after the loss
+    if (sequence_blocks != 0) begin
+      run_block();
+    end else begin
+      run_data_record();
+    end
     enable = 1'b0;
     ref_state = REF_OFF;
     ref_restart();
@@ -949,6 +1064,10 @@ module tb_track_loop;
     cfg.clock_kp_shift = 5'd2;
     cfg.clock_ki_shift = 5'd5;
     cfg.clock_ratio = 16'($rtoi(CLOCK_RATIO * 65536.0));
+    cfg.seq_carrier_kp_shift = 5'd0;
+    cfg.seq_carrier_ki_shift = 5'd3;
+    cfg.seq_clock_kp_shift = 5'd4;
+    cfg.seq_clock_ki_shift = 5'd10;
     enable = 1'b0;
     timeout = 1'b0;
     acq_load = 1'b0;
@@ -997,6 +1116,14 @@ module tb_track_loop;
       receive(40, -1500, -300, STS_BLOCKS_PER_MESSAGE, 1'b0);
     end
 
+    // Acquisition 1.2 ppm off at 40 ppm, 30 preamble updates and the longest sequence
+    // The preamble loop has not settled when the delimiter comes, so the
+    // sequence blocks must take up the rest of the offset.
+    code_length = 127;
+    set_offset(40.0);
+    receive(30 - DELIM_SYMBOLS, UNSETTLED_CARRIER_ERROR, 0, STS_BLOCKS_PER_MESSAGE, 1'b0, 1'b0, 0, 0,
+            UNSETTLED_CARRIER_ERROR);
+
     // A replaced candidate leaves the last delimiter symbol out of H
     code_length = 127;
     set_offset(20.0);
@@ -1020,6 +1147,13 @@ module tb_track_loop;
     set_offset(20.0);
     receive_step(24, 16, 30.0, 12);
 
+    // Steps after the delimiter lose the lock in the sequence and in the data
+    code_length = 127;
+    set_offset(20.0);
+    receive_slip(STS_BLOCKS_PER_MESSAGE, 0, 30.0, 16);
+    set_offset(20.0);
+    receive_slip(0, 200, 30.0, 40);
+
     // A delimiter timeout while an update is in flight
     code_length = 127;
     set_offset(20.0);
@@ -1039,7 +1173,7 @@ module tb_track_loop;
 
     wait_clocks(100);
     if (expected.size() != 0) fail("loads still expected at the end");
-    if (losses != 1) fail($sformatf("%0d losses of lock, expected one", losses));
+    if (losses != 3) fail($sformatf("%0d losses of lock, expected three", losses));
     $display(
         "[track_loop] %0d loads checked, %0d carrier and %0d clock updates, %0d holds, %0d blocks, %0d data records",
         loads_seen, carrier_updates, clock_updates, holds, blocks, data_records);

@@ -8,8 +8,8 @@ clock loop. They are updated once per symbol from the engine's reference-tap
 record in the preamble, once per AES block in the sequence, and once per
 1,024 samples from the demodulator's decision-directed records in the header
 and payload. The unit also works out the fractional-timing correction that the
-first-path unit adds to the timestamp, and it reports a loss of lock in the
-preamble. The arithmetic is defined in the Menorca-UWB
+first-path unit adds to the timestamp, and it reports a loss of lock from the
+acquisition load to the end of the payload. The arithmetic is defined in the Menorca-UWB
 specification (Receive datapath: Tracking loops, Clock NCO, labels and slips,
 and First path and timestamp). This guide covers the structure, the clock
 timing and the settings.
@@ -74,7 +74,8 @@ Ports
    * - cfg
      - in
      - Configuration. The unit reads code_len, p_ref, clock_ratio,
-       sts_pulses, track_enable and the four gain shifts.
+       sts_pulses, track_enable, the four preamble gain shifts and the four
+       sequence gain shifts.
    * - ctl_trk_enable
      - in
      - Receive enable level of the front end
@@ -87,7 +88,8 @@ Ports
      - Acquisition's rate load, passed on to the front in the same clock
    * - front_trk_label_p0, front_trk_phase_p0
      - in
-     - Labels and the reduced clock NCO phase of the same clock
+     - Labels and the reduced clock NCO phase of the same clock. The phase
+       is also delayed by five clocks for the sequence records.
    * - eng_trk_frame_start, eng_trk_frame, ctl_trk_eng_mode,
        ctl_trk_eng_write
      - in
@@ -121,7 +123,7 @@ Ports
    * - trk_ctl_lock_lost
      - out
      - One-clock loss of lock, in the clock where the update's loads would
-       have been presented
+       have been presented. It can come in Track, Sequence and Data.
 
 Timing
 ------
@@ -163,6 +165,10 @@ after the loads. Sequence and data records come much further apart. The
 checker asserts that no record of a kind the state takes arrives while an
 update is in flight.
 
+A sequence record arrives 5 clocks after the front output clock that carries
+the block's last sample at window tap S_PRE + 1, so the unit keeps the phase
+of the last five clocks and reads the oldest one with the record.
+
 The front applies a load in clock n from its output clock n + 5, as its guide
 states for rate loads. The hold load is presented in the clock after the
 candidate event, and an acquisition load passes through in its own clock.
@@ -185,11 +191,17 @@ loads the integrators alone (R = I_c and rho = F + I_t), so no proportional
 kick stays in the rates through the guard. A rejected candidate resumes
 tracking. At the confirmation the unit forms the correction from the phase
 sums of the accumulated frames and the boundary phase of the RMARKER frame.
-With a sequence, each AES block record then updates the carrier loop and
-reloads both rates. A block spans 16,384 samples, so its rate step is
-4 theta_c in place of the symbol step (theta_c RECIP[L]) >>> 8, with the
-preamble's carrier shifts. Without a sequence the loops stay on hold until the
-first header record.
+
+With a sequence, each AES block record then updates both loops. A block spans
+16,384 samples, so the rate steps are 4 theta_c and 4 eps in place of the
+symbol steps, and the loops use the sequence shifts, because with the
+preamble ones they would keep only 1/16 of their bandwidth. The block's phase
+is referred to its middle, 8,128 samples before its last sample, and compared
+with the weighted mean phase of the correction, as for a data record. The
+update of the last block loads the integrators alone, like the hold load, so
+no proportional kick stays in the rates through the gap before the first data
+record. Without a sequence the loops stay on hold until the first header
+record.
 
 Through the header and payload the loops follow data records. The header
 demodulator forms a record for every header bit and for every eight payload
@@ -223,6 +235,12 @@ Settings
      - 6, 14
      - Right shifts of the clock rate step in the proportional and integral
        paths
+   * - SEQ_CARRIER_KP, SEQ_CARRIER_KI
+     - 0, 3
+     - The carrier shifts in the Sequence state
+   * - SEQ_CLOCK_KP, SEQ_CLOCK_KI
+     - 4, 10
+     - The clock shifts in the Sequence state
 
 A shift of k takes 2^-k of the step that would remove the error within one
 symbol, within one block in the sequence, or within one data record. The
@@ -232,6 +250,13 @@ integrator through CLOCK_RATIO, and at -15 dB the early-late error of one
 symbol has a spread of about a third of a sample, so a stronger clock loop
 only moves the timing phase with noise. Raise CLOCK_KI towards 2 CLOCK_KP only
 when CLOCK_RATIO is not known exactly.
+
+The sequence shifts are larger because a block is 16 symbols long at
+L = 127 and the preamble can leave part of the acquisition error in the
+carrier integrator. At SEQ_CARRIER_KP = 0 the proportional path takes out the
+whole phase error of one block over the next, which is what keeps the phase
+within 1/8 turn when the preamble leaves 0.06 turn a block. The sequence
+clock shifts follow the KI = 2 KP rule for a damping of 1.
 
 Special cases
 -------------
@@ -256,6 +281,13 @@ Special cases
   receive controller turns the pulse into a delimiter timeout, so inside an
   open window the sequencer counts DELIM_TIMEOUT and acquisition starts again,
   and its load puts the unit back in Track.
+- After the confirmation the flag history starts again, and four flags out
+  of the last eight sequence and data records mean a loss of lock. A sequence
+  record is flagged when c_I < abs(c_Q), a data record when
+  abs(c_I) < abs(c_Q), both a carrier error beyond 1/8 turn. The limit is
+  lower than in the preamble because a data loop that keeps slipping flags
+  only about half of its records. The unit reacts as in the preamble, and the
+  receive controller ends the frame.
 
 Verification
 ------------
@@ -265,9 +297,9 @@ ends before the next record the state takes, an estimate register that holds
 still while the terms are formed, a free divider at every start, commits only in the state that took the record, no commit while
 off or on hold, the hold load of the integrators, a load only after a hold or
 a commit, a quiet unit while the receiver is off, a correction within 40
-clocks of the confirmation and within its range, a clock integrator that the
-sequence updates leave alone, and a loss of lock only in Track, followed by
-Off and no load.
+clocks of the confirmation and within its range, the integrators alone after
+the last sequence block, and a loss of lock only in Track, Sequence or Data,
+followed by Off and no load.
 
 .. list-table::
    :header-rows: 1
@@ -286,15 +318,20 @@ Off and no load.
        must settle within stated bounds. Sequences of 32 blocks (P = 4,096)
        run at L = 31, 64 and 127 at both offsets with the reset gains, each
        block advancing the signal by 16,384 samples, and the carrier phase
-       against H must stay within 1/8 turn in every block. Three receptions
+       against H must stay within 1/8 turn in every block and the rates and
+       the pulse must settle at the end of the sequence. A reception at
+       +40 ppm with the acquisition 1.2 ppm (33,500 units) off, 30 preamble
+       updates and 32 blocks at L = 127 holds the sequence to the same
+       bounds, with no bound on the preamble's rates. Three receptions
        (L = 127 at +35 and -35 ppm, one with a sequence, and L = 31) step the
        transmitter clock by 8,000 (2^-32 per sample, 1.9 ppm) at the header
        and run 2,052 data records, as many as the longest payload gives. The
        carrier phase must stay within 1/8 turn and the pulse within 1/4 sample
        in every record, and the rates must settle as in the preamble. A step
        from +20 to +30 ppm after 24 preamble frames must give exactly one loss
-       of lock within 12 frames, and no reception without a step may give
-       one. Two receptions (L = 31 and L = 127) meet an acquisition load, a
+       of lock within 12 frames. The same step at the start of a 32-block
+       sequence must lose the lock within 16 blocks, and at the start of the
+       data within 40 records. No reception without a step may give one. Two receptions (L = 31 and L = 127) meet an acquisition load, a
        candidate and a delimiter timeout in the middle of the timing detector,
        20 clocks after a record while E is summed and 45 clocks after one
        while its CORDIC runs. The dropped update must load nothing, the
@@ -316,8 +353,6 @@ Limitations
   errors near the noise limit weaken the detectors, and the payload groups
   are flipped period by period before the Viterbi decoder has corrected them.
 - A payload's last group of fewer than eight periods gives no record.
-- The clock error is not formed from sequence blocks, and the clock rate
-  follows the carrier integrator there.
 - The reference phase is taken at tap P_REF and the boundary phase at tap 0,
   so the correction leaves out the drift over P_REF samples, 0.16 units at
   40 ppm with the reset P_REF of 64.
@@ -332,5 +367,9 @@ Limitations
   an 8 GHz carrier turns it by 0.08 turn a symbol. The loss of lock then
   returns the receiver to acquisition, which needs enough preamble left to
   detect again and accumulate a new estimate.
-- The loss of lock is watched only in the preamble. A slip in the sequence,
-  header or payload is not detected.
+- A data loop that has slipped by exactly half a turn and locked again is
+  not seen by the loss of lock, because its decisions turn with it. The
+  header CRC or the frame check catches it.
+- The unit test checks the loss of lock after the delimiter on records far
+  less noisy than those of a -15 dB frame. Its false rate on clean frames at
+  -15 dB rests on the top-level lines that were run.

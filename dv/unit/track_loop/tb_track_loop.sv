@@ -949,8 +949,8 @@ module tb_track_loop;
     if (losses != losses_before + 1) begin
       fail($sformatf("%0d losses of lock after the step", losses - losses_before));
     end else begin
-      $display("[track_loop] lock lost %0d %s after the step", updates,
-               sequence_blocks != 0 ? "blocks" : "data records");
+      string unit = sequence_blocks != 0 ? "blocks" : "data records";
+      $display("[track_loop] lock lost %0d %s after the step", updates, unit);
       if (updates > loss_limit) fail("loss of lock found too late");
     end
 
@@ -1121,8 +1121,8 @@ module tb_track_loop;
     // sequence blocks must take up the rest of the offset.
     code_length = 127;
     set_offset(40.0);
-    receive(30 - DELIM_SYMBOLS, UNSETTLED_CARRIER_ERROR, 0, STS_BLOCKS_PER_MESSAGE, 1'b0, 1'b0, 0, 0,
-            UNSETTLED_CARRIER_ERROR);
+    receive(30 - DELIM_SYMBOLS, UNSETTLED_CARRIER_ERROR, 0, STS_BLOCKS_PER_MESSAGE, 1'b0, 1'b0, 0,
+            0, UNSETTLED_CARRIER_ERROR);
 
     // A replaced candidate leaves the last delimiter symbol out of H
     code_length = 127;

@@ -57,6 +57,11 @@ class mnr_model_rx;
   longint loop_clocks[$];
   logic signed [31:0] loop_carrier[$];
   logic signed [31:0] loop_clock[$];
+  string loop_kind[$];
+
+  // Offsets that the testbench adds to every acquisition rate load
+  int carrier_offset;
+  int clock_offset;
   mnr_model_header header;
   mnr_model_sts sts;
   mnr_model_rx_result result;
@@ -132,6 +137,10 @@ class mnr_model_rx;
     first_path = new();
     track = new();
     track_trace = $test$plusargs("track_trace");
+    carrier_offset = 0;
+    clock_offset = 0;
+    void'($value$plusargs("acq_carrier_offset=%d", carrier_offset));
+    void'($value$plusargs("acq_clock_offset=%d", clock_offset));
     labeller.reference_tap = int'(cfg.p_ref);
     header = new();
     sts = new(frame);
@@ -167,21 +176,31 @@ class mnr_model_rx;
 
     // Load the acquired rates and the jump
     if (update_pending && clock_index == update_clock) begin
+      result.carrier_rate += 32'(carrier_offset);
+      result.clock_rate += 32'(clock_offset);
       derotator.rate = result.carrier_rate;
       labeller.rate  = result.clock_rate;
       labeller.request_jump(result.jump_offset);
       update_pending = 0;
-      track.start(result.carrier_rate, result.clock_rate);
+      track.start(derotator.rate, labeller.rate);
       loop_clocks.delete();
+      loop_carrier.delete();
+      loop_clock.delete();
+      loop_kind.delete();
+      result.note_load(clock_index - MODEL_LOAD_CLOCKS, derotator.rate, labeller.rate,
+                       "acquisition");
     end
 
     // Load the loop rates that fall due
     while (loop_clocks.size() != 0 && loop_clocks[0] <= longint'(clock_index)) begin
       derotator.rate = loop_carrier[0];
       labeller.rate  = loop_clock[0];
+      result.note_load(loop_clocks[0] - MODEL_LOAD_CLOCKS, loop_carrier[0], loop_clock[0],
+                       loop_kind[0]);
       void'(loop_clocks.pop_front());
       void'(loop_carrier.pop_front());
       void'(loop_clock.pop_front());
+      void'(loop_kind.pop_front());
     end
 
     // Condition, derotate and label
@@ -445,7 +464,7 @@ class mnr_model_rx;
   endfunction
 
   // Queue the loop rates presented to the front in a given clock
-  function void schedule_loop(longint clock);
+  function void schedule_loop(longint clock, string kind);
     if (clock + MODEL_LOAD_CLOCKS <= longint'(clock_index))
       $error(
           "loop load for clock %0d computed in clock %0d", clock + MODEL_LOAD_CLOCKS, clock_index
@@ -453,6 +472,7 @@ class mnr_model_rx;
     loop_clocks.push_back(clock + MODEL_LOAD_CLOCKS);
     loop_carrier.push_back(track.carrier_rate);
     loop_clock.push_back(track.clock_rate);
+    loop_kind.push_back(kind);
   endfunction
 
   // Drop the loads not yet presented when a loop event comes
@@ -461,6 +481,7 @@ class mnr_model_rx;
       void'(loop_clocks.pop_back());
       void'(loop_carrier.pop_back());
       void'(loop_clock.pop_back());
+      void'(loop_kind.pop_back());
     end
   endfunction
 
@@ -538,7 +559,7 @@ class mnr_model_rx;
         lose_lock(record_clock);
       end else if (proposed) begin
         track.commit();
-        schedule_loop(record_clock + MODEL_LOOP_CLOCKS);
+        schedule_loop(record_clock + MODEL_LOOP_CLOCKS, "preamble");
         if (track_trace) $display("[model] %s", track.rates_text());
       end
     end else begin
@@ -549,12 +570,13 @@ class mnr_model_rx;
     if ((state == DELIM_CANDIDATE || state == DELIM_REPLACE) &&
         (track.state == LOOP_TRACK || track.state == LOOP_HOLD)) begin
       track.hold();
-      if (cfg.track_enable) schedule_loop(event_clock + 1);
+      if (cfg.track_enable) schedule_loop(event_clock + 1, "hold");
     end
     if (state == DELIM_REJECT && track.state == LOOP_HOLD) track.state = LOOP_TRACK;
     if (timeout) track.state = LOOP_OFF;
     if (state == DELIM_CONFIRM) begin
       if (track.state != LOOP_OFF) track.state = (cfg.sts_pulses != 0) ? LOOP_SEQUENCE : LOOP_DATA;
+      track.tracking_flags.delete();
       result.clock_integral = track.loop_clock_rate();
     end
     record_state = state;
@@ -589,11 +611,21 @@ class mnr_model_rx;
     end
     if (!placed) return;
 
-    // Run the carrier loop on the block's record
+    // Run both loops on the block's record, unless its flag completes a loss of lock
+    result.sequence_turns.push_back(mnr_model_track::record_turns(sequence_ref, track.last_h));
     if (track.state == LOOP_SEQUENCE && cfg.track_enable) begin
-      track.update_sequence(sequence_ref, cfg);
-      track.commit();
-      schedule_loop(longint'(clock_index) + MODEL_STS_RECORD + MODEL_LOOP_CLOCKS);
+      longint record_clock = longint'(clock_index) + MODEL_STS_RECORD;
+      track.update_sequence(sequence_ref, labeller.tau >>> 16, cfg,
+                            sequence_block == sts.pulses / STS_PULSES_PER_BLOCK - 1);
+      track.note_tracking_record(0);
+      if (track.tracking_lock_lost()) lose_lock(record_clock);
+      else begin
+        track.commit();
+        schedule_loop(record_clock + MODEL_LOOP_CLOCKS, "sequence");
+      end
+      if (track_trace)
+        $display("[model] sequence block %0d: %s, %s", sequence_block, track.errors_text(1),
+                 track.rates_text());
     end
     result.sequence_records++;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
@@ -621,8 +653,13 @@ class mnr_model_rx;
     track.state = LOOP_DATA;
     if (!cfg.track_enable) return;
     track.update_data(x, labeller.tau >>> 16, cfg);
+    track.note_tracking_record(1);
+    if (track.tracking_lock_lost()) begin
+      lose_lock(longint'(clock_index) + MODEL_DATA_RECORD);
+      return;
+    end
     track.commit();
-    schedule_loop(longint'(clock_index) + MODEL_DATA_RECORD + MODEL_LOOP_CLOCKS);
+    schedule_loop(longint'(clock_index) + MODEL_DATA_RECORD + MODEL_LOOP_CLOCKS, "data");
     if (track_trace)
       $display("[model] header bit %0d: %s, %s", j, track.errors_text(1), track.rates_text());
   endfunction
@@ -632,6 +669,7 @@ class mnr_model_rx;
     track.state = LOOP_OFF;
     refusing = 0;
     result.lock_losses++;
+    result.lock_loss_clocks.push_back(record_clock + MODEL_LOOP_CLOCKS);
     lock_pending = 1;
     lock_clock = record_clock + MODEL_LOOP_CLOCKS;
     lock_decision_clock = lock_clock + MODEL_FRONT_LATENCY + 2;

@@ -77,6 +77,18 @@ class mnr_model_rx_result;
   int skips;
   int repeats;
 
+  // Rate loads presented to the front, by the model's own clock count
+  longint load_clocks[$];
+  logic signed [31:0] load_carrier_rates[$];
+  logic signed [31:0] load_clock_rates[$];
+  string load_kinds[$];
+
+  // Phase of every sequence block record against H, in turns
+  real sequence_turns[$];
+
+  // Clocks in which each loss of lock is reported, by the model's own clock count
+  longint lock_loss_clocks[$];
+
   function new();
     detected = 0;
     detect_frame = -1;
@@ -176,6 +188,14 @@ class mnr_model_rx_result;
         else words.push_back('0);
       end
     end
+  endfunction
+
+  function void note_load(longint clock, logic signed [31:0] carrier, logic signed [31:0] clock_rate,
+                          string kind);
+    load_clocks.push_back(clock);
+    load_carrier_rates.push_back(carrier);
+    load_clock_rates.push_back(clock_rate);
+    load_kinds.push_back(kind);
   endfunction
 
 endclass

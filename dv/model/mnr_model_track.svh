@@ -19,6 +19,8 @@ class mnr_model_track;
   localparam int RATE_BITS = 32;
   localparam int RECIP_SHIFT = 8;
   localparam int SEQUENCE_GAIN = 4;
+  localparam int SEQUENCE_MIDDLE = 127;
+  localparam int SEQUENCE_MIDDLE_SHIFT = 10;
   localparam int DATA_GAIN = 64;
   localparam int DATA_HALF_SPAN_SHIFT = 7;
   localparam int RATIO_SHIFT = 16;
@@ -49,6 +51,11 @@ class mnr_model_track;
   int updates;
   bit negative;
   bit negative_records[$];
+
+  // Detector sums of the latest record, and the flags watched after the confirmation
+  longint in_phase;
+  longint quadrature;
+  bit tracking_flags[$];
 
   // Phase sums and the H of the last estimator record
   longint sum;
@@ -165,6 +172,24 @@ class mnr_model_track;
     return u.i * v.i + u.q * v.q;
   endfunction
 
+  // Carrier phase of a record against H in turns, without the sign correction
+  static function real record_turns(mnr_model_complex_t record_y[NUM_ANTENNAS][3],
+                                    mnr_model_complex_t record_h[NUM_ANTENNAS][3]);
+    int y_shift = detector_shift(record_y);
+    int h_shift = detector_shift(record_h);
+    real c_i = 0.0;
+    real c_q = 0.0;
+    foreach (record_y[a, d]) begin
+      longint y_i = record_y[a][d].i >>> y_shift;
+      longint y_q = record_y[a][d].q >>> y_shift;
+      longint h_i = record_h[a][d].i >>> h_shift;
+      longint h_q = record_h[a][d].q >>> h_shift;
+      c_i += real'(y_i * h_i + y_q * h_q);
+      c_q += real'(y_q * h_i - y_i * h_q);
+    end
+    return $atan2(c_q, c_i) / (2.0 * 3.14159265358979);
+  endfunction
+
   // Sign-corrected carrier and timing angles of one record
   function void detect(mnr_model_complex_t record_y[NUM_ANTENNAS][3],
                        mnr_model_complex_t record_h[NUM_ANTENNAS][3]);
@@ -196,6 +221,8 @@ class mnr_model_track;
     end
 
     // Flip by the symbol decision
+    in_phase = c_i;
+    quadrature = c_q;
     negative = (c_i < 0);
     sign = negative ? -1 : 1;
     carrier_error = int'(mnr_model_math::wrap(
@@ -234,14 +261,34 @@ class mnr_model_track;
                            (clock_step >>> cfg.clock_kp_shift));
   endfunction
 
-  // The sequence record stands in for Y against the last estimator H, and I_t keeps its value
-  function void update_sequence(mnr_model_complex_t y[NUM_ANTENNAS][3], mnr_cfg_t cfg);
+  // A sequence record refers to the middle of its block, 8,128 samples before its end phase, and
+  // the last block of the sequence loads the integrators alone
+  function void update_sequence(mnr_model_complex_t y[NUM_ANTENNAS][3], longint end_phase,
+                                mnr_cfg_t cfg, bit last);
+    longint middle_phase;
+    longint clock_step;
     detect(y, last_h);
-    clock_error = 0;
-    carrier_filter(cfg, SEQUENCE_GAIN * longint'(carrier_error), cfg.carrier_kp_shift,
-                   cfg.carrier_ki_shift);
-    next_clock_integral = clock_integral;
-    next_clock_rate = rate(longint'(next_implied_clock) + longint'(clock_integral));
+    template_phase = delimiter_phase;
+    middle_phase = mnr_model_math::wrap(
+        end_phase - ((SEQUENCE_MIDDLE * longint'(clock_rate)) >>> SEQUENCE_MIDDLE_SHIFT), ERROR_BITS);
+    clock_error = mnr_model_math::saturate_signed(
+        template_phase - middle_phase - ((SLOPE_NUMERATOR * longint'(timing_error)) >>> SLOPE_SHIFT),
+        ERROR_BITS
+    );
+
+    // Run both filters with the sequence shifts
+    carrier_filter(cfg, SEQUENCE_GAIN * longint'(carrier_error), cfg.seq_carrier_kp_shift,
+                   cfg.seq_carrier_ki_shift);
+    clock_step = SEQUENCE_GAIN * clock_error;
+    next_clock_integral = rate(longint'(clock_integral) + (clock_step >>> cfg.seq_clock_ki_shift));
+    next_clock_rate = rate(longint'(next_implied_clock) + longint'(next_clock_integral) +
+                           (clock_step >>> cfg.seq_clock_kp_shift));
+
+    // Drop both proportional terms after the last block
+    if (last) begin
+      next_carrier_rate = next_carrier_integral;
+      next_clock_rate = rate(longint'(next_implied_clock) + longint'(next_clock_integral));
+    end
   endfunction
 
   // A data record spans 1,024 samples and refers to its middle, 512 samples before its end phase.
@@ -276,6 +323,21 @@ class mnr_model_track;
   function bit lock_lost();
     int count = 0;
     foreach (negative_records[n]) count += int'(negative_records[n]);
+    return count >= LOCK_LIMIT;
+  endfunction
+
+  // Keep the flag of a used sequence or data record, c_I < 0 for a sequence record and
+  // abs(c_Q) > abs(c_I) for a data record, whose c_I follows its own decisions
+  function void note_tracking_record(bit data);
+    longint magnitude_i = (in_phase < 0) ? -in_phase : in_phase;
+    longint magnitude_q = (quadrature < 0) ? -quadrature : quadrature;
+    tracking_flags.push_back(data ? (magnitude_q > magnitude_i) : (in_phase < 0));
+    if (tracking_flags.size() > LOCK_RECORDS) void'(tracking_flags.pop_front());
+  endfunction
+
+  function bit tracking_lock_lost();
+    int count = 0;
+    foreach (tracking_flags[n]) count += int'(tracking_flags[n]);
     return count >= LOCK_LIMIT;
   endfunction
 

@@ -47,6 +47,8 @@ class Channel:
         self.gain = 1.0
         self.step_ppm = None
         self.step_sample = 0.0
+        self.phase_steps = []
+        self.carrier_steps = []
 
     @property
     def turns_per_sample(self):
@@ -75,6 +77,13 @@ class Channel:
             second = self.step_ppm * 1e-6 * self.carrier_hz / SAMPLE_RATE
             after = n >= self.step_sample
             turns[after] = self.turns_per_sample * self.step_sample + second * (n[after] - self.step_sample)
+
+        # Add the carrier steps, which leave the sample clock as it is
+        for sample, turns_step in self.phase_steps:
+            turns[n >= sample] += turns_step
+        for sample, ppm in self.carrier_steps:
+            after = n >= sample
+            turns[after] += ppm * 1e-6 * self.carrier_hz / SAMPLE_RATE * (n[after] - sample)
         return turns + self.carrier_phase
 
     @property
@@ -296,6 +305,25 @@ def read_adc(path):
     return fields, i, q
 
 
+def step_sample(channel, frame, launch, where):
+    """Receive sample of a step given as a number, or as sequence+N or header+N transmit samples."""
+    part, _, offset = where.partition("+")
+    starts = {"sequence": frame.sequence_start, "header": frame.header_start}
+    if part not in starts:
+        return float(where)
+    position = starts[part] + float(offset or 0) + mnr_air.PULSE_PEAK
+    return float(channel.arrival(launch, position)[0])
+
+
+def parse_steps(items, channel, frame, launch):
+    """WHERE:VALUE pairs of --phase-step and --carrier-step."""
+    steps = []
+    for item in items or []:
+        where, _, value = item.rpartition(":")
+        steps.append((step_sample(channel, frame, launch, where), float(value)))
+    return steps
+
+
 def parse_paths(text):
     paths = []
     for item in text.split(","):
@@ -343,6 +371,10 @@ def main():
     parser.add_argument("--gain", type=float, default=1.0)
     parser.add_argument("--step-ppm", type=float, help="offset after a step of the transmitter clock")
     parser.add_argument("--step-sample", type=float, default=0.0, help="receive sample of the clock step")
+    parser.add_argument("--phase-step", action="append", metavar="WHERE:TURNS",
+                        help="carrier phase step from a receive sample, or sequence+N or header+N")
+    parser.add_argument("--carrier-step", action="append", metavar="WHERE:PPM",
+                        help="carrier frequency step alone, placed as --phase-step")
     parser.add_argument("--analog", action="store_true", help="write the samples ahead of the ADC")
     parser.add_argument("--gain-steps", help="CLOCK:INDEX,... gain index of the figures radio from each clock on")
     parser.add_argument("--skip-clocks", type=int, default=0, help="clocks left out at the start of the file")
@@ -365,6 +397,12 @@ def main():
 
     gap = args.frame_gap or frame.length + 1000
     launches = [args.launch + n * gap for n in range(args.frames)]
+    channel.phase_steps = parse_steps(args.phase_step, channel, frame, launches[0])
+    channel.carrier_steps = parse_steps(args.carrier_step, channel, frame, launches[0])
+    for sample, turns in channel.phase_steps:
+        print(f"[channel] carrier phase step of {turns} turn at receive sample {sample:.1f}")
+    for sample, ppm in channel.carrier_steps:
+        print(f"[channel] carrier frequency step of {ppm} ppm at receive sample {sample:.1f}")
     length = args.samples or int(math.ceil(launches[-1] + frame.length * 1.001 + 64))
     print(f"[channel] L={len(frame.code)} N={frame.pre_symbols} P={len(frame.sts)} "
           f"frames={args.frames} samples={length} seed={args.seed}")
@@ -399,6 +437,8 @@ def main():
         "step_sample": args.step_sample,
         "gain_steps": args.gain_steps or "none",
         "skip_clocks": args.skip_clocks,
+        "phase_steps": ",".join(f"{a:.1f}:{b}" for a, b in channel.phase_steps) or "none",
+        "carrier_steps": ",".join(f"{a:.1f}:{b}" for a, b in channel.carrier_steps) or "none",
     }
     writer = write_analog if args.analog else write_adc
     clocks = writer(args.out, result, args.time0, fields)

@@ -66,6 +66,8 @@ module mnr_tb_top;
       .radio(radio)
   );
 
+  mnr_tb_track_probe track_probe (.clk(clk));
+
   // Second instance for two-way rounds, clocked only under +peer
   mnr_tb_sys_if peer_sys (.clk(peer_clk));
   mnr_tb_axil_if peer_axil (

@@ -97,6 +97,20 @@ accuracy acc_ppm_m20.adc --launch 1111.1 --ppm -20 --seed 53
 accuracy acc_ppm_p20.adc --launch 700.9 --ppm 20 --seed 54
 accuracy acc_ppm_p40.adc --launch 1500.5 --ppm 40 --seed 55
 
+# The longest sequence after a short preamble, which gives about 30 preamble updates
+sequence_key="--key 0f1e2d3c4b5a69788796a5b4c3d2e1f0 --nonce 00112233445566778899aabb --counter 96"
+stimulus seq_reach_n36.adc --code-len 127 --pre-symbols 36 --carrier-phase 0.2 --launch 1400.75 \
+  --ppm 40 --sts-pulses 4096 $sequence_key --seed 62
+
+# Sudden carrier steps that slip the loops, at pulse 2,048 of the sequence and at header bit 16
+slip() {
+  accuracy "$@" --launch 1400.75 --ppm 40 --sts-pulses 4096 $sequence_key --seed 63
+}
+slip slip_seq_phase.adc --phase-step sequence+262144:0.5
+slip slip_seq_carrier.adc --carrier-step sequence+262144:2
+slip slip_hdr_phase.adc --phase-step header+16384:0.5
+slip slip_hdr_carrier.adc --carrier-step header+16384:10
+
 # A step of the transmitter clock from +20 to +30 ppm in preamble symbol 24
 accuracy acc_ppm_step.adc --launch 1000 --ppm 20 --step-ppm 30 --step-sample 25384 --seed 56
 

@@ -123,6 +123,154 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     return real'($signed(value));
   endfunction
 
+  function real clock_ppm(logic signed [31:0] rate, real truth);
+    return (real'(rate) - truth) / 4294.967296;
+  endfunction
+
+  // Print one load of the clock rate against the model and the channel
+  function void report_clock_load(mnr_model_pkg::mnr_model_rx_result expected, int n, real truth,
+                                  string where);
+    if (n < 0 || n >= expected.load_clocks.size()) begin
+      error($sformatf("the model has no %s load of the rates", where));
+      return;
+    end
+    if (n >= mnr_tb_track_log::loads.size()) begin
+      error($sformatf("the design made no %s load of the rates (load %0d)", where, n));
+      return;
+    end
+    info($sformatf(
+         "clock rate at the %s (load %0d, %s): design %0d, model %0d, channel %0.0f, %0.3f ppm off",
+         where,
+         n,
+         expected.load_kinds[n],
+         mnr_tb_track_log::loads[n].clock_rate,
+         expected.load_clock_rates[n],
+         truth,
+         clock_ppm(
+             mnr_tb_track_log::loads[n].clock_rate, truth
+         )
+         ));
+  endfunction
+
+  // Print the model's sequence phase against H, unwrapped over the blocks, and its check flags
+  function void report_sequence_phase(mnr_model_pkg::mnr_model_rx_result expected);
+    real unwrapped = 0.0;
+    real largest = 0.0;
+    int worst = 0;
+    string flags = "";
+    foreach (expected.sequence_turns[j]) begin
+      real step = expected.sequence_turns[j] - ((j == 0) ? 0.0 : expected.sequence_turns[j-1]);
+      step = step - $floor(step + 0.5);
+      unwrapped = (j == 0) ? expected.sequence_turns[0] : unwrapped + step;
+      if (magnitude(unwrapped) > magnitude(largest)) begin
+        largest = unwrapped;
+        worst   = j;
+      end
+    end
+    if (expected.sts_early) flags = {flags, " EARLY"};
+    if (expected.sts_late) flags = {flags, " LATE"};
+    if (expected.sts_low_power) flags = {flags, " WEAK"};
+    info($sformatf(
+         "model sequence phase against H over %0d blocks: first %0.3f, last %0.3f, largest %0.3f turns at block %0d, power ratio %0.3f,%s",
+         expected.sequence_turns.size(),
+         (expected.sequence_turns.size() != 0) ? expected.sequence_turns[0] : 0.0,
+         unwrapped,
+         largest,
+         worst,
+         expected.sts_power_ratio,
+         string'((flags == "") ? " no flag" : flags)
+         ));
+  endfunction
+
+  // Compare the clocks of every loss of lock with the model's, counted as the loads are
+  function void compare_losses(mnr_model_pkg::mnr_model_rx_result expected);
+    longint offset;
+    string seen = "";
+    string predicted = "";
+    bit same = (mnr_tb_track_log::lock_losses.size() == expected.lock_loss_clocks.size());
+    if (mnr_tb_track_log::loads.size() == 0 || expected.load_clocks.size() == 0) begin
+      error("no acquisition load to count the losses of lock from");
+      return;
+    end
+    offset = longint'(mnr_tb_track_log::loads[0].cycle) - expected.load_clocks[0];
+    foreach (mnr_tb_track_log::lock_losses[n]) begin
+      longint clock = longint'(mnr_tb_track_log::lock_losses[n]) - offset;
+      seen = {seen, $sformatf(" %0d", clock)};
+      if (n < expected.lock_loss_clocks.size() && clock != expected.lock_loss_clocks[n]) same = 0;
+    end
+    foreach (expected.lock_loss_clocks[n])
+      predicted = {predicted, $sformatf(" %0d", expected.lock_loss_clocks[n])};
+    info($sformatf(
+         "losses of lock in clocks%s, model%s",
+         string'((seen == "") ? " (none)" : seen),
+         string'((predicted == "") ? " (none)" : predicted)
+         ));
+    if (!same) error("the losses of lock differ from the model");
+  endfunction
+
+  // Compare every rate load at the front with the model's, by value and by its clock counted from
+  // the acquisition load, and print the clock rate at the end of the sequence and of the frame
+  function void compare_loads(mnr_model_pkg::mnr_model_rx_result expected, real truth, bit strict);
+    int count = expected.load_clocks.size();
+    int seen = mnr_tb_track_log::loads.size();
+    int last_sequence = -1;
+    int differ = 0;
+    int data_early = 0;
+    longint offset;
+
+    if (count == 0 || seen == 0) begin
+      error($sformatf("%0d rate loads in the design and %0d in the model", seen, count));
+      return;
+    end
+    offset = longint'(mnr_tb_track_log::loads[0].cycle) - expected.load_clocks[0];
+    for (int n = 0; n < count && n < seen; n++) begin
+      mnr_tb_track_log::load_t load = mnr_tb_track_log::loads[n];
+      longint clock = longint'(load.cycle) - offset;
+      bit same;
+
+      // Allow a data load one clock early, because the model places the data record only to
+      // within a clock of the demodulator's
+      if (expected.load_kinds[n] == "data" && clock == expected.load_clocks[n] - 1) begin
+        data_early++;
+        clock++;
+      end
+      same = (clock == expected.load_clocks[n]) &&
+          (!load.carrier_load || load.carrier_rate == expected.load_carrier_rates[n]) &&
+          (!load.clock_load || load.clock_rate == expected.load_clock_rates[n]) &&
+          load.carrier_load && load.clock_load;
+      if (expected.load_kinds[n] == "sequence") last_sequence = n;
+      if (same) continue;
+      differ++;
+      if (differ <= 5)
+        info($sformatf(
+             "load %0d (%s): design clock %0d carrier %0d%s rho %0d%s, model clock %0d R %0d rho %0d",
+             n,
+             expected.load_kinds[n],
+             longint'(load.cycle) - offset,
+             load.carrier_rate,
+             string'(load.carrier_load ? "" : " (not loaded)"),
+             load.clock_rate,
+             string'(load.clock_load ? "" : " (not loaded)"),
+             expected.load_clocks[n],
+             expected.load_carrier_rates[n],
+             expected.load_clock_rates[n]
+             ));
+    end
+    info($sformatf(
+         "%0d rate loads in the design and %0d in the model, %0d of those compared differ, %0d data loads one clock early, %0d forced",
+         seen,
+         count,
+         differ,
+         data_early,
+         mnr_tb_track_log::forced_loads
+         ));
+    if (strict && (differ != 0 || seen < count))
+      error($sformatf("%0d of %0d rate loads differ from the model", differ + (count > seen ? count - seen : 0),
+                      count));
+    if (sts_pulses != 0) report_clock_load(expected, last_sequence, truth, "end of the sequence");
+    report_clock_load(expected, count - 1, truth, "end of the frame");
+  endfunction
+
   virtual task run();
     mnr_model_pkg::mnr_model_frame frame = new();
     mnr_model_pkg::mnr_model_rx_result expected;
@@ -152,6 +300,9 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     int bursts;
     int acq_shift;
     int figure = 0;
+    int strict_loads = 0;
+    int ratio_offset = 0;
+    int slip = 0;
     bit noisy;
 
     // Load the stimulus and its truth, with the loops on as after reset
@@ -168,8 +319,16 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     multipath = reader.text("paths") != "0:0:0";
     noisy = reader.text("snr_db") != "none";
     void'($value$plusargs("figure=%d", figure));
+    void'($value$plusargs("compare_loads=%d", strict_loads));
+    void'($value$plusargs("slip=%d", slip));
     limit_cm = multipath ? MULTIPATH_LIMIT_CM : SINGLE_PATH_LIMIT_CM;
     ratio = int'(SAMPLE_RATE / carrier_hz * 65536.0 + 0.5);
+
+    // Program CLOCK_RATIO off the carrier on request, so that A(I_c) leaves a clock error
+    if ($value$plusargs("clock_ratio_offset=%d", ratio_offset)) begin
+      ratio += ratio_offset;
+      info($sformatf("CLOCK_RATIO %0d, %0d off the channel's", ratio, ratio_offset));
+    end
     expected_carrier = ppm * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0;
     expected_clock = ppm * 1.0e-6 * 4294967296.0;
     info($sformatf(
@@ -232,6 +391,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     void'(env.adc.load_file(path, rx_cycle));
     env.read_counters(start_counts);
     bursts = env.memory.write_bursts;
+    mnr_tb_track_log::clear();
     start_rx_at(rx_cycle, effect);
     // Wait for RX_DONE alone, because a loss of lock counts a delimiter timeout and the receive
     // goes on
@@ -260,6 +420,27 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     // the design kept its carrier phase through the delimiter and guard.
     env.read(REG_RX_STATUS, status);
     info($sformatf("RX_STATUS 0x%02h, counted:%s", status, moved));
+
+    // A slipping channel is checked for its losses of lock and rate loads alone, because what the
+    // frame reports after a loss is checked elsewhere
+    if (slip != 0) begin
+      rf_handshakes(handshakes);
+      expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
+      info($sformatf(
+           "model: %0d losses of lock, %0d sequence records, %0d data records, header %s",
+           expected.lock_losses,
+           expected.sequence_records,
+           expected.data_records,
+           string'(expected.header_ok ? "good" : "bad")
+           ));
+      if (expected.lock_losses == 0) error("the model sees no loss of lock on a slipping channel");
+      if (sts_pulses != 0) report_sequence_phase(expected);
+      compare_losses(expected);
+      compare_loads(expected, expected_clock, strict_loads != 0);
+      clear_irq();
+      env.adc.mode = ADC_SILENT;
+      return;
+    end
     if (!status[0] || !status[1]) error($sformatf("RX_STATUS 0x%02h, header not received", status));
     env.expect_reg(REG_RX_HEADER, 32'(reader.number("payload")), "RX_HEADER", 32'hFFFF);
     if (sts_pulses != 0 && (!status[3] || status[4] || status[5]))
@@ -267,7 +448,9 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     if (sts_pulses == 0 && status[3])
       error($sformatf("RX_STATUS 0x%02h, no check can be made without a sequence", status));
 
-    // Check both loop rates against the channel's offset
+    // Check both loop rates against the channel's offset. RX_CARRIER_RATE holds the acquisition's
+    // load, so a forced offset moves it.
+    expected_carrier += real'(mnr_tb_track_log::carrier_offset);
     env.read(REG_RX_CARRIER_RATE, value);
     info($sformatf("RX_CARRIER_RATE %0d, channel %0.0f", $signed(value), expected_carrier));
     if (magnitude(
@@ -355,6 +538,9 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          expected.clock_integral
          ));
     compare_dump(expected, "stimulus", bursts);
+    if (sts_pulses != 0) report_sequence_phase(expected);
+    compare_loads(expected, expected_clock, strict_loads != 0);
+    compare_losses(expected);
 
     // Skip the phase of single header bits under noise, where it says nothing of a half-turn step
     if (noisy) info("noisy stimulus, header bit phases not checked");

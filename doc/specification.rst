@@ -1022,8 +1022,14 @@ P_REF + 1 enters the engine. The delimiter unit reports a candidate, rejection
 or confirmation from that record in clock r + 13. The sequence unit presents
 the record of an AES block 5 clocks after the front output clock that carries
 the block's last sample at window tap S_PRE + 1. The header demodulator
-presents a data record in the clock after the soft value of its last bit or
-period leaves the RAKE. Both loads of an update from
+presents a data record 19 clocks after its RAKE starts on the last bit or
+period of the record's span. The RAKE starts on a bit or period in the latest
+of these clocks: 5 clocks after the front output clock that carries the first
+counted sample after it, 2 clocks after the RAKE issues the last of the 16
+terms of the previous bit or period, and 2 clocks after the first-path unit
+loads the weights. On a steady stream a data record therefore comes 24 clocks
+after the front output clock that carries the first counted sample after its
+span. Both loads of an update from
 a record presented in clock r (R and rho) are presented to the front in clock
 r + 64, and the front uses the new rates from clock r + 69 on, by its rule for
 rate loads (a load in clock n applies from clock n + 5). The loops use one
@@ -1130,8 +1136,9 @@ carrier loop removes the whole phase error of a block over the next block
 and its integrator takes 1/8 of the rate step, and the clock loop removes
 1/16 of the timing error with a damping of about 1. With the acquisition
 1.2 ppm off at L = 127 and 30 preamble updates, the preamble leaves about
-0.57 ppm (0.06 turn a block), and the phase against H must stay within
-1/8 turn through the 32 blocks of the longest sequence.
+0.57 ppm (0.06 turn a block). The first two blocks then meet a phase error of
+about 1/8 turn against H, which the following blocks take out, and the
+sequence check and the header are not affected.
 
 Data updates
 ^^^^^^^^^^^^

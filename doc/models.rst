@@ -163,14 +163,19 @@ clocks after the front output clock of its last reference tap, and its rates
 take effect 69 clocks after the record. The hold load of a candidate takes
 effect 19 clocks after the record that raised it. A sequence record lies 5
 clocks after the front output clock of the block's last sample at window tap
-S_PRE + 1, and its rates also take effect 69 clocks later.
+S_PRE + 1, and its rates also take effect 69 clocks later. Its tau16_b is the
+tau16 of that front output clock. Both loops run on it with the sequence
+shifts, and the record of block P/128 - 1 loads the integrators alone.
 
 Through the header the model forms one data record per bit when the first
 position of the next bit arrives, signed by the bit's own soft value, and
 runs both loops on it with the tau16 of that clock as tau16_e and the
 weighted mean phase of the confirmation as tau_D. The record is taken to lie
 25 clocks after that clock, which is when the header guide puts the soft value
-of a bit out of the RAKE, so its rates take effect 94 clocks after it. The model stops after the header, so it forms no payload records.
+of a bit out of the RAKE, so its rates take effect 94 clocks after it. The
+guides do not give this clock per bit, and the design presents its data loads
+one clock earlier. The plusarg +model_data_record=N moves the record for
+diagnosis. The model stops after the header, so it forms no payload records.
 
 Each used preamble record whose update stands keeps its c_I < 0 flag. When
 six of the last eight are set after an update, the model drops the update,
@@ -179,6 +184,20 @@ delimiter timeout, and the first frame that starts at least 68 clocks after
 the record is the store-only frame of the new acquisition. The window test of
 that return uses the clock of the loss report. A decision at the delimiter
 limit drops the update of its own record and turns the loops off.
+
+The confirmation clears a second window of eight flags, which the used
+sequence and data records fill. A sequence record is flagged when
+c_I < abs(c_Q) and a data record when abs(c_I) < abs(c_Q). When four are set
+after an update, the model drops the update, turns the loops off and notes
+the clock of the report (record plus 64) in lock_loss_clocks. What the
+receiver does after such a loss is not modelled here.
+
+The result also lists every rate load presented to the front (load_clocks,
+load_carrier_rates, load_clock_rates and load_kinds, in the model's clock
+count) and the angle of every sequence block record against H before the
+sign correction (sequence_turns). The plusargs +acq_carrier_offset=N and
++acq_clock_offset=N add N to every acquisition rate load, as the testbench
+does on the design.
 
 After a load, and until a loss of lock, a detection whose jump is 0, 1 or 7
 modulo 8 is refused. Every decision adds its angle to the rate that the

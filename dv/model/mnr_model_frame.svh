@@ -46,7 +46,7 @@ class mnr_model_frame;
     cfg.carrier_ki_shift = 5'd8;
     cfg.clock_kp_shift = 5'd6;
     cfg.clock_ki_shift = 5'd14;
-    cfg.seq_carrier_kp_shift = 5'd1;
+    cfg.seq_carrier_kp_shift = 5'd0;
     cfg.seq_carrier_ki_shift = 5'd3;
     cfg.seq_clock_kp_shift = 5'd4;
     cfg.seq_clock_ki_shift = 5'd10;

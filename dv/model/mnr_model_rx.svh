@@ -62,6 +62,10 @@ class mnr_model_rx;
   // Offsets that the testbench adds to every acquisition rate load
   int carrier_offset;
   int clock_offset;
+
+  // Clocks from the lane that closes a data span to its record, which the guides do not give to
+  // the clock, so a plusarg can move it for diagnosis
+  int data_record_clocks;
   mnr_model_header header;
   mnr_model_sts sts;
   mnr_model_rx_result result;
@@ -141,6 +145,8 @@ class mnr_model_rx;
     clock_offset = 0;
     void'($value$plusargs("acq_carrier_offset=%d", carrier_offset));
     void'($value$plusargs("acq_clock_offset=%d", clock_offset));
+    data_record_clocks = MODEL_DATA_RECORD;
+    void'($value$plusargs("model_data_record=%d", data_record_clocks));
     labeller.reference_tap = int'(cfg.p_ref);
     header = new();
     sts = new(frame);
@@ -655,11 +661,11 @@ class mnr_model_rx;
     track.update_data(x, labeller.tau >>> 16, cfg);
     track.note_tracking_record(1);
     if (track.tracking_lock_lost()) begin
-      lose_lock(longint'(clock_index) + MODEL_DATA_RECORD);
+      lose_lock(longint'(clock_index) + data_record_clocks);
       return;
     end
     track.commit();
-    schedule_loop(longint'(clock_index) + MODEL_DATA_RECORD + MODEL_LOOP_CLOCKS, "data");
+    schedule_loop(longint'(clock_index) + data_record_clocks + MODEL_LOOP_CLOCKS, "data");
     if (track_trace)
       $display("[model] header bit %0d: %s, %s", j, track.errors_text(1), track.rates_text());
   endfunction

@@ -28,6 +28,7 @@ class mnr_model_track;
   localparam int CORRECTION_BITS = 16;
   localparam int LOCK_RECORDS = 8;
   localparam int LOCK_LIMIT = 6;
+  localparam int TRACKING_LOCK_LIMIT = 4;
 
   mnr_model_loop_e state;
 
@@ -326,19 +327,19 @@ class mnr_model_track;
     return count >= LOCK_LIMIT;
   endfunction
 
-  // Keep the flag of a used sequence or data record, c_I < 0 for a sequence record and
-  // abs(c_Q) > abs(c_I) for a data record, whose c_I follows its own decisions
+  // Flag a used sequence or data record whose carrier error exceeds 1/8 turn. A data record
+  // follows its own decisions, so it is read modulo half a turn.
   function void note_tracking_record(bit data);
     longint magnitude_i = (in_phase < 0) ? -in_phase : in_phase;
     longint magnitude_q = (quadrature < 0) ? -quadrature : quadrature;
-    tracking_flags.push_back(data ? (magnitude_q > magnitude_i) : (in_phase < 0));
+    tracking_flags.push_back(data ? (magnitude_i < magnitude_q) : (in_phase < magnitude_q));
     if (tracking_flags.size() > LOCK_RECORDS) void'(tracking_flags.pop_front());
   endfunction
 
   function bit tracking_lock_lost();
     int count = 0;
     foreach (tracking_flags[n]) count += int'(tracking_flags[n]);
-    return count >= LOCK_LIMIT;
+    return count >= TRACKING_LOCK_LIMIT;
   endfunction
 
   function void commit();

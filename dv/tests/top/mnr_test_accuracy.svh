@@ -209,12 +209,17 @@ class mnr_test_acc_file extends mnr_test_rx_base;
   endfunction
 
   // Compare every rate load at the front with the model's, by value and by its clock counted from
-  // the acquisition load, and print the clock rate at the end of the sequence and of the frame
-  function void compare_loads(mnr_model_pkg::mnr_model_rx_result expected, real truth, bit strict);
+  // the acquisition load, and print the clock rate at the end of the sequence and of the frame.
+  // Level 1 fails on a difference before the header, level 2 also on a data load. A data load
+  // one clock early is accepted at both levels, because the guides do not give the clock of a
+  // data record, and that clock moves the model's tau16 so that a data load's rho can differ by
+  // one.
+  function void compare_loads(mnr_model_pkg::mnr_model_rx_result expected, real truth, int level);
     int count = expected.load_clocks.size();
     int seen = mnr_tb_track_log::loads.size();
     int last_sequence = -1;
     int differ = 0;
+    int data_differ = 0;
     int data_early = 0;
     longint offset;
 
@@ -240,6 +245,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
           load.carrier_load && load.clock_load;
       if (expected.load_kinds[n] == "sequence") last_sequence = n;
       if (same) continue;
+      if (expected.load_kinds[n] == "data") data_differ++;
       differ++;
       if (differ <= 5)
         info($sformatf(
@@ -257,16 +263,20 @@ class mnr_test_acc_file extends mnr_test_rx_base;
              ));
     end
     info($sformatf(
-         "%0d rate loads in the design and %0d in the model, %0d of those compared differ, %0d data loads one clock early, %0d forced",
+         "%0d rate loads in the design and %0d in the model, %0d of those compared differ (%0d data loads), %0d data loads one clock early, %0d forced",
          seen,
          count,
          differ,
+         data_differ,
          data_early,
          mnr_tb_track_log::forced_loads
          ));
-    if (strict && (differ != 0 || seen < count))
+    if (level >= 2 && (differ != 0 || seen < count))
       error($sformatf("%0d of %0d rate loads differ from the model", differ + (count > seen ? count - seen : 0),
                       count));
+    if (level == 1 && (differ != data_differ || seen < count))
+      error($sformatf("%0d of %0d rate loads before the header differ from the model",
+                      differ - data_differ, count));
     if (sts_pulses != 0) report_clock_load(expected, last_sequence, truth, "end of the sequence");
     report_clock_load(expected, count - 1, truth, "end of the frame");
   endfunction
@@ -436,7 +446,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       if (expected.lock_losses == 0) error("the model sees no loss of lock on a slipping channel");
       if (sts_pulses != 0) report_sequence_phase(expected);
       compare_losses(expected);
-      compare_loads(expected, expected_clock, strict_loads != 0);
+      compare_loads(expected, expected_clock, strict_loads);
       clear_irq();
       env.adc.mode = ADC_SILENT;
       return;
@@ -539,7 +549,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          ));
     compare_dump(expected, "stimulus", bursts);
     if (sts_pulses != 0) report_sequence_phase(expected);
-    compare_loads(expected, expected_clock, strict_loads != 0);
+    compare_loads(expected, expected_clock, strict_loads);
     compare_losses(expected);
 
     // Skip the phase of single header bits under noise, where it says nothing of a half-turn step

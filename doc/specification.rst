@@ -997,21 +997,21 @@ and sets the flag on the following records until H has turned with it.
 
 The confirmation clears the flags, and the used records of the Sequence and
 Data states then fill the same window of eight. A record is flagged when its
-carrier phase error exceeds 1/8 turn, read from the sums c_I and c_Q of
-Preamble detectors:
+carrier phase error exceeds 3/16 turn:
 
-- a sequence record, whose keystream polarity is removed, when
-  c_I < abs(c_Q),
+- a sequence record, whose keystream polarity is removed, when c_I < 0 or
+  abs(theta_c) > 12,288,
 - a data record, which is flipped by its own decisions, when
-  abs(c_I) < abs(c_Q), which reads the error modulo half a turn.
+  abs(theta_c) > 12,288, which reads the error modulo half a turn.
 
-When four or more of the last eight flags are set after an update, the lock is
-lost, and the update, the state, the NCOs and the report follow the rules
+When three or more of the last eight flags are set after an update, the lock
+is lost, and the update, the state, the NCOs and the report follow the rules
 above. A loop that keeps slipping sweeps its error across the whole range and
-flags about three quarters of its sequence records and half of its data
-records, while a tracking loop at -15 dB flags almost none. A data loop that
-has slipped by exactly half a turn is not seen, because its decisions turn
-with it. The header CRC or the frame check then fails.
+flags about 5/8 of its sequence records and a quarter of its data records. A
+loop that is still pulling in after a short preamble can carry 0.15 turn into
+the header, and a tracking loop at -15 dB flags almost no record. A data loop
+that has slipped by exactly half a turn is not seen, because its decisions
+turn with it. The header CRC or the frame check then fails.
 
 Update timing
 ^^^^^^^^^^^^^
@@ -1122,6 +1122,14 @@ the same 64-clock latency. Because theta_c lies within a quarter turn and eps
 within half a sample, abs(a_c) <= 2^16 and abs(a_t) <= 2^17, and no limit is
 needed.
 
+A block whose span holds a skip or a repeat mixes pulses on both sides of the
+wrap of tau', so its sum stands for the mean of the reduced phases of its
+pulses rather than for tau16_r, and its eps can be off by up to half a sample
+(0.3 sample for a skip 30% into the block). At 40 ppm about two blocks in
+three hold a slip. The error changes sign with the place of the slip in the
+block, and at the reset shifts it moves the pulse by at most 0.03 sample in
+the next block.
+
 The update of the last block, j = P/128 - 1, loads the integrators alone.
 I_c, F and I_t are updated as above, and then R = I_c and rho = F + I_t are
 presented. A proportional term turns the phase back over the block that
@@ -1136,7 +1144,7 @@ carrier loop removes the whole phase error of a block over the next block
 and its integrator takes 1/8 of the rate step, and the clock loop removes
 1/16 of the timing error with a damping of about 1. With the acquisition
 1.2 ppm off at L = 127 and 30 preamble updates, the preamble leaves about
-0.57 ppm (0.06 turn a block). The first two blocks then meet a phase error of
+0.57 ppm (0.075 turn a block on an 8 GHz carrier). The first two blocks then meet a phase error of
 about 1/8 turn against H, which the following blocks take out, and the
 sequence check and the header are not affected.
 

@@ -281,13 +281,13 @@ Special cases
   receive controller turns the pulse into a delimiter timeout, so inside an
   open window the sequencer counts DELIM_TIMEOUT and acquisition starts again,
   and its load puts the unit back in Track.
-- After the confirmation the flag history starts again, and four flags out
-  of the last eight sequence and data records mean a loss of lock. A sequence
-  record is flagged when c_I < abs(c_Q), a data record when
-  abs(c_I) < abs(c_Q), both a carrier error beyond 1/8 turn. The limit is
+- After the confirmation the flag history starts again, and three flags out
+  of the last eight sequence and data records mean a loss of lock. A record
+  is flagged by a carrier error beyond 3/16 turn, so a loop still pulling in
+  after a short preamble (up to about 0.15 turn) is left alone. The limit is
   lower than in the preamble because a data loop that keeps slipping flags
-  only about half of its records. The unit reacts as in the preamble, and the
-  receive controller ends the frame.
+  only about a quarter of its records. The unit reacts as in the preamble,
+  and the receive controller ends the frame.
 
 Verification
 ------------
@@ -320,9 +320,10 @@ followed by Off and no load.
        block advancing the signal by 16,384 samples, and the carrier phase
        against H must stay within 1/8 turn in every block and the rates and
        the pulse must settle at the end of the sequence. A reception at
-       +40 ppm with the acquisition 1.2 ppm (33,500 units) off, 30 preamble
-       updates and 32 blocks at L = 127 holds the sequence to the same
-       bounds, with no bound on the preamble's rates. Three receptions
+       +40 ppm with the acquisition 33,500 units off (1.2 ppm on the
+       testbench's 6.5 GHz carrier), 30 preamble updates and 32 blocks at
+       L = 127 holds the sequence to the same bounds, with no bound on the
+       preamble's rates. Three receptions
        (L = 127 at +35 and -35 ppm, one with a sequence, and L = 31) step the
        transmitter clock by 8,000 (2^-32 per sample, 1.9 ppm) at the header
        and run 2,052 data records, as many as the longest payload gives. The
@@ -348,7 +349,10 @@ Limitations
 - A data record whose span holds a slip mixes pulses on both sides of the
   half-sample wrap, so its clock error can be off by up to half a sample. At
   40 ppm about one record in 24 holds a slip, and at the reset clock gains
-  such a record moves the timing by less than 0.01 sample.
+  such a record moves the timing by less than 0.01 sample. A sequence block
+  has the same fault, and at 40 ppm about two blocks in three hold a slip.
+  At the reset sequence clock shifts such a block moves the timing by up to
+  0.03 sample.
 - Data records are decided by the demodulator's hard decisions. Decision
   errors near the noise limit weaken the detectors, and the payload groups
   are flipped period by period before the Viterbi decoder has corrected them.

@@ -76,11 +76,11 @@ module mnr_rx_track
   localparam int BLOCK_COUNT_WIDTH = $clog2(STS_BLOCKS_PER_MESSAGE + 1);
   localparam int BLOCK_BITS = $clog2(STS_PULSES_PER_BLOCK);
 
-  // Loss of lock, six flags among the last eight preamble updates or four
+  // Loss of lock, six flags among the last eight preamble updates or three
   // among the last eight updates after the confirmation
   localparam int LOCK_WINDOW = 8;
   localparam int LOCK_LIMIT = 6;
-  localparam int LOCK_LIMIT_CONFIRMED = 4;
+  localparam int LOCK_LIMIT_CONFIRMED = 3;
   localparam int LOCK_COUNT_WIDTH = $clog2(LOCK_WINDOW + 1);
 
   // Correction in time units (2^-6 sample) from a phase in 2^-16 sample
@@ -313,10 +313,10 @@ module mnr_rx_track
   // Preamble records carry no data polarity, so a decision below zero means a
   // phase error beyond a quarter turn. The delimiter alone gives at most four
   // of them, so two wrong decisions are needed on top. After the confirmation
-  // a record is flagged by a carrier error beyond 1/8 turn, taken modulo half
+  // a record is flagged by a carrier error beyond 3/16 turn, taken modulo half
   // a turn for data records because they are flipped by their own decisions.
-  // A loop that keeps slipping flags about half of its data records, hence
-  // the lower limit. The confirmation starts a new history.
+  // A loop that keeps slipping flags only about a quarter of its data
+  // records, hence the lower limit. The confirmation starts a new history.
   logic [LOCK_WINDOW-2:0] lock_history_q;
   logic [LOCK_WINDOW-1:0] lock_history_next;
   logic [LOCK_COUNT_WIDTH-1:0] lock_count;

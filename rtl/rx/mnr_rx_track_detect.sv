@@ -266,11 +266,9 @@ module mnr_rx_track_detect
     end
   end
 
-  // Flag the decision and a carrier error beyond 1/8 turn
   always_ff @(posedge clk) begin
     if (load_carrier) begin
       detect_trk_negative <= carrier_i_q < 0;
-      detect_trk_wide <= magnitude_q > magnitude_i;
     end
   end
 
@@ -319,6 +317,20 @@ module mnr_rx_track_detect
       detect_trk_angle <= cordic_zero_q ? '0 :
           cordic_phase_next[CORDIC_PHASE_WIDTH-1:ROUND_BITS] +
           ANGLE_WIDTH'(cordic_phase_next[ROUND_BITS-1]);
+    end
+  end
+
+  // Flag a carrier error beyond 3/16 turn, in the clock after theta_c
+  localparam int WIDE_STEP = CARRIER_LOAD_STEP + ITERATIONS + 1;
+  localparam logic signed [ANGLE_WIDTH-1:0] WIDE_LIMIT = ANGLE_WIDTH'(3 * 2 ** (ANGLE_WIDTH - 4));
+
+  logic signed [ANGLE_WIDTH-1:0] carrier_angle;
+
+  assign carrier_angle = detect_trk_angle;
+
+  always_ff @(posedge clk) begin
+    if (trk_detect_step == STEP_WIDTH'(WIDE_STEP)) begin
+      detect_trk_wide <= carrier_angle > WIDE_LIMIT || carrier_angle < -WIDE_LIMIT;
     end
   end
 

@@ -309,21 +309,23 @@ module tb_track_loop;
     end
     s = (c_i < 0) ? -1 : 1;
 
+    theta_c = angle(s * c_i, s * c_q);
+    theta_t = angle(s * c_i, s * e);
+
     // Six decisions below zero in the last eight preamble updates lose the
-    // lock. After the confirmation four carrier errors beyond 1/8 turn do,
+    // lock. After the confirmation three carrier errors beyond 3/16 turn do,
     // taken modulo half a turn for data records.
     begin
       int flags = 0;
-      longint magnitude_q = (c_q < 0) ? -c_q : c_q;
-      longint magnitude_i = (c_i < 0) ? -c_i : c_i;
+      bit wide = theta_c > 12288 || theta_c < -12288;
       case (kind)
         KIND_PREAMBLE: ref_decisions.push_back(c_i < 0);
-        KIND_SEQUENCE: ref_decisions.push_back(c_i < magnitude_q);
-        default: ref_decisions.push_back(magnitude_i < magnitude_q);
+        KIND_SEQUENCE: ref_decisions.push_back(c_i < 0 || wide);
+        default: ref_decisions.push_back(wide);
       endcase
       if (ref_decisions.size() > 8) void'(ref_decisions.pop_front());
       foreach (ref_decisions[k]) flags += ref_decisions[k];
-      if (flags >= (kind == KIND_PREAMBLE ? 6 : 4)) begin
+      if (flags >= (kind == KIND_PREAMBLE ? 6 : 3)) begin
         expected_losses.push_back(now + LATENCY);
         ref_state = REF_OFF;
         $display("[track_loop] %s %0d: loss of lock expected", kind.name(),
@@ -331,8 +333,6 @@ module tb_track_loop;
         return;
       end
     end
-    theta_c = angle(s * c_i, s * c_q);
-    theta_t = angle(s * c_i, s * e);
     eps = sat16(template_phase - phase - ((129 * theta_t) >>> 4));
     if ($test$plusargs("trace")) begin
       $display(

@@ -171,11 +171,11 @@ Through the header the model forms one data record per bit when the first
 position of the next bit arrives, signed by the bit's own soft value, and
 runs both loops on it with the tau16 of that clock as tau16_e and the
 weighted mean phase of the confirmation as tau_D. The record is taken to lie
-25 clocks after that clock, which is when the header guide puts the soft value
-of a bit out of the RAKE, so its rates take effect 94 clocks after it. The
-guides do not give this clock per bit, and the design presents its data loads
-one clock earlier. The plusarg +model_data_record=N moves the record for
-diagnosis. The model stops after the header, so it forms no payload records.
+24 clocks after that clock, as the specification gives it for a steady stream
+(Tracking loops, Update timing), so its rates take effect 93 clocks after it.
+The model does not follow a RAKE start that waits for the weight load, and
+the plusarg +model_data_record=N moves the record for diagnosis. The model
+stops after the header, so it forms no payload records.
 
 Each used preamble record whose update stands keeps its c_I < 0 flag. When
 six of the last eight are set after an update, the model drops the update,

@@ -33,7 +33,7 @@ localparam int MODEL_LOOP_CLOCKS = 64;
 localparam int MODEL_ENGINE_RECORD = 6;
 localparam int MODEL_DELIM_EVENT = 13;
 localparam int MODEL_STS_RECORD = 5;
-localparam int MODEL_DATA_RECORD = 25;
+localparam int MODEL_DATA_RECORD = 24;
 localparam int MODEL_LOCK_REACQUIRE = 4;
 
 class mnr_model_rx;
@@ -63,8 +63,9 @@ class mnr_model_rx;
   int carrier_offset;
   int clock_offset;
 
-  // Clocks from the lane that closes a data span to its record, which the guides do not give to
-  // the clock, so a plusarg can move it for diagnosis
+  // Clocks from the lane that closes a data span to its record on a steady stream. A record whose
+  // RAKE start waits for the weight load comes later, which the model does not follow, so a
+  // plusarg can move it for diagnosis.
   int data_record_clocks;
   mnr_model_header header;
   mnr_model_sts sts;

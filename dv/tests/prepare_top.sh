@@ -111,6 +111,19 @@ slip slip_seq_carrier.adc --carrier-step sequence+262144:2
 slip slip_hdr_phase.adc --phase-step header+16384:0.5
 slip slip_hdr_carrier.adc --carrier-step header+16384:10
 
+# Clean sequences at -15 dB, where no loss of lock may be seen after the delimiter
+noisy() {
+  stimulus "$@" --pre-symbols 64 --snr-db -15 $sequence_key
+}
+noisy n15_p4096_p40.adc --code-len 127 --carrier-phase 0.2 --sts-pulses 4096 --ppm 40 --seed 171 \
+  --launch 1400.75
+noisy n15_p4096_m40.adc --code-len 127 --carrier-phase 0.2 --sts-pulses 4096 --ppm -40 --seed 172 \
+  --launch 1250.5
+noisy n15_p1024_p20.adc --code-len 127 --carrier-phase 0.2 --sts-pulses 1024 --ppm 20 --seed 173 \
+  --launch 1111.1 --payload 64
+noisy n15_l31_p1024_m20.adc --code-len 31 --carrier-phase 0.7 --sts-pulses 1024 --ppm -20 \
+  --seed 174 --launch 900.3 --payload 32
+
 # A step of the transmitter clock from +20 to +30 ppm in preamble symbol 24
 accuracy acc_ppm_step.adc --launch 1000 --ppm 20 --step-ppm 30 --step-sample 25384 --seed 56
 

@@ -631,8 +631,14 @@ class mnr_model_rx;
         schedule_loop(record_clock + MODEL_LOOP_CLOCKS, "sequence");
       end
       if (track_trace)
-        $display("[model] sequence block %0d: %s, %s", sequence_block, track.errors_text(1),
-                 track.rates_text());
+        $display(
+            "[model] sequence block %0d: %s, %s",
+            sequence_block,
+            track.errors_text(
+                1
+            ),
+            track.rates_text()
+        );
     end
     result.sequence_records++;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;

@@ -190,8 +190,8 @@ class mnr_model_rx_result;
     end
   endfunction
 
-  function void note_load(longint clock, logic signed [31:0] carrier, logic signed [31:0] clock_rate,
-                          string kind);
+  function void note_load(longint clock, logic signed [31:0] carrier,
+                          logic signed [31:0] clock_rate, string kind);
     load_clocks.push_back(clock);
     load_carrier_rates.push_back(carrier);
     load_clock_rates.push_back(clock_rate);

@@ -176,8 +176,8 @@ class mnr_model_track;
   // Carrier phase of a record against H in turns, without the sign correction
   static function real record_turns(mnr_model_complex_t record_y[NUM_ANTENNAS][3],
                                     mnr_model_complex_t record_h[NUM_ANTENNAS][3]);
-    int y_shift = detector_shift(record_y);
-    int h_shift = detector_shift(record_h);
+    int  y_shift = detector_shift(record_y);
+    int  h_shift = detector_shift(record_h);
     real c_i = 0.0;
     real c_q = 0.0;
     foreach (record_y[a, d]) begin
@@ -270,8 +270,8 @@ class mnr_model_track;
     longint clock_step;
     detect(y, last_h);
     template_phase = delimiter_phase;
-    middle_phase = mnr_model_math::wrap(
-        end_phase - ((SEQUENCE_MIDDLE * longint'(clock_rate)) >>> SEQUENCE_MIDDLE_SHIFT), ERROR_BITS);
+    middle_phase = mnr_model_math::wrap(end_phase - ((SEQUENCE_MIDDLE * longint'(clock_rate)) >>>
+                                                     SEQUENCE_MIDDLE_SHIFT), ERROR_BITS);
     clock_error = mnr_model_math::saturate_signed(
         template_phase - middle_phase - ((SLOPE_NUMERATOR * longint'(timing_error)) >>> SLOPE_SHIFT),
         ERROR_BITS
@@ -288,7 +288,7 @@ class mnr_model_track;
     // Drop both proportional terms after the last block
     if (last) begin
       next_carrier_rate = next_carrier_integral;
-      next_clock_rate = rate(longint'(next_implied_clock) + longint'(next_clock_integral));
+      next_clock_rate   = rate(longint'(next_implied_clock) + longint'(next_clock_integral));
     end
   endfunction
 

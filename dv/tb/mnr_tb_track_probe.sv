@@ -11,8 +11,11 @@ module mnr_tb_track_probe (
     if ($value$plusargs("acq_carrier_offset=%d", value)) mnr_tb_track_log::carrier_offset = value;
     if ($value$plusargs("acq_clock_offset=%d", value)) mnr_tb_track_log::clock_offset = value;
     if (mnr_tb_track_log::carrier_offset != 0 || mnr_tb_track_log::clock_offset != 0)
-      $display("[0] tb: acquisition rate loads offset by %0d (carrier) and %0d (clock)",
-               mnr_tb_track_log::carrier_offset, mnr_tb_track_log::clock_offset);
+      $display(
+          "[0] tb: acquisition rate loads offset by %0d (carrier) and %0d (clock)",
+          mnr_tb_track_log::carrier_offset,
+          mnr_tb_track_log::clock_offset
+      );
   end
 
   // Offset the acquisition's rate load for the one clock in which it is presented. The force
@@ -42,13 +45,11 @@ module mnr_tb_track_probe (
   always @(posedge clk) begin
     if (mnr_tb_top.harness.dut.u_rx.u_track.trk_front_carrier_load ||
         mnr_tb_top.harness.dut.u_rx.u_track.trk_front_clock_load)
-      mnr_tb_track_log::record(
-          mnr_tb_top.sys.cycle,
-          mnr_tb_top.harness.dut.u_rx.u_track.trk_front_carrier_load,
-          mnr_tb_top.harness.dut.u_rx.u_track.trk_front_clock_load,
-          mnr_tb_top.harness.dut.u_rx.u_track.trk_front_carrier_rate,
-          mnr_tb_top.harness.dut.u_rx.u_track.trk_front_clock_rate
-      );
+      mnr_tb_track_log::record(mnr_tb_top.sys.cycle,
+                               mnr_tb_top.harness.dut.u_rx.u_track.trk_front_carrier_load,
+                               mnr_tb_top.harness.dut.u_rx.u_track.trk_front_clock_load,
+                               mnr_tb_top.harness.dut.u_rx.u_track.trk_front_carrier_rate,
+                               mnr_tb_top.harness.dut.u_rx.u_track.trk_front_clock_rate);
     if (mnr_tb_top.harness.dut.u_rx.u_track.trk_ctl_lock_lost)
       mnr_tb_track_log::lock_losses.push_back(mnr_tb_top.sys.cycle);
   end

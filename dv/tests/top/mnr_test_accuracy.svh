@@ -199,7 +199,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       if (n < expected.lock_loss_clocks.size() && clock != expected.lock_loss_clocks[n]) same = 0;
     end
     foreach (expected.lock_loss_clocks[n])
-      predicted = {predicted, $sformatf(" %0d", expected.lock_loss_clocks[n])};
+    predicted = {predicted, $sformatf(" %0d", expected.lock_loss_clocks[n])};
     info($sformatf(
          "losses of lock in clocks%s, model%s",
          string'((seen == "") ? " (none)" : seen),
@@ -272,11 +272,17 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          mnr_tb_track_log::forced_loads
          ));
     if (level >= 2 && (differ != 0 || seen < count))
-      error($sformatf("%0d of %0d rate loads differ from the model", differ + (count > seen ? count - seen : 0),
-                      count));
+      error($sformatf(
+            "%0d of %0d rate loads differ from the model",
+            differ + (count > seen ? count - seen : 0),
+            count
+            ));
     if (level == 1 && (differ != data_differ || seen < count))
-      error($sformatf("%0d of %0d rate loads before the header differ from the model",
-                      differ - data_differ, count));
+      error($sformatf(
+            "%0d of %0d rate loads before the header differ from the model",
+            differ - data_differ,
+            count
+            ));
     if (sts_pulses != 0) report_clock_load(expected, last_sequence, truth, "end of the sequence");
     report_clock_load(expected, count - 1, truth, "end of the frame");
   endfunction
@@ -340,7 +346,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       info($sformatf("CLOCK_RATIO %0d, %0d off the channel's", ratio, ratio_offset));
     end
     expected_carrier = ppm * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0;
-    expected_clock = ppm * 1.0e-6 * 4294967296.0;
+    expected_clock   = ppm * 1.0e-6 * 4294967296.0;
     info($sformatf(
          "%0d clocks, L %0d, P %0d, %0.1f ppm at the end (step %s), paths %s",
          reader.clocks.size(),

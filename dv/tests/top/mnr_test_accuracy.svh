@@ -210,17 +210,15 @@ class mnr_test_acc_file extends mnr_test_rx_base;
 
   // Compare every rate load at the front with the model's, by value and by its clock counted from
   // the acquisition load, and print the clock rate at the end of the sequence and of the frame.
-  // Level 1 fails on a difference before the header, level 2 also on a data load. A data load
-  // one clock early is accepted at both levels, because the guides do not give the clock of a
-  // data record, and that clock moves the model's tau16 so that a data load's rho can differ by
-  // one.
+  // Level 1 fails on a difference before the header, level 2 also on a data load. The model
+  // places a data record as on a steady stream, so level 1 leaves out a record that waits for
+  // the weight load.
   function void compare_loads(mnr_model_pkg::mnr_model_rx_result expected, real truth, int level);
     int count = expected.load_clocks.size();
     int seen = mnr_tb_track_log::loads.size();
     int last_sequence = -1;
     int differ = 0;
     int data_differ = 0;
-    int data_early = 0;
     longint offset;
 
     if (count == 0 || seen == 0) begin
@@ -233,12 +231,6 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       longint clock = longint'(load.cycle) - offset;
       bit same;
 
-      // Allow a data load one clock early, because the model places the data record only to
-      // within a clock of the demodulator's
-      if (expected.load_kinds[n] == "data" && clock == expected.load_clocks[n] - 1) begin
-        data_early++;
-        clock++;
-      end
       same = (clock == expected.load_clocks[n]) &&
           (!load.carrier_load || load.carrier_rate == expected.load_carrier_rates[n]) &&
           (!load.clock_load || load.clock_rate == expected.load_clock_rates[n]) &&
@@ -263,12 +255,11 @@ class mnr_test_acc_file extends mnr_test_rx_base;
              ));
     end
     info($sformatf(
-         "%0d rate loads in the design and %0d in the model, %0d of those compared differ (%0d data loads), %0d data loads one clock early, %0d forced",
+         "%0d rate loads in the design and %0d in the model, %0d of those compared differ (%0d data loads), %0d forced",
          seen,
          count,
          differ,
          data_differ,
-         data_early,
          mnr_tb_track_log::forced_loads
          ));
     if (level >= 2 && (differ != 0 || seen < count))

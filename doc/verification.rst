@@ -74,6 +74,24 @@ separately.
      - tx_frames places each payload at an address that is not 8-byte aligned
    * - +stimulus=FILE
      - ADC stimulus file for rx_file, as written by the channel model
+   * - +acq_carrier_offset=N, +acq_clock_offset=N
+     - Added to every acquisition rate load (2^-32 per sample), in the design
+       by a one-clock force on the acquisition's rate outputs and in the model
+       at its load. A clock offset alone is gone after the first preamble
+       update, because every update sets F = A(I_c)
+   * - +clock_ratio_offset=N
+     - acc_file programs CLOCK_RATIO N units off the stimulus carrier, in the
+       design and the model, so that A(I_c) leaves a clock error
+   * - +compare_loads=1 or 2
+     - acc_file compares every rate load at the front with the model, value
+       and clock counted from the acquisition load, up to the header (1) or
+       to the model's last load (2). Without it the loads are only counted
+   * - +slip=1
+     - acc_file expects a loss of lock after the delimiter and checks only
+       the loss clocks and, with +compare_loads, the rate loads
+   * - +model_data_record=N
+     - Moves the model's data record to N clocks after its span, for
+       diagnosis only
    * - +rx_first_offset=N
      - Moves the model's first receive clock by N clocks, for diagnosis only
    * - +detect_latency=N
@@ -562,7 +580,14 @@ count equal but changes the dump under a clock offset.
        In the model every header bit sum must lie within 1/8 turn of H, read
        from its imaginary part, which the design does not form. The test
        waits for RX_DONE past a DELIM_TIMEOUT, so a loss of lock followed by
-       a new acquisition is received
+       a new acquisition is received. Every clock of trk_ctl_lock_lost must
+       equal the model's. The lines from seed 160 on also compare every rate
+       load and print the clock rate at the end of the sequence and of the
+       frame against the channel: P = 4,096 at +40 and -40 ppm with the
+       acquisition's clock load 0.5 ppm off or CLOCK_RATIO 102 units off, the
+       acquisition 1.2 ppm off after a 36-symbol preamble (the design review's
+       reach case), carrier steps that slip the loops in the sequence and the
+       header (+slip=1), and four clean frames at -15 dB
      - Specification, Tracking loops, First path and timestamp. Design
        review, sign-corrected loops and merged first path cases
      - Passes on all fourteen lines, where the design equals the model bit

@@ -199,7 +199,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       if (n < expected.lock_loss_clocks.size() && clock != expected.lock_loss_clocks[n]) same = 0;
     end
     foreach (expected.lock_loss_clocks[n])
-      predicted = {predicted, $sformatf(" %0d", expected.lock_loss_clocks[n])};
+    predicted = {predicted, $sformatf(" %0d", expected.lock_loss_clocks[n])};
     info($sformatf(
          "losses of lock in clocks%s, model%s",
          string'((seen == "") ? " (none)" : seen),
@@ -210,17 +210,15 @@ class mnr_test_acc_file extends mnr_test_rx_base;
 
   // Compare every rate load at the front with the model's, by value and by its clock counted from
   // the acquisition load, and print the clock rate at the end of the sequence and of the frame.
-  // Level 1 fails on a difference before the header, level 2 also on a data load. A data load
-  // one clock early is accepted at both levels, because the guides do not give the clock of a
-  // data record, and that clock moves the model's tau16 so that a data load's rho can differ by
-  // one.
+  // Level 1 fails on a difference before the header, level 2 also on a data load. The model
+  // places a data record as on a steady stream, so level 1 leaves out a record that waits for
+  // the weight load.
   function void compare_loads(mnr_model_pkg::mnr_model_rx_result expected, real truth, int level);
     int count = expected.load_clocks.size();
     int seen = mnr_tb_track_log::loads.size();
     int last_sequence = -1;
     int differ = 0;
     int data_differ = 0;
-    int data_early = 0;
     longint offset;
 
     if (count == 0 || seen == 0) begin
@@ -233,12 +231,6 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       longint clock = longint'(load.cycle) - offset;
       bit same;
 
-      // Allow a data load one clock early, because the model places the data record only to
-      // within a clock of the demodulator's
-      if (expected.load_kinds[n] == "data" && clock == expected.load_clocks[n] - 1) begin
-        data_early++;
-        clock++;
-      end
       same = (clock == expected.load_clocks[n]) &&
           (!load.carrier_load || load.carrier_rate == expected.load_carrier_rates[n]) &&
           (!load.clock_load || load.clock_rate == expected.load_clock_rates[n]) &&
@@ -263,20 +255,25 @@ class mnr_test_acc_file extends mnr_test_rx_base;
              ));
     end
     info($sformatf(
-         "%0d rate loads in the design and %0d in the model, %0d of those compared differ (%0d data loads), %0d data loads one clock early, %0d forced",
+         "%0d rate loads in the design and %0d in the model, %0d of those compared differ (%0d data loads), %0d forced",
          seen,
          count,
          differ,
          data_differ,
-         data_early,
          mnr_tb_track_log::forced_loads
          ));
     if (level >= 2 && (differ != 0 || seen < count))
-      error($sformatf("%0d of %0d rate loads differ from the model", differ + (count > seen ? count - seen : 0),
-                      count));
+      error($sformatf(
+            "%0d of %0d rate loads differ from the model",
+            differ + (count > seen ? count - seen : 0),
+            count
+            ));
     if (level == 1 && (differ != data_differ || seen < count))
-      error($sformatf("%0d of %0d rate loads before the header differ from the model",
-                      differ - data_differ, count));
+      error($sformatf(
+            "%0d of %0d rate loads before the header differ from the model",
+            differ - data_differ,
+            count
+            ));
     if (sts_pulses != 0) report_clock_load(expected, last_sequence, truth, "end of the sequence");
     report_clock_load(expected, count - 1, truth, "end of the frame");
   endfunction
@@ -340,7 +337,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       info($sformatf("CLOCK_RATIO %0d, %0d off the channel's", ratio, ratio_offset));
     end
     expected_carrier = ppm * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0;
-    expected_clock = ppm * 1.0e-6 * 4294967296.0;
+    expected_clock   = ppm * 1.0e-6 * 4294967296.0;
     info($sformatf(
          "%0d clocks, L %0d, P %0d, %0.1f ppm at the end (step %s), paths %s",
          reader.clocks.size(),

@@ -371,6 +371,12 @@ Limitations
   an 8 GHz carrier turns it by 0.08 turn a symbol. The loss of lock then
   returns the receiver to acquisition, which needs enough preamble left to
   detect again and accumulate a new estimate.
+- A loop still pulling in after a short preamble can pass 3/16 turn in the
+  first header bits and lose the lock on a frame that would decode. At
+  L = 127, N = 24, P = 0 and +20 ppm with the acquisition's carrier load
+  forced 2 ppm off, the phase reaches 0.19 turn at header bit 2 and the lock
+  is lost there (top-level acc_file on a build-folder stimulus). The same
+  offset with N = 48 and P = 128 keeps the lock.
 - A data loop that has slipped by exactly half a turn and locked again is
   not seen by the loss of lock, because its decisions turn with it. The
   header CRC or the frame check catches it.

@@ -97,6 +97,33 @@ accuracy acc_ppm_m20.adc --launch 1111.1 --ppm -20 --seed 53
 accuracy acc_ppm_p20.adc --launch 700.9 --ppm 20 --seed 54
 accuracy acc_ppm_p40.adc --launch 1500.5 --ppm 40 --seed 55
 
+# The longest sequence after a short preamble, which gives about 30 preamble updates
+sequence_key="--key 0f1e2d3c4b5a69788796a5b4c3d2e1f0 --nonce 00112233445566778899aabb --counter 96"
+stimulus seq_reach_n36.adc --code-len 127 --pre-symbols 36 --carrier-phase 0.2 --launch 1400.75 \
+  --ppm 40 --sts-pulses 4096 $sequence_key --seed 62
+
+# Sudden carrier steps that slip the loops, at pulse 2,048 of the sequence and at header bit 16
+slip() {
+  accuracy "$@" --launch 1400.75 --ppm 40 --sts-pulses 4096 $sequence_key --seed 63
+}
+slip slip_seq_phase.adc --phase-step sequence+262144:0.5
+slip slip_seq_carrier.adc --carrier-step sequence+262144:2
+slip slip_hdr_phase.adc --phase-step header+16384:0.5
+slip slip_hdr_carrier.adc --carrier-step header+16384:10
+
+# Clean sequences at -15 dB, where no loss of lock may be seen after the delimiter
+noisy() {
+  stimulus "$@" --pre-symbols 64 --snr-db -15 $sequence_key
+}
+noisy n15_p4096_p40.adc --code-len 127 --carrier-phase 0.2 --sts-pulses 4096 --ppm 40 --seed 171 \
+  --launch 1400.75
+noisy n15_p4096_m40.adc --code-len 127 --carrier-phase 0.2 --sts-pulses 4096 --ppm -40 --seed 172 \
+  --launch 1250.5
+noisy n15_p1024_p20.adc --code-len 127 --carrier-phase 0.2 --sts-pulses 1024 --ppm 20 --seed 173 \
+  --launch 1111.1 --payload 64
+noisy n15_l31_p1024_m20.adc --code-len 31 --carrier-phase 0.7 --sts-pulses 1024 --ppm -20 \
+  --seed 174 --launch 900.3 --payload 32
+
 # A step of the transmitter clock from +20 to +30 ppm in preamble symbol 24
 accuracy acc_ppm_step.adc --launch 1000 --ppm 20 --step-ppm 30 --step-sample 25384 --seed 56
 

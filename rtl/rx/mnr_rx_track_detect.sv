@@ -27,7 +27,8 @@ module mnr_rx_track_detect
     output logic signed [PRODUCT_WIDTH-1:0] detect_trk_product0,
     output logic signed [PRODUCT_WIDTH-1:0] detect_trk_product1,
     output logic        [  ANGLE_WIDTH-1:0] detect_trk_angle,
-    output logic                            detect_trk_negative
+    output logic                            detect_trk_negative,
+    output logic                            detect_trk_wide
 );
 
   localparam int VALUE_WIDTH = 16;
@@ -316,6 +317,20 @@ module mnr_rx_track_detect
       detect_trk_angle <= cordic_zero_q ? '0 :
           cordic_phase_next[CORDIC_PHASE_WIDTH-1:ROUND_BITS] +
           ANGLE_WIDTH'(cordic_phase_next[ROUND_BITS-1]);
+    end
+  end
+
+  // Flag a carrier error beyond 3/16 turn, in the clock after theta_c
+  localparam int WIDE_STEP = CARRIER_LOAD_STEP + ITERATIONS + 1;
+  localparam logic signed [ANGLE_WIDTH-1:0] WIDE_LIMIT = ANGLE_WIDTH'(3 * 2 ** (ANGLE_WIDTH - 4));
+
+  logic signed [ANGLE_WIDTH-1:0] carrier_angle;
+
+  assign carrier_angle = detect_trk_angle;
+
+  always_ff @(posedge clk) begin
+    if (trk_detect_step == STEP_WIDTH'(WIDE_STEP)) begin
+      detect_trk_wide <= carrier_angle > WIDE_LIMIT || carrier_angle < -WIDE_LIMIT;
     end
   end
 

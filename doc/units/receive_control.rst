@@ -120,6 +120,11 @@ rates when it detects and is accepted and not refused, and with those of the
 arming decision otherwise. When the confirming peak lies within one tap of
 the armed one, the CORDIC takes the mean of both peaks' D, halved with an
 arithmetic shift, so that the arming block's products stay in the angle.
+When it lies further away, mnr_rx_acq_peak also keeps D of the confirming
+frame at the armed tap, and the CORDIC takes the mean of that D and the armed
+one when its magnitude is at least a quarter of the confirming M. Two paths
+of nearly equal power then keep the arming block's products although the
+peak moved to the other path.
 acq_ctl_armed falls in the clock of that load, at ctl_acq_start and whenever
 ctl_acq_enable is low. A negative decision while
 not armed leaves the blocks running.
@@ -195,7 +200,7 @@ than zero.
 
 The detector is built from two modules and the CORDIC. mnr_rx_acq_peak takes
 the stream, sums the antennas, forms the magnitudes and closes the frame with
-M, t_max, D at t_max and Z. mnr_rx_acq forms the CFAR compare, the joint
+M, t_max, D at t_max, D at the armed tap and Z. mnr_rx_acq forms the CFAR compare, the joint
 angle, the rates, the arming and the loads. Two multipliers in mnr_rx_acq
 serve the ACQ_ALPHA product of the CFAR compare, the scaling of the angle by
 RECIP[L] and the clock-rate product in turn. A decision passes these stages
@@ -434,7 +439,8 @@ the specification and this guide.
        80 streamed frames with random D, L = 31, 127 and random, skips,
        repeats, a skipped last tap, ties and CFAR thresholds on both sides
        of the boundary, against a model of M, t_max, detection, arming,
-       the joint angle, both rates and the jump. Eight receive starts with
+       the joint angle (on the armed tap of another peak in 7 decisions),
+       both rates and the jump. Eight receive starts with
        CARRIER_RATE near zero, near +2^31 and near -2^31, and chains of
        detections within one receive (22 rate loads, 2 of them wrapping,
        15 taking the arming decision's values). Directed confirmations by a

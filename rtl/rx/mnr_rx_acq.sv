@@ -88,6 +88,8 @@ module mnr_rx_acq
   logic [TAP_WIDTH-1:0] final_tap_p6;
   sum_iq_t final_sum_p6;
   logic [TOTAL_WIDTH-1:0] final_total_p6;
+  magnitude_t final_armed_magnitude_p6;
+  sum_iq_t final_armed_sum_p6;
 
   // Shared multipliers
   logic signed [SHARED_A_X_WIDTH-1:0] shared_a_x;
@@ -119,7 +121,13 @@ module mnr_rx_acq
   sum_iq_t sum_p8;
   logic signed [TAP_WIDTH+1:0] tap_distance_p7;
   logic signed [TAP_WIDTH+1:0] wrap_distance;
+  logic near_armed_p7;
+  magnitude_t armed_magnitude_p7;
+  sum_iq_t armed_tap_sum_p7;
   logic near_armed_p8;
+  logic other_path_p8;
+  sum_iq_t armed_tap_sum_p8;
+  sum_iq_t paired_sum_p8;
   logic signed [SUM_WIDTH:0] joint_i;
   logic signed [SUM_WIDTH:0] joint_q;
   logic detect_valid_p9;
@@ -185,19 +193,22 @@ module mnr_rx_acq
 
   // Find the peak and the sum of the streamed frame
   mnr_rx_acq_peak u_peak (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctl_acq_enable          (ctl_acq_enable),
-      .eng_acq_valid           (eng_acq_valid[0]),
-      .eng_acq_tap             (eng_acq_tap[0]),
-      .eng_acq_d               (eng_acq_d),
-      .acq_peak_last_tap       (last_tap),
-      .acq_peak_penultimate_tap(penultimate_tap),
-      .peak_acq_valid_p6       (final_valid_p6),
-      .peak_acq_max_p6         (final_max_p6),
-      .peak_acq_tap_p6         (final_tap_p6),
-      .peak_acq_sum_p6         (final_sum_p6),
-      .peak_acq_total_p6       (final_total_p6)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctl_acq_enable             (ctl_acq_enable),
+      .eng_acq_valid              (eng_acq_valid[0]),
+      .eng_acq_tap                (eng_acq_tap[0]),
+      .eng_acq_d                  (eng_acq_d),
+      .acq_peak_last_tap          (last_tap),
+      .acq_peak_penultimate_tap   (penultimate_tap),
+      .acq_peak_armed_tap         (armed_tap_q),
+      .peak_acq_valid_p6          (final_valid_p6),
+      .peak_acq_max_p6            (final_max_p6),
+      .peak_acq_tap_p6            (final_tap_p6),
+      .peak_acq_sum_p6            (final_sum_p6),
+      .peak_acq_total_p6          (final_total_p6),
+      .peak_acq_armed_magnitude_p6(final_armed_magnitude_p6),
+      .peak_acq_armed_sum_p6      (final_armed_sum_p6)
   );
 
   // Share two multipliers between the CFAR and rate stages
@@ -253,6 +264,8 @@ module mnr_rx_acq
       max_p7 <= final_max_p6;
       tap_p7 <= final_tap_p6;
       sum_p7 <= final_sum_p6;
+      armed_magnitude_p7 <= final_armed_magnitude_p6;
+      armed_tap_sum_p7 <= final_armed_sum_p6;
     end
   end
 
@@ -273,20 +286,26 @@ module mnr_rx_acq
       max_p8 <= max_p7;
       tap_p8 <= tap_p7;
       sum_p8 <= sum_p7;
-      near_armed_p8 <= armed_q && (tap_distance_p7 >= -1 && tap_distance_p7 <= 1 ||
-          tap_distance_p7 == wrap_distance || tap_distance_p7 == -wrap_distance);
+      near_armed_p8 <= near_armed_p7;
+      other_path_p8 <= armed_q && !near_armed_p7 && {armed_magnitude_p7, 2'b00} >= {2'b00, max_p7};
+      armed_tap_sum_p8 <= armed_tap_sum_p7;
     end
   end
 
   // Compare the peak with the armed one, modulo the symbol
   assign tap_distance_p7 = $signed({2'b00, tap_p7}) - $signed({2'b00, armed_tap_q});
   assign wrap_distance = $signed({2'b00, last_tap});
+  assign near_armed_p7 = armed_q && (tap_distance_p7 >= -1 && tap_distance_p7 <= 1 ||
+      tap_distance_p7 == wrap_distance || tap_distance_p7 == -wrap_distance);
 
-  // Add the armed D to a confirming peak on the same path
-  // Both decisions then measure the same rotation, and the angle of the sum
-  // keeps the arming block's products, which outnumber the confirming ones.
-  assign joint_i = (SUM_WIDTH + 1)'(sum_p8.i) + (SUM_WIDTH + 1)'(armed_sum_q.i);
-  assign joint_q = (SUM_WIDTH + 1)'(sum_p8.q) + (SUM_WIDTH + 1)'(armed_sum_q.q);
+  // Pair the armed D with the confirming frame's D on the same path
+  // Both then measure the same rotation, and the sum keeps the arming block's
+  // products. Two paths of nearly equal power can trade the peak between
+  // blocks, so a peak further away takes the confirming frame's D at the
+  // armed tap while that tap holds a quarter of the peak.
+  assign paired_sum_p8 = near_armed_p8 ? sum_p8 : armed_tap_sum_p8;
+  assign joint_i = (SUM_WIDTH + 1)'(paired_sum_p8.i) + (SUM_WIDTH + 1)'(armed_sum_q.i);
+  assign joint_q = (SUM_WIDTH + 1)'(paired_sum_p8.q) + (SUM_WIDTH + 1)'(armed_sum_q.q);
 
   // Decide detection
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,7 +321,7 @@ module mnr_rx_acq
       tag_p9.detect <= threshold_ok_p8 && (!cfg.cfar_enable || left_p8 >= right_p8);
       tag_p9.tap <= tap_p8;
       tag_p9.magnitude <= max_p8;
-      if (near_armed_p8) begin
+      if (near_armed_p8 || other_path_p8) begin
         sum_p9.i <= SUM_WIDTH'(joint_i >>> 1);
         sum_p9.q <= SUM_WIDTH'(joint_q >>> 1);
       end else begin

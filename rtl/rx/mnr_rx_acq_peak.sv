@@ -14,13 +14,18 @@ module mnr_rx_acq_peak
     input logic [NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] eng_acq_d,
     input logic [   TAP_WIDTH-1:0]                                   acq_peak_last_tap,
     input logic [   TAP_WIDTH-1:0]                                   acq_peak_penultimate_tap,
+    input logic [   TAP_WIDTH-1:0]                                   acq_peak_armed_tap,
 
     // Maximum M, its tap and D, and the sum Z of the closed frame
     output logic                                 peak_acq_valid_p6,
     output acq_magnitude_t                       peak_acq_max_p6,
     output logic           [      TAP_WIDTH-1:0] peak_acq_tap_p6,
     output acq_sum_iq_t                          peak_acq_sum_p6,
-    output logic           [ACQ_TOTAL_WIDTH-1:0] peak_acq_total_p6
+    output logic           [ACQ_TOTAL_WIDTH-1:0] peak_acq_total_p6,
+
+    // D and its magnitude at the armed tap, zero when the frame has no such tap
+    output acq_magnitude_t peak_acq_armed_magnitude_p6,
+    output acq_sum_iq_t    peak_acq_armed_sum_p6
 );
 
   localparam int SUM_WIDTH = ACQ_SUM_WIDTH;
@@ -55,6 +60,9 @@ module mnr_rx_acq_peak
     sum_iq_t combined;
     logic [MAG_WIDTH+1:0] clock_total;
     logic opens_frame;
+    logic armed_found;
+    magnitude_t armed_magnitude;
+    sum_iq_t armed_combined;
   } best_stage_t;
 
   // Stream registers
@@ -94,6 +102,10 @@ module mnr_rx_acq_peak
   logic [TAP_WIDTH-1:0] next_max_tap;
   sum_iq_t next_max_sum;
   logic [TOTAL_WIDTH-1:0] next_total;
+  magnitude_t armed_magnitude_q;
+  sum_iq_t armed_sum_q;
+  magnitude_t next_armed_magnitude;
+  sum_iq_t next_armed_sum;
 
   // Register the stream, antenna 0 carries valid and tap for both
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,6 +234,9 @@ module mnr_rx_acq_peak
     best_clock.combined = mag_p4.combined[0];
     best_clock.clock_total = '0;
     best_clock.opens_frame = 1'b0;
+    best_clock.armed_found = 1'b0;
+    best_clock.armed_magnitude = '0;
+    best_clock.armed_combined = '0;
     best_found = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (mag_valid_p4[lane]) begin
@@ -233,6 +248,11 @@ module mnr_rx_acq_peak
           best_clock.magnitude = mag_p4.magnitude[lane];
           best_clock.tap = mag_p4.tap[lane];
           best_clock.combined = mag_p4.combined[lane];
+        end
+        if (mag_p4.tap[lane] == acq_peak_armed_tap) begin
+          best_clock.armed_found = 1'b1;
+          best_clock.armed_magnitude = mag_p4.magnitude[lane];
+          best_clock.armed_combined = mag_p4.combined[lane];
         end
         best_found = 1'b1;
       end
@@ -251,11 +271,14 @@ module mnr_rx_acq_peak
 
   always_ff @(posedge clk) begin
     if (best_clock_valid) begin
-      best_p5.magnitude   <= best_clock.magnitude;
-      best_p5.tap         <= best_clock.tap;
-      best_p5.combined    <= best_clock.combined;
-      best_p5.clock_total <= best_clock.clock_total;
-      best_p5.opens_frame <= best_clock.opens_frame;
+      best_p5.magnitude       <= best_clock.magnitude;
+      best_p5.tap             <= best_clock.tap;
+      best_p5.combined        <= best_clock.combined;
+      best_p5.clock_total     <= best_clock.clock_total;
+      best_p5.opens_frame     <= best_clock.opens_frame;
+      best_p5.armed_found     <= best_clock.armed_found;
+      best_p5.armed_magnitude <= best_clock.armed_magnitude;
+      best_p5.armed_combined  <= best_clock.armed_combined;
     end
   end
 
@@ -267,6 +290,20 @@ module mnr_rx_acq_peak
   assign next_max_tap = take_clock ? best_p5.tap : max_tap_q;
   assign next_max_sum = take_clock ? best_p5.combined : max_sum_q;
   assign next_total = (active_q ? total_q : '0) + (counted ? TOTAL_WIDTH'(best_p5.clock_total) : '0);
+
+  // Keep D at the armed tap
+  always_comb begin
+    if (counted && best_p5.armed_found) begin
+      next_armed_magnitude = best_p5.armed_magnitude;
+      next_armed_sum = best_p5.armed_combined;
+    end else if (active_q) begin
+      next_armed_magnitude = armed_magnitude_q;
+      next_armed_sum = armed_sum_q;
+    end else begin
+      next_armed_magnitude = '0;
+      next_armed_sum = '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,10 +317,12 @@ module mnr_rx_acq_peak
 
   always_ff @(posedge clk) begin
     if (counted) begin
-      max_q     <= next_max;
-      max_tap_q <= next_max_tap;
-      max_sum_q <= next_max_sum;
-      total_q   <= next_total;
+      max_q             <= next_max;
+      max_tap_q         <= next_max_tap;
+      max_sum_q         <= next_max_sum;
+      total_q           <= next_total;
+      armed_magnitude_q <= next_armed_magnitude;
+      armed_sum_q       <= next_armed_sum;
     end
   end
 
@@ -298,10 +337,12 @@ module mnr_rx_acq_peak
 
   always_ff @(posedge clk) begin
     if (best_last_p5) begin
-      peak_acq_max_p6   <= next_max;
-      peak_acq_tap_p6   <= next_max_tap;
-      peak_acq_sum_p6   <= next_max_sum;
+      peak_acq_max_p6 <= next_max;
+      peak_acq_tap_p6 <= next_max_tap;
+      peak_acq_sum_p6 <= next_max_sum;
       peak_acq_total_p6 <= next_total;
+      peak_acq_armed_magnitude_p6 <= next_armed_magnitude;
+      peak_acq_armed_sum_p6 <= next_armed_sum;
     end
   end
 

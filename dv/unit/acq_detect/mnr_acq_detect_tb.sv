@@ -313,6 +313,7 @@ module mnr_acq_detect_tb;
   decision_values_t model_armed_values;
   int arms_seen = 0;
   int joint_cases = 0;
+  int other_path_cases = 0;
   int joint_before = 0;
   int fallback_loads = 0;
   int directed_arms = 0;
@@ -546,6 +547,17 @@ module mnr_acq_detect_tb;
     if (joint) expected_angle = model_angle((peak_i + model_armed_values.sum_i) >>> 1,
                                             (peak_q + model_armed_values.sum_q) >>> 1);
     else expected_angle = model_angle(peak_i, peak_q);
+
+    // Take the armed tap of this frame when it still holds a quarter of the peak
+    if (model_armed && !joint && tap_streamed[model_armed_values.tap]) begin
+      longint at_i = words[model_armed_values.tap].d_i[0] + words[model_armed_values.tap].d_i[1];
+      longint at_q = words[model_armed_values.tap].d_q[0] + words[model_armed_values.tap].d_q[1];
+      if (4 * magnitude_model(at_i, at_q) >= best) begin
+        other_path_cases++;
+        expected_angle = model_angle((at_i + model_armed_values.sum_i) >>> 1,
+                                     (at_q + model_armed_values.sum_q) >>> 1);
+      end
+    end
     expected_rate = model_rate_in_use +
         ((longint'(signed'(16'(expected_angle))) * recip_model[code_len]) >>> 8);
     rate_wrapped = expected_rate != wrap32(expected_rate);
@@ -961,6 +973,8 @@ module mnr_acq_detect_tb;
              receive_starts, arms_seen, rate_loads_seen, rate_wraps_seen);
     $display("[acq_detect] %0d loads took the arming decision's values, %0d angles were joint",
              fallback_loads, joint_cases);
+    $display("[acq_detect] %0d angles were joint with the armed tap of another peak",
+             other_path_cases);
     if (fallback_loads < 2) begin
       errors++;
       failure = "no load took the arming decision's values";

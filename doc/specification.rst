@@ -742,9 +742,9 @@ one tap of the arming t_max (modulo 8L), its angle is taken of
 are D_A + D_B at the two decisions' t_max. A block that held the preamble
 throughout thus keeps its S products in the carrier estimate.
 
-When the confirming decision loads its own values and its t_max lies more than
-one tap from the arming t_max, the confirming frame is also read at the arming
-t_max. There D_at is D_A + D_B of the confirming frame, and M_at is mag(D_at).
+When the confirming decision loads its own values and its t_max lies two to
+four taps from the arming t_max (modulo 8L), the confirming frame is also read
+at the arming t_max. There D_at is D_A + D_B of the confirming frame, and M_at is mag(D_at).
 Both are zero when no streamed lane of the frame carries that tap. When
 4 M_at >= M, where M is the maximum of the confirming decision, the angle is
 taken of (D_arm + D_at) >>> 1 per component instead of D_conf. The tap, M and
@@ -752,8 +752,9 @@ the jump stay those of the confirming decision. Two paths of nearly equal
 power can trade the peak from one block to the next, and the arming block's
 S products on one path measure the same rotation as the two products of the
 confirming frame on the other. A block that the preamble entered in its last
-frames peaks where the confirming frame holds no path, so its angle is not
-used.
+frames usually peaks where the confirming frame holds no path, so its angle is
+not used. The bound of four taps also keeps such a peak out when a weaker path
+of the channel happens to lie under it further away.
 
 Acquisition is then no longer armed. With ACQ_BLOCK at 1 or 2 the confirming decision is the
 ordinary decision of the next block. A receive enable or a return to
@@ -1618,17 +1619,6 @@ A forced gain step counts here when it comes after the delimiter confirmation
 and before TS_VALID is set. A step during the sequence mixes two gains in E, so
 the check is not made. The TAMPER and UNVERIFIED counters count the frame once
 when it ends.
-
-A frame whose header fails keeps no sequence verdict. When the header group
-is written with HEADER_OK clear, STS_CHECKED and TAMPER are cleared in
-RX_STATUS and in the message record, and the TAMPER counter does not count the
-frame. A header that fails after the timestamp was published usually means
-that the receiver lost the carrier, and a sequence estimate taken without the
-carrier holds only noise, so its flags say nothing about an attack. The two
-bits of the timestamp group are therefore provisional until VALID is set. You
-should take a distance as verified only when VALID, HEADER_OK and STS_CHECKED
-are set and TAMPER is clear, so a jammed header withholds the verification and
-never grants it.
 
 EARLY has its own level because a copy only a little weaker than the true
 path must still be caught. A copy 3 dB below the true path that falls half a

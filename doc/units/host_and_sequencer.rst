@@ -116,10 +116,8 @@ Results
 The receive results take the timestamp group of rx_regs_result in a clock
 where ts_valid is high and the header group where valid is high, and they are
 cleared when a receive starts (seq_regs_rx_start, also for each received
-message of a round). A header group with header_ok clear also clears
-STS_CHECKED and TAMPER, after the timestamp group when both arrive in one
-clock, and the message record does the same. TX_TS takes
-tx_regs_status.timestamp in a clock where tx_regs_status.started is high. The ERROR bit of IRQ_STATUS is set by any bit
+message of a round). TX_TS takes tx_regs_status.timestamp in a clock where
+tx_regs_status.started is high. The ERROR bit of IRQ_STATUS is set by any bit
 of seq_regs_events or seq_regs_extra_events, RX_TIMESTAMP by ts_valid, and
 every bit also by seq_regs_irq_set.
 

@@ -120,9 +120,9 @@ rates when it detects and is accepted and not refused, and with those of the
 arming decision otherwise. When the confirming peak lies within one tap of
 the armed one, the CORDIC takes the mean of both peaks' D, halved with an
 arithmetic shift, so that the arming block's products stay in the angle.
-When it lies further away, mnr_rx_acq_peak also keeps D of the confirming
-frame at the armed tap, and the CORDIC takes the mean of that D and the armed
-one when its magnitude is at least a quarter of the confirming M. Two paths
+When it lies two to four taps away, mnr_rx_acq_peak also keeps D of the
+confirming frame at the armed tap, and the CORDIC takes the mean of that D and
+the armed one when its magnitude is at least a quarter of the confirming M. Two paths
 of nearly equal power then keep the arming block's products although the
 peak moved to the other path.
 acq_ctl_armed falls in the clock of that load, at ctl_acq_start and whenever

@@ -370,12 +370,6 @@ module mnr_regs
         rx_result_q.header_ok  <= rx_regs_result.header_ok;
         rx_result_q.payload_ok <= rx_regs_result.payload_ok;
         rx_result_q.header     <= rx_regs_result.header;
-
-        // Withdraw the sequence verdict of a frame whose header failed
-        if (!rx_regs_result.header_ok) begin
-          rx_result_q.sts_checked <= 1'b0;
-          rx_result_q.tamper      <= 1'b0;
-        end
       end
     end
   end

@@ -70,6 +70,9 @@ module mnr_rx_acq
   localparam int SHARED_B_Y_WIDTH = TOTAL_LOW_WIDTH;
   localparam int SHARED_B_WIDTH = SHARED_B_X_WIDTH + SHARED_B_Y_WIDTH;
 
+  // Farthest confirming peak, in taps, that is paired with the armed tap
+  localparam int PAIR_TAPS = 4;
+
   // Pulse grid of the acquired frame, one code element wide
   localparam int GRID_WIDTH = $clog2(SAMPLES_PER_ELEMENT);
 
@@ -122,6 +125,8 @@ module mnr_rx_acq
   logic signed [TAP_WIDTH+1:0] tap_distance_p7;
   logic signed [TAP_WIDTH+1:0] wrap_distance;
   logic near_armed_p7;
+  logic paired_armed_p7;
+  logic signed [TAP_WIDTH+1:0] pair_wrap_distance;
   magnitude_t armed_magnitude_p7;
   sum_iq_t armed_tap_sum_p7;
   logic near_armed_p8;
@@ -287,7 +292,8 @@ module mnr_rx_acq
       tap_p8 <= tap_p7;
       sum_p8 <= sum_p7;
       near_armed_p8 <= near_armed_p7;
-      other_path_p8 <= armed_q && !near_armed_p7 && {armed_magnitude_p7, 2'b00} >= {2'b00, max_p7};
+      other_path_p8 <= paired_armed_p7 && !near_armed_p7 &&
+          {armed_magnitude_p7, 2'b00} >= {2'b00, max_p7};
       armed_tap_sum_p8 <= armed_tap_sum_p7;
     end
   end
@@ -297,12 +303,16 @@ module mnr_rx_acq
   assign wrap_distance = $signed({2'b00, last_tap});
   assign near_armed_p7 = armed_q && (tap_distance_p7 >= -1 && tap_distance_p7 <= 1 ||
       tap_distance_p7 == wrap_distance || tap_distance_p7 == -wrap_distance);
+  assign pair_wrap_distance = $signed({1'b0, taps_per_symbol}) - (TAP_WIDTH + 2)'(PAIR_TAPS);
+  assign paired_armed_p7 = armed_q && (tap_distance_p7 >= -(TAP_WIDTH + 2)'(PAIR_TAPS) &&
+      tap_distance_p7 <= (TAP_WIDTH + 2)'(PAIR_TAPS) || tap_distance_p7 >= pair_wrap_distance ||
+      tap_distance_p7 <= -pair_wrap_distance);
 
   // Pair the armed D with the confirming frame's D on the same path
   // Both then measure the same rotation, and the sum keeps the arming block's
   // products. Two paths of nearly equal power can trade the peak between
-  // blocks, so a peak further away takes the confirming frame's D at the
-  // armed tap while that tap holds a quarter of the peak.
+  // blocks, so a peak up to four taps away takes the confirming frame's D at
+  // the armed tap while that tap holds a quarter of the peak.
   assign paired_sum_p8 = near_armed_p8 ? sum_p8 : armed_tap_sum_p8;
   assign joint_i = (SUM_WIDTH + 1)'(paired_sum_p8.i) + (SUM_WIDTH + 1)'(armed_sum_q.i);
   assign joint_q = (SUM_WIDTH + 1)'(paired_sum_p8.q) + (SUM_WIDTH + 1)'(armed_sum_q.q);

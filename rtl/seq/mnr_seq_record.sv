@@ -73,12 +73,6 @@ module mnr_seq_record
     if (take_result_p0) begin
       record_seq_record.header_ok  = rx_seq_result.header_ok;
       record_seq_record.payload_ok = rx_seq_result.payload_ok;
-
-      // Withdraw the sequence verdict of a frame whose header failed
-      if (!rx_seq_result.header_ok) begin
-        record_seq_record.sts_checked = 1'b0;
-        record_seq_record.tamper = 1'b0;
-      end
     end
   end
 

@@ -548,8 +548,9 @@ module mnr_acq_detect_tb;
                                             (peak_q + model_armed_values.sum_q) >>> 1);
     else expected_angle = model_angle(peak_i, peak_q);
 
-    // Take the armed tap of this frame when it still holds a quarter of the peak
-    if (model_armed && !joint && tap_streamed[model_armed_values.tap]) begin
+    // Take the armed tap of this frame up to four taps away while it holds a quarter of the peak
+    if (model_armed && !joint && (distance <= 4 || distance >= taps - 4) &&
+        tap_streamed[model_armed_values.tap]) begin
       longint at_i = words[model_armed_values.tap].d_i[0] + words[model_armed_values.tap].d_i[1];
       longint at_q = words[model_armed_values.tap].d_q[0] + words[model_armed_values.tap].d_q[1];
       if (4 * magnitude_model(at_i, at_q) >= best) begin

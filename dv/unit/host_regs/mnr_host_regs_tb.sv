@@ -717,43 +717,6 @@ module mnr_host_regs_tb;
     for (logic [11:0] address = 12'h180; address <= 12'h1A4; address += 4)
       check(address, "cleared");
 
-    // Withdraw the sequence verdict when the header group reports a failed header
-    mnr_tb_log::info(TestName, "failed header after a flagged timestamp group");
-    result = '0;
-    result.ts_valid = 1'b1;
-    result.sts_checked = 1'b1;
-    result.tamper = 1'b1;
-    @(posedge clk);
-    rx_regs_result <= result;
-    @(posedge clk);
-    rx_regs_result <= '0;
-    irq_model |= 7'(1) << IRQ_RX_TIMESTAMP;
-    read(12'h180, data);
-    if (data !== 32'h58) mnr_tb_log::error("result", $sformatf("flagged RX_STATUS 0x%08h", data));
-    result = '0;
-    result.valid = 1'b1;
-    @(posedge clk);
-    rx_regs_result <= result;
-    @(posedge clk);
-    rx_regs_result <= '0;
-    read(12'h180, data);
-    if (data !== 32'h41) mnr_tb_log::error("result", $sformatf("RX_STATUS 0x%08h after a failed header", data));
-
-    // Take both groups in one clock with a failed header
-    result.ts_valid = 1'b1;
-    result.sts_checked = 1'b1;
-    result.tamper = 1'b1;
-    @(posedge clk);
-    rx_regs_result <= result;
-    @(posedge clk);
-    rx_regs_result <= '0;
-    read(12'h180, data);
-    if (data !== 32'h41) mnr_tb_log::error("result", $sformatf("RX_STATUS 0x%08h, both groups at once", data));
-    @(posedge clk);
-    seq_regs_rx_start <= 1'b1;
-    @(posedge clk);
-    seq_regs_rx_start <= 1'b0;
-
     // Transmit timestamp at the start pulse
     @(posedge clk);
     tx_regs_status.started   <= 1'b1;

@@ -439,8 +439,7 @@ the specification and this guide.
        80 streamed frames with random D, L = 31, 127 and random, skips,
        repeats, a skipped last tap, ties and CFAR thresholds on both sides
        of the boundary, against a model of M, t_max, detection, arming,
-       the joint angle (on the armed tap of another peak in 7 decisions),
-       both rates and the jump. Eight receive starts with
+       the joint angle, both rates and the jump. Eight receive starts with
        CARRIER_RATE near zero, near +2^31 and near -2^31, and chains of
        detections within one receive (22 rate loads, 2 of them wrapping,
        15 taking the arming decision's values). Directed confirmations by a

@@ -744,21 +744,21 @@ throughout thus keeps its S products in the carrier estimate.
 
 When the confirming decision loads its own values and its t_max lies two to
 four taps from the arming t_max (modulo 8L), the confirming frame is also read
-at the arming t_max. There D_at is D_A + D_B of the confirming frame, and M_at is mag(D_at).
-Both are zero when no streamed lane of the frame carries that tap. When
-4 M_at >= M, where M is the maximum of the confirming decision, the angle is
-taken of (D_arm + D_at) >>> 1 per component instead of D_conf. The tap, M and
-the jump stay those of the confirming decision. Two paths of nearly equal
-power can trade the peak from one block to the next, and the arming block's
-S products on one path measure the same rotation as the two products of the
-confirming frame on the other. A block that the preamble entered in its last
-frames usually peaks where the confirming frame holds no path, so its angle is
-not used. The bound of four taps also keeps such a peak out when a weaker path
-of the channel happens to lie under it further away.
+at the arming t_max. There D_at is D_A + D_B of the confirming frame, and M_at
+is mag(D_at). Both are zero when no streamed lane of the frame carries that
+tap. When 4 M_at >= M, where M is the maximum of the confirming decision, the
+angle is taken of (D_arm + D_at) >>> 1 per component instead of D_conf. The
+tap, M and the jump stay those of the confirming decision. Two paths of nearly
+equal power can trade the peak from one block to the next, and the arming
+block's S products on one path measure the same rotation as the two products of
+the confirming frame on the other. A block that the preamble entered in its
+last frames usually peaks where the confirming frame holds no path, so its
+angle is not used. The bound of four taps also keeps such a peak out when a
+weaker path of the channel happens to lie under it further away.
 
-Acquisition is then no longer armed. With ACQ_BLOCK at 1 or 2 the confirming decision is the
-ordinary decision of the next block. A receive enable or a return to
-acquisition clears the armed state.
+Acquisition is then no longer armed. With ACQ_BLOCK at 1 or 2 the confirming
+decision is the ordinary decision of the next block. A receive enable or a
+return to acquisition clears the armed state.
 
 Everywhere else in this document a detection means the loading decision. The
 sequencer's detect event, the AGC freeze and the notch freeze all follow it,

@@ -113,21 +113,20 @@ A decision is open from the start of a streamed frame b until acq_ctl_done.
 With S = 1 every frame is streamed, so the controller keeps up to two open
 decisions in order. The detection counts when frame b is not dead
 (ctl_acq_accept). An accepted detection arms the detector and raises
-acq_ctl_armed, which stays high until the next decision. That decision loads
-in every case. It pulses acq_front_rate_load and acq_front_jump together,
-reports detect and raises the detect event, with its own peak, angle and
-rates when it detects and is accepted and not refused, and with those of the
-arming decision otherwise. When the confirming peak lies within one tap of
-the armed one, the CORDIC takes the mean of both peaks' D, halved with an
-arithmetic shift, so that the arming block's products stay in the angle.
-When it lies two to four taps away, mnr_rx_acq_peak also keeps D of the
-confirming frame at the armed tap, and the CORDIC takes the mean of that D and
-the armed one when its magnitude is at least a quarter of the confirming M. Two paths
-of nearly equal power then keep the arming block's products although the
-peak moved to the other path.
-acq_ctl_armed falls in the clock of that load, at ctl_acq_start and whenever
-ctl_acq_enable is low. A negative decision while
-not armed leaves the blocks running.
+acq_ctl_armed, which stays high until the next decision. That decision loads in
+every case. It pulses acq_front_rate_load and acq_front_jump together, reports
+detect and raises the detect event, with its own peak, angle and rates when it
+detects and is accepted and not refused, and with those of the arming decision
+otherwise. When the confirming peak lies within one tap of the armed one, the
+CORDIC takes the mean of both peaks' D, halved with an arithmetic shift, so
+that the arming block's products stay in the angle. When it lies two to four
+taps away, mnr_rx_acq_peak also keeps D of the confirming frame at the armed
+tap, and the CORDIC takes the mean of that D and the armed one when its
+magnitude is at least a quarter of the confirming M. Two paths of nearly equal
+power then keep the arming block's products although the peak moved to the
+other path. acq_ctl_armed falls in the clock of that load, at ctl_acq_start and
+whenever ctl_acq_enable is low. A negative decision while not armed leaves the
+blocks running.
 
 The detector latency is fixed. acq_front_rate_load pulses exactly 33 clocks
 after the clock of the last stream entry (eng_acq_valid_p5) of the confirming
@@ -200,10 +199,10 @@ than zero.
 
 The detector is built from two modules and the CORDIC. mnr_rx_acq_peak takes
 the stream, sums the antennas, forms the magnitudes and closes the frame with
-M, t_max, D at t_max, D at the armed tap and Z. mnr_rx_acq forms the CFAR compare, the joint
-angle, the rates, the arming and the loads. Two multipliers in mnr_rx_acq
-serve the ACQ_ALPHA product of the CFAR compare, the scaling of the angle by
-RECIP[L] and the clock-rate product in turn. A decision passes these stages
+M, t_max, D at t_max, D at the armed tap and Z. mnr_rx_acq forms the CFAR
+compare, the joint angle, the rates, the arming and the loads. Two multipliers
+in mnr_rx_acq serve the ACQ_ALPHA product of the CFAR compare, the scaling of
+the angle by RECIP[L] and the clock-rate product in turn. A decision passes these stages
 at different clocks, and decisions are at least a frame apart, so the loads
 never meet. mnr_rx_acq_cordic runs the 16 iterations above on one reused
 stage, with the latency of a pipeline of one stage per iteration, but it

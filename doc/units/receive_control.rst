@@ -202,12 +202,12 @@ the stream, sums the antennas, forms the magnitudes and closes the frame with
 M, t_max, D at t_max, D at the armed tap and Z. mnr_rx_acq forms the CFAR
 compare, the joint angle, the rates, the arming and the loads. Two multipliers
 in mnr_rx_acq serve the ACQ_ALPHA product of the CFAR compare, the scaling of
-the angle by RECIP[L] and the clock-rate product in turn. A decision passes these stages
-at different clocks, and decisions are at least a frame apart, so the loads
-never meet. mnr_rx_acq_cordic runs the 16 iterations above on one reused
-stage, with the latency of a pipeline of one stage per iteration, but it
-takes a new input only after the previous angle is out, 20 clocks later. The bound checker asserts both
-(a_shared_single and a_cordic_free).
+the angle by RECIP[L] and the clock-rate product in turn. A decision passes
+these stages at different clocks, and decisions are at least a frame apart, so
+the loads never meet. mnr_rx_acq_cordic runs the 16 iterations above on one
+reused stage, with the latency of a pipeline of one stage per iteration, but it
+takes a new input only after the previous angle is out, 20 clocks later. The
+bound checker asserts both (a_shared_single and a_cordic_free).
 
 Estimator start, stop and resume
 --------------------------------

@@ -517,6 +517,10 @@ class mnr_model_rx;
     if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) result.candidates++;
     if (state == DELIM_REJECT) result.rejects++;
 
+    // Note when the pending run of candidates began and when it was confirmed
+    if (state == DELIM_CANDIDATE) result.candidate_clock = event_clock;
+    if (state == DELIM_CONFIRM) result.confirm_clock = event_clock;
+
     // Load the update 64 clocks after the record unless an event drops it first
     if (track_trace)
       $display(

@@ -24,6 +24,11 @@ class mnr_tb_adc_driver;
   longint flip_first[$];
   longint flip_last[$];
 
+  // Carrier phase steps of the loopback in turns, over spans of DAC stream indices
+  longint step_first[$];
+  longint step_last[$];
+  real step_turns[$];
+
   // Offset in ppm for loopback, applied to both carrier and sample clock
   real ppm = 0.0;
   real carrier_per_sample = 0.0;
@@ -88,6 +93,20 @@ class mnr_tb_adc_driver;
     flip_last.push_back(last_index);
   endfunction
 
+  function void add_phase_step(longint first_index, longint last_index, real turns);
+    step_first.push_back(first_index);
+    step_last.push_back(last_index);
+    step_turns.push_back(turns);
+  endfunction
+
+  function void clear_spans();
+    flip_first.delete();
+    flip_last.delete();
+    step_first.delete();
+    step_last.delete();
+    step_turns.delete();
+  endfunction
+
   function logic signed [7:0] saturate(longint value);
     if (value > 127) return 8'sd127;
     if (value < -128) return -8'sd128;
@@ -102,6 +121,8 @@ class mnr_tb_adc_driver;
     real turns = real'(elapsed) * carrier_per_sample;
     for (int span = 0; span < flip_first.size(); span++)
     if (source >= flip_first[span] && source <= flip_last[span]) value = -value;
+    for (int span = 0; span < step_first.size(); span++)
+    if (source >= step_first[span] && source <= step_last[span]) turns += step_turns[span];
     turns = turns - $floor(turns);
     return {
       saturate(longint'($floor(value * $cos(2.0 * 3.14159265358979 * turns) + 0.5))),

@@ -134,6 +134,9 @@ interference notch_drift.adc --tone 100e6:25:0:3e6 --seed 75
 # Switched on halfway through an L = 127 preamble at -15 dB, found under freeze
 interference notch_switch_noisy.adc --code-len 127 --snr-db -15 --tone 150e6:25:33112 --seed 77
 
+# Switched on at symbol 58 of the L = 31 preamble, so the settling under freeze ends after the delimiter
+interference notch_late_settle.adc --tone 150e6:25:14984 --seed 78
+
 # Noise alone for 20,000 clocks
 interference notch_noise.adc --no-frame --snr-db 0 --samples 60000 --seed 76
 

@@ -18,6 +18,9 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam logic [31:0] OP_DC = 32'h10;
   localparam logic [31:0] OP_DC_CFAR = 32'h30;
   localparam int CFAR_ALPHA = 128;
+  localparam int COND_STAGES = 5;
+  localparam int NOTCH_STAGES = 7;
+  localparam int UNVERIFIED_BIT = 5;
 
   mnr_model_pkg::mnr_model_adc_file reader;
   int notch_enable = 3;
@@ -34,6 +37,13 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   // Notched stream for the receive model
   mnr_model_pkg::mnr_model_adc_clock_t notched[$];
   bit notched_valid[$];
+
+  // Finds under the freeze and restart requests of the model, in receive clocks at the notch
+  longint settle_first[$];
+  longint settle_last[$];
+  int settle_notch[$];
+  longint request_clocks[$];
+  int request_notch[$];
 
   // Model status per record
   bit model_found[NOTCHES][$];
@@ -157,9 +167,10 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     end
     check_against_model(rx_cycle);
     case (case_name)
-      "noise":  check_noise(frame, rx_cycle, handshakes, start_counts);
+      "noise": check_noise(frame, rx_cycle, handshakes, start_counts);
       "bypass": check_bypass(frame, rx_cycle, handshakes, start_counts);
-      default:  check_tones(frame, rx_cycle, start_counts);
+      "late_settle": check_late_settle(frame, rx_cycle, start_counts);
+      default: check_tones(frame, rx_cycle, start_counts);
     endcase
     clear_irq();
     env.adc.mode = ADC_SILENT;
@@ -194,6 +205,11 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     end
     notched.delete();
     notched_valid.delete();
+    settle_first.delete();
+    settle_last.delete();
+    settle_notch.delete();
+    request_clocks.delete();
+    request_notch.delete();
 
     for (
         longint unsigned cycle = first_cycle;
@@ -218,6 +234,8 @@ class mnr_test_notch_file extends mnr_test_rx_base;
         pairs[antenna].run(x, valid,
                            freeze_record >= 0 && longint'(cycle - first_cycle) >= freeze_record, y);
         request |= pairs[antenna].restart_request();
+        note_settling(2 * antenna, pairs[antenna].first, cycle - first_cycle);
+        note_settling(2 * antenna + 1, pairs[antenna].second, cycle - first_cycle);
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           entry.sample[antenna][lane].i = 8'(y[lane].i > 127 ? 127 : y[lane].i < -128 ? -128 : y[lane].i);
           entry.sample[antenna][lane].q = 8'(y[lane].q > 127 ? 127 : y[lane].q < -128 ? -128 : y[lane].q);
@@ -237,6 +255,21 @@ class mnr_test_notch_file extends mnr_test_rx_base;
       if (request && freeze_record >= 0)
         info($sformatf("model: notch restart request in receive clock %0d", cycle - first_cycle));
       notched_valid.push_back(valid && !request);
+    end
+  endfunction
+
+  // Note a new settling and every restart request, at the clock in which the record enters the
+  // notch, which is where the request takes effect as a gain step
+  function void note_settling(int notch, mnr_model_pkg::mnr_model_notch model, longint record);
+    longint entry = longint'(COND_STAGES + NOTCH_STAGES * (notch % NOTCHES_PER_ANTENNA));
+    if (model.settle_first >= 0 && record == longint'(model.settle_first)) begin
+      settle_first.push_back(longint'(model.settle_first) + entry);
+      settle_last.push_back(longint'(model.settle_last) + entry);
+      settle_notch.push_back(notch);
+    end
+    if (model.restart_request) begin
+      request_clocks.push_back(record + entry);
+      request_notch.push_back(notch);
     end
   endfunction
 
@@ -319,7 +352,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
 
   // Every tone is found on both antennas, the frame is received, and nothing is counted
   task automatic check_tones(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
-                             logic [31:0] start_counts[NUM_COUNTERS]);
+                             logic [31:0] start_counts[NUM_COUNTERS], bit unverified = 0);
     mnr_model_pkg::mnr_model_rx_result expected = predict_notched(frame);
     int increments[NUM_COUNTERS];
     logic [31:0] status;
@@ -412,8 +445,53 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     else if (error_units > TIMESTAMP_TOLERANCE || error_units < -TIMESTAMP_TOLERANCE)
       error($sformatf(
             "timestamp %0.1f units from the truth, limit %0d", error_units, TIMESTAMP_TOLERANCE));
+    if (status[UNVERIFIED_BIT] != unverified)
+      error($sformatf("RX_STATUS 0x%02h, expected UNVERIFIED %0d", status, unverified));
     increments = '{default: 0};
+    increments[CNT_UNVERIFIED] = int'(unverified);
     env.expect_counters(start_counts, increments, case_name);
+  endtask
+
+  // A tone that starts late in the preamble is found under the freeze, and its settling ends after
+  // the delimiter candidate. H then holds frames taken before the filter settled, so the frame
+  // must be marked UNVERIFIED.
+  task automatic check_late_settle(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                                   logic [31:0] start_counts[NUM_COUNTERS]);
+    mnr_model_pkg::mnr_model_rx_result expected = predict_notched(frame);
+    logic [31:0] frames;
+    bit late = 0;
+
+    // Report the settling against the delimiter events of the model
+    info($sformatf(
+         "model: candidate pending from receive clock %0d, confirmed in %0d, %0d frames in H",
+         expected.candidate_clock,
+         expected.confirm_clock,
+         expected.frames
+         ));
+    foreach (settle_first[index])
+      info($sformatf(
+           "model: notch %0d settles from receive clock %0d to %0d",
+           settle_notch[index],
+           settle_first[index],
+           settle_last[index]
+           ));
+    foreach (request_clocks[index]) begin
+      info($sformatf(
+           "model: notch %0d requests a restart in receive clock %0d",
+           request_notch[index],
+           request_clocks[index]
+           ));
+      if (expected.candidate_clock >= 0 && request_clocks[index] > expected.candidate_clock)
+        late = 1;
+    end
+
+    // Check the stimulus still makes the case
+    if (!expected.confirmed) error("model: the delimiter is not confirmed");
+    if (settle_first.size() == 0) error("model: no notch finds a tone under the freeze");
+    if (!late) error("model: no restart request after the delimiter candidate");
+    env.read(REG_RX_FRAMES, frames);
+    info($sformatf("RX_FRAMES %0d, model %0d", frames, expected.frames));
+    check_tones(frame, rx_cycle, start_counts, late);
   endtask
 
   // A second tone waits in notch 1 for notch 0 to track for 512 clocks and then for a window

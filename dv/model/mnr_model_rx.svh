@@ -35,6 +35,7 @@ localparam int MODEL_DELIM_EVENT = 13;
 localparam int MODEL_STS_RECORD = 5;
 localparam int MODEL_DATA_RECORD = 25;
 localparam int MODEL_LOCK_REACQUIRE = 4;
+localparam longint MODEL_OPEN_END = 64'h7FFF_FFFF_FFFF_FFFF;
 
 class mnr_model_rx;
 
@@ -110,6 +111,13 @@ class mnr_model_rx;
   longint lock_clock;
   longint lock_decision_clock;
 
+  // Notch restart requests, estimator writing frames and pending candidates, by receive clock
+  longint notch_request_clocks[$];
+  longint write_clocks[$];
+  longint pending_from[$];
+  longint pending_to[$];
+  int position_clock;
+
   // Reference-tap sums of the sequence blocks
   mnr_model_complex_t sequence_ref[NUM_ANTENNAS][3];
   int sequence_block;
@@ -159,8 +167,10 @@ class mnr_model_rx;
     return phase == RX_DONE;
   endfunction
 
-  // gain_step marks the clock whose samples are the first taken at a new gain
-  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1, bit gain_step = 0);
+  // gain_step marks the clock whose samples are the first taken at a new gain, and
+  // notch_request the ADC port clock in which a notch requests a restart
+  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1, bit gain_step = 0,
+                           bit notch_request = 0);
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] conditioned;
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] derotated;
     mnr_model_label_t labels[NUM_LANES];
@@ -224,6 +234,13 @@ class mnr_model_rx;
       if (correlator.push(sample, clock_index, out) && phase < RX_HEADER) process(out);
     end
 
+    // Mark the frame for a notch request that H or its stopped estimate saw
+    if (notch_request) begin
+      notch_request_clocks.push_back(longint'(clock_index));
+      result.notch_requests++;
+    end
+    if (notch_request_clocks.size() != 0 && result.confirmed) mark_notch_requests();
+
     result.loop_updates = track.updates;
     result.skips = labeller.skips;
     result.repeats = labeller.repeats;
@@ -260,6 +277,7 @@ class mnr_model_rx;
       return_to_acquisition(lock_decision_clock);
       if (phase >= RX_HEADER) return;
     end
+    position_clock = input_clock;
     if (!frame_open || frame_number != current_frame) start_frame(frame_number);
 
     // Gather the next frame shift in every mode
@@ -306,6 +324,7 @@ class mnr_model_rx;
       else est_mode = EST_ADD;
       if (est_mode == EST_WRITE) begin
         result.frames = 1;
+        write_clocks.push_back(longint'(position_clock));
         delimiter.restart(frame_number);
       end else if (est_mode == EST_ADD) begin
         if (result.frames < MODEL_FRAMES_MAX) result.frames++;
@@ -517,8 +536,13 @@ class mnr_model_rx;
     if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) result.candidates++;
     if (state == DELIM_REJECT) result.rejects++;
 
-    // Note when the pending run of candidates began and when it was confirmed
-    if (state == DELIM_CANDIDATE) result.candidate_clock = event_clock;
+    // Note when a candidate becomes pending and when it is rejected or confirmed
+    if (state == DELIM_CANDIDATE) begin
+      result.candidate_clock = event_clock;
+      pending_from.push_back(event_clock);
+      pending_to.push_back(MODEL_OPEN_END);
+    end
+    if (state == DELIM_REJECT && pending_to.size() != 0) pending_to[$] = event_clock;
     if (state == DELIM_CONFIRM) result.confirm_clock = event_clock;
 
     // Load the update 64 clocks after the record unless an event drops it first
@@ -562,6 +586,25 @@ class mnr_model_rx;
       result.clock_integral = track.loop_clock_rate();
     end
     record_state = state;
+  endfunction
+
+  // A notch request marks the frame when its first sample reaches the correlator input while a
+  // candidate is pending or confirmed, unless a writing frame starts after it and before the
+  // confirmation. Pending runs from the clock after the candidate event to the rejection event.
+  // The model does not time TS_VALID, so it takes every request up to the end of the header.
+  function void mark_notch_requests();
+    result.notch_marks = 0;
+    foreach (notch_request_clocks[index]) begin
+      longint request = notch_request_clocks[index];
+      bit pending = 0;
+      bit rewritten = 0;
+      foreach (pending_from[run])
+      if (request > pending_from[run] && request <= pending_to[run]) pending = 1;
+      foreach (write_clocks[write])
+      if (write_clocks[write] > request && write_clocks[write] < result.confirm_clock) rewritten = 1;
+      if (pending && !rewritten) result.notch_marks++;
+    end
+    result.unverified = result.notch_marks != 0;
   endfunction
 
   // Sum the sequence samples at the reference taps and update the carrier loop once a block

@@ -60,6 +60,9 @@ class mnr_model_rx_result;
   mnr_model_complex_t estimate[NUM_ANTENNAS][];
   bit sts_checked;
   bit tamper;
+  bit unverified;
+  int notch_requests;
+  int notch_marks;
   bit sts_early;
   bit sts_late;
   bit sts_low_power;
@@ -133,6 +136,9 @@ class mnr_model_rx_result;
     repeats = 0;
     sts_checked = 0;
     tamper = 0;
+    unverified = 0;
+    notch_requests = 0;
+    notch_marks = 0;
     sts_early = 0;
     sts_late = 0;
     sts_low_power = 0;
@@ -144,7 +150,8 @@ class mnr_model_rx_result;
     sts_power_ratio = 0.0;
   endfunction
 
-  // Payload and unverified flags are not predicted and stay zero
+  // PAYLOAD_OK is not predicted and stays zero. UNVERIFIED covers the notch requests alone,
+  // because forced gain steps are not modelled.
   function mnr_rx_result_t registers();
     mnr_rx_result_t value = '0;
     value.valid = confirmed;
@@ -164,6 +171,7 @@ class mnr_model_rx_result;
     value.carrier_rate = carrier_rate;
     value.sts_checked = sts_checked;
     value.tamper = tamper;
+    value.unverified = unverified;
     value.sts_tap = TAP_WIDTH'(sts_tap);
     value.sts_power = 32'(sts_power);
     return value;

@@ -282,11 +282,13 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     copy.cfg = frame.cfg;
     copy.code = frame.code;
     copy.cfg.dc_enable = 1'b0;
+    bit requested[longint];
     model = new(copy);
     model.detect_latency_clocks = detect_latency();
+    foreach (request_clocks[index]) requested[request_clocks[index]] = 1;
     foreach (notched[index]) begin
       if (model.finished()) break;
-      model.push_clock(notched[index], notched_valid[index]);
+      model.push_clock(notched[index], notched_valid[index], 1'b0, requested.exists(longint'(index)));
     end
     return model.result;
   endfunction
@@ -352,7 +354,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
 
   // Every tone is found on both antennas, the frame is received, and nothing is counted
   task automatic check_tones(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
-                             logic [31:0] start_counts[NUM_COUNTERS], bit unverified = 0);
+                             logic [31:0] start_counts[NUM_COUNTERS]);
     mnr_model_pkg::mnr_model_rx_result expected = predict_notched(frame);
     int increments[NUM_COUNTERS];
     logic [31:0] status;
@@ -445,10 +447,10 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     else if (error_units > TIMESTAMP_TOLERANCE || error_units < -TIMESTAMP_TOLERANCE)
       error($sformatf(
             "timestamp %0.1f units from the truth, limit %0d", error_units, TIMESTAMP_TOLERANCE));
-    if (status[UNVERIFIED_BIT] != unverified)
-      error($sformatf("RX_STATUS 0x%02h, expected UNVERIFIED %0d", status, unverified));
+    if (status[UNVERIFIED_BIT] != expected.unverified)
+      error($sformatf("RX_STATUS 0x%02h, model UNVERIFIED %0d", status, expected.unverified));
     increments = '{default: 0};
-    increments[CNT_UNVERIFIED] = int'(unverified);
+    increments[CNT_UNVERIFIED] = int'(expected.unverified);
     env.expect_counters(start_counts, increments, case_name);
   endtask
 
@@ -463,10 +465,12 @@ class mnr_test_notch_file extends mnr_test_rx_base;
 
     // Report the settling against the delimiter events of the model
     info($sformatf(
-         "model: candidate pending from receive clock %0d, confirmed in %0d, %0d frames in H",
+         "model: candidate pending from receive clock %0d, confirmed in %0d, %0d frames in H, %0d of %0d requests mark the frame",
          expected.candidate_clock,
          expected.confirm_clock,
-         expected.frames
+         expected.frames,
+         expected.notch_marks,
+         expected.notch_requests
          ));
     foreach (settle_first[index])
       info($sformatf(
@@ -491,7 +495,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     if (!late) error("model: no restart request after the delimiter candidate");
     env.read(REG_RX_FRAMES, frames);
     info($sformatf("RX_FRAMES %0d, model %0d", frames, expected.frames));
-    check_tones(frame, rx_cycle, start_counts, late);
+    check_tones(frame, rx_cycle, start_counts);
   endtask
 
   // A second tone waits in notch 1 for notch 0 to track for 512 clocks and then for a window

@@ -16,6 +16,7 @@ package mnr_top_tests_pkg;
   `include "mnr_test_counters.svh"
   `include "mnr_test_agc.svh"
   `include "mnr_test_notch.svh"
+  `include "mnr_test_lock.svh"
   `include "mnr_test_bounds.svh"
   `include "mnr_test_random.svh"
   `include "mnr_test_random_rounds.svh"
@@ -66,6 +67,7 @@ package mnr_top_tests_pkg;
     mnr_test_agc_restart agc_restart;
     mnr_test_agc_rf_stall agc_rf_stall;
     mnr_test_notch_file notch_file;
+    mnr_test_rx_slip rx_slip;
     mnr_test_seq_bounds seq_bounds;
     mnr_test_seq_wrap seq_wrap;
     mnr_test_seq_counter seq_counter;
@@ -259,6 +261,10 @@ package mnr_top_tests_pkg;
       "notch_file": begin
         notch_file = new(name, env);
         return notch_file;
+      end
+      "rx_slip": begin
+        rx_slip = new(name, env);
+        return rx_slip;
       end
       "random_frames": begin
         random_frames = new(name, env);

@@ -16,6 +16,7 @@ rtl/checkers/mnr_rx_cond_chk.sv
 rtl/checkers/mnr_rx_corr_chk.sv
 rtl/checkers/mnr_rx_corr_label_chk.sv
 rtl/checkers/mnr_rx_ctrl_chk.sv
+rtl/checkers/mnr_rx_result_chk.sv
 rtl/checkers/mnr_rx_delim_chk.sv
 rtl/checkers/mnr_rx_derot_chk.sv
 rtl/checkers/mnr_rx_dump_chk.sv

@@ -353,7 +353,7 @@ bind mnr_regs mnr_regs_chk u_regs_chk (
     .irq_enable              (irq_enable),
     .mnr_host_irq            (mnr_host_irq),
     .seq_regs_events         (seq_regs_events),
-    .seq_regs_extra_events   (seq_regs_extra_events),
+    .seq_regs_extra_events   (counter_extra_events),
     .counter_value           (counter_value),
     .seq_regs_counter_advance(u_key.advance),
     .seq_regs_counter_amount (seq_regs_counter_amount),

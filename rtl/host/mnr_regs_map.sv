@@ -20,7 +20,10 @@ module mnr_regs_map
     input logic [7:0] regs_map_time_high,
     input mnr_cfg_t regs_map_cfg,
     input logic [CODE_STORE_BITS-1:0] regs_map_code,
+    // The count pulse of a loss of lock goes to the counters only.
+    // verilator lint_off UNUSEDSIGNAL
     input mnr_rx_result_t regs_map_rx_result,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [TIME_WIDTH-1:0] regs_map_tx_timestamp,
     input mnr_record_t [ROUND_MESSAGES_MAX-1:0] regs_map_records,
 
@@ -236,6 +239,7 @@ module mnr_regs_map
         map_regs_image[4] = regs_map_rx_result.tamper;
         map_regs_image[5] = regs_map_rx_result.unverified;
         map_regs_image[6] = regs_map_rx_result.ts_valid;
+        map_regs_image[7] = regs_map_rx_result.lock_lost;
       end
       REG_RX_TS_LO: map_regs_image = regs_map_rx_result.timestamp[31:0];
       REG_RX_TS_HI: map_regs_image[7:0] = regs_map_rx_result.timestamp[TIME_WIDTH-1:32];

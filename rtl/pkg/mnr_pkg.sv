@@ -298,6 +298,7 @@ package mnr_pkg;
 
   // One bit per event counter, in register order
   typedef struct packed {
+    logic lock_lost;
     logic config_error;
     logic abort;
     logic agc_restart;
@@ -518,6 +519,8 @@ package mnr_pkg;
     logic sts_checked;
     logic tamper;
     logic unverified;
+    logic lock_lost;
+    logic lock_lost_event;
     logic [TIME_WIDTH-1:0] timestamp;
     logic [HEADER_FIELD_BITS-1:0] header;
     logic [TAP_WIDTH-1:0] fp_tap;
@@ -551,6 +554,7 @@ package mnr_pkg;
     logic header_ok;
     logic fp_done;
     logic agc_restart;
+    logic lock_lost;
   } mnr_rx_event_t;
 
   // Sign-extending modular time difference

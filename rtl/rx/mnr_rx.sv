@@ -161,6 +161,7 @@ module mnr_rx
   logic agc_ctl_step;
   logic agc_ctl_forced;
   logic ctl_agc_stopped;
+  logic ctl_result_unverified;
   logic [SYMBOL_COUNT_WIDTH-1:0] ctl_seq_frames;
   logic read_ctl_request;
   logic ctl_acq_enable;
@@ -189,6 +190,7 @@ module mnr_rx
       .agc_ctl_step            (agc_ctl_step),
       .agc_ctl_forced          (agc_ctl_forced),
       .ctl_agc_stopped         (ctl_agc_stopped),
+      .ctl_result_unverified   (ctl_result_unverified),
       .seq_rx_enable           (seq_rx_enable),
       .seq_rx_reacquire        (seq_rx_reacquire),
       .seq_ctl_read_request    (read_ctl_request),
@@ -572,6 +574,7 @@ module mnr_rx
       .seq_result_enable      (seq_rx_enable),
       .ctl_result_event       (ctl_seq_event),
       .ctl_result_frames      (ctl_seq_frames),
+      .ctl_result_unverified  (ctl_result_unverified),
       .delim_result_confirm   (delim_ctl_event.confirm),
       .sts_result_start       (sequence_start),
       .acq_result_rate_load   (acq_front_rate_load),

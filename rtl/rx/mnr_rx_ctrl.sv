@@ -20,6 +20,9 @@ module mnr_rx_ctrl
     input  logic                              agc_ctl_forced,
     output logic                              ctl_agc_stopped,
 
+    // Result collection
+    output logic ctl_result_unverified,
+
     // Sequencer
     input  logic                                   seq_rx_enable,
     input  logic                                   seq_rx_reacquire,
@@ -148,6 +151,7 @@ module mnr_rx_ctrl
   logic                                                         step_pending_q;
   logic             [  SYMBOL_COUNT_WIDTH-1:0]                  frames_q;
   logic                                                         read_pending_q;
+  logic                                                         late_step_q;
 
   // Delimiter limit
   logic             [         FRAME_WIDTH-1:0]                  decision_distance;
@@ -363,8 +367,8 @@ module mnr_rx_ctrl
       !delim_ctl_event.confirm && !candidate_allowed && limit_reached;
 
   // End the preamble on a loss of lock as on a delimiter timeout
-  // The loops report a loss only in their preamble state, which a candidate
-  // leaves, so no confirmation can meet it.
+  // The loops hold from a candidate to its confirmation and report no loss in
+  // that time, so no confirmation can meet a loss.
   assign lock_timeout = state_q == CTL_ESTIMATE && trk_ctl_lock_lost;
 
   assign detected = state_q == CTL_ACQUIRE && acq_ctl_done && decision_pending &&
@@ -380,6 +384,7 @@ module mnr_rx_ctrl
         delim_ctl_event.confirm;
     event_next.delim_timeout = delim_timeout || lock_timeout;
     event_next.agc_restart = state_q == CTL_ESTIMATE && !stopped_q && agc_ctl_forced;
+    event_next.lock_lost = state_q == CTL_FINISHED && trk_ctl_lock_lost;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -571,6 +576,26 @@ module mnr_rx_ctrl
   // is rejected and leaves the final estimate alone if it is confirmed, so only
   // a step after the confirmation marks the frame unverified.
   assign ctl_agc_stopped  = state_q == CTL_FINISHED;
+
+  // Mark a step without the forced flag that meets a stopped estimate
+  // Such a step is a notch restart request, or an ordinary step accepted late.
+  // After a rejection the resumption writes, because the step spoiled its own
+  // frame, so a writing frame clears the mark. A step of the same clock wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_step_q <= 1'b0;
+    end else if (enable_rise || seq_rx_reacquire) begin
+      late_step_q <= 1'b0;
+    end else if (agc_ctl_step && !agc_ctl_forced &&
+                 ((state_q == CTL_ESTIMATE && stopped_q) || state_q == CTL_FINISHED)) begin
+      late_step_q <= 1'b1;
+    end else if (state_q == CTL_ESTIMATE && frame_start && policy_q.mode == ENGINE_ESTIMATE &&
+                 policy_q.write) begin
+      late_step_q <= 1'b0;
+    end
+  end
+
+  assign ctl_result_unverified = late_step_q;
 
   // Issue read passes once the engine reads
   always_ff @(posedge clk or negedge rst_n) begin

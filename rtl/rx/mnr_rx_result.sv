@@ -14,6 +14,7 @@ module mnr_rx_result
 
     input mnr_rx_event_t                          ctl_result_event,
     input logic          [SYMBOL_COUNT_WIDTH-1:0] ctl_result_frames,
+    input logic                                   ctl_result_unverified,
     input logic                                   delim_result_confirm,
     input logic                                   sts_result_start,
     input logic                                   acq_result_rate_load,
@@ -43,24 +44,6 @@ module mnr_rx_result
     output mnr_rx_result_t result_seq_result
 );
 
-  logic sequence_q;
-  logic check_seen_q;
-
-  // Collect events and results
-  logic header_length_ok;
-  logic result_valid;
-  logic timestamp_valid;
-
-  assign header_length_ok = {1'b0, hdr_result_data.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <= cfg_result_buf_len;
-
-  always_comb begin
-    result_seq_event = ctl_result_event;
-    result_seq_event.header_done = hdr_result_data.done;
-    result_seq_event.header_ok = hdr_result_data.done && hdr_result_data.crc_ok && header_length_ok;
-    result_seq_event.fp_done = result_valid;
-  end
-
-  // Hold the early results
   logic enable_q;
   logic [HEADER_FIELD_BITS-1:0] header_q;
   logic header_ok_q;
@@ -70,10 +53,43 @@ module mnr_rx_result
   logic payload_ok_q;
   logic published_q;
   logic timestamp_published_q;
+  logic sequence_q;
+  logic check_seen_q;
   logic unverified_q;
+  logic lock_lost_q;
+  logic lock_ended_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] frames_q;
   logic [RATE_WIDTH-1:0] carrier_rate_q;
 
+  logic header_length_ok;
+  logic header_done;
+  logic header_ok;
+  logic lock_lost;
+  logic lock_ends_header;
+  logic result_valid;
+  logic timestamp_valid;
+
+  // Take a loss of lock while the receive runs and the header group is open
+  // Before the header result the loss ends the header in its own clock, and a
+  // header result of that clock is dropped, so no payload starts.
+  assign lock_lost = ctl_result_event.lock_lost && seq_result_enable && !published_q;
+  assign lock_ends_header = lock_lost && !header_seen_q;
+
+  // Present the header end to the sequencer
+  assign header_length_ok = {1'b0, hdr_result_data.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <=
+      cfg_result_buf_len;
+  assign header_done = hdr_result_data.done || lock_ends_header;
+  assign header_ok = hdr_result_data.done && hdr_result_data.crc_ok && header_length_ok &&
+      !lock_ends_header;
+
+  always_comb begin
+    result_seq_event = ctl_result_event;
+    result_seq_event.header_done = header_done;
+    result_seq_event.header_ok = header_ok;
+    result_seq_event.fp_done = result_valid;
+  end
+
+  // Hold the early results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q <= 1'b0;
@@ -95,6 +111,8 @@ module mnr_rx_result
       sequence_q <= 1'b0;
       check_seen_q <= 1'b0;
       unverified_q <= 1'b0;
+      lock_lost_q <= 1'b0;
+      lock_ended_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else if (seq_result_enable && !enable_q) begin
@@ -109,12 +127,14 @@ module mnr_rx_result
       sequence_q <= 1'b0;
       check_seen_q <= 1'b0;
       unverified_q <= 1'b0;
+      lock_lost_q <= 1'b0;
+      lock_ended_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
     end else begin
       if (timestamp_valid) begin
         timestamp_published_q <= 1'b1;
-        unverified_q <= agc_result_unverified;
+        unverified_q <= agc_result_unverified || ctl_result_unverified;
       end
       if (sts_result_start) begin
         sequence_q <= 1'b1;
@@ -129,10 +149,16 @@ module mnr_rx_result
       if (result_valid) begin
         published_q <= 1'b1;
       end
-      if (hdr_result_data.done) begin
-        header_q <= hdr_result_data.fields;
-        header_ok_q <= result_seq_event.header_ok;
+      if (header_done) begin
+        header_q <= lock_ends_header ? '0 : hdr_result_data.fields;
+        header_ok_q <= header_ok;
         header_seen_q <= 1'b1;
+      end
+      if (lock_lost) begin
+        lock_lost_q <= 1'b1;
+      end
+      if (lock_ends_header) begin
+        lock_ended_q <= 1'b1;
       end
       if (fp_result_data.done) begin
         fp_seen_q <= 1'b1;
@@ -148,34 +174,41 @@ module mnr_rx_result
 
   // Publish the timestamp group once the first path and any check are done
   // The header group follows once the header and any payload are done, and
-  // never before the timestamp group. The sequencer collects both with the
-  // second pulse. A forced gain step after the timestamp no longer changes
-  // UNVERIFIED, so the register and the counter agree.
+  // never before the timestamp group, except when a loss of lock ends the
+  // header. The sequencer collects both with the second pulse. A forced gain
+  // step after the timestamp no longer changes UNVERIFIED, so the register and
+  // the counter agree.
   logic check_known;
   logic header_failed;
   logic payload_known;
   logic unverified;
   logic sequence_trusted;
+  logic lock_flag;
 
   assign result_fp_known = fp_result_data.done || fp_seen_q;
   assign check_known = !sequence_q || chk_result_done || check_seen_q;
-  assign timestamp_valid = !timestamp_published_q && result_fp_known && check_known;
-  assign header_failed = (hdr_result_data.done && !result_seq_event.header_ok) ||
-      (header_seen_q && !header_ok_q);
+  assign timestamp_valid = !timestamp_published_q && !lock_ended_q && result_fp_known &&
+      check_known;
+  assign header_failed = (header_done && !header_ok) || (header_seen_q && !header_ok_q);
   assign payload_known = pay_result_done || payload_seen_q;
-  assign result_valid = !published_q && (timestamp_published_q || timestamp_valid)
-      && (header_failed || payload_known);
+  assign result_valid = !published_q && (lock_ends_header ||
+      ((timestamp_published_q || timestamp_valid) && (header_failed || payload_known)));
 
-  assign unverified = timestamp_valid ? agc_result_unverified : unverified_q;
+  assign unverified = timestamp_valid ? agc_result_unverified || ctl_result_unverified :
+      unverified_q;
   assign sequence_trusted = sequence_q && !unverified;
+  assign lock_flag = lock_lost || lock_lost_q;
 
   always_comb begin
     result_seq_result = '0;
     result_seq_result.ts_valid = timestamp_valid;
     result_seq_result.valid = result_valid;
-    result_seq_result.header_ok = hdr_result_data.done ? result_seq_event.header_ok : header_ok_q;
-    result_seq_result.header = hdr_result_data.done ? hdr_result_data.fields : header_q;
-    result_seq_result.payload_ok = pay_result_done ? pay_result_ok : payload_ok_q;
+    result_seq_result.header_ok = header_done ? header_ok : header_ok_q;
+    result_seq_result.header = lock_ends_header ? '0 : hdr_result_data.done ?
+        hdr_result_data.fields : header_q;
+    result_seq_result.payload_ok = !lock_flag && (pay_result_done ? pay_result_ok : payload_ok_q);
+    result_seq_result.lock_lost = lock_flag;
+    result_seq_result.lock_lost_event = lock_lost;
     result_seq_result.timestamp = fp_result_data.timestamp;
     result_seq_result.fp_tap = fp_result_data.tap;
     result_seq_result.fp_fraction = fp_result_data.fraction;

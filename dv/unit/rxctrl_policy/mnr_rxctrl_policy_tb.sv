@@ -13,6 +13,8 @@ module mnr_rxctrl_policy_tb;
   localparam int ACQ_DECISION_DELAY = 25;
   localparam int DELIM_DECISION_DELAY = 35;
   localparam int JUMP_DELAY = 6;
+  localparam int LOCK_DELAY = 20;
+  localparam int LatePendingFrames[10] = '{18, 19, 20, 21, 22, 23, 24, 25, 26, 27};
   localparam int P_REF = 64;
   localparam int RECORD_DELAY = (P_REF + 2 + NUM_LANES - 1) / NUM_LANES + 5;
   localparam int DELIM_SHIFT = 4;
@@ -41,6 +43,9 @@ module mnr_rxctrl_policy_tb;
   mnr_label_bundle_t                          front_ctl_label;
   logic              [         NUM_LANES-1:0] front_ctl_sample_valid;
   logic                                       agc_ctl_step;
+  logic                                       agc_ctl_forced;
+  logic                                       trk_ctl_lock_lost;
+  logic                                       ctl_result_unverified;
   logic                                       seq_rx_enable;
   logic                                       seq_rx_reacquire;
   logic                                       seq_ctl_read_request;
@@ -77,8 +82,9 @@ module mnr_rxctrl_policy_tb;
       .front_ctl_label         (front_ctl_label),
       .front_ctl_sample_valid  (front_ctl_sample_valid),
       .agc_ctl_step            (agc_ctl_step),
-      .agc_ctl_forced          (agc_ctl_step),
+      .agc_ctl_forced          (agc_ctl_forced),
       .ctl_agc_stopped         (agc_stopped),
+      .ctl_result_unverified   (ctl_result_unverified),
       .seq_rx_enable           (seq_rx_enable),
       .seq_rx_reacquire        (seq_rx_reacquire),
       .seq_ctl_read_request    (seq_ctl_read_request),
@@ -98,7 +104,7 @@ module mnr_rxctrl_policy_tb;
       .acq_ctl_done            (acq_ctl_done),
       .acq_ctl_result          (acq_ctl_result),
       .acq_ctl_armed           (1'b0),
-      .trk_ctl_lock_lost       (1'b0),
+      .trk_ctl_lock_lost       (trk_ctl_lock_lost),
       .ctl_delim_enable        (ctl_delim_enable),
       .ctl_delim_start         (ctl_delim_start),
       .ctl_delim_start_frame   (ctl_delim_start_frame),
@@ -157,6 +163,8 @@ module mnr_rxctrl_policy_tb;
     spot_t skip_spots[$];
     spot_t repeat_spots[$];
     int step_frames[$];
+    int notch_frames[$];
+    int lock_frames[$];
     int candidate_index;
     int delim_mode;
     int limit_mode;
@@ -175,7 +183,8 @@ module mnr_rxctrl_policy_tb;
     LOG_JUMP,
     LOG_DELIM,
     LOG_REACQUIRE,
-    LOG_STEP
+    LOG_STEP,
+    LOG_LOCK
   } log_kind_t;
 
   typedef struct {
@@ -189,6 +198,7 @@ module mnr_rxctrl_policy_tb;
     bit candidate;
     bit confirm;
     bit reject;
+    bit forced;
     int last_frame;
   } log_t;
 
@@ -211,6 +221,7 @@ module mnr_rxctrl_policy_tb;
     entry.candidate = 0;
     entry.confirm = 0;
     entry.reject = 0;
+    entry.forced = 0;
     entry.last_frame = 0;
     return entry;
   endfunction
@@ -253,11 +264,14 @@ module mnr_rxctrl_policy_tb;
   task automatic front_clock();
     mnr_label_bundle_t bundle;
     bit step_now;
+    bit notch_now;
     bundle = '0;
     front_ctl_sample_valid = '1;
     agc_ctl_step = 1'b0;
+    agc_ctl_forced = 1'b0;
     if (front_running) begin
-      step_now = 1'b0;
+      step_now  = 1'b0;
+      notch_now = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         bit repeat_lane = 1'b0;
 
@@ -313,10 +327,19 @@ module mnr_rxctrl_policy_tb;
           step_now = 1'b1;
         end
       end
-      agc_ctl_step = step_now;
+
+      // Notch restart requests come as steps without the forced mark
+      foreach (scenario.notch_frames[index]) begin
+        if (scenario.notch_frames[index] == int'(bundle.lane[0].frame) &&
+            bundle.lane[0].tap >= 10 && bundle.lane[0].tap < 13) begin
+          notch_now = 1'b1;
+        end
+      end
+      agc_ctl_step   = step_now || notch_now;
+      agc_ctl_forced = step_now;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         samples.push_back('{int'(bundle.lane[lane].frame),
-                          !front_ctl_sample_valid[lane] || (lane == 0 && step_now)});
+                          !front_ctl_sample_valid[lane] || (lane == 0 && agc_ctl_step)});
       end
       if (jump_countdown > 0) jump_countdown--;
     end
@@ -332,6 +355,7 @@ module mnr_rxctrl_policy_tb;
   int delim_frame_due[$];
   int record_due[$];
   int record_frame_due[$];
+  int lock_due[$];
 
   task automatic engine_clock();
     mnr_label_bundle_t bundle = delay_line[ENGINE_LAG-1];
@@ -370,13 +394,30 @@ module mnr_rxctrl_policy_tb;
       delim_frame_due.push_back(frame);
       record_due.push_back(int'(cycle) + RECORD_DELAY);
       record_frame_due.push_back(frame);
+      foreach (scenario.lock_frames[index]) begin
+        if (scenario.lock_frames[index] == frame) lock_due.push_back(int'(cycle) + LOCK_DELAY);
+      end
     end
 
     // A gain step reaches the controller in this clock, after any frame start of the clock
     if (rst_n && seq_rx_enable && agc_ctl_step) begin
-      stimulus.push_back(log_entry(LOG_STEP, engine_frame));
+      entry = log_entry(LOG_STEP, engine_frame);
+      entry.forced = agc_ctl_forced;
+      stimulus.push_back(entry);
+    end
+    if (rst_n && seq_rx_enable && trk_ctl_lock_lost) begin
+      stimulus.push_back(log_entry(LOG_LOCK, engine_frame));
     end
   end
+
+  // Loss of lock pulses from the tracking stand-in
+  task automatic lock_clock();
+    trk_ctl_lock_lost = 1'b0;
+    if (lock_due.size() > 0 && lock_due[0] <= int'(cycle)) begin
+      void'(lock_due.pop_front());
+      trk_ctl_lock_lost = 1'b1;
+    end
+  endtask
 
   // Record controller events with the engine frame
   always @(posedge clk) begin
@@ -386,6 +427,7 @@ module mnr_rxctrl_policy_tb;
       if (ctl_seq_event.delim_confirm) observed_events.push_back('{"delim_confirm", engine_frame});
       if (ctl_seq_event.delim_timeout) observed_events.push_back('{"delim_timeout", engine_frame});
       if (ctl_seq_event.agc_restart) observed_events.push_back('{"agc_restart", engine_frame});
+      if (ctl_seq_event.lock_lost) observed_events.push_back('{"lock_lost", engine_frame});
     end
   end
 
@@ -404,8 +446,11 @@ module mnr_rxctrl_policy_tb;
       else if (ctl_seq_event.delim_confirm) confirm_seen <= 1'b1;
       if (enable_held && agc_stopped && !confirm_seen && !ctl_seq_event.delim_confirm) begin
         if (stopped_early == 0)
-          $display("[rxctrl_policy] %s: ctl_agc_stopped high before the confirmation, frame %0d",
-                   scenario.name, engine_frame);
+          $display(
+              "[rxctrl_policy] %s: ctl_agc_stopped high before the confirmation, frame %0d",
+              scenario.name,
+              engine_frame
+          );
         stopped_early++;
       end
     end
@@ -552,6 +597,7 @@ module mnr_rxctrl_policy_tb;
     engine_clock();
     decision_clock();
     record_clock();
+    lock_clock();
     if (reacquire_request) begin
       seq_rx_reacquire  = 1'b1;
       reacquire_request = 1'b0;
@@ -584,6 +630,7 @@ module mnr_rxctrl_policy_tb;
   // Controller model, replays the log
   event_t expected_events[$];
   int model_frames;
+  bit model_unverified;
   int policies_checked;
 
   task automatic run_model();
@@ -612,6 +659,7 @@ module mnr_rxctrl_policy_tb;
     find_dead_frames();
     expected_events.delete();
     model_frames = 0;
+    model_unverified = 0;
     foreach (stimulus[index]) begin
       log_t entry = stimulus[index];
       limit = int'(cfg.rx_delim_limit);
@@ -650,6 +698,7 @@ module mnr_rxctrl_policy_tb;
                 step_pending = 0;
                 if (write) begin
                   model_frames = 1;
+                  model_unverified = 0;
                 end else begin
                   model_frames++;
                 end
@@ -710,8 +759,21 @@ module mnr_rxctrl_policy_tb;
           end
         end
         LOG_STEP: begin
-          if (state == M_ESTIMATE && !stopped) expected_events.push_back('{"agc_restart", current});
-          if (state == M_ESTIMATE && stopped) step_pending = 1;
+          if (entry.forced) begin
+            if (state == M_ESTIMATE && !stopped)
+              expected_events.push_back('{"agc_restart", current});
+            if (state == M_ESTIMATE && stopped) step_pending = 1;
+          end else if ((state == M_ESTIMATE && stopped) || state == M_FINISHED) begin
+            model_unverified = 1;
+          end
+        end
+        LOG_LOCK: begin
+          if (state == M_FINISHED) begin
+            expected_events.push_back('{"lock_lost", current});
+          end else if (state == M_ESTIMATE) begin
+            expected_events.push_back('{"delim_timeout", current});
+            state = M_STOPPED;
+          end
         end
         LOG_REACQUIRE: begin
           state   = M_ACQUIRE;
@@ -862,6 +924,7 @@ module mnr_rxctrl_policy_tb;
     delim_frame_due.delete();
     record_due.delete();
     record_frame_due.delete();
+    lock_due.delete();
     streamed_count = 0;
     delim_reject_seen = 0;
     delim_stub_starts = 0;
@@ -931,10 +994,17 @@ module mnr_rxctrl_policy_tb;
       failure = "accumulated frame count differs from the model";
       $display("[rxctrl_policy] %s: F %0d, model %0d", setting.name, ctl_seq_frames, model_frames);
     end
+    if (ctl_result_unverified != model_unverified) begin
+      errors++;
+      failure = "notch unverified mark differs from the model";
+      $display("[rxctrl_policy] %s: unverified mark %0b, model %0b", setting.name,
+               ctl_result_unverified, model_unverified);
+    end
     if (setting.real_delimiter) check_real_delimiter();
     $display(
-        "[rxctrl_policy] %s: %0d policies, %0d events, %0d dead frames, F %0d, %0d errors so far",
-        setting.name, policies_checked, expected_events.size(), dead.size(), model_frames, errors);
+        "[rxctrl_policy] %s: %0d policies, %0d events, %0d dead frames, F %0d, mark %0b, %0d errors so far",
+        setting.name, policies_checked, expected_events.size(), dead.size(), model_frames,
+        model_unverified, errors);
   endtask
 
   function automatic scenario_t base_scenario(string name);
@@ -982,6 +1052,8 @@ module mnr_rxctrl_policy_tb;
     seq_rx_reacquire = 1'b0;
     seq_ctl_read_request = 1'b0;
     agc_ctl_step = 1'b0;
+    agc_ctl_forced = 1'b0;
+    trk_ctl_lock_lost = 1'b0;
     front_ctl_label = '0;
     front_ctl_sample_valid = '1;
     eng_ctl_frame_start = 1'b0;
@@ -1052,6 +1124,29 @@ module mnr_rxctrl_policy_tb;
       setting.step_frames = '{PendingStepFrames[index]};
       run_scenario(setting);
     end
+
+    // Notch restart requests around the stop, and a loss of lock after the confirmation
+    setting = base_scenario("notch_request_in_estimate");
+    setting.notch_frames = '{20};
+    setting.frames = 50;
+    run_scenario(setting);
+
+    setting = base_scenario("notch_request_after_confirm");
+    setting.notch_frames = '{36};
+    run_scenario(setting);
+
+    foreach (LatePendingFrames[index]) begin
+      setting =
+          base_scenario($sformatf("notch_request_while_pending_%0d", LatePendingFrames[index]));
+      setting.delim_mode = 3;
+      setting.notch_frames = '{LatePendingFrames[index]};
+      run_scenario(setting);
+    end
+
+    setting = base_scenario("lock_lost_after_confirm");
+    setting.lock_frames = '{5, 34, 40};
+    run_scenario(setting);
+
     setting = base_scenario("reject_with_new_candidate");
     setting.delim_mode = 2;
     run_scenario(setting);

@@ -109,7 +109,7 @@ class mnr_model_regs;
     define(REG_COUNTER, ACCESS_RO, '1, 0);
     for (int n = 0; n < 7; n++) define(REG_CODE0 + 4 * n, ACCESS_RW, '1, 0);
     define(REG_CODE0 + 28, ACCESS_RW, CODE7_MASK, 0);
-    define(REG_RX_STATUS, ACCESS_RO, 32'h3F, 0);
+    define(REG_RX_STATUS, ACCESS_RO, 32'hFF, 0);
     define(REG_RX_TS_LO, ACCESS_RO, '1, 0);
     define(REG_RX_TS_HI, ACCESS_RO, 32'hFF, 0);
     define(REG_RX_HEADER, ACCESS_RO, 32'hFFFF, 0);
@@ -263,7 +263,9 @@ class mnr_model_regs;
 
   function void set_rx_result(mnr_rx_result_t result);
     value[REG_RX_STATUS] = {
-      26'b0,
+      24'b0,
+      result.lock_lost,
+      result.ts_valid,
       result.unverified,
       result.tamper,
       result.sts_checked,

@@ -111,6 +111,10 @@ class mnr_model_rx;
   longint lock_clock;
   longint lock_decision_clock;
 
+  // Loss of lock after the confirmation, reported to the receive controller in lock_after_clock
+  bit lock_after_pending;
+  longint lock_after_clock;
+
   // Notch restart requests, estimator writing frames and pending candidates, by receive clock
   longint notch_request_clocks[$];
   longint write_clocks[$];
@@ -160,6 +164,7 @@ class mnr_model_rx;
     est_mode = EST_IDLE;
     sequence_block = 0;
     lock_pending = 0;
+    lock_after_pending = 0;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
   endfunction
 
@@ -208,6 +213,9 @@ class mnr_model_rx;
     if (gain_step && (phase == RX_SETTLE || phase == RX_ESTIMATE) && result.estimate_first >= 0 &&
         labels[0].frame >= result.estimate_first && !delimiter.pending && !result.confirmed)
       result.agc_restarts++;
+
+    // End the header on a loss after the delimiter, one clock after its report
+    if (lock_after_pending && longint'(clock_index) > lock_after_clock) end_on_lock_loss();
 
     // Demodulate the header from the front samples
     if (phase == RX_HEADER) begin
@@ -601,7 +609,8 @@ class mnr_model_rx;
       foreach (pending_from[run])
       if (request > pending_from[run] && request <= pending_to[run]) pending = 1;
       foreach (write_clocks[write])
-      if (write_clocks[write] > request && write_clocks[write] < result.confirm_clock) rewritten = 1;
+      if (write_clocks[write] > request && write_clocks[write] < result.confirm_clock)
+        rewritten = 1;
       if (pending && !rewritten) result.notch_marks++;
     end
     result.unverified = result.notch_marks != 0;
@@ -676,6 +685,10 @@ class mnr_model_rx;
 
   // Drop the update, stop the loops and report the loss 64 clocks after the record
   function void lose_lock(longint record_clock);
+    if (result.confirmed) begin
+      lose_lock_after_delimiter(record_clock + MODEL_LOOP_CLOCKS);
+      return;
+    end
     track.state = LOOP_OFF;
     refusing = 0;
     result.lock_losses++;
@@ -683,6 +696,39 @@ class mnr_model_rx;
     lock_clock = record_clock + MODEL_LOOP_CLOCKS;
     lock_decision_clock = lock_clock + MODEL_FRONT_LATENCY + 2;
     if (track_trace) $display("[model] loss of lock on the record of clock %0d", record_clock);
+  endfunction
+
+  // A loss reported after the confirmation ends the frame in the next clock, unless the header
+  // result was published first
+  function void lose_lock_after_delimiter(longint report_clock);
+    track.state = LOOP_OFF;
+    result.lock_losses++;
+    if (lock_after_pending) return;
+    lock_after_pending = 1;
+    lock_after_clock = report_clock;
+    result.lock_report_clock = report_clock;
+    if (track_trace)
+      $display("[model] loss of lock after the delimiter, reported in clock %0d", report_clock);
+  endfunction
+
+  // With no header result yet, the header ends with VALID and LOCK_LOST and without HEADER_OK. A
+  // sequence still running or waiting for its check is never checked, and the timestamp group is
+  // published only if it already was.
+  function void end_on_lock_loss();
+    lock_after_pending = 0;
+    if (phase != RX_HEADER) return;
+    result.lock_lost = 1;
+    result.lock_lost_count = 1;
+    result.header_done = 1;
+    result.header_ok = 0;
+    result.crc_ok = 0;
+    result.header_fields = '0;
+    if (sts.armed) begin
+      sts.armed = 0;
+      result.sts_checked = 0;
+      result.tamper = 0;
+    end
+    phase = RX_DONE;
   endfunction
 
   // The window test uses the clock in which the sequencer sees the decision,
@@ -726,6 +772,7 @@ class mnr_model_rx;
     result.angle = first_path.angle;
     result.exact_angle = first_path.exact_angle;
     result.timestamp = first_path.timestamp;
+    result.ts_valid = (cfg.sts_pulses == 0);
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       result.estimate[a] = new[taps];
       for (int t = 0; t < taps; t++) result.estimate[a][t] = engines[a].h(t);
@@ -745,6 +792,7 @@ class mnr_model_rx;
     result.sts_power = sts.sequence_power;
     sts.armed = 0;
     result.sts_checked = 1;
+    result.ts_valid = 1;
     result.sts_skips = sts.skips;
     result.sts_repeats = sts.repeats;
     result.sts_slips = sts.slips;
@@ -761,7 +809,15 @@ class mnr_model_rx;
     end
   endfunction
 
+  // The header result follows the last header sample by about the data record latency, so a loss
+  // reported before then still ends the header. A loss reported after a good header leaves the
+  // payload running, and the frame ends with LOCK_LOST, which the model marks without modelling
+  // the payload.
   function void finish_header();
+    if (lock_after_pending && lock_after_clock < longint'(clock_index) + MODEL_DATA_RECORD) begin
+      end_on_lock_loss();
+      return;
+    end
     header.decide(first_path.weight);
     result.header_done = 1;
     result.header_late = header.late_start;
@@ -771,6 +827,11 @@ class mnr_model_rx;
         (int'(header.fields[PAYLOAD_LENGTH_WIDTH-1:0]) <= int'(cfg.rx_buf_len));
     foreach (header.soft_value[j]) result.header_soft[j] = header.soft_value[j];
     foreach (header.quadrature[j]) result.header_quadrature[j] = header.quadrature[j];
+    if (lock_after_pending && result.header_ok) begin
+      lock_after_pending = 0;
+      result.lock_lost = 1;
+      result.lock_lost_count = 1;
+    end
     phase = RX_DONE;
   endfunction
 

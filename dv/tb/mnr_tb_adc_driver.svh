@@ -24,10 +24,12 @@ class mnr_tb_adc_driver;
   longint flip_first[$];
   longint flip_last[$];
 
-  // Carrier phase steps of the loopback in turns, over spans of DAC stream indices
+  // Carrier phase and frequency steps of the loopback over spans of DAC stream indices, in turns
+  // and turns per sample from the first index of the span
   longint step_first[$];
   longint step_last[$];
   real step_turns[$];
+  real step_rate[$];
 
   // Offset in ppm for loopback, applied to both carrier and sample clock
   real ppm = 0.0;
@@ -93,10 +95,12 @@ class mnr_tb_adc_driver;
     flip_last.push_back(last_index);
   endfunction
 
-  function void add_phase_step(longint first_index, longint last_index, real turns);
+  function void add_phase_step(longint first_index, longint last_index, real turns,
+                               real turns_per_sample = 0.0);
     step_first.push_back(first_index);
     step_last.push_back(last_index);
     step_turns.push_back(turns);
+    step_rate.push_back(turns_per_sample);
   endfunction
 
   function void clear_spans();
@@ -105,6 +109,7 @@ class mnr_tb_adc_driver;
     step_first.delete();
     step_last.delete();
     step_turns.delete();
+    step_rate.delete();
   endfunction
 
   function logic signed [7:0] saturate(longint value);
@@ -122,7 +127,8 @@ class mnr_tb_adc_driver;
     for (int span = 0; span < flip_first.size(); span++)
     if (source >= flip_first[span] && source <= flip_last[span]) value = -value;
     for (int span = 0; span < step_first.size(); span++)
-    if (source >= step_first[span] && source <= step_last[span]) turns += step_turns[span];
+    if (source >= step_first[span] && source <= step_last[span])
+      turns += step_turns[span] + real'(source - step_first[span]) * step_rate[span];
     turns = turns - $floor(turns);
     return {
       saturate(longint'($floor(value * $cos(2.0 * 3.14159265358979 * turns) + 0.5))),

@@ -120,7 +120,7 @@ class mnr_tb_regmap;
           (word == 7) ? 32'h3FFF_FFFF : 32'hFFFF_FFFF, 32'd0);
 
     // Receive and transmit results
-    add("RX_STATUS", REG_RX_STATUS, ACCESS_RO, 32'h0000_007F, 32'd0);
+    add("RX_STATUS", REG_RX_STATUS, ACCESS_RO, 32'h0000_00FF, 32'd0);
     add("RX_TS_LO", REG_RX_TS_LO, ACCESS_RO, 32'hFFFF_FFFF, 32'd0);
     add("RX_TS_HI", REG_RX_TS_HI, ACCESS_RO, 32'h0000_00FF, 32'd0);
     add("RX_HEADER", REG_RX_HEADER, ACCESS_RO, 32'h0000_FFFF, 32'd0);
@@ -161,7 +161,7 @@ class mnr_tb_regmap;
   endfunction
 
   static function string counter_name(int counter);
-    string names[14] = '{
+    string names[15] = '{
         "RX_TIMEOUT",
         "DELIM_TIMEOUT",
         "HEADER_ERROR",
@@ -175,7 +175,8 @@ class mnr_tb_regmap;
         "DMA_TIMEOUT",
         "AGC_RESTART",
         "ABORT",
-        "CONFIG_ERROR"
+        "CONFIG_ERROR",
+        "LOCK_LOST"
     };
     return names[counter];
   endfunction
@@ -200,5 +201,6 @@ typedef enum int {
   CNT_DMA_TIMEOUT,
   CNT_AGC_RESTART,
   CNT_ABORT,
-  CNT_CONFIG_ERROR
+  CNT_CONFIG_ERROR,
+  CNT_LOCK_LOST
 } mnr_tb_counter_e;

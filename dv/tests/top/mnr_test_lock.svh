@@ -6,38 +6,84 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int PAYLOAD_BYTES = 16;
   localparam int TAIL_SAMPLES = 4096;
   localparam int END_MARGIN_CLOCKS = 40000;
-  localparam int ENABLE_HANDSHAKE_CLOCK = 5;
+  localparam int END_BOUND_CLOCKS = 200;
+  localparam int FRONT_LATENCY = 23;
   localparam int STATUS_PAYLOAD_OK = 2;
+  localparam int STATUS_LOCK_LOST = 7;
+  localparam int SWEEP_BEFORE = 5;
+  localparam int SWEEP_AFTER = 1;
+  localparam real CARRIER_HZ = 8.0e9;
+  localparam real SAMPLE_HZ = 998.4e6;
+
+  typedef enum int {
+    OUTCOME_NONE,
+    OUTCOME_DROPPED,
+    OUTCOME_ABORT_WITH_LOSS,
+    OUTCOME_LOSS_ENDS,
+    OUTCOME_OTHER
+  } outcome_e;
 
   string place = "sequence";
   real turns = 0.5;
+  real step_ppm = 0.0;
   int pulses = 1024;
-  int offset = 2;
+  int offset = 1;
   string meet = "none";
-  int meet_clocks = 0;
+
+  // Clocks from the receive start to the rise of the interrupt pin on ERROR in the first receive
+  longint error_rise;
+
+  // The slipped frame, sent once and played back for every receive with a delay of whole clocks
+  mnr_model_pkg::mnr_model_frame frame;
+  logic [127:0] key;
+  logic [95:0] nonce;
+  logic [31:0] counter;
+  longint base_delay;
 
   function new(string name, mnr_tb_env env);
     super.new(name, env);
   endfunction
 
   virtual task run();
+    logic [TIME_WIDTH-1:0] tx_stamp;
+    outcome_e outcome;
     longint error_units;
     void'($value$plusargs("place=%s", place));
     void'($value$plusargs("turns=%f", turns));
+    void'($value$plusargs("step_ppm=%f", step_ppm));
     void'($value$plusargs("pulses=%d", pulses));
     void'($value$plusargs("offset=%d", offset));
     void'($value$plusargs("meet=%s", meet));
-    void'($value$plusargs("meet_clocks=%d", meet_clocks));
     if (!track_loops()) mnr_tb_log::fail("the loss of lock needs the tracking loops (+track=1)");
+    if (meet != "none" && meet != "abort")
+      mnr_tb_log::fail($sformatf("+meet=%s is not none or abort", meet));
     env.calibrate_time(error_units);
 
-    // Slip the frame, then receive a clean one
-    slip_receive();
+    // Send the frame once
+    key = random_key();
+    nonce = random_nonce();
+    counter = $urandom();
+    frame = sts_frame(CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, key, nonce, counter);
+    commit_key(key, nonce, counter, "transmit");
+    send(frame, tx_stamp);
+    base_delay = env.board.tx_model.frame_samples(frame) + 9000;
+
+    // Slip it, meet its loss with an abort if asked, then receive a clean frame
+    error_rise = -1;
+    slip_receive(-1, outcome);
+    if (meet == "abort") abort_sweep();
     clean_receive();
   endtask
 
-  // Sample of the frame from which the carrier phase steps
-  function longint slip_sample(mnr_model_pkg::mnr_model_frame frame);
+  // Loopback delay that plays the sent frame again from a clock ahead, on the same lane phase
+  function longint next_delay();
+    longint earliest = 3 * (longint'(env.sys.cycle) + 1000) - longint'(launch_index);
+    if (earliest <= base_delay) return base_delay;
+    return base_delay + 3 * ((earliest - base_delay + 2) / 3);
+  endfunction
+
+  // Sample of the frame from which the carrier steps
+  function longint slip_sample();
     case (place)
       "sequence":
       return env.board.tx_model.sequence_start(
@@ -47,22 +93,15 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
       return env.board.tx_model.header_start(
           frame
       ) + longint'(offset) * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
-      "payload":
-      return env.board.tx_model.payload_start(frame) + longint'(offset) * DATA_PERIOD_SAMPLES;
-      default: mnr_tb_log::fail($sformatf("+place=%s is not sequence, header or payload", place));
+      default: mnr_tb_log::fail($sformatf("+place=%s is not sequence or header", place));
     endcase
     return 0;
   endfunction
 
-  task automatic slip_receive();
-    logic [127:0] key = random_key();
-    logic [95:0] nonce = random_nonce();
-    logic [31:0] counter = $urandom();
-    mnr_model_pkg::mnr_model_frame frame = sts_frame(
-        CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, key, nonce, counter
-    );
+  // Receive a slipped frame. With abort_clocks zero or more, an ABORT takes effect that many
+  // clocks after the receive start clock.
+  task automatic slip_receive(longint abort_clocks, output outcome_e outcome);
     mnr_model_pkg::mnr_model_rx_result expected;
-    logic [TIME_WIDTH-1:0] tx_stamp;
     logic [31:0] start_counts[NUM_COUNTERS];
     logic [31:0] end_counts[NUM_COUNTERS];
     longint unsigned handshakes[$];
@@ -71,105 +110,239 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     longint unsigned effect;
     longint unsigned rx_cycle;
     longint unsigned idle_cycle;
+    longint unsigned abort_cycle;
     longint delay;
     longint clocks;
     longint slip;
+    longint report;
     int bursts;
-    int reasons;
     bit idle;
     string moved;
+    string what = (abort_clocks < 0) ? "slip" : $sformatf("abort %0d", abort_clocks);
 
-    // Send the frame and step the carrier phase of its loopback from the slip on
-    commit_key(key, nonce, counter, "transmit");
-    send(frame, tx_stamp);
+    // Play the frame back with its carrier stepped from the slip on
+    outcome = OUTCOME_OTHER;
     commit_key(key, nonce, counter, "receive");
-    delay = env.board.tx_model.frame_samples(frame) + 9000;
+    delay = next_delay();
     env.adc.set_loopback(delay, LOOPBACK_GAIN);
     env.adc.set_offset(0.0, 8179, 0);
     env.adc.clear_spans();
-    slip = slip_sample(frame);
+    slip = slip_sample();
     env.adc.add_phase_step(longint'(launch_index) + slip,
                            longint'(launch_index) + env.board.tx_model.frame_samples(frame
-                           ) + TAIL_SAMPLES, turns);
+                           ) + TAIL_SAMPLES, turns, step_ppm * 1.0e-6 * CARRIER_HZ / SAMPLE_HZ);
     info($sformatf(
-         "L %0d, N %0d, P %0d, LENGTH %0d, carrier phase steps by %0.3f turn from %s sample %0d",
+         "%s: L %0d, N %0d, P %0d, LENGTH %0d, carrier steps by %0.3f turn and %0.1f ppm from %s sample %0d",
+         what,
          CODE_LENGTH,
          PREAMBLE_SYMBOLS,
          pulses,
          PAYLOAD_BYTES,
          turns,
+         step_ppm,
          place,
          slip
          ));
 
-    // Receive with the dump on, so that the DMA runs when the frame ends
+    // Receive with the dump on, so that the DMA would run at the end of a whole frame
     rx_config(1024, 4112, 1);
     frame.cfg.rx_delayed = 1'b1;
     frame.cfg.dump_enable = 1'b1;
     rx_cycle = rx_start_clock(frame, delay);
     clocks = arrival_clock(delay, env.board.tx_model.frame_samples(frame)) - longint'(rx_cycle);
+    clear_irq();
+    env.write(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
     env.read_counters(start_counts);
     bursts = env.memory.write_bursts;
     start_rx_at(rx_cycle, effect);
+    fork
+      watch_irq();
+    join_none
+    if (abort_clocks >= 0) begin
+      timed_command(1 << CMD_ABORT, rx_cycle + longint'(abort_clocks), abort_cycle);
+      info($sformatf(
+           "%s: ABORT in clock %0d, %0d after the receive start",
+           what,
+           abort_cycle,
+           longint'(abort_cycle) - longint'(rx_cycle)
+           ));
+    end
     env.wait_idle(longint'(rx_cycle) + clocks + END_MARGIN_CLOCKS - longint'(env.sys.cycle), idle,
                   idle_cycle);
+    env.write(REG_IRQ_ENABLE, 32'h0);
     if (!idle) begin
-      error("the receive never ended");
-      recover("slip");
+      error($sformatf("%s: the receive never ended", what));
+      recover(what);
       return;
     end
-    info($sformatf(
-         "receive ended in clock %0d, %0d clocks after the end of the frame",
-         idle_cycle,
-         longint'(idle_cycle) - longint'(rx_cycle) - clocks
-         ));
 
     // Predict from the stream that was driven
     rf_handshakes(handshakes);
     expected = predict(frame, rx_cycle, clocks, handshakes);
+    report = (expected.lock_report_clock < 0) ? -1 :
+        expected.lock_report_clock + FRONT_LATENCY_CLOCKS + FRONT_LATENCY;
     info($sformatf(
-         "model: %0d losses of lock, %0d sequence records, %0d data records, header %s, %s",
+         "%s: model %0d losses of lock, report %0d clocks after the receive start, %0d sequence and %0d data records, header %s, %s",
+         what,
          expected.lock_losses,
+         report,
          expected.sequence_records,
          expected.data_records,
          string'(expected.header_done ? (expected.header_ok ? "good" : "bad") : "not decided"),
          string'(expected.tamper ? "TAMPER" : "no flag")
          ));
+    info($sformatf(
+         "%s: receive ended %0d clocks after the receive start, ERROR pin rose %0d clocks after it",
+         what,
+         longint'(idle_cycle) - longint'(rx_cycle),
+         (irq_rise == 0) ? -1 : longint'(irq_rise) - longint'(rx_cycle)
+         ));
+    if (abort_clocks < 0 && irq_rise != 0) error_rise = longint'(irq_rise) - longint'(rx_cycle);
 
     // Report what the host sees of the end
     env.read(REG_IRQ_STATUS, irq);
     env.read(REG_RX_STATUS, status);
     moved_counters(start_counts, moved);
     info($sformatf(
-         "IRQ_STATUS 0x%02h, RX_STATUS 0x%02h, %0d write bursts, counted:%s",
+         "%s: IRQ_STATUS 0x%02h, RX_STATUS 0x%02h, %0d write bursts, counted:%s",
+         what,
          irq,
          status,
          env.memory.write_bursts - bursts,
          moved
          ));
-
-    // Every ended receive counts at most one reason and raises RX_DONE or ERROR
     env.read_counters(end_counts);
-    reasons = 0;
-    for (int counter_index = 0; counter_index < NUM_COUNTERS; counter_index++)
-      if (counter_index != CNT_TAMPER && counter_index != CNT_UNVERIFIED &&
-          counter_index != CNT_AGC_RESTART)
-        reasons += int'(end_counts[counter_index] - start_counts[counter_index]);
-    if (reasons > 1) error($sformatf("%0d reason counters counted", reasons));
-    if (!irq[IRQ_RX_DONE] && !irq[IRQ_ERROR])
-      error($sformatf("IRQ_STATUS 0x%02h without RX_DONE or ERROR", irq));
+    if (abort_clocks >= 0) outcome = classify(status, start_counts, end_counts);
+    else begin
+      if (expected.lock_report_clock < 0)
+        error($sformatf("%s: the model loses no lock after the delimiter on this stimulus", what));
+      check_against_model(expected, status, irq, start_counts, bursts, what);
+
+      // The receive ends soon after the loss is reported
+      if (report >= 0 && longint'(idle_cycle) - longint'(rx_cycle) > report + END_BOUND_CLOCKS)
+        error($sformatf(
+              "%s: receive ended %0d clocks after the model's loss report, bound %0d",
+              what,
+              longint'(idle_cycle) - longint'(rx_cycle) - report,
+              END_BOUND_CLOCKS
+              ));
+    end
     clear_irq();
     env.adc.clear_spans();
     env.adc.mode = ADC_SILENT;
   endtask
 
+  // RX_STATUS, counters, interrupts and the DMA against the model
+  task automatic check_against_model(
+      mnr_model_pkg::mnr_model_rx_result expected, logic [31:0] status, logic [31:0] irq,
+      logic [31:0] start_counts[NUM_COUNTERS], int bursts, string what);
+    int increments[NUM_COUNTERS];
+    logic [7:0] model_status = {
+      expected.lock_lost,
+      expected.ts_valid,
+      expected.unverified,
+      expected.tamper,
+      expected.sts_checked,
+      1'b0,
+      expected.header_ok,
+      expected.confirmed
+    };
+    logic [7:0] mask = 8'hFF;
+
+    // PAYLOAD_OK is predicted only as clear after a loss
+    if (!expected.lock_lost) mask[STATUS_PAYLOAD_OK] = 1'b0;
+    if ((status[7:0] & mask) != (model_status & mask))
+      error($sformatf(
+            "%s: RX_STATUS 0x%02h, model 0x%02h (mask 0x%02h)", what, status, model_status, mask));
+
+    // LOCK_LOST counts on its own beside the frame's reason
+    increments = '{default: 0};
+    increments[CNT_LOCK_LOST] = expected.lock_lost_count;
+    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_PAYLOAD_ERROR] = int'(expected.lock_lost && expected.header_ok);
+    increments[CNT_TAMPER] = int'(expected.tamper);
+    increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
+    increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
+    env.expect_counters(start_counts, increments, what);
+
+    // The sequencer ends the receive, and a frame without a good header moves no data
+    if (!irq[IRQ_RX_DONE]) error($sformatf("%s: IRQ_STATUS 0x%02h without RX_DONE", what, irq));
+    if (expected.lock_lost && !irq[IRQ_ERROR])
+      error($sformatf("%s: IRQ_STATUS 0x%02h without ERROR", what, irq));
+    if (!expected.header_ok && env.memory.write_bursts != bursts)
+      error($sformatf(
+            "%s: %0d write bursts after a frame without a good header",
+            what,
+            env.memory.write_bursts - bursts
+            ));
+  endtask
+
+  // Name the outcome of an abort near the loss
+  function outcome_e classify(logic [31:0] status, logic [31:0] start_counts[NUM_COUNTERS],
+                              logic [31:0] end_counts[NUM_COUNTERS]);
+    int moved[NUM_COUNTERS];
+    int others = 0;
+    foreach (moved[index]) moved[index] = int'(end_counts[index] - start_counts[index]);
+    foreach (moved[index])
+    if (index != CNT_ABORT && index != CNT_LOCK_LOST && index != CNT_HEADER_ERROR)
+      others += moved[index];
+    if (others != 0) return OUTCOME_OTHER;
+    if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 0 && moved[CNT_HEADER_ERROR] == 0 &&
+        status[7:0] == 8'h00)
+      return OUTCOME_DROPPED;
+    if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 0 &&
+        status[7:0] == (8'h01 | 8'h1 << STATUS_LOCK_LOST))
+      return OUTCOME_ABORT_WITH_LOSS;
+    if (moved[CNT_ABORT] == 0 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 1 &&
+        status[7:0] == (8'h01 | 8'h1 << STATUS_LOCK_LOST))
+      return OUTCOME_LOSS_ENDS;
+    return OUTCOME_OTHER;
+  endfunction
+
+  // Move an ABORT clock by clock across the loss. An abort up to the report clock takes the enable
+  // down before the loss acts and drops it, an abort in the clock after the report is the frame's
+  // reason while the loss is still published and counted, and a later one finds the receive
+  // already ended by the loss.
+  task automatic abort_sweep();
+    outcome_e outcomes[$];
+    int with_loss = 0;
+    int last_dropped = -1;
+    int first_ended = -1;
+    if (error_rise < 0) begin
+      error("abort: the first receive raised no ERROR, so the loss cannot be placed");
+      return;
+    end
+    for (
+        longint clocks = error_rise - SWEEP_BEFORE; clocks <= error_rise + SWEEP_AFTER; clocks++
+    ) begin
+      outcome_e outcome;
+      slip_receive(clocks, outcome);
+      info($sformatf("abort %0d: %s", clocks, outcome.name()));
+      outcomes.push_back(outcome);
+    end
+
+    // Expect dropped losses, then exactly one abort with the loss, then losses that end the frame
+    foreach (outcomes[index]) begin
+      if (outcomes[index] == OUTCOME_OTHER)
+        error($sformatf("abort step %0d: outcome not stated", index));
+      if (outcomes[index] == OUTCOME_DROPPED) last_dropped = index;
+      if (outcomes[index] == OUTCOME_ABORT_WITH_LOSS) with_loss++;
+      if (outcomes[index] == OUTCOME_LOSS_ENDS && first_ended < 0) first_ended = index;
+    end
+    if (with_loss != 1)
+      error($sformatf("abort: %0d clocks give ABORT with LOCK_LOST counted, expected 1", with_loss
+            ));
+    if (first_ended >= 0 && last_dropped > first_ended)
+      error("abort: a loss was dropped by an abort later than one that found the frame ended");
+  endtask
+
   // A clean frame after the slip must be received whole
   task automatic clean_receive();
-    logic [127:0] key = random_key();
-    logic [95:0] nonce = random_nonce();
-    logic [31:0] counter = $urandom();
-    mnr_model_pkg::mnr_model_frame frame = sts_frame(
-        CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, key, nonce, counter
+    logic [127:0] clean_key = random_key();
+    logic [95:0] clean_nonce = random_nonce();
+    logic [31:0] clean_counter = $urandom();
+    mnr_model_pkg::mnr_model_frame clean = sts_frame(
+        CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, clean_key, clean_nonce, clean_counter
     );
     logic [TIME_WIDTH-1:0] tx_stamp;
     logic [31:0] start_counts[NUM_COUNTERS];
@@ -183,16 +356,16 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     bit done;
 
     info("clean frame after the slip");
-    commit_key(key, nonce, counter, "transmit");
-    send(frame, tx_stamp);
-    commit_key(key, nonce, counter, "receive");
-    delay = env.board.tx_model.frame_samples(frame) + 9000;
+    commit_key(clean_key, clean_nonce, clean_counter, "transmit");
+    send(clean, tx_stamp);
+    commit_key(clean_key, clean_nonce, clean_counter, "receive");
+    delay = env.board.tx_model.frame_samples(clean) + 9000;
     env.adc.set_loopback(delay, LOOPBACK_GAIN);
     env.adc.set_offset(0.0, 8179, 0);
     rx_config(1024, 4112, 0);
-    foreach (frame.payload[n]) env.memory.write_byte(rx_buffer + 64'(n), ~frame.payload[n]);
-    rx_cycle = rx_start_clock(frame, delay);
-    clocks   = arrival_clock(delay, env.board.tx_model.frame_samples(frame)) - longint'(rx_cycle);
+    foreach (clean.payload[n]) env.memory.write_byte(rx_buffer + 64'(n), ~clean.payload[n]);
+    rx_cycle = rx_start_clock(clean, delay);
+    clocks   = arrival_clock(delay, env.board.tx_model.frame_samples(clean)) - longint'(rx_cycle);
     env.read_counters(start_counts);
     start_rx_at(rx_cycle, effect);
     wait_rx_done(clocks + END_MARGIN_CLOCKS, done, irq);
@@ -204,9 +377,10 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     env.read(REG_RX_STATUS, status);
     info($sformatf("clean frame: RX_STATUS 0x%02h", status));
     if (!status[STATUS_VALID] || !status[STATUS_HEADER_OK] || !status[STATUS_PAYLOAD_OK] ||
-        !status[STATUS_STS_CHECKED] || status[STATUS_TAMPER] || status[STATUS_UNVERIFIED])
+        !status[STATUS_STS_CHECKED] || status[STATUS_TAMPER] || status[STATUS_UNVERIFIED] ||
+        status[STATUS_LOCK_LOST])
       error($sformatf("clean frame: RX_STATUS 0x%02h, a whole clean frame expected", status));
-    check_payload_bytes(frame, "clean frame");
+    check_payload_bytes(clean, "clean frame");
     increments = '{default: 0};
     env.expect_counters(start_counts, increments, "clean frame");
     clear_irq();

@@ -279,16 +279,17 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   function mnr_model_pkg::mnr_model_rx_result predict_notched(mnr_model_pkg::mnr_model_frame frame);
     mnr_model_pkg::mnr_model_frame copy = new();
     mnr_model_pkg::mnr_model_rx model;
+    bit requested[longint];
     copy.cfg = frame.cfg;
     copy.code = frame.code;
     copy.cfg.dc_enable = 1'b0;
-    bit requested[longint];
     model = new(copy);
     model.detect_latency_clocks = detect_latency();
     foreach (request_clocks[index]) requested[request_clocks[index]] = 1;
     foreach (notched[index]) begin
       if (model.finished()) break;
-      model.push_clock(notched[index], notched_valid[index], 1'b0, requested.exists(longint'(index)));
+      model.push_clock(notched[index], notched_valid[index], 1'b0, requested.exists(longint'(index)
+                       ));
     end
     return model.result;
   endfunction

@@ -741,6 +741,7 @@ class mnr_model_rx;
   function void lose_lock_after_delimiter(longint report_clock);
     track.state = LOOP_OFF;
     result.lock_losses++;
+    result.lock_loss_clocks.push_back(report_clock);
     if (lock_after_pending) return;
     lock_after_pending = 1;
     lock_after_clock = report_clock;

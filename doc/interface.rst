@@ -360,7 +360,7 @@ command) and TL (reads as given, and a write goes to the time base load).
    * - 0x180
      - RX_STATUS
      - RO
-     - VALID (0), HEADER_OK (1), PAYLOAD_OK (2), STS_CHECKED (3), TAMPER (4), UNVERIFIED (5), TS_VALID (6), 0
+     - VALID (0), HEADER_OK (1), PAYLOAD_OK (2), STS_CHECKED (3), TAMPER (4), UNVERIFIED (5), TS_VALID (6), LOCK_LOST (7), 0
    * - 0x184, 0x188
      - RX_TS_LO, _HI
      - RO
@@ -433,7 +433,7 @@ command) and TL (reads as given, and a write goes to the time base load).
      - RECORD0 to RECORD3
      - RO
      - Record of message m at 0x200 + 16m, four words each, 0
-   * - 0x300 to 0x334
+   * - 0x300 to 0x338
      - Event counters
      - RO
      - See below, 0
@@ -486,7 +486,11 @@ A delimiter timeout inside an open receive window counts DELIM_TIMEOUT for the
 abandoned acquisition, and the receive goes on, so the frame it finally ends
 with can count a reason of its own. A loss of lock of the tracking loops in the
 preamble counts as a delimiter timeout, so DELIM_TIMEOUT can count while the
-preamble is still on the air, long before RX_DELIM_LIMIT has passed.
+preamble is still on the air, long before RX_DELIM_LIMIT has passed. A loss of
+lock after the delimiter confirmation counts LOCK_LOST besides the frame's own
+reason, which is HEADER_ERROR when the loss ends the header and PAYLOAD_ERROR
+when it falls in the payload. The specification's section Loss of lock after
+the delimiter gives the rules.
 
 .. list-table::
    :header-rows: 1
@@ -512,7 +516,8 @@ preamble is still on the air, long before RX_DELIM_LIMIT has passed.
      - Sequence consistency failure
    * - 0x314
      - UNVERIFIED
-     - Forced gain step after the delimiter confirmation
+     - Forced gain step after the delimiter confirmation, or a notch restart
+       request that marks the frame
    * - 0x318
      - LATE_TX
      - Launch time already passed at arming
@@ -537,6 +542,9 @@ preamble is still on the air, long before RX_DELIM_LIMIT has passed.
    * - 0x334
      - CONFIG_ERROR
      - Command refused (busy, or a configuration outside the air format)
+   * - 0x338
+     - LOCK_LOST
+     - Loss of lock after the delimiter confirmation, counted on its own
 
 A counter counts every event, so two events for one counter in the same clock
 count two (for example a command refused while busy in the clock in which the

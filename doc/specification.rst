@@ -558,8 +558,22 @@ reacquisition lowers it again. The notches therefore behave as follows.
   ADC port clock in which the request is made. During accumulation the
   estimator therefore restarts with a writing frame and the delimiter's
   decision count restarts, so the estimate holds only frames taken with the
-  settled filter. The request is not a forced gain step, and it counts neither
-  AGC_RESTART nor UNVERIFIED.
+  settled filter. The request is not a forced gain step, and it never counts
+  AGC_RESTART.
+- A request whose first sample at the new gain (the sample of the ADC port
+  clock in which it is made) reaches the correlator input while a delimiter
+  candidate is pending or confirmed marks the frame unverified, unless the
+  estimator restarts with a writing frame after it and before the
+  confirmation. A candidate is pending from the clock after its candidate event
+  up to and including the clock of its rejection. A request during a pending
+  candidate that is then rejected spoils the frame it falls in, so the
+  resumption writes and nothing is marked. A request after the confirmation
+  always marks the frame, because H then holds frames taken while the notch
+  was still steering. A settle that still runs at the confirmation ends in such
+  a request at most 1,059 records after its find, and the timestamp group comes
+  later than that, so every frame whose estimate was taken with an unsettled
+  notch is marked. An ordinary gain step whose accept comes after the
+  detection is not forced either and follows the same rule.
 - After a gain step the estimate follows the new amplitude within about 2^mu
   clocks. Records inside the settle time are invalid, so they neither steer nor
   count in a window. The window test compares powers, so it does not depend on
@@ -801,14 +815,23 @@ the refused taps with a probability of 3/8, and it is then missed for the
 rest of the enable. A loss of lock (see Tracking loops) clears the refusal,
 so that the next detection of the same frame can load again.
 
-P_REF must lie from 1 to 8L - 62. The decision on a delimiter frame leaves the
-engine after the last of the taps P_REF - 1 to P_REF + 1 and takes about
-20 clocks (60 taps) to reach the receive controller, which must stop the
-estimator before the next frame begins. At P_REF = 0 the last of them is tap
-8L - 1, which is too late as well. RX_START and ROUND_START are refused with
-CONFIG_ERROR when P_REF is 0 or above 8L - 62, and also when RX_DELIM_LIMIT is
-above 4,112, because longer accumulation of a full-scale preamble-like input
-could overflow the 27-bit estimate.
+P_REF must lie from 1 to 8L - 62, because the estimator must stop at the end
+of the candidate's frame. Let t be the clock in which the correlator output
+carrying tap P_REF + 1 of frame s enters the engine. The record of frame s is
+presented in clock t + 6 (Tracking loops, Update timing), the delimiter
+reports the candidate in clock t + 19, and the receive controller presents the
+stopped policy from clock t + 21. The engine samples the policy in the clock
+after the first position of frame s + 1 enters it, so that position must enter
+in clock t + 20 or later. The taps P_REF + 2 to 8L - 1 fill 8L - P_REF - 2
+lanes, and a skip of the clock NCO can take one of them away. With tap
+P_REF + 1 on lane 0 and one skip, tap 0 of frame s + 1 enters in clock
+t + floor((8L - P_REF - 2) / 3). That is t + 20 at P_REF = 8L - 62, which
+leaves no clock of margin, and 8L - 61 would be one clock late. Two skips
+within 61 taps cannot occur at 40 ppm. At P_REF = 0 the last reference tap is
+tap 8L - 1, which is too late as well. RX_START and ROUND_START are refused
+with CONFIG_ERROR when P_REF is 0 or above 8L - 62, and also when
+RX_DELIM_LIMIT is above 4,112, because longer accumulation of a full-scale
+preamble-like input could overflow the 27-bit estimate.
 
 Channel estimator
 ~~~~~~~~~~~~~~~~~
@@ -871,10 +894,12 @@ of the decision being made, and a candidate that is pending when the limit is
 reached finishes its confirmation.
 
 A loss of lock reported by the tracking loops (see Tracking loops, Loss of
-lock) ends the preamble in the same way as a delimiter timeout. The receive
-controller raises delim_timeout to the sequencer in the clock after the report,
-so inside an open receive window DELIM_TIMEOUT is counted and acquisition starts
-again, and otherwise the receive ends with a delimiter timeout.
+lock) before the confirmation ends the preamble in the same way as a delimiter
+timeout. The receive controller raises delim_timeout to the sequencer in the
+clock after the report, so inside an open receive window DELIM_TIMEOUT is
+counted and acquisition starts again, and otherwise the receive ends with a
+delimiter timeout. A loss after the confirmation ends the frame instead (see
+Loss of lock after the delimiter).
 
 Tracking loops
 ~~~~~~~~~~~~~~
@@ -1577,6 +1602,24 @@ c[0] to c[L - 1], and P. All arithmetic is exact.
   preamble power per pulse copy, with the shifts of q (4) and of p
   (FP_SHIFT) undone.
 
+G assumes that H holds all eight delimiter frames, whose signs cancel, and one
+gain. In two cases the rule errs, by a bounded amount.
+
+- A rejected candidate leaves the frame after it out of H, and a replaced one
+  leaves out the frame after the first candidate. At most two delimiter frames
+  are left out. F no longer counts a left-out frame, and its sign no longer
+  cancels one of the opposite sign, so a left-out -1 frame makes the true count
+  2K higher than G and a left-out +1 frame changes nothing. The true count
+  lies from (F - 8) K to (F - 4) K, so the rule overstates the preamble power
+  per copy by at most 20 log10((F - 4) / (F - 8)) dB. That is 1.9 dB at
+  F = 24 and below 1 dB from F = 41, and WEAK can be set on a sequence up to
+  that much above the limit.
+- A forced gain step while a candidate is pending leaves H at the old gain when
+  the candidate is confirmed, while the sequence is taken at the new gain. A
+  forced step is always down, so the rule sees the sequence weaker by the step,
+  which is at most 21 gain indexes (21 dB at 1 dB a gain index). With the reset
+  POWER_FRACTION of 64, a step of more than 6 dB sets WEAK on a clean frame.
+
 TAMPER is LATE or EARLY or WEAK. The outcome of a frame is reported in
 RX_STATUS as follows.
 
@@ -1590,8 +1633,8 @@ RX_STATUS as follows.
    * - P = 0
      - 0
      - 0
-     - 1 after a forced gain step, otherwise 0
-   * - P > 0 with a forced gain step
+     - 1 after a forced gain step or a marking notch request, otherwise 0
+   * - P > 0 with a forced gain step or a marking notch request
      - 0
      - 0
      - 1
@@ -1601,8 +1644,9 @@ RX_STATUS as follows.
      - 0
 
 A forced gain step counts here when it comes after the delimiter confirmation
-and before TS_VALID is set. A step during the sequence mixes two gains in E, so
-the check is not made. The TAMPER and UNVERIFIED counters count the frame once
+and before TS_VALID is set, and a notch restart request when it marks the frame
+(see Notches) before TS_VALID is set. A step during the sequence mixes two
+gains in E, so the check is not made. The TAMPER and UNVERIFIED counters count the frame once
 when it ends.
 
 EARLY has its own level because a copy only a little weaker than the true
@@ -1664,7 +1708,73 @@ bits. It is written with TS_VALID, and RX_TIMESTAMP is raised, within 6,656
 clocks (20 us) of the last sequence sample, or of the end of the guard when
 P = 0. The last sequence sample is the one 32L + 128P - 1 samples after the
 received RMARKER (RX_TS + RX_ANT_DELAY). The header group (VALID, HEADER_OK,
-PAYLOAD_OK, RX_HEADER) follows at the end of the frame.
+PAYLOAD_OK, LOCK_LOST, RX_HEADER) follows at the end of the frame.
+
+Loss of lock after the delimiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the confirmation a return to acquisition makes no sense, so a loss of
+lock ends the frame with its own status bit (RX_STATUS.LOCK_LOST) and its own
+counter (LOCK_LOST). A loss reported by the tracking loops in clock c counts as
+a loss after the delimiter when the delimiter was confirmed in clock c - 1 or
+earlier and seq_rx_enable is high in clocks c and c + 1. The receive
+controller passes it on in clock c + 1, and the receive path acts on it in that
+clock as the table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame in clock c + 1
+     - Action
+   * - No header result yet. The sequence is running, the sequence check is
+       pending or header bits are being demodulated, and a header result that
+       arrives in clock c + 1 counts as none.
+     - The header ends at once. The sequencer sees header_done with header_ok
+       low, and the header group is published with VALID and LOCK_LOST set and
+       HEADER_OK, PAYLOAD_OK and RX_HEADER zero. A header result of clock
+       c + 1 is dropped, so no payload starts.
+   * - Header good and header group not yet published. The payload periods,
+       the decoder or the payload DMA are running.
+     - The payload and its DMA run to their end unchanged. The header group is
+       published when it would have been, with LOCK_LOST set and PAYLOAD_OK
+       clear, also when the payload result comes in clock c + 1.
+   * - Header group already published
+     - Nothing, and the loss is not counted.
+
+LOCK_LOST is counted in clock c + 1 in the first two cases. It is counted on
+its own, like AGC_RESTART, and is never the reason of a frame.
+
+When the header ends at once, the sequencer ends the receive with HEADER_ERROR
+in clock c + 1 (State exit bounds, SEQ_RX_HEADER) and seq_rx_enable falls in
+clock c + 2. RX_DONE is raised, or a round ends with cause HEADER_ERROR. The
+first-path unit, the sequence accumulators and check and the header
+demodulator stop with the enable, the keystream generator stops on the
+sequencer's abort of the failed operation, and the stored counter advances as
+at the end of every operation. The timestamp group is still published when it
+becomes ready in clock c + 1, and never after that clock. A frame without a
+sequence whose first path was done before the loss therefore keeps TS_VALID
+and its timestamp, and a frame whose sequence was running never gets
+STS_CHECKED.
+
+When the loss falls in the payload, the frame ends with the payload. The
+timestamp group was published before the header ended (Result timing), so the
+timestamp, the sequence check and the record of a round message stand. The
+sequencer ends the receive in SEQ_RX_FIRST_PATH and counts PAYLOAD_ERROR as for
+every frame with PAYLOAD_OK clear, and a round goes on. The header group is
+published at most 86 (8 LENGTH + 22) + 1,024 clocks after clock c + 1, where
+LENGTH is bits 9:0 of the received header.
+
+Events of the sequencer in clock c + 1 keep their own priority over the
+HEADER_ERROR that the loss causes. An ABORT, DMA_ERROR, DMA_TIMEOUT or
+RX_OVERRUN in that clock is the frame's reason instead, while the header group
+with LOCK_LOST is still published and LOCK_LOST still counted. An ABORT or any
+other end of the receive in clock c or earlier makes seq_rx_enable low in
+clock c + 1, so the loss is dropped. A DMA error, DMA timeout or receive
+overrun that ends the receive during the payload comes before the header group
+is published, so LOCK_LOST is then counted while RX_STATUS.VALID stays clear.
+
+A loss cannot meet a confirmation in one clock, because the loops hold from the
+candidate to the confirmation and report no loss in that time.
 
 Sequencer
 ---------
@@ -1897,7 +2007,8 @@ Counting
 
 Every rejected or aborted frame increments exactly one reason counter. Events
 that are counted on their own (a refused command, the timeout of an RF request
-whose operation has ended) can meet an operation's reason in one clock, and two
+whose operation has ended, a forced gain step during accumulation, a loss of
+lock after the delimiter) can meet an operation's reason in one clock, and two
 events for one counter in one clock count two.
 
 An RF request that waits BUS_TIMEOUT clocks ends the operation that made it

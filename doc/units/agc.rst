@@ -263,7 +263,9 @@ gets both a restart count and the unverified mark for one step.
 The restart requests of the notches (cond_agc_notch_restart_q of each
 antenna) enter the same delay line as the steps and come out on agc_ctl_step
 without agc_ctl_forced. The controller then restarts the estimator as for a
-step, and neither AGC_RESTART nor unverified moves.
+step, and AGC_RESTART does not move. A request that meets a pending or
+confirmed delimiter candidate marks the frame unverified through the receive
+controller (ctl_result_unverified), not through agc_seq_unverified.
 
 With AGC_ENABLE clear the AGC never requests a gain, never reports a step and
 never sets unverified, so the receive path behaves exactly as without it.

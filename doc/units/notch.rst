@@ -202,6 +202,17 @@ frame and the delimiter count restarts, and the estimate holds only frames
 taken with the settled notch. The count is fixed, so keep it in mind when you
 raise NOTCH_MU, because the frequency loop slows with every step.
 
+A tone found late in the preamble settles past the delimiter. With L = 31, a
+64-symbol preamble and a tone 25 dB over the signal from symbol 58, the
+request comes after the confirmation, when H is final and holds about ten
+frames taken while the notch was still steering. The receive controller
+therefore marks the frame unverified when a request reaches it while a
+delimiter candidate is pending or after the confirmation, unless a writing
+frame of the estimator follows the request before the confirmation (the
+specification's Notches section gives the rule). The mark reaches
+RX_STATUS.UNVERIFIED with the timestamp group, so the sequence check is not
+made and the UNVERIFIED counter counts the frame.
+
 Restart and reset
 -----------------
 

@@ -339,7 +339,7 @@ Ports
      - ctl_seq_event, ctl_seq_frames
      - out
      - mnr_rx_event_t pulses (detect, window_closed, delim_confirm,
-       delim_timeout, agc_restart) and F
+       delim_timeout, agc_restart, lock_lost) and F
    * - mnr_rx_ctrl
      - ctl_front_enable
      - out
@@ -357,8 +357,13 @@ Ports
    * - mnr_rx_ctrl
      - ctl_agc_stopped
      - out
-     - Level for the AGC. High while a delimiter candidate holds the
-       estimator and from the confirmation until the next receive enable.
+     - Level for the AGC. High from the confirmation until the next receive
+       enable.
+   * - mnr_rx_ctrl
+     - ctl_result_unverified
+     - out
+     - Level for the result collection. A step without agc_ctl_forced met a
+       pending or confirmed candidate and no writing frame followed it.
    * - mnr_rx_ctrl
      - eng_ctl_frame_start, eng_ctl_frame
      - in
@@ -409,9 +414,12 @@ You must keep these, and the bound checkers flag a violation:
   sequence of a record is free when the next one arrives (a_sequencer_free),
   and the window sums are ready before its z enters (a_window_ready).
 * A candidate for frame s must reach the controller before the engines start
-  frame s + 1 (a_stop_in_time). The record leaves the engine five clocks after
-  tap P_REF + 1 enters it, the delimiter adds 13 clocks and the controller two,
-  so P_REF must not exceed 8L - 62.
+  frame s + 1 (a_stop_in_time). The record leaves the engine six clocks after
+  the clock in which tap P_REF + 1 enters it, the delimiter adds 13 clocks and
+  the controller two, and the engine samples the policy in the clock after the
+  first position of a frame enters it. The first position of frame s + 1 must
+  therefore enter 20 clocks or more after tap P_REF + 1, which holds with one
+  clock NCO skip for P_REF up to 8L - 62 (specification, Acquisition).
 * Both engines stream and report in lockstep.
 * At most two detector decisions are open (a_decisions_bounded).
 
@@ -471,7 +479,12 @@ the specification and this guide.
        allowed frame and one after it with reacquisition, a timeout followed
        by reacquisition and a candidate on the last allowed frame of the new
        detection, settle-time samples in frame 0, a closing window,
-       detection in the last block of the window and S = 1. Four scenarios
+       detection in the last block of the window and S = 1. Steps without
+       the forced mark (notch restart requests) during accumulation, after
+       the confirmation and in each of frames 18 to 27 around a chain of
+       candidates and its rejection, with ctl_result_unverified against the
+       model's mark, and loss-of-lock pulses in acquisition and after the
+       confirmation with the lock_lost event. Four scenarios
        run with the real delimiter unit, whose decisions are checked against
        the rule: a clean delimiter, a rejection without a new candidate and
        resumption, a replacement, and a gain-step restart
@@ -497,10 +510,29 @@ first-path result and the header result are done. The header fields and
 header_ok are presented in the clock of header_done as well. A receive that
 ends before both are done publishes no result.
 
-The unverified bit of the result is the AGC level agc_seq_unverified, which
-is set by a forced gain step reported while ctl_agc_stopped is high (see the
-AGC loop guide). A step reported before that point only restarts the
-estimator.
+The unverified bit of the result is the AGC level agc_seq_unverified or the
+controller level ctl_result_unverified, taken when the timestamp group is
+published. agc_seq_unverified is set by a forced gain step reported while
+ctl_agc_stopped is high (see the AGC loop guide), and a forced step reported
+before that point only restarts the estimator. ctl_result_unverified is set
+by a step without agc_ctl_forced, normally a notch restart request, that
+reaches the controller while a delimiter candidate is pending (stopped) or
+after the confirmation. A writing frame of the estimator clears it, and a step
+in the same clock wins. It is cleared at receive enable and at
+seq_rx_reacquire.
+
+A loss of lock (trk_ctl_lock_lost) while the controller is finished raises
+the lock_lost event in the next clock, and the result collection ends the
+frame from it as the specification's section Loss of lock after the delimiter
+states. Before the header result it presents header_done with header_ok low
+and publishes the header group with lock_lost set in that clock, and the
+sequencer then ends the receive with HEADER_ERROR. After a good header it
+clears payload_ok and sets lock_lost in the header group, which comes at the
+end of the payload. lock_lost_event of the result counts LOCK_LOST in the
+register file. The bound checker mnr_rx_result_chk asserts the header end in
+the clock of the event, the fall of the enable one clock later, no timestamp
+group after that, and a header group within 86 (8 LENGTH + 22) + 1,024 clocks
+of a loss in the payload.
 
 The dump unit is aborted by seq_dma_abort, which the sequencer pulses for a
 failed or aborted operation, so a dump cut by a bus timeout or an ABORT leaves

@@ -134,6 +134,7 @@
 #define MNR_RX_TAMPER           (1u << 4)
 #define MNR_RX_UNVERIFIED       (1u << 5)
 #define MNR_RX_TS_VALID         (1u << 6)
+#define MNR_RX_LOCK_LOST        (1u << 7)
 
 /* TRACK_CONFIG fields */
 #define MNR_TRACK_CARRIER_KP_SHIFT 0u
@@ -204,6 +205,7 @@ enum mnr_counter {
   MNR_CNT_AGC_RESTART,
   MNR_CNT_ABORT,
   MNR_CNT_CONFIG_ERROR,
+  MNR_CNT_LOCK_LOST,
   MNR_NUM_COUNTERS
 };
 

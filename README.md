@@ -71,7 +71,7 @@ This release contains:
   zero, payload demodulation with soft values scaled by the RAKE weights, a
   64-state Viterbi decoder (traceback 64) and frame check, payload to host
   memory. Estimate dump of both estimates over the AXI4 master.
-- AXI4-Lite register file, 14 saturating event counters that count two events
+- AXI4-Lite register file, 15 saturating event counters that count two events
   in one clock as two, level interrupt. AXI4 master with bursts of up to 16
   beats, no 4 KB crossing, several transactions outstanding, bus timeout with
   late responses dropped.

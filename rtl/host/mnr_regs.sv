@@ -112,7 +112,7 @@ module mnr_regs
   logic              [          NUM_IRQS-1:0]                    irq_enable;
   logic              [      NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_value;
   logic              [     COUNTER_WIDTH-1:0]                    counter_base;
-  mnr_events_t                                                   counter_extra_events;
+  mnr_events_t                                                   counter_events;
 
   // Bus transfers
   logic                                                          ar_fire_p0;
@@ -405,16 +405,17 @@ module mnr_regs
   end
 
   // Count a loss of lock after the delimiter on its own
+  // The sequencer never raises lock_lost, so the receive result takes its place
+  // on the first counter input and a loss still counts two with an extra event.
   always_comb begin
-    counter_extra_events = seq_regs_extra_events;
-    counter_extra_events.lock_lost = seq_regs_extra_events.lock_lost ||
-        rx_regs_result.lock_lost_event;
+    counter_events = seq_regs_events;
+    counter_events.lock_lost = seq_regs_events.lock_lost || rx_regs_result.lock_lost_event;
   end
 
   // Interrupt sources, ERROR from every counted event
   always_comb begin
     irq_set_p0 = seq_regs_irq_set;
-    irq_set_p0[IRQ_ERROR] = |seq_regs_events || |counter_extra_events;
+    irq_set_p0[IRQ_ERROR] = |counter_events || |seq_regs_extra_events;
     irq_set_p0[IRQ_RX_TIMESTAMP] = seq_regs_irq_set[IRQ_RX_TIMESTAMP] || rx_regs_result.ts_valid;
   end
 
@@ -433,8 +434,8 @@ module mnr_regs
   mnr_counters u_counters (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .seq_counters_events      (seq_regs_events),
-      .seq_counters_extra_events(counter_extra_events),
+      .seq_counters_events      (counter_events),
+      .seq_counters_extra_events(seq_regs_extra_events),
       .regs_counters_clear      (counter_clear_p0),
       .counters_regs_value      (counter_value)
   );

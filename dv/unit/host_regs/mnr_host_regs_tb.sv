@@ -545,7 +545,7 @@ module mnr_host_regs_tb;
   task automatic phase_counters();
     mnr_tb_log::info(TestName, "event counters, saturation and clear against an increment");
     for (int round = 0; round < 40; round++) begin
-      mnr_events_t pulse = 14'($urandom);
+      mnr_events_t pulse = NUM_COUNTERS'($urandom);
       @(posedge clk);
       seq_regs_events <= pulse;
       @(posedge clk);
@@ -557,8 +557,8 @@ module mnr_host_regs_tb;
 
     // An event on both inputs in one clock counts two
     for (int round = 0; round < 10; round++) begin
-      mnr_events_t pulse = 14'($urandom);
-      mnr_events_t extra = 14'($urandom);
+      mnr_events_t pulse = NUM_COUNTERS'($urandom);
+      mnr_events_t extra = NUM_COUNTERS'($urandom);
       @(posedge clk);
       seq_regs_events <= pulse;
       seq_regs_extra_events <= extra;
@@ -716,6 +716,32 @@ module mnr_host_regs_tb;
     seq_regs_rx_start <= 1'b0;
     for (logic [11:0] address = 12'h180; address <= 12'h1A4; address += 4)
       check(address, "cleared");
+
+    // A loss of lock after the delimiter sets LOCK_LOST and counts on its own
+    mnr_tb_log::info(TestName, "loss of lock in the header group and its counter");
+    result = '0;
+    result.valid = 1'b1;
+    result.lock_lost = 1'b1;
+    result.lock_lost_event = 1'b1;
+    @(posedge clk);
+    rx_regs_result <= result;
+    seq_regs_extra_events <= '0;
+    seq_regs_extra_events.lock_lost <= 1'b1;
+    @(posedge clk);
+    rx_regs_result <= '0;
+    seq_regs_extra_events <= '0;
+    counts[NUM_COUNTERS-1] += 2;
+    irq_model |= 7'(1) << IRQ_ERROR;
+    read(12'h180, data);
+    if (data !== 32'h81)
+      mnr_tb_log::error("result", $sformatf("RX_STATUS 0x%08h after a loss", data));
+    check(12'h338, "LOCK_LOST from the result and the extra input in one clock");
+    check(12'h00C, "ERROR from the loss of lock");
+    @(posedge clk);
+    seq_regs_rx_start <= 1'b1;
+    @(posedge clk);
+    seq_regs_rx_start <= 1'b0;
+    check(12'h180, "cleared after the loss");
 
     // Transmit timestamp at the start pulse
     @(posedge clk);

@@ -154,6 +154,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     env.write(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
     env.read_counters(start_counts);
     bursts = env.memory.write_bursts;
+    mnr_tb_track_log::clear();
     start_rx_at(rx_cycle, effect);
     fork
       watch_irq();
@@ -216,20 +217,50 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     else begin
       if (expected.lock_report_clock < 0)
         error($sformatf("%s: the model loses no lock after the delimiter on this stimulus", what));
+      compare_losses(expected, idle_cycle, what);
       check_against_model(expected, status, irq, start_counts, bursts, what);
-
-      // The receive ends soon after the loss is reported
-      if (report >= 0 && longint'(idle_cycle) - longint'(rx_cycle) > report + END_BOUND_CLOCKS)
-        error($sformatf(
-              "%s: receive ended %0d clocks after the model's loss report, bound %0d",
-              what,
-              longint'(idle_cycle) - longint'(rx_cycle) - report,
-              END_BOUND_CLOCKS
-              ));
     end
     clear_irq();
     env.adc.clear_spans();
     env.adc.mode = ADC_SILENT;
+  endtask
+
+  // Compare the clocks of trk_ctl_lock_lost with the model's, both counted from the acquisition
+  // load, and bound the end of the receive after the last loss
+  task automatic compare_losses(mnr_model_pkg::mnr_model_rx_result expected,
+                                longint unsigned idle_cycle, string what);
+    string seen = "";
+    string predicted = "";
+    longint offset;
+    bit same;
+    if (mnr_tb_track_log::loads.size() == 0 || expected.load_clocks.size() == 0) begin
+      error($sformatf("%s: no acquisition load to count the losses of lock from", what));
+      return;
+    end
+    offset = longint'(mnr_tb_track_log::loads[0].cycle) - expected.load_clocks[0];
+    same   = mnr_tb_track_log::lock_losses.size() == expected.lock_loss_clocks.size();
+    foreach (mnr_tb_track_log::lock_losses[n]) begin
+      longint clock = longint'(mnr_tb_track_log::lock_losses[n]) - offset;
+      seen = {seen, $sformatf(" %0d", clock)};
+      if (n < expected.lock_loss_clocks.size() && clock != expected.lock_loss_clocks[n]) same = 0;
+    end
+    foreach (expected.lock_loss_clocks[n])
+      predicted = {predicted, $sformatf(" %0d", expected.lock_loss_clocks[n])};
+    info($sformatf(
+         "%s: losses of lock in clocks%s, model%s",
+         what,
+         (seen == "") ? " none" : seen,
+         (predicted == "") ? " none" : predicted
+         ));
+    if (!same) error($sformatf("%s: the losses of lock differ from the model", what));
+    if (mnr_tb_track_log::lock_losses.size() != 0 &&
+        longint'(idle_cycle) - longint'(mnr_tb_track_log::lock_losses[$]) > END_BOUND_CLOCKS)
+      error($sformatf(
+            "%s: the receive ended %0d clocks after the loss, bound %0d",
+            what,
+            longint'(idle_cycle) - longint'(mnr_tb_track_log::lock_losses[$]),
+            END_BOUND_CLOCKS
+            ));
   endtask
 
   // RX_STATUS, counters, interrupts and the DMA against the model

@@ -213,6 +213,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
          moved
          ));
     env.read_counters(end_counts);
+    env.expect_reg(REG_COUNTER, counter + 32, $sformatf("%s: COUNTER after the receive", what));
     if (abort_clocks >= 0) outcome = classify(status, start_counts, end_counts);
     else begin
       if (expected.lock_report_clock < 0)

@@ -35,6 +35,7 @@ localparam int MODEL_DELIM_EVENT = 13;
 localparam int MODEL_STS_RECORD = 5;
 localparam int MODEL_DATA_RECORD = 25;
 localparam int MODEL_LOCK_REACQUIRE = 4;
+localparam longint MODEL_OPEN_END = 64'h7FFF_FFFF_FFFF_FFFF;
 
 class mnr_model_rx;
 
@@ -57,6 +58,11 @@ class mnr_model_rx;
   longint loop_clocks[$];
   logic signed [31:0] loop_carrier[$];
   logic signed [31:0] loop_clock[$];
+  string loop_kind[$];
+
+  // Offsets that the testbench adds to every acquisition rate load
+  int carrier_offset;
+  int clock_offset;
   mnr_model_header header;
   mnr_model_sts sts;
   mnr_model_rx_result result;
@@ -110,6 +116,17 @@ class mnr_model_rx;
   longint lock_clock;
   longint lock_decision_clock;
 
+  // Loss of lock after the confirmation, reported to the receive controller in lock_after_clock
+  bit lock_after_pending;
+  longint lock_after_clock;
+
+  // Notch restart requests, estimator writing frames and pending candidates, by receive clock
+  longint notch_request_clocks[$];
+  longint write_clocks[$];
+  longint pending_from[$];
+  longint pending_to[$];
+  int position_clock;
+
   // Reference-tap sums of the sequence blocks
   mnr_model_complex_t sequence_ref[NUM_ANTENNAS][3];
   int sequence_block;
@@ -132,6 +149,10 @@ class mnr_model_rx;
     first_path = new();
     track = new();
     track_trace = $test$plusargs("track_trace");
+    carrier_offset = 0;
+    clock_offset = 0;
+    void'($value$plusargs("acq_carrier_offset=%d", carrier_offset));
+    void'($value$plusargs("acq_clock_offset=%d", clock_offset));
     labeller.reference_tap = int'(cfg.p_ref);
     header = new();
     sts = new(frame);
@@ -152,6 +173,7 @@ class mnr_model_rx;
     est_mode = EST_IDLE;
     sequence_block = 0;
     lock_pending = 0;
+    lock_after_pending = 0;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
   endfunction
 
@@ -159,29 +181,41 @@ class mnr_model_rx;
     return phase == RX_DONE;
   endfunction
 
-  // gain_step marks the clock whose samples are the first taken at a new gain
-  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1, bit gain_step = 0);
+  // gain_step marks the clock whose samples are the first taken at a new gain, and
+  // notch_request the ADC port clock in which a notch requests a restart
+  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1, bit gain_step = 0,
+                           bit notch_request = 0);
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] conditioned;
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] derotated;
     mnr_model_label_t labels[NUM_LANES];
 
     // Load the acquired rates and the jump
     if (update_pending && clock_index == update_clock) begin
+      result.carrier_rate += 32'(carrier_offset);
+      result.clock_rate += 32'(clock_offset);
       derotator.rate = result.carrier_rate;
       labeller.rate  = result.clock_rate;
       labeller.request_jump(result.jump_offset);
       update_pending = 0;
-      track.start(result.carrier_rate, result.clock_rate);
+      track.start(derotator.rate, labeller.rate);
       loop_clocks.delete();
+      loop_carrier.delete();
+      loop_clock.delete();
+      loop_kind.delete();
+      result.note_load(clock_index - MODEL_LOAD_CLOCKS, derotator.rate, labeller.rate,
+                       "acquisition");
     end
 
     // Load the loop rates that fall due
     while (loop_clocks.size() != 0 && loop_clocks[0] <= longint'(clock_index)) begin
       derotator.rate = loop_carrier[0];
       labeller.rate  = loop_clock[0];
+      result.note_load(loop_clocks[0] - MODEL_LOAD_CLOCKS, loop_carrier[0], loop_clock[0],
+                       loop_kind[0]);
       void'(loop_clocks.pop_front());
       void'(loop_carrier.pop_front());
       void'(loop_clock.pop_front());
+      void'(loop_kind.pop_front());
     end
 
     // Condition, derotate and label
@@ -198,6 +232,9 @@ class mnr_model_rx;
     if (gain_step && (phase == RX_SETTLE || phase == RX_ESTIMATE) && result.estimate_first >= 0 &&
         labels[0].frame >= result.estimate_first && !delimiter.pending && !result.confirmed)
       result.agc_restarts++;
+
+    // End the header on a loss after the delimiter, one clock after its report
+    if (lock_after_pending && longint'(clock_index) > lock_after_clock) end_on_lock_loss();
 
     // Demodulate the header from the front samples
     if (phase == RX_HEADER) begin
@@ -223,6 +260,13 @@ class mnr_model_rx;
       for (int a = 0; a < NUM_ANTENNAS; a++) sample.x[a] = derotated[a][l];
       if (correlator.push(sample, clock_index, out) && phase < RX_HEADER) process(out);
     end
+
+    // Mark the frame for a notch request that H or its stopped estimate saw
+    if (notch_request) begin
+      notch_request_clocks.push_back(longint'(clock_index));
+      result.notch_requests++;
+    end
+    if (notch_request_clocks.size() != 0 && result.confirmed) mark_notch_requests();
 
     result.loop_updates = track.updates;
     result.skips = labeller.skips;
@@ -260,6 +304,7 @@ class mnr_model_rx;
       return_to_acquisition(lock_decision_clock);
       if (phase >= RX_HEADER) return;
     end
+    position_clock = input_clock;
     if (!frame_open || frame_number != current_frame) start_frame(frame_number);
 
     // Gather the next frame shift in every mode
@@ -306,6 +351,7 @@ class mnr_model_rx;
       else est_mode = EST_ADD;
       if (est_mode == EST_WRITE) begin
         result.frames = 1;
+        write_clocks.push_back(longint'(position_clock));
         delimiter.restart(frame_number);
       end else if (est_mode == EST_ADD) begin
         if (result.frames < MODEL_FRAMES_MAX) result.frames++;
@@ -445,7 +491,7 @@ class mnr_model_rx;
   endfunction
 
   // Queue the loop rates presented to the front in a given clock
-  function void schedule_loop(longint clock);
+  function void schedule_loop(longint clock, string kind);
     if (clock + MODEL_LOAD_CLOCKS <= longint'(clock_index))
       $error(
           "loop load for clock %0d computed in clock %0d", clock + MODEL_LOAD_CLOCKS, clock_index
@@ -453,6 +499,7 @@ class mnr_model_rx;
     loop_clocks.push_back(clock + MODEL_LOAD_CLOCKS);
     loop_carrier.push_back(track.carrier_rate);
     loop_clock.push_back(track.clock_rate);
+    loop_kind.push_back(kind);
   endfunction
 
   // Drop the loads not yet presented when a loop event comes
@@ -461,6 +508,7 @@ class mnr_model_rx;
       void'(loop_clocks.pop_back());
       void'(loop_carrier.pop_back());
       void'(loop_clock.pop_back());
+      void'(loop_kind.pop_back());
     end
   endfunction
 
@@ -517,6 +565,15 @@ class mnr_model_rx;
     if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) result.candidates++;
     if (state == DELIM_REJECT) result.rejects++;
 
+    // Note when a candidate becomes pending and when it is rejected or confirmed
+    if (state == DELIM_CANDIDATE) begin
+      result.candidate_clock = event_clock;
+      pending_from.push_back(event_clock);
+      pending_to.push_back(MODEL_OPEN_END);
+    end
+    if (state == DELIM_REJECT && pending_to.size() != 0) pending_to[$] = event_clock;
+    if (state == DELIM_CONFIRM) result.confirm_clock = event_clock;
+
     // Load the update 64 clocks after the record unless an event drops it first
     if (track_trace)
       $display(
@@ -538,7 +595,7 @@ class mnr_model_rx;
         lose_lock(record_clock);
       end else if (proposed) begin
         track.commit();
-        schedule_loop(record_clock + MODEL_LOOP_CLOCKS);
+        schedule_loop(record_clock + MODEL_LOOP_CLOCKS, "preamble");
         if (track_trace) $display("[model] %s", track.rates_text());
       end
     end else begin
@@ -549,15 +606,36 @@ class mnr_model_rx;
     if ((state == DELIM_CANDIDATE || state == DELIM_REPLACE) &&
         (track.state == LOOP_TRACK || track.state == LOOP_HOLD)) begin
       track.hold();
-      if (cfg.track_enable) schedule_loop(event_clock + 1);
+      if (cfg.track_enable) schedule_loop(event_clock + 1, "hold");
     end
     if (state == DELIM_REJECT && track.state == LOOP_HOLD) track.state = LOOP_TRACK;
     if (timeout) track.state = LOOP_OFF;
     if (state == DELIM_CONFIRM) begin
       if (track.state != LOOP_OFF) track.state = (cfg.sts_pulses != 0) ? LOOP_SEQUENCE : LOOP_DATA;
+      track.tracking_flags.delete();
       result.clock_integral = track.loop_clock_rate();
     end
     record_state = state;
+  endfunction
+
+  // A notch request marks the frame when its first sample reaches the correlator input while a
+  // candidate is pending or confirmed, unless a writing frame starts after it and before the
+  // confirmation. Pending runs from the clock after the candidate event to the rejection event.
+  // The model does not time TS_VALID, so it takes every request up to the end of the header.
+  function void mark_notch_requests();
+    result.notch_marks = 0;
+    foreach (notch_request_clocks[index]) begin
+      longint request = notch_request_clocks[index];
+      bit pending = 0;
+      bit rewritten = 0;
+      foreach (pending_from[run])
+      if (request > pending_from[run] && request <= pending_to[run]) pending = 1;
+      foreach (write_clocks[write])
+      if (write_clocks[write] > request && write_clocks[write] < result.confirm_clock)
+        rewritten = 1;
+      if (pending && !rewritten) result.notch_marks++;
+    end
+    result.unverified = result.notch_marks != 0;
   endfunction
 
   // Sum the sequence samples at the reference taps and update the carrier loop once a block
@@ -589,11 +667,21 @@ class mnr_model_rx;
     end
     if (!placed) return;
 
-    // Run the carrier loop on the block's record
+    // Run both loops on the block's record, unless its flag completes a loss of lock
+    result.sequence_turns.push_back(mnr_model_track::record_turns(sequence_ref, track.last_h));
     if (track.state == LOOP_SEQUENCE && cfg.track_enable) begin
-      track.update_sequence(sequence_ref, cfg);
-      track.commit();
-      schedule_loop(longint'(clock_index) + MODEL_STS_RECORD + MODEL_LOOP_CLOCKS);
+      longint record_clock = longint'(clock_index) + MODEL_STS_RECORD;
+      track.update_sequence(sequence_ref, labeller.tau >>> 16, cfg,
+                            sequence_block == sts.pulses / STS_PULSES_PER_BLOCK - 1);
+      track.note_tracking_record(0);
+      if (track.tracking_lock_lost()) lose_lock(record_clock);
+      else begin
+        track.commit();
+        schedule_loop(record_clock + MODEL_LOOP_CLOCKS, "sequence");
+      end
+      if (track_trace)
+        $display("[model] sequence block %0d: %s, %s", sequence_block, track.errors_text(1),
+                 track.rates_text());
     end
     result.sequence_records++;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
@@ -621,21 +709,65 @@ class mnr_model_rx;
     track.state = LOOP_DATA;
     if (!cfg.track_enable) return;
     track.update_data(x, labeller.tau >>> 16, cfg);
+    track.note_tracking_record(1);
+    if (track.tracking_lock_lost()) begin
+      lose_lock(longint'(clock_index) + MODEL_DATA_RECORD);
+      return;
+    end
     track.commit();
-    schedule_loop(longint'(clock_index) + MODEL_DATA_RECORD + MODEL_LOOP_CLOCKS);
+    schedule_loop(longint'(clock_index) + MODEL_DATA_RECORD + MODEL_LOOP_CLOCKS, "data");
     if (track_trace)
       $display("[model] header bit %0d: %s, %s", j, track.errors_text(1), track.rates_text());
   endfunction
 
   // Drop the update, stop the loops and report the loss 64 clocks after the record
   function void lose_lock(longint record_clock);
+    if (result.confirmed) begin
+      lose_lock_after_delimiter(record_clock + MODEL_LOOP_CLOCKS);
+      return;
+    end
     track.state = LOOP_OFF;
     refusing = 0;
     result.lock_losses++;
+    result.lock_loss_clocks.push_back(record_clock + MODEL_LOOP_CLOCKS);
     lock_pending = 1;
     lock_clock = record_clock + MODEL_LOOP_CLOCKS;
     lock_decision_clock = lock_clock + MODEL_FRONT_LATENCY + 2;
     if (track_trace) $display("[model] loss of lock on the record of clock %0d", record_clock);
+  endfunction
+
+  // A loss reported after the confirmation ends the frame in the next clock, unless the header
+  // result was published first
+  function void lose_lock_after_delimiter(longint report_clock);
+    track.state = LOOP_OFF;
+    result.lock_losses++;
+    result.lock_loss_clocks.push_back(report_clock);
+    if (lock_after_pending) return;
+    lock_after_pending = 1;
+    lock_after_clock = report_clock;
+    result.lock_report_clock = report_clock;
+    if (track_trace)
+      $display("[model] loss of lock after the delimiter, reported in clock %0d", report_clock);
+  endfunction
+
+  // With no header result yet, the header ends with VALID and LOCK_LOST and without HEADER_OK. A
+  // sequence still running or waiting for its check is never checked, and the timestamp group is
+  // published only if it already was.
+  function void end_on_lock_loss();
+    lock_after_pending = 0;
+    if (phase != RX_HEADER) return;
+    result.lock_lost = 1;
+    result.lock_lost_count = 1;
+    result.header_done = 1;
+    result.header_ok = 0;
+    result.crc_ok = 0;
+    result.header_fields = '0;
+    if (sts.armed) begin
+      sts.armed = 0;
+      result.sts_checked = 0;
+      result.tamper = 0;
+    end
+    phase = RX_DONE;
   endfunction
 
   // The window test uses the clock in which the sequencer sees the decision,
@@ -679,6 +811,7 @@ class mnr_model_rx;
     result.angle = first_path.angle;
     result.exact_angle = first_path.exact_angle;
     result.timestamp = first_path.timestamp;
+    result.ts_valid = (cfg.sts_pulses == 0);
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       result.estimate[a] = new[taps];
       for (int t = 0; t < taps; t++) result.estimate[a][t] = engines[a].h(t);
@@ -698,6 +831,7 @@ class mnr_model_rx;
     result.sts_power = sts.sequence_power;
     sts.armed = 0;
     result.sts_checked = 1;
+    result.ts_valid = 1;
     result.sts_skips = sts.skips;
     result.sts_repeats = sts.repeats;
     result.sts_slips = sts.slips;
@@ -714,7 +848,15 @@ class mnr_model_rx;
     end
   endfunction
 
+  // The header result follows the last header sample by about the data record latency, so a loss
+  // reported before then still ends the header. A loss reported after a good header leaves the
+  // payload running, and the frame ends with LOCK_LOST, which the model marks without modelling
+  // the payload.
   function void finish_header();
+    if (lock_after_pending && lock_after_clock < longint'(clock_index) + MODEL_DATA_RECORD) begin
+      end_on_lock_loss();
+      return;
+    end
     header.decide(first_path.weight);
     result.header_done = 1;
     result.header_late = header.late_start;
@@ -724,6 +866,11 @@ class mnr_model_rx;
         (int'(header.fields[PAYLOAD_LENGTH_WIDTH-1:0]) <= int'(cfg.rx_buf_len));
     foreach (header.soft_value[j]) result.header_soft[j] = header.soft_value[j];
     foreach (header.quadrature[j]) result.header_quadrature[j] = header.quadrature[j];
+    if (lock_after_pending && result.header_ok) begin
+      lock_after_pending = 0;
+      result.lock_lost = 1;
+      result.lock_lost_count = 1;
+    end
     phase = RX_DONE;
   endfunction
 

@@ -26,6 +26,8 @@ class mnr_model_rx_result;
   int rejects;
   int delim_timeouts;
   int lock_losses;
+  longint candidate_clock;
+  longint confirm_clock;
   bit confirmed;
   int last_delim_frame;
   logic [TIME_WIDTH-1:0] rmarker;
@@ -58,6 +60,13 @@ class mnr_model_rx_result;
   mnr_model_complex_t estimate[NUM_ANTENNAS][];
   bit sts_checked;
   bit tamper;
+  bit unverified;
+  bit ts_valid;
+  bit lock_lost;
+  int lock_lost_count;
+  longint lock_report_clock;
+  int notch_requests;
+  int notch_marks;
   bit sts_early;
   bit sts_late;
   bit sts_low_power;
@@ -76,6 +85,18 @@ class mnr_model_rx_result;
   bit dead_frames[int];
   int skips;
   int repeats;
+
+  // Rate loads presented to the front, by the model's own clock count
+  longint load_clocks[$];
+  logic signed [31:0] load_carrier_rates[$];
+  logic signed [31:0] load_clock_rates[$];
+  string load_kinds[$];
+
+  // Phase of every sequence block record against H, in turns
+  real sequence_turns[$];
+
+  // Clocks in which each loss of lock is reported, by the model's own clock count
+  longint lock_loss_clocks[$];
 
   function new();
     detected = 0;
@@ -96,6 +117,8 @@ class mnr_model_rx_result;
     rejects = 0;
     delim_timeouts = 0;
     lock_losses = 0;
+    candidate_clock = -1;
+    confirm_clock = -1;
     confirmed = 0;
     last_delim_frame = -1;
     rmarker = '0;
@@ -129,6 +152,13 @@ class mnr_model_rx_result;
     repeats = 0;
     sts_checked = 0;
     tamper = 0;
+    unverified = 0;
+    ts_valid = 0;
+    lock_lost = 0;
+    lock_lost_count = 0;
+    lock_report_clock = -1;
+    notch_requests = 0;
+    notch_marks = 0;
     sts_early = 0;
     sts_late = 0;
     sts_low_power = 0;
@@ -140,7 +170,8 @@ class mnr_model_rx_result;
     sts_power_ratio = 0.0;
   endfunction
 
-  // Payload and unverified flags are not predicted and stay zero
+  // PAYLOAD_OK is not predicted and stays zero. UNVERIFIED covers the notch requests alone,
+  // because forced gain steps are not modelled.
   function mnr_rx_result_t registers();
     mnr_rx_result_t value = '0;
     value.valid = confirmed;
@@ -160,6 +191,9 @@ class mnr_model_rx_result;
     value.carrier_rate = carrier_rate;
     value.sts_checked = sts_checked;
     value.tamper = tamper;
+    value.unverified = unverified;
+    value.ts_valid = ts_valid;
+    value.lock_lost = lock_lost;
     value.sts_tap = TAP_WIDTH'(sts_tap);
     value.sts_power = 32'(sts_power);
     return value;
@@ -176,6 +210,14 @@ class mnr_model_rx_result;
         else words.push_back('0);
       end
     end
+  endfunction
+
+  function void note_load(longint clock, logic signed [31:0] carrier, logic signed [31:0] clock_rate,
+                          string kind);
+    load_clocks.push_back(clock);
+    load_carrier_rates.push_back(carrier);
+    load_clock_rates.push_back(clock_rate);
+    load_kinds.push_back(kind);
   endfunction
 
 endclass

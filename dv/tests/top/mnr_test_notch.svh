@@ -18,6 +18,9 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam logic [31:0] OP_DC = 32'h10;
   localparam logic [31:0] OP_DC_CFAR = 32'h30;
   localparam int CFAR_ALPHA = 128;
+  localparam int COND_STAGES = 5;
+  localparam int NOTCH_STAGES = 7;
+  localparam int UNVERIFIED_BIT = 5;
 
   mnr_model_pkg::mnr_model_adc_file reader;
   int notch_enable = 3;
@@ -34,6 +37,13 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   // Notched stream for the receive model
   mnr_model_pkg::mnr_model_adc_clock_t notched[$];
   bit notched_valid[$];
+
+  // Finds under the freeze and restart requests of the model, in receive clocks at the notch
+  longint settle_first[$];
+  longint settle_last[$];
+  int settle_notch[$];
+  longint request_clocks[$];
+  int request_notch[$];
 
   // Model status per record
   bit model_found[NOTCHES][$];
@@ -157,9 +167,10 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     end
     check_against_model(rx_cycle);
     case (case_name)
-      "noise":  check_noise(frame, rx_cycle, handshakes, start_counts);
+      "noise": check_noise(frame, rx_cycle, handshakes, start_counts);
       "bypass": check_bypass(frame, rx_cycle, handshakes, start_counts);
-      default:  check_tones(frame, rx_cycle, start_counts);
+      "late_settle": check_late_settle(frame, rx_cycle, start_counts);
+      default: check_tones(frame, rx_cycle, start_counts);
     endcase
     clear_irq();
     env.adc.mode = ADC_SILENT;
@@ -194,6 +205,11 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     end
     notched.delete();
     notched_valid.delete();
+    settle_first.delete();
+    settle_last.delete();
+    settle_notch.delete();
+    request_clocks.delete();
+    request_notch.delete();
 
     for (
         longint unsigned cycle = first_cycle;
@@ -218,6 +234,8 @@ class mnr_test_notch_file extends mnr_test_rx_base;
         pairs[antenna].run(x, valid,
                            freeze_record >= 0 && longint'(cycle - first_cycle) >= freeze_record, y);
         request |= pairs[antenna].restart_request();
+        note_settling(2 * antenna, pairs[antenna].first, cycle - first_cycle);
+        note_settling(2 * antenna + 1, pairs[antenna].second, cycle - first_cycle);
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           entry.sample[antenna][lane].i = 8'(y[lane].i > 127 ? 127 : y[lane].i < -128 ? -128 : y[lane].i);
           entry.sample[antenna][lane].q = 8'(y[lane].q > 127 ? 127 : y[lane].q < -128 ? -128 : y[lane].q);
@@ -240,20 +258,38 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     end
   endfunction
 
+  // Note a new settling and every restart request, at the clock in which the record enters the
+  // notch, which is where the request takes effect as a gain step
+  function void note_settling(int notch, mnr_model_pkg::mnr_model_notch model, longint record);
+    longint entry = longint'(COND_STAGES + NOTCH_STAGES * (notch % NOTCHES_PER_ANTENNA));
+    if (model.settle_first >= 0 && record == longint'(model.settle_first)) begin
+      settle_first.push_back(longint'(model.settle_first) + entry);
+      settle_last.push_back(longint'(model.settle_last) + entry);
+      settle_notch.push_back(notch);
+    end
+    if (model.restart_request) begin
+      request_clocks.push_back(record + entry);
+      request_notch.push_back(notch);
+    end
+  endfunction
+
   // Receive the notched stream in the notch-free model with DC removal off, because the notch
   // model already removed it. The freeze clock is approximate, so the result is a reference for
   // the outcome and not for every bit.
   function mnr_model_pkg::mnr_model_rx_result predict_notched(mnr_model_pkg::mnr_model_frame frame);
     mnr_model_pkg::mnr_model_frame copy = new();
     mnr_model_pkg::mnr_model_rx model;
+    bit requested[longint];
     copy.cfg = frame.cfg;
     copy.code = frame.code;
     copy.cfg.dc_enable = 1'b0;
     model = new(copy);
     model.detect_latency_clocks = detect_latency();
+    foreach (request_clocks[index]) requested[request_clocks[index]] = 1;
     foreach (notched[index]) begin
       if (model.finished()) break;
-      model.push_clock(notched[index], notched_valid[index]);
+      model.push_clock(notched[index], notched_valid[index], 1'b0, requested.exists(longint'(index)
+                       ));
     end
     return model.result;
   endfunction
@@ -412,8 +448,55 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     else if (error_units > TIMESTAMP_TOLERANCE || error_units < -TIMESTAMP_TOLERANCE)
       error($sformatf(
             "timestamp %0.1f units from the truth, limit %0d", error_units, TIMESTAMP_TOLERANCE));
+    if (status[UNVERIFIED_BIT] != expected.unverified)
+      error($sformatf("RX_STATUS 0x%02h, model UNVERIFIED %0d", status, expected.unverified));
     increments = '{default: 0};
+    increments[CNT_UNVERIFIED] = int'(expected.unverified);
     env.expect_counters(start_counts, increments, case_name);
+  endtask
+
+  // A tone that starts late in the preamble is found under the freeze, and its settling ends after
+  // the delimiter candidate. H then holds frames taken before the filter settled, so the frame
+  // must be marked UNVERIFIED.
+  task automatic check_late_settle(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                                   logic [31:0] start_counts[NUM_COUNTERS]);
+    mnr_model_pkg::mnr_model_rx_result expected = predict_notched(frame);
+    logic [31:0] frames;
+    bit late = 0;
+
+    // Report the settling against the delimiter events of the model
+    info($sformatf(
+         "model: candidate pending from receive clock %0d, confirmed in %0d, %0d frames in H, %0d of %0d requests mark the frame",
+         expected.candidate_clock,
+         expected.confirm_clock,
+         expected.frames,
+         expected.notch_marks,
+         expected.notch_requests
+         ));
+    foreach (settle_first[index])
+      info($sformatf(
+           "model: notch %0d settles from receive clock %0d to %0d",
+           settle_notch[index],
+           settle_first[index],
+           settle_last[index]
+           ));
+    foreach (request_clocks[index]) begin
+      info($sformatf(
+           "model: notch %0d requests a restart in receive clock %0d",
+           request_notch[index],
+           request_clocks[index]
+           ));
+      if (expected.candidate_clock >= 0 && request_clocks[index] > expected.candidate_clock)
+        late = 1;
+    end
+
+    // Check the stimulus still makes the case
+    if (!expected.confirmed) error("model: the delimiter is not confirmed");
+    if (settle_first.size() == 0) error("model: no notch finds a tone under the freeze");
+    if (!late) error("model: no restart request after the delimiter candidate");
+    env.read(REG_RX_FRAMES, frames);
+    info($sformatf("RX_FRAMES %0d, model %0d", frames, expected.frames));
+    check_tones(frame, rx_cycle, start_counts);
   endtask
 
   // A second tone waits in notch 1 for notch 0 to track for 512 clocks and then for a window

@@ -490,6 +490,17 @@ the specification and this guide.
        resumption, a replacement, and a gain-step restart
      - Passed
 
+The result collection has a directed test of its own, dv/unit/rx_result. It
+drives mnr_rx_result with a stand-in sequencer that drops the enable one clock
+after a failed header, and compares every published group with the loss table
+of the specification: a loss in the sequence with the check pending and with
+the check done in the same clock, in the header, in the clock of a good and of
+a failed header result, in the payload, in the clock of the payload result,
+after the header group and with the enable low, and the notch mark before and
+after the timestamp group. The bound checker runs with it. The test passed,
+and its rules were written by the designer of the unit, so it is not
+independent of the design.
+
 The decision weighs y by the whole estimate H. With the earlier rule,
 which shifted H down to 16-bit weights by DELIM_SHIFT, the weights rounded
 to zero or one early in short or weak frames. A window of a few positive

@@ -294,8 +294,8 @@ freeze, settle and request one restart, and the frame is received with the
 timestamp of the reference model (passed with seed 93).
 
 notch_file on notch_late_settle.adc with +case=late_settle puts a tone 25 dB
-over an L = 31 frame of 64 symbols from symbol 58. Both notches 0 find it
-under freeze and request their restart in receive clock 6,247, while the
+over an L = 31 frame of 64 symbols from symbol 58. Notch 0 of each antenna finds it
+under freeze and requests its restart in receive clock 6,247, while the
 delimiter candidate of clock 6,173 is pending, and the candidate is confirmed
 in clock 6,256 with 59 frames in H. Before the unverified mark the frame was
 published as RX_STATUS 0x47 with UNVERIFIED clear. With the mark it reads

@@ -16,6 +16,8 @@ module mnr_rx_result_chk
     input logic                                      lock_ended_q,
     input logic                                      timestamp_valid,
     input logic                                      published_q,
+    input logic                                      header_seen_q,
+    input logic                                      header_ok_q,
     input logic           [PAYLOAD_LENGTH_WIDTH-1:0] header_length,
     input mnr_rx_event_t                             result_seq_event,
     input mnr_rx_result_t                            result_seq_result
@@ -54,7 +56,7 @@ module mnr_rx_result_chk
     end else if (!seq_result_enable || published_q || result_seq_result.valid) begin
       waiting_q <= 1'b0;
       waited_q  <= '0;
-    end else if (lock_lost && !lock_ends_header) begin
+    end else if (lock_lost && header_seen_q && header_ok_q) begin
       waiting_q <= 1'b1;
       waited_q <= '0;
       bound_q <= BOUND_WIDTH'(CLOCKS_PER_BIT * (8 * int'(header_length) + PAYLOAD_EXTRA_BITS) +
@@ -72,7 +74,11 @@ module mnr_rx_result_chk
   cover property (@(posedge clk) disable iff (!rst_n) lock_ends_header);
 
   c_lock_in_payload :
-  cover property (@(posedge clk) disable iff (!rst_n) lock_lost && !lock_ends_header);
+  cover property (@(posedge clk) disable iff (!rst_n) lock_lost && header_seen_q && header_ok_q);
+
+  c_lock_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lock_lost && !lock_ends_header && !header_seen_q);
 
 endmodule
 
@@ -85,6 +91,8 @@ bind mnr_rx_result mnr_rx_result_chk u_result_chk (
     .lock_ended_q     (lock_ended_q),
     .timestamp_valid  (timestamp_valid),
     .published_q      (published_q),
+    .header_seen_q    (header_seen_q),
+    .header_ok_q      (header_ok_q),
     .header_length    (header_q[PAYLOAD_LENGTH_WIDTH-1:0]),
     .result_seq_event (result_seq_event),
     .result_seq_result(result_seq_result)

@@ -73,6 +73,8 @@ module mnr_rx_ctrl
   localparam int POSITION_WIDTH = TAP_WIDTH;
   localparam int DECISIONS_OPEN = 2;
   localparam int DECISION_COUNT_WIDTH = $clog2(DECISIONS_OPEN + 1);
+  localparam int SETTLE_WINDOW_CLOCKS = 1024;
+  localparam int SETTLE_COUNT_WIDTH = $clog2(SETTLE_WINDOW_CLOCKS + 2);
 
   typedef enum logic [2:0] {
     CTL_IDLE,
@@ -152,6 +154,9 @@ module mnr_rx_ctrl
   logic             [  SYMBOL_COUNT_WIDTH-1:0]                  frames_q;
   logic                                                         read_pending_q;
   logic                                                         late_step_q;
+  logic             [  SETTLE_COUNT_WIDTH-1:0]                  settle_count_q;
+  logic                                                         settle_window;
+  logic                                                         candidate_now;
 
   // Delimiter limit
   logic             [         FRAME_WIDTH-1:0]                  decision_distance;
@@ -571,23 +576,38 @@ module mnr_rx_ctrl
 
   assign ctl_delim_enable = state_q == CTL_ESTIMATE;
 
-  // Report a stopped estimate to the AGC
-  // A step while a candidate is pending restarts the estimator if the candidate
-  // is rejected and leaves the final estimate alone if it is confirmed, so only
-  // a step after the confirmation marks the frame unverified.
+  // Report a confirmed estimate to the AGC
+  // A forced step after the confirmation marks the frame through the AGC, and
+  // one while a candidate is pending through the mark below.
   assign ctl_agc_stopped  = state_q == CTL_FINISHED;
 
-  // Mark a step without the forced flag that meets a stopped estimate
-  // Such a step is a notch restart request, or an ordinary step accepted late.
+  // Count the settle window after the confirmation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+    end else if (state_q != CTL_FINISHED) begin
+      settle_count_q <= event_next.delim_confirm ? SETTLE_COUNT_WIDTH'(1) : '0;
+    end else if (settle_count_q <= SETTLE_COUNT_WIDTH'(SETTLE_WINDOW_CLOCKS)) begin
+      settle_count_q <= settle_count_q + 1'b1;
+    end
+  end
+
+  assign settle_window = state_q == CTL_FINISHED && settle_count_q != '0 &&
+      settle_count_q <= SETTLE_COUNT_WIDTH'(SETTLE_WINDOW_CLOCKS);
+  assign candidate_now = state_q == CTL_ESTIMATE && delim_ctl_decision && candidate_allowed;
+
+  // Mark a step that meets a pending candidate, or an unforced step in the settle window
   // After a rejection the resumption writes, because the step spoiled its own
   // frame, so a writing frame clears the mark. A step of the same clock wins.
+  // An unforced step after the confirmation is a notch request, or an ordinary
+  // step accepted late, and only one whose settle ran at the confirmation marks.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_step_q <= 1'b0;
     end else if (enable_rise || seq_rx_reacquire) begin
       late_step_q <= 1'b0;
-    end else if (agc_ctl_step && !agc_ctl_forced &&
-                 ((state_q == CTL_ESTIMATE && stopped_q) || state_q == CTL_FINISHED)) begin
+    end else if (agc_ctl_step && ((state_q == CTL_ESTIMATE && (stopped_q || candidate_now)) ||
+                                  (settle_window && !agc_ctl_forced))) begin
       late_step_q <= 1'b1;
     end else if (state_q == CTL_ESTIMATE && frame_start && policy_q.mode == ENGINE_ESTIMATE &&
                  policy_q.write) begin

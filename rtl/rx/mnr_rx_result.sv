@@ -57,6 +57,7 @@ module mnr_rx_result
   logic check_seen_q;
   logic unverified_q;
   logic lock_lost_q;
+  logic lock_held_q;
   logic lock_ended_q;
   logic [SYMBOL_COUNT_WIDTH-1:0] frames_q;
   logic [RATE_WIDTH-1:0] carrier_rate_q;
@@ -65,15 +66,20 @@ module mnr_rx_result
   logic header_done;
   logic header_ok;
   logic lock_lost;
+  logic lock_waiting;
   logic lock_ends_header;
   logic result_valid;
   logic timestamp_valid;
 
   // Take a loss of lock while the receive runs and the header group is open
-  // Before the header result the loss ends the header in its own clock, and a
+  // Before the header result the loss ends the header, but not before the
+  // timestamp group, so that a finished sequence check keeps its verdict. A
   // header result of that clock is dropped, so no payload starts.
   assign lock_lost = ctl_result_event.lock_lost && seq_result_enable && !published_q;
-  assign lock_ends_header = lock_lost && !header_seen_q;
+  assign lock_waiting = (lock_lost || lock_held_q) && seq_result_enable && !header_seen_q &&
+      !lock_ended_q;
+  assign lock_ends_header = lock_waiting &&
+      (timestamp_published_q || timestamp_valid || hdr_result_data.done);
 
   // Present the header end to the sequencer
   assign header_length_ok = {1'b0, hdr_result_data.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <=
@@ -112,6 +118,7 @@ module mnr_rx_result
       check_seen_q <= 1'b0;
       unverified_q <= 1'b0;
       lock_lost_q <= 1'b0;
+      lock_held_q <= 1'b0;
       lock_ended_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
@@ -128,6 +135,7 @@ module mnr_rx_result
       check_seen_q <= 1'b0;
       unverified_q <= 1'b0;
       lock_lost_q <= 1'b0;
+      lock_held_q <= 1'b0;
       lock_ended_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
@@ -160,6 +168,7 @@ module mnr_rx_result
       if (lock_ends_header) begin
         lock_ended_q <= 1'b1;
       end
+      lock_held_q <= lock_waiting && !lock_ends_header;
       if (fp_result_data.done) begin
         fp_seen_q <= 1'b1;
       end

@@ -172,12 +172,23 @@ module mnr_rx_result_tb;
       o.lock_lost  = 1;
       o.payload_ok = 0;
       if (header_seen == NEVER || s.lock_event <= header_seen) begin
-        o.header_end_clock = s.lock_event;
+        int end_clock;
+
+        // The header end waits for the timestamp group, or for a header result before it
+        end_clock = s.lock_event;
+        if (o.ts_clock == NEVER || o.ts_clock > s.lock_event) begin
+          end_clock = o.ts_clock;
+          if (header_seen != NEVER && (end_clock == NEVER || header_seen < end_clock))
+            end_clock = header_seen;
+          if (s.enable_fall != NEVER && end_clock != NEVER && end_clock >= s.enable_fall)
+            end_clock = NEVER;
+          if (end_clock != o.ts_clock) o.ts_clock = NEVER;
+        end
+        o.header_end_clock = end_clock;
         o.header_end_ok = 0;
         o.header_ok = 0;
         o.header_kept = 0;
-        o.valid_clock = s.lock_event;
-        if (o.ts_clock != NEVER && o.ts_clock > s.lock_event) o.ts_clock = NEVER;
+        o.valid_clock = end_clock;
       end
     end
     if (o.ts_clock != NEVER) begin
@@ -329,6 +340,8 @@ module mnr_rx_result_tb;
                         want.unverified,
                         want.sts_checked
                         ));
+    if (ts_seen != NEVER && ts_result.tamper != (want.sts_checked && s.check_late))
+      mnr_tb_log::error(TestName, $sformatf("%s: TAMPER %0b", s.name, ts_result.tamper));
     mnr_tb_log::info(TestName, $sformatf(
                      "%s: timestamp %0d, header group %0d, header end %0d, LOCK_LOST %0d, %0d errors so far",
                      s.name,
@@ -381,6 +394,29 @@ module mnr_rx_result_tb;
     setting = base_scenario("loss_in_sequence");
     setting.with_sequence = 1;
     setting.check_done = 80;
+    setting.header_done = 90;
+    setting.payload_done = 120;
+    setting.lock_event = 30;
+    run_scenario(setting);
+
+    setting = base_scenario("loss_in_sequence_header_first");
+    setting.with_sequence = 1;
+    setting.check_done = 80;
+    setting.header_done = 60;
+    setting.lock_event = 30;
+    run_scenario(setting);
+
+    setting = base_scenario("loss_in_sequence_tamper");
+    setting.with_sequence = 1;
+    setting.check_done = 80;
+    setting.check_late = 1;
+    setting.header_done = 90;
+    setting.lock_event = 79;
+    run_scenario(setting);
+
+    setting = base_scenario("loss_before_first_path");
+    setting.fp_done = 50;
+    setting.header_done = 60;
     setting.lock_event = 30;
     run_scenario(setting);
 

@@ -200,6 +200,7 @@ module mnr_rxctrl_policy_tb;
     bit reject;
     bit forced;
     int last_frame;
+    int clock;
   } log_t;
 
   typedef struct {
@@ -223,6 +224,7 @@ module mnr_rxctrl_policy_tb;
     entry.reject = 0;
     entry.forced = 0;
     entry.last_frame = 0;
+    entry.clock = int'(cycle);
     return entry;
   endfunction
 
@@ -651,6 +653,7 @@ module mnr_rxctrl_policy_tb;
     int estimate_first = 0;
     bit stopped = 0;
     bit step_pending = 0;
+    int confirm_clock = 0;
     int current = -1;
     int limit;
     mnr_engine_mode_t mode;
@@ -748,6 +751,7 @@ module mnr_rxctrl_policy_tb;
             if (entry.confirm) begin
               expected_events.push_back('{"delim_confirm", current});
               state = M_FINISHED;
+              confirm_clock = entry.clock;
             end else if (entry.candidate && entry.last_frame - det_frame <= limit) begin
               stopped = 1;
             end else if (entry.frame - det_frame >= limit) begin
@@ -763,7 +767,12 @@ module mnr_rxctrl_policy_tb;
             if (state == M_ESTIMATE && !stopped)
               expected_events.push_back('{"agc_restart", current});
             if (state == M_ESTIMATE && stopped) step_pending = 1;
-          end else if ((state == M_ESTIMATE && stopped) || state == M_FINISHED) begin
+          end
+
+          // A step meets a pending candidate, or an unforced one the settle window
+          if (state == M_ESTIMATE && stopped) model_unverified = 1;
+          if (state == M_FINISHED && !entry.forced && entry.clock - confirm_clock >= 1 &&
+              entry.clock - confirm_clock <= 1024) begin
             model_unverified = 1;
           end
         end
@@ -1132,7 +1141,11 @@ module mnr_rxctrl_policy_tb;
     run_scenario(setting);
 
     setting = base_scenario("notch_request_after_confirm");
-    setting.notch_frames = '{36};
+    setting.notch_frames = '{28, 36};
+    run_scenario(setting);
+
+    setting = base_scenario("notch_request_past_settle_window");
+    setting.notch_frames = '{40};
     run_scenario(setting);
 
     foreach (LatePendingFrames[index]) begin
@@ -1140,6 +1153,14 @@ module mnr_rxctrl_policy_tb;
           base_scenario($sformatf("notch_request_while_pending_%0d", LatePendingFrames[index]));
       setting.delim_mode = 3;
       setting.notch_frames = '{LatePendingFrames[index]};
+      run_scenario(setting);
+    end
+
+    // A forced step while the confirmed candidate was pending
+    for (int frame = 26; frame <= 27; frame++) begin
+      setting = base_scenario($sformatf("forced_step_before_confirm_%0d", frame));
+      setting.delim_mode = 3;
+      setting.step_frames = '{frame};
       run_scenario(setting);
     end
 

@@ -520,8 +520,8 @@ the delimiter gives the rules.
      - Sequence consistency failure
    * - 0x314
      - UNVERIFIED
-     - Forced gain step after the delimiter confirmation, or a notch restart
-       request that marks the frame
+     - Forced gain step after the delimiter confirmation, or a gain step or
+       notch restart request that marks the frame
    * - 0x318
      - LATE_TX
      - Launch time already passed at arming

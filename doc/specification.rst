@@ -560,20 +560,22 @@ reacquisition lowers it again. The notches therefore behave as follows.
   decision count restarts, so the estimate holds only frames taken with the
   settled filter. The request is not a forced gain step, and it never counts
   AGC_RESTART.
-- A request whose first sample at the new gain (the sample of the ADC port
-  clock in which it is made) reaches the correlator input while a delimiter
-  candidate is pending or confirmed marks the frame unverified, unless the
-  estimator restarts with a writing frame after it and before the
-  confirmation. A candidate is pending from the clock after its candidate event
-  up to and including the clock of its rejection. A request during a pending
-  candidate that is then rejected spoils the frame it falls in, so the
-  resumption writes and nothing is marked. A request after the confirmation
-  always marks the frame, because H then holds frames taken while the notch
-  was still steering. A settle that still runs at the confirmation ends in such
-  a request at most 1,059 records after its find, and the timestamp group comes
-  later than that, so every frame whose estimate was taken with an unsettled
-  notch is marked. An ordinary gain step whose accept comes after the
-  detection is not forced either and follows the same rule.
+- A request marks the frame unverified when its first sample at the new gain
+  (the sample of the ADC port clock in which it is made) reaches the
+  correlator input in one of two spans. The first runs from the clock of a
+  candidate event up to and including the clock of its rejection, and a mark
+  made there is cleared when the estimator starts a writing frame after it and
+  before the confirmation. A request that meets a candidate which is then
+  rejected spoils the frame it falls in, so the resumption writes and nothing
+  stays marked. The second span is the 1,024 clocks after the clock of the
+  confirmation event. A request there ends a settle that was running at the
+  confirmation, so H holds frames taken while the notch was still steering. A
+  request later than that ends a settle that began after the confirmation,
+  for example for a tone that starts in the sequence, and H is clean, so it
+  marks nothing. The timestamp group always comes after the second span.
+  Every gain step that meets the first span marks the frame in the same way,
+  forced or not, and an ordinary step whose accept comes after the detection
+  follows the rule of a request in the second span as well.
 - After a gain step the estimate follows the new amplitude within about 2^mu
   clocks. Records inside the settle time are invalid, so they neither steer nor
   count in a window. The window test compares powers, so it does not depend on
@@ -844,10 +846,15 @@ count F) until the delimiter unit stops it at the end of a frame. A forced gain
 step during accumulation restarts it with a writing frame and restarts the
 delimiter's decision count. A forced gain step after the delimiter has been
 confirmed leaves H alone and marks the frame unverified. A forced gain step
-while a candidate is pending leaves H alone and marks nothing. If that
-candidate is rejected, the estimator resumes with a writing frame, which
-restarts the accumulation and the delimiter's decision count, so no estimate
-mixes two gains. If the candidate is confirmed, H is final and holds one gain.
+while a candidate is pending leaves H alone. If that candidate is rejected,
+the estimator resumes with a writing frame, which restarts the accumulation
+and the delimiter's decision count, so no estimate mixes two gains. If the
+candidate is confirmed, H is final and holds one gain, but the sequence is
+taken at the new gain, so the frame is marked unverified (see Notches for the
+span and the clearing by a writing frame). A step whose first sample reaches
+the correlator input in the clock of the candidate event itself counts as
+during accumulation for AGC_RESTART and the restart, and as meeting the
+candidate for the mark.
 
 A forced gain step is during accumulation when the first sample taken at the
 new gain reaches the correlator input after the start of the estimator's first
@@ -1659,12 +1666,15 @@ gain. In two cases the rule errs, by a bounded amount.
   lies from (F - 8) K to (F - 4) K, so the rule overstates the preamble power
   per copy by at most 20 log10((F - 4) / (F - 8)) dB. That is 1.9 dB at
   F = 24 and below 1 dB from F = 41, and WEAK can be set on a sequence up to
-  that much above the limit.
-- A forced gain step while a candidate is pending leaves H at the old gain when
-  the candidate is confirmed, while the sequence is taken at the new gain. A
-  forced step is always down, so the rule sees the sequence weaker by the step,
-  which is at most 21 gain indexes (21 dB at 1 dB a gain index). With the reset
-  POWER_FRACTION of 64, a step of more than 6 dB sets WEAK on a clean frame.
+  that much above the limit. The error grows as F falls to its least values.
+  At F = 10 with two -1 frames left out, the true count is 6K against G = 2K,
+  so the preamble power per copy is overstated by 9.5 dB and a clean frame at
+  the reset POWER_FRACTION is flagged. At F = 8, G is zero and WEAK is always
+  set when p_p is above zero. The rule is kept, and these frames need a
+  preamble long enough to put F well above 8.
+- A forced gain step while a candidate is pending would leave H at the old
+  gain and the sequence at the new one. Such a frame is marked unverified
+  (Channel estimator), so the check is not made.
 
 TAMPER is LATE or EARLY or WEAK. The outcome of a frame is reported in
 RX_STATUS as follows.
@@ -1679,8 +1689,10 @@ RX_STATUS as follows.
    * - P = 0
      - 0
      - 0
-     - 1 after a forced gain step or a marking notch request, otherwise 0
-   * - P > 0 with a forced gain step or a marking notch request
+     - 1 after a forced gain step or a gain step or notch request that marks
+       the frame, otherwise 0
+   * - P > 0 with a forced gain step or a gain step or notch request that
+       marks the frame
      - 0
      - 0
      - 1
@@ -1690,8 +1702,8 @@ RX_STATUS as follows.
      - 0
 
 A forced gain step counts here when it comes after the delimiter confirmation
-and before TS_VALID is set, and a notch restart request when it marks the frame
-(see Notches) before TS_VALID is set. A step during the sequence mixes two
+and before TS_VALID is set, and a gain step or notch restart request when it
+marks the frame (see Notches), which is always before TS_VALID is set. A step during the sequence mixes two
 gains in E, so the check is not made. The TAMPER and UNVERIFIED counters count the frame once
 when it ends.
 
@@ -1775,10 +1787,12 @@ clock as the table shows.
    * - No header result yet. The sequence is running, the sequence check is
        pending or header bits are being demodulated, and a header result that
        arrives in clock c + 1 counts as none.
-     - The header ends at once. The sequencer sees header_done with header_ok
-       low, and the header group is published with VALID and LOCK_LOST set and
-       HEADER_OK, PAYLOAD_OK and RX_HEADER zero. A header result of clock
-       c + 1 is dropped, so no payload starts.
+     - The header ends in clock c + 1, or later in the clock in which the
+       timestamp group is published if that group is still due. A header
+       result that arrives first ends it instead. In that clock the sequencer
+       sees header_done with header_ok low, and the header group is published
+       with VALID and LOCK_LOST set and HEADER_OK, PAYLOAD_OK and RX_HEADER
+       zero. A header result of that clock is dropped, so no payload starts.
    * - Header good and header group not yet published. The payload periods,
        the decoder or the payload DMA are running.
      - The payload and its DMA run to their end unchanged. The header group is
@@ -1790,17 +1804,19 @@ clock as the table shows.
 LOCK_LOST is counted in clock c + 1 in the first two cases. It is counted on
 its own, like AGC_RESTART, and is never the reason of a frame.
 
-When the header ends at once, the sequencer ends the receive with HEADER_ERROR
-in clock c + 1 (State exit bounds, SEQ_RX_HEADER) and seq_rx_enable falls in
-clock c + 2. RX_DONE is raised, or a round ends with cause HEADER_ERROR. The
-first-path unit, the sequence accumulators and check and the header
-demodulator stop with the enable, the keystream generator stops on the
-sequencer's abort of the failed operation, and the stored counter advances as
-at the end of every operation. The timestamp group is still published when it
-becomes ready in clock c + 1, and never after that clock. A frame without a
-sequence whose first path was done before the loss therefore keeps TS_VALID
-and its timestamp, and a frame whose sequence was running never gets
-STS_CHECKED.
+The wait keeps the verdict of the sequence check, so a carrier jump in the
+sequence cannot withhold TAMPER. The timestamp group then carries
+STS_CHECKED and TAMPER as the check found them, with the sequence estimate
+taken across the slip. Result timing bounds the wait at 6,656 clocks after
+the last sequence sample, or after the end of the guard when P = 0. When the
+header ends, in clock e, the sequencer ends the receive with one HEADER_ERROR
+count in clock e (State exit bounds, SEQ_RX_HEADER, which counts once also when
+its bound falls in the same clock) and seq_rx_enable falls in clock e + 1.
+RX_DONE is raised, or a round ends with cause HEADER_ERROR. The first-path
+unit, the sequence accumulators and check and the header demodulator stop
+with the enable, the keystream generator stops on the sequencer's abort of
+the failed operation, and the stored counter advances as at the end of every
+operation. No timestamp group is published after clock e.
 
 When the loss falls in the payload, the frame ends with the payload. The
 timestamp group was published before the header ended (Result timing), so the
@@ -1810,10 +1826,12 @@ every frame with PAYLOAD_OK clear, and a round goes on. The header group is
 published at most 86 (8 LENGTH + 22) + 1,024 clocks after clock c + 1, where
 LENGTH is bits 9:0 of the received header.
 
-Events of the sequencer in clock c + 1 keep their own priority over the
-HEADER_ERROR that the loss causes. An ABORT, DMA_ERROR, DMA_TIMEOUT or
-RX_OVERRUN in that clock is the frame's reason instead, while the header group
-with LOCK_LOST is still published and LOCK_LOST still counted. An ABORT or any
+Events of the sequencer in the clock of the header end keep their own
+priority over the HEADER_ERROR that the loss causes. An ABORT, DMA_ERROR,
+DMA_TIMEOUT or RX_OVERRUN in that clock is the frame's reason instead, while
+the header group with LOCK_LOST is still published. An end of the receive
+while the header end waits drops the wait, and LOCK_LOST stays counted from
+clock c + 1. An ABORT or any
 other end of the receive in clock c or earlier makes seq_rx_enable low in
 clock c + 1, so the loss is dropped. A DMA error, DMA timeout or receive
 overrun that ends the receive during the payload comes before the header group

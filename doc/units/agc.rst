@@ -255,17 +255,22 @@ frame restarts nothing and is not counted. The controller counts from
 agc_ctl_forced, so two forced steps in adjacent frames count two, although the
 estimator restarts only once for the frames they spoil.
 
-A forced step while a candidate is pending leaves H alone and marks nothing.
-If the candidate is rejected, the estimator resumes with a writing frame, and
-if it is confirmed, the estimate is final and holds one gain. The frame never
-gets both a restart count and the unverified mark for one step.
+A forced step while a candidate is pending leaves H alone. If the candidate
+is rejected, the estimator resumes with a writing frame, and if it is
+confirmed, the estimate is final and holds one gain while the sequence is
+taken at the new gain, so the receive controller marks the frame unverified
+(ctl_result_unverified). The frame never gets both a restart count and the
+unverified mark for one step, except for a step in the clock of the candidate
+event itself, which counts as during accumulation and also meets the
+candidate.
 
 The restart requests of the notches (cond_agc_notch_restart_q of each
 antenna) enter the same delay line as the steps and come out on agc_ctl_step
 without agc_ctl_forced. The controller then restarts the estimator as for a
-step, and AGC_RESTART does not move. A request that meets a pending or
-confirmed delimiter candidate marks the frame unverified through the receive
-controller (ctl_result_unverified), not through agc_seq_unverified.
+step, and AGC_RESTART does not move. A request that meets a pending
+delimiter candidate, or comes within 1,024 clocks after the confirmation,
+marks the frame unverified through the receive controller
+(ctl_result_unverified), not through agc_seq_unverified.
 
 With AGC_ENABLE clear the AGC never requests a gain, never reports a step and
 never sets unverified, so the receive path behaves exactly as without it.

@@ -207,9 +207,12 @@ A tone found late in the preamble settles past the delimiter. With L = 31, a
 request comes after the confirmation, when H is final and holds about ten
 frames taken while the notch was still steering. The receive controller
 therefore marks the frame unverified when a request reaches it while a
-delimiter candidate is pending or after the confirmation, unless a writing
-frame of the estimator follows the request before the confirmation (the
-specification's Notches section gives the rule). The mark reaches
+delimiter candidate is pending, unless a writing frame of the estimator
+follows the request before the confirmation, or within 1,024 clocks after the
+confirmation, where the settle that ends in the request was running at the
+confirmation (the specification's Notches section gives the rule). A tone
+that starts in the sequence settles after the confirmation, H is clean, and
+its request marks nothing. The mark reaches
 RX_STATUS.UNVERIFIED with the timestamp group, so the sequence check is not
 made and the UNVERIFIED counter counts the frame.
 

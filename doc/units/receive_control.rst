@@ -362,8 +362,9 @@ Ports
    * - mnr_rx_ctrl
      - ctl_result_unverified
      - out
-     - Level for the result collection. A step without agc_ctl_forced met a
-       pending or confirmed candidate and no writing frame followed it.
+     - Level for the result collection. A step met a pending candidate and no
+       writing frame followed it, or a step without agc_ctl_forced came within
+       1,024 clocks after the confirmation.
    * - mnr_rx_ctrl
      - eng_ctl_frame_start, eng_ctl_frame
      - in
@@ -526,24 +527,27 @@ controller level ctl_result_unverified, taken when the timestamp group is
 published. agc_seq_unverified is set by a forced gain step reported while
 ctl_agc_stopped is high (see the AGC loop guide), and a forced step reported
 before that point only restarts the estimator. ctl_result_unverified is set
-by a step without agc_ctl_forced, normally a notch restart request, that
-reaches the controller while a delimiter candidate is pending (stopped) or
-after the confirmation. A writing frame of the estimator clears it, and a step
-in the same clock wins. It is cleared at receive enable and at
-seq_rx_reacquire.
+by any step that reaches the controller in the clock of a candidate event or
+while the candidate holds the estimator (stopped), and by a step without
+agc_ctl_forced, normally a notch restart request, in the 1,024 clocks after
+the confirmation event, which a counter from the confirmation measures. A
+writing frame of the estimator clears it, and a step in the same clock wins.
+It is cleared at receive enable and at seq_rx_reacquire.
 
 A loss of lock (trk_ctl_lock_lost) while the controller is finished raises
 the lock_lost event in the next clock, and the result collection ends the
 frame from it as the specification's section Loss of lock after the delimiter
-states. Before the header result it presents header_done with header_ok low
-and publishes the header group with lock_lost set in that clock, and the
-sequencer then ends the receive with HEADER_ERROR. After a good header it
+states. Before the header result it holds the loss until the timestamp group
+is published, so a finished sequence check keeps its verdict, and then
+presents header_done with header_ok low and publishes the header group with
+lock_lost set in that clock. The sequencer then ends the receive with
+HEADER_ERROR. After a good header it
 clears payload_ok and sets lock_lost in the header group, which comes at the
 end of the payload. lock_lost_event of the result counts LOCK_LOST in the
-register file. The bound checker mnr_rx_result_chk asserts the header end in
-the clock of the event, the fall of the enable one clock later, no timestamp
-group after that, and a header group within 86 (8 LENGTH + 22) + 1,024 clocks
-of a loss in the payload.
+register file. The bound checker mnr_rx_result_chk asserts the published
+header group with the header end, the fall of the enable one clock later, no
+timestamp group after that, and a header group within
+86 (8 LENGTH + 22) + 1,024 clocks of a loss in the payload.
 
 The dump unit is aborted by seq_dma_abort, which the sequencer pulses for a
 failed or aborted operation, so a dump cut by a bus timeout or an ABORT leaves

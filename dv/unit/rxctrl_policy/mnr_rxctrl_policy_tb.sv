@@ -1157,6 +1157,11 @@ module mnr_rxctrl_policy_tb;
     end
 
     // A forced step while the confirmed candidate was pending
+    for (int frame = 22; frame <= 27; frame++) begin
+      setting = base_scenario($sformatf("forced_step_at_candidate_%0d", frame));
+      setting.step_frames = '{frame};
+      run_scenario(setting);
+    end
     for (int frame = 26; frame <= 27; frame++) begin
       setting = base_scenario($sformatf("forced_step_before_confirm_%0d", frame));
       setting.delim_mode = 3;

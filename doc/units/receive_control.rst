@@ -482,9 +482,10 @@ the specification and this guide.
        detection, settle-time samples in frame 0, a closing window,
        detection in the last block of the window and S = 1. Steps without
        the forced mark (notch restart requests) during accumulation, after
-       the confirmation and in each of frames 18 to 27 around a chain of
-       candidates and its rejection, with ctl_result_unverified against the
-       model's mark, and loss-of-lock pulses in acquisition and after the
+       the confirmation inside and past the 1,024-clock settle window, and in
+       each of frames 18 to 27 around a chain of candidates and its
+       rejection, forced steps in frames 22 to 27 around a candidate that is
+       confirmed, with ctl_result_unverified against the model's mark, and loss-of-lock pulses in acquisition and after the
        confirmation with the lock_lost event. Four scenarios
        run with the real delimiter unit, whose decisions are checked against
        the rule: a clean delimiter, a rejection without a new candidate and
@@ -494,8 +495,9 @@ the specification and this guide.
 The result collection has a directed test of its own, dv/unit/rx_result. It
 drives mnr_rx_result with a stand-in sequencer that drops the enable one clock
 after a failed header, and compares every published group with the loss table
-of the specification: a loss in the sequence with the check pending and with
-the check done in the same clock, in the header, in the clock of a good and of
+of the specification: a loss in the sequence that waits for the check, with a
+flagging check, with a header result during the wait and with the check done
+in the same clock, a loss before the first path is done, in the header, in the clock of a good and of
 a failed header result, in the payload, in the clock of the payload result,
 after the header group and with the enable low, and the notch mark before and
 after the timestamp group. The bound checker runs with it. The test passed,

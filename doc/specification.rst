@@ -558,8 +558,24 @@ reacquisition lowers it again. The notches therefore behave as follows.
   ADC port clock in which the request is made. During accumulation the
   estimator therefore restarts with a writing frame and the delimiter's
   decision count restarts, so the estimate holds only frames taken with the
-  settled filter. The request is not a forced gain step, and it counts neither
-  AGC_RESTART nor UNVERIFIED.
+  settled filter. The request is not a forced gain step, and it never counts
+  AGC_RESTART.
+- A request marks the frame unverified when its first sample at the new gain
+  (the sample of the ADC port clock in which it is made) reaches the
+  correlator input in one of two spans. The first runs from the clock of a
+  candidate event up to and including the clock of its rejection, and a mark
+  made there is cleared when the estimator starts a writing frame after it and
+  before the confirmation. A request that meets a candidate which is then
+  rejected spoils the frame it falls in, so the resumption writes and nothing
+  stays marked. The second span is the 1,024 clocks after the clock of the
+  confirmation event. A request there ends a settle that was running at the
+  confirmation, so H holds frames taken while the notch was still steering. A
+  request later than that ends a settle that began after the confirmation,
+  for example for a tone that starts in the sequence, and H is clean, so it
+  marks nothing. The timestamp group always comes after the second span.
+  Every gain step that meets the first span marks the frame in the same way,
+  forced or not, and an ordinary step whose accept comes after the detection
+  follows the rule of a request in the second span as well.
 - After a gain step the estimate follows the new amplitude within about 2^mu
   clocks. Records inside the settle time are invalid, so they neither steer nor
   count in a window. The window test compares powers, so it does not depend on
@@ -816,14 +832,23 @@ the refused taps with a probability of 3/8, and it is then missed for the
 rest of the enable. A loss of lock (see Tracking loops) clears the refusal,
 so that the next detection of the same frame can load again.
 
-P_REF must lie from 1 to 8L - 62. The decision on a delimiter frame leaves the
-engine after the last of the taps P_REF - 1 to P_REF + 1 and takes about
-20 clocks (60 taps) to reach the receive controller, which must stop the
-estimator before the next frame begins. At P_REF = 0 the last of them is tap
-8L - 1, which is too late as well. RX_START and ROUND_START are refused with
-CONFIG_ERROR when P_REF is 0 or above 8L - 62, and also when RX_DELIM_LIMIT is
-above 4,112, because longer accumulation of a full-scale preamble-like input
-could overflow the 27-bit estimate.
+P_REF must lie from 1 to 8L - 62, because the estimator must stop at the end
+of the candidate's frame. Let t be the clock in which the correlator output
+carrying tap P_REF + 1 of frame s enters the engine. The record of frame s is
+presented in clock t + 6 (Tracking loops, Update timing), the delimiter
+reports the candidate in clock t + 19, and the receive controller presents the
+stopped policy from clock t + 21. The engine samples the policy in the clock
+after the first position of frame s + 1 enters it, so that position must enter
+in clock t + 20 or later. The taps P_REF + 2 to 8L - 1 fill 8L - P_REF - 2
+lanes, and a skip of the clock NCO can take one of them away. With tap
+P_REF + 1 on lane 0 and one skip, tap 0 of frame s + 1 enters in clock
+t + floor((8L - P_REF - 2) / 3). That is t + 20 at P_REF = 8L - 62, which
+leaves no clock of margin, and 8L - 61 would be one clock late. Two skips
+within 61 taps cannot occur at 40 ppm. At P_REF = 0 the last reference tap is
+tap 8L - 1, which is too late as well. RX_START and ROUND_START are refused
+with CONFIG_ERROR when P_REF is 0 or above 8L - 62, and also when
+RX_DELIM_LIMIT is above 4,112, because longer accumulation of a full-scale
+preamble-like input could overflow the 27-bit estimate.
 
 Channel estimator
 ~~~~~~~~~~~~~~~~~
@@ -836,10 +861,15 @@ count F) until the delimiter unit stops it at the end of a frame. A forced gain
 step during accumulation restarts it with a writing frame and restarts the
 delimiter's decision count. A forced gain step after the delimiter has been
 confirmed leaves H alone and marks the frame unverified. A forced gain step
-while a candidate is pending leaves H alone and marks nothing. If that
-candidate is rejected, the estimator resumes with a writing frame, which
-restarts the accumulation and the delimiter's decision count, so no estimate
-mixes two gains. If the candidate is confirmed, H is final and holds one gain.
+while a candidate is pending leaves H alone. If that candidate is rejected,
+the estimator resumes with a writing frame, which restarts the accumulation
+and the delimiter's decision count, so no estimate mixes two gains. If the
+candidate is confirmed, H is final and holds one gain, but the sequence is
+taken at the new gain, so the frame is marked unverified (see Notches for the
+span and the clearing by a writing frame). A step whose first sample reaches
+the correlator input in the clock of the candidate event itself counts as
+during accumulation for AGC_RESTART and the restart, and as meeting the
+candidate for the mark.
 
 A forced gain step is during accumulation when the first sample taken at the
 new gain reaches the correlator input after the start of the estimator's first
@@ -886,10 +916,12 @@ of the decision being made, and a candidate that is pending when the limit is
 reached finishes its confirmation.
 
 A loss of lock reported by the tracking loops (see Tracking loops, Loss of
-lock) ends the preamble in the same way as a delimiter timeout. The receive
-controller raises delim_timeout to the sequencer in the clock after the report,
-so inside an open receive window DELIM_TIMEOUT is counted and acquisition starts
-again, and otherwise the receive ends with a delimiter timeout.
+lock) before the confirmation ends the preamble in the same way as a delimiter
+timeout. The receive controller raises delim_timeout to the sequencer in the
+clock after the report, so inside an open receive window DELIM_TIMEOUT is
+counted and acquisition starts again, and otherwise the receive ends with a
+delimiter timeout. A loss after the confirmation ends the frame instead (see
+Loss of lock after the delimiter).
 
 Tracking loops
 ~~~~~~~~~~~~~~
@@ -1653,6 +1685,27 @@ c[0] to c[L - 1], and P. All arithmetic is exact.
   preamble power per pulse copy, with the shifts of q (4) and of p
   (FP_SHIFT) undone.
 
+G assumes that H holds all eight delimiter frames, whose signs cancel, and one
+gain. In two cases the rule errs, by a bounded amount.
+
+- A rejected candidate leaves the frame after it out of H, and a replaced one
+  leaves out the frame after the first candidate. At most two delimiter frames
+  are left out. F no longer counts a left-out frame, and its sign no longer
+  cancels one of the opposite sign, so a left-out -1 frame makes the true count
+  2K higher than G and a left-out +1 frame changes nothing. The true count
+  lies from (F - 8) K to (F - 4) K, so the rule overstates the preamble power
+  per copy by at most 20 log10((F - 4) / (F - 8)) dB. That is 1.9 dB at
+  F = 24 and below 1 dB from F = 41, and WEAK can be set on a sequence up to
+  that much above the limit. The error grows as F falls to its least values.
+  At F = 10 with two -1 frames left out, the true count is 6K against G = 2K,
+  so the preamble power per copy is overstated by 9.5 dB and a clean frame at
+  the reset POWER_FRACTION is flagged. At F = 8, G is zero and WEAK is always
+  set when p_p is above zero. The rule is kept, and these frames need a
+  preamble long enough to put F well above 8.
+- A forced gain step while a candidate is pending would leave H at the old
+  gain and the sequence at the new one. Such a frame is marked unverified
+  (Channel estimator), so the check is not made.
+
 TAMPER is LATE or EARLY or WEAK. The outcome of a frame is reported in
 RX_STATUS as follows.
 
@@ -1666,8 +1719,10 @@ RX_STATUS as follows.
    * - P = 0
      - 0
      - 0
-     - 1 after a forced gain step, otherwise 0
-   * - P > 0 with a forced gain step
+     - 1 after a forced gain step or a gain step or notch request that marks
+       the frame, otherwise 0
+   * - P > 0 with a forced gain step or a gain step or notch request that
+       marks the frame
      - 0
      - 0
      - 1
@@ -1677,8 +1732,9 @@ RX_STATUS as follows.
      - 0
 
 A forced gain step counts here when it comes after the delimiter confirmation
-and before TS_VALID is set. A step during the sequence mixes two gains in E, so
-the check is not made. The TAMPER and UNVERIFIED counters count the frame once
+and before TS_VALID is set, and a gain step or notch restart request when it
+marks the frame (see Notches), which is always before TS_VALID is set. A step during the sequence mixes two
+gains in E, so the check is not made. The TAMPER and UNVERIFIED counters count the frame once
 when it ends.
 
 EARLY has its own level because a copy only a little weaker than the true
@@ -1740,7 +1796,79 @@ bits. It is written with TS_VALID, and RX_TIMESTAMP is raised, within 6,656
 clocks (20 us) of the last sequence sample, or of the end of the guard when
 P = 0. The last sequence sample is the one 32L + 128P - 1 samples after the
 received RMARKER (RX_TS + RX_ANT_DELAY). The header group (VALID, HEADER_OK,
-PAYLOAD_OK, RX_HEADER) follows at the end of the frame.
+PAYLOAD_OK, LOCK_LOST, RX_HEADER) follows at the end of the frame.
+
+Loss of lock after the delimiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the confirmation a return to acquisition makes no sense, so a loss of
+lock ends the frame with its own status bit (RX_STATUS.LOCK_LOST) and its own
+counter (LOCK_LOST). A loss reported by the tracking loops in clock c counts as
+a loss after the delimiter when the delimiter was confirmed in clock c - 1 or
+earlier and seq_rx_enable is high in clocks c and c + 1. The receive
+controller passes it on in clock c + 1, and the receive path acts on it in that
+clock as the table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame in clock c + 1
+     - Action
+   * - No header result yet. The sequence is running, the sequence check is
+       pending or header bits are being demodulated, and a header result that
+       arrives in clock c + 1 counts as none.
+     - The header ends in clock c + 1, or later in the clock in which the
+       timestamp group is published if that group is still due. A header
+       result that arrives first ends it instead. In that clock the sequencer
+       sees header_done with header_ok low, and the header group is published
+       with VALID and LOCK_LOST set and HEADER_OK, PAYLOAD_OK and RX_HEADER
+       zero. A header result of that clock is dropped, so no payload starts.
+   * - Header good and header group not yet published. The payload periods,
+       the decoder or the payload DMA are running.
+     - The payload and its DMA run to their end unchanged. The header group is
+       published when it would have been, with LOCK_LOST set and PAYLOAD_OK
+       clear, also when the payload result comes in clock c + 1.
+   * - Header group already published
+     - Nothing, and the loss is not counted.
+
+LOCK_LOST is counted in clock c + 1 in the first two cases. It is counted on
+its own, like AGC_RESTART, and is never the reason of a frame.
+
+The wait keeps the verdict of the sequence check, so a carrier jump in the
+sequence cannot withhold TAMPER. The timestamp group then carries
+STS_CHECKED and TAMPER as the check found them, with the sequence estimate
+taken across the slip. Result timing bounds the wait at 6,656 clocks after
+the last sequence sample, or after the end of the guard when P = 0. When the
+header ends, in clock e, the sequencer ends the receive with one HEADER_ERROR
+count in clock e (State exit bounds, SEQ_RX_HEADER, which counts once also when
+its bound falls in the same clock) and seq_rx_enable falls in clock e + 1.
+RX_DONE is raised, or a round ends with cause HEADER_ERROR. The first-path
+unit, the sequence accumulators and check and the header demodulator stop
+with the enable, the keystream generator stops on the sequencer's abort of
+the failed operation, and the stored counter advances as at the end of every
+operation. No timestamp group is published after clock e.
+
+When the loss falls in the payload, the frame ends with the payload. The
+timestamp group was published before the header ended (Result timing), so the
+timestamp, the sequence check and the record of a round message stand. The
+sequencer ends the receive in SEQ_RX_FIRST_PATH and counts PAYLOAD_ERROR as for
+every frame with PAYLOAD_OK clear, and a round goes on. The header group is
+published at most 86 (8 LENGTH + 22) + 1,024 clocks after clock c + 1, where
+LENGTH is bits 9:0 of the received header.
+
+Events of the sequencer in the clock of the header end keep their own
+priority over the HEADER_ERROR that the loss causes. An ABORT, DMA_ERROR,
+DMA_TIMEOUT or RX_OVERRUN in that clock is the frame's reason instead, while
+the header group with LOCK_LOST is still published. An end of the receive
+while the header end waits drops the wait, and LOCK_LOST stays counted from
+clock c + 1. An ABORT or any
+other end of the receive in clock c or earlier makes seq_rx_enable low in
+clock c + 1, so the loss is dropped. A DMA error, DMA timeout or receive
+overrun that ends the receive during the payload comes before the header group
+is published, so LOCK_LOST is then counted while RX_STATUS.VALID stays clear.
+
+A loss cannot meet a confirmation in one clock, because the loops hold from the
+candidate to the confirmation and report no loss in that time.
 
 Sequencer
 ---------
@@ -1973,7 +2101,8 @@ Counting
 
 Every rejected or aborted frame increments exactly one reason counter. Events
 that are counted on their own (a refused command, the timeout of an RF request
-whose operation has ended) can meet an operation's reason in one clock, and two
+whose operation has ended, a forced gain step during accumulation, a loss of
+lock after the delimiter) can meet an operation's reason in one clock, and two
 events for one counter in one clock count two.
 
 An RF request that waits BUS_TIMEOUT clocks ends the operation that made it

@@ -202,6 +202,20 @@ frame and the delimiter count restarts, and the estimate holds only frames
 taken with the settled notch. The count is fixed, so keep it in mind when you
 raise NOTCH_MU, because the frequency loop slows with every step.
 
+A tone found late in the preamble settles past the delimiter. With L = 31, a
+64-symbol preamble and a tone 25 dB over the signal from symbol 58, the
+request comes after the confirmation, when H is final and holds about ten
+frames taken while the notch was still steering. The receive controller
+therefore marks the frame unverified when a request reaches it while a
+delimiter candidate is pending, unless a writing frame of the estimator
+follows the request before the confirmation, or within 1,024 clocks after the
+confirmation, where the settle that ends in the request was running at the
+confirmation (the specification's Notches section gives the rule). A tone
+that starts in the sequence settles after the confirmation, H is clean, and
+its request marks nothing. The mark reaches
+RX_STATUS.UNVERIFIED with the timestamp group, so the sequence check is not
+made and the UNVERIFIED counter counts the frame.
+
 Restart and reset
 -----------------
 
@@ -281,6 +295,14 @@ At the top level, notch_file on notch_switch_noisy.adc switches a tone 25 dB
 over an L = 127 frame at -15 dB on at mid preamble. The notches find it under
 freeze, settle and request one restart, and the frame is received with the
 timestamp of the reference model (passed with seed 93).
+
+notch_file on notch_late_settle.adc with +case=late_settle puts a tone 25 dB
+over an L = 31 frame of 64 symbols from symbol 58. Notch 0 of each antenna finds it
+under freeze and requests its restart in receive clock 6,247, while the
+delimiter candidate of clock 6,173 is pending, and the candidate is confirmed
+in clock 6,256 with 59 frames in H. Before the unverified mark the frame was
+published as RX_STATUS 0x47 with UNVERIFIED clear. With the mark it reads
+0x67, as the model predicts (passed with seed 94).
 
 Synthesis
 ---------

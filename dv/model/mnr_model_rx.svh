@@ -35,6 +35,7 @@ localparam int MODEL_DELIM_EVENT = 13;
 localparam int MODEL_STS_RECORD = 5;
 localparam int MODEL_DATA_RECORD = 24;
 localparam int MODEL_LOCK_REACQUIRE = 4;
+localparam longint MODEL_OPEN_END = 64'h7FFF_FFFF_FFFF_FFFF;
 
 class mnr_model_rx;
 
@@ -120,6 +121,17 @@ class mnr_model_rx;
   longint lock_clock;
   longint lock_decision_clock;
 
+  // Loss of lock after the confirmation, reported to the receive controller in lock_after_clock
+  bit lock_after_pending;
+  longint lock_after_clock;
+
+  // Notch restart requests, estimator writing frames and pending candidates, by receive clock
+  longint notch_request_clocks[$];
+  longint write_clocks[$];
+  longint pending_from[$];
+  longint pending_to[$];
+  int position_clock;
+
   // Reference-tap sums of the sequence blocks
   mnr_model_complex_t sequence_ref[NUM_ANTENNAS][3];
   int sequence_block;
@@ -168,6 +180,7 @@ class mnr_model_rx;
     est_mode = EST_IDLE;
     sequence_block = 0;
     lock_pending = 0;
+    lock_after_pending = 0;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
   endfunction
 
@@ -175,8 +188,10 @@ class mnr_model_rx;
     return phase == RX_DONE;
   endfunction
 
-  // gain_step marks the clock whose samples are the first taken at a new gain
-  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1, bit gain_step = 0);
+  // gain_step marks the clock whose samples are the first taken at a new gain, and
+  // notch_request the ADC port clock in which a notch requests a restart
+  function void push_clock(mnr_model_adc_clock_t adc, bit valid = 1, bit gain_step = 0,
+                           bit notch_request = 0);
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] conditioned;
     mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] derotated;
     mnr_model_label_t labels[NUM_LANES];
@@ -225,6 +240,9 @@ class mnr_model_rx;
         labels[0].frame >= result.estimate_first && !delimiter.pending && !result.confirmed)
       result.agc_restarts++;
 
+    // End the header on a loss after the delimiter, one clock after its report
+    if (lock_after_pending && longint'(clock_index) > lock_after_clock) end_on_lock_loss();
+
     // Demodulate the header from the front samples
     if (phase == RX_HEADER) begin
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -249,6 +267,13 @@ class mnr_model_rx;
       for (int a = 0; a < NUM_ANTENNAS; a++) sample.x[a] = derotated[a][l];
       if (correlator.push(sample, clock_index, out) && phase < RX_HEADER) process(out);
     end
+
+    // Mark the frame for a notch request that H or its stopped estimate saw
+    if (notch_request) begin
+      notch_request_clocks.push_back(longint'(clock_index));
+      result.notch_requests++;
+    end
+    if (notch_request_clocks.size() != 0 && result.confirmed) mark_notch_requests();
 
     result.loop_updates = track.updates;
     result.skips = labeller.skips;
@@ -286,6 +311,7 @@ class mnr_model_rx;
       return_to_acquisition(lock_decision_clock);
       if (phase >= RX_HEADER) return;
     end
+    position_clock = input_clock;
     if (!frame_open || frame_number != current_frame) start_frame(frame_number);
 
     // Gather the next frame shift in every mode
@@ -332,6 +358,7 @@ class mnr_model_rx;
       else est_mode = EST_ADD;
       if (est_mode == EST_WRITE) begin
         result.frames = 1;
+        write_clocks.push_back(longint'(position_clock));
         delimiter.restart(frame_number);
       end else if (est_mode == EST_ADD) begin
         if (result.frames < MODEL_FRAMES_MAX) result.frames++;
@@ -545,6 +572,15 @@ class mnr_model_rx;
     if (state == DELIM_CANDIDATE || state == DELIM_REPLACE) result.candidates++;
     if (state == DELIM_REJECT) result.rejects++;
 
+    // Note when a candidate becomes pending and when it is rejected or confirmed
+    if (state == DELIM_CANDIDATE) begin
+      result.candidate_clock = event_clock;
+      pending_from.push_back(event_clock);
+      pending_to.push_back(MODEL_OPEN_END);
+    end
+    if (state == DELIM_REJECT && pending_to.size() != 0) pending_to[$] = event_clock;
+    if (state == DELIM_CONFIRM) result.confirm_clock = event_clock;
+
     // Load the update 64 clocks after the record unless an event drops it first
     if (track_trace)
       $display(
@@ -587,6 +623,26 @@ class mnr_model_rx;
       result.clock_integral = track.loop_clock_rate();
     end
     record_state = state;
+  endfunction
+
+  // A notch request marks the frame when its first sample reaches the correlator input while a
+  // candidate is pending or confirmed, unless a writing frame starts after it and before the
+  // confirmation. Pending runs from the clock after the candidate event to the rejection event.
+  // The model does not time TS_VALID, so it takes every request up to the end of the header.
+  function void mark_notch_requests();
+    result.notch_marks = 0;
+    foreach (notch_request_clocks[index]) begin
+      longint request = notch_request_clocks[index];
+      bit pending = 0;
+      bit rewritten = 0;
+      foreach (pending_from[run])
+      if (request > pending_from[run] && request <= pending_to[run]) pending = 1;
+      foreach (write_clocks[write])
+      if (write_clocks[write] > request && write_clocks[write] < result.confirm_clock)
+        rewritten = 1;
+      if (pending && !rewritten) result.notch_marks++;
+    end
+    result.unverified = result.notch_marks != 0;
   endfunction
 
   // Sum the sequence samples at the reference taps and update the carrier loop once a block
@@ -679,6 +735,10 @@ class mnr_model_rx;
 
   // Drop the update, stop the loops and report the loss 64 clocks after the record
   function void lose_lock(longint record_clock);
+    if (result.confirmed) begin
+      lose_lock_after_delimiter(record_clock + MODEL_LOOP_CLOCKS);
+      return;
+    end
     track.state = LOOP_OFF;
     refusing = 0;
     result.lock_losses++;
@@ -687,6 +747,40 @@ class mnr_model_rx;
     lock_clock = record_clock + MODEL_LOOP_CLOCKS;
     lock_decision_clock = lock_clock + MODEL_FRONT_LATENCY + 2;
     if (track_trace) $display("[model] loss of lock on the record of clock %0d", record_clock);
+  endfunction
+
+  // A loss reported after the confirmation ends the frame in the next clock, unless the header
+  // result was published first
+  function void lose_lock_after_delimiter(longint report_clock);
+    track.state = LOOP_OFF;
+    result.lock_losses++;
+    result.lock_loss_clocks.push_back(report_clock);
+    if (lock_after_pending) return;
+    lock_after_pending = 1;
+    lock_after_clock = report_clock;
+    result.lock_report_clock = report_clock;
+    if (track_trace)
+      $display("[model] loss of lock after the delimiter, reported in clock %0d", report_clock);
+  endfunction
+
+  // With no header result yet, the header ends with VALID and LOCK_LOST and without HEADER_OK. A
+  // sequence still running or waiting for its check is never checked, and the timestamp group is
+  // published only if it already was.
+  function void end_on_lock_loss();
+    lock_after_pending = 0;
+    if (phase != RX_HEADER) return;
+    result.lock_lost = 1;
+    result.lock_lost_count = 1;
+    result.header_done = 1;
+    result.header_ok = 0;
+    result.crc_ok = 0;
+    result.header_fields = '0;
+    if (sts.armed) begin
+      sts.armed = 0;
+      result.sts_checked = 0;
+      result.tamper = 0;
+    end
+    phase = RX_DONE;
   endfunction
 
   // The window test uses the clock in which the sequencer sees the decision,
@@ -730,6 +824,7 @@ class mnr_model_rx;
     result.angle = first_path.angle;
     result.exact_angle = first_path.exact_angle;
     result.timestamp = first_path.timestamp;
+    result.ts_valid = (cfg.sts_pulses == 0);
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
       result.estimate[a] = new[taps];
       for (int t = 0; t < taps; t++) result.estimate[a][t] = engines[a].h(t);
@@ -749,6 +844,7 @@ class mnr_model_rx;
     result.sts_power = sts.sequence_power;
     sts.armed = 0;
     result.sts_checked = 1;
+    result.ts_valid = 1;
     result.sts_skips = sts.skips;
     result.sts_repeats = sts.repeats;
     result.sts_slips = sts.slips;
@@ -765,7 +861,15 @@ class mnr_model_rx;
     end
   endfunction
 
+  // The header result follows the last header sample by about the data record latency, so a loss
+  // reported before then still ends the header. A loss reported after a good header leaves the
+  // payload running, and the frame ends with LOCK_LOST, which the model marks without modelling
+  // the payload.
   function void finish_header();
+    if (lock_after_pending && lock_after_clock < longint'(clock_index) + MODEL_DATA_RECORD) begin
+      end_on_lock_loss();
+      return;
+    end
     header.decide(first_path.weight);
     result.header_done = 1;
     result.header_late = header.late_start;
@@ -775,6 +879,11 @@ class mnr_model_rx;
         (int'(header.fields[PAYLOAD_LENGTH_WIDTH-1:0]) <= int'(cfg.rx_buf_len));
     foreach (header.soft_value[j]) result.header_soft[j] = header.soft_value[j];
     foreach (header.quadrature[j]) result.header_quadrature[j] = header.quadrature[j];
+    if (lock_after_pending && result.header_ok) begin
+      lock_after_pending = 0;
+      result.lock_lost = 1;
+      result.lock_lost_count = 1;
+    end
     phase = RX_DONE;
   endfunction
 

@@ -7,7 +7,6 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int TAIL_SAMPLES = 4096;
   localparam int END_MARGIN_CLOCKS = 40000;
   localparam int END_BOUND_CLOCKS = 200;
-  localparam int FRONT_LATENCY = 23;
   localparam int STATUS_PAYLOAD_OK = 2;
   localparam int STATUS_LOCK_LOST = 7;
   localparam int SWEEP_BEFORE = 5;
@@ -114,7 +113,6 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     longint delay;
     longint clocks;
     longint slip;
-    longint report;
     int bursts;
     bit idle;
     string moved;
@@ -180,13 +178,10 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     // Predict from the stream that was driven
     rf_handshakes(handshakes);
     expected = predict(frame, rx_cycle, clocks, handshakes);
-    report = (expected.lock_report_clock < 0) ? -1 :
-        expected.lock_report_clock + FRONT_LATENCY_CLOCKS + FRONT_LATENCY;
     info($sformatf(
-         "%s: model %0d losses of lock, report %0d clocks after the receive start, %0d sequence and %0d data records, header %s, %s",
+         "%s: model %0d losses of lock, %0d sequence and %0d data records, header %s, %s",
          what,
          expected.lock_losses,
-         report,
          expected.sequence_records,
          expected.data_records,
          string'(expected.header_done ? (expected.header_ok ? "good" : "bad") : "not decided"),

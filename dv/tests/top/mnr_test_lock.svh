@@ -3,7 +3,6 @@
 class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int CODE_LENGTH = 31;
   localparam int PREAMBLE_SYMBOLS = 32;
-  localparam int PAYLOAD_BYTES = 16;
   localparam int TAIL_SAMPLES = 4096;
   localparam int END_MARGIN_CLOCKS = 40000;
   localparam int END_BOUND_CLOCKS = 200;
@@ -11,6 +10,8 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int STATUS_LOCK_LOST = 7;
   localparam int SWEEP_BEFORE = 5;
   localparam int SWEEP_AFTER = 1;
+  localparam int DATA_RECORD_PERIODS = 8;
+  localparam int STATUS_TS_VALID = 6;
   localparam real CARRIER_HZ = 8.0e9;
   localparam real SAMPLE_HZ = 998.4e6;
 
@@ -26,6 +27,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   real turns = 0.5;
   real step_ppm = 0.0;
   int pulses = 1024;
+  int length = 16;
   int offset = 1;
   string meet = "none";
 
@@ -51,6 +53,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     void'($value$plusargs("turns=%f", turns));
     void'($value$plusargs("step_ppm=%f", step_ppm));
     void'($value$plusargs("pulses=%d", pulses));
+    void'($value$plusargs("length=%d", length));
     void'($value$plusargs("offset=%d", offset));
     void'($value$plusargs("meet=%s", meet));
     if (!track_loops()) mnr_tb_log::fail("the loss of lock needs the tracking loops (+track=1)");
@@ -62,7 +65,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     key = random_key();
     nonce = random_nonce();
     counter = $urandom();
-    frame = sts_frame(CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, key, nonce, counter);
+    frame = sts_frame(CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, length, key, nonce, counter);
     commit_key(key, nonce, counter, "transmit");
     send(frame, tx_stamp);
     base_delay = env.board.tx_model.frame_samples(frame) + 9000;
@@ -92,7 +95,11 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
       return env.board.tx_model.header_start(
           frame
       ) + longint'(offset) * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
-      default: mnr_tb_log::fail($sformatf("+place=%s is not sequence or header", place));
+      "payload":
+      return env.board.tx_model.payload_start(
+          frame
+      ) + longint'(offset) * DATA_RECORD_PERIODS * DATA_PERIOD_SAMPLES;
+      default: mnr_tb_log::fail($sformatf("+place=%s is not sequence, header or payload", place));
     endcase
     return 0;
   endfunction
@@ -135,7 +142,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
          CODE_LENGTH,
          PREAMBLE_SYMBOLS,
          pulses,
-         PAYLOAD_BYTES,
+         length,
          turns,
          step_ppm,
          place,
@@ -210,6 +217,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     env.read_counters(end_counts);
     env.expect_reg(REG_COUNTER, counter + 32, $sformatf("%s: COUNTER after the receive", what));
     if (abort_clocks >= 0) outcome = classify(status, start_counts, end_counts);
+    else if (place == "payload") check_payload_loss(expected, status, irq, start_counts, bursts);
     else begin
       if (expected.lock_report_clock < 0)
         error($sformatf("%s: the model loses no lock after the delimiter on this stimulus", what));
@@ -304,6 +312,37 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
             ));
   endtask
 
+  // The model ends at the header, so a loss in the payload is taken from trk_ctl_lock_lost and the
+  // rest from the model. The payload and the dump then run to their end, and the frame ends with
+  // LOCK_LOST and PAYLOAD_ERROR.
+  task automatic check_payload_loss(mnr_model_pkg::mnr_model_rx_result expected,
+                                    logic [31:0] status, logic [31:0] irq,
+                                    logic [31:0] start_counts[NUM_COUNTERS], int bursts);
+    int increments[NUM_COUNTERS];
+    logic [7:0] wanted = {
+      1'b1, expected.ts_valid, 1'b0, expected.tamper, expected.sts_checked, 1'b0, 2'b11
+    };
+    info($sformatf(
+         "payload: %0d losses of lock from the tracking unit", mnr_tb_track_log::lock_losses.size()
+         ));
+    if (!expected.header_ok || expected.lock_lost)
+      error("payload: the model does not receive a good header before the slip");
+    if (mnr_tb_track_log::lock_losses.size() == 0) begin
+      error("payload: no loss of lock, so the stimulus does not make the case");
+      return;
+    end
+    if (status[7:0] != wanted)
+      error($sformatf("payload: RX_STATUS 0x%02h, expected 0x%02h", status, wanted));
+    increments = '{default: 0};
+    increments[CNT_LOCK_LOST] = 1;
+    increments[CNT_PAYLOAD_ERROR] = 1;
+    increments[CNT_TAMPER] = int'(expected.tamper);
+    env.expect_counters(start_counts, increments, "payload");
+    if (!irq[IRQ_RX_DONE] || !irq[IRQ_ERROR] || !irq[IRQ_DUMP_DONE])
+      error($sformatf("payload: IRQ_STATUS 0x%02h without RX_DONE, ERROR and DUMP_DONE", irq));
+    if (env.memory.write_bursts == bursts) error("payload: no payload or dump was written");
+  endtask
+
   // Name the outcome of an abort near the loss
   function outcome_e classify(logic [31:0] status, logic [31:0] start_counts[NUM_COUNTERS],
                               logic [31:0] end_counts[NUM_COUNTERS]);
@@ -369,7 +408,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     logic [95:0] clean_nonce = random_nonce();
     logic [31:0] clean_counter = $urandom();
     mnr_model_pkg::mnr_model_frame clean = sts_frame(
-        CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, clean_key, clean_nonce, clean_counter
+        CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, length, clean_key, clean_nonce, clean_counter
     );
     logic [TIME_WIDTH-1:0] tx_stamp;
     logic [31:0] start_counts[NUM_COUNTERS];

@@ -11,12 +11,10 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int SWEEP_BEFORE = 5;
   localparam int SWEEP_AFTER = 1;
   localparam int DATA_RECORD_PERIODS = 8;
-  localparam int STATUS_TS_VALID = 6;
   localparam real CARRIER_HZ = 8.0e9;
   localparam real SAMPLE_HZ = 998.4e6;
 
   typedef enum int {
-    OUTCOME_NONE,
     OUTCOME_DROPPED,
     OUTCOME_ABORT_WITH_LOSS,
     OUTCOME_LOSS_ENDS,

@@ -186,9 +186,9 @@ that return uses the clock of the loss report. A decision at the delimiter
 limit drops the update of its own record and turns the loops off.
 
 The confirmation clears a second window of eight flags, which the used
-sequence and data records fill. A sequence record is flagged when
-c_I < abs(c_Q) and a data record when abs(c_I) < abs(c_Q). When four are set
-after an update, the model drops the update, turns the loops off and notes
+sequence and data records fill. A sequence record is flagged when c_I < 0 or
+abs(theta_c) > 12,288, and a data record when abs(theta_c) > 12,288. When
+three are set after an update, the model drops the update, turns the loops off and notes
 the clock of the report (record plus 64) in lock_loss_clocks. What the
 receiver does after such a loss is not modelled here.
 

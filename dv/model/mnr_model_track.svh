@@ -28,7 +28,8 @@ class mnr_model_track;
   localparam int CORRECTION_BITS = 16;
   localparam int LOCK_RECORDS = 8;
   localparam int LOCK_LIMIT = 6;
-  localparam int TRACKING_LOCK_LIMIT = 4;
+  localparam int TRACKING_LOCK_LIMIT = 3;
+  localparam int TRACKING_LOCK_ANGLE = 12288;
 
   mnr_model_loop_e state;
 
@@ -53,9 +54,8 @@ class mnr_model_track;
   bit negative;
   bit negative_records[$];
 
-  // Detector sums of the latest record, and the flags watched after the confirmation
+  // Detector sum c_I of the latest record, and the flags watched after the confirmation
   longint in_phase;
-  longint quadrature;
   bit tracking_flags[$];
 
   // Phase sums and the H of the last estimator record
@@ -223,7 +223,6 @@ class mnr_model_track;
 
     // Flip by the symbol decision
     in_phase = c_i;
-    quadrature = c_q;
     negative = (c_i < 0);
     sign = negative ? -1 : 1;
     carrier_error = int'(mnr_model_math::wrap(
@@ -327,12 +326,12 @@ class mnr_model_track;
     return count >= LOCK_LIMIT;
   endfunction
 
-  // Flag a used sequence or data record whose carrier error exceeds 1/8 turn. A data record
+  // Flag a used sequence or data record whose carrier error exceeds 3/16 turn. A data record
   // follows its own decisions, so it is read modulo half a turn.
   function void note_tracking_record(bit data);
-    longint magnitude_i = (in_phase < 0) ? -in_phase : in_phase;
-    longint magnitude_q = (quadrature < 0) ? -quadrature : quadrature;
-    tracking_flags.push_back(data ? (magnitude_i < magnitude_q) : (in_phase < magnitude_q));
+    int magnitude = (carrier_error < 0) ? -carrier_error : carrier_error;
+    bit beyond = magnitude > TRACKING_LOCK_ANGLE;
+    tracking_flags.push_back(data ? beyond : (in_phase < 0 || beyond));
     if (tracking_flags.size() > LOCK_RECORDS) void'(tracking_flags.pop_front());
   endfunction
 

@@ -28,7 +28,8 @@ class mnr_model_track;
   localparam int CORRECTION_BITS = 16;
   localparam int LOCK_RECORDS = 8;
   localparam int LOCK_LIMIT = 6;
-  localparam int TRACKING_LOCK_LIMIT = 4;
+  localparam int TRACKING_LOCK_LIMIT = 3;
+  localparam int TRACKING_LOCK_ANGLE = 12288;
 
   mnr_model_loop_e state;
 
@@ -53,9 +54,8 @@ class mnr_model_track;
   bit negative;
   bit negative_records[$];
 
-  // Detector sums of the latest record, and the flags watched after the confirmation
+  // Detector sum c_I of the latest record, and the flags watched after the confirmation
   longint in_phase;
-  longint quadrature;
   bit tracking_flags[$];
 
   // Phase sums and the H of the last estimator record
@@ -176,8 +176,8 @@ class mnr_model_track;
   // Carrier phase of a record against H in turns, without the sign correction
   static function real record_turns(mnr_model_complex_t record_y[NUM_ANTENNAS][3],
                                     mnr_model_complex_t record_h[NUM_ANTENNAS][3]);
-    int y_shift = detector_shift(record_y);
-    int h_shift = detector_shift(record_h);
+    int  y_shift = detector_shift(record_y);
+    int  h_shift = detector_shift(record_h);
     real c_i = 0.0;
     real c_q = 0.0;
     foreach (record_y[a, d]) begin
@@ -223,7 +223,6 @@ class mnr_model_track;
 
     // Flip by the symbol decision
     in_phase = c_i;
-    quadrature = c_q;
     negative = (c_i < 0);
     sign = negative ? -1 : 1;
     carrier_error = int'(mnr_model_math::wrap(
@@ -270,8 +269,8 @@ class mnr_model_track;
     longint clock_step;
     detect(y, last_h);
     template_phase = delimiter_phase;
-    middle_phase = mnr_model_math::wrap(
-        end_phase - ((SEQUENCE_MIDDLE * longint'(clock_rate)) >>> SEQUENCE_MIDDLE_SHIFT), ERROR_BITS);
+    middle_phase = mnr_model_math::wrap(end_phase - ((SEQUENCE_MIDDLE * longint'(clock_rate)) >>>
+                                                     SEQUENCE_MIDDLE_SHIFT), ERROR_BITS);
     clock_error = mnr_model_math::saturate_signed(
         template_phase - middle_phase - ((SLOPE_NUMERATOR * longint'(timing_error)) >>> SLOPE_SHIFT),
         ERROR_BITS
@@ -288,7 +287,7 @@ class mnr_model_track;
     // Drop both proportional terms after the last block
     if (last) begin
       next_carrier_rate = next_carrier_integral;
-      next_clock_rate = rate(longint'(next_implied_clock) + longint'(next_clock_integral));
+      next_clock_rate   = rate(longint'(next_implied_clock) + longint'(next_clock_integral));
     end
   endfunction
 
@@ -327,12 +326,12 @@ class mnr_model_track;
     return count >= LOCK_LIMIT;
   endfunction
 
-  // Flag a used sequence or data record whose carrier error exceeds 1/8 turn. A data record
+  // Flag a used sequence or data record whose carrier error exceeds 3/16 turn. A data record
   // follows its own decisions, so it is read modulo half a turn.
   function void note_tracking_record(bit data);
-    longint magnitude_i = (in_phase < 0) ? -in_phase : in_phase;
-    longint magnitude_q = (quadrature < 0) ? -quadrature : quadrature;
-    tracking_flags.push_back(data ? (magnitude_i < magnitude_q) : (in_phase < magnitude_q));
+    int magnitude = (carrier_error < 0) ? -carrier_error : carrier_error;
+    bit beyond = magnitude > TRACKING_LOCK_ANGLE;
+    tracking_flags.push_back(data ? beyond : (in_phase < 0 || beyond));
     if (tracking_flags.size() > LOCK_RECORDS) void'(tracking_flags.pop_front());
   endfunction
 

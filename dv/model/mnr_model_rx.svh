@@ -36,6 +36,7 @@ localparam int MODEL_STS_RECORD = 5;
 localparam int MODEL_DATA_RECORD = 24;
 localparam int MODEL_LOCK_REACQUIRE = 4;
 localparam longint MODEL_OPEN_END = 64'h7FFF_FFFF_FFFF_FFFF;
+localparam int MODEL_MARK_AFTER_CONFIRM = 1024;
 
 class mnr_model_rx;
 
@@ -124,6 +125,7 @@ class mnr_model_rx;
   // Loss of lock after the confirmation, reported to the receive controller in lock_after_clock
   bit lock_after_pending;
   longint lock_after_clock;
+  bit lock_wait_timestamp;
 
   // Notch restart requests, estimator writing frames and pending candidates, by receive clock
   longint notch_request_clocks[$];
@@ -181,6 +183,7 @@ class mnr_model_rx;
     sequence_block = 0;
     lock_pending = 0;
     lock_after_pending = 0;
+    lock_wait_timestamp = 0;
     foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
   endfunction
 
@@ -579,7 +582,10 @@ class mnr_model_rx;
       pending_to.push_back(MODEL_OPEN_END);
     end
     if (state == DELIM_REJECT && pending_to.size() != 0) pending_to[$] = event_clock;
-    if (state == DELIM_CONFIRM) result.confirm_clock = event_clock;
+    if (state == DELIM_CONFIRM) begin
+      result.confirm_clock = event_clock;
+      if (pending_to.size() != 0) pending_to[$] = event_clock + MODEL_MARK_AFTER_CONFIRM;
+    end
 
     // Load the update 64 clocks after the record unless an event drops it first
     if (track_trace)
@@ -625,10 +631,9 @@ class mnr_model_rx;
     record_state = state;
   endfunction
 
-  // A notch request marks the frame when its first sample reaches the correlator input while a
-  // candidate is pending or confirmed, unless a writing frame starts after it and before the
-  // confirmation. Pending runs from the clock after the candidate event to the rejection event.
-  // The model does not time TS_VALID, so it takes every request up to the end of the header.
+  // A notch request marks the frame when its first sample reaches the correlator input from the
+  // candidate event to the rejection event, or up to 1,024 clocks after the confirmation event,
+  // unless a writing frame starts after it and before the confirmation.
   function void mark_notch_requests();
     result.notch_marks = 0;
     foreach (notch_request_clocks[index]) begin
@@ -636,7 +641,7 @@ class mnr_model_rx;
       bit pending = 0;
       bit rewritten = 0;
       foreach (pending_from[run])
-      if (request > pending_from[run] && request <= pending_to[run]) pending = 1;
+      if (request >= pending_from[run] && request <= pending_to[run]) pending = 1;
       foreach (write_clocks[write])
       if (write_clocks[write] > request && write_clocks[write] < result.confirm_clock)
         rewritten = 1;
@@ -763,14 +768,22 @@ class mnr_model_rx;
       $display("[model] loss of lock after the delimiter, reported in clock %0d", report_clock);
   endfunction
 
-  // With no header result yet, the header ends with VALID and LOCK_LOST and without HEADER_OK. A
-  // sequence still running or waiting for its check is never checked, and the timestamp group is
-  // published only if it already was.
+  // With no header result yet, LOCK_LOST is counted at once and the header ends with the timestamp
+  // group, or at once when that group is already out
   function void end_on_lock_loss();
     lock_after_pending = 0;
     if (phase != RX_HEADER) return;
     result.lock_lost = 1;
     result.lock_lost_count = 1;
+    if (result.ts_valid) end_header_on_loss();
+    else lock_wait_timestamp = 1;
+  endfunction
+
+  // End the header with VALID and LOCK_LOST and without HEADER_OK. A sequence that has not been
+  // checked by then is never checked.
+  function void end_header_on_loss();
+    lock_wait_timestamp = 0;
+    result.lock_waited_clock = clock_index;
     result.header_done = 1;
     result.header_ok = 0;
     result.crc_ok = 0;
@@ -845,6 +858,7 @@ class mnr_model_rx;
     sts.armed = 0;
     result.sts_checked = 1;
     result.ts_valid = 1;
+    if (lock_wait_timestamp) end_header_on_loss();
     result.sts_skips = sts.skips;
     result.sts_repeats = sts.repeats;
     result.sts_slips = sts.slips;
@@ -866,8 +880,11 @@ class mnr_model_rx;
   // payload running, and the frame ends with LOCK_LOST, which the model marks without modelling
   // the payload.
   function void finish_header();
-    if (lock_after_pending && lock_after_clock < longint'(clock_index) + MODEL_DATA_RECORD) begin
+    if (lock_after_pending && lock_after_clock < longint'(clock_index) + MODEL_DATA_RECORD)
       end_on_lock_loss();
+    if (phase != RX_HEADER) return;
+    if (lock_wait_timestamp) begin
+      end_header_on_loss();
       return;
     end
     header.decide(first_path.weight);

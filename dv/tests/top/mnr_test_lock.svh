@@ -8,8 +8,8 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int END_BOUND_CLOCKS = 200;
   localparam int STATUS_PAYLOAD_OK = 2;
   localparam int STATUS_LOCK_LOST = 7;
-  localparam int SWEEP_BEFORE = 5;
-  localparam int SWEEP_AFTER = 1;
+  localparam int SWEEP_BEFORE = 4;
+  localparam int SWEEP_AFTER = 2;
   localparam int DATA_RECORD_PERIODS = 8;
   localparam real CARRIER_HZ = 8.0e9;
   localparam real SAMPLE_HZ = 998.4e6;
@@ -219,7 +219,8 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     else begin
       if (expected.lock_report_clock < 0)
         error($sformatf("%s: the model loses no lock after the delimiter on this stimulus", what));
-      compare_losses(expected, idle_cycle, what);
+      compare_losses(expected, idle_cycle, arrival_clock(
+                     delay, env.board.tx_model.header_start(frame)), what);
       check_against_model(expected, status, irq, start_counts, bursts, what);
     end
     clear_irq();
@@ -230,7 +231,8 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   // Compare the clocks of trk_ctl_lock_lost with the model's, both counted from the acquisition
   // load, and bound the end of the receive after the last loss
   task automatic compare_losses(mnr_model_pkg::mnr_model_rx_result expected,
-                                longint unsigned idle_cycle, string what);
+                                longint unsigned idle_cycle, longint sequence_end, string what);
+    longint bound;
     string seen = "";
     string predicted = "";
     longint offset;
@@ -255,13 +257,18 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
          (predicted == "") ? " none" : predicted
          ));
     if (!same) error($sformatf("%s: the losses of lock differ from the model", what));
-    if (mnr_tb_track_log::lock_losses.size() != 0 &&
-        longint'(idle_cycle) - longint'(mnr_tb_track_log::lock_losses[$]) > END_BOUND_CLOCKS)
+    if (mnr_tb_track_log::lock_losses.size() == 0) return;
+
+    // A loss in the sequence waits for the timestamp group, which Result timing bounds
+    bound = longint'(mnr_tb_track_log::lock_losses[$]) + END_BOUND_CLOCKS;
+    if (expected.sts_checked && sequence_end + LATENCY_LIMIT_CLOCKS + END_BOUND_CLOCKS > bound)
+      bound = sequence_end + LATENCY_LIMIT_CLOCKS + END_BOUND_CLOCKS;
+    if (longint'(idle_cycle) > bound)
       error($sformatf(
-            "%s: the receive ended %0d clocks after the loss, bound %0d",
+            "%s: the receive ended %0d clocks after the loss, %0d after its bound",
             what,
             longint'(idle_cycle) - longint'(mnr_tb_track_log::lock_losses[$]),
-            END_BOUND_CLOCKS
+            longint'(idle_cycle) - bound
             ));
   endtask
 
@@ -293,7 +300,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     increments[CNT_LOCK_LOST] = expected.lock_lost_count;
     increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
     increments[CNT_PAYLOAD_ERROR] = int'(expected.lock_lost && expected.header_ok);
-    increments[CNT_TAMPER] = int'(expected.tamper);
+    increments[CNT_TAMPER] = int'(expected.tamper && expected.header_ok);
     increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
     increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
     env.expect_counters(start_counts, increments, what);
@@ -354,8 +361,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 0 && moved[CNT_HEADER_ERROR] == 0 &&
         status[7:0] == 8'h00)
       return OUTCOME_DROPPED;
-    if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 0 &&
-        status[7:0] == (8'h01 | 8'h1 << STATUS_LOCK_LOST))
+    if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 0)
       return OUTCOME_ABORT_WITH_LOSS;
     if (moved[CNT_ABORT] == 0 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 1 &&
         status[7:0] == (8'h01 | 8'h1 << STATUS_LOCK_LOST))
@@ -364,9 +370,9 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   endfunction
 
   // Move an ABORT clock by clock across the loss. An abort up to the report clock takes the enable
-  // down before the loss acts and drops it, an abort in the clock after the report is the frame's
-  // reason while the loss is still published and counted, and a later one finds the receive
-  // already ended by the loss.
+  // down before the loss acts and drops it. From the clock after the report on, the abort is the
+  // frame's reason and the loss is still counted, because the header waits for the timestamp
+  // group.
   task automatic abort_sweep();
     outcome_e outcomes[$];
     int with_loss = 0;
@@ -393,11 +399,12 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
       if (outcomes[index] == OUTCOME_ABORT_WITH_LOSS) with_loss++;
       if (outcomes[index] == OUTCOME_LOSS_ENDS && first_ended < 0) first_ended = index;
     end
-    if (with_loss != 1)
-      error($sformatf("abort: %0d clocks give ABORT with LOCK_LOST counted, expected 1", with_loss
-            ));
-    if (first_ended >= 0 && last_dropped > first_ended)
-      error("abort: a loss was dropped by an abort later than one that found the frame ended");
+    if (last_dropped < 0 || with_loss == 0) error("abort: the sweep does not cross the loss");
+    if (first_ended >= 0)
+      error("abort: a loss ended the frame before an abort that came before the timestamp group");
+    foreach (outcomes[index])
+      if (index > 0 && outcomes[index] == OUTCOME_DROPPED && outcomes[index-1] != OUTCOME_DROPPED)
+        error($sformatf("abort step %0d: a loss is dropped after one that was counted", index));
   endtask
 
   // A clean frame after the slip must be received whole

@@ -3,20 +3,18 @@
 class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int CODE_LENGTH = 31;
   localparam int PREAMBLE_SYMBOLS = 32;
-  localparam int PAYLOAD_BYTES = 16;
   localparam int TAIL_SAMPLES = 4096;
   localparam int END_MARGIN_CLOCKS = 40000;
   localparam int END_BOUND_CLOCKS = 200;
-  localparam int FRONT_LATENCY = 23;
   localparam int STATUS_PAYLOAD_OK = 2;
   localparam int STATUS_LOCK_LOST = 7;
-  localparam int SWEEP_BEFORE = 5;
-  localparam int SWEEP_AFTER = 1;
+  localparam int SWEEP_BEFORE = 4;
+  localparam int SWEEP_AFTER = 2;
+  localparam int DATA_RECORD_PERIODS = 8;
   localparam real CARRIER_HZ = 8.0e9;
   localparam real SAMPLE_HZ = 998.4e6;
 
   typedef enum int {
-    OUTCOME_NONE,
     OUTCOME_DROPPED,
     OUTCOME_ABORT_WITH_LOSS,
     OUTCOME_LOSS_ENDS,
@@ -27,6 +25,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   real turns = 0.5;
   real step_ppm = 0.0;
   int pulses = 1024;
+  int length = 16;
   int offset = 1;
   string meet = "none";
 
@@ -52,6 +51,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     void'($value$plusargs("turns=%f", turns));
     void'($value$plusargs("step_ppm=%f", step_ppm));
     void'($value$plusargs("pulses=%d", pulses));
+    void'($value$plusargs("length=%d", length));
     void'($value$plusargs("offset=%d", offset));
     void'($value$plusargs("meet=%s", meet));
     if (!track_loops()) mnr_tb_log::fail("the loss of lock needs the tracking loops (+track=1)");
@@ -63,7 +63,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     key = random_key();
     nonce = random_nonce();
     counter = $urandom();
-    frame = sts_frame(CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, key, nonce, counter);
+    frame = sts_frame(CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, length, key, nonce, counter);
     commit_key(key, nonce, counter, "transmit");
     send(frame, tx_stamp);
     base_delay = env.board.tx_model.frame_samples(frame) + 9000;
@@ -93,7 +93,11 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
       return env.board.tx_model.header_start(
           frame
       ) + longint'(offset) * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
-      default: mnr_tb_log::fail($sformatf("+place=%s is not sequence or header", place));
+      "payload":
+      return env.board.tx_model.payload_start(
+          frame
+      ) + longint'(offset) * DATA_RECORD_PERIODS * DATA_PERIOD_SAMPLES;
+      default: mnr_tb_log::fail($sformatf("+place=%s is not sequence, header or payload", place));
     endcase
     return 0;
   endfunction
@@ -114,7 +118,6 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     longint delay;
     longint clocks;
     longint slip;
-    longint report;
     int bursts;
     bit idle;
     string moved;
@@ -137,7 +140,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
          CODE_LENGTH,
          PREAMBLE_SYMBOLS,
          pulses,
-         PAYLOAD_BYTES,
+         length,
          turns,
          step_ppm,
          place,
@@ -180,13 +183,10 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     // Predict from the stream that was driven
     rf_handshakes(handshakes);
     expected = predict(frame, rx_cycle, clocks, handshakes);
-    report = (expected.lock_report_clock < 0) ? -1 :
-        expected.lock_report_clock + FRONT_LATENCY_CLOCKS + FRONT_LATENCY;
     info($sformatf(
-         "%s: model %0d losses of lock, report %0d clocks after the receive start, %0d sequence and %0d data records, header %s, %s",
+         "%s: model %0d losses of lock, %0d sequence and %0d data records, header %s, %s",
          what,
          expected.lock_losses,
-         report,
          expected.sequence_records,
          expected.data_records,
          string'(expected.header_done ? (expected.header_ok ? "good" : "bad") : "not decided"),
@@ -215,10 +215,12 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     env.read_counters(end_counts);
     env.expect_reg(REG_COUNTER, counter + 32, $sformatf("%s: COUNTER after the receive", what));
     if (abort_clocks >= 0) outcome = classify(status, start_counts, end_counts);
+    else if (place == "payload") check_payload_loss(expected, status, irq, start_counts, bursts);
     else begin
       if (expected.lock_report_clock < 0)
         error($sformatf("%s: the model loses no lock after the delimiter on this stimulus", what));
-      compare_losses(expected, idle_cycle, what);
+      compare_losses(expected, idle_cycle, arrival_clock(
+                     delay, env.board.tx_model.header_start(frame)), what);
       check_against_model(expected, status, irq, start_counts, bursts, what);
     end
     clear_irq();
@@ -229,7 +231,8 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   // Compare the clocks of trk_ctl_lock_lost with the model's, both counted from the acquisition
   // load, and bound the end of the receive after the last loss
   task automatic compare_losses(mnr_model_pkg::mnr_model_rx_result expected,
-                                longint unsigned idle_cycle, string what);
+                                longint unsigned idle_cycle, longint sequence_end, string what);
+    longint bound;
     string seen = "";
     string predicted = "";
     longint offset;
@@ -254,13 +257,18 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
          (predicted == "") ? " none" : predicted
          ));
     if (!same) error($sformatf("%s: the losses of lock differ from the model", what));
-    if (mnr_tb_track_log::lock_losses.size() != 0 &&
-        longint'(idle_cycle) - longint'(mnr_tb_track_log::lock_losses[$]) > END_BOUND_CLOCKS)
+    if (mnr_tb_track_log::lock_losses.size() == 0) return;
+
+    // A loss in the sequence waits for the timestamp group, which Result timing bounds
+    bound = longint'(mnr_tb_track_log::lock_losses[$]) + END_BOUND_CLOCKS;
+    if (expected.sts_checked && sequence_end + LATENCY_LIMIT_CLOCKS + END_BOUND_CLOCKS > bound)
+      bound = sequence_end + LATENCY_LIMIT_CLOCKS + END_BOUND_CLOCKS;
+    if (longint'(idle_cycle) > bound)
       error($sformatf(
-            "%s: the receive ended %0d clocks after the loss, bound %0d",
+            "%s: the receive ended %0d clocks after the loss, %0d after its bound",
             what,
             longint'(idle_cycle) - longint'(mnr_tb_track_log::lock_losses[$]),
-            END_BOUND_CLOCKS
+            longint'(idle_cycle) - bound
             ));
   endtask
 
@@ -292,7 +300,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     increments[CNT_LOCK_LOST] = expected.lock_lost_count;
     increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
     increments[CNT_PAYLOAD_ERROR] = int'(expected.lock_lost && expected.header_ok);
-    increments[CNT_TAMPER] = int'(expected.tamper);
+    increments[CNT_TAMPER] = int'(expected.tamper && expected.header_ok);
     increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
     increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
     env.expect_counters(start_counts, increments, what);
@@ -309,6 +317,37 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
             ));
   endtask
 
+  // The model ends at the header, so a loss in the payload is taken from trk_ctl_lock_lost and the
+  // rest from the model. The payload and the dump then run to their end, and the frame ends with
+  // LOCK_LOST and PAYLOAD_ERROR.
+  task automatic check_payload_loss(mnr_model_pkg::mnr_model_rx_result expected,
+                                    logic [31:0] status, logic [31:0] irq,
+                                    logic [31:0] start_counts[NUM_COUNTERS], int bursts);
+    int increments[NUM_COUNTERS];
+    logic [7:0] wanted = {
+      1'b1, expected.ts_valid, 1'b0, expected.tamper, expected.sts_checked, 1'b0, 2'b11
+    };
+    info($sformatf(
+         "payload: %0d losses of lock from the tracking unit", mnr_tb_track_log::lock_losses.size()
+         ));
+    if (!expected.header_ok || expected.lock_lost)
+      error("payload: the model does not receive a good header before the slip");
+    if (mnr_tb_track_log::lock_losses.size() == 0) begin
+      error("payload: no loss of lock, so the stimulus does not make the case");
+      return;
+    end
+    if (status[7:0] != wanted)
+      error($sformatf("payload: RX_STATUS 0x%02h, expected 0x%02h", status, wanted));
+    increments = '{default: 0};
+    increments[CNT_LOCK_LOST] = 1;
+    increments[CNT_PAYLOAD_ERROR] = 1;
+    increments[CNT_TAMPER] = int'(expected.tamper);
+    env.expect_counters(start_counts, increments, "payload");
+    if (!irq[IRQ_RX_DONE] || !irq[IRQ_ERROR] || !irq[IRQ_DUMP_DONE])
+      error($sformatf("payload: IRQ_STATUS 0x%02h without RX_DONE, ERROR and DUMP_DONE", irq));
+    if (env.memory.write_bursts == bursts) error("payload: no payload or dump was written");
+  endtask
+
   // Name the outcome of an abort near the loss
   function outcome_e classify(logic [31:0] status, logic [31:0] start_counts[NUM_COUNTERS],
                               logic [31:0] end_counts[NUM_COUNTERS]);
@@ -322,8 +361,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 0 && moved[CNT_HEADER_ERROR] == 0 &&
         status[7:0] == 8'h00)
       return OUTCOME_DROPPED;
-    if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 0 &&
-        status[7:0] == (8'h01 | 8'h1 << STATUS_LOCK_LOST))
+    if (moved[CNT_ABORT] == 1 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 0)
       return OUTCOME_ABORT_WITH_LOSS;
     if (moved[CNT_ABORT] == 0 && moved[CNT_LOCK_LOST] == 1 && moved[CNT_HEADER_ERROR] == 1 &&
         status[7:0] == (8'h01 | 8'h1 << STATUS_LOCK_LOST))
@@ -332,9 +370,9 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   endfunction
 
   // Move an ABORT clock by clock across the loss. An abort up to the report clock takes the enable
-  // down before the loss acts and drops it, an abort in the clock after the report is the frame's
-  // reason while the loss is still published and counted, and a later one finds the receive
-  // already ended by the loss.
+  // down before the loss acts and drops it. From the clock after the report on, the abort is the
+  // frame's reason and the loss is still counted, because the header waits for the timestamp
+  // group.
   task automatic abort_sweep();
     outcome_e outcomes[$];
     int with_loss = 0;
@@ -361,11 +399,12 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
       if (outcomes[index] == OUTCOME_ABORT_WITH_LOSS) with_loss++;
       if (outcomes[index] == OUTCOME_LOSS_ENDS && first_ended < 0) first_ended = index;
     end
-    if (with_loss != 1)
-      error($sformatf("abort: %0d clocks give ABORT with LOCK_LOST counted, expected 1", with_loss
-            ));
-    if (first_ended >= 0 && last_dropped > first_ended)
-      error("abort: a loss was dropped by an abort later than one that found the frame ended");
+    if (last_dropped < 0 || with_loss == 0) error("abort: the sweep does not cross the loss");
+    if (first_ended >= 0)
+      error("abort: a loss ended the frame before an abort that came before the timestamp group");
+    foreach (outcomes[index])
+      if (index > 0 && outcomes[index] == OUTCOME_DROPPED && outcomes[index-1] != OUTCOME_DROPPED)
+        error($sformatf("abort step %0d: a loss is dropped after one that was counted", index));
   endtask
 
   // A clean frame after the slip must be received whole
@@ -374,7 +413,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     logic [95:0] clean_nonce = random_nonce();
     logic [31:0] clean_counter = $urandom();
     mnr_model_pkg::mnr_model_frame clean = sts_frame(
-        CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, PAYLOAD_BYTES, clean_key, clean_nonce, clean_counter
+        CODE_LENGTH, PREAMBLE_SYMBOLS, pulses, length, clean_key, clean_nonce, clean_counter
     );
     logic [TIME_WIDTH-1:0] tx_stamp;
     logic [31:0] start_counts[NUM_COUNTERS];

@@ -152,6 +152,8 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     int bursts;
     int acq_shift;
     int figure = 0;
+    int window = 1024;
+    int delim_limit = 4112;
     bit noisy;
 
     // Load the stimulus and its truth, with the loops on as after reset
@@ -212,7 +214,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
       info($sformatf("ACQ_SHIFT %0d", acq_shift));
     end
-    rx_config(1024, 4112, 1);
+
+    // Take the window and delimiter limit of a figure run where the line gives them
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("delim_limit=%d", delim_limit));
+    frame.cfg.rx_window = 16'(window);
+    frame.cfg.rx_delim_limit = 13'(delim_limit);
+    rx_config(window, delim_limit, 1);
 
     // Receive as the figures do, with the AGC and CFAR at a peak 8 times the mean
     if (figure != 0) begin
@@ -313,8 +321,11 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       error($sformatf("timestamp %0.2f cm from the first path, limit %0.1f cm", error_cm, limit_cm
             ));
 
-    // Check the carrier phase held across the delimiter and guard
-    if (sts_pulses != 0) begin
+    // Check the carrier phase held across the delimiter and guard. A bad header ends the receive
+    // before the dump, so the buffer then holds nothing to compare.
+    if (sts_pulses != 0 && !status[1])
+      error($sformatf("RX_STATUS 0x%02h, no dump, so the sequence phase is not checked", status));
+    else if (sts_pulses != 0) begin
       env.read(REG_RX_FIRST_PATH, value);
       tap = int'(value[9:0]);
       if (tap - P_REF_TAP + STS_OFFSET_TAPS < 0 || tap - P_REF_TAP + STS_OFFSET_TAPS >= STS_TAPS_DUMPED)

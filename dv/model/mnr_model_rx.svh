@@ -89,6 +89,7 @@ class mnr_model_rx;
   longint armed_total;
   int armed_angle;
   mnr_model_complex_t armed_sum;
+  mnr_model_complex_t armed_tap_sum;
   logic signed [31:0] armed_carrier_rate;
   logic signed [31:0] armed_clock_rate;
   int armed_jump_offset;
@@ -293,6 +294,7 @@ class mnr_model_rx;
       streamed = (acq_phase == block_size) || (armed && acq_phase == 2);
       result.acq_phases[frame_number] = acq_phase;
       stream_open = 0;
+      armed_tap_sum = '0;
       if (streamed) detector.open();
     end
 
@@ -334,6 +336,7 @@ class mnr_model_rx;
     d.i = engines[0].d(tap).i + engines[1].d(tap).i;
     d.q = engines[0].d(tap).q + engines[1].d(tap).q;
     detector.add(tap, d);
+    if (armed && tap == armed_peak_tap) armed_tap_sum = d;
     close_clock = input_clock;
   endfunction
 
@@ -363,6 +366,7 @@ class mnr_model_rx;
 
   function void end_acquisition_frame(int frame_number);
     bit accepted;
+    longint armed_magnitude = mnr_model_math::magnitude(armed_tap_sum.i, armed_tap_sum.q);
     if (!streamed || !stream_open) return;
 
     // Decide against the rate the derotator runs at, which the loops may have set
@@ -394,7 +398,8 @@ class mnr_model_rx;
     result.detect_frame  = frame_number;
     result.armed_frame   = armed_frame;
     result.confirmed_own = accepted;
-    if (accepted && near_armed(detector.peak_tap)) joint_angle();
+    if (accepted && near_armed(detector.peak_tap)) joint_angle(detector.sum);
+    else if (accepted && 4 * armed_magnitude >= detector.peak) joint_angle(armed_tap_sum);
     if (accepted) begin
       result.acq_peak = detector.peak;
       result.acq_peak_tap = detector.peak_tap;
@@ -426,9 +431,9 @@ class mnr_model_rx;
     return distance <= 1 || distance == taps - 1;
   endfunction
 
-  // Take the angle of both decisions' D together, so that a whole first block keeps its products
-  function void joint_angle();
-    mnr_model_complex_t confirming = detector.sum;
+  // Take the angle of both decisions' D together, so that a whole first block keeps its products.
+  // Away from the arming tap, the confirming frame's D at that tap stands in for its own peak.
+  function void joint_angle(mnr_model_complex_t confirming);
     mnr_model_complex_t combined;
     combined.i = (armed_sum.i + confirming.i) >>> 1;
     combined.q = (armed_sum.q + confirming.q) >>> 1;

@@ -314,6 +314,8 @@ module mnr_acq_detect_tb;
   int arms_seen = 0;
   int joint_cases = 0;
   int joint_before = 0;
+  int far_joint_cases = 0;
+  int far_joint_before = 0;
   int fallback_loads = 0;
   int directed_arms = 0;
   int refusals_seen = 0;
@@ -414,7 +416,7 @@ module mnr_acq_detect_tb;
   // A forced offset puts P_REF that many taps after the peak and makes the frame detect
   // A forced miss raises the threshold above the peak, and same_words streams the last frame again
   task automatic run_frame(int frame_index, int forced_offset = NoOffset, bit force_miss = 0,
-                           bit same_words = 0);
+                           bit same_words = 0, int move_peak = 0, int armed_divisor = 1);
     int code_len;
     int taps;
     int magnitude_bits;
@@ -428,7 +430,9 @@ module mnr_acq_detect_tb;
     bit expect_load;
     bit was_armed;
     bit joint;
+    bit far_joint;
     longint distance;
+    longint armed_i, armed_q;
     decision_values_t own;
     decision_values_t expected;
     bit near;
@@ -460,6 +464,17 @@ module mnr_acq_detect_tb;
         end
       end
       peak_count = 0;
+    end
+
+    // Move the peak off the armed tap and weaken what stays there
+    if (move_peak != 0) begin
+      int from = int'(model_armed_values.tap);
+      int to = (from + move_peak) % taps;
+      words[to] = words[from];
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        words[from].d_i[antenna] = words[from].d_i[antenna] / armed_divisor;
+        words[from].d_q[antenna] = words[from].d_q[antenna] / armed_divisor;
+      end
     end
 
     // Fill noise and plant peaks, sometimes two of equal size
@@ -543,8 +558,22 @@ module mnr_acq_detect_tb;
     distance = (best_tap - model_armed_values.tap + taps) % taps;
     joint = model_armed && (distance <= 1 || distance == taps - 1);
     if (joint) joint_cases++;
-    if (joint) expected_angle = model_angle((peak_i + model_armed_values.sum_i) >>> 1,
-                                            (peak_q + model_armed_values.sum_q) >>> 1);
+
+    // Further off, read this frame at the armed tap and join it when it holds a quarter of the peak
+    armed_i = 0;
+    armed_q = 0;
+    if (model_armed && tap_streamed[model_armed_values.tap]) begin
+      armed_i = words[model_armed_values.tap].d_i[0] + words[model_armed_values.tap].d_i[1];
+      armed_q = words[model_armed_values.tap].d_q[0] + words[model_armed_values.tap].d_q[1];
+    end
+    far_joint = model_armed && !joint && 4 * magnitude_model(armed_i, armed_q) >= best;
+    if (far_joint) far_joint_cases++;
+    if (joint)
+      expected_angle = model_angle((peak_i + model_armed_values.sum_i) >>> 1,
+                                   (peak_q + model_armed_values.sum_q) >>> 1);
+    else if (far_joint)
+      expected_angle = model_angle((armed_i + model_armed_values.sum_i) >>> 1,
+                                   (armed_q + model_armed_values.sum_q) >>> 1);
     else expected_angle = model_angle(peak_i, peak_q);
     expected_rate = model_rate_in_use +
         ((longint'(signed'(16'(expected_angle))) * recip_model[code_len]) >>> 8);
@@ -926,6 +955,18 @@ module mnr_acq_detect_tb;
       failure = "a later detection on the grid was not refused, or one off the grid was";
     end
 
+    // Confirm three taps from the armed tap, which still holds half and then an eighth of the peak
+    $display("[acq_detect] confirming peak three taps from the armed tap");
+    far_joint_before = far_joint_cases;
+    run_frame(FRAME_CASES + 28, 37);
+    run_frame(FRAME_CASES + 29, 37, 1'b0, 1'b1, 3, 2);
+    run_frame(FRAME_CASES + 30, 37);
+    run_frame(FRAME_CASES + 31, 37, 1'b0, 1'b1, 3, 8);
+    if (far_joint_cases != far_joint_before + 1) begin
+      errors++;
+      failure = "the armed tap was not joined exactly when it held a quarter of the peak";
+    end
+
     // Preamble entering in the last frame of a block or just after it
     $display("[acq_detect] preamble entering in the last frames of a block");
     init_late_code();
@@ -960,7 +1001,7 @@ module mnr_acq_detect_tb;
     $display("[acq_detect] %0d receive starts, %0d arms, %0d rate loads, %0d of them wrapped",
              receive_starts, arms_seen, rate_loads_seen, rate_wraps_seen);
     $display("[acq_detect] %0d loads took the arming decision's values, %0d angles were joint",
-             fallback_loads, joint_cases);
+             fallback_loads, joint_cases + far_joint_cases);
     if (fallback_loads < 2) begin
       errors++;
       failure = "no load took the arming decision's values";
@@ -969,7 +1010,7 @@ module mnr_acq_detect_tb;
       errors++;
       failure = "rate loads did not cover a wrap and a chain within one receive";
     end
-    if (decisions - late_decisions != FRAME_CASES + 11 + $size(ReacquireOffsets)) begin
+    if (decisions - late_decisions != FRAME_CASES + 15 + $size(ReacquireOffsets)) begin
       errors++;
       failure = "decision count differs from the frame count";
     end

@@ -729,6 +729,12 @@ class mnr_model_rx;
         (int'(header.fields[PAYLOAD_LENGTH_WIDTH-1:0]) <= int'(cfg.rx_buf_len));
     foreach (header.soft_value[j]) result.header_soft[j] = header.soft_value[j];
     foreach (header.quadrature[j]) result.header_quadrature[j] = header.quadrature[j];
+
+    // Withdraw the sequence verdict of a frame whose header fails
+    if (!result.header_ok) begin
+      result.sts_checked = 0;
+      result.tamper = 0;
+    end
     phase = RX_DONE;
   endfunction
 

@@ -275,10 +275,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     if (sts_pulses == 0 && status[3])
       error($sformatf("RX_STATUS 0x%02h, no check can be made without a sequence", status));
 
-    // Check both loop rates against the channel's offset
+    // Check both loop rates against the channel's offset. Under noise the acquisition's own
+    // estimate can be a few ppm off, so the rates are then reported and compared with the model
+    // alone.
+    if (noisy) info("noisy stimulus, rates not held to the channel's offset");
     env.read(REG_RX_CARRIER_RATE, value);
     info($sformatf("RX_CARRIER_RATE %0d, channel %0.0f", $signed(value), expected_carrier));
-    if (magnitude(
+    if (!noisy && magnitude(
             signed_rate(value) - expected_carrier
         ) > RATE_LIMIT_PPM * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0)
       error($sformatf(
@@ -291,7 +294,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
             ));
     env.read(REG_RX_CLOCK_RATE, value);
     info($sformatf("RX_CLOCK_RATE %0d, channel %0.0f", $signed(value), expected_clock));
-    if (magnitude(signed_rate(value) - expected_clock) > RATE_LIMIT_PPM * 4294.967296)
+    if (!noisy && magnitude(signed_rate(value) - expected_clock) > RATE_LIMIT_PPM * 4294.967296)
       error($sformatf(
             "RX_CLOCK_RATE %0d is more than %0.1f ppm from %0.0f",
             $signed(
@@ -377,6 +380,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     env.expect_reg(REG_RX_FIRST_PATH, {10'd0, 6'(expected.fp_fraction), 6'd0, 10'(expected.fp_tap)},
                    "RX_FIRST_PATH");
     env.expect_reg(REG_RX_CLOCK_RATE, 32'(expected.clock_integral), "RX_CLOCK_RATE");
+    env.expect_reg(REG_RX_CARRIER_RATE, 32'(expected.carrier_rate), "RX_CARRIER_RATE");
     clear_irq();
     env.adc.mode = ADC_SILENT;
   endtask

@@ -360,6 +360,28 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
     super.new(name, env);
   endfunction
 
+  // A failed header withdraws the sequence verdict, so a frame the check flagged shows neither bit
+  task automatic check_withdrawn(mnr_model_pkg::mnr_model_rx_result expected, bit wrong_key,
+                                 string what);
+    logic [31:0] status;
+    env.read(REG_RX_STATUS, status);
+    info($sformatf(
+         "%s: RX_STATUS 0x%02h, model check before the header: early %0d, late %0d, weak %0d",
+         what,
+         status,
+         expected.sts_early,
+         expected.sts_late,
+         expected.sts_low_power
+         ));
+    if (expected.header_ok) error($sformatf("%s: the model decodes the inverted header", what));
+    if (wrong_key && !(expected.sts_early || expected.sts_late || expected.sts_low_power))
+      error($sformatf("%s: the wrong key left no flag to withdraw, so nothing is shown", what));
+    if (status[STATUS_HEADER_OK] || status[STATUS_STS_CHECKED] || status[STATUS_TAMPER])
+      error($sformatf("%s: RX_STATUS 0x%02h keeps a verdict after a failed header", what, status));
+    if (!status[STATUS_VALID] || !status[STATUS_TS_VALID])
+      error($sformatf("%s: RX_STATUS 0x%02h without VALID and TS_VALID", what, status));
+  endtask
+
   virtual task run();
     int pulses = 128;
     int ppm = 0;
@@ -367,9 +389,12 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
     int code_len = 127;
     int pre_symbols = 64;
     int compared = 0;
+    int flip_bit = -1;
+    bit wrong_key = $test$plusargs("wrong_key");
     longint error_units;
 
     void'($value$plusargs("pulses=%d", pulses));
+    void'($value$plusargs("flip_header=%d", flip_bit));
     void'($value$plusargs("ppm=%d", ppm));
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("code_len=%d", code_len));
@@ -405,7 +430,10 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       commit_key(key, nonce, counter, what);
       send(frame, tx_stamp);
       env.expect_reg(REG_COUNTER, counter + 32, $sformatf("%s: COUNTER after the frame", what));
-      commit_key(key, nonce, counter, what);
+
+      // Receive under the inverted key where the line asks for a sequence that cannot match
+      if (wrong_key) frame.key = ~key;
+      commit_key(frame.key, nonce, counter, what);
 
       // Play it back from a random phase
       delay = env.board.tx_model.frame_samples(frame) + 9000 + $urandom_range(0, 2000);
@@ -414,6 +442,17 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
                          ));
       rx_config(1024, 4112, 1);
       env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
+
+      // Invert one header bit on the way back
+      env.adc.flip_first.delete();
+      env.adc.flip_last.delete();
+      if (flip_bit >= 0) begin
+        longint header = longint'(env.board.tx_model.header_start(frame));
+        longint first = longint'(launch_index) + header +
+            longint'(flip_bit) * HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES;
+        env.adc.add_flip(first, first + HEADER_PERIODS_PER_BIT * DATA_PERIOD_SAMPLES - 1);
+        info($sformatf("%s: header bit %0d inverted", what, flip_bit));
+      end
       rx_cycle = rx_start_clock(frame, delay);
       clocks = arrival_clock(delay, env.board.tx_model.frame_samples(frame)) - longint'(rx_cycle);
       frame.cfg.rx_delayed = 1'b1;
@@ -445,7 +484,8 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
            string'(expected.header_ok ? "good" : "bad")
            ));
       report_sequence(expected, what);
-      if (!expected.sts_checked) error($sformatf("%s: the model made no sequence check", what));
+      if (!expected.sts_checked && flip_bit < 0)
+        error($sformatf("%s: the model made no sequence check", what));
 
       // Compare the timestamp with the delay and the model
       env.read(REG_RX_TS_LO, low);
@@ -472,14 +512,18 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       if (expected.header_ok) check_payload_bytes(frame, what);
       expected_cfg  = frame.cfg;
       expected_code = frame.code;
-      check_sequence(1'b0, expected, what);
+      if (flip_bit >= 0) check_withdrawn(expected, wrong_key, what);
+      else check_sequence(wrong_key, expected, what);
       increments = '{default: 0};
       increments[CNT_HEADER_ERROR] = int'(!expected.header_ok);
+      increments[CNT_TAMPER] = int'(expected.tamper);
       env.expect_counters(start_counts, increments, what);
       clear_irq();
+      env.adc.flip_first.delete();
+      env.adc.flip_last.delete();
       env.adc.mode = ADC_SILENT;
     end
-    if (compared == 0) error("no round had a good header, so no dump was compared");
+    if (compared == 0 && flip_bit < 0) error("no round had a good header, so no dump was compared");
   endtask
 endclass
 

@@ -559,14 +559,16 @@ module mnr_acq_detect_tb;
     joint = model_armed && (distance <= 1 || distance == taps - 1);
     if (joint) joint_cases++;
 
-    // Further off, read this frame at the armed tap and join it when it holds a quarter of the peak
+    // Two to four taps off, read this frame at the armed tap and join it when it holds a quarter of
+    // the peak
     armed_i = 0;
     armed_q = 0;
     if (model_armed && tap_streamed[model_armed_values.tap]) begin
       armed_i = words[model_armed_values.tap].d_i[0] + words[model_armed_values.tap].d_i[1];
       armed_q = words[model_armed_values.tap].d_q[0] + words[model_armed_values.tap].d_q[1];
     end
-    far_joint = model_armed && !joint && 4 * magnitude_model(armed_i, armed_q) >= best;
+    far_joint = model_armed && !joint && (distance <= 4 || distance >= taps - 4) &&
+        4 * magnitude_model(armed_i, armed_q) >= best;
     if (far_joint) far_joint_cases++;
     if (joint)
       expected_angle = model_angle((peak_i + model_armed_values.sum_i) >>> 1,
@@ -955,16 +957,19 @@ module mnr_acq_detect_tb;
       failure = "a later detection on the grid was not refused, or one off the grid was";
     end
 
-    // Confirm three taps from the armed tap, which still holds half and then an eighth of the peak
-    $display("[acq_detect] confirming peak three taps from the armed tap");
+    // Confirm three taps from the armed tap, which holds half and then an eighth of the peak, then
+    // five taps from it with half
+    $display("[acq_detect] confirming peak three and five taps from the armed tap");
     far_joint_before = far_joint_cases;
     run_frame(FRAME_CASES + 28, 37);
     run_frame(FRAME_CASES + 29, 37, 1'b0, 1'b1, 3, 2);
     run_frame(FRAME_CASES + 30, 37);
     run_frame(FRAME_CASES + 31, 37, 1'b0, 1'b1, 3, 8);
+    run_frame(FRAME_CASES + 32, 37);
+    run_frame(FRAME_CASES + 33, 37, 1'b0, 1'b1, 5, 2);
     if (far_joint_cases != far_joint_before + 1) begin
       errors++;
-      failure = "the armed tap was not joined exactly when it held a quarter of the peak";
+      failure = "the armed tap was not joined exactly when it held a quarter of the peak nearby";
     end
 
     // Preamble entering in the last frame of a block or just after it
@@ -1010,7 +1015,7 @@ module mnr_acq_detect_tb;
       errors++;
       failure = "rate loads did not cover a wrap and a chain within one receive";
     end
-    if (decisions - late_decisions != FRAME_CASES + 15 + $size(ReacquireOffsets)) begin
+    if (decisions - late_decisions != FRAME_CASES + 17 + $size(ReacquireOffsets)) begin
       errors++;
       failure = "decision count differs from the frame count";
     end

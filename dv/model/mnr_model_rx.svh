@@ -399,7 +399,8 @@ class mnr_model_rx;
     result.armed_frame   = armed_frame;
     result.confirmed_own = accepted;
     if (accepted && near_armed(detector.peak_tap)) joint_angle(detector.sum);
-    else if (accepted && 4 * armed_magnitude >= detector.peak) joint_angle(armed_tap_sum);
+    else if (accepted && paired_armed(detector.peak_tap) && 4 * armed_magnitude >= detector.peak)
+      joint_angle(armed_tap_sum);
     if (accepted) begin
       result.acq_peak = detector.peak;
       result.acq_peak_tap = detector.peak_tap;
@@ -429,6 +430,12 @@ class mnr_model_rx;
   function bit near_armed(int tap);
     int distance = ((tap - armed_peak_tap) % taps + taps) % taps;
     return distance <= 1 || distance == taps - 1;
+  endfunction
+
+  // A peak two to four taps from the armed one may lie on the other path of a pair
+  function bit paired_armed(int tap);
+    int distance = ((tap - armed_peak_tap) % taps + taps) % taps;
+    return (distance >= 2 && distance <= 4) || (distance >= taps - 4 && distance <= taps - 2);
   endfunction
 
   // Take the angle of both decisions' D together, so that a whole first block keeps its products.
@@ -729,12 +736,6 @@ class mnr_model_rx;
         (int'(header.fields[PAYLOAD_LENGTH_WIDTH-1:0]) <= int'(cfg.rx_buf_len));
     foreach (header.soft_value[j]) result.header_soft[j] = header.soft_value[j];
     foreach (header.quadrature[j]) result.header_quadrature[j] = header.quadrature[j];
-
-    // Withdraw the sequence verdict of a frame whose header fails
-    if (!result.header_ok) begin
-      result.sts_checked = 0;
-      result.tamper = 0;
-    end
     phase = RX_DONE;
   endfunction
 

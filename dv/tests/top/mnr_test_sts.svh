@@ -360,13 +360,13 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
     super.new(name, env);
   endfunction
 
-  // A failed header withdraws the sequence verdict, so a frame the check flagged shows neither bit
-  task automatic check_withdrawn(mnr_model_pkg::mnr_model_rx_result expected, bit wrong_key,
-                                 string what);
+  // A failed header leaves the sequence verdict of the timestamp group as it was
+  task automatic check_failed_header(mnr_model_pkg::mnr_model_rx_result expected, bit wrong_key,
+                                     string what);
     logic [31:0] status;
     env.read(REG_RX_STATUS, status);
     info($sformatf(
-         "%s: RX_STATUS 0x%02h, model check before the header: early %0d, late %0d, weak %0d",
+         "%s: RX_STATUS 0x%02h, model check: early %0d, late %0d, weak %0d",
          what,
          status,
          expected.sts_early,
@@ -374,10 +374,19 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
          expected.sts_low_power
          ));
     if (expected.header_ok) error($sformatf("%s: the model decodes the inverted header", what));
-    if (wrong_key && !(expected.sts_early || expected.sts_late || expected.sts_low_power))
-      error($sformatf("%s: the wrong key left no flag to withdraw, so nothing is shown", what));
-    if (status[STATUS_HEADER_OK] || status[STATUS_STS_CHECKED] || status[STATUS_TAMPER])
-      error($sformatf("%s: RX_STATUS 0x%02h keeps a verdict after a failed header", what, status));
+    if (wrong_key && !expected.tamper)
+      error($sformatf("%s: the model passes a sequence under the wrong key", what));
+    if (status[STATUS_HEADER_OK])
+      error($sformatf("%s: RX_STATUS 0x%02h claims HEADER_OK", what, status));
+    if (status[STATUS_STS_CHECKED] != expected.sts_checked ||
+        status[STATUS_TAMPER] != expected.tamper)
+      error($sformatf(
+            "%s: RX_STATUS 0x%02h, model STS_CHECKED %0d and TAMPER %0d",
+            what,
+            status,
+            expected.sts_checked,
+            expected.tamper
+            ));
     if (!status[STATUS_VALID] || !status[STATUS_TS_VALID])
       error($sformatf("%s: RX_STATUS 0x%02h without VALID and TS_VALID", what, status));
   endtask
@@ -484,8 +493,7 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
            string'(expected.header_ok ? "good" : "bad")
            ));
       report_sequence(expected, what);
-      if (!expected.sts_checked && flip_bit < 0)
-        error($sformatf("%s: the model made no sequence check", what));
+      if (!expected.sts_checked) error($sformatf("%s: the model made no sequence check", what));
 
       // Compare the timestamp with the delay and the model
       env.read(REG_RX_TS_LO, low);
@@ -512,11 +520,11 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       if (expected.header_ok) check_payload_bytes(frame, what);
       expected_cfg  = frame.cfg;
       expected_code = frame.code;
-      if (flip_bit >= 0) check_withdrawn(expected, wrong_key, what);
+      if (flip_bit >= 0) check_failed_header(expected, wrong_key, what);
       else check_sequence(wrong_key, expected, what);
       increments = '{default: 0};
       increments[CNT_HEADER_ERROR] = int'(!expected.header_ok);
-      increments[CNT_TAMPER] = int'(expected.tamper);
+      increments[CNT_TAMPER] = int'(expected.tamper && expected.header_ok);
       env.expect_counters(start_counts, increments, what);
       clear_irq();
       env.adc.flip_first.delete();

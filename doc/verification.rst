@@ -620,7 +620,9 @@ count equal but changes the dump under a clock offset.
        the only counter that moves
      - Specification, Sequence estimate and Consistency check. Requirements,
        correctness points
-       Passes at 0 ppm for P = 128, 1,024 and 4,096. The four offset lines
+     - The line with the inverted header bit and key passes with
+       RX_STATUS 0x59, where the model's check finds WEAK. Passes at 0 ppm
+       for P = 128, 1,024 and 4,096. The four offset lines
        fail and are marked expected to fail. Their preamble words and RX_TS
        match the model, but in every line a round with slips inside the
        sequence window has sequence words and RX_STS_POWER that differ

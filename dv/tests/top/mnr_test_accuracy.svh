@@ -310,6 +310,8 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     int strict_loads = 0;
     int ratio_offset = 0;
     int slip = 0;
+    int window = 1024;
+    int delim_limit = 4112;
     bit noisy;
 
     // Load the stimulus and its truth, with the loops on as after reset
@@ -378,7 +380,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
       info($sformatf("ACQ_SHIFT %0d", acq_shift));
     end
-    rx_config(1024, 4112, 1);
+
+    // Take the window and delimiter limit of a figure run where the line gives them
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("delim_limit=%d", delim_limit));
+    frame.cfg.rx_window = 16'(window);
+    frame.cfg.rx_delim_limit = 13'(delim_limit);
+    rx_config(window, delim_limit, 1);
 
     // Receive as the figures do, with the AGC and CFAR at a peak 8 times the mean
     if (figure != 0) begin
@@ -455,12 +463,15 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     if (sts_pulses == 0 && status[3])
       error($sformatf("RX_STATUS 0x%02h, no check can be made without a sequence", status));
 
-    // Check both loop rates against the channel's offset. RX_CARRIER_RATE holds the acquisition's
-    // load, so a forced offset moves it.
+    // Check both loop rates against the channel's offset
+    // RX_CARRIER_RATE holds the acquisition's load, so a forced offset moves it. Under noise the
+    // acquisition's own estimate can be a few ppm off, so the rates are then reported and compared
+    // with the model alone.
     expected_carrier += real'(mnr_tb_track_log::carrier_offset);
+    if (noisy) info("noisy stimulus, rates not held to the channel's offset");
     env.read(REG_RX_CARRIER_RATE, value);
     info($sformatf("RX_CARRIER_RATE %0d, channel %0.0f", $signed(value), expected_carrier));
-    if (magnitude(
+    if (!noisy && magnitude(
             signed_rate(value) - expected_carrier
         ) > RATE_LIMIT_PPM * 1.0e-6 * carrier_hz / SAMPLE_RATE * 4294967296.0)
       error($sformatf(
@@ -473,7 +484,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
             ));
     env.read(REG_RX_CLOCK_RATE, value);
     info($sformatf("RX_CLOCK_RATE %0d, channel %0.0f", $signed(value), expected_clock));
-    if (magnitude(signed_rate(value) - expected_clock) > RATE_LIMIT_PPM * 4294.967296)
+    if (!noisy && magnitude(signed_rate(value) - expected_clock) > RATE_LIMIT_PPM * 4294.967296)
       error($sformatf(
             "RX_CLOCK_RATE %0d is more than %0.1f ppm from %0.0f",
             $signed(
@@ -503,8 +514,11 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       error($sformatf("timestamp %0.2f cm from the first path, limit %0.1f cm", error_cm, limit_cm
             ));
 
-    // Check the carrier phase held across the delimiter and guard
-    if (sts_pulses != 0) begin
+    // Check the carrier phase held across the delimiter and guard. A bad header ends the receive
+    // before the dump, so the buffer then holds nothing to compare.
+    if (sts_pulses != 0 && !status[1])
+      error($sformatf("RX_STATUS 0x%02h, no dump, so the sequence phase is not checked", status));
+    else if (sts_pulses != 0) begin
       env.read(REG_RX_FIRST_PATH, value);
       tap = int'(value[9:0]);
       if (tap - P_REF_TAP + STS_OFFSET_TAPS < 0 || tap - P_REF_TAP + STS_OFFSET_TAPS >= STS_TAPS_DUMPED)
@@ -559,6 +573,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     env.expect_reg(REG_RX_FIRST_PATH, {10'd0, 6'(expected.fp_fraction), 6'd0, 10'(expected.fp_tap)},
                    "RX_FIRST_PATH");
     env.expect_reg(REG_RX_CLOCK_RATE, 32'(expected.clock_integral), "RX_CLOCK_RATE");
+    env.expect_reg(REG_RX_CARRIER_RATE, 32'(expected.carrier_rate), "RX_CARRIER_RATE");
     clear_irq();
     env.adc.mode = ADC_SILENT;
   endtask

@@ -336,18 +336,29 @@ fixed.
        trial held the phase within 0.13 turn, but the last block's
        proportional kick stayed in the carrier rate held through header and
        payload (4,547 against the 3,000 lock limit of track_loop), so it was
-       taken out. Loading the integrator alone after the last block is the
-       next candidate.
-     - Not covered.
+       taken out. Fixed. The sequence has shifts of its own (TRACK_SEQUENCE,
+       reset SEQ_CARRIER_KP 0 and SEQ_CARRIER_KI 3), and the update of the
+       last block loads the integrators alone (specification, Sequence
+       updates).
+     - Unit test track_loop at +40 ppm with the acquisition 1.2 ppm off, 30
+       preamble updates and 32 blocks at L = 127: 0.477 turn against H before
+       the change (fails), 0.102 turn after. Top-level acc_file on
+       seq_reach_n36: RX_STATUS 0x59 (TAMPER, header error) before, 0x4f
+       after, equal to the model.
    * - A 25 dB tone starts at symbol 58 of a 64-symbol preamble at L = 31 and
        is found under freeze. The 1,024 records of settling end after the
        delimiter is confirmed, so H holds about 10 frames with the tone not
        removed, and the restart request after the confirmation marks
        nothing.
      - medium
-     - Mark the frame UNVERIFIED for a request, or a settle still running,
-       once a candidate is pending or confirmed.
-     - Not covered.
+     - Fixed. A gain step from the clock of a candidate to its rejection, and
+       an unforced step (a notch restart request) within 1,024 clocks after
+       the confirmation, mark the frame UNVERIFIED unless a writing frame
+       follows before the confirmation (specification, Notches).
+     - Top-level notch_file on notch_late_settle: RX_STATUS 0x47 before the
+       change (fails), 0x67 with UNVERIFIED counted once after, equal to the
+       model. Unit test rxctrl_policy, which fails on a copy without the
+       mark.
    * - The AGC unit guide sets UNVERIFIED for a forced step while a
        candidate is pending and counts AGC_RESTART before the estimator's
        first frame, while the specification does neither.
@@ -387,8 +398,11 @@ fixed.
        engine in the clock after the candidate report, which the
        specification does not state.
      - low
-     - State that clock and derive the limit from it, allowing one skip.
-     - Not covered.
+     - Stated. The stop reaches the engine's policy 21 clocks after tap
+       P_REF + 1 enters the engine, which gives 8L - 62 with one skip and no
+       clock of margin (specification, Acquisition).
+     - Top-level rx_refuse at both limits and the receive control checker's
+       stop assertion. No test of the stop clock itself.
 
 Review of the confirming acquisition, the data updates and the loss of lock
 --------------------------------------------------------------------------
@@ -458,3 +472,98 @@ specification only, without the RTL. The first-path changes gave no case.
      - low
      - Fixed in the counter table and in the receive control guide.
      - Top-level acc_file on acc_ppm_step counts one DELIM_TIMEOUT.
+
+Review of the sequence clock loop, the loss of lock after the delimiter and the joint angle
+-------------------------------------------------------------------------------------------
+
+The sequence shifts and clock loop, the loss of lock watched through the
+sequence and the header, the end of a frame on such a loss, the notch and
+gain-step marking of UNVERIFIED and the joint angle of acquisition over up to
+four taps were reviewed against the requirements and the specification only,
+without the RTL. The loop figures of the review were stepped by hand, not
+simulated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - A loop still pulling in after a short accumulation carries more than
+       1/8 turn into the header. With L = 127, N = 24, P = 0, +20 ppm and the
+       acquisition 2 ppm off, the header bits reach 0.15 to 0.19 turn and a
+       flag at 1/8 turn ends a frame that decodes.
+     - medium
+     - Partly fixed. Records are flagged beyond 3/16 turn and the lock is
+       lost at three flags of eight. The N = 48, P = 128 case keeps the lock,
+       while the N = 24 case still reaches 0.19 turn and loses it at header
+       bit 2. Flagging a data record on a wrap, two records beyond 1/8 turn
+       with opposite signs, is the next candidate.
+     - Unit test track_loop. Open, in the known issues.
+   * - A loss in the sequence ends the header before the timestamp group, so
+       a carrier jump made by an attacker hides the TAMPER verdict of the
+       frame.
+     - medium
+     - Fixed. A loss before any header result waits for the timestamp group,
+       which carries STS_CHECKED and TAMPER as checked, and the header then
+       ends (specification, Loss of lock after the delimiter).
+     - Top-level rx_slip +seed=160 and acc_file on slip_seq_phase, against
+       the model.
+   * - A forced gain step while a candidate is pending marks nothing, and a
+       12-step change then sets WEAK on a clean frame, which is reported and
+       counted as TAMPER.
+     - medium
+     - Fixed. Every gain step from the clock of the candidate to its
+       rejection marks the frame UNVERIFIED unless a writing frame follows
+       before the confirmation.
+     - Unit test rxctrl_policy, forced-step scenarios.
+   * - A notch request after the confirmation marks the frame even when the
+       tone started in the sequence, so a tone switched on there withholds
+       every check.
+     - medium
+     - Fixed. Only an unforced step within 1,024 clocks after the
+       confirmation marks the frame, which covers a settle running at the
+       confirmation.
+     - Unit test rxctrl_policy. No top-level line with a tone that starts in
+       the sequence.
+   * - The joint angle of acquisition at any distance can average in a false
+       arming peak of a block that the preamble entered late.
+     - medium
+     - Fixed. The armed tap is joined only within four taps (modulo 8L) and
+       at a quarter of the confirming peak.
+     - Unit test acq_detect, directed pairs three taps off at one half and
+       one eighth of the peak and five taps off.
+   * - The sequence power rule G = (F - 8) K overstates the preamble power
+       after left-out delimiter frames, 9.5 dB at F = 10 with a 16-symbol
+       preamble, and at F = 8 WEAK always holds.
+     - low
+     - Stated with its bound 20 log10((F - 4)/(F - 8)) dB (specification,
+       Consistency check). G = N_w K would remove it and was not built.
+     - Not covered. In the known issues.
+   * - A skip or repeat inside a sequence block puts its clock error up to
+       half a sample off, in about two blocks of three at 40 ppm.
+     - low
+     - Stated (specification, Sequence updates). At the reset shifts it moves
+       the pulse by at most 0.03 sample.
+     - Not covered.
+   * - The message record of a round does not carry LOCK_LOST.
+     - low
+     - None. The record word is the sequencer's, and a round message that
+       loses lock in the payload shows PAYLOAD_OK clear only.
+     - In the known issues.
+   * - A step whose first sample reaches the correlator in the clock of the
+       candidate falls between the accumulation rule and the pending rule.
+     - low
+     - Fixed. Pending starts in the clock of the candidate event.
+     - Not covered by a test of that clock.
+   * - The tracking guide gave the offset of the reach test as 1.2 ppm and
+       33,500 units, which is 1.2 ppm only near 6.5 GHz.
+     - low
+     - Fixed. The guide names the testbench's 6.5 GHz carrier.
+     - Unit test track_loop.
+   * - The loss table does not say whether the header bound and the loss in
+       one clock count HEADER_ERROR once or twice.
+     - low
+     - Fixed. The sequencer counts one HEADER_ERROR.
+     - Top-level rx_slip lines, which count the counters.

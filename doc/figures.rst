@@ -346,8 +346,10 @@ and RX_TS lies 56.7 cm early. The same frame at the gain where the AGC settled,
 played without the steps, is stamped 0.35 cm early in acc_file and 0.1 cm
 late in the figures testbench without AGC. The miss therefore comes with the
 gain steps, which delay the detection by five symbol periods and leave 53
-frames in the estimate instead of 58. The first-path search
-was not traced further. The other misses of that run lie 3.2 to 17.5 cm early,
+frames in the estimate instead of 58. The two-path fit took noise two
+samples ahead of the pulse as a second path, which the rule One path or two
+allows in about 1 of 1,000 single-path frames at this SNR. H holds one gain,
+and the steps only change its noise and its position on the grid. The other misses of that run lie 3.2 to 17.5 cm early,
 where noise lifts a tap ahead of the first path over the leading-edge
 threshold. Since the arrival angle is drawn, seed 1195 arrives at -41.9
 degrees, and one trial of it was stamped 1.8 cm early.
@@ -361,7 +363,15 @@ lists every miss with its profile.
 The three clean multipath frames that were flagged (seeds 71131, 71151 and
 71383) have a first path within 0.6 dB of the strongest, 1.8 to 3.2 samples
 ahead of it. Each counted a delimiter timeout and a header error in its
-window, and one was stamped 915 m off. They were not traced further.
+window, and one was stamped 915 m off. In both acquisitions of each frame the
+arming and the confirming peaks fell on the two paths of the near-equal pair,
+2 to 4 taps apart, so the load took the carrier angle of two frame products,
+5.5 to 6.3 ppm off. The loops lost lock, and after the second acquisition the
+header failed and WEAK was set. Acquisition now joins the armed tap with a
+confirming peak up to four taps away (specification, Acquisition). The three
+frames are the top-level lines acc_file +seed=115 to 117 and now end with
+RX_STATUS 0x4f and no counter, within 5 cm. The tamper figure was not run
+again on this change.
 
 The EARLY_TAPS setting was chosen on shorter runs that used options of the
 harness of commit d738c45 that fix the copy distance and power (--copy-advance, --copy-db) and write

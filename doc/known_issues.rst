@@ -15,15 +15,13 @@ Features not built or not complete
 
    * - Feature
      - State
-   * - Clock loop during the sequence
-     - The carrier loop updates once per AES block in the sequence, but the
-       clock error is not formed from sequence blocks, because one block spans
-       up to two thirds of a sample of drift at 40 ppm. The clock loop holds
-       through the sequence and resumes on the header's data records.
-   * - Loss of lock after the delimiter
-     - Loss of lock is watched only in the preamble. A slip in the sequence,
-       header or payload goes unseen until the header CRC or the frame check
-       fails.
+   * - Loss of lock in the payload
+     - A loss reported in the payload does not end the receive early. The
+       payload and its DMA run to their end, and the header group then
+       carries LOCK_LOST with PAYLOAD_OK clear, because the sequencer leaves
+       SEQ_RX_PAYLOAD only when the DMA ends. The message record of a round
+       does not carry LOCK_LOST, so a round message that loses lock in the
+       payload shows PAYLOAD_OK clear only.
    * - Formal proofs
      - The sequencer state bounds and the DMA transfer order are bounded
        proofs (10 and 12 clocks from reset), because induction on the 40-bit
@@ -48,10 +46,6 @@ Features not built or not complete
        loopback test on the synthesized mnr_top was not run, because its
        Verilator build needs about 20 GB. The reset from X in Icarus passed
        on the netlist of commit 65fbdb8.
-   * - Synthesis of the current tree
-     - The whole design was not synthesized after the rework of this tree.
-       The units that changed were synthesized alone (doc/synthesis.rst).
-       The full synthesis in doc/synthesis.rst is of an earlier tree.
 
 Targets not met or not measured
 -------------------------------
@@ -66,14 +60,17 @@ changes of this tree and met (doc/figures.rst).
      - Target
      - Best measured
    * - First-path unit area
-     - At most 35,000 cells (`make -C syn synth DESIGN_NAME=mnr_rx_fp`)
+     - At most 35,000 cells (`make -C syn synth DESIGN_NAME=mnr_rx_fp
+       PNR_PARAMS_mnr_rx_fp=`)
      - 71,220 cells after two attempts (127,832 before), without the RAKE
-       weight scaler of 7,715 cells added later. Testing one fit candidate a
+       weight scaler of 7,715 cells added later, and 75,754 with it at commit
+       5fb2321. Testing one fit candidate a
        clock within the fit's 2,400 clocks keeps seven multipliers busy, and
        the power pipeline and the 15-tap window add about 21,000 cells.
    * - Tracking unit area
      - At most 20,000 cells (`make -C syn synth DESIGN_NAME=mnr_rx_track`)
-     - 26,343 cells after two attempts (69,606 before). The detector's two
+     - 26,343 cells after two attempts (69,606 before), and 26,861 with the
+       clock loop of the sequence added on this tree. The detector's two
        multipliers and CORDIC and the phase unit, which was not reworked,
        hold most of it.
    * - Delimiter area
@@ -102,12 +99,15 @@ gives its reason there.
      - Failure
    * - acc_file on acc_figure_1195.adc
      - The worst frame of the acquisition figure on an earlier tree (seed
-       1195, +36.2 ppm, two AGC steps). The first-path search returns tap 62
-       at -3/64, about two samples ahead of the true path, so RX_TS is
-       56.7 cm early. The model agrees with the design. The same frame at a
-       fixed gain is stamped within 0.4 cm, so the miss comes with the gain
-       steps, which leave 53 frames in the estimate instead of 58. Not
-       traced further.
+       1195, +36.2 ppm, two AGC steps). The two-path fit of One path or two
+       takes noise two samples ahead of the pulse as a second path (G of
+       54,269 against E2*/128 of 50,717 and eight floors of 40,064), so the
+       first path is tap 62 at -3/64 and RX_TS is 56.7 cm early, while the
+       one-path fit gives tap 64 at -11/64, within 0.4 cm. H holds one gain,
+       and a noiseless replay keeps one path. The gain steps only change the
+       noise in H and move the pulse 0.18 sample on the grid. The model
+       agrees with the design. It is a noise event of the rule (see
+       Weaknesses).
    * - sts_loopback +seed=81 with a 16-symbol preamble and a payload
      - The model and the design both acquire in frame 11 of the 16-symbol
        preamble and miss the header. A short preamble needs E + N >= S + 9
@@ -119,25 +119,17 @@ gives its reason there.
 Open design review cases
 ------------------------
 
-The reviews of the changed architecture (doc/design_review.rst) left these
-cases open:
+The reviews of the changed architecture (doc/design_review.rst) left this
+case open:
 
-- The sequence loop keeps the preamble gains, so it follows at most 1/64 turn
-  a block, and with the acquisition 1.2 ppm off the phase can slip by half
-  turns and set WEAK (high). Separate sequence gains (SEQ_KP 1, SEQ_KI 2)
-  held the phase within 0.13 turn but left the last block's proportional
-  kick in the carrier rate held through header and payload, beyond the
-  3,000-unit lock limit of the track_loop test, so they were taken out.
-- A notch whose settling after a late find ends after the delimiter
-  candidate marks nothing, while H holds frames with the tone not removed
-  (medium).
-- The P_REF upper limit of 8L - 62 rests on a stop clock that the
-  specification does not state (low). The delimiter now publishes its events
-  13 clocks after the record and is busy for 18 clocks a record, so at
-  P_REF = 8L - 62 no clock of margin is left.
-- The sequence power rule still scales by the frame count, which is off by up
-  to two frames after a replaced or rejected candidate, and by the gain of
-  the frames before a forced step while a candidate was pending (low).
+- A loop still pulling in after a short accumulation can pass 3/16 turn in
+  the first header bits and lose the lock on a frame that would decode
+  (medium). With L = 127, N = 24, P = 0, +20 ppm and the acquisition 2 ppm
+  off, header bit 2 reaches 0.19 turn and the frame ends with HEADER_ERROR
+  and LOCK_LOST. Flagging a data record on a wrap instead of on its size is
+  the next candidate. The false-loss rate on clean frames was checked on
+  four -15 dB lines only (acc_file +seed=174 to 177) and not at the scale of
+  the figures.
 
 Weaknesses
 ----------
@@ -178,11 +170,6 @@ Weaknesses
        the receive), so a receive opened late on a 16-symbol preamble at
        ACQ_BLOCK 8 misses it.
      - Specification, Acquisition
-   * - Three of 500 clean multipath frames of the tamper figure were flagged,
-       each with a first path within 0.6 dB of the strongest and 1.8 to 3.2
-       samples ahead of it, and each after a delimiter timeout and a header
-       error in its window. One was stamped 915 m off. Not traced.
-     - make figures FIGURES=tamper (doc/figures.rst)
    * - Acquisition scales a block word by the larger of the frame shift and
        its own shift. A sample that grew beyond the frame before takes its
        own larger shift, so within such a frame the scaling is monotonic
@@ -243,8 +230,69 @@ Weaknesses
    * - Data records of the header and payload are flipped by hard decisions
        before the Viterbi decoder has corrected them, a record whose span
        holds a slip can be off by up to half a sample in its clock error, and
-       a last group of fewer than eight payload periods gives no record.
-     - Unit guide of the tracking unit, track_loop
+       a last group of fewer than eight payload periods gives no record. A
+       sequence block that holds a skip or repeat gives a clock error up to
+       half a sample off too, in about two blocks of three at 40 ppm, which
+       moves the pulse by at most 0.03 sample at the reset shifts.
+     - Unit guide of the tracking unit, track_loop, specification, Sequence
+       updates
+   * - The two-path rule of One path or two takes a false second path, about
+       two samples early, in about 1 of 1,000 single-path frames at -15 dB
+       (a Monte Carlo of the specified fit, 3 or 4 of 3,000 frames at peak to
+       floor ratios of 300 and 700). A noise term of 16 floors removed it in
+       2,000 frames but lost close pairs at low SNR (192 instead of 240 of
+       300 for a path 3 dB down, one sample ahead). Not changed.
+     - Top-level acc_file on acc_figure_1195
+   * - At the reset SEQ_CLOCK_KP 4 and SEQ_CLOCK_KI 10 the sequence clock loop
+       is weak, like the preamble's, because the clock rate follows the
+       carrier integrator through CLOCK_RATIO. With CLOCK_RATIO 102 units
+       (1.25%) off, a 0.47 ppm clock error at the confirmation is 0.35 ppm at
+       the end of a P = 4,096 sequence. A forced error of the acquisition's
+       clock load alone is gone after the first preamble update.
+     - Top-level acc_file +seed=160 to 163
+   * - RX_CLOCK_RATE holds the last clock rate presented to the front, which
+       includes the data loop's proportional term, so after the payload it
+       can read up to 1.8 ppm off the channel (1.6 ppm at -15 dB).
+     - Top-level acc_file +seed=162, 163 and 174
+   * - A data loop that has slipped by exactly half a turn is not seen by the
+       loss of lock, because its decisions turn with it. The header CRC or
+       the frame check fails instead.
+     - Specification, Loss of lock
+   * - The sequence power rule overstates the preamble power by up to
+       20 log10((F - 4)/(F - 8)) dB after left-out delimiter frames (1.9 dB
+       at F = 24), and at F = 8 WEAK always holds, so a frame needs a
+       preamble that keeps F well above 8.
+     - Specification, Consistency check
+   * - acc_file holds the loop rates to the channel's offset only on
+       noiseless stimuli. On noisy ones the rates are printed and compared
+       with the model alone, because the acquisition's own load can be a few
+       ppm off at -15 dB (4.4 ppm on acc_file +seed=177 at L = 31).
+     - Top-level acc_file
+   * - The receive model does not time TS_VALID or the header result. It
+       places the header result 24 clocks after the last header sample and
+       the timestamp group at the end of the sequence (P > 0) or at the
+       confirmation (P = 0), and data records as on a steady stream. A loss
+       or notch request close to those clocks can be predicted on the wrong
+       side. The model stops at the header result, so rx_slip with a slip in
+       the payload takes the loss from the tracking unit's report and checks
+       only the stated end of the frame.
+     - dv/model, top-level rx_slip
+   * - The expected values of the rx_result unit test were written with the
+       design, not from an independent model. Only the directed frames of
+       acq_detect reach the joint angle over two to four taps, and no
+       top-level line has a tone that starts in the sequence.
+     - Unit tests rx_result and acq_detect
+   * - make synth maps identical instances once through slang's instance
+       caching, which its authors call experimental. The elaborated modules
+       with and without it were compared once on the whole design and were
+       identical. The netlist then holds one module for identical instances,
+       named after one instance's path.
+     - make synth, doc/synthesis.rst
+   * - make -C syn synth DESIGN_NAME=mnr_rx_fp gives the reduced layout size
+       of the first-path unit, because the synthesis takes the unit's layout
+       parameters. Its full size needs PNR_PARAMS_mnr_rx_fp= on the command
+       line, which the first-path area figure uses.
+     - syn/Makefile
    * - A tone must stand about 8.5 dB above the rest of the window to be
        found (NOTCH_FIND 224). Two strong paths 1 to 3 samples apart with
        different phases in a noiseless channel can pass NOTCH_FIND, a DC

@@ -237,8 +237,9 @@ Full design
 ~~~~~~~~~~~
 
 The two tables below were printed by scripts/synth_table.py from the reports,
-the netlist and the Yosys log of ``make synth`` at commit 162db78, run with
-NUM_CORES=1 on the shared machine. To print them for your own run, you call
+the netlist and the Yosys log of ``make synth`` at commit 097999d, which holds
+the receive changes of this tree, run with NUM_CORES=1 on the shared machine
+beside a CI run and two layouts. To print them for your own run, you call
 ``python3 scripts/synth_table.py build/flow``. The script stops with an error
 if a report, a section that it reads or the netlist is missing.
 
@@ -248,25 +249,27 @@ if a report, a section that it reads or the netlist is missing.
    * - Figure
      - Value
    * - Cells
-     - 814,547
+     - 815,590
    * - Area
-     - 114,408.6 um\ :sup:`2`
+     - 114,656.9 um\ :sup:`2`
    * - Flops
-     - 97,517
+     - 97,996
    * - Register-file macros
      - 18 fakeregfile_128x64, 9 fakeregfile_32x46
    * - Worst setup slack at WC
-     - +950.7 ps
+     - +955.0 ps
    * - Worst path
-     - ``u_rx/u_track/count_q[1]`` to ``u_rx/u_track/u_detect/cordic_y_q[38]``
+     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_acq/shared_a_q[32]``
    * - Yosys run time
-     - 24 minutes (19 minutes in ABC), 18 minutes of CPU time
+     - 45 minutes (39 minutes in ABC), 29 minutes of CPU time
    * - Yosys peak memory
-     - 1.4 GB
+     - 1.3 GB
 
 No path of the full design exceeds the 3.0048 ns period at the slow corner,
-and no endpoint has negative setup slack. The worst path runs from the count
-register of the tracking unit into the CORDIC of its detector.
+and no endpoint has negative setup slack. The worst path runs from a
+configuration register into the shared multiplier operand of acquisition.
+The whole ``make synth`` took 51 minutes on the loaded machine, against 34
+minutes for commit 162db78 in the runs of Run time.
 
 The table by unit adds up every instance of a unit, so both antennas, every
 lane and every notch are in one line. A unit is an instance two levels below
@@ -290,32 +293,32 @@ no timed path.
      - Worst setup slack (ps)
      - Worst path
    * - ``u_rx.g_antenna[*].u_corr``
-     - 267,342
-     - 39,041.9
+     - 267,126
+     - 38,986.5
      - 44,686
      - none
-     - +1,748.0
-     - ``u_regs/u_cfg.cfg_regs_cfg[909]`` to ``u_rx/g_antenna[0].u_corr/u_label/label_corr_bundle_p5[96]``
+     - +1,717.2
+     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/g_antenna[0].u_corr/u_label/label_corr_bundle_p5[96]``
    * - ``u_rx.u_front``
-     - 159,906
-     - 19,870.3
+     - 160,491
+     - 19,924.9
      - 10,427
      - none
-     - +1,173.5
-     - ``u_regs/u_cfg.cfg_regs_cfg[909]`` to ``u_rx/u_front.u_label/last_q[23]``
+     - +1,095.4
+     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_front.u_label/last_q[23]``
    * - ``u_rx.u_fp``
-     - 75,288
-     - 9,896.6
+     - 75,669
+     - 9,949.3
      - 6,641
      - 1 fakeregfile_128x64, 1 fakeregfile_32x46
-     - +1,237.2
-     - ``u_rx/u_fp/u_stamp.u_angle/product_q[1]`` to ``u_rx/u_fp/u_stamp.u_angle/real_q[31]``
+     - +1,193.0
+     - ``u_rx/u_fp/u_fit/u_square/u_power.g_rf32x46.u_macro/rdata_out[18]`` to ``u_rx/u_fp/u_fit/term_p4[0][63]``
    * - ``u_rx.g_antenna[*].u_engine``
-     - 65,402
-     - 12,713.4
-     - 6,962
+     - 63,520
+     - 12,566.5
+     - 6,932
      - 16 fakeregfile_128x64
-     - +1,512.8
+     - +1,465.4
      - ``u_rx/g_antenna[0].u_engine/shift_q[0]`` to ``u_rx/g_antenna[0].u_engine/g_update[0].u_update/v_i_p3[0]``
    * - ``u_rx.u_header``
      - 37,783
@@ -325,138 +328,139 @@ no timed path.
      - +1,264.2
      - ``u_rx/u_header/read_pointer_q[0]`` to ``u_rx/u_header/u_rake/product_i_p1[23]``
    * - ``u_rx.u_track``
-     - 26,441
-     - 3,351.8
-     - 2,374
+     - 26,957
+     - 3,447.5
+     - 2,472
      - none
-     - +950.7
-     - ``u_rx/u_track/count_q[1]`` to ``u_rx/u_track/u_detect/cordic_y_q[38]``
+     - +1,124.3
+     - ``u_rx/u_track/count_q[0]`` to ``u_rx/u_track/u_detect/cordic_y_q[8]``
    * - ``u_rx.u_acq``
-     - 23,559
-     - 3,207.9
-     - 2,898
+     - 24,789
+     - 3,411.1
+     - 3,240
      - none
-     - +1,207.1
-     - ``u_regs/u_cfg.cfg_regs_cfg[904]`` to ``u_rx/u_acq/shared_a_q[32]``
+     - +955.0
+     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_acq/shared_a_q[32]``
    * - ``u_dma.u_write``
-     - 20,718
-     - 2,813.3
+     - 20,859
+     - 2,819.4
      - 3,681
      - none
-     - +1,289.9
-     - ``m_axi_bid[2]`` to ``u_dma.u_write/u_dump.client_write_word_addr[20]``
+     - +1,279.9
+     - ``m_axi_bvalid`` to ``u_dma.u_write/u_dump.client_write_word_addr[36]``
    * - ``u_rx.g_sequence[*].u_sts``
-     - 18,942
-     - 3,035.6
+     - 19,490
+     - 3,091.9
      - 1,978
      - 8 fakeregfile_32x46
-     - +2,098.9
-     - ``u_rx/g_sequence[0].u_sts/g_bank[0].u_ram.g_rf32x46.u_macro/rdata_out[24]`` to ``u_rx/g_sequence[0].u_sts/write_word_p5[2][45]``
+     - +2,102.6
+     - ``u_regs/u_cfg.cfg_regs_cfg[898]`` to ``u_rx/g_sequence[0].u_sts/u_read.issue_tap_q[6]``
    * - ``u_rx.u_sts_check``
-     - 18,268
-     - 2,388.3
+     - 18,283
+     - 2,388.6
      - 1,903
      - none
      - +1,548.6
      - ``u_rx/u_sts_check/u_power/root_p2[1][2]`` to ``u_rx/u_sts_check/u_power/square_p3[1][31]``
    * - ``u_rx.u_delim``
-     - 16,480
-     - 2,172.8
+     - 16,005
+     - 2,115.8
      - 1,494
      - none
-     - +1,277.9
-     - ``u_rx/u_delim/step_q[0]`` to ``u_rx/u_delim/product_q[28]``
+     - +1,245.4
+     - ``u_regs/u_cfg.cfg_regs_cfg[525]`` to ``u_rx/u_delim/product_q[28]``
    * - ``u_sts_keystream.u_aes``
-     - 13,773
-     - 1,479.1
+     - 13,780
+     - 1,478.0
      - 303
      - none
-     - +1,651.8
-     - ``u_rx/u_sts_place/window_end_q[8]`` to ``u_sts_keystream.u_aes/aes_client_block[70]``
+     - +1,609.9
+     - ``u_rx/u_sts_place/fetched_q[0]`` to ``u_sts_keystream.u_aes/aes_client_block[105]``
    * - ``u_regs``
-     - 12,651
-     - 1,802.5
-     - 2,676
+     - 12,787
+     - 1,818.8
+     - 2,697
      - none
-     - +1,262.2
+     - +1,292.9
      - ``s_axil_awaddr[9]`` to ``u_regs/u_irq.mnr_host_irq``
    * - ``(top)``
-     - 11,943
-     - 1,596.4
+     - 11,695
+     - 1,581.0
      - 1,955
      - none
-     - +1,325.7
-     - ``u_regs/u_cfg.cfg_regs_cfg[907]`` to ``u_tx.u_builder.symbol_q[12]``
+     - +1,377.1
+     - ``u_regs/u_cfg.cfg_regs_cfg[927]`` to ``u_tx.u_builder.symbol_q[11]``
    * - ``u_rx.u_payload``
      - 9,805
      - 1,663.3
      - 1,848
      - 1 fakeregfile_128x64
-     - +1,938.6
-     - ``u_rx/u_payload.shift_q[1]`` to ``u_rx/u_payload.rounded_p1[25]``
+     - +2,027.1
+     - ``u_rx/u_header/u_rake/rake_hdr_soft[1]`` to ``u_rx/u_payload.rounded_p1[28]``
    * - ``u_sequencer``
-     - 6,303
-     - 806.7
+     - 6,253
+     - 802.4
      - 602
      - none
-     - +1,353.7
-     - ``u_rx/u_header/hdr_ctl_result[4]`` to ``u_sequencer/u_timing.deadline_limit_q[39]``
+     - +1,469.1
+     - ``u_regs/u_cfg.cfg_regs_cfg[732]`` to ``u_sequencer/u_timing.deadline_limit_q[39]``
    * - ``u_sequencer.u_spans``
      - 4,968
      - 658.7
      - 443
      - none
-     - +1,618.7
-     - ``u_regs/u_cfg.cfg_regs_cfg[909]`` to ``u_sequencer/u_spans/reply_product_p1[18]``
+     - +1,553.5
+     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_sequencer/u_spans/reply_product_p1[18]``
    * - ``u_rx``
-     - 4,938
-     - 651.2
-     - 640
+     - 4,936
+     - 656.1
+     - 656
      - none
-     - +1,306.0
-     - ``u_regs/u_cfg.cfg_regs_cfg[904]`` to ``u_rx/u_ctrl.disturbed_q[3]``
+     - +1,178.7
+     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_ctrl.disturbed_q[2]``
    * - ``u_rx.u_sts_place``
-     - 4,302
-     - 566.2
+     - 4,067
+     - 545.9
      - 453
      - none
-     - +1,914.9
-     - ``u_regs/u_cfg.cfg_regs_cfg[527]`` to ``u_rx/u_sts_place/base_q[20]``
+     - +1,860.1
+     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_sts_place/base_q[12]``
    * - ``u_regs.u_read_map``
-     - 3,802
-     - 362.6
+     - 3,973
+     - 375.9
      - 0
      - none
      - no path
      - no timed endpoint
    * - ``u_regs.u_write_map``
-     - 3,802
-     - 362.6
+     - 3,973
+     - 375.9
      - 0
      - none
      - no path
      - no timed endpoint
    * - ``u_regs.u_counters``
-     - 3,051
-     - 402.9
-     - 448
+     - 3,308
+     - 435.3
+     - 480
      - none
-     - +1,427.9
-     - ``s_axil_awaddr[9]`` to ``u_regs/u_counters/counters_regs_value[102]``
+     - +1,408.3
+     - ``s_axil_awaddr[5]`` to ``u_regs/u_counters/counters_regs_value[0]``
    * - ``u_rx.u_agc``
-     - 2,802
-     - 382.1
+     - 2,795
+     - 381.7
      - 377
      - none
-     - +2,170.8
-     - ``u_regs/u_cfg.cfg_regs_cfg[101]`` to ``u_rx/u_agc/wait_bound_c1[14]``
+     - +2,157.8
+     - ``u_rf_ctrl.settle_q[0]`` to ``u_rx/u_agc/state_q[2]``
    * - ``u_tx.u_launch``
      - 2,278
      - 287.4
      - 173
      - none
-     - +1,642.4
-     - ``u_regs/u_cfg.cfg_regs_cfg[904]`` to ``u_tx.u_launch/span_q[18]``
+     - +1,601.3
+     - ``u_regs/u_cfg.cfg_regs_cfg[926]`` to ``u_tx.u_launch/span_q[18]``
+[synth-table] 24 units, worst setup slack 955.0 ps
 
 The correlator is the largest unit because its job is large. Each antenna
 correlates three samples per clock against a code of up to 127 ternary elements
@@ -803,15 +807,15 @@ end-cap and filler cells among them.
      - 0
    * - mnr_dma
      - full
-     - 65fbdb8
-     - stopped in clock tree synthesis
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 7d20f26
+     - 71,659
+     - 9,833.1
+     - +511.5
+     - +1,237.7
+     - +65.5
+     - +18.6
+     - 0
+     - 0
    * - mnr_regs
      - full
      - not run
@@ -858,8 +862,8 @@ end-cap and filler cells among them.
      -
    * - mnr_rx_engine
      - full
-     - not run
-     -
+     - 7d20f26
+     - killed for memory in detailed routing
      -
      -
      -
@@ -891,8 +895,9 @@ end-cap and filler cells among them.
      -
    * - mnr_rx_derot
      - full
-     - 07d21ac
-     - failed, hold slack -5.1 ps at BC
+     - 07d21ac, 5fb2321
+     - failed, hold slack -5.1 ps at BC, then killed for memory in detailed
+       routing
      -
      -
      -
@@ -1086,7 +1091,19 @@ The first layout of mnr_dma (commit 65fbdb8, before the port clock) stopped in
 clock tree synthesis. Hold repair found 4,839 endpoints with negative hold
 slack, inserted 5,763 buffers and reached its buffer limit with -84.0 ps
 left (-170.7 ps before repair). Its second layout, on the port clock, was
-stopped in placement when its session ended, and it has not run again.
+stopped in placement when its session ended. The third, on the port clock
+and with 50 ps of hold uncertainty, again reached the buffer limit in clock
+tree synthesis (4,664 endpoints within the 20 ps margin, 5,760 buffers),
+as did mnr_rx_corr (5,232 endpoints, 7,232 buffers). With the hold
+uncertainty at 20 ps (see Constraints), hold repair in mnr_dma found 3
+endpoints, and the unit passes on commit 7d20f26.
+
+mnr_rx_derot was laid out again with a hold margin of 50 ps
+(PNR_HOLD_MARGIN_mnr_rx_derot in syn/Makefile), and mnr_rx_engine for the
+first time. Both were ended by the machine's out-of-memory killer in
+detailed routing, at 5.5 and 11.8 GB, while other jobs ran beside them, so
+neither has a result. The engine began detailed routing with 12,531
+violations around its eight register-file macros.
 
 The units under a few thousand cells are laid out with two settings of their
 own in syn/Makefile. mnr_reset_sync, mnr_rf_ctrl, mnr_timebase and
@@ -1096,9 +1113,10 @@ failed detailed placement after hold repair, mnr_rf_ctrl (945 pins) and
 mnr_rx_dump (1,252 pins) had more ports than their die edge holds, and
 mnr_timebase ran out of hold buffers, because their outputs left a shallow
 clock tree against a port clock that carried 250 ps. mnr_rx_derot routed
-but failed the check with -5.1 ps of hold slack at BC, and mnr_rx_ctrl has
-more pins than its die edge holds at 40%, so each needs a second attempt.
-The units of the table that are marked not run were still queued when the
+but failed the check with -5.1 ps of hold slack at BC on its first layout,
+and mnr_rx_ctrl has more pins than its die edge holds at 40%, so it now runs
+at 10% (PNR_UTILIZATION_mnr_rx_ctrl) and has not been laid out again. The
+units of the table that are marked not run were still queued when the
 session ended.
 
 The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging

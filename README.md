@@ -42,20 +42,22 @@ This release contains:
   frame-boundary times.
 - Second-order carrier and clock tracking loops, sign-corrected with the symbol
   decision, holding from a delimiter candidate to the first sequence block,
-  updated once per AES block in the sequence (carrier only) and decision
-  directed through the header and payload (one update per header bit and per
-  eight payload periods). A loss of lock in the preamble returns the receive
-  to acquisition inside its window. Fractional-timing correction of the
-  timestamp. Each update runs in 64 clocks on two shared multipliers.
+  updated once per AES block in the sequence with shifts of their own and
+  decision directed through the header and payload (one update per header bit
+  and per eight payload periods). A loss of lock in the preamble returns the
+  receive to acquisition inside its window, and one after the delimiter ends
+  the frame with LOCK_LOST once the timestamp group is out. Fractional-timing
+  correction of the timestamp. Each update runs in 64 clocks on two shared multipliers.
 - AGC loop with hysteresis, settle handling, freeze at acquisition, forced
   step-down on sustained clipping, and the estimator restart and unverified
-  rules for forced steps.
+  rules for gain steps and notch restarts around the delimiter.
 - Three-lane ternary correlator and accumulation engine per antenna (eight
   1R1W banks of 128 x 64), with the write-first frame and the zero write for
   skipped taps.
 - Acquisition by differential accumulation with threshold and CFAR detection,
   in which a detecting block arms and the next block's second frame confirms
-  and loads, block words scaled by a shift common to the frame, CORDIC
+  and loads, with the carrier angle of both blocks joined when their peaks
+  lie within four taps, block words scaled by a shift common to the frame, CORDIC
   carrier-offset estimate and frame re-phasing. Channel estimation over whole
   frames, delimiter detection with confirmation on shared multipliers,
   RMARKER from the frame-boundary history.
@@ -151,8 +153,8 @@ Each figure names the make target that measured it, and the figures of
 
 doc/figures.rst gives the method, the settings and every run, and
 doc/synthesis.rst the synthesis and layout of every unit. The tree is not a
-release: the layouts, the clock loop through the sequence and the other items of doc/known_issues.rst are
-open.
+release: the layouts, the figures on this tree's receive changes and the
+other items of doc/known_issues.rst are open.
 
 ## Known issues
 

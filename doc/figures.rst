@@ -263,8 +263,18 @@ bound at 95 %.
 Results
 -------
 
-Each run below names the commit it ran on. Commit 044f5c0 holds the RTL of
-the current tree. Commit b657944 differs from it only by a pipelined CORDIC
+Each run below names the commit it ran on. Commit 097999d holds the RTL of
+the current tree, with its receive changes (the joint angle of acquisition
+over up to four taps, the sequence loop and the loss of lock after the
+delimiter, and the UNVERIFIED marking of late gain steps). The acquisition
+figure was run again on it and gave the same result on every frame as on
+02abfb7. The multipath figure was run again and gave 484 of 500 as on
+b657944, with a different error on 29 frames. The joint angle of
+acquisition is the change that acts on near-equal path pairs, but the frames
+were not traced one by one. The interference figure was run on commit
+645cd30, which has the same RTL as 097999d. The noise and tamper figures
+below ran before those changes.
+Commit 044f5c0 holds the RTL before them. Commit b657944 differs from it only by a pipelined CORDIC
 that nothing placed and by the keystream owner checker, which then did not
 restart its count on an abort. Runs on b657944 printed two changed files,
 which were their own build folders. The multipath, interference and noise
@@ -288,8 +298,8 @@ shift.
      - Verdict
    * - Acquisition within 32 symbols
      - At least 99 % of 500 trials
-     - make figures FIGURES=acquisition TRIALS=500 (02abfb7, and the RTL of
-       65fbdb8 with harness a107cd1)
+     - make figures FIGURES=acquisition TRIALS=500 (097999d, 02abfb7, and
+       the RTL of 65fbdb8 with harness a107cd1)
      - 500 of 500 (95 % interval 99.3 % to 100 %), loads 11.7 to 25.0
        symbol periods after the first preamble sample
      - Met
@@ -307,13 +317,15 @@ shift.
      - Reported only
    * - Multipath errors within 10 cm
      - At least 90 % of 500
-     - make figures FIGURES=multipath TRIALS=500 (b657944, and 65fbdb8)
+     - make figures FIGURES=multipath TRIALS=500 (097999d, b657944, and
+       65fbdb8)
      - 484 of 500 on both, 16 misses, all late but one (-14.2 cm), the worst
        +204.5 cm (seed 21145)
      - Met
    * - Acquisition at -12 dB with a tone 25 dB above the signal
      - At least 99 % of 500
-     - make figures FIGURES=interference TRIALS=500 (b657944, and 65fbdb8)
+     - make figures FIGURES=interference TRIALS=500 (645cd30, b657944, and
+       65fbdb8)
      - 500 of 500 on both, and a notch reported FOUND in all 500
      - Met
    * - False acquisitions on noise alone

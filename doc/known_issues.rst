@@ -29,29 +29,41 @@ Features not built or not complete
        steeply with depth. The DMA proof leaves out the receive-payload
        client and the transmit byte stream. The configuration is held
        constant in both sequencer proofs (doc/formal.rst).
-   * - Layout of every unit, gate-level test, start from X in Icarus
-     - make pnr lays out 26 units one after another. Nine pass
-       (doc/synthesis.rst): mnr_tx and mnr_sequencer on earlier commits, and
+   * - Layout of every unit, gate-level loopback on the current netlist
+     - make pnr lays out 27 units one after another. Ten pass
+       (doc/synthesis.rst): mnr_tx and mnr_sequencer on earlier commits,
        mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc,
-       mnr_rx_sts_place and mnr_rx_dump on this tree. mnr_rx_derot failed
-       with -5.1 ps of hold slack at BC and mnr_rx_ctrl with more pins than
-       its die edge holds, each on its first attempt. The others were not
-       laid out. The first layout of mnr_dma stopped in hold repair before
-       the port clock was introduced, and its second was stopped unfinished.
-       mnr_rx_fp (about 79,000 cells with the weight scaler) has no reduced
-       size and is in no run, and the glue of mnr_rx_front, mnr_rx and
-       mnr_top is laid out only within the whole design, which is not laid
-       out. The port clock delay is a fixed 250 ps (50 ps for the smallest
-       units), which need not match each unit's tree. The gate-level
-       loopback test on the synthesized mnr_top was not run, because its
-       Verilator build needs about 20 GB. The reset from X in Icarus passed
-       on the netlist of commit 65fbdb8.
+       mnr_rx_sts_place and mnr_rx_dump with 50 ps of hold uncertainty, and
+       mnr_dma (commit 7d20f26) with 20 ps. mnr_rx_derot failed with -5.1 ps
+       of hold slack at BC and was then ended by the out-of-memory killer in
+       detailed routing, as was mnr_rx_engine on its first attempt, both
+       while other jobs ran. mnr_rx_ctrl needs its second attempt at 10%
+       utilization. mnr_rx_corr and mnr_rx_acq were still running when the
+       session ended, and the other units of the list were not laid out on
+       this tree (among them the notches, the conditioning, the registers,
+       the AES core, the payload decoder, the header, the delimiter, the
+       tracking unit and the first-path unit at its reduced size). The glue
+       of mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
+       design, which is not laid out. The port clock delay is a fixed 250 ps
+       (50 ps for the smallest units), which need not match each unit's
+       tree. The gate-level loopback test passed on the netlist of 5fb2321,
+       before the receive changes, and was not run on the netlist of
+       097999d, where the reset from X passed.
+   * - Figures on the receive changes of this tree
+     - The joint angle of acquisition, the sequence loop and the loss of lock
+       after the delimiter change acquisition, the loops and the marking of
+       UNVERIFIED, so every figure must be measured again. The acquisition,
+       multipath and interference figures were run again on this RTL and
+       met their targets as before. The tamper figure (1,500 frames) and the
+       noise figure were not, for want of time in the session, so their
+       results are from the tree before the changes.
 
 Targets not met or not measured
 -------------------------------
 
-Every figure of the requirements was measured at its count on the receive
-changes of this tree and met (doc/figures.rst).
+Every figure of the requirements was measured at its count and met on the
+tree before the receive changes of this tree (doc/figures.rst). Which figures
+were run again on them is stated under Features above.
 
 .. list-table::
    :header-rows: 1
@@ -79,10 +91,10 @@ changes of this tree and met (doc/figures.rst).
        latency that the P_REF limit relies on needs four multipliers.
    * - CI run time
      - Half an hour once every unit runs at the top level
-     - 3,392 s for the clean run of this tree on 8 cores, with five figure
-       jobs and a layout beside it (doc/verification.rst). The last run
-       without them took 1,362 s. On 2 cores the run was estimated at 47 to
-       67 minutes before the new formal tasks and tests.
+     - 3,219 s for the clean run of this tree on 8 cores, with two layouts,
+       a figure run and a full synthesis beside it (doc/verification.rst).
+       The earlier runs without them took 1,362 and 1,486 s. A run on 2
+       cores, or on 8 with nothing beside it, was not measured on this tree.
 
 Failing tests
 -------------

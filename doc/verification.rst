@@ -1378,11 +1378,11 @@ to shorten the compile, at the cost of a slower run.
 Results
 ~~~~~~~
 
-The reset step was run on the netlist of ``make synth`` at commit 65fbdb8,
-with 976,007 cells, and the loopback step on the netlist at commit 5fb2321,
-with 812,466 cells (the count that ``make gls`` prints). The RTL of this
-branch differs from 5fb2321 only by the two size parameters of mnr_rx_fp,
-whose defaults give the same logic.
+The reset step was run on the netlist of ``make synth`` at commit 097999d,
+which holds the receive changes of this tree, and earlier at commit 65fbdb8.
+The loopback step was run on the netlist at commit 5fb2321, with 812,466
+cells (the count that ``make gls`` prints), before the receive changes, and
+not on the netlist of 097999d.
 
 .. list-table::
    :header-rows: 1
@@ -1391,6 +1391,13 @@ whose defaults give the same logic.
      - Netlist
      - Result
      - Cost
+   * - reset
+     - 097999d
+     - Passed. Every control output was 0 or 1 after reset, and 64 of the
+       290 data output bits were unknown after reset. The netlist shares one
+       module among identical instances (484,623 cell instances in its
+       module bodies).
+     - 4.5 minutes in all, at most 8.4 GB resident
    * - reset
      - 65fbdb8
      - Passed. Every control output was 0 or 1 on each of the 270 clocks
@@ -1419,8 +1426,7 @@ with std::bad_alloc in its planning step, at 6.5 GB resident under a 7 GB
 cap, which is why the plan is made on stubs. The build memory above is the
 largest single process as GNU time reports it, and the total was sampled
 every 5 s. The build ran on two jobs on a machine with a load of 20 to 30
-from other work, so its time is an upper figure. The reset step was not
-repeated on the netlist of 5fb2321.
+from other work, so its time is an upper figure.
 
 
 Known limits
@@ -1610,9 +1616,9 @@ Results
 ~~~~~~~
 
 The figures below come from `make coverage` after `make test COVERAGE=1` in
-a clean run of .ci/run on commit a79d6f5, on the coverage files of the passing
-tests. A test that fails writes no data, so the two listed known issues and
-the one failing line of that run added none.
+a clean run of .ci/run on commit 097999d, on the coverage files of the passing
+tests. A test that fails writes no data, so the two listed known issues of
+that run added none.
 
 .. list-table::
    :header-rows: 1
@@ -1622,13 +1628,13 @@ the one failing line of that run added none.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 6,931 of 7,040 (98.5%)
+     - 6,964 of 7,077 (98.4%)
    * - Branches of the RTL
      - 90%
-     - 3,074 of 3,167 (97.1%)
+     - 3,084 of 3,180 (97.0%)
    * - Cover points hit
-     - All 50
-     - 50
+     - All 53
+     - 53
 
 Two files lie below 90%. mnr_rx_acq_recip.sv (55 of 100 lines) is a
 constant table over the code length, and the tests use only some lengths.
@@ -1670,16 +1676,14 @@ installs ccache, starts each run from an empty cache in build/ccache, and runs
 `make mutants` at nice 10 beside `make test`, so that the tests keep their
 cores and the mutants take what is left.
 
-The clean run of .ci/run on commit a79d6f5, with an empty HOME on the 8-core
-machine, took 3,392 s: lint 14 s, formal to 214 s, the tests to 3,305 s,
-coverage to 3,310 s and the mutants to 3,392 s. Five figure jobs and a layout
-ran beside it for the whole run, and the top-level build alone took 1,360 s,
-against 190 s for the same build earlier with less beside it. The run is no
-measure of the half hour that CI aims at. Its tests gave 181 passed and 1
-failed. The failing line, sts_latency +seed=60, ended on the keystream owner
-checker after its abort, and the checker was corrected afterwards (see the
-known issues). That line and 37 other sequence lines pass on the corrected
-tree.
+The clean run of .ci/run on commit 097999d, with an empty HOME on the 8-core
+machine, took 3,219 s: lint 17 s, formal to 293 s, the tests to 3,144 s,
+coverage to 3,152 s and the mutants to 3,217 s. Two layouts and a figure run
+of two jobs ran beside it for its first half hour and a full synthesis for
+most of it, and the machine's load stood near 30, so the run is no measure of
+the half hour that CI aims at. Its tests gave 204 passed and 0 failed, and the two listed known
+issues failed as listed. The earlier clean runs without other jobs took 1,362
+and 1,486 s.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~

@@ -132,29 +132,29 @@ Each figure names the make target that measured it, and the figures of
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` (in .ci/run) | 181 passed, 1 failed, 2 listed known issues ran and failed, in the clean run of commit a79d6f5. The failing line (sts_latency +seed=60) ended on a checker fault that was corrected afterwards, and it passes on this tree |
-| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.5% of lines, 97.1% of branches, 50 of 50 cover points |
-| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst) |
-| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 4 min 23 s on four jobs |
-| CI run time (aim half an hour) | `.ci/run` | 3,392 s on 8 cores with five figure jobs and a layout beside it, so not a measure of the aim. Earlier runs without them took about 1,360 s |
+| Unit and top-level tests | `make test` (in .ci/run) | 204 passed, 0 failed, and the 2 listed known issues (acc_file on acc_figure_1195, sts_loopback +seed=81) ran and failed as listed, in the clean run of commit 097999d |
+| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines, 97.0% of branches, 53 of 53 cover points, commit 097999d |
+| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst), commit 097999d |
+| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 4 min 53 s within CI, commit 097999d |
+| CI run time (aim half an hour) | `.ci/run` | 3,219 s on 8 cores for commit 097999d, with two layouts, a full synthesis and a figure run beside it, so not a measure of the aim. Runs without them took about 1,360 to 1,490 s |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
-| Full design, slow corner before placement | `make synth` | 814,547 cells, 114,408.6 um2, +950.7 ps worst setup slack, no failing endpoint, 34 minutes on one core of the shared machine, at commit 162db78 |
-| Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 9 of the 27 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place and mnr_rx_dump), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC) and mnr_rx_ctrl (pins beyond the die edge) failed on their first attempt. The others, among them the DMA, the correlator, the engine, the notches and the first-path unit at its reduced size of 35,654 cells, were not laid out |
-| Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | every control output known after reset, at commit 65fbdb8. sts_loopback passed on the netlist of commit 5fb2321 (receive minus transmit equal to the delay, sequence check clean, payload bytes correct), built block by block in 3,100 s with at most 1.9 GB |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 02abfb7 |
+| Full design, slow corner before placement | `make synth` | 815,590 cells, 114,656.9 um2, 97,996 flops, +955.0 ps worst setup slack, no failing endpoint, at commit 097999d. Yosys took 45 minutes and the whole target 51 on the loaded machine, and 34 minutes for commit 162db78 in an earlier run |
+| Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 10 of the 27 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place, mnr_rx_dump and mnr_dma), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC, then ended for memory) and mnr_rx_engine (ended for memory in detailed routing) have no result, mnr_rx_ctrl waits for its second attempt at 10% utilization, and the others, among them the correlator, the notches and the first-path unit at its reduced size of 35,654 cells, were not laid out on this tree |
+| Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | every control output known after reset, at commit 097999d. sts_loopback passed on the netlist of commit 5fb2321, before the receive changes (receive minus transmit equal to the delay, sequence check clean, payload bytes correct), built block by block in 3,100 s with at most 1.9 GB |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 097999d (the same on every frame as at 02abfb7) |
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
 | Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |
-| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit b657944 |
-| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, at commit b657944 |
+| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit 097999d. 29 frames gave a different error than at b657944 (not traced one by one), and the count stayed |
+| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, at commit 645cd30 (the RTL of 097999d), as at b657944 |
 | Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 3 of 500 clean multipath frames flagged, at commit 044f5c0 |
 | False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,198 whole windows, at commit b657944 |
 
 doc/figures.rst gives the method, the settings and every run, and
 doc/synthesis.rst the synthesis and layout of every unit. The tree is not a
-release: the layouts, the figures on this tree's receive changes and the
-other items of doc/known_issues.rst are open.
+release: the layouts, the tamper and noise figures on this tree's receive
+changes and the other items of doc/known_issues.rst are open.
 
 ## Known issues
 

@@ -504,9 +504,10 @@ flagging check, with a header result during the wait and with the check done
 in the same clock, a loss before the first path is done, in the header, in the clock of a good and of
 a failed header result, in the payload, in the clock of the payload result,
 after the header group and with the enable low, and the notch mark before and
-after the timestamp group. The bound checker runs with it. The test passed,
-and its rules were written by the designer of the unit, so it is not
-independent of the design.
+after the timestamp group. The bound checker runs with it. The test passes.
+Its expected values were written with the RTL of the unit, not from an
+independent model, so it does not check the design against a second reading
+of the specification.
 
 The decision weighs y by the whole estimate H. With the earlier rule,
 which shifted H down to 16-bit weights by DELIM_SHIFT, the weights rounded

@@ -480,7 +480,7 @@ The sequence shifts and clock loop, the loss of lock watched through the
 sequence and the header, the end of a frame on such a loss, the notch and
 gain-step marking of UNVERIFIED and the joint angle of acquisition over up to
 four taps were reviewed against the requirements and the specification only,
-without the RTL. The loop figures of the review were stepped by hand, not
+without the RTL. The loop figures of the review were worked out from the stated loop equations, not
 simulated.
 
 .. list-table::

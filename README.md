@@ -22,7 +22,7 @@ AXI4 <------>| DMA master: transmit payload, estimate dump, receive payload     
 
 ## Features
 
-This release contains:
+The block contains:
 
 - Transmitter for the whole air format: preamble from the host-loaded code
   (L = 31 to 127, 16 to 4,096 symbols), delimiter, guard, the scrambled

@@ -35,8 +35,11 @@ The tasks of every .sby file run four at a time (FORMAL_JOBS), longest first
 as recorded in formal/run_times.txt, and each one's status and run time are
 printed as it finishes. The target fails when a task fails, ends in an error,
 is undecided or runs past FORMAL_TIMEOUT seconds (900 by default), and it
-fails when sby, yosys, yosys-smtbmc or bitwuzla is missing. The work folders
-are placed in build/formal.
+fails when sby, yosys, yosys-smtbmc or bitwuzla is missing. Each task has a
+work folder of its own in build/formal. The tasks of one .sby file must not
+share a folder prefix, because sby then gives them one status database, and a
+task that starts while another of the same file is running can end in an
+error at once (mnr_regs prove did so in one CI run).
 
 .. list-table::
    :header-rows: 1

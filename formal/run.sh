@@ -28,7 +28,10 @@ run_task() {
   local proof=$1 task=$2 started=$SECONDS log rc status
   log=$build/${proof}_$task.log
   echo "[formal] running $proof $task"
-  (cd "$root/formal" && timeout "$limit" sby -f --prefix "$build/$proof" "$proof.sby" "$task") >"$log" 2>&1
+  # Each task gets a work folder of its own (-d). With --prefix, the tasks of
+  # one .sby file share a status database, and a task that starts while
+  # another of the same file runs can fail at once on it.
+  (cd "$root/formal" && timeout "$limit" sby -f -d "$build/${proof}_$task" "$proof.sby" "$task") >"$log" 2>&1
   rc=$?
   status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$log" | tail -1)
   if [ "$rc" = 124 ]; then

@@ -38,6 +38,10 @@ module mnr_sequencer_chk
     input logic              [ ROUND_MESSAGE_WIDTH-1:0] message_q,
     input logic                                         round_window_q,
     input logic                                         record_write,
+    // Only the direction and the flags of a record are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input mnr_record_t                                  record,
+    // verilator lint_on UNUSEDSIGNAL
     // Only the closing flags of the round status are read.
     // verilator lint_off UNUSEDSIGNAL
     input mnr_round_status_t                            round_status
@@ -64,6 +68,7 @@ module mnr_sequencer_chk
   logic [7:0] abort_clocks_q;
   logic abort_open_q;
   logic rx_enable_q;
+  logic lock_seen_q;
   logic [TIME_WIDTH-1:0] last_timestamp_q;
   logic [TIME_WIDTH-1:0] open_time;
   logic [TIME_WIDTH-1:0] reply_launch;
@@ -304,6 +309,40 @@ module mnr_sequencer_chk
   assert property (@(posedge clk) disable iff (!rst_n) record_write |-> $past(round_q))
   else $error("seq: record written outside a round");
 
+  // Loss of lock in the header group of the running message
+  // The flag clears only where no message runs, so at the record write it still
+  // holds what the message collected up to and including its end clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_seen_q <= 1'b0;
+    end else if (state_q inside {SEQ_IDLE, SEQ_ROUND_NEXT, SEQ_ABORT}) begin
+      lock_seen_q <= 1'b0;
+    end else if (state_q inside {SEQ_RX_WAIT, SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER, SEQ_RX_HEADER,
+                                 SEQ_RX_PAYLOAD, SEQ_RX_FIRST_PATH} &&
+                 rx_seq_result.valid && rx_seq_result.lock_lost) begin
+      lock_seen_q <= 1'b1;
+    end
+  end
+
+  a_record_lock_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   record_write |-> record.lock_lost == (!record.transmit && lock_seen_q))
+  else $error("seq: record LOCK_LOST %0b, header group of the message had %0b",
+              record.lock_lost, lock_seen_q);
+
+  a_record_lock_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   record_write && record.lock_lost |-> !record.payload_ok)
+  else $error("seq: record with LOCK_LOST and PAYLOAD_OK");
+
+  c_record_lock_valid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_write && record.lock_lost && record.valid);
+
+  c_record_lock_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_write && record.lock_lost && !record.valid);
+
   // Abort ends within its bounds
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,5 +537,6 @@ bind mnr_sequencer mnr_sequencer_chk u_sequencer_chk (
     .message_q         (message_index),
     .round_window_q    (round_window),
     .record_write      (seq_regs_record_write),
+    .record            (seq_regs_record),
     .round_status      (seq_regs_round_status)
 );

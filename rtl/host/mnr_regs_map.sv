@@ -98,6 +98,7 @@ module mnr_regs_map
         image[12]  = record.sts_checked;
         image[13]  = record.tamper;
         image[14]  = record.unverified;
+        image[15]  = record.lock_lost;
       end
       2'd2: image = record.quality;
       default: begin

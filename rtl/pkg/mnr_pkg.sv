@@ -281,6 +281,7 @@ package mnr_pkg;
     logic sts_checked;
     logic tamper;
     logic unverified;
+    logic lock_lost;
     logic [TIME_WIDTH-1:0] timestamp;
     logic [31:0] quality;
     logic [15:0] angle;

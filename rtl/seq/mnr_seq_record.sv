@@ -73,6 +73,7 @@ module mnr_seq_record
     if (take_result_p0) begin
       record_seq_record.header_ok  = rx_seq_result.header_ok;
       record_seq_record.payload_ok = rx_seq_result.payload_ok;
+      record_seq_record.lock_lost  = rx_seq_result.lock_lost;
     end
   end
 

@@ -790,7 +790,8 @@ module mnr_host_regs_tb;
           0: want = record.timestamp[31:0];
           1: begin
             want = {
-              17'd0,
+              16'd0,
+              record.lock_lost,
               record.unverified,
               record.tamper,
               record.sts_checked,

@@ -19,9 +19,11 @@ module mnr_seq_round_tb;
   localparam int RxTimeout = 0;
   localparam int DelimTimeout = 1;
   localparam int HeaderError = 2;
+  localparam int PayloadError = 3;
   localparam int Tamper = 4;
   localparam int Unverified = 5;
   localparam int LateTx = 6;
+  localparam int DmaError = 9;
   localparam int Abort = 12;
 
   typedef enum {
@@ -32,7 +34,10 @@ module mnr_seq_round_tb;
     RX_HEADER_BAD,
     RX_NO_RESULT,
     RX_TAMPER,
-    RX_UNVERIFIED
+    RX_UNVERIFIED,
+    RX_LOCK_HEADER,
+    RX_LOCK_HEADER_DMA,
+    RX_LOCK_PAYLOAD
   } rx_kind_t;
 
   typedef enum {
@@ -90,6 +95,7 @@ module mnr_seq_round_tb;
   logic [ROUND_OFFSET_WIDTH-1:0] dma_buf_offset;
   logic dma_abort;
   logic dma_rx_done = 1'b0;
+  logic dma_error = 1'b0;
   logic rf_request;
   logic [1:0] rf_mode;
   logic rf_tag;
@@ -148,7 +154,7 @@ module mnr_seq_round_tb;
       .dma_seq_dump_failed     (1'b0),
       .dma_seq_rx_done         (dma_rx_done),
       .dma_seq_rx_failed       (1'b0),
-      .dma_seq_error           (1'b0),
+      .dma_seq_error           (dma_error),
       .dma_seq_timeout         (1'b0),
       .dma_seq_rx_overrun      (1'b0),
       .seq_rf_request          (rf_request),
@@ -190,6 +196,7 @@ module mnr_seq_round_tb;
   int records_written;
   int record_clears;
   mnr_record_t records[ROUND_MESSAGES_MAX];
+  bit lock_expected[ROUND_MESSAGES_MAX];
   logic [ROUND_OFFSET_WIDTH-1:0] offsets[$];
 
   always @(posedge clk) begin
@@ -362,6 +369,10 @@ module mnr_seq_round_tb;
     rmarker = time_now - TIME_WIDTH'($urandom_range(0, 5000));
     rx_wait(StepClocks, stopped);
     if (stopped) return;
+    if (kind inside {RX_LOCK_HEADER, RX_LOCK_HEADER_DMA}) begin
+      lock_in_header(kind, rmarker);
+      return;
+    end
     rx_event.header_done <= 1'b1;
     rx_event.header_ok <= kind != RX_HEADER_BAD;
     rx_result.header <= 16'd5;
@@ -392,9 +403,41 @@ module mnr_seq_round_tb;
     if (stopped) return;
     rx_result.valid <= 1'b1;
     rx_result.header_ok <= 1'b1;
-    rx_result.payload_ok <= 1'b1;
+    rx_result.payload_ok <= kind != RX_LOCK_PAYLOAD;
+    rx_result.lock_lost <= kind == RX_LOCK_PAYLOAD;
     rx_event.fp_done <= 1'b1;
     rx_wait(1, stopped);
+  endtask
+
+  // Loss of lock before the header result, as the receive path presents it
+  // The timestamp group goes out first, and the header end comes with the
+  // header group in one clock. LOCK_LOST stays high on the port afterwards,
+  // as the receive path holds it until the next enable.
+  task automatic lock_in_header(rx_kind_t kind, logic [TIME_WIDTH-1:0] rmarker);
+    bit stopped;
+    rx_result.timestamp <= rmarker;
+    rx_result.ts_valid <= 1'b1;
+    rx_result.tamper <= 1'b0;
+    rx_result.unverified <= 1'b0;
+    rx_result.sts_checked <= 1'b1;
+    rx_result.fp_power <= 32'(rmarker);
+    rx_result.angle <= 16'(rmarker);
+    rx_result.fp_tap <= 10'(rmarker);
+    rx_timestamps.push_back(rmarker);
+    rx_wait(3, stopped);
+    if (stopped) return;
+    rx_event.header_done <= 1'b1;
+    rx_event.header_ok <= 1'b0;
+    rx_result.valid <= 1'b1;
+    rx_result.header_ok <= 1'b0;
+    rx_result.payload_ok <= 1'b0;
+    rx_result.lock_lost <= 1'b1;
+    rx_result.header <= '0;
+    dma_error <= kind == RX_LOCK_HEADER_DMA;
+    @(posedge clk);
+    dma_error <= 1'b0;
+    rx_event <= '0;
+    rx_result.valid <= 1'b0;
   endtask
 
   initial begin
@@ -424,6 +467,7 @@ module mnr_seq_round_tb;
     enable_times.delete();
     offsets.delete();
     rx_plan.delete();
+    foreach (lock_expected[index]) lock_expected[index] = 1'b0;
   endfunction
 
   function automatic void expect_outcome(string name, int counted[$], int raised[$]);
@@ -573,6 +617,19 @@ module mnr_seq_round_tb;
         end
         rx_index++;
       end
+      if (records[message].lock_lost != lock_expected[message] ||
+          records[message].payload_ok == lock_expected[message] && !own_transmit(
+              responder, message
+          )) begin
+        mnr_tb_log::error(name, $sformatf(
+                          "record %0d: LOCK_LOST %0d PAYLOAD_OK %0d, expected %0d %0d",
+                          message,
+                          records[message].lock_lost,
+                          records[message].payload_ok,
+                          lock_expected[message],
+                          !lock_expected[message]
+                          ));
+      end
       if (records[message].timestamp != stamp || !records[message].valid ||
           records[message].transmit != own_transmit(
               responder, message
@@ -654,14 +711,41 @@ module mnr_seq_round_tb;
       mnr_tb_log::error(name, $sformatf("%0d records written", records_written));
     end
     for (int message = 0; message < lost; message++) begin
-      if (!records[message].valid) begin
-        mnr_tb_log::error(name, $sformatf("record %0d of a finished message not valid", message));
+      if (!records[message].valid || records[message].lock_lost) begin
+        mnr_tb_log::error(name, $sformatf(
+                          "record %0d of a finished message: valid %0d LOCK_LOST %0d",
+                          message,
+                          records[message].valid,
+                          records[message].lock_lost
+                          ));
       end
     end
     if (records[lost].valid != (kind inside {RX_TAMPER, RX_UNVERIFIED})) begin
       mnr_tb_log::error(name, $sformatf("record %0d valid %0d", lost, records[lost].valid));
     end
+    check_lost_lock(name, lost, kind inside {RX_LOCK_HEADER, RX_LOCK_HEADER_DMA});
   endtask
+
+  // Header group of a loss of lock in the record of the failed message
+  function automatic void check_lost_lock(string name, int lost, bit lock);
+    mnr_record_t record = records[lost];
+    if (record.lock_lost != lock) begin
+      mnr_tb_log::error(name, $sformatf(
+                        "record %0d LOCK_LOST %0d, expected %0d", lost, record.lock_lost, lock));
+    end
+    if (!lock) return;
+    if (record.header_ok || record.payload_ok || !record.sts_checked || record.transmit ||
+        rx_timestamps.size() == 0 || record.timestamp != rx_timestamps[$]) begin
+      mnr_tb_log::error(name, $sformatf(
+                        "record %0d: HEADER_OK %0d PAYLOAD_OK %0d STS_CHECKED %0d timestamp %0h",
+                        lost,
+                        record.header_ok,
+                        record.payload_ok,
+                        record.sts_checked,
+                        record.timestamp
+                        ));
+    end
+  endfunction
 
   task automatic scenario_lost();
     run_failure("lost_poll", 1, 1, 0, RX_CLOSED, RxTimeout, {RxTimeout}, 20_000);
@@ -674,6 +758,34 @@ module mnr_seq_round_tb;
     run_failure("no_first_path", 1, 0, 0, RX_NO_RESULT, RxTimeout, {RxTimeout}, 20_000);
     run_failure("tamper_stops", 1, 1, 0, RX_TAMPER, Tamper, {Tamper}, 20_000);
     run_failure("unverified_stops", 0, 1, 1, RX_UNVERIFIED, Unverified, {Unverified}, 20_000);
+    run_failure("lock_header", 0, 1, 1, RX_LOCK_HEADER, HeaderError, {HeaderError}, 20_000);
+    run_failure("lock_header_poll", 1, 1, 0, RX_LOCK_HEADER, HeaderError, {HeaderError}, 20_000);
+    run_failure("lock_header_dma_error", 1, 1, 2, RX_LOCK_HEADER_DMA, DmaError, {DmaError},
+                60_000);
+  endtask
+
+  // A loss of lock in the payload keeps the message and the round going
+  // The poll loses lock and the final is clean, while the port still shows the
+  // poll's LOCK_LOST until the final's header group.
+  task automatic scenario_lock_payload();
+    string name = "lock_payload";
+    mnr_tb_log::info(TestName, {name, ": LOCK_LOST in a valid record, round goes on"});
+    default_config();
+    cfg.round_responder = 1'b1;
+    cfg.round_double_sided = 1'b1;
+    cfg.tamper_policy = 1'b1;
+    snapshot();
+    rx_plan.push_back(RX_LOCK_PAYLOAD);
+    rx_plan.push_back(RX_GOOD);
+    lock_expected[0] = 1'b1;
+    issue('{round_start: 1'b1, default: 1'b0});
+    wait_idle(name, 60_000);
+    settle(2);
+    expect_outcome(name, {PayloadError}, {IRQ_ROUND_DONE});
+    expect_status(name, 1, 2, 0);
+    expect_advance(name, 3);
+    if (!records[0].header_ok) mnr_tb_log::error(name, "record 0 lost HEADER_OK");
+    check_times(name, 1, 3);
   endtask
 
   // Without the policy bit a tampered poll is flagged and answered
@@ -839,6 +951,7 @@ module mnr_seq_round_tb;
     scenario_complete();
     scenario_lost();
     scenario_tamper_flag();
+    scenario_lock_payload();
     scenario_late_reply();
     scenario_tx_bound();
     scenario_abort();

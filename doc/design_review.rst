@@ -549,9 +549,11 @@ simulated.
      - Not covered.
    * - The message record of a round does not carry LOCK_LOST.
      - low
-     - None. The record word is the sequencer's, and a round message that
-       loses lock in the payload shows PAYLOAD_OK clear only.
-     - In the known issues.
+     - Fixed. Record word 1 carries LOCK_LOST in bit 15, taken from the header
+       group of the message (specification, Round end).
+     - Unit test seq_round, lock_header, lock_header_poll,
+       lock_header_dma_error and lock_payload, with the record check of
+       mnr_sequencer_chk. Not yet run in a top-level round.
    * - A step whose first sample reaches the correlator in the clock of the
        candidate falls between the accumulation rule and the pending rule.
      - low

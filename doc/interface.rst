@@ -611,14 +611,21 @@ each message's record is written when the message ends.
      - Timestamp (31:0), transmit or receive, corrected for the antenna delay
    * - 1
      - Timestamp (39:32) in bits 7:0, VALID (8), TRANSMIT (9), HEADER_OK (10),
-       PAYLOAD_OK (11), STS_CHECKED (12), TAMPER (13), UNVERIFIED (14)
+       PAYLOAD_OK (11), STS_CHECKED (12), TAMPER (13), UNVERIFIED (14),
+       LOCK_LOST (15)
    * - 2
      - Quality, the power p at the first path (as RX_FP_POWER)
    * - 3
      - Angle (15:0) as RX_ANGLE, first-path tap (25:16)
 
 VALID is set for a message that completed. A message that failed keeps VALID
-clear, and a message that never started keeps its record cleared. The RX_*
+clear, and a message that never started keeps its record cleared. LOCK_LOST
+is set in the record of a received message whose header group carried
+LOCK_LOST by the clock in which the message ended, so it matches
+RX_STATUS.LOCK_LOST after that message. A loss of lock in the sequence or
+header therefore shows LOCK_LOST with VALID clear, and a loss in the payload
+shows LOCK_LOST with VALID and HEADER_OK set and PAYLOAD_OK clear. The
+specification's section Round end lists every case. The RX_*
 result registers and TX_TS show the last received and transmitted message of
 the round as well.
 

@@ -19,9 +19,7 @@ Features not built or not complete
      - A loss reported in the payload does not end the receive early. The
        payload and its DMA run to their end, and the header group then
        carries LOCK_LOST with PAYLOAD_OK clear, because the sequencer leaves
-       SEQ_RX_PAYLOAD only when the DMA ends. The message record of a round
-       does not carry LOCK_LOST, so a round message that loses lock in the
-       payload shows PAYLOAD_OK clear only.
+       SEQ_RX_PAYLOAD only when the DMA ends.
    * - Formal proofs
      - The sequencer state bounds and the DMA transfer order are bounded
        proofs (10 and 12 clocks from reset), because induction on the 40-bit

@@ -2010,6 +2010,49 @@ path as its quality figure, its angle and its first-path tap. VALID is set for
 a message that completed, which includes a received message that ends the
 round under the tamper policy. ROUND_START clears every record.
 
+LOCK_LOST in the record of a received message is the LOCK_LOST bit of the
+header group that the receive path publishes between the start of the message
+and the clock in which the message ends, both included. It is clear for a
+transmitted message and for a receive that ends before its header group, so
+it always equals RX_STATUS.LOCK_LOST after the message. The cases of section
+Loss of lock after the delimiter give these records:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loss of lock
+     - Message
+     - VALID
+     - HEADER_OK
+     - PAYLOAD_OK
+     - LOCK_LOST
+   * - In the sequence or header, before the header result
+     - Fails with HEADER_ERROR, or with a DMA_ERROR, DMA_TIMEOUT or
+       RX_OVERRUN of the same clock
+     - 0
+     - 0
+     - 0
+     - 1
+   * - In the payload
+     - Completes and counts PAYLOAD_ERROR
+     - 1
+     - 1
+     - 0
+     - 1
+   * - In the payload, and a DMA error, DMA timeout or receive overrun ends
+       the receive before the header group
+     - Fails with that cause
+     - 0
+     - 0
+     - 0
+     - 0
+
+An ABORT writes no record, so an aborted message keeps its record cleared.
+A loss of lock before the delimiter confirmation ends the preamble like a
+delimiter timeout (section Delimiter) and never sets LOCK_LOST. The record of
+a failed message holds the timestamp group if that group was published by the
+clock in which the message ended, and zero fields otherwise.
+
 For a round whose frames carry a sequence, the stored counter advances by 32
 at the end of every message. When the round ends early it advances by 32 for
 each message not run, so that message m captures the round base plus 32m and

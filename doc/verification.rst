@@ -226,8 +226,10 @@ tracking loops, the fit and the rounds:
    * - seq_round
      - Round state machine with stand-ins for the receive path and the
        transmitter: every role, a lost message in each receive position,
-       failures, policy, a late reply, abort in 17 states, and
-       ROUND_STATUS.MESSAGE in every clock against the stepping rule
+       failures, policy, a late reply, abort in 17 states,
+       ROUND_STATUS.MESSAGE in every clock against the stepping rule, and
+       LOCK_LOST in the record after a loss of lock in the header and in the
+       payload
    * - rf_ctrl
      - RF request timeouts, including BUS_TIMEOUT lowered below the wait of a
        stalled request

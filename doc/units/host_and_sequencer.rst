@@ -245,7 +245,12 @@ that message (not for a failure in SEQ_ROUND_NEXT, where no message runs).
 seq_dma_buf_offset holds m ROUND_BUF_STRIDE from the start of message m, and
 zero for single operations. The record takes a transmit timestamp from the
 started pulse, and the receive fields from the two result groups, as
-mnr_seq_record sees them during the receive states.
+mnr_seq_record sees them during the receive states. LOCK_LOST is taken from
+the header group together with HEADER_OK and PAYLOAD_OK. The group is merged
+combinationally into the record of its own clock, so a header group that
+arrives in the clock in which the message ends is kept. This matters for a
+loss of lock before the header result, where the header end, the header group
+and the HEADER_ERROR end of the message fall in one clock.
 
 A round ends with ROUND_DONE one clock after its last message ends or after
 its first failure, with ROUND_STATUS updated at the same edge. Under
@@ -261,7 +266,9 @@ The exit bound of every state, SEQ_ROUND_NEXT included, is given in the
 specification's Sequencer section. Each bound has its own assertion in
 mnr_sequencer_chk, which computes it independently from the configuration. The
 checker also recomputes the reply launch and the round window start from the
-timestamps it sees on the transmitter and receive ports.
+timestamps it sees on the transmitter and receive ports, and it compares the
+LOCK_LOST bit of every record written with the header groups that the
+message saw in its receive states.
 
 Ending an operation
 ~~~~~~~~~~~~~~~~~~~
@@ -372,7 +379,7 @@ Three unit tests cover these modules. All run with the bound checkers
    * - seq_sequencer
      - The arming clock and launch time of an immediate transmit, delayed transmits at 13, 14 and 15 clocks of arming difference, across the time base wrap and 2^39 + 192 units ahead, every state bound with a stand-in that never answers, a full receive with dump, the hard deadline with a silent receive path, the delimiter timeout inside and after the window, abort in every state, refused commands, a stalled RF port, and the timeout of the previous operation's RF request while the next receive waits
    * - seq_round
-     - Complete rounds in all four roles with the reply time (ROUND_REPLY_DELAY to ROUND_REPLY_DELAY + 63 between the corrected timestamps), the window start, records, buffer offsets and the counter advance, a lost or silent receive in each position, delimiter, header and first-path failures, tamper and unverified with and without the policy, LATE_TX on the reply, a reply that never starts, abort in every state of a round (SEQ_ROUND_NEXT included, idle within 64 clocks) and refused round starts
+     - Complete rounds in all four roles with the reply time (ROUND_REPLY_DELAY to ROUND_REPLY_DELAY + 63 between the corrected timestamps), the window start, records, buffer offsets and the counter advance, a lost or silent receive in each position, delimiter, header and first-path failures, tamper and unverified with and without the policy, LATE_TX on the reply, a reply that never starts, abort in every state of a round (SEQ_ROUND_NEXT included, idle within 64 clocks), refused round starts, and a loss of lock before the header result (alone and with a DMA error in the same clock) and in the payload, with LOCK_LOST in the record and the port's LOCK_LOST held high into the next message
 
 Expected values come from the interface guide and the specification, written
 into the testbenches as their own tables and formulas. The counter saturation

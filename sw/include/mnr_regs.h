@@ -197,6 +197,7 @@
 #define MNR_RECORD_STS_CHECKED  (1u << 12)
 #define MNR_RECORD_TAMPER       (1u << 13)
 #define MNR_RECORD_UNVERIFIED   (1u << 14)
+#define MNR_RECORD_LOCK_LOST    (1u << 15)
 #define MNR_RECORD_TAP_SHIFT    16u
 #define MNR_RECORD_TAP_MASK     0x03FF0000u
 

@@ -327,8 +327,12 @@ module mnr_sequencer_chk
   a_record_lock_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
                    record_write |-> record.lock_lost == (!record.transmit && lock_seen_q))
-  else $error("seq: record LOCK_LOST %0b, header group of the message had %0b",
-              record.lock_lost, lock_seen_q);
+  else
+    $error(
+        "seq: record LOCK_LOST %0b, header group of the message had %0b",
+        record.lock_lost,
+        lock_seen_q
+    );
 
   a_record_lock_payload :
   assert property (@(posedge clk) disable iff (!rst_n)

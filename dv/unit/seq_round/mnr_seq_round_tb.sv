@@ -760,8 +760,7 @@ module mnr_seq_round_tb;
     run_failure("unverified_stops", 0, 1, 1, RX_UNVERIFIED, Unverified, {Unverified}, 20_000);
     run_failure("lock_header", 0, 1, 1, RX_LOCK_HEADER, HeaderError, {HeaderError}, 20_000);
     run_failure("lock_header_poll", 1, 1, 0, RX_LOCK_HEADER, HeaderError, {HeaderError}, 20_000);
-    run_failure("lock_header_dma_error", 1, 1, 2, RX_LOCK_HEADER_DMA, DmaError, {DmaError},
-                60_000);
+    run_failure("lock_header_dma_error", 1, 1, 2, RX_LOCK_HEADER_DMA, DmaError, {DmaError}, 60_000);
   endtask
 
   // A loss of lock in the payload keeps the message and the round going

@@ -20,7 +20,7 @@ import mnr_air  # noqa: E402
 import mnr_channel  # noqa: E402
 from mnr_keystream import keystream_bits, polarities  # noqa: E402
 
-FIGURES = ("acquisition", "noise", "multipath", "interference", "tamper")
+FIGURES = ("acquisition", "noise", "multipath", "interference", "tamper", "lock")
 SAMPLE_RATE = 998.4e6
 CODE_LEN = 127
 PRE_SYMBOLS = 64
@@ -35,6 +35,13 @@ ANGLE_SPAN_DEG = 60.0
 COPY_ADVANCE = (4.0, 48.0)
 COPY_DB = (-3.0, 6.0)
 ANGLE_OFFSET = 0
+ACQ_BLOCK = 8
+
+# Short preambles of the lock figure as (N, P), taken in turn. A 16-symbol preamble runs at ACQ_BLOCK 4,
+# because at 8 it misses the rule E + N >= S + 9 when the receive opens less than a frame ahead of it
+LOCK_SHAPES = ((24, 0), (24, 128), (16, 0), (16, 128))
+SHORT_PREAMBLE = 16
+SHORT_ACQ_BLOCK = 4
 
 # Targets of the requirements
 ACQ_SYMBOLS = 32
@@ -56,11 +63,17 @@ RX_HEADER_OK = 1 << 1
 RX_STS_CHECKED = 1 << 3
 RX_TAMPER = 1 << 4
 RX_TS_VALID = 1 << 6
+RX_LOCK_LOST = 1 << 7
 NOTCH_FOUND = 1 << 31
 RX_DELIM_LIMIT = 96
 COUNTER_NAMES = ("RX_TIMEOUT", "DELIM_TIMEOUT", "HEADER_ERROR", "PAYLOAD_ERROR", "TAMPER", "UNVERIFIED",
                  "LATE_TX", "TX_UNDERRUN", "RX_OVERRUN", "DMA_ERROR", "DMA_TIMEOUT", "AGC_RESTART", "ABORT",
-                 "CONFIG_ERROR")
+                 "CONFIG_ERROR", "LOCK_LOST")
+HEADER_ERROR_COUNTER = COUNTER_NAMES.index("HEADER_ERROR")
+LOCK_LOST_COUNTER = COUNTER_NAMES.index("LOCK_LOST")
+
+# The project's own target for LOCK_LOST, which the requirements do not give
+LOCK_LOST_TARGET = "0 (project's)"
 
 # Register settings of every run, in the order written
 REG = {"CMD": 0x004, "IRQ_ENABLE": 0x010, "OP_CTRL": 0x01C, "CODE_LEN": 0x020, "PRE_SYMBOLS": 0x024,
@@ -83,21 +96,21 @@ def code_words(code):
     return words
 
 
-def settings(code, sts=None, notch=False, noise=False):
+def settings(code, sts=None, notch=False, noise=False, pre_symbols=PRE_SYMBOLS, acq_block=ACQ_BLOCK):
     """Register writes of one run as (address, value) pairs."""
     writes = [(REG["CODE0"] + 4 * n, word) for n, word in enumerate(code_words(code))]
-    writes += [(REG["CODE_LEN"], len(code)), (REG["PRE_SYMBOLS"], PRE_SYMBOLS),
-               (REG["OP_CTRL"], OP_DC | OP_CFAR | OP_AGC), (REG["ACQ_CONFIG"], 8 | (4 << 8)),
+    writes += [(REG["CODE_LEN"], len(code)), (REG["PRE_SYMBOLS"], pre_symbols),
+               (REG["OP_CTRL"], OP_DC | OP_CFAR | OP_AGC), (REG["ACQ_CONFIG"], acq_block | (4 << 8)),
                (REG["ACQ_ALPHA"], 128), (REG["ACQ_THRESHOLD"], 0x400), (REG["DELIM_CONFIG"], 8 | (160 << 8)),
                (REG["RX_WINDOW"], 65535 if noise else 256), (REG["RX_DELIM_LIMIT"], RX_DELIM_LIMIT),
                (REG["IRQ_ENABLE"], IRQ_RX_TIMESTAMP)]
     if notch:
         writes.append((REG["NOTCH_CONFIG"], NOTCH_BOTH))
     if sts is not None:
-        key, nonce, counter = sts
+        key, nonce, counter, pulses = sts
         writes += [(REG["KEY0"] + 4 * n, int.from_bytes(key[4 * n:4 * n + 4], "big")) for n in range(4)]
         writes += [(REG["NONCE0"] + 4 * n, int.from_bytes(nonce[4 * n:4 * n + 4], "big")) for n in range(3)]
-        writes += [(REG["COUNTER_BASE"], counter), (REG["CMD"], CMD_KEY_COMMIT), (REG["STS_PULSES"], STS_PULSES)]
+        writes += [(REG["COUNTER_BASE"], counter), (REG["CMD"], CMD_KEY_COMMIT), (REG["STS_PULSES"], pulses)]
     return writes
 
 
@@ -163,6 +176,9 @@ def commit_text():
 def run_trial(job):
     """One frame of a figure at a random offset, launch, phase and input level."""
     kind, index, seed = job["kind"], job["index"], job["seed"]
+    pre_symbols = job.get("pre_symbols", PRE_SYMBOLS)
+    pulses = job.get("sts_pulses", STS_PULSES if kind == "tamper" else 0)
+    acq_block = SHORT_ACQ_BLOCK if pre_symbols <= SHORT_PREAMBLE else ACQ_BLOCK
     started = time.time()
     rng = np.random.default_rng(seed)
     ppm = rng.uniform(-40.0, 40.0)
@@ -185,21 +201,21 @@ def run_trial(job):
         channel.cw_offset_hz = rng.choice((-1.0, 1.0)) * rng.uniform(20e6, 220e6)
 
     # Draw the arrival angle last, so that the other draws of a seed stay as they were
-    if kind == "acquisition":
+    if kind in ("acquisition", "lock"):
         channel.angle_deg = rng.uniform(-ANGLE_SPAN_DEG, ANGLE_SPAN_DEG)
 
-    # Frame, with a sequence and an early copy for the tamper figure
+    # Frame, with a sequence where the figure has one and an early copy for the tamper figure
     sts = None
     injected = kind == "tamper" and job.get("injected", False)
     advance = copy_db = None
-    if kind == "tamper":
+    if pulses:
         key = rng.bytes(16)
         nonce = rng.bytes(12)
         counter = int(rng.integers(0, 1 << 20))
-        sts = (key, nonce, counter)
-        frame = mnr_air.Frame(code, PRE_SYMBOLS, sts=polarities(keystream_bits(key, nonce, counter, STS_PULSES)))
+        sts = (key, nonce, counter, pulses)
+        frame = mnr_air.Frame(code, pre_symbols, sts=polarities(keystream_bits(key, nonce, counter, pulses)))
     else:
-        frame = mnr_air.Frame(code, PRE_SYMBOLS)
+        frame = mnr_air.Frame(code, pre_symbols)
     sent = frame
     if injected:
         advance = rng.uniform(*COPY_ADVANCE)
@@ -220,8 +236,9 @@ def run_trial(job):
               "paths": mnr_channel.paths_text(channel.paths), "angle_deg": f"{channel.angle_deg:.4f}"}
     mnr_channel.write_analog(path, result, 0, fields)
     written = time.time()
-    figure = simulate(job["binary"], path, settings(code, sts, notch=kind == "interference"),
-                      length // 3 + 200_000)
+    figure = simulate(job["binary"], path,
+                      settings(code, sts, notch=kind == "interference", pre_symbols=pre_symbols,
+                               acq_block=acq_block), length // 3 + 200_000)
     simulated = time.time()
     if not job["keep"]:
         path.unlink()
@@ -240,6 +257,11 @@ def run_trial(job):
     latency = published - (figure["stream_first"] + int(sequence_end) // 3) if confirmed and published else None
     notch_found = any(figure[f"notch{n}"] & NOTCH_FOUND for n in range(4))
 
+    # A testbench that does not print the LOCK_LOST counter cannot give the count
+    if f"counter{LOCK_LOST_COUNTER}" not in figure:
+        raise RuntimeError(f"{path.name}: no LOCK_LOST counter (counter{LOCK_LOST_COUNTER}) in the FIGURE line")
+    lock_lost = bool(figure["rx_status"] & RX_LOCK_LOST) or figure[f"counter{LOCK_LOST_COUNTER}"] > 0
+
     # Keep the receive start and the accepted gains in stream clocks, to replay a frame elsewhere
     gain_log = []
     if figure["rf_log"] != "none":
@@ -255,7 +277,8 @@ def run_trial(job):
         angle_error = 360.0 * wrapped_turns(measured - channel.antenna_turns)
     return {
         "kind": kind, "index": index, "seed": seed, "ppm": ppm, "launch": launch, "level_db": level_db,
-        "profile": profile, "paths": mnr_channel.paths_text(channel.paths), "injected": injected,
+        "pre_symbols": pre_symbols, "sts_pulses": pulses, "acq_block": acq_block, "profile": profile,
+        "paths": mnr_channel.paths_text(channel.paths), "injected": injected,
         "multipath": bool(job.get("multipath")), "angle_deg": channel.angle_deg, "angle_error_deg": angle_error,
         "advance": advance, "copy_db": copy_db, "confirmed": confirmed,
         "received": confirmed and bool(figure["rx_status"] & RX_HEADER_OK),
@@ -264,10 +287,11 @@ def run_trial(job):
         "error_units": error_units, "latency_clocks": latency,
         "latency_source": "irq" if figure["irq_cycle"] else "ts_valid" if figure["ts_valid_cycle"] else "poll",
         "checked": bool(figure["rx_status"] & RX_STS_CHECKED), "tamper": bool(figure["rx_status"] & RX_TAMPER),
+        "lock_lost": lock_lost, "header_error": figure[f"counter{HEADER_ERROR_COUNTER}"] > 0,
         "fit_residual": figure["fit_residual"], "notch_found": notch_found, "gain": figure["gain"],
         "clock_rate": figure["clock_rate"], "timing_correction": figure["timing_correction"],
         "gain_steps": max(figure["rf_requests"] - figure["starts"], 0), "refused": figure["refused"],
-        "counters": [COUNTER_NAMES[n] for n in range(14) if figure[f"counter{n}"]],
+        "counters": [COUNTER_NAMES[n] for n in range(len(COUNTER_NAMES)) if figure[f"counter{n}"]],
         "start_clock": figure["start_cycle"] - figure["stream_first"], "gain_log": gain_log,
         "stimulus_seconds": written - started, "simulation_seconds": simulated - written,
     }
@@ -293,11 +317,14 @@ def run_noise(job):
     figure = simulate(job["binary"], path, settings(frame.code, noise=True), samples // 3 + 200_000, restart=True)
     if not job["keep"]:
         path.unlink()
+    if f"counter{LOCK_LOST_COUNTER}" not in figure:
+        raise RuntimeError(f"{path.name}: no LOCK_LOST counter (counter{LOCK_LOST_COUNTER}) in the FIGURE line")
 
     # Count only whole windows inside each search, from the first to the last poll that saw it
     spans = [] if figure["search_spans"] == "none" else [int(span) for span in figure["search_spans"].split(",")]
     return {"index": job["index"], "seed": job["seed"], "level_db": level_db, "searches": len(spans),
             "windows": sum(3 * span // SYMBOL for span in spans), "detections": figure["detections"],
+            "lock_lost": figure[f"counter{LOCK_LOST_COUNTER}"],
             "detect_cycle": figure["detect_cycle"], "stream_first": figure["stream_first"],
             "seconds": time.time() - started}
 
@@ -320,9 +347,11 @@ def centimetres(trial):
 def describe(trial):
     """One line of a miss."""
     text = f"seed {trial['seed']} ppm {trial['ppm']:+.2f} launch {trial['launch']:.1f} level {trial['level_db']:+.1f} dB"
+    if trial["kind"] == "lock":
+        text += f" N {trial['pre_symbols']} P {trial['sts_pulses']} ACQ_BLOCK {trial['acq_block']}"
     if trial["profile"] != "single":
         text += f" {trial['profile']} paths {trial['paths']}"
-    if trial["kind"] == "acquisition":
+    if trial["kind"] in ("acquisition", "lock"):
         text += f" angle {trial['angle_deg']:+.1f} deg"
     if trial["injected"]:
         text += f" copy {trial['advance']:.1f} samples early at {trial['copy_db']:+.1f} dB"
@@ -332,7 +361,7 @@ def describe(trial):
         text += f": detected at {trial['detect_symbols']:.1f} symbols"
     if trial["error_units"] is not None:
         text += f", error {centimetres(trial):+.1f} cm"
-    if trial["kind"] == "acquisition" and trial["angle_error_deg"] is not None:
+    if trial["kind"] in ("acquisition", "lock") and trial["angle_error_deg"] is not None:
         text += f", RX_ANGLE error {trial['angle_error_deg']:+.2f} deg"
     if trial["latency_clocks"] is not None:
         text += f", latency {trial['latency_clocks']} clocks"
@@ -350,14 +379,19 @@ def run_batch(pool, jobs, label, function=run_trial):
         done.append(trial)
         if function is run_noise:
             print(f"[figures] {label} part {trial['index']}: {trial['windows']} whole symbol windows in "
-                  f"{trial['searches']} searches, {trial['detections']} detections ({trial['seconds']:.0f} s)",
-                  flush=True)
+                  f"{trial['searches']} searches, {trial['detections']} detections, {trial['lock_lost']} LOCK_LOST "
+                  f"({trial['seconds']:.0f} s)", flush=True)
             continue
         detect = "none" if trial["detect_symbols"] is None else f"{trial['detect_symbols']:.1f}"
         error = "-" if trial["error_units"] is None else f"{centimetres(trial):+.1f} cm"
         extra = f", flagged {trial['tamper']}" if trial["kind"] == "tamper" else ""
         if trial["kind"] == "acquisition" and trial["angle_error_deg"] is not None:
             extra = f", angle {trial['angle_deg']:+.1f} deg, RX_ANGLE error {trial['angle_error_deg']:+.2f} deg"
+        if trial["kind"] == "lock":
+            extra = (f", N {trial['pre_symbols']} P {trial['sts_pulses']}, header "
+                     f"{'good' if trial['received'] else 'not received'}")
+        if trial["lock_lost"]:
+            extra += ", LOCK_LOST"
         print(f"[figures] {label} {len(done)}/{len(jobs)} seed {trial['seed']} ppm {trial['ppm']:+.1f}: "
               f"detect {detect} symbols, error {error}{extra} ({trial['stimulus_seconds']:.1f} s stimulus, "
               f"{trial['simulation_seconds']:.0f} s simulation)", flush=True)
@@ -375,6 +409,14 @@ def report(rows, name, target, measured, verdict):
     """Keep a figure for the closing table and print it at once."""
     rows.append((name, target, measured, verdict))
     print(f"[figures] {name}: target {target}, measured {measured}, {verdict or 'no target'}", flush=True)
+
+
+def report_lock_lost(rows, label, done, clean=True):
+    """Count the frames of a figure that ended with LOCK_LOST, which has no target in the requirements."""
+    lost = [t for t in done if t["lock_lost"]]
+    report(rows, f"Frames with LOCK_LOST, {label}", LOCK_LOST_TARGET if clean else "none",
+           f"{len(lost)}/{len(done)}", "reported only")
+    print_misses(f"{label}, LOCK_LOST", lost)
 
 
 def verdict(passed, frames=FRAMES_NEEDED):
@@ -454,6 +496,7 @@ def main():
 
             report(rows, "Frames with a good header", "none", f"{sum(t['received'] for t in done)}/{len(done)}", "")
             print_misses("header not received", [t for t in done if not t["received"]])
+            report_lock_lost(rows, "acquisition", done)
 
         # False acquisitions on noise alone
         if "noise" in chosen and args.noise_symbols > 0:
@@ -473,6 +516,13 @@ def main():
                                     f"{p['detections']} detections, the first in clock "
                                     f"{p['detect_cycle'] - p['stream_first']} of the stream"))
 
+            # Noise alone has no frame, so the LOCK_LOST counter is summed over the parts
+            report(rows, "LOCK_LOST counts, noise", "none",
+                   f"{sum(p['lock_lost'] for p in parts)} in {len(parts)} parts", "reported only")
+            print_misses("noise, parts with LOCK_LOST", [p for p in parts if p["lock_lost"]],
+                         lambda p: f"part {p['index']} seed {p['seed']} level {p['level_db']:+.1f} dB: "
+                                   f"{p['lock_lost']} LOCK_LOST counts, {p['detections']} detections")
+
         # Multipath accuracy
         if "multipath" in chosen:
             done = run_batch(pool, frame_jobs(args, binary, work, "multipath", 20_000, args.trials), "multipath")
@@ -484,6 +534,7 @@ def main():
                    f"{len(good)}/{len(done)}{note}",
                    verdict(len(good) >= MULTIPATH_TARGET * len(done), len(done)))
             print_misses("multipath", [t for t in done if t not in good])
+            report_lock_lost(rows, "multipath", done)
 
         # Continuous-wave interferer, once a probe frame shows a notch at work
         if "interference" in chosen:
@@ -493,6 +544,7 @@ def main():
             if "w0b8" in probe[0]["refused"]:
                 report(rows, name, f">= {ACQ_TARGET:.0%}",
                        "not measured: NOTCH_CONFIG was refused, so the notches are absent", "not measured")
+                report_lock_lost(rows, "interference probe", probe)
             else:
                 done = probe + run_batch(pool, jobs[1:], "interference")
                 trials += done
@@ -508,6 +560,7 @@ def main():
                     report(rows, name, f">= {ACQ_TARGET:.0%}", measured,
                            verdict(acquired >= ACQ_TARGET * len(done), len(done)))
                 print_misses("interference", [t for t in done if not t["acquired"]])
+                report_lock_lost(rows, "interference", done)
 
         # Tamper flags, once a clean probe frame shows a sequence check
         if "tamper" in chosen:
@@ -524,6 +577,7 @@ def main():
                        "not measured")
                 for name in false_names:
                     report(rows, name, f"<= {FALSE_FLAG_TARGET:.0%}", "not measured", "not measured")
+                report_lock_lost(rows, "tamper probe", probe)
             else:
                 clean_done = probe + run_batch(pool, clean[1:], "tamper clean")
                 multipath_done = run_batch(pool, clean_multipath, "tamper clean multipath")
@@ -538,13 +592,38 @@ def main():
                     report(rows, name, f"<= {FALSE_FLAG_TARGET:.0%}", f"{false_flags}/{len(done)}",
                            verdict(false_flags <= FALSE_FLAG_TARGET * len(done), len(done)))
                     print_misses(f"tamper, {name[len('False flags on '):]} flagged", [t for t in done if t["tamper"]])
+                report_lock_lost(rows, "tamper clean one path", clean_done)
+                report_lock_lost(rows, "tamper clean multipath", multipath_done)
+                report_lock_lost(rows, "tamper early copy", copied_done, clean=False)
+
+        # False loss of lock on clean frames with short preambles
+        if "lock" in chosen:
+            jobs = frame_jobs(args, binary, work, "lock", 90_000, args.trials)
+            for job in jobs:
+                job["pre_symbols"], job["sts_pulses"] = LOCK_SHAPES[job["index"] % len(LOCK_SHAPES)]
+            done = run_batch(pool, jobs, "lock")
+            trials += done
+            shapes = []
+            for pre_symbols, pulses in LOCK_SHAPES:
+                group = [t for t in done if (t["pre_symbols"], t["sts_pulses"]) == (pre_symbols, pulses)]
+                if group:
+                    shapes.append(f"N {pre_symbols} P {pulses}: {sum(t['received'] for t in group)}/{len(group)} "
+                                  f"headers, {sum(t['lock_lost'] for t in group)} LOCK_LOST, "
+                                  f"{sum(t['header_error'] for t in group)} HEADER_ERROR")
+            print("[figures] lock by preamble and sequence: " + " | ".join(shapes), flush=True)
+            report(rows, "Headers decoded, lock", "none", f"{sum(t['received'] for t in done)}/{len(done)}",
+                   "reported only")
+            report(rows, "Frames with HEADER_ERROR, lock", "none",
+                   f"{sum(t['header_error'] for t in done)}/{len(done)}", "reported only")
+            report_lock_lost(rows, "lock", done)
+            print_misses("lock, header not received", [t for t in done if not t["received"]])
 
     # Latency over every frame with a timestamp
     latencies = [t for t in trials if t["latency_clocks"] is not None]
     if latencies:
         worst = max(t["latency_clocks"] for t in latencies)
         sources = sorted({t["latency_source"] for t in latencies})
-        sequence = any(t["kind"] == "tamper" for t in latencies)
+        sequence = any(t["sts_pulses"] for t in latencies)
         report(rows, "Timestamp latency after the last sequence sample", f"<= {LATENCY_CLOCKS} clocks",
                f"{min(t['latency_clocks'] for t in latencies)} to {worst} clocks over {len(latencies)} frames "
                f"({'/'.join(sources)}{'' if sequence else ', end of guard with P = 0'})",
@@ -553,9 +632,10 @@ def main():
 
     # Keep every trial for later study
     with (build_dir / "trials.tsv").open("w", encoding="ascii") as table:
-        keys = ("kind", "seed", "ppm", "launch", "level_db", "profile", "paths", "injected", "multipath",
-                "advance", "copy_db", "angle_deg", "angle_error_deg", "detect_symbols", "rx_status", "error_units",
-                "latency_clocks", "tamper", "gain_steps", "gain", "clock_rate", "timing_correction", "start_clock",
+        keys = ("kind", "seed", "ppm", "launch", "level_db", "pre_symbols", "sts_pulses", "acq_block", "profile",
+                "paths", "injected", "multipath", "advance", "copy_db", "angle_deg", "angle_error_deg",
+                "detect_symbols", "rx_status", "error_units", "latency_clocks", "tamper", "received", "lock_lost",
+                "header_error", "counters", "gain_steps", "gain", "clock_rate", "timing_correction", "start_clock",
                 "gain_log")
         table.write("\t".join(keys) + "\n")
         for trial in trials:

@@ -7,7 +7,9 @@ figures of the requirements: acquisition and false acquisitions, timestamp
 accuracy on a single path and under multipath, acquisition beside a
 continuous-wave interferer, and the tamper flags on frames with an early copy
 of the ranging sequence. The latency of the timestamp is measured on the same
-frames. The receiver runs as the product does, with the AGC enabled, so the
+frames. A lock figure of the project's own counts the losses of lock after
+the delimiter on clean frames with short preambles, and every frame figure
+counts its frames that ended with LOCK_LOST. The receiver runs as the product does, with the AGC enabled, so the
 channel model gives an input level ahead of the radio and the testbench
 applies the gain that the design requests on its RF control port.
 
@@ -43,7 +45,7 @@ For a quick check you can pick figures and fewer frames:
    make figures FIGURES="acquisition tamper" TRIALS=20 NOISE_SYMBOLS=1000
 
 The figure names are acquisition (which also gives the timestamp accuracy),
-noise, multipath, interference and tamper. NOISE_SYMBOLS is the number of
+noise, multipath, interference, tamper and lock. NOISE_SYMBOLS is the number of
 whole symbol windows that the noise figure must count (10,000 by default).
 The script dv/figures/run_figures.py takes the same choices as --figure,
 --trials and --noise-symbols, and also --seed (first trial seed, 1,000 by default),
@@ -87,8 +89,8 @@ result register and counter.
 Stimulus
 --------
 
-Every frame has L = 127 with the channel model's maximal-length code, N = 64
-preamble symbols and LENGTH = 0. The draws common to every frame are these:
+Every frame has L = 127 with the channel model's maximal-length code and
+LENGTH = 0. Every figure but the lock figure has N = 64 preamble symbols. The draws common to every frame are these:
 
 - an offset uniform within +/-40 ppm, applied to the carrier (8 GHz) and to
   the sample clock,
@@ -98,7 +100,7 @@ preamble symbols and LENGTH = 0. The draws common to every frame are these:
   at gain index 32. The reset AGC band is 1,024 to 4,096, so the AGC must
   step by up to 15 dB in the first preamble symbols.
 
-The acquisition frames also draw an arrival angle uniform within +/-60
+The acquisition and lock frames also draw an arrival angle uniform within +/-60
 degrees, after every other draw, so a seed keeps the offset, launch, phase and
 level it had before the angle was added. The antennas are half a wavelength
 apart at 8 GHz, so antenna B receives the frame later by sin(angle)/16 ns and
@@ -140,6 +142,11 @@ the mean preamble power.
        weaker to 6 dB stronger than the true path (both uniform, so the copy
        lies at any sub-sample position). The preamble, delimiter and header
        are untouched
+   * - Lock
+     - N = 24 and P = 0, N = 24 and P = 128, N = 16 and P = 0, N = 16 and
+       P = 128, taken in turn, with a random key, nonce and counter for each
+       frame with a sequence
+     - One path, -15 dB per sample, arrival angle within +/-60 degrees
 
 Multipath profiles
 ~~~~~~~~~~~~~~~~~~
@@ -175,15 +182,19 @@ TRACK_CONFIG (both loops enabled), P_REF, STS_OFFSET and TAMPER_CONFIG.
      - Value
      - Reason
    * - CODE_LEN, CODE0 to CODE7, PRE_SYMBOLS
-     - 127, the channel model's code, 64
+     - 127, the channel model's code, 64 (24 or 16 in the lock figure)
      - The frames
    * - OP_CTRL
      - DC_ENABLE, CFAR_ENABLE and AGC_ENABLE
      - The product runs with the AGC, and a CFAR detector holds its
        false-alarm rate at any level
    * - ACQ_CONFIG, ACQ_THRESHOLD
-     - ACQ_BLOCK 8, ACQ_SHIFT 4, 0x400
-     - Reset values
+     - ACQ_BLOCK 8, ACQ_SHIFT 4, 0x400, and ACQ_BLOCK 4 for N = 16
+     - Reset values. A 16-symbol preamble at ACQ_BLOCK 8 is received only
+       when it reaches the ADC at least one whole frame after the receive
+       enable (specification, Acquisition, E + N >= S + 9), which the
+       launch of 600 to 1,600 samples does not give, so the specification's
+       advice to lower ACQ_BLOCK is followed
    * - ACQ_ALPHA
      - 128 (a peak 8 times the mean)
      - The largest of 1,016 noise taps is about 4 times the mean, and a
@@ -199,8 +210,8 @@ TRACK_CONFIG (both loops enabled), P_REF, STS_OFFSET and TAMPER_CONFIG.
      - Both notches enabled, NOTCH_MU 6, NOTCH_FREQ 8 (interference only)
      - Reset shifts
    * - KEY0 to KEY3, NONCE0 to NONCE2, COUNTER_BASE, then KEY_COMMIT, STS_PULSES
-     - The frame's key, nonce and counter, and 1,024 (tamper only)
-     - The sequence of the frame
+     - The frame's key, nonce and counter, and 1,024 (tamper) or 128 (lock)
+     - The sequence of the frame, written only for frames with P above 0
    * - IRQ_ENABLE
      - RX_TIMESTAMP only
      - Times the publication of the timestamp
@@ -246,6 +257,20 @@ Scoring
      - The share of frames with an early copy that end with RX_STATUS.TAMPER
        set. The false flags are counted apart on the clean one-path frames
        and on the clean multipath frames, each against the 1 % target.
+   * - Lock
+     - The frames that decoded the header (RX_STATUS.VALID and HEADER_OK),
+       the frames that ended with LOCK_LOST and the frames that counted
+       HEADER_ERROR, in all and for each pair of N and P. Every frame whose
+       header was not received is listed, and so is every frame with
+       LOCK_LOST.
+   * - Loss of lock, every frame figure
+     - A frame ended with LOCK_LOST when RX_STATUS.LOCK_LOST is set or the
+       LOCK_LOST counter is above zero at the end of the receive. Each frame
+       figure gives the count in a row of its own and lists those frames.
+       The noise figure sums the counter over its parts. The requirements
+       give no target, so the rows are reported only. The project's target
+       is zero on clean frames, which are all but the frames with an early
+       copy.
    * - Latency
      - The clock of the RX_TIMESTAMP interrupt (or, where it never rises, of
        TS_VALID or of the last change of RX_TS) less the clock of the last

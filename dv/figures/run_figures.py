@@ -618,8 +618,18 @@ def main():
             report_lock_lost(rows, "lock", done)
             print_misses("lock, header not received", [t for t in done if not t["received"]])
 
-    # Latency over every frame with a timestamp
-    latencies = [t for t in trials if t["latency_clocks"] is not None]
+            # Time the lock frames apart, against the true end of the sequence or guard
+            timed = [t for t in done if t["latency_clocks"] is not None]
+            late = [t for t in timed if t["latency_clocks"] > LATENCY_CLOCKS]
+            if timed:
+                report(rows, "Timestamp latency, lock", "none",
+                       f"{min(t['latency_clocks'] for t in timed)} to {max(t['latency_clocks'] for t in timed)} "
+                       f"clocks over {len(timed)} frames, {len(late)} over {LATENCY_CLOCKS}", "reported only")
+            print_misses(f"lock, latency over {LATENCY_CLOCKS} clocks", late)
+
+    # Latency over every frame with a timestamp, leaving out the lock figure, whose late false delimiters
+    # would be timed against the true end of the frame
+    latencies = [t for t in trials if t["latency_clocks"] is not None and t["kind"] != "lock"]
     if latencies:
         worst = max(t["latency_clocks"] for t in latencies)
         sources = sorted({t["latency_source"] for t in latencies})

@@ -313,6 +313,19 @@ gave the same detection, error and angle on every frame, because the area
 rework is bit-exact and no block word of these frames reaches the frame
 shift.
 
+The lock figure and the LOCK_LOST rows of every figure were run at commit
+ab377c8, whose RTL and top-level testbench are those of 097999d. The other
+figures were checked there on 10 frames each (make figures
+FIGURES="acquisition noise multipath interference tamper" TRIALS=10
+NOISE_SYMBOLS=1000 JOBS=2). All 60 frames of that check acquired, decoded
+their header and ended without LOCK_LOST. The acquisition frames were stamped
+within 1.5 cm and the multipath frames within 10 cm, the ten early copies
+were flagged and no clean frame was, and the noise parts made no false
+acquisition in 1,198 windows, which are too few for the noise figure. One
+interference frame (seed 41002, three gain steps) counted PAYLOAD_ERROR on
+its empty payload, which no figure scores. Only the LOCK_LOST counts of the
+check are listed below.
+
 .. list-table::
    :header-rows: 1
 
@@ -372,6 +385,23 @@ shift.
      - 500 of 500 copies flagged, 0 of 500 clean one-path and 3 of 500 clean
        multipath frames flagged, latency 317 to 1,334 clocks
      - Met
+   * - Frames that ended with LOCK_LOST, clean frames of the acquisition,
+       multipath, interference and tamper figures
+     - None in the requirements. The project's target is zero
+     - make figures FIGURES="acquisition noise multipath interference
+       tamper" TRIALS=10 NOISE_SYMBOLS=1000 JOBS=2 (ab377c8)
+     - 0 of 10 in each, 0 of 10 early-copy frames, and no count in the
+       noise parts
+     - Reported only, not run at 500 frames
+   * - Lock figure, clean frames with N = 24 or 16 and P = 0 or 128
+     - None in the requirements. The project's target is zero frames with
+       LOCK_LOST
+     - make figures FIGURES=lock TRIALS=500 JOBS=2 (ab377c8), and
+       TRIALS=100 with the same result on its 100 frames
+     - 459 of 500 headers decoded, 23 frames with LOCK_LOST, 41 with
+       HEADER_ERROR. 14 of the losses fell on frames acquired in time, 12 of
+       them at N = 16 and P = 128
+     - Reported only, the project's target not met
 
 The AGC made 0 to 3 gain steps in each frame.
 
@@ -421,6 +451,87 @@ is flagged from 3.25 samples ahead at every sub-sample position in a
 noiseless sweep, at 3.0 samples at some positions only, and not at 2.0
 samples, as the specification states under Consistency check.
 
+Loss of lock on short preambles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lock figure was run on 100 frames and then on 500 frames at commit
+ab377c8 (make figures FIGURES=lock TRIALS=100 JOBS=2, then TRIALS=500). The
+first 100 frames of the longer run gave the same result on every frame as the
+shorter run, whose counts are 96 headers decoded, 3 frames with LOCK_LOST and
+4 with HEADER_ERROR. Each pair of N and P had 125 frames in the longer run,
+and a 16-symbol preamble ran at ACQ_BLOCK 4. A frame counts as acquired in
+time below when its RX_TS lies within 1 m of the truth. The 476 frames that
+did lay within 11.7 cm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - P
+     - Headers decoded
+     - LOCK_LOST
+     - HEADER_ERROR
+     - LOCK_LOST on frames acquired in time
+   * - 24
+     - 0
+     - 120 of 125
+     - 3
+     - 5
+     - 0 of 120
+   * - 24
+     - 128
+     - 120 of 125
+     - 3
+     - 5
+     - 1 of 121
+   * - 16
+     - 0
+     - 115 of 125
+     - 4
+     - 10
+     - 1 of 114
+   * - 16
+     - 128
+     - 104 of 125
+     - 13
+     - 21
+     - 12 of 121
+
+The losses of lock on frames that were acquired in time cluster at N = 16
+with P = 128: seeds 91031, 91135, 91171, 91211, 91215, 91291, 91351, 91379,
+91415, 91419, 91435 and 91499, at offsets from -33.6 to +39.4 ppm. Each
+checked its sequence and was stamped within 4.1 cm, and the loss then ended
+the header (RX_STATUS 0xc9). The other two are seed 91113 (N = 24, P = 128,
+-26.8 ppm) and seed 91462 (N = 16, P = 0, -24.0 ppm). Seven more frames at
+N = 16 and P = 128 were acquired in time and failed the header CRC without a
+loss (RX_STATUS 0x49, seeds 91155, 91195, 91223, 91251, 91331, 91367 and
+91407). So 19 of the 121 frames of that pair that were acquired in time lost
+their header, against 1 of 114 at N = 16 and P = 0. Whether the 14 frames
+with a loss would have decoded their header without it was not tested. The
+seven CRC failures at the same N and P suggest that some of them slipped in
+earnest.
+
+Twenty frames loaded acquisition late in the preamble, after one to four gain
+steps of the AGC (21.9 to 25.3 symbol periods after the first preamble sample
+at N = 24, 13.4 to 16.6 at N = 16), near or past the rule E + N >= S + 9 of
+the specification (Acquisition). Each published a timestamp group with VALID
+set and RX_TS 1.5 to 19.8 km late, so a delimiter was confirmed well after
+the true one, and each ended with HEADER_ERROR, nine of them after a loss of
+lock. Every frame acquired in time had loaded acquisition within 20.5 symbol
+periods at N = 24 and within 12.7 at N = 16.
+
+Four frames at N = 16 decoded their header with RX_TS off by more than 1 m.
+Seeds 91214 and 91490 (P = 0) were stamped 97.8 m and 13.5 m early. Seeds
+91255 and 91423 (P = 128) were stamped 128.7 m and 134.8 m late and flagged
+TAMPER on a clean frame. All four loaded acquisition 12.65 to 13.71 symbol
+periods after the first preamble sample, after one to three gain steps.
+
+The latency of the late frames, timed from the true end of the guard or
+sequence, reached 22,647 clocks. Because those frames are stamped against a
+later delimiter, the lock figure is kept out of the latency figure and prints
+its own latency row. The frames acquired in time published within 5,715
+clocks.
+
 Run time
 ~~~~~~~~
 
@@ -459,13 +570,18 @@ P = 0 frames), a full run takes about 56,000 CPU seconds, against 69,000 at
 counting the load of other jobs, which slowed every job on the shared machine
 by a factor of about two. The tamper figure has since grown to 1,500 frames of
 P = 1,024 (the clean multipath frames were added), which adds about 16,000 CPU
-seconds at the rate above. Use TRIALS for a quicker look.
+seconds at the rate above. A lock frame takes about 0.3 s of stimulus and
+3.3 s of simulation, and the 500-frame lock run took 922 s on two jobs. Use
+TRIALS for a quicker look.
 
 Not measured
 ------------
 
 - The latency of the quality figures and of the angle was not scored apart.
   The RX_TIMESTAMP interrupt marks the publication of the timestamp group.
-- Short preambles, other code lengths and other SNRs were not run. The
-  eight delimiter frames cost N/(N + 8) of the SNR, which matters most for a
-  16-symbol preamble.
+- Short preambles were run only in the lock figure, which scores the header
+  and the loss of lock and not the acquisition or timestamp targets. Other
+  code lengths and other SNRs were not run. The eight delimiter frames cost
+  N/(N + 8) of the SNR, which matters most for a 16-symbol preamble.
+- The LOCK_LOST rows of the figures other than the lock figure were run on
+  10 frames each, not at their count of 500.

@@ -139,9 +139,15 @@ case open:
   (medium). With L = 127, N = 24, P = 0, +20 ppm and the acquisition 2 ppm
   off, header bit 2 reaches 0.19 turn and the frame ends with HEADER_ERROR
   and LOCK_LOST. Flagging a data record on a wrap instead of on its size is
-  the next candidate. The false-loss rate on clean frames was checked on
-  four -15 dB lines only (acc_file +seed=174 to 177) and not at the scale of
-  the figures.
+  the next candidate. In the lock figure of 500 clean frames at -15 dB
+  (N = 24 and 16, P = 0 and 128), 14 frames that were acquired in time lost
+  the lock and ended with HEADER_ERROR, 12 of them among the 121 such frames
+  at N = 16 and P = 128, where 7 more failed the header CRC without a loss.
+  Nine frames acquired too late for their preamble lost it after a late
+  delimiter (measured figures, Loss of lock on short preambles). Whether the
+  14 frames would have decoded without the loss was not tested. The
+  LOCK_LOST rows of the other figures were run on 10 frames each and counted
+  none.
 
 Weaknesses
 ----------
@@ -234,6 +240,16 @@ Weaknesses
        specification's pulse, and the correction leaves out the drift over
        P_REF samples (0.16 units at 40 ppm).
      - Unit guide of the tracking unit
+   * - A short preamble whose acquisition loads late, after one to four
+       gain steps of the AGC, near or past the rule E + N >= S + 9, can
+       confirm a delimiter well after the true one and publish a timestamp
+       group with VALID set and RX_TS 1.5 to 19.8 km late. The header then
+       fails. In the lock figure this ended 20 of 500 frames (9 at N = 24
+       with ACQ_BLOCK 8, 11 at N = 16 with ACQ_BLOCK 4). Four more frames
+       at N = 16 that loaded acquisition 12.65 to 13.71 symbol periods into
+       the preamble decoded their header with RX_TS 13.5 to 134.8 m off, and
+       two of them, with P = 128, flagged TAMPER on a clean frame.
+     - Lock figure, measured figures
    * - The loss of lock compares each preamble record with H, which lags the
        signal. A half-turn slip early in the accumulation, which H follows
        after as many frames again, can set the flag on those frames and end

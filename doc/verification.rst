@@ -1129,7 +1129,8 @@ Design review cases
      - Covered by synthesis and the notch unit test
    * - Delimiter noise in short preambles
      - None at the top level
-     - `make figures` measures N = 64 only. Short preambles are planned
+     - The lock figure of `make figures` runs N = 24 and 16 and counts the
+       headers and losses of lock. The delimiter is not scored apart
    * - Delimiter in the last allowed symbol
      - rx_delim_limit, and round_delim inside a round
      - Passes

@@ -7,7 +7,9 @@ figures of the requirements: acquisition and false acquisitions, timestamp
 accuracy on a single path and under multipath, acquisition beside a
 continuous-wave interferer, and the tamper flags on frames with an early copy
 of the ranging sequence. The latency of the timestamp is measured on the same
-frames. The receiver runs as the product does, with the AGC enabled, so the
+frames. A lock figure of the project's own counts the losses of lock after
+the delimiter on clean frames with short preambles, and every frame figure
+counts its frames that ended with LOCK_LOST. The receiver runs as the product does, with the AGC enabled, so the
 channel model gives an input level ahead of the radio and the testbench
 applies the gain that the design requests on its RF control port.
 
@@ -43,7 +45,7 @@ For a quick check you can pick figures and fewer frames:
    make figures FIGURES="acquisition tamper" TRIALS=20 NOISE_SYMBOLS=1000
 
 The figure names are acquisition (which also gives the timestamp accuracy),
-noise, multipath, interference and tamper. NOISE_SYMBOLS is the number of
+noise, multipath, interference, tamper and lock. NOISE_SYMBOLS is the number of
 whole symbol windows that the noise figure must count (10,000 by default).
 The script dv/figures/run_figures.py takes the same choices as --figure,
 --trials and --noise-symbols, and also --seed (first trial seed, 1,000 by default),
@@ -87,8 +89,8 @@ result register and counter.
 Stimulus
 --------
 
-Every frame has L = 127 with the channel model's maximal-length code, N = 64
-preamble symbols and LENGTH = 0. The draws common to every frame are these:
+Every frame has L = 127 with the channel model's maximal-length code and
+LENGTH = 0. Every figure but the lock figure has N = 64 preamble symbols. The draws common to every frame are these:
 
 - an offset uniform within +/-40 ppm, applied to the carrier (8 GHz) and to
   the sample clock,
@@ -98,7 +100,7 @@ preamble symbols and LENGTH = 0. The draws common to every frame are these:
   at gain index 32. The reset AGC band is 1,024 to 4,096, so the AGC must
   step by up to 15 dB in the first preamble symbols.
 
-The acquisition frames also draw an arrival angle uniform within +/-60
+The acquisition and lock frames also draw an arrival angle uniform within +/-60
 degrees, after every other draw, so a seed keeps the offset, launch, phase and
 level it had before the angle was added. The antennas are half a wavelength
 apart at 8 GHz, so antenna B receives the frame later by sin(angle)/16 ns and
@@ -140,6 +142,11 @@ the mean preamble power.
        weaker to 6 dB stronger than the true path (both uniform, so the copy
        lies at any sub-sample position). The preamble, delimiter and header
        are untouched
+   * - Lock
+     - N = 24 and P = 0, N = 24 and P = 128, N = 16 and P = 0, N = 16 and
+       P = 128, taken in turn, with a random key, nonce and counter for each
+       frame with a sequence
+     - One path, -15 dB per sample, arrival angle within +/-60 degrees
 
 Multipath profiles
 ~~~~~~~~~~~~~~~~~~
@@ -175,15 +182,19 @@ TRACK_CONFIG (both loops enabled), P_REF, STS_OFFSET and TAMPER_CONFIG.
      - Value
      - Reason
    * - CODE_LEN, CODE0 to CODE7, PRE_SYMBOLS
-     - 127, the channel model's code, 64
+     - 127, the channel model's code, 64 (24 or 16 in the lock figure)
      - The frames
    * - OP_CTRL
      - DC_ENABLE, CFAR_ENABLE and AGC_ENABLE
      - The product runs with the AGC, and a CFAR detector holds its
        false-alarm rate at any level
    * - ACQ_CONFIG, ACQ_THRESHOLD
-     - ACQ_BLOCK 8, ACQ_SHIFT 4, 0x400
-     - Reset values
+     - ACQ_BLOCK 8, ACQ_SHIFT 4, 0x400, and ACQ_BLOCK 4 for N = 16
+     - Reset values. A 16-symbol preamble at ACQ_BLOCK 8 is received only
+       when it reaches the ADC at least one whole frame after the receive
+       enable (specification, Acquisition, E + N >= S + 9), which the
+       launch of 600 to 1,600 samples does not give, so the specification's
+       advice to lower ACQ_BLOCK is followed
    * - ACQ_ALPHA
      - 128 (a peak 8 times the mean)
      - The largest of 1,016 noise taps is about 4 times the mean, and a
@@ -199,8 +210,8 @@ TRACK_CONFIG (both loops enabled), P_REF, STS_OFFSET and TAMPER_CONFIG.
      - Both notches enabled, NOTCH_MU 6, NOTCH_FREQ 8 (interference only)
      - Reset shifts
    * - KEY0 to KEY3, NONCE0 to NONCE2, COUNTER_BASE, then KEY_COMMIT, STS_PULSES
-     - The frame's key, nonce and counter, and 1,024 (tamper only)
-     - The sequence of the frame
+     - The frame's key, nonce and counter, and 1,024 (tamper) or 128 (lock)
+     - The sequence of the frame, written only for frames with P above 0
    * - IRQ_ENABLE
      - RX_TIMESTAMP only
      - Times the publication of the timestamp
@@ -246,6 +257,20 @@ Scoring
      - The share of frames with an early copy that end with RX_STATUS.TAMPER
        set. The false flags are counted apart on the clean one-path frames
        and on the clean multipath frames, each against the 1 % target.
+   * - Lock
+     - The frames that decoded the header (RX_STATUS.VALID and HEADER_OK),
+       the frames that ended with LOCK_LOST and the frames that counted
+       HEADER_ERROR, in all and for each pair of N and P. Every frame whose
+       header was not received is listed, and so is every frame with
+       LOCK_LOST.
+   * - Loss of lock, every frame figure
+     - A frame ended with LOCK_LOST when RX_STATUS.LOCK_LOST is set or the
+       LOCK_LOST counter is above zero at the end of the receive. Each frame
+       figure gives the count in a row of its own and lists those frames.
+       The noise figure sums the counter over its parts. The requirements
+       give no target, so the rows are reported only. The project's target
+       is zero on clean frames, which are all but the frames with an early
+       copy.
    * - Latency
      - The clock of the RX_TIMESTAMP interrupt (or, where it never rises, of
        TS_VALID or of the last change of RX_TS) less the clock of the last
@@ -287,6 +312,19 @@ shared arithmetic of the first-path, tracking and delimiter units. Both runs
 gave the same detection, error and angle on every frame, because the area
 rework is bit-exact and no block word of these frames reaches the frame
 shift.
+
+The lock figure and the LOCK_LOST rows of every figure were run at commit
+ab377c8, whose RTL and top-level testbench are those of 097999d. The other
+figures were checked there on 10 frames each (make figures
+FIGURES="acquisition noise multipath interference tamper" TRIALS=10
+NOISE_SYMBOLS=1000 JOBS=2). All 60 frames of that check acquired, decoded
+their header and ended without LOCK_LOST. The acquisition frames were stamped
+within 1.5 cm and the multipath frames within 10 cm, the ten early copies
+were flagged and no clean frame was, and the noise parts made no false
+acquisition in 1,198 windows, which are too few for the noise figure. One
+interference frame (seed 41002, three gain steps) counted PAYLOAD_ERROR on
+its empty payload, which no figure scores. Only the LOCK_LOST counts of the
+check are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -347,6 +385,23 @@ shift.
      - 500 of 500 copies flagged, 0 of 500 clean one-path and 3 of 500 clean
        multipath frames flagged, latency 317 to 1,334 clocks
      - Met
+   * - Frames that ended with LOCK_LOST, clean frames of the acquisition,
+       multipath, interference and tamper figures
+     - None in the requirements. The project's target is zero
+     - make figures FIGURES="acquisition noise multipath interference
+       tamper" TRIALS=10 NOISE_SYMBOLS=1000 JOBS=2 (ab377c8)
+     - 0 of 10 in each, 0 of 10 early-copy frames, and no count in the
+       noise parts
+     - Reported only, not run at 500 frames
+   * - Lock figure, clean frames with N = 24 or 16 and P = 0 or 128
+     - None in the requirements. The project's target is zero frames with
+       LOCK_LOST
+     - make figures FIGURES=lock TRIALS=500 JOBS=2 (ab377c8), and
+       TRIALS=100 with the same result on its 100 frames
+     - 459 of 500 headers decoded, 23 frames with LOCK_LOST, 41 with
+       HEADER_ERROR. 14 of the losses fell on frames acquired in time, 12 of
+       them at N = 16 and P = 128
+     - Reported only, the project's target not met
 
 The AGC made 0 to 3 gain steps in each frame.
 
@@ -396,6 +451,87 @@ is flagged from 3.25 samples ahead at every sub-sample position in a
 noiseless sweep, at 3.0 samples at some positions only, and not at 2.0
 samples, as the specification states under Consistency check.
 
+Loss of lock on short preambles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lock figure was run on 100 frames and then on 500 frames at commit
+ab377c8 (make figures FIGURES=lock TRIALS=100 JOBS=2, then TRIALS=500). The
+first 100 frames of the longer run gave the same result on every frame as the
+shorter run, whose counts are 96 headers decoded, 3 frames with LOCK_LOST and
+4 with HEADER_ERROR. Each pair of N and P had 125 frames in the longer run,
+and a 16-symbol preamble ran at ACQ_BLOCK 4. A frame counts as acquired in
+time below when its RX_TS lies within 1 m of the truth. The 476 frames that
+did lay within 11.7 cm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - P
+     - Headers decoded
+     - LOCK_LOST
+     - HEADER_ERROR
+     - LOCK_LOST on frames acquired in time
+   * - 24
+     - 0
+     - 120 of 125
+     - 3
+     - 5
+     - 0 of 120
+   * - 24
+     - 128
+     - 120 of 125
+     - 3
+     - 5
+     - 1 of 121
+   * - 16
+     - 0
+     - 115 of 125
+     - 4
+     - 10
+     - 1 of 114
+   * - 16
+     - 128
+     - 104 of 125
+     - 13
+     - 21
+     - 12 of 121
+
+The losses of lock on frames that were acquired in time cluster at N = 16
+with P = 128: seeds 91031, 91135, 91171, 91211, 91215, 91291, 91351, 91379,
+91415, 91419, 91435 and 91499, at offsets from -33.6 to +39.4 ppm. Each
+checked its sequence and was stamped within 4.1 cm, and the loss then ended
+the header (RX_STATUS 0xc9). The other two are seed 91113 (N = 24, P = 128,
+-26.8 ppm) and seed 91462 (N = 16, P = 0, -24.0 ppm). Seven more frames at
+N = 16 and P = 128 were acquired in time and failed the header CRC without a
+loss (RX_STATUS 0x49, seeds 91155, 91195, 91223, 91251, 91331, 91367 and
+91407). So 19 of the 121 frames of that pair that were acquired in time lost
+their header, against 1 of 114 at N = 16 and P = 0. Whether the 14 frames
+with a loss would have decoded their header without it was not tested. The
+seven CRC failures at the same N and P suggest that some of them slipped in
+earnest.
+
+Twenty frames loaded acquisition late in the preamble, after one to four gain
+steps of the AGC (21.9 to 25.3 symbol periods after the first preamble sample
+at N = 24, 13.4 to 16.6 at N = 16), near or past the rule E + N >= S + 9 of
+the specification (Acquisition). Each published a timestamp group with VALID
+set and RX_TS 1.5 to 19.8 km late, so a delimiter was confirmed well after
+the true one, and each ended with HEADER_ERROR, nine of them after a loss of
+lock. Every frame acquired in time had loaded acquisition within 20.5 symbol
+periods at N = 24 and within 12.7 at N = 16.
+
+Four frames at N = 16 decoded their header with RX_TS off by more than 1 m.
+Seeds 91214 and 91490 (P = 0) were stamped 97.8 m and 13.5 m early. Seeds
+91255 and 91423 (P = 128) were stamped 128.7 m and 134.8 m late and flagged
+TAMPER on a clean frame. All four loaded acquisition 12.65 to 13.71 symbol
+periods after the first preamble sample, after one to three gain steps.
+
+The latency of the late frames, timed from the true end of the guard or
+sequence, reached 22,647 clocks. Because those frames are stamped against a
+later delimiter, the lock figure is kept out of the latency figure and prints
+its own latency row. The frames acquired in time published within 5,715
+clocks.
+
 Run time
 ~~~~~~~~
 
@@ -434,13 +570,18 @@ P = 0 frames), a full run takes about 56,000 CPU seconds, against 69,000 at
 counting the load of other jobs, which slowed every job on the shared machine
 by a factor of about two. The tamper figure has since grown to 1,500 frames of
 P = 1,024 (the clean multipath frames were added), which adds about 16,000 CPU
-seconds at the rate above. Use TRIALS for a quicker look.
+seconds at the rate above. A lock frame takes about 0.3 s of stimulus and
+3.3 s of simulation, and the 500-frame lock run took 922 s on two jobs. Use
+TRIALS for a quicker look.
 
 Not measured
 ------------
 
 - The latency of the quality figures and of the angle was not scored apart.
   The RX_TIMESTAMP interrupt marks the publication of the timestamp group.
-- Short preambles, other code lengths and other SNRs were not run. The
-  eight delimiter frames cost N/(N + 8) of the SNR, which matters most for a
-  16-symbol preamble.
+- Short preambles were run only in the lock figure, which scores the header
+  and the loss of lock and not the acquisition or timestamp targets. Other
+  code lengths and other SNRs were not run. The eight delimiter frames cost
+  N/(N + 8) of the SNR, which matters most for a 16-symbol preamble.
+- The LOCK_LOST rows of the figures other than the lock figure were run on
+  10 frames each, not at their count of 500.

@@ -1,6 +1,14 @@
 // Receive prediction
 
 class mnr_model_rx_result;
+  // Flags of record word 1, counted from bit 8
+  localparam int RECORD_VALID = 0;
+  localparam int RECORD_HEADER_OK = 2;
+  localparam int RECORD_PAYLOAD_OK = 3;
+  localparam int RECORD_STS_CHECKED = 4;
+  localparam int RECORD_TAMPER = 5;
+  localparam int RECORD_UNVERIFIED = 6;
+  localparam int RECORD_LOCK_LOST = 7;
 
   bit detected;
   int detect_frame;
@@ -199,6 +207,22 @@ class mnr_model_rx_result;
     value.sts_tap = TAP_WIDTH'(sts_tap);
     value.sts_power = 32'(sts_power);
     return value;
+  endfunction
+
+  // Bits 15:8 of record word 1 for a received round message. The model stops at the header
+  // result, so PAYLOAD_OK stands for a payload that decodes, and a loss of lock in the payload is
+  // given by the caller.
+  function logic [7:0] record_flags(bit payload_loss = 0);
+    logic [7:0] flags = '0;
+    bit lost = lock_lost || (payload_loss && header_ok);
+    flags[RECORD_VALID] = confirmed && header_ok;
+    flags[RECORD_HEADER_OK] = header_ok;
+    flags[RECORD_PAYLOAD_OK] = header_ok && !lost;
+    flags[RECORD_STS_CHECKED] = sts_checked;
+    flags[RECORD_TAMPER] = tamper;
+    flags[RECORD_UNVERIFIED] = unverified;
+    flags[RECORD_LOCK_LOST] = lost;
+    return flags;
   endfunction
 
   function void dump_words(ref logic [AXI_DATA_WIDTH-1:0] words[$]);

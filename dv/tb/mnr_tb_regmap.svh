@@ -149,7 +149,7 @@ class mnr_tb_regmap;
       add($sformatf("RECORD%0d_TS_LO", message), REG_RECORD0 + 12'(16 * message), ACCESS_RO,
           32'hFFFF_FFFF, 32'd0);
       add($sformatf("RECORD%0d_FLAGS", message), REG_RECORD0 + 12'(16 * message + 4), ACCESS_RO,
-          32'h0000_7FFF, 32'd0);
+          32'h0000_FFFF, 32'd0);
       add($sformatf("RECORD%0d_QUALITY", message), REG_RECORD0 + 12'(16 * message + 8), ACCESS_RO,
           32'hFFFF_FFFF, 32'd0);
       add($sformatf("RECORD%0d_ANGLE", message), REG_RECORD0 + 12'(16 * message + 12), ACCESS_RO,

@@ -125,12 +125,6 @@ class mnr_test_random_rounds extends mnr_test_round_base;
   localparam logic [31:0] AGC_CONFIG_RESET = 32'h0008_0408;
   localparam logic [31:0] AGC_LEVELS_RESET = 32'h1000_0400;
   localparam int START_MARGIN_CLOCKS = 3000;
-  localparam int RECORD_VALID = 8;
-  localparam int RECORD_HEADER_OK = 10;
-  localparam int RECORD_PAYLOAD_OK = 11;
-  localparam int RECORD_STS_CHECKED = 12;
-  localparam int RECORD_TAMPER = 13;
-  localparam int RECORD_UNVERIFIED = 14;
 
   mnr_test_random_round_settings settings;
   longint unsigned receive_cycle[2][ROUND_MESSAGES_MAX];
@@ -304,7 +298,7 @@ class mnr_test_random_rounds extends mnr_test_round_base;
       );
       mnr_model_pkg::mnr_model_rx_result expected;
       mnr_test_record_t record = records[receiver][message];
-      logic [14:8] flags;
+      logic [15:8] flags;
 
       // Later windows open in the first clock at or past TS + ROUND_RX_DELAY
       if (message > 0) begin
@@ -328,15 +322,11 @@ class mnr_test_random_rounds extends mnr_test_round_base;
            expected.timestamp
            ));
 
-      // Flags, stamp, quality, angle and first-path tap
-      flags = '0;
-      flags[RECORD_VALID] = expected.confirmed && expected.header_ok;
-      flags[RECORD_HEADER_OK] = expected.header_ok;
-      flags[RECORD_PAYLOAD_OK] = expected.header_ok;
-      flags[RECORD_STS_CHECKED] = expected.sts_checked;
-      flags[RECORD_TAMPER] = expected.tamper;
-      if (record.flags[14:8] != flags)
-        error($sformatf("%s: record flags 0x%02h, model 0x%02h", end_name, record.flags[14:8], flags
+      // Flags, stamp, quality, angle and first-path tap. UNVERIFIED is not predicted here.
+      flags = expected.record_flags();
+      flags[8+mnr_model_pkg::mnr_model_rx_result::RECORD_UNVERIFIED] = 1'b0;
+      if (record.flags[15:8] != flags)
+        error($sformatf("%s: record flags 0x%02h, model 0x%02h", end_name, record.flags[15:8], flags
               ));
       if (!expected.confirmed) continue;
       if (record.stamp != expected.timestamp)

@@ -412,25 +412,26 @@ class mnr_test_round_base extends mnr_test_rx_base;
             error($sformatf("%s: record %0d is not clear", end_name, message));
           continue;
         end
+        // A receive that timed out published no header group, so LOCK_LOST stays clear
         if (message == failed_at[index]) begin
-          if (record.flags[9:8] != 2'b00)
+          if (record.flags[9:8] != 2'b00 || record.flags[15])
             error($sformatf(
-                  "%s: record %0d of the failed receive has flags 0x%04h",
+                  "%s: record %0d of the failed receive has flags 0x%02h",
                   end_name,
                   message,
-                  record.flags[14:8]
+                  record.flags[15:8]
                   ));
           continue;
         end
         if (sends(index, message)) flags = 32'h3 << 8;
         else flags = 32'h1 << 8 | 32'h3 << 10 | 32'(sts_pulses != 0) << 12;
-        if (record.flags[14:8] != flags[14:8])
+        if (record.flags[15:8] != flags[15:8])
           error($sformatf(
-                "%s: record %0d flags 0x%04h, expected 0x%04h",
+                "%s: record %0d flags 0x%02h, expected 0x%02h",
                 end_name,
                 message,
-                record.flags[14:8],
-                flags[14:8]
+                record.flags[15:8],
+                flags[15:8]
                 ));
       end
     end

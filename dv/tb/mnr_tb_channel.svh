@@ -25,6 +25,13 @@ class mnr_tb_channel;
   real carrier_hz;
   real carrier_turns;
 
+  // Carrier steps over spans of source stream positions, in turns and turns per sample from the
+  // first position of the span
+  longint step_first[$];
+  longint step_last[$];
+  real step_turns[$];
+  real step_rate[$];
+
   function new(mnr_tb_dac_monitor source, int source_index, int sink_index);
     this.source = source;
     this.source_index = source_index;
@@ -81,6 +88,21 @@ class mnr_tb_channel;
     gain = real'(gain_64) / 64.0;
     carrier_hz = SAMPLE_RATE_HZ * 65536.0 / real'(clock_ratio);
     carrier_turns = turns;
+  endfunction
+
+  function void add_phase_step(longint first_index, longint last_index, real turns,
+                               real turns_per_sample = 0.0);
+    step_first.push_back(first_index);
+    step_last.push_back(last_index);
+    step_turns.push_back(turns);
+    step_rate.push_back(turns_per_sample);
+  endfunction
+
+  function void clear_steps();
+    step_first.delete();
+    step_last.delete();
+    step_turns.delete();
+    step_rate.delete();
   endfunction
 
   // Modified Bessel function of order zero, by its series
@@ -153,6 +175,9 @@ class mnr_tb_channel;
     real value = gain * interpolate(position);
     real turns = carrier_hz * (offset_ppm[source_index] - offset_ppm[sink_index]) * 1.0e-18 *
         arrival_ps + carrier_turns;
+    foreach (step_first[span])
+    if (position >= real'(step_first[span]) && position <= real'(step_last[span]))
+      turns += step_turns[span] + (position - real'(step_first[span])) * step_rate[span];
     turns = turns - $floor(turns);
     return {
       saturate(value * $cos(2.0 * 3.14159265358979 * turns)),

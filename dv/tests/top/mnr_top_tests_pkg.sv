@@ -17,6 +17,7 @@ package mnr_top_tests_pkg;
   `include "mnr_test_agc.svh"
   `include "mnr_test_notch.svh"
   `include "mnr_test_lock.svh"
+  `include "mnr_test_round_lock.svh"
   `include "mnr_test_bounds.svh"
   `include "mnr_test_random.svh"
   `include "mnr_test_random_rounds.svh"
@@ -68,6 +69,7 @@ package mnr_top_tests_pkg;
     mnr_test_agc_rf_stall agc_rf_stall;
     mnr_test_notch_file notch_file;
     mnr_test_rx_slip rx_slip;
+    mnr_test_round_lock round_lock;
     mnr_test_seq_bounds seq_bounds;
     mnr_test_seq_wrap seq_wrap;
     mnr_test_seq_counter seq_counter;
@@ -265,6 +267,10 @@ package mnr_top_tests_pkg;
       "rx_slip": begin
         rx_slip = new(name, env);
         return rx_slip;
+      end
+      "round_lock": begin
+        round_lock = new(name, env);
+        return round_lock;
       end
       "random_frames": begin
         random_frames = new(name, env);

@@ -258,13 +258,22 @@ Weaknesses
    * - At the reset SEQ_CLOCK_KP 4 and SEQ_CLOCK_KI 10 the sequence clock loop
        is weak, like the preamble's, because the clock rate follows the
        carrier integrator through CLOCK_RATIO. With CLOCK_RATIO 102 units
-       (1.25%) off, a 0.47 ppm clock error at the confirmation is 0.35 ppm at
-       the end of a P = 4,096 sequence. A forced error of the acquisition's
-       clock load alone is gone after the first preamble update.
+       (1.25%) off, clock errors of +0.47 and -0.49 ppm at the confirmation
+       are +0.35 and -0.37 ppm at the end of a P = 4,096 sequence (seeds 162
+       and 163). After a forced 0.5 ppm error of the acquisition's clock load
+       alone, F + I_t lies within 0.02 ppm of the channel at the confirmation
+       (seeds 160 and 161). Measured at commit 7f4f6a5.
      - Top-level acc_file +seed=160 to 163
-   * - RX_CLOCK_RATE holds the last clock rate presented to the front, which
-       includes the data loop's proportional term, so after the payload it
-       can read up to 1.8 ppm off the channel (1.6 ppm at -15 dB).
+   * - RX_CLOCK_RATE reports F + I_t in the clock of the confirmation, as the
+       specification states, so it carries the preamble loop's clock error
+       at that clock and none of the sequence and data updates. It read
+       +0.47 and -0.49 ppm off the channel with CLOCK_RATIO 102 units off
+       (seeds 162 and 163) and +0.07 ppm on the -15 dB frame of seed 174,
+       equal to the model each time. A single-sided round that scales the
+       reply time by it takes that error into the distance. The last clock
+       rate presented to the front includes the data loop's proportional
+       term and ends these frames 1.6 to 1.8 ppm off the channel, but no
+       register reports it. Measured at commit 7f4f6a5.
      - Top-level acc_file +seed=162, 163 and 174
    * - A data loop that has slipped by exactly half a turn is not seen by the
        loss of lock, because its decisions turn with it. The header CRC or

@@ -44,6 +44,7 @@ with a short list of its entry points, and that list is kept stable.
    * - mnr_model_rx_result
      - Everything the receive model predicts
      - estimate[a][t], frames, timestamp, header_fields, registers(),
+       record_flags(payload_loss),
        dump_words(words)
    * - mnr_model_loopback
      - Noiseless loopback of a transmitted frame into the receive model
@@ -294,6 +295,15 @@ readings below. They may change when the documents decide.
   and UNVERIFIED are not predicted and read zero in registers().
   STS_CHECKED, TAMPER, RX_STS_FIRST_PATH and RX_STS_POWER are predicted, and
   the dump holds the sequence estimates of a frame with P > 0.
+- record_flags(payload_loss) gives bits 15:8 of record word 1 for a received
+  round message, by the rule of the specification's Round end section. VALID
+  is set for a confirmed frame with a good header, PAYLOAD_OK for a good
+  header without a loss of lock, and LOCK_LOST for a loss after the
+  delimiter. STS_CHECKED, TAMPER and UNVERIFIED are taken as in registers().
+  The model stops at the header result, so you give a loss in the payload
+  yourself (payload_loss), which sets LOCK_LOST and clears PAYLOAD_OK when
+  the header is good. A receive that ends before its header group leaves
+  LOCK_LOST clear.
 - The sequence check takes t_p and p[t_p] from the model's own preamble
   first path. The sample valid flag is one for both antennas.
 - A CODE_LEN below 31 is not modeled. The correlator guide uses it as 31.

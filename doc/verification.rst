@@ -129,6 +129,12 @@ separately.
        round_pair and random_rounds (1 by default)
    * - +lost=N
      - Message that round_lost loses on the air, 0 by default
+   * - +place=NAME, +offset=N, +turns=X, +step_ppm=X, +length=N
+     - Carrier step of rx_slip and round_lock: the part of the frame
+       (sequence, header or payload) and the AES block, header bit or group
+       of eight payload periods within it, counted from 0, from which the
+       carrier turns by X turns and then drifts by X ppm of the carrier,
+       and the payload bytes of the frame (16 by default)
    * - +gap=N
      - Clocks seq_bounds waits before each receive, 3,000 by default
 
@@ -792,6 +798,31 @@ count equal but changes the dump under a clock offset.
        the responder then times out on message 2. Timeouts, ROUND_STATUS,
        records, counters and the stored counters in step pass up to that
        point
+   * - round_lock
+     - A round at L = 31 and N = 32 with the tracking loops on, in which the
+       response (message 1) turns its carrier on the way to the initiator as
+       +place and the step plusargs give. The step is placed from the clock
+       in which the responder's DAC enable rises. The model runs the
+       initiator's receive on the stream that was driven, and its losses of
+       lock must fall in the clocks of trk_ctl_lock_lost. Record 1 of the
+       initiator must carry the model's record_flags (interface guide,
+       Operations, record word 1), its stamp, quality, angle and tap when the
+       timestamp group was published, and LOCK_LOST equal to
+       RX_STATUS.LOCK_LOST, and RX_STATUS must match the model. A loss before
+       the header result fails the initiator in message 1 with HEADER_ERROR,
+       and in a double-sided round the responder then times out in message 2.
+       A loss in the payload, which the model does not run, is taken from
+       trk_ctl_lock_lost, and the round completes with LOCK_LOST and
+       PAYLOAD_ERROR counted. Every other record, ROUND_STATUS and the
+       counters of both ends are checked, and a clean round must follow
+     - Specification, Loss of lock after the delimiter and Round end
+     - Passes on all three lines (a half-turn step in sequence block 1, a
+       10 ppm step from header bit 8 in a double-sided round, and a 10 ppm
+       step from payload group 2 in a double-sided round) with the record
+       change of commit 5f0b23f merged. The losses fall in the model's
+       clocks, and bits 15:8 of the response record read 0x90 (LOCK_LOST and
+       STS_CHECKED) on the sequence and header lines and 0x95 (VALID,
+       HEADER_OK, STS_CHECKED and LOCK_LOST) on the payload line
    * - round_reset
      - In a double-sided round, the responder is reset in message 1, the
        initiator in message 1 and the responder in message 0. The instance

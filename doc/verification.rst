@@ -822,7 +822,9 @@ count equal but changes the dump under a clock offset.
        change of commit 5f0b23f merged. The losses fall in the model's
        clocks, and bits 15:8 of the response record read 0x90 (LOCK_LOST and
        STS_CHECKED) on the sequence and header lines and 0x95 (VALID,
-       HEADER_OK, STS_CHECKED and LOCK_LOST) on the payload line
+       HEADER_OK, STS_CHECKED and LOCK_LOST) on the payload line. On the RTL
+       of commit 7f4f6a5, before that change, the sequence line fails with
+       0x10 in the record against RX_STATUS.LOCK_LOST set
    * - round_reset
      - In a double-sided round, the responder is reset in message 1, the
        initiator in message 1 and the responder in message 0. The instance

@@ -182,6 +182,8 @@ def draw(unit, tests):
 
 def locate(path, row):
     """Line number of the row's old text, or None when it is gone."""
+    if not os.path.exists(path):
+        return None, []
     with open(path) as handle:
         lines = handle.read().splitlines()
     number = int(row["line"])

@@ -3,6 +3,8 @@ rtl/lib/mnr_reset_sync.sv
 rtl/lib/mnr_ram_1r1w.sv
 rtl/lib/mnr_aes128_pkg.sv
 rtl/lib/mnr_aes128.sv
+rtl/lib/mnr_cordic_stage.sv
+rtl/lib/mnr_cordic.sv
 rtl/tx/mnr_tx_pkg.sv
 rtl/tx/mnr_crc16.sv
 rtl/tx/mnr_tx_conv_enc.sv
@@ -38,7 +40,6 @@ rtl/seq/mnr_sts_owner.sv
 rtl/rx/mnr_rx_derot_table_pkg.sv
 rtl/rx/mnr_rx_notch_table_pkg.sv
 rtl/rx/mnr_rx_notch_pkg.sv
-rtl/rx/mnr_rx_notch_angle.sv
 rtl/rx/mnr_rx_notch_adapt.sv
 rtl/rx/mnr_rx_notch.sv
 rtl/rx/mnr_rx_cond.sv
@@ -56,7 +57,6 @@ rtl/rx/mnr_rx_engine.sv
 rtl/rx/mnr_rx_acq_recip.sv
 rtl/rx/mnr_rx_acq_pkg.sv
 rtl/rx/mnr_rx_acq_peak.sv
-rtl/rx/mnr_rx_acq_cordic.sv
 rtl/rx/mnr_rx_acq.sv
 rtl/rx/mnr_rx_delim.sv
 rtl/rx/mnr_rx_track_divide.sv

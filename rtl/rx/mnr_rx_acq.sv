@@ -50,6 +50,9 @@ module mnr_rx_acq
   localparam int RIGHT_WIDTH = ALPHA_WIDTH + TOTAL_WIDTH;
   localparam int COMPARE_WIDTH = RIGHT_WIDTH + 1;
   localparam int ANGLE_WIDTH = 16;
+  // Keep the angle 20 clocks after D, three more than the CORDIC needs, so that
+  // the detector latency stays at 33 clocks.
+  localparam int CORDIC_LATENCY = 20;
   localparam int RECIP_WIDTH = 17;
   localparam int RECIP_PRODUCT_WIDTH = ANGLE_WIDTH + RECIP_WIDTH + 1;
   localparam int RATE_SHIFT = 8;
@@ -341,21 +344,22 @@ module mnr_rx_acq
   end
 
   // Angle of D at the peak
-  mnr_rx_acq_cordic #(
+  mnr_cordic #(
       .IN_WIDTH (SUM_WIDTH),
-      .TAG_WIDTH($bits(cordic_tag_t))
+      .TAG_WIDTH($bits(cordic_tag_t)),
+      .LATENCY  (CORDIC_LATENCY)
   ) u_cordic (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acq_cordic_flush(!ctl_acq_enable),
-      .acq_cordic_valid(detect_valid_p9),
-      .acq_cordic_i    (sum_p9.i),
-      .acq_cordic_q    (sum_p9.q),
-      .acq_cordic_tag  (tag_p9),
-      .cordic_acq_busy (cordic_busy),
-      .cordic_acq_valid(cordic_valid),
-      .cordic_acq_angle(cordic_angle),
-      .cordic_acq_tag  (cordic_tag)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .client_cordic_flush(!ctl_acq_enable),
+      .client_cordic_valid(detect_valid_p9),
+      .client_cordic_i    (sum_p9.i),
+      .client_cordic_q    (sum_p9.q),
+      .client_cordic_tag  (tag_p9),
+      .cordic_client_busy (cordic_busy),
+      .cordic_client_valid(cordic_valid),
+      .cordic_client_angle(cordic_angle),
+      .cordic_client_tag  (cordic_tag)
   );
 
   mnr_rx_acq_recip u_recip (

@@ -22,13 +22,6 @@ module mnr_rx_fp_angle
   localparam int NORM_SHIFT_WIDTH = $clog2(ESTIMATE_WIDTH);
   localparam int PRODUCT_WIDTH = 2 * NORM_WIDTH;
   localparam int IN_WIDTH = PRODUCT_WIDTH + 1;
-  localparam int WORK_WIDTH = IN_WIDTH + 3;
-  localparam int LEAD_WIDTH = $clog2(IN_WIDTH);
-  localparam int ITERATIONS = CORDIC_ITERATIONS;
-  localparam int ITERATION_WIDTH = $clog2(ITERATIONS);
-  localparam int PHASE_WIDTH = CORDIC_PHASE_WIDTH;
-  localparam int ROUND_BITS = PHASE_WIDTH - ANGLE_WIDTH;
-  localparam logic [PHASE_WIDTH-1:0] HALF_TURN = PHASE_WIDTH'(1) << (PHASE_WIDTH - 1);
 
   // Steps of one angle, one a clock
   localparam int STEP_PRODUCT_II = 0;
@@ -36,10 +29,9 @@ module mnr_rx_fp_angle
   localparam int STEP_PRODUCT_QI = 2;
   localparam int STEP_PRODUCT_IQ = 3;
   localparam int STEP_SUBTRACT = 4;
-  localparam int STEP_NORMALIZE = 5;
-  localparam int STEP_FOLD = 6;
-  localparam int STEP_ROTATE = 7;
-  localparam int STEP_RESULT = STEP_ROTATE + ITERATIONS;
+  localparam int STEP_CORDIC = 5;
+  localparam int CORDIC_LATENCY = CORDIC_ITERATIONS + 2;
+  localparam int STEP_RESULT = STEP_CORDIC + CORDIC_LATENCY;
   localparam int STEP_WIDTH = $clog2(STEP_RESULT + 1);
 
   logic [NUM_ANTENNAS-1:0][ESTIMATE_WIDTH-1:0] spread;
@@ -53,21 +45,6 @@ module mnr_rx_fp_angle
   logic signed [PRODUCT_WIDTH-1:0] product_q;
   logic signed [IN_WIDTH-1:0] real_q;
   logic signed [IN_WIDTH-1:0] imaginary_q;
-  logic [IN_WIDTH-1:0] magnitude_real;
-  logic [IN_WIDTH-1:0] magnitude_imaginary;
-  logic [IN_WIDTH-1:0] magnitude_or;
-  logic [LEAD_WIDTH-1:0] leading_zeros;
-  logic [LEAD_WIDTH-1:0] lead_shift_q;
-  logic zero_q;
-  logic signed [WORK_WIDTH-1:0] shifted_x;
-  logic signed [WORK_WIDTH-1:0] shifted_y;
-  logic signed [WORK_WIDTH-1:0] x_q;
-  logic signed [WORK_WIDTH-1:0] y_q;
-  logic [PHASE_WIDTH-1:0] phase_q;
-  logic [ITERATION_WIDTH-1:0] iteration;
-  logic signed [WORK_WIDTH-1:0] x_step;
-  logic signed [WORK_WIDTH-1:0] y_step;
-  logic [ANGLE_WIDTH-1:0] rounded_angle;
 
   // Find the shift that brings each antenna into 16 bits
   // Each antenna is scaled on its own, which keeps the angle of the product.
@@ -150,63 +127,29 @@ module mnr_rx_fp_angle
     end
   end
 
-  // Count leading zeros of the larger magnitude
-  always_comb begin
-    magnitude_real = real_q[IN_WIDTH-1] ? IN_WIDTH'(-real_q) : IN_WIDTH'(real_q);
-    magnitude_imaginary = imaginary_q[IN_WIDTH-1] ? IN_WIDTH'(-imaginary_q) : IN_WIDTH'(imaginary_q);
-    magnitude_or = magnitude_real | magnitude_imaginary;
-    leading_zeros = '0;
-    for (int bit_index = 0; bit_index < IN_WIDTH; bit_index++) begin
-      if (magnitude_or[bit_index]) begin
-        leading_zeros = LEAD_WIDTH'(IN_WIDTH - 1 - bit_index);
-      end
-    end
-  end
+  // Angle of the product
+  // The CORDIC takes two clocks more than it needs, to keep the latency of the
+  // angle. Restarting the steps also drops an angle in flight.
+  // verilator lint_off UNUSEDSIGNAL
+  logic cordic_busy;
+  logic cordic_tag;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk) begin
-    if (active_q && (step_q == STEP_WIDTH'(STEP_NORMALIZE))) begin
-      lead_shift_q <= leading_zeros;
-      zero_q <= (magnitude_or == '0);
-    end
-  end
-
-  // Shift up to full scale and fold the left half-plane by a half turn
-  assign shifted_x = WORK_WIDTH'(real_q) <<< lead_shift_q;
-  assign shifted_y = WORK_WIDTH'(imaginary_q) <<< lead_shift_q;
-
-  // Rotate towards the positive real axis, one iteration a clock
-  assign iteration = ITERATION_WIDTH'(step_q - STEP_WIDTH'(STEP_ROTATE));
-  assign x_step = x_q >>> iteration;
-  assign y_step = y_q >>> iteration;
-
-  always_ff @(posedge clk) begin
-    if (active_q && (step_q == STEP_WIDTH'(STEP_FOLD))) begin
-      if (shifted_x < 0) begin
-        x_q <= -shifted_x;
-        y_q <= -shifted_y;
-        phase_q <= HALF_TURN;
-      end else begin
-        x_q <= shifted_x;
-        y_q <= shifted_y;
-        phase_q <= '0;
-      end
-    end else if (active_q && (step_q >= STEP_WIDTH'(STEP_ROTATE)) && (step_q < STEP_WIDTH'(STEP_RESULT))) begin
-      if (!y_q[WORK_WIDTH-1]) begin
-        x_q <= x_q + y_step;
-        y_q <= y_q - x_step;
-        phase_q <= phase_q + CORDIC_ATAN_TABLE[iteration];
-      end else begin
-        x_q <= x_q - y_step;
-        y_q <= y_q + x_step;
-        phase_q <= phase_q - CORDIC_ATAN_TABLE[iteration];
-      end
-    end
-  end
-
-  // Round half up to the output resolution
-  assign rounded_angle = phase_q[PHASE_WIDTH-1:ROUND_BITS] + ANGLE_WIDTH'(phase_q[ROUND_BITS-1]);
-
-  assign angle_stamp_valid = active_q && (step_q == STEP_WIDTH'(STEP_RESULT));
-  assign angle_stamp_angle = zero_q ? '0 : rounded_angle;
+  mnr_cordic #(
+      .IN_WIDTH(IN_WIDTH),
+      .LATENCY (CORDIC_LATENCY)
+  ) u_cordic (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .client_cordic_flush(stamp_angle_flush || stamp_angle_start),
+      .client_cordic_valid(active_q && (step_q == STEP_WIDTH'(STEP_CORDIC))),
+      .client_cordic_i    (real_q),
+      .client_cordic_q    (imaginary_q),
+      .client_cordic_tag  (1'b0),
+      .cordic_client_busy (cordic_busy),
+      .cordic_client_valid(angle_stamp_valid),
+      .cordic_client_angle(angle_stamp_angle),
+      .cordic_client_tag  (cordic_tag)
+  );
 
 endmodule

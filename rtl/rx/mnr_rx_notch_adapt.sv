@@ -48,6 +48,7 @@ module mnr_rx_notch_adapt
   localparam int LENGTH_WIDTH = 5;
   localparam int ANGLE_IN_WIDTH = 16;
   localparam int ANGLE_WIDTH = 16;
+  localparam int ANGLE_LATENCY = 20;
   localparam int STEER_WIDTH = NOTCH_STEER_WIDTH;
   localparam int DETECTOR_WIDTH = 2 * STEER_WIDTH;
   localparam int STEP_LIFT = 26;
@@ -317,20 +318,31 @@ module mnr_rx_notch_adapt
   assign lose_decide = decide && state_q == NOTCH_TRACK && !tone && !window_freeze_q;
 
   // Angle of the lag
+  // The angle leaves 20 clocks after the find, three more than the CORDIC
+  // needs, to keep the documented find latency.
   logic angle_valid;
   logic [ANGLE_WIDTH-1:0] angle;
+  // One angle is needed per window of 256 clocks, so busy is never read.
+  // verilator lint_off UNUSEDSIGNAL
+  logic angle_busy;
+  logic angle_tag;
+  // verilator lint_on UNUSEDSIGNAL
 
-  mnr_rx_notch_angle #(
-      .IN_WIDTH(ANGLE_IN_WIDTH)
+  mnr_cordic #(
+      .IN_WIDTH(ANGLE_IN_WIDTH),
+      .LATENCY (ANGLE_LATENCY)
   ) u_angle (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .adapt_angle_flush(!notch_adapt_run_p0),
-      .adapt_angle_valid(find_decide && notch_adapt_run_p0),
-      .adapt_angle_i    (ANGLE_IN_WIDTH'(window_lag_i_q >>> angle_shift_q)),
-      .adapt_angle_q    (ANGLE_IN_WIDTH'(window_lag_q_q >>> angle_shift_q)),
-      .angle_adapt_valid(angle_valid),
-      .angle_adapt_angle(angle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .client_cordic_flush(!notch_adapt_run_p0),
+      .client_cordic_valid(find_decide && notch_adapt_run_p0),
+      .client_cordic_i    (ANGLE_IN_WIDTH'(window_lag_i_q >>> angle_shift_q)),
+      .client_cordic_q    (ANGLE_IN_WIDTH'(window_lag_q_q >>> angle_shift_q)),
+      .client_cordic_tag  (1'b0),
+      .cordic_client_busy (angle_busy),
+      .cordic_client_valid(angle_valid),
+      .cordic_client_angle(angle),
+      .cordic_client_tag  (angle_tag)
   );
 
   // Note a find made under freeze

@@ -238,33 +238,17 @@ module mnr_rx_track_detect
     end
   end
 
-  // Flip the vector by the sign of the decision and bring it to full scale
+  // Flip the vector by the sign of the decision
   // The magnitude of c_I stays below 2^34, so the negations cannot overflow and
   // the flipped vector never needs the CORDIC's fold of the left half-plane.
-  localparam int WORK_WIDTH = SUM_WIDTH + 3;
-  localparam int LEAD_WIDTH = $clog2(SUM_WIDTH);
-  localparam int ROUND_BITS = CORDIC_PHASE_WIDTH - ANGLE_WIDTH;
-
   logic load_carrier, load_timing;
-  sum_t load_other, magnitude_i, magnitude_q, magnitude_or, flipped_q;
-  logic [LEAD_WIDTH-1:0] leading_zeros;
+  sum_t load_other, magnitude_i, flipped_q;
 
   assign load_carrier = trk_detect_step == STEP_WIDTH'(CARRIER_LOAD_STEP);
   assign load_timing  = trk_detect_step == STEP_WIDTH'(TIMING_LOAD_STEP);
   assign load_other   = load_carrier ? carrier_q_q : timing_q;
-
-  always_comb begin
-    magnitude_i   = carrier_i_q < 0 ? -carrier_i_q : carrier_i_q;
-    magnitude_q   = load_other < 0 ? -load_other : load_other;
-    flipped_q     = carrier_i_q < 0 ? -load_other : load_other;
-    magnitude_or  = magnitude_i | magnitude_q;
-    leading_zeros = '0;
-    for (int bit_index = 0; bit_index < SUM_WIDTH; bit_index++) begin
-      if (magnitude_or[bit_index]) begin
-        leading_zeros = LEAD_WIDTH'(SUM_WIDTH - 1 - bit_index);
-      end
-    end
-  end
+  assign magnitude_i  = carrier_i_q < 0 ? -carrier_i_q : carrier_i_q;
+  assign flipped_q    = carrier_i_q < 0 ? -load_other : load_other;
 
   always_ff @(posedge clk) begin
     if (load_carrier) begin
@@ -272,7 +256,7 @@ module mnr_rx_track_detect
     end
   end
 
-  // Rotate towards the positive real axis, one iteration a clock
+  // Schedule the iterations, one a clock
   // Between the two vectors the iterations run on, and nothing reads them.
   logic last_iteration;
   logic [ITERATION_WIDTH-1:0] iteration;
@@ -282,43 +266,19 @@ module mnr_rx_track_detect
   assign last_iteration = trk_detect_step == STEP_WIDTH'(CARRIER_LOAD_STEP + ITERATIONS) ||
       trk_detect_step == STEP_WIDTH'(TIMING_LOAD_STEP + ITERATIONS);
 
-  logic signed [WORK_WIDTH-1:0] cordic_x_q, cordic_y_q, cordic_x_next, cordic_y_next;
-  logic [CORDIC_PHASE_WIDTH-1:0] cordic_phase_q, cordic_phase_next;
-  logic cordic_zero_q;
-
-  always_comb begin
-    if (!cordic_y_q[WORK_WIDTH-1]) begin
-      cordic_x_next = cordic_x_q + (cordic_y_q >>> iteration);
-      cordic_y_next = cordic_y_q - (cordic_x_q >>> iteration);
-      cordic_phase_next = cordic_phase_q + CORDIC_ATAN_TABLE[iteration];
-    end else begin
-      cordic_x_next = cordic_x_q - (cordic_y_q >>> iteration);
-      cordic_y_next = cordic_y_q + (cordic_x_q >>> iteration);
-      cordic_phase_next = cordic_phase_q - CORDIC_ATAN_TABLE[iteration];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_carrier || load_timing) begin
-      cordic_x_q <= WORK_WIDTH'(magnitude_i) <<< leading_zeros;
-      cordic_y_q <= WORK_WIDTH'(flipped_q) <<< leading_zeros;
-      cordic_phase_q <= '0;
-      cordic_zero_q <= magnitude_or == '0;
-    end else begin
-      cordic_x_q <= cordic_x_next;
-      cordic_y_q <= cordic_y_next;
-      cordic_phase_q <= cordic_phase_next;
-    end
-  end
-
-  // Round the last iteration half up to the output resolution
-  always_ff @(posedge clk) begin
-    if (last_iteration) begin
-      detect_trk_angle <= cordic_zero_q ? '0 :
-          cordic_phase_next[CORDIC_PHASE_WIDTH-1:ROUND_BITS] +
-          ANGLE_WIDTH'(cordic_phase_next[ROUND_BITS-1]);
-    end
-  end
+  // Take the angle, rounded with the last iteration
+  mnr_cordic_stage #(
+      .IN_WIDTH(SUM_WIDTH)
+  ) u_cordic (
+      .clk                    (clk),
+      .client_cordic_load     (load_carrier || load_timing),
+      .client_cordic_i        (magnitude_i),
+      .client_cordic_q        (flipped_q),
+      .client_cordic_rotate   (1'b1),
+      .client_cordic_iteration(iteration),
+      .client_cordic_round    (last_iteration),
+      .cordic_client_angle    (detect_trk_angle)
+  );
 
   // Flag a carrier error beyond 3/16 turn, in the clock after theta_c
   localparam int WIDE_STEP = CARRIER_LOAD_STEP + ITERATIONS + 1;

@@ -90,21 +90,22 @@ module mnr_acq_detect_tb;
 
   logic                              sweep_busy;
 
-  mnr_rx_acq_cordic #(
+  mnr_cordic #(
       .IN_WIDTH (SUM_WIDTH),
-      .TAG_WIDTH(ANGLE_TAG_WIDTH)
+      .TAG_WIDTH(ANGLE_TAG_WIDTH),
+      .LATENCY  (20)
   ) u_cordic (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acq_cordic_flush(1'b0),
-      .acq_cordic_valid(sweep_valid),
-      .acq_cordic_i    (sweep_i),
-      .acq_cordic_q    (sweep_q),
-      .acq_cordic_tag  (sweep_tag),
-      .cordic_acq_busy (sweep_busy),
-      .cordic_acq_valid(sweep_out_valid),
-      .cordic_acq_angle(sweep_angle),
-      .cordic_acq_tag  (sweep_out_tag)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .client_cordic_flush(1'b0),
+      .client_cordic_valid(sweep_valid),
+      .client_cordic_i    (sweep_i),
+      .client_cordic_q    (sweep_q),
+      .client_cordic_tag  (sweep_tag),
+      .cordic_client_busy (sweep_busy),
+      .cordic_client_valid(sweep_out_valid),
+      .cordic_client_angle(sweep_angle),
+      .cordic_client_tag  (sweep_out_tag)
   );
 
   // Reference CORDIC, written from the unit document

@@ -9,6 +9,8 @@ rtl/rx/mnr_rx_fp_fit_decide.sv
 rtl/rx/mnr_rx_fp_fit_square.sv
 rtl/rx/mnr_rx_fp_fit_walk.sv
 rtl/rx/mnr_rx_fp_fit.sv
+rtl/lib/mnr_cordic_stage.sv
+rtl/lib/mnr_cordic.sv
 rtl/rx/mnr_rx_fp_angle.sv
 rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp_window.sv

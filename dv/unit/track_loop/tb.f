@@ -2,6 +2,7 @@ rtl/pkg/mnr_pkg.sv
 rtl/rx/mnr_rx_acq_recip.sv
 rtl/rx/mnr_rx_track_divide.sv
 rtl/rx/mnr_rx_track_phase.sv
+rtl/lib/mnr_cordic_stage.sv
 rtl/rx/mnr_rx_track_detect.sv
 rtl/rx/mnr_rx_track_filter.sv
 rtl/rx/mnr_rx_track.sv

@@ -1,4 +1,5 @@
 rtl/checkers/mnr_aes128_chk.sv
+rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_dma_chk.sv
 rtl/checkers/mnr_dma_fifo_chk.sv
 rtl/checkers/mnr_dma_read_chk.sv

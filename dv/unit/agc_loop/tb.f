@@ -12,6 +12,7 @@ rtl/rx/mnr_rx_label.sv
 rtl/rx/mnr_rx_front.sv
 rtl/seq/mnr_rf_ctrl.sv
 rtl/rx/mnr_rx_agc.sv
+rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_rx_notch_chk.sv
 rtl/checkers/mnr_rx_notch_adapt_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv

@@ -16,6 +16,7 @@ rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp_window.sv
 rtl/rx/mnr_rx_fp_level.sv
 rtl/rx/mnr_rx_fp.sv
+rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_rx_fp_chk.sv
 rtl/checkers/mnr_rx_fp_weight_chk.sv
 +incdir+dv/model

@@ -6,6 +6,7 @@ rtl/lib/mnr_cordic.sv
 rtl/rx/mnr_rx_notch_adapt.sv
 rtl/rx/mnr_rx_notch.sv
 rtl/rx/mnr_rx_cond.sv
+rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_rx_notch_chk.sv
 rtl/checkers/mnr_rx_notch_adapt_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv

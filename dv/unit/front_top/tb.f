@@ -10,6 +10,7 @@ rtl/rx/mnr_rx_cond.sv
 rtl/rx/mnr_rx_derot.sv
 rtl/rx/mnr_rx_label.sv
 rtl/rx/mnr_rx_front.sv
+rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_rx_notch_chk.sv
 rtl/checkers/mnr_rx_notch_adapt_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv

@@ -80,8 +80,13 @@ Rows whose lines are gone have left the table:
    * - 20
      - acquisition
      - The rounding of the pipelined CORDIC (mnr_rx_cordic.sv), which left the
-       design because acquisition uses its own CORDIC of one reused stage and
+       design because acquisition used its own CORDIC of one reused stage and
        nothing placed the pipelined one.
+   * - 37
+     - notch
+     - The output valid of the notch's CORDIC in mnr_rx_notch_angle.sv. The
+       file left the design when the notch, acquisition, the first-path angle
+       and the tracking detector moved to the shared CORDIC (mnr_cordic.sv).
 
 After the rework of the receive path, `scripts/mutants.py relocate` moved rows
 15, 17, 22, 33, 36, 39 and 40 to the new numbers of their unchanged lines and
@@ -90,9 +95,11 @@ share of control and data rows, so a unit whose rows left with their lines
 gets new rows, and a unit that holds its share is refused. Rows 41 to 45 were
 drawn that way for the reworked acquisition (control), delimiter (data),
 first path (data), fit (data) and tracking loops (control), and row 46
-(data) for acquisition after row 20 left. The 39 rows hold 21 control rows and
-18 data rows. The result collection of the receive path
-(mnr_rx_result.sv) belongs to no unit of the draw and has no row.
+(data) for acquisition after row 20 left, and row 47 (control) for the notch
+after row 37 left. The 39 rows hold 21 control rows and 18 data rows. The
+result collection of the receive path (mnr_rx_result.sv) and the shared
+CORDIC (mnr_cordic.sv and mnr_cordic_stage.sv in rtl/lib) belong to no unit
+of the draw and have no row.
 
 `make mutants` applies every row of a unit listed in
 dv/mutants/active_units.txt to a copy of rtl/, dv/ and scripts/, and runs the

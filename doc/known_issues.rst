@@ -161,11 +161,6 @@ Weaknesses
    * - The header and payload demodulator testbenches share a stimulus
        builder by copy.
      - dv/unit/header_demod, payload_demod
-   * - Acquisition (mnr_rx_acq_cordic), the first-path angle
-       (mnr_rx_fp_angle) and the tracking detector each hold their own
-       vectoring CORDIC of one reused stage, with the same normalization,
-       fold and iterations written three times.
-     - rtl/rx
    * - A copy 2 to 3 samples (0.6 to 0.9 m) ahead of the true path is
        flagged only at some sub-sample positions, and a copy 2 samples ahead
        is not flagged, as the specification states.

@@ -141,7 +141,10 @@ on its cycle watchdog, fp_fit reports 505 mismatches). Row 45 survived and is
 waived. Row 46, run the same way against corr_random, survived, and
 `scripts/mutants.py equiv 46` proved it equivalent with eqy: its added last
 pass of the adder loop writes past the end of the third-level sums and
-changes no flop.
+changes no flop. Row 47 was run alone with the row runner of
+scripts/mutants.py (run_row, as make mutants calls it), and notch_cw killed
+it because the notch status then differs from the model. The count of killed
+rows below holds row 47 in place of row 37.
 
 .. list-table::
    :header-rows: 1

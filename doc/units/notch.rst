@@ -46,9 +46,8 @@ Structure
    * - mnr_rx_notch_adapt
      - Search window, find and lose decisions, phase detector and frequency
        steps, state and frequency registers, settling count and restart
-       request
-   * - mnr_rx_notch_angle
-     - Vectoring CORDIC for the angle of the lag sum, one iteration per clock
+       request, and the angle of the lag sum through the shared CORDIC
+       (mnr_cordic)
    * - mnr_rx_notch_pkg
      - Widths, the configuration struct mnr_notch_cfg_t and the latency
    * - mnr_rx_notch_table_pkg
@@ -185,9 +184,9 @@ The lane sum takes the mixing products of one clock, so the estimate loop
 closes in one clock over a triple, a shift and a three-input add, as the DC
 loop does. The window decision and the angle of the lag sum are needed once per
 window, so both run one step per clock. The threshold NOTCH_FIND or NOTCH_LOSE
-times the power is formed by shift and add over 8 clocks, and
-mnr_rx_notch_angle runs the 16 CORDIC iterations one per clock and returns the
-angle 20 clocks after the request.
+times the power is formed by shift and add over 8 clocks, and the shared
+CORDIC (receive control guide, Shared CORDIC) runs the 16 iterations one per
+clock and returns the angle 20 clocks after the request.
 
 Find under freeze
 -----------------

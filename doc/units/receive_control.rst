@@ -4,9 +4,8 @@ Receive control
 The receive control is made of three units. The receive controller
 (mnr_rx_ctrl) decides, frame by frame, what both accumulation engines do, and
 reports receive events to the sequencer. The acquisition detector
-(mnr_rx_acq, with mnr_rx_acq_peak, mnr_rx_acq_cordic and the table
-mnr_rx_acq_recip) finds the
-peak of the differential accumulation, decides detection and loads the carrier
+(mnr_rx_acq, with mnr_rx_acq_peak, the shared CORDIC mnr_cordic and the
+table mnr_rx_acq_recip) finds the peak of the differential accumulation, decides detection and loads the carrier
 rate, the clock rate and the frame jump into the front end. The delimiter unit
 (mnr_rx_delim) forms one decision per frame, finds and confirms the delimiter
 and looks up RMARKER. The arithmetic follows the Menorca-UWB specification
@@ -204,10 +203,95 @@ compare, the joint angle, the rates, the arming and the loads. Two multipliers
 in mnr_rx_acq serve the ACQ_ALPHA product of the CFAR compare, the scaling of
 the angle by RECIP[L] and the clock-rate product in turn. A decision passes
 these stages at different clocks, and decisions are at least a frame apart, so
-the loads never meet. mnr_rx_acq_cordic runs the 16 iterations above on one
-reused stage, with the latency of a pipeline of one stage per iteration, but it
-takes a new input only after the previous angle is out, 20 clocks later. The
+the loads never meet. The angle comes from mnr_cordic (see Shared CORDIC
+below) set to a latency of 20 clocks, which the fixed detector latency counts
+on. The CORDIC takes a new input only after the previous angle is out. The
 bound checker asserts both (a_shared_single and a_cordic_free).
+
+Shared CORDIC
+-------------
+
+Acquisition, the notch search, the first-path angle and the tracking detector
+take their angles from one vectoring CORDIC in rtl/lib, which runs the steps
+above on one reused stage. mnr_cordic_stage holds the datapath. A load
+normalizes and folds the input in one clock, each clock with rotate asserted
+runs the iteration that the client names, and round writes the rounded angle
+of the phase as it leaves that clock, so the last iteration and the rounding
+can share a clock. The stage holds only data and has no reset, so the
+tracking detector schedules it from the step count of its update. mnr_cordic
+adds a count under reset that schedules the stage for a fixed latency, with
+flush, busy and a tag that is held from the input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Module
+     - Meaning
+   * - IN_WIDTH
+     - both
+     - Width of the signed I and Q inputs. The vector works on IN_WIDTH + 3
+       bits, so no input overflows.
+   * - TAG_WIDTH
+     - mnr_cordic
+     - Width of the tag
+   * - LATENCY
+     - mnr_cordic
+     - Clocks from client_cordic_valid to cordic_client_valid, at least 17
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port (mnr_cordic)
+     - Direction
+     - Meaning
+   * - client_cordic_valid, client_cordic_i, client_cordic_q,
+       client_cordic_tag
+     - in
+     - Input vector and its tag. A valid input restarts the count, so you
+       must wait until busy is low.
+   * - client_cordic_flush
+     - in
+     - Drops the angle in flight and wins over a valid input in the same
+       clock
+   * - cordic_client_busy
+     - out
+     - High from the clock after the input until the clock before the angle
+   * - cordic_client_valid, cordic_client_angle, cordic_client_tag
+     - out
+     - The angle, valid for one clock LATENCY clocks after the input. Angle
+       and tag hold until the next angle and the next input.
+
+The iterations run at counts 1 to 16 and the angle is rounded at count
+LATENCY - 1. A latency above 17 therefore leaves the vector idle for the
+clocks in between. The bound checker mnr_cordic_chk asserts that an input
+comes only while busy is low and that an input which is neither flushed nor
+followed by another returns its angle exactly LATENCY clocks later. The
+clients use these widths and latencies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Module
+     - Input width
+     - Latency
+   * - Acquisition angle of D
+     - mnr_cordic
+     - 24
+     - 20 clocks
+   * - Notch search, angle of the lag sum
+     - mnr_cordic
+     - 16
+     - 20 clocks
+   * - First-path angle of H_A conj(H_B)
+     - mnr_cordic
+     - 33
+     - 18 clocks
+   * - Tracking detector, theta_c and theta_t
+     - mnr_cordic_stage, scheduled by the update's step count
+     - 36
+     - 17 clocks from each load
 
 Estimator start, stop and resume
 --------------------------------

@@ -33,7 +33,8 @@ Structure
    * - mnr_rx_track_detect
      - Shifts of the record into 16 bits, the sums c_I, c_Q and E through two
        shared multipliers, one term a clock, the sign flip by the decision,
-       and one iterative CORDIC that forms theta_c and then theta_t
+       and the schedule of the shared CORDIC stage (mnr_cordic_stage), which
+       forms theta_c and then theta_t
    * - mnr_rx_track_filter
      - Error scaling, the loop filters, the implied clock rate A(I_c) and the
        new rates, on the detector's multipliers and one gain shifter

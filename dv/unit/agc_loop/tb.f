@@ -2,7 +2,8 @@ rtl/pkg/mnr_pkg.sv
 rtl/rx/mnr_rx_derot_table_pkg.sv
 rtl/rx/mnr_rx_notch_table_pkg.sv
 rtl/rx/mnr_rx_notch_pkg.sv
-rtl/rx/mnr_rx_notch_angle.sv
+rtl/lib/mnr_cordic_stage.sv
+rtl/lib/mnr_cordic.sv
 rtl/rx/mnr_rx_notch_adapt.sv
 rtl/rx/mnr_rx_notch.sv
 rtl/rx/mnr_rx_cond.sv
@@ -11,6 +12,7 @@ rtl/rx/mnr_rx_label.sv
 rtl/rx/mnr_rx_front.sv
 rtl/seq/mnr_rf_ctrl.sv
 rtl/rx/mnr_rx_agc.sv
+rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_rx_notch_chk.sv
 rtl/checkers/mnr_rx_notch_adapt_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv

@@ -9,11 +9,14 @@ rtl/rx/mnr_rx_fp_fit_decide.sv
 rtl/rx/mnr_rx_fp_fit_square.sv
 rtl/rx/mnr_rx_fp_fit_walk.sv
 rtl/rx/mnr_rx_fp_fit.sv
+rtl/lib/mnr_cordic_stage.sv
+rtl/lib/mnr_cordic.sv
 rtl/rx/mnr_rx_fp_angle.sv
 rtl/rx/mnr_rx_fp_stamp.sv
 rtl/rx/mnr_rx_fp_window.sv
 rtl/rx/mnr_rx_fp_level.sv
 rtl/rx/mnr_rx_fp.sv
+rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_rx_fp_chk.sv
 rtl/checkers/mnr_rx_fp_weight_chk.sv
 +incdir+dv/model

@@ -20,6 +20,10 @@ module mnr_rx_track_chk
     input logic                    last_q,
     input logic                    hold_load,
     input logic                    lock_lost,
+    input logic             [ 6:0] lock_history_q,
+    input logic                    wrap_up,
+    input logic                    wrap_down,
+    input logic signed      [ 2:0] wrap_count_q,
     input logic                    carrier_load_q,
     input logic                    clock_load_q,
     input logic             [31:0] carrier_rate_q,
@@ -99,6 +103,19 @@ module mnr_rx_track_chk
 
   a_lock_lost_quiet :
   assert property (lock_lost |=> state_q == STATE_OFF && !carrier_load_q && !clock_load_q);
+
+  // Lose the lock in the data only on a wrap, and keep the two histories apart
+  a_data_loss_on_wrap :
+  assert property (lock_lost && data_q |-> wrap_up || wrap_down);
+
+  a_wrap_count_range :
+  assert property (state_q == STATE_DATA |-> wrap_count_q >= -3'sd1 && wrap_count_q <= 3'sd1);
+
+  a_window_without_data :
+  assert property (commit && data_q |=> $stable(lock_history_q));
+
+  a_wraps_only_data :
+  assert property (commit && !data_q |=> $stable(wrap_count_q));
 
   // Hold on the integrators
   a_hold_integrators :

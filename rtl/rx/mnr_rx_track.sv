@@ -76,8 +76,8 @@ module mnr_rx_track
   localparam int BLOCK_COUNT_WIDTH = $clog2(STS_BLOCKS_PER_MESSAGE + 1);
   localparam int BLOCK_BITS = $clog2(STS_PULSES_PER_BLOCK);
 
-  // Loss of lock, six flags among the last eight preamble updates or three
-  // among the last eight updates after the confirmation
+  // Loss of lock, six flags among the last eight preamble updates, three
+  // among the last eight sequence updates, or two net wraps of data records
   localparam int LOCK_WINDOW = 8;
   localparam int LOCK_LIMIT = 6;
   localparam int LOCK_LIMIT_CONFIRMED = 3;
@@ -255,6 +255,7 @@ module mnr_rx_track
   logic [ANGLE_WIDTH-1:0] detect_angle;
   logic detect_negative;
   logic detect_wide;
+  logic signed [ANGLE_WIDTH-1:0] detect_carrier_angle;
   logic signed [OPERAND_A_WIDTH-1:0] multiply_a0, multiply_a1;
   logic signed [OPERAND_B_WIDTH-1:0] multiply_b0, multiply_b1;
   logic signed [PRODUCT_WIDTH-1:0] product0, product1;
@@ -273,7 +274,8 @@ module mnr_rx_track
       .detect_trk_product1   (product1),
       .detect_trk_angle      (detect_angle),
       .detect_trk_negative   (detect_negative),
-      .detect_trk_wide       (detect_wide)
+      .detect_trk_wide       (detect_wide),
+      .detect_trk_carrier_angle(detect_carrier_angle)
   );
 
   // Step count of the update in flight
@@ -313,27 +315,19 @@ module mnr_rx_track
   // Preamble records carry no data polarity, so a decision below zero means a
   // phase error beyond a quarter turn. The delimiter alone gives at most four
   // of them, so two wrong decisions are needed on top. After the confirmation
-  // a record is flagged by a carrier error beyond 3/16 turn, taken modulo half
-  // a turn for data records because they are flipped by their own decisions.
-  // A loop that keeps slipping flags only about a quarter of its data
-  // records, hence the lower limit. The confirmation starts a new history.
+  // a sequence record is flagged by a carrier error beyond 3/16 turn, and the
+  // confirmation starts a new history.
   logic [LOCK_WINDOW-2:0] lock_history_q;
   logic [LOCK_WINDOW-1:0] lock_history_next;
   logic [LOCK_COUNT_WIDTH-1:0] lock_count;
   logic [LOCK_COUNT_WIDTH-1:0] lock_limit;
   logic lock_flag;
+  logic window_lost;
+  logic wrap_lost;
+  logic lock_clear;
 
-  always_comb begin
-    if (data_q) begin
-      lock_flag = detect_wide;
-    end else if (sequence_q) begin
-      lock_flag = detect_negative || detect_wide;
-    end else begin
-      lock_flag = detect_negative;
-    end
-  end
-
-  assign lock_limit = LOCK_COUNT_WIDTH'((sequence_q || data_q) ? LOCK_LIMIT_CONFIRMED : LOCK_LIMIT);
+  assign lock_flag = sequence_q ? detect_negative || detect_wide : detect_negative;
+  assign lock_limit = LOCK_COUNT_WIDTH'(sequence_q ? LOCK_LIMIT_CONFIRMED : LOCK_LIMIT);
   assign lock_history_next = {lock_history_q, lock_flag};
 
   always_comb begin
@@ -343,7 +337,9 @@ module mnr_rx_track
     end
   end
 
-  assign lock_lost = commit && lock_count >= lock_limit;
+  assign window_lost = lock_count >= lock_limit;
+  assign lock_lost = commit && (data_q ? wrap_lost : window_lost);
+  assign lock_clear = !ctl_trk_enable || acq_trk_rate_load || delim_trk_event.confirm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,11 +347,49 @@ module mnr_rx_track
       trk_ctl_lock_lost <= 1'b0;
     end else begin
       trk_ctl_lock_lost <= lock_lost;
-      if (!ctl_trk_enable || acq_trk_rate_load || delim_trk_event.confirm) begin
+      if (lock_clear) begin
         lock_history_q <= '0;
-      end else if (commit) begin
+      end else if (commit && !data_q) begin
         lock_history_q <= lock_history_next[LOCK_WINDOW-2:0];
       end
+    end
+  end
+
+  // Count the wraps of the data records
+  // Data records are flipped by their own decisions, so their error is read
+  // modulo half a turn and a loop that pulls in slowly can pass 3/16 turn. A
+  // slipping loop instead makes the error jump by more than a quarter turn
+  // between records, again and again in one direction. A jump back cancels a
+  // jump, so a single noise excursion past a quarter turn is not counted.
+  localparam int CHANGE_WIDTH = ANGLE_WIDTH + 1;
+  localparam int WRAP_WIDTH = 3;
+  localparam logic signed [CHANGE_WIDTH-1:0] QUARTER_TURN = CHANGE_WIDTH'(2 ** (ANGLE_WIDTH - 2));
+  localparam logic signed [WRAP_WIDTH-1:0] WRAP_LIMIT = WRAP_WIDTH'(2);
+
+  phase_t data_angle_q;
+  logic data_angle_valid_q;
+  logic signed [CHANGE_WIDTH-1:0] angle_change;
+  logic wrap_up, wrap_down;
+  logic signed [WRAP_WIDTH-1:0] wrap_count_q, wrap_count_next;
+
+  assign angle_change = CHANGE_WIDTH'(detect_carrier_angle) - CHANGE_WIDTH'(data_angle_q);
+  assign wrap_up = data_angle_valid_q && angle_change < -QUARTER_TURN;
+  assign wrap_down = data_angle_valid_q && angle_change > QUARTER_TURN;
+  assign wrap_count_next = wrap_count_q + WRAP_WIDTH'(wrap_up) - WRAP_WIDTH'(wrap_down);
+  assign wrap_lost = wrap_count_next == WRAP_LIMIT || wrap_count_next == -WRAP_LIMIT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_angle_valid_q <= 1'b0;
+      data_angle_q <= '0;
+      wrap_count_q <= '0;
+    end else if (lock_clear) begin
+      data_angle_valid_q <= 1'b0;
+      wrap_count_q <= '0;
+    end else if (commit && data_q) begin
+      data_angle_valid_q <= 1'b1;
+      data_angle_q <= detect_carrier_angle;
+      wrap_count_q <= wrap_count_next;
     end
   end
 

@@ -28,7 +28,8 @@ module mnr_rx_track_detect
     output logic signed [PRODUCT_WIDTH-1:0] detect_trk_product1,
     output logic        [  ANGLE_WIDTH-1:0] detect_trk_angle,
     output logic                            detect_trk_negative,
-    output logic                            detect_trk_wide
+    output logic                            detect_trk_wide,
+    output logic signed [  ANGLE_WIDTH-1:0] detect_trk_carrier_angle
 );
 
   localparam int VALUE_WIDTH = 16;
@@ -320,7 +321,7 @@ module mnr_rx_track_detect
     end
   end
 
-  // Flag a carrier error beyond 3/16 turn, in the clock after theta_c
+  // Flag a carrier error beyond 3/16 turn and keep theta_c, in the clock after it
   localparam int WIDE_STEP = CARRIER_LOAD_STEP + ITERATIONS + 1;
   localparam logic signed [ANGLE_WIDTH-1:0] WIDE_LIMIT = ANGLE_WIDTH'(3 * 2 ** (ANGLE_WIDTH - 4));
 
@@ -331,6 +332,7 @@ module mnr_rx_track_detect
   always_ff @(posedge clk) begin
     if (trk_detect_step == STEP_WIDTH'(WIDE_STEP)) begin
       detect_trk_wide <= carrier_angle > WIDE_LIMIT || carrier_angle < -WIDE_LIMIT;
+      detect_trk_carrier_angle <= carrier_angle;
     end
   end
 

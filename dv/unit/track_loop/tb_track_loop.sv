@@ -29,6 +29,10 @@ module tb_track_loop;
   localparam real DATA_NOISE = 130.0;
   localparam int DATA_CLOCKS = 120;
   localparam real DATA_PHASE_LIMIT = 0.125;
+  localparam real PULL_IN_PHASE_LIMIT = 0.2;
+  localparam longint PULL_IN_CARRIER_ERROR = 75_000;
+  localparam int PULL_IN_PREAMBLE = 10;
+  localparam int PULL_IN_RECORDS = 100;
   localparam real DATA_PULSE_LIMIT = 0.25;
   localparam int LONG_PAYLOAD_RECORDS = 2052;
   localparam int SEQUENCE_LENGTHS[3] = '{31, 64, 127};
@@ -40,6 +44,8 @@ module tb_track_loop;
   localparam longint UNSETTLED_CARRIER_ERROR = 33_500;
   localparam int SEQUENCE_RECORD_DELAY = 5;
   localparam int BLOCK_MIDDLE = 8128;
+  localparam longint QUARTER_TURN = 16384;
+  localparam int WRAP_LIMIT = 2;
 
   int code_length;
   int taps;
@@ -204,6 +210,9 @@ module tb_track_loop;
   longint ref_phases[int];
   longint ref_weights[NUM_ANTENNAS][3][2];
   bit ref_decisions[$];
+  longint ref_data_angle;
+  bit ref_data_angle_valid;
+  int ref_wraps;
   longint ref_mean;
   bit ref_mean_valid;
 
@@ -250,6 +259,9 @@ module tb_track_loop;
   longint pending_clock;
   longint saved_carrier_integral, saved_clock_integral, saved_aid;
   bit saved_decisions[$];
+  longint saved_data_angle;
+  bit saved_data_angle_valid;
+  int saved_wraps;
 
   // Drop updates in flight on every state event
   task automatic ref_restart();
@@ -264,6 +276,9 @@ module tb_track_loop;
       ref_clock_integral = saved_clock_integral;
       ref_aid = saved_aid;
       ref_decisions = saved_decisions;
+      ref_data_angle = saved_data_angle;
+      ref_data_angle_valid = saved_data_angle_valid;
+      ref_wraps = saved_wraps;
       pending_clock = 0;
     end
   endtask
@@ -288,6 +303,9 @@ module tb_track_loop;
     saved_clock_integral = ref_clock_integral;
     saved_aid = ref_aid;
     saved_decisions = ref_decisions;
+    saved_data_angle = ref_data_angle;
+    saved_data_angle_valid = ref_data_angle_valid;
+    saved_wraps = ref_wraps;
     y_shift = fit_shift(y);
     h_shift = fit_shift(h);
     foreach (y[a, d, part]) begin
@@ -313,19 +331,27 @@ module tb_track_loop;
     theta_t = angle(s * c_i, s * e);
 
     // Six decisions below zero in the last eight preamble updates lose the
-    // lock. After the confirmation three carrier errors beyond 3/16 turn do,
-    // taken modulo half a turn for data records.
+    // lock, and three carrier errors beyond 3/16 turn in the last eight
+    // sequence updates. Data records read the error modulo half a turn, so
+    // they count its jumps of more than a quarter turn instead, and the
+    // second net jump in one direction loses the lock.
     begin
       int flags = 0;
+      bit lost;
       bit wide = theta_c > 12288 || theta_c < -12288;
-      case (kind)
-        KIND_PREAMBLE: ref_decisions.push_back(c_i < 0);
-        KIND_SEQUENCE: ref_decisions.push_back(c_i < 0 || wide);
-        default: ref_decisions.push_back(wide);
-      endcase
-      if (ref_decisions.size() > 8) void'(ref_decisions.pop_front());
-      foreach (ref_decisions[k]) flags += ref_decisions[k];
-      if (flags >= (kind == KIND_PREAMBLE ? 6 : 3)) begin
+      if (kind == KIND_DATA) begin
+        if (ref_data_angle_valid && theta_c - ref_data_angle < -QUARTER_TURN) ref_wraps++;
+        if (ref_data_angle_valid && theta_c - ref_data_angle > QUARTER_TURN) ref_wraps--;
+        ref_data_angle = theta_c;
+        ref_data_angle_valid = 1'b1;
+        lost = ref_wraps >= WRAP_LIMIT || ref_wraps <= -WRAP_LIMIT;
+      end else begin
+        ref_decisions.push_back(kind == KIND_PREAMBLE ? c_i < 0 : c_i < 0 || wide);
+        if (ref_decisions.size() > 8) void'(ref_decisions.pop_front());
+        foreach (ref_decisions[k]) flags += ref_decisions[k];
+        lost = flags >= (kind == KIND_PREAMBLE ? 6 : 3);
+      end
+      if (lost) begin
         expected_losses.push_back(now + LATENCY);
         ref_state = REF_OFF;
         $display("[track_loop] %s %0d: loss of lock expected", kind.name(),
@@ -687,6 +713,8 @@ module tb_track_loop;
     end else if (confirm) begin
       ref_state = cfg.sts_pulses != 0 ? REF_SEQUENCE : REF_DATA;
       ref_decisions.delete();
+      ref_data_angle_valid = 1'b0;
+      ref_wraps = 0;
       block_index = 0;
     end
     @(negedge clk);
@@ -710,6 +738,8 @@ module tb_track_loop;
     ref_aid = clock_value;
     ref_state = REF_RUN;
     ref_decisions.delete();
+    ref_data_angle_valid = 1'b0;
+    ref_wraps = 0;
     ref_mean_valid = 1'b0;
     @(negedge clk);
     acq_load = 1'b0;
@@ -764,8 +794,8 @@ module tb_track_loop;
   task automatic receive(int preamble_frames, longint carrier_error, longint clock_error,
                          int sequence_blocks, bit reject_first, bit replace_last = 1'b0,
                          int records = 0, longint header_clock_step = 0,
-                         longint preamble_limit = 3000);
-    int last;
+                         longint preamble_limit = 3000, real data_limit = DATA_PHASE_LIMIT);
+    int last, losses_before;
     frame = 0;
     tau = 0;
     carrier_phase = 0.0;
@@ -776,6 +806,7 @@ module tb_track_loop;
     loaded_carrier = true_carrier + carrier_error;
     loaded_clock = (((true_carrier + carrier_error) * longint'(cfg.clock_ratio)) >>> 16) + clock_error;
     cfg.sts_pulses = SYMBOL_COUNT_WIDTH'(sequence_blocks * STS_PULSES_PER_BLOCK);
+    losses_before = losses;
 
     $display(
         "[track_loop] reception: L %0d, %0d frames, carrier %0d, errors %0d and %0d, %0d blocks",
@@ -833,7 +864,7 @@ module tb_track_loop;
           "[track_loop] data: %0d records after a clock step of %0d, largest phase error %0.3f turn, largest pulse offset %0.3f sample",
           records, header_clock_step, data_phase_peak, data_pulse_peak);
       if (cfg.track_enable) begin
-        if (data_phase_peak > DATA_PHASE_LIMIT) begin
+        if (data_phase_peak > data_limit) begin
           fail($sformatf("data phase error %0.3f turn", data_phase_peak));
         end
         if (data_pulse_peak > DATA_PULSE_LIMIT) begin
@@ -842,6 +873,7 @@ module tb_track_loop;
         check_lock("payload", 3000, 16000);
       end
     end
+    if (losses != losses_before) fail("lock lost in a reception without a step");
     enable = 1'b0;
     ref_state = REF_OFF;
     ref_restart();
@@ -1141,6 +1173,16 @@ module tb_track_loop;
     code_length = 31;
     set_offset(35.0);
     receive(40, 1500, 300, 0, 1'b0, 1'b0, LONG_PAYLOAD_RECORDS, 8000);
+
+    // A loop still pulling in carries almost 0.2 turn into the header
+    // The acquisition load is 2.2 ppm of an 8 GHz carrier off, and only the
+    // short preamble and the delimiter update the loops before the header.
+    code_length = 127;
+    set_offset(20.0);
+    receive(PULL_IN_PREAMBLE, PULL_IN_CARRIER_ERROR, 0, 0, 1'b0, 1'b0, PULL_IN_RECORDS, 0,
+            PULL_IN_CARRIER_ERROR, PULL_IN_PHASE_LIMIT);
+    receive(PULL_IN_PREAMBLE, -PULL_IN_CARRIER_ERROR, 0, 0, 1'b0, 1'b0, PULL_IN_RECORDS, 0,
+            PULL_IN_CARRIER_ERROR, PULL_IN_PHASE_LIMIT);
 
     // A carrier step in the preamble loses the lock
     code_length = 127;

@@ -495,12 +495,22 @@ simulated.
        acquisition 2 ppm off, the header bits reach 0.15 to 0.19 turn and a
        flag at 1/8 turn ends a frame that decodes.
      - medium
-     - Partly fixed. Records are flagged beyond 3/16 turn and the lock is
-       lost at three flags of eight. The N = 48, P = 128 case keeps the lock,
-       while the N = 24 case still reaches 0.19 turn and loses it at header
-       bit 2. Flagging a data record on a wrap, two records beyond 1/8 turn
-       with opposite signs, is the next candidate.
-     - Unit test track_loop. Open, in the known issues.
+     - Fixed. Data records no longer flag on size. A jump of the read error
+       by more than a quarter turn between two data records counts a wrap, up
+       or down, and the lock is lost at a net count of two (specification,
+       Loss of lock). The review's pair of records beyond 1/8 turn with
+       opposite signs was not taken as it stands, because by the loop
+       equations it misses steady slips of 0.18 to 0.3 turn a record. In the
+       window of eight a slip of 0.067 turn a record wraps about once, so
+       only a limit of one would catch it, and that limit also loses the
+       lock on one noise excursion past the quarter turn and back. Sequence
+       records keep the 3/16 rule.
+     - Unit test track_loop, +20 ppm with the acquisition's carrier load
+       75,000 units off (2.2 ppm of an 8 GHz carrier) and 10 preamble frames
+       at both signs, almost 0.2 turn in the header. It lost the lock at
+       header bit 3 on the 3/16 rule and keeps it now. The data slip of
+       track_loop loses the lock after 13 records, and the top-level rx_slip
+       and acc_file slip lines still end with LOCK_LOST.
    * - A loss in the sequence ends the header before the timestamp group, so
        a carrier jump made by an attacker hides the TAMPER verdict of the
        frame.

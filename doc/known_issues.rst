@@ -128,21 +128,6 @@ gives its reason there.
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.
 
-Open design review cases
-------------------------
-
-The reviews of the changed architecture (doc/design_review.rst) left this
-case open:
-
-- A loop still pulling in after a short accumulation can pass 3/16 turn in
-  the first header bits and lose the lock on a frame that would decode
-  (medium). With L = 127, N = 24, P = 0, +20 ppm and the acquisition 2 ppm
-  off, header bit 2 reaches 0.19 turn and the frame ends with HEADER_ERROR
-  and LOCK_LOST. Flagging a data record on a wrap instead of on its size is
-  the next candidate. The false-loss rate on clean frames was checked on
-  four -15 dB lines only (acc_file +seed=174 to 177) and not at the scale of
-  the figures.
-
 Weaknesses
 ----------
 
@@ -267,9 +252,16 @@ Weaknesses
        can read up to 1.8 ppm off the channel (1.6 ppm at -15 dB).
      - Top-level acc_file +seed=162, 163 and 174
    * - A data loop that has slipped by exactly half a turn is not seen by the
-       loss of lock, because its decisions turn with it. The header CRC or
-       the frame check fails instead.
+       loss of lock, because its decisions turn with it. Neither is a single
+       slip of a loop that drifts by less than about 0.03 turn a data record
+       and then locks again, nor a pull-in that truly passes a quarter turn.
+       The header CRC or the frame check fails instead. Near 1/4 turn a
+       record the read error aliases and the loss can take tens of records.
      - Specification, Loss of lock
+   * - The loss of lock on data records was checked for false losses on
+       clean frames at -15 dB on four top-level lines only (acc_file +seed=174
+       to 177), not at the scale of the figures.
+     - Top-level acc_file +seed=174 to 177
    * - The sequence power rule overstates the preamble power by up to
        20 log10((F - 4)/(F - 8)) dB after left-out delimiter frames (1.9 dB
        at F = 24), and at F = 8 WEAK always holds, so a frame needs a

@@ -1042,23 +1042,46 @@ delimiter has four -1 symbols, so it needs two wrong decisions besides to
 cause a loss. A loop that slips by half a turn locks onto the -1 half-plane
 and sets the flag on the following records until H has turned with it.
 
-The confirmation clears the flags, and the used records of the Sequence and
-Data states then fill the same window of eight. A record is flagged when its
-carrier phase error exceeds 3/16 turn:
-
-- a sequence record, whose keystream polarity is removed, when c_I < 0 or
-  abs(theta_c) > 12,288,
-- a data record, which is flipped by its own decisions, when
-  abs(theta_c) > 12,288, which reads the error modulo half a turn.
-
-When three or more of the last eight flags are set after an update, the lock
-is lost, and the update, the state, the NCOs and the report follow the rules
+The confirmation clears the flags, and the used sequence records then fill
+the same window of eight. A sequence record, whose keystream polarity is
+removed, is flagged when c_I < 0 or abs(theta_c) > 12,288 (3/16 turn). When
+three or more of the last eight flags are set after an update, the lock is
+lost, and the update, the state, the NCOs and the report follow the rules
 above. A loop that keeps slipping sweeps its error across the whole range and
-flags about 5/8 of its sequence records and a quarter of its data records. A
-loop that is still pulling in after a short preamble can carry 0.15 turn into
-the header, and a tracking loop at -15 dB flags almost no record. A data loop
-that has slipped by exactly half a turn is not seen, because its decisions
-turn with it. The header CRC or the frame check then fails.
+flags about 5/8 of its sequence records, while a tracking loop at -15 dB
+flags almost none.
+
+Data records are flipped by their own decisions, so theta_c reads the carrier
+error modulo half a turn and lies within -16,384 to +16,384. A loop still
+pulling in after a short preamble can carry 0.2 turn into the header, so the
+size of the error is not a sign of a slip. A slip is seen instead as a jump of
+the read error across the quarter turn. Data records set no flag and do not
+enter the window. The unit keeps theta_p, the theta_c of the last data record
+whose update was not dropped, a mark that theta_p is held, and a signed wrap
+count W. For every used data record with theta_p held, the change
+d = theta_c - theta_p is formed exactly (17 bits):
+
+- d < -16,384 is an upward wrap (the error passed +1/4 turn), and W = W + 1,
+- d > +16,384 is a downward wrap, and W = W - 1,
+- otherwise, and when theta_p is not held, W does not change.
+
+When W is +2 or -2 after an update, the lock is lost, and the update, the
+state, the NCOs and the report follow the rules above. When the update stands,
+theta_c becomes theta_p, the mark is set and W keeps its new value. An update
+dropped by an event changes none of them. The confirmation, an acquisition
+load and receive enable low clear the mark and set W to zero.
+
+A loop that keeps slipping by delta turn a record (1,024 samples) wraps in
+one direction about every 0.5/delta records, so the lock is lost at its second
+wrap. By the loop equations at the reset gains this takes about 27 records at
+delta = 0.035, 9 records at 0.08 (a step of 10 ppm on an 8 GHz carrier) and 4
+to 8 records from 0.1 to 0.2. A noise excursion past the quarter turn and back
+gives a wrap and its return, which cancel. A data loop that slips by half a
+turn once and locks again is not seen, because its decisions turn with it,
+and neither is a loop that drifts by less than about 0.03 turn a record,
+which slips at most once before its integrator catches up. Near 1/4 turn a
+record the read error aliases, and the loss can take tens of records. The
+header CRC or the frame check then fails.
 
 Update timing
 ^^^^^^^^^^^^^

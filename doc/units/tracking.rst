@@ -282,12 +282,17 @@ Special cases
   open window the sequencer counts DELIM_TIMEOUT and acquisition starts again,
   and its load puts the unit back in Track.
 - After the confirmation the flag history starts again, and three flags out
-  of the last eight sequence and data records mean a loss of lock. A record
-  is flagged by a carrier error beyond 3/16 turn, so a loop still pulling in
-  after a short preamble (up to about 0.15 turn) is left alone. The limit is
-  lower than in the preamble because a data loop that keeps slipping flags
-  only about a quarter of its records. The unit reacts as in the preamble,
-  and the receive controller ends the frame.
+  of the last eight sequence records mean a loss of lock. A sequence record
+  is flagged by a decision below zero or a carrier error beyond 3/16 turn.
+- Data records are read modulo half a turn, so a loop still pulling in after
+  a short preamble can carry up to about 0.2 turn into the header without
+  having slipped. The unit therefore watches the jumps of the data error
+  instead of its size. It keeps theta_c of the last data update that stood
+  and a signed wrap count. A change of more than a quarter turn between two
+  data records counts one wrap, up or down by its sign, and a count of two
+  either way means a loss of lock. A noise excursion past the quarter turn
+  and back cancels itself. The unit reacts as in the preamble, and the
+  receive controller ends the frame.
 
 Verification
 ------------
@@ -299,7 +304,10 @@ off or on hold, the hold load of the integrators, a load only after a hold or
 a commit, a quiet unit while the receiver is off, a correction within 40
 clocks of the confirmation and within its range, the integrators alone after
 the last sequence block, and a loss of lock only in Track, Sequence or Data,
-followed by Off and no load.
+followed by Off and no load. For the data records it asserts a loss only on a
+wrap, a wrap count within one either way while in Data, a window of eight
+that data updates leave alone, and a wrap count that other updates leave
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -332,7 +340,13 @@ followed by Off and no load.
        from +20 to +30 ppm after 24 preamble frames must give exactly one loss
        of lock within 12 frames. The same step at the start of a 32-block
        sequence must lose the lock within 16 blocks, and at the start of the
-       data within 40 records. No reception without a step may give one. Two receptions (L = 31 and L = 127) meet an acquisition load, a
+       data within 40 records, as must a step from +20 to +10 ppm there,
+       which wraps the other way. Two receptions at +20 ppm with the
+       acquisition's carrier load 75,000 units off (2.2 ppm of an 8 GHz
+       carrier), 10 preamble frames and the delimiter before 100 data records
+       at L = 127 carry almost 0.2 turn into the header and must keep the
+       lock. No reception without a
+       step may give a loss. Two receptions (L = 31 and L = 127) meet an acquisition load, a
        candidate and a delimiter timeout in the middle of the timing detector,
        20 clocks after a record while E is summed and 45 clocks after one
        while its CORDIC runs. The dropped update must load nothing, the
@@ -371,15 +385,19 @@ Limitations
   an 8 GHz carrier turns it by 0.08 turn a symbol. The loss of lock then
   returns the receiver to acquisition, which needs enough preamble left to
   detect again and accumulate a new estimate.
-- A loop still pulling in after a short preamble can pass 3/16 turn in the
-  first header bits and lose the lock on a frame that would decode. At
-  L = 127, N = 24, P = 0 and +20 ppm with the acquisition's carrier load
-  forced 2 ppm off, the phase reaches 0.19 turn at header bit 2 and the lock
-  is lost there (top-level acc_file on a build-folder stimulus). The same
-  offset with N = 48 and P = 128 keeps the lock.
 - A data loop that has slipped by exactly half a turn and locked again is
-  not seen by the loss of lock, because its decisions turn with it. The
-  header CRC or the frame check catches it.
+  not seen by the loss of lock, because its decisions turn with it. Nor is a
+  loop that drifts by less than about 0.03 turn a data record (4 ppm on an
+  8 GHz carrier), which slips once at most before its integrator catches up.
+  The header CRC or the frame check catches both. A drift of 0.035 turn a
+  record is caught after about 27 records and 0.08 turn after about 9, and
+  near 1/4 turn a record the read error aliases and the loss can take tens of
+  records. These figures come from the loop equations at the reset gains.
+  Of them only the 10 ppm step of track_loop was simulated (0.067 turn a
+  record on the testbench's 6.5 GHz carrier), which loses the lock after 13
+  records (`make test`, unit test track_loop, at commit 106d3d0).
+- A pull-in of a data loop that truly passes a quarter turn is a slip of
+  half a turn, so it is not seen either.
 - The unit test checks the loss of lock after the delimiter on records far
   less noisy than those of a -15 dB frame. Its false rate on clean frames at
   -15 dB rests on the top-level lines that were run.

@@ -1189,12 +1189,15 @@ module tb_track_loop;
     set_offset(20.0);
     receive_step(24, 16, 30.0, 12);
 
-    // Steps after the delimiter lose the lock in the sequence and in the data
+    // Steps after the delimiter lose the lock in the sequence and in the data,
+    // where the step down wraps the other way
     code_length = 127;
     set_offset(20.0);
     receive_slip(STS_BLOCKS_PER_MESSAGE, 0, 30.0, 16);
     set_offset(20.0);
     receive_slip(0, 200, 30.0, 40);
+    set_offset(20.0);
+    receive_slip(0, 200, 10.0, 40);
 
     // A delimiter timeout while an update is in flight
     code_length = 127;
@@ -1215,7 +1218,7 @@ module tb_track_loop;
 
     wait_clocks(100);
     if (expected.size() != 0) fail("loads still expected at the end");
-    if (losses != 3) fail($sformatf("%0d losses of lock, expected three", losses));
+    if (losses != 4) fail($sformatf("%0d losses of lock, expected four", losses));
     $display(
         "[track_loop] %0d loads checked, %0d carrier and %0d clock updates, %0d holds, %0d blocks, %0d data records",
         loads_seen, carrier_updates, clock_updates, holds, blocks, data_records);

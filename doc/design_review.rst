@@ -508,9 +508,10 @@ simulated.
      - Unit test track_loop, +20 ppm with the acquisition's carrier load
        75,000 units off (2.2 ppm of an 8 GHz carrier) and 10 preamble frames
        at both signs, almost 0.2 turn in the header. It lost the lock at
-       header bit 3 on the 3/16 rule and keeps it now. The data slip of
-       track_loop loses the lock after 13 records, and the top-level rx_slip
-       and acc_file slip lines still end with LOCK_LOST.
+       header bit 3 on the 3/16 rule and keeps it now (commit 106d3d0). The
+       data slip of track_loop loses the lock after 13 records. The top-level
+       rx_slip +seed=161 and 163 and acc_file +seed=173 still end with
+       LOCK_LOST.
    * - A loss in the sequence ends the header before the timestamp group, so
        a carrier jump made by an attacker hides the TAMPER verdict of the
        frame.

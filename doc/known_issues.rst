@@ -252,9 +252,9 @@ Weaknesses
        can read up to 1.8 ppm off the channel (1.6 ppm at -15 dB).
      - Top-level acc_file +seed=162, 163 and 174
    * - A data loop that has slipped by exactly half a turn is not seen by the
-       loss of lock, because its decisions turn with it. Neither is a single
-       slip of a loop that drifts by less than about 0.03 turn a data record
-       and then locks again, nor a pull-in that truly passes a quarter turn.
+       loss of lock, because its decisions turn with it. Neither is the single
+       slip after a step of the offset worth less than about 0.03 turn a data
+       record, nor a pull-in that truly passes a quarter turn.
        The header CRC or the frame check fails instead. Near 1/4 turn a
        record the read error aliases and the loss can take tens of records.
      - Specification, Loss of lock

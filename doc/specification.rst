@@ -1078,8 +1078,9 @@ delta = 0.035, 9 records at 0.08 (a step of 10 ppm on an 8 GHz carrier) and 4
 to 8 records from 0.1 to 0.2. A noise excursion past the quarter turn and back
 gives a wrap and its return, which cancel. A data loop that slips by half a
 turn once and locks again is not seen, because its decisions turn with it,
-and neither is a loop that drifts by less than about 0.03 turn a record,
-which slips at most once before its integrator catches up. Near 1/4 turn a
+and neither is a step of the offset worth less than about 0.03 turn a
+record, after which the loop slips at most once before its integrator
+catches up. Near 1/4 turn a
 record the read error aliases, and the loss can take tens of records. The
 header CRC or the frame check then fails.
 

@@ -345,9 +345,8 @@ alone.
        acquisition's carrier load 75,000 units off (2.2 ppm of an 8 GHz
        carrier), 10 preamble frames and the delimiter before 100 data records
        at L = 127 carry almost 0.2 turn into the header and must keep the
-       lock. No reception without a
-       step may give a loss. Two receptions (L = 31 and L = 127) meet an acquisition load, a
-       candidate and a delimiter timeout in the middle of the timing detector,
+       lock. No reception without a step may give a loss. Two receptions
+       (L = 31 and L = 127) meet an acquisition load, a candidate and a delimiter timeout in the middle of the timing detector,
        20 clocks after a record while E is summed and 45 clocks after one
        while its CORDIC runs. The dropped update must load nothing, the
        candidate's hold load must hold the integrators without it, and the
@@ -387,10 +386,11 @@ Limitations
   detect again and accumulate a new estimate.
 - A data loop that has slipped by exactly half a turn and locked again is
   not seen by the loss of lock, because its decisions turn with it. Nor is a
-  loop that drifts by less than about 0.03 turn a data record (4 ppm on an
-  8 GHz carrier), which slips once at most before its integrator catches up.
-  The header CRC or the frame check catches both. A drift of 0.035 turn a
-  record is caught after about 27 records and 0.08 turn after about 9, and
+  step of the offset worth less than about 0.03 turn a data record (4 ppm on
+  an 8 GHz carrier), after which the loop slips once at most before its
+  integrator catches up. The header CRC or the frame check catches both. A
+  step worth 0.035 turn a record is caught after about 27 records and one of
+  0.08 turn after about 9, and
   near 1/4 turn a record the read error aliases and the loss can take tens of
   records. These figures come from the loop equations at the reset gains.
   Of them only the 10 ppm step of track_loop was simulated (0.067 turn a

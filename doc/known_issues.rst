@@ -126,27 +126,6 @@ gives its reason there.
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.
 
-Open design review cases
-------------------------
-
-The reviews of the changed architecture (doc/design_review.rst) left this
-case open:
-
-- A loop still pulling in after a short accumulation can pass 3/16 turn in
-  the first header bits and lose the lock on a frame that would decode
-  (medium). With L = 127, N = 24, P = 0, +20 ppm and the acquisition 2 ppm
-  off, header bit 2 reaches 0.19 turn and the frame ends with HEADER_ERROR
-  and LOCK_LOST. Flagging a data record on a wrap instead of on its size is
-  the next candidate. In the lock figure of 500 clean frames at -15 dB
-  (N = 24 and 16, P = 0 and 128), 14 frames that were acquired in time lost
-  the lock and ended with HEADER_ERROR, 12 of them among the 121 such frames
-  at N = 16 and P = 128, where 7 more failed the header CRC without a loss.
-  Nine frames acquired too late for their preamble lost it after a late
-  delimiter (measured figures, Loss of lock on short preambles). Whether the
-  14 frames would have decoded without the loss was not tested. The
-  LOCK_LOST rows of the other figures were run on 10 frames each and counted
-  none.
-
 Weaknesses
 ----------
 
@@ -285,9 +264,16 @@ Weaknesses
        register reports it. Measured at commit 7f4f6a5.
      - Top-level acc_file +seed=162, 163 and 174
    * - A data loop that has slipped by exactly half a turn is not seen by the
-       loss of lock, because its decisions turn with it. The header CRC or
-       the frame check fails instead.
+       loss of lock, because its decisions turn with it. Neither is the single
+       slip after a step of the offset worth less than about 0.03 turn a data
+       record, nor a pull-in that truly passes a quarter turn.
+       The header CRC or the frame check fails instead. Near 1/4 turn a
+       record the read error aliases and the loss can take tens of records.
      - Specification, Loss of lock
+   * - The loss of lock on data records was checked for false losses on
+       clean frames at -15 dB on four top-level lines only (acc_file +seed=174
+       to 177), not at the scale of the figures.
+     - Top-level acc_file +seed=174 to 177
    * - The sequence power rule overstates the preamble power by up to
        20 log10((F - 4)/(F - 8)) dB after left-out delimiter frames (1.9 dB
        at F = 24), and at F = 8 WEAK always holds, so a frame needs a

@@ -124,6 +124,14 @@ noisy n15_p1024_p20.adc --code-len 127 --carrier-phase 0.2 --sts-pulses 1024 --p
 noisy n15_l31_p1024_m20.adc --code-len 31 --carrier-phase 0.7 --sts-pulses 1024 --ppm -20 \
   --seed 174 --launch 900.3 --payload 32
 
+# Short preambles whose loops still pull in at the header, noiseless and at -15 dB
+pull_in() {
+  stimulus "$@" --code-len 127 --pre-symbols 24 --carrier-phase 0.2
+}
+pull_in pull_n24_p20.adc --launch 1300.25 --ppm 20 --seed 180
+pull_in pull_n24_m20.adc --launch 1111.1 --ppm -20 --seed 181
+pull_in pull_n24_p20_n15.adc --launch 1300.25 --ppm 20 --snr-db -15 --seed 182
+
 # A step of the transmitter clock from +20 to +30 ppm in preamble symbol 24
 accuracy acc_ppm_step.adc --launch 1000 --ppm 20 --step-ppm 30 --step-sample 25384 --seed 56
 

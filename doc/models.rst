@@ -186,11 +186,22 @@ that return uses the clock of the loss report. A decision at the delimiter
 limit drops the update of its own record and turns the loops off.
 
 The confirmation clears a second window of eight flags, which the used
-sequence and data records fill. A sequence record is flagged when c_I < 0 or
-abs(theta_c) > 12,288, and a data record when abs(theta_c) > 12,288. When
-three are set after an update, the model drops the update, turns the loops off and notes
-the clock of the report (record plus 64) in lock_loss_clocks. What the
-receiver does after such a loss is not modelled here.
+sequence records fill. A sequence record is flagged when c_I < 0 or
+abs(theta_c) > 12,288. When three are set after an update, the model drops the
+update, turns the loops off and notes the clock of the report (record plus 64)
+in lock_loss_clocks. What the receiver does after such a loss is not modelled
+here.
+
+Data records set no flag and leave the window alone. Instead the model keeps
+theta_p, the theta_c of the last data record whose update stood, and a wrap
+count W. Both are cleared by the acquisition load and the confirmation, and
+the first data record after a clear finds no theta_p and leaves W as it is.
+For every later used data record, W grows by one when theta_c - theta_p is
+below -16,384 and falls by one when it is above +16,384. When W then equals
+2 or -2, the model drops the update and turns the loops off as for a
+sequence loss. Otherwise the update stands, theta_p takes the record's
+theta_c and W keeps its new value. Because the model stops after the header,
+it predicts no loss in the payload.
 
 The result also lists every rate load presented to the front (load_clocks,
 load_carrier_rates, load_clock_rates and load_kinds, in the model's clock

@@ -638,6 +638,7 @@ class mnr_model_rx;
     if (state == DELIM_CONFIRM) begin
       if (track.state != LOOP_OFF) track.state = (cfg.sts_pulses != 0) ? LOOP_SEQUENCE : LOOP_DATA;
       track.tracking_flags.delete();
+      track.clear_wraps();
       result.clock_integral = track.loop_clock_rate();
     end
     record_state = state;
@@ -697,7 +698,7 @@ class mnr_model_rx;
       longint record_clock = longint'(clock_index) + MODEL_STS_RECORD;
       track.update_sequence(sequence_ref, labeller.tau >>> 16, cfg,
                             sequence_block == sts.pulses / STS_PULSES_PER_BLOCK - 1);
-      track.note_tracking_record(0);
+      track.note_tracking_record();
       if (track.tracking_lock_lost()) lose_lock(record_clock);
       else begin
         track.commit();
@@ -739,15 +740,18 @@ class mnr_model_rx;
     track.state = LOOP_DATA;
     if (!cfg.track_enable) return;
     track.update_data(x, labeller.tau >>> 16, cfg);
-    track.note_tracking_record(1);
-    if (track.tracking_lock_lost()) begin
+    if (track.data_lock_lost()) begin
+      if (track_trace)
+        $display("[model] header bit %0d: %s, wraps %0d", j, track.errors_text(1),
+                 track.next_data_wraps);
       lose_lock(longint'(clock_index) + data_record_clocks);
       return;
     end
-    track.commit();
+    track.commit_data();
     schedule_loop(longint'(clock_index) + data_record_clocks + MODEL_LOOP_CLOCKS, "data");
     if (track_trace)
-      $display("[model] header bit %0d: %s, %s", j, track.errors_text(1), track.rates_text());
+      $display("[model] header bit %0d: %s, wraps %0d, %s", j, track.errors_text(1),
+               track.data_wraps, track.rates_text());
   endfunction
 
   // Drop the update, stop the loops and report the loss 64 clocks after the record

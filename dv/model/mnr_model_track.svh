@@ -30,6 +30,8 @@ class mnr_model_track;
   localparam int LOCK_LIMIT = 6;
   localparam int TRACKING_LOCK_LIMIT = 3;
   localparam int TRACKING_LOCK_ANGLE = 12288;
+  localparam int QUARTER_TURN = 16384;
+  localparam int WRAP_LIMIT = 2;
 
   mnr_model_loop_e state;
 
@@ -58,6 +60,12 @@ class mnr_model_track;
   longint in_phase;
   bit tracking_flags[$];
 
+  // Carrier error of the last data record that loaded, and the wraps counted since the clear
+  int data_error;
+  bit data_error_held;
+  int data_wraps;
+  int next_data_wraps;
+
   // Phase sums and the H of the last estimator record
   longint sum;
   int count;
@@ -76,6 +84,7 @@ class mnr_model_track;
     sum = 0;
     count = 0;
     updates = 0;
+    clear_wraps();
     foreach (last_h[a, d]) last_h[a][d] = '0;
   endfunction
 
@@ -103,6 +112,7 @@ class mnr_model_track;
     carrier_rate = carrier;
     clock_rate = clock;
     negative_records.delete();
+    clear_wraps();
   endfunction
 
   function void hold();
@@ -326,12 +336,10 @@ class mnr_model_track;
     return count >= LOCK_LIMIT;
   endfunction
 
-  // Flag a used sequence or data record whose carrier error exceeds 3/16 turn. A data record
-  // follows its own decisions, so it is read modulo half a turn.
-  function void note_tracking_record(bit data);
+  // Flag a used sequence record whose carrier error exceeds 3/16 turn or whose c_I is negative
+  function void note_tracking_record();
     int magnitude = (carrier_error < 0) ? -carrier_error : carrier_error;
-    bit beyond = magnitude > TRACKING_LOCK_ANGLE;
-    tracking_flags.push_back(data ? beyond : (in_phase < 0 || beyond));
+    tracking_flags.push_back(in_phase < 0 || magnitude > TRACKING_LOCK_ANGLE);
     if (tracking_flags.size() > LOCK_RECORDS) void'(tracking_flags.pop_front());
   endfunction
 
@@ -339,6 +347,32 @@ class mnr_model_track;
     int count = 0;
     foreach (tracking_flags[n]) count += int'(tracking_flags[n]);
     return count >= TRACKING_LOCK_LIMIT;
+  endfunction
+
+  function void clear_wraps();
+    data_error = 0;
+    data_error_held = 0;
+    data_wraps = 0;
+    next_data_wraps = 0;
+  endfunction
+
+  // Count a wrap of a data record's error, which is read modulo half a turn, when it moves by more
+  // than a quarter turn from the last data record that loaded. A change of exactly a quarter turn
+  // is no wrap.
+  function bit data_lock_lost();
+    int change = carrier_error - data_error;
+    next_data_wraps = data_wraps;
+    if (data_error_held && change < -QUARTER_TURN) next_data_wraps++;
+    if (data_error_held && change > QUARTER_TURN) next_data_wraps--;
+    return next_data_wraps == WRAP_LIMIT || next_data_wraps == -WRAP_LIMIT;
+  endfunction
+
+  // Keep the error and the wrap count of a data record only with its update
+  function void commit_data();
+    commit();
+    data_error = carrier_error;
+    data_error_held = 1;
+    data_wraps = next_data_wraps;
   endfunction
 
   function void commit();

@@ -124,6 +124,17 @@ gives its reason there.
      - The model and the design both acquire in frame 11 of the 16-symbol
        preamble and miss the header. A short preamble needs E + N >= S + 9
        frames (see Weaknesses).
+   * - acc_file on pull_n24_p20.adc and pull_n24_m20.adc
+     - Clean frames with L = 127, N = 24 and P = 0 at +20 and -20 ppm, with
+       both acquisition rates forced 2 ppm further from zero. The design
+       keeps the lock, receives the header and equals the model in the
+       dump, the results and every rate load up to the header. The loops are still pulling in, so
+       RX_CLOCK_RATE (F + I_t at the confirmation) lies 1.45 and 1.49 ppm
+       from the channel against the test's limit of 1 ppm, and the model's
+       header bit 2 lies 0.192 and 0.190 turn from H against the test's
+       1/8 turn, which is meant to catch a half-turn step across the
+       delimiter. The same frame at -15 dB, where neither limit applies,
+       passes.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

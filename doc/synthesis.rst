@@ -237,9 +237,12 @@ Full design
 ~~~~~~~~~~~
 
 The two tables below were printed by scripts/synth_table.py from the reports,
-the netlist and the Yosys log of ``make synth`` at commit 097999d, which holds
-the receive changes of this tree, run with NUM_CORES=1 on the shared machine
-beside a CI run and two layouts. To print them for your own run, you call
+the netlist and the Yosys log of ``make synth`` at commit 7f4f6a5, run with
+NUM_CORES=2 on the shared machine beside two layouts and a figure run. The RTL
+and the flow settings are those of commit 097999d, which holds the receive
+changes of this tree, and its earlier run (NUM_CORES=1) gave the same cells,
+area, flops and slacks in every line. Only the run time and the peak memory
+differ. To print them for your own run, you call
 ``python3 scripts/synth_table.py build/flow``. The script stops with an error
 if a report, a section that it reads or the netlist is missing.
 
@@ -261,15 +264,18 @@ if a report, a section that it reads or the netlist is missing.
    * - Worst path
      - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_acq/shared_a_q[32]``
    * - Yosys run time
-     - 45 minutes (39 minutes in ABC), 29 minutes of CPU time
+     - 26 minutes (18 minutes in ABC), 21 minutes of CPU time
    * - Yosys peak memory
-     - 1.3 GB
+     - 1.4 GB
 
 No path of the full design exceeds the 3.0048 ns period at the slow corner,
 and no endpoint has negative setup slack. The worst path runs from a
 configuration register into the shared multiplier operand of acquisition.
-The whole ``make synth`` took 51 minutes on the loaded machine, against 34
-minutes for commit 162db78 in the runs of Run time.
+The whole ``make synth`` took 32 minutes on the loaded machine, and its
+largest process reached 4.7 GB. That was the timing step, because it is the
+only step whose log gives no peak, and the others stayed at 2.2 GB or less. The run of commit 097999d
+took 51 minutes beside a CI run, and that of commit 162db78 took 34 minutes
+in the runs of Run time.
 
 The table by unit adds up every instance of a unit, so both antennas, every
 lane and every notch are in one line. A unit is an instance two levels below

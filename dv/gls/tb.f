@@ -1,3 +1,4 @@
++define+MNR_GLS
 rtl/pkg/mnr_pkg.sv
 +incdir+dv/model
 +incdir+dv/tb

@@ -66,7 +66,12 @@ module mnr_tb_top;
       .radio(radio)
   );
 
+  // Leave out the tracking probe on the netlist
+  // The gate-level build makes every unit a hierarchical block, and no module
+  // outside a block can reach the nets inside it.
+`ifndef MNR_GLS
   mnr_tb_track_probe track_probe (.clk(clk));
+`endif
 
   // Second instance for two-way rounds, clocked only under +peer
   mnr_tb_sys_if peer_sys (.clk(peer_clk));

@@ -29,7 +29,7 @@ Features not built or not complete
        steeply with depth. The DMA proof leaves out the receive-payload
        client and the transmit byte stream. The configuration is held
        constant in both sequencer proofs (doc/formal.rst).
-   * - Layout of every unit, gate-level loopback on the current netlist
+   * - Layout of every unit, tracking probe on the netlist
      - make pnr lays out 27 units one after another. Ten pass
        (doc/synthesis.rst): mnr_tx and mnr_sequencer on earlier commits,
        mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc,
@@ -46,9 +46,12 @@ Features not built or not complete
        of mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
        design, which is not laid out. The port clock delay is a fixed 250 ps
        (50 ps for the smallest units), which need not match each unit's
-       tree. The gate-level loopback test passed on the netlist of 5fb2321,
-       before the receive changes, and was not run on the netlist of
-       097999d, where the reset from X passed.
+       tree. Both gate-level checks pass on the netlist of commit 7f4f6a5,
+       whose RTL is that of 097999d (verification, Gate-level simulation).
+       The gate-level testbench leaves out the tracking probe, because its
+       references into the tracking and acquisition units cannot reach
+       inside a hierarchical block. Only the tests that read nothing from
+       the probe (sts_loopback among them) can therefore run on the netlist.
    * - Figures on the receive changes of this tree
      - The joint angle of acquisition, the sequence loop and the loss of lock
        after the delimiter change acquisition, the loops and the marking of

@@ -1141,7 +1141,7 @@ These parts of mnr_top are in no unit of the list:
 Not run
 -------
 
-- Layout of the full design. At 814,547 cells it is far past the 40,000 cells
+- Layout of the full design. At 815,590 cells it is far past the 40,000 cells
   above which the block is laid out unit by unit.
 - Layout of the units marked not run in the table above and of the parts
   listed under `Not laid out`_.

@@ -1345,7 +1345,11 @@ GLS_STEPS picks the steps, GLS_JOBS the compile jobs, and GLS_MEMORY_GB caps
 the memory of each tool (12 GB by default). Verilator cannot read the UDP
 tables of the PDK's Verilog models, which is why the loopback step uses models
 written from the liberty files. The design checkers are not bound to the
-netlist.
+netlist, and the testbench leaves out its tracking probe there (MNR_GLS,
+defined in dv/gls/tb.f). The probe reads and forces nets inside the tracking
+and acquisition units, which a hierarchical block does not let another module
+reach. sts_loopback reads nothing from the probe, but the tests that compare
+the tracking loads or offset the acquisition rates cannot run on the netlist.
 
 Building the netlist in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1378,11 +1382,14 @@ to shorten the compile, at the cost of a slower run.
 Results
 ~~~~~~~
 
-The reset step was run on the netlist of ``make synth`` at commit 097999d,
-which holds the receive changes of this tree, and earlier at commit 65fbdb8.
-The loopback step was run on the netlist at commit 5fb2321, with 812,466
-cells (the count that ``make gls`` prints), before the receive changes, and
-not on the netlist of 097999d.
+Both steps passed on the netlist of ``make synth`` at commit 7f4f6a5, whose
+RTL is that of commit 097999d and holds the receive changes of this tree. The
+netlist has 484,623 cell instances in its module bodies. Each step ran on its
+own (GLS_STEPS), the loopback with GLS_JOBS=2 and the testbench of commit
+1b45ce7, and the times and peaks come from GNU time. The earlier rows are
+kept for comparison. The loopback step was run before on the netlist of
+commit 5fb2321 (812,466 cells, before the receive changes), and the reset
+step on those of 097999d and 65fbdb8.
 
 .. list-table::
    :header-rows: 1
@@ -1391,6 +1398,23 @@ not on the netlist of 097999d.
      - Netlist
      - Result
      - Cost
+   * - reset
+     - 7f4f6a5
+     - Passed. Every control output was 0 or 1 on every clock from the third
+       on, in reset and after it, and 64 of the 290 data output bits were
+       unknown after reset.
+     - Icarus compile 674 s with 8.3 GB peak, run of 272 clocks 187 s with
+       3.2 GB, 14.3 minutes in all
+   * - loopback
+     - 7f4f6a5
+     - Passed. Receive minus transmit equalled the programmed delay
+       (5,333,632 units), the first path and the sequence first path were
+       tap 64 as in the model, the sequence check was clean and the four
+       payload bytes matched. RX_STATUS (0x4f) and RX_STS_POWER (1,143,072)
+       were those of the same line on the RTL. The test passed at clock
+       54,121.
+     - Split and plan 7 s. Build of 44 blocks and the testbench 1,428 s,
+       largest process 1.39 GB. Run 1,063 s with 60 MB. 41.6 minutes in all
    * - reset
      - 097999d
      - Passed. Every control output was 0 or 1 after reset, and 64 of the
@@ -1427,6 +1451,17 @@ cap, which is why the plan is made on stubs. The build memory above is the
 largest single process as GNU time reports it, and the total was sampled
 every 5 s. The build ran on two jobs on a machine with a load of 20 to 30
 from other work, so its time is an upper figure.
+
+On commit 7f4f6a5 the whole netlist shares one module among identical
+instances, so the build has 44 blocks instead of 67 and took less than half
+the time. The total memory of the build was not sampled in that run. The
+machine's load was 10 to 19 from two layouts and other builds. A first
+attempt of ``make gls`` on that netlist failed in both steps. The Icarus
+compile was ended by the kernel's out-of-memory killer at 7.1 GB, when the
+other jobs held most of the machine's 23 GB, and the loopback plan stopped at
+the tracking probe's references into the blocks, which is why the probe is
+now left out of the netlist build. The reset step then ran again once memory
+was free.
 
 
 Known limits

@@ -466,7 +466,6 @@ no timed path.
      - none
      - +1,601.3
      - ``u_regs/u_cfg.cfg_regs_cfg[926]`` to ``u_tx.u_launch/span_q[18]``
-[synth-table] 24 units, worst setup slack 955.0 ps
 
 The correlator is the largest unit because its job is large. Each antenna
 correlates three samples per clock against a code of up to 127 ternary elements

@@ -1067,7 +1067,7 @@ d = theta_c - theta_p is formed exactly (17 bits):
 
 When W is +2 or -2 after an update, the lock is lost, and the update, the
 state, the NCOs and the report follow the rules above. When the update stands,
-theta_c becomes theta_p, the mark is set and W keeps its new value. An update
+theta_p takes the record's theta_c, the mark is set and W keeps its new value. An update
 dropped by an event changes none of them. The confirmation, an acquisition
 load and receive enable low clear the mark and set W to zero.
 

@@ -396,12 +396,22 @@ check are listed below.
    * - Lock figure, clean frames with N = 24 or 16 and P = 0 or 128
      - None in the requirements. The project's target is zero frames with
        LOCK_LOST
+     - make figures FIGURES=lock TRIALS=500 JOBS=2 (01d0c81, with the wrap
+       rule of the data records)
+     - 468 of 500 headers decoded, 5 frames with LOCK_LOST, 32 with
+       HEADER_ERROR. Every loss fell on a frame whose acquisition loaded
+       late and whose timestamp was 1.5 to 19.8 km late. By pair: N = 24,
+       P = 0: 120 of 125 headers, 1 loss; N = 24, P = 128: 121, 2; N = 16,
+       P = 0: 116, 1; N = 16, P = 128: 111, 1
+     - Reported only, the project's target not met
+   * - The same figure before the wrap rule
+     - The same
      - make figures FIGURES=lock TRIALS=500 JOBS=2 (ab377c8), and
        TRIALS=100 with the same result on its 100 frames
      - 459 of 500 headers decoded, 23 frames with LOCK_LOST, 41 with
        HEADER_ERROR. 14 of the losses fell on frames acquired in time, 12 of
        them at N = 16 and P = 128
-     - Reported only, the project's target not met
+     - Reported only
 
 The AGC made 0 to 3 gain steps in each frame.
 
@@ -525,6 +535,18 @@ Seeds 91214 and 91490 (P = 0) were stamped 97.8 m and 13.5 m early. Seeds
 91255 and 91423 (P = 128) were stamped 128.7 m and 134.8 m late and flagged
 TAMPER on a clean frame. All four loaded acquisition 12.65 to 13.71 symbol
 periods after the first preamble sample, after one to three gain steps.
+
+The figure was run again at commit 01d0c81, which flags a data record on a
+wrap of its carrier error instead of on its size (specification, Loss of
+lock), with the same seeds (make figures FIGURES=lock TRIALS=500 JOBS=2). No
+frame acquired in time lost the lock. The five losses (seeds 91096, 91105,
+91247, 91290 and 91365) fell on frames whose acquisition loaded late and
+whose RX_TS was 1.5 to 5.3 km late. 468 headers were decoded, and the 32
+frames without one were 20 late acquisitions and 12 frames at N = 16 and
+P = 128 that were acquired in time and failed the header CRC without a loss
+(RX_STATUS 0x49, seeds 91031, 91155, 91195, 91223, 91251, 91291, 91331,
+91351, 91367, 91407, 91415 and 91419). The four frames stamped more than 1 m
+off with a good header are the same four as before.
 
 The latency of the late frames, timed from the true end of the guard or
 sequence, reached 22,647 clocks. Because those frames are stamped against a

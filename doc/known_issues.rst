@@ -231,7 +231,8 @@ Weaknesses
        confirm a delimiter well after the true one and publish a timestamp
        group with VALID set and RX_TS 1.5 to 19.8 km late. The header then
        fails. In the lock figure this ended 20 of 500 frames (9 at N = 24
-       with ACQ_BLOCK 8, 11 at N = 16 with ACQ_BLOCK 4). Four more frames
+       with ACQ_BLOCK 8, 11 at N = 16 with ACQ_BLOCK 4), as it did again
+       with the wrap rule of the data records. Four more frames
        at N = 16 that loaded acquisition 12.65 to 13.71 symbol periods into
        the preamble decoded their header with RX_TS 13.5 to 134.8 m off, and
        two of them, with P = 128, flagged TAMPER on a clean frame.

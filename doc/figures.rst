@@ -297,8 +297,13 @@ figure was run again on it and gave the same result on every frame as on
 b657944, with a different error on 29 frames. The joint angle of
 acquisition is the change that acts on near-equal path pairs, but the frames
 were not traced one by one. The interference figure was run on commit
-645cd30, which has the same RTL as 097999d. The noise and tamper figures
-below ran before those changes.
+645cd30, which has the same RTL as 097999d. The tamper figure was run
+again on commit 40eff1d, which has the same RTL as 097999d. The noise figure
+below ran before those changes. Commit 01d0c81 changes the RTL again. The
+loss of lock reads data records by the wraps of their carrier error, the
+four vectoring CORDICs became one shared module with the same results and
+latencies, and the record of a round message carries LOCK_LOST. Of the
+figures, only the lock figure ran on it.
 Commit 044f5c0 holds the RTL before them. Commit b657944 differs from it only by a pipelined CORDIC
 that nothing placed and by the keystream owner checker, which then did not
 restart its count on an abort. Runs on b657944 printed two changed files,
@@ -381,9 +386,12 @@ check are listed below.
    * - Early copies flagged, false flags on clean one-path and multipath
        frames
      - At least 99 % of at least 500, at most 1 % of at least 500 of each
-     - make figures FIGURES=tamper TRIALS=500 (044f5c0)
-     - 500 of 500 copies flagged, 0 of 500 clean one-path and 3 of 500 clean
-       multipath frames flagged, latency 317 to 1,334 clocks
+     - make figures FIGURES=tamper TRIALS=500 JOBS=2 (40eff1d, the RTL of
+       097999d), and 044f5c0 before the joint angle of acquisition
+     - 500 of 500 copies flagged, 0 of 500 clean one-path and 0 of 500 clean
+       multipath frames flagged, latency 317 to 328 clocks over 1,499 frames.
+       One clean multipath frame (seed 71101) ended without a result. On
+       044f5c0: 500, 0 and 3 of 500, latency 317 to 1,334 clocks
      - Met
    * - Frames that ended with LOCK_LOST, clean frames of the acquisition,
        multipath, interference and tamper figures
@@ -447,8 +455,14 @@ arming and the confirming peaks fell on the two paths of the near-equal pair,
 header failed and WEAK was set. Acquisition now joins the armed tap with a
 confirming peak up to four taps away (specification, Acquisition). The three
 frames are the top-level lines acc_file +seed=115 to 117 and now end with
-RX_STATUS 0x4f and no counter, within 5 cm. The tamper figure was not run
-again on this change.
+RX_STATUS 0x4f and no counter, within 5 cm. The tamper figure run again on
+the RTL of 097999d (commit 40eff1d) flagged none of its 500 clean multipath
+frames, the three seeds above among them. In that run the clean multipath
+frame of seed 71101 (-25.2 ppm, five gain steps, detected 16.6 symbol periods
+after the first preamble sample) ended with RX_STATUS 0 and no timestamp, so
+it was neither flagged nor scored. The harness of that commit records no
+counters, and the frame was not traced. Its latency is missing from the
+latency row, which covers the other 1,499 frames.
 
 The EARLY_TAPS setting was chosen on shorter runs that used options of the
 harness of commit d738c45 that fix the copy distance and power (--copy-advance, --copy-db) and write

@@ -52,12 +52,15 @@ Features not built or not complete
        the probe (sts_loopback among them) can therefore run on the netlist.
    * - Figures on the receive changes of this tree
      - The joint angle of acquisition, the sequence loop and the loss of lock
-       after the delimiter change acquisition, the loops and the marking of
-       UNVERIFIED, so every figure must be measured again. The acquisition,
-       multipath and interference figures were run again on this RTL and
-       met their targets as before. The tamper figure (1,500 frames) and the
-       noise figure were not, for want of time in the session, so their
-       results are from the tree before the changes.
+       after the delimiter changed acquisition, the loops and the marking of
+       UNVERIFIED. The acquisition, multipath, interference and tamper
+       figures were run again on that RTL (097999d) and met their targets.
+       The noise figure was not, so its result is from the tree before those
+       changes. The wrap rule of the data records, the shared CORDIC and
+       LOCK_LOST in the round records came later (01d0c81), and only the
+       lock figure ran on them. In the tamper run one clean multipath frame
+       (seed 71101, five gain steps) ended without a result and was not
+       traced.
 
 Targets not met or not measured
 -------------------------------

@@ -66,6 +66,13 @@ separately.
      - ACQ_SHIFT for rx_dump and acc_file, written to the design and the
        model, the reset value 4 by default. At 6 a clean L = 127 peak of
        these frames needs no common shift in the acquisition word
+   * - +acq_block=N
+     - ACQ_BLOCK for acc_file, written to the design and the model, 8 by
+       default. The lock figure receives a 16-symbol preamble at 4
+   * - +header_phases
+     - acc_file prints the model's header fields, CRC result, the phase of
+       every header bit sum against H and every soft value, also on a noisy
+       stimulus or a failed header, for diagnosis only
    * - +track=1
      - rx_loopback, rx_dump and rx_file run with the tracking loops on.
        Without it they write TRACK_CONFIG with TRACK_ENABLE clear, in the

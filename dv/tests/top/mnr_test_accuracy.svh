@@ -306,6 +306,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     bit multipath;
     int bursts;
     int acq_shift;
+    int acq_block;
     int figure = 0;
     int strict_loads = 0;
     int ratio_offset = 0;
@@ -379,6 +380,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       frame.cfg.acq_shift = 3'(acq_shift);
       env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
       info($sformatf("ACQ_SHIFT %0d", acq_shift));
+    end
+
+    // Take the figure's ACQ_BLOCK of a short preamble where the line gives it
+    if ($value$plusargs("acq_block=%d", acq_block)) begin
+      frame.cfg.acq_block = 6'(acq_block);
+      env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
+      info($sformatf("ACQ_BLOCK %0d", acq_block));
     end
 
     // Take the window and delimiter limit of a figure run where the line gives them
@@ -566,6 +574,18 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     // Skip the phase of single header bits under noise, where it says nothing of a half-turn step
     if (noisy) info("noisy stimulus, header bit phases not checked");
     else check_header_phase(expected);
+
+    // Print the model's header bits on request, also under noise
+    if ($test$plusargs("header_phases")) begin
+      string phases = "";
+      for (int j = 0; j < HEADER_BITS; j++)
+        phases = {phases, $sformatf(" %0.3f", header_turns(expected, j))};
+      info($sformatf("model header 0x%04h, CRC good %0d, bit phases against H:%s", expected.header_fields,
+                     expected.crc_ok, phases));
+      phases = "";
+      for (int j = 0; j < HEADER_BITS; j++) phases = {phases, $sformatf(" %0d", expected.header_soft[j])};
+      info($sformatf("model header soft values:%s", phases));
+    end
     env.expect_reg(REG_RX_FRAMES, 32'(expected.frames), "RX_FRAMES");
     env.expect_reg(REG_RX_TS_LO, expected.timestamp[31:0], "RX_TS_LO");
     env.expect_reg(REG_RX_TIMING_CORRECTION, 32'(expected.timing_correction),

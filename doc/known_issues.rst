@@ -236,6 +236,25 @@ Weaknesses
        the preamble decoded their header with RX_TS 13.5 to 134.8 m off, and
        two of them, with P = 128, flagged TAMPER on a clean frame.
      - Lock figure, measured figures
+   * - With P = 128 the only sequence block is also the last, so its update
+       loads the integrators alone. No proportional term then turns the
+       carrier phase back between the hold load at the delimiter candidate
+       and the first header bit, about 28 symbol periods later. After a
+       16-symbol preamble the carrier rate is still about 1 ppm off, and the
+       phase reaches the header 0.23 to 0.31 turn from H. The data loop
+       removes only 1/16 of the error a bit, so the first header bits come
+       out near zero or inverted and the CRC fails. In the lock figure at
+       commit 01d0c81 this failed 12 of the 125 frames with N = 16 and
+       P = 128, all acquired in time with RX_TS within 6.4 cm and no
+       LOCK_LOST. The same 12 seeds decoded every header with P = 256, 11
+       with P = 512 (one LOCK_LOST) and 10 with P = 0. On seeds 91031, 91155
+       and 91407 the model equals the design in every rate load (46, 46 and
+       47), puts the sequence block at -0.149, +0.174 and +0.204 turn from H
+       and reads the same bad headers (0x0004, 0xFFFF and 0xFFFF), so the
+       loss follows from the specification's rule. You should send P = 256
+       or more, or a longer preamble, when N is 16. Not changed.
+     - Specification, Sequence updates. Lock figure, top-level acc_file with
+       +acq_block=4 +header_phases on those frames
    * - The loss of lock compares each preamble record with H, which lags the
        signal. A half-turn slip early in the accumulation, which H follows
        after as many frames again, can set the flag on those frames and end

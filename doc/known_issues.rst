@@ -256,7 +256,10 @@ Weaknesses
        47), puts the sequence block at -0.149, +0.174 and +0.204 turn from H
        and reads the same bad headers (0x0004, 0xFFFF and 0xFFFF), so the
        loss follows from the specification's rule. You should send P = 256
-       or more, or a longer preamble, when N is 16. Not changed.
+       or more, or a longer preamble, when N is 16. Not changed. In a
+       partial replay of the figure's N = 16 seeds at P = 128 and 256 (75
+       seeds each), clean frames were flagged TAMPER once at P = 128 and five
+       times at P = 256. Those flags were not traced.
      - Specification, Sequence updates. Lock figure, top-level acc_file with
        +acq_block=4 +header_phases on those frames
    * - The loss of lock compares each preamble record with H, which lags the

@@ -511,7 +511,12 @@ simulated.
        header bit 3 on the 3/16 rule and keeps it now (commit 106d3d0). The
        data slip of track_loop loses the lock after 13 records. The top-level
        rx_slip +seed=161 and 163 and acc_file +seed=173 still end with
-       LOCK_LOST.
+       LOCK_LOST. The top-level acc_file lines on pull_n24_p20,
+       pull_n24_m20 (noiseless) and pull_n24_p20_n15 (-15 dB), with
+       L = 127, N = 24, P = 0, +/-20 ppm and both acquisition rates forced
+       2 ppm further off, lost the lock on the 3/16 rule and now keep it and
+       decode the header. The two noiseless lines still fail the test's own
+       1 ppm limit on RX_CLOCK_RATE (known issues).
    * - A loss in the sequence ends the header before the timestamp group, so
        a carrier jump made by an attacker hides the TAMPER verdict of the
        frame.
@@ -564,7 +569,9 @@ simulated.
        group of the message (specification, Round end).
      - Unit test seq_round, lock_header, lock_header_poll,
        lock_header_dma_error and lock_payload, with the record check of
-       mnr_sequencer_chk. Not yet run in a top-level round.
+       mnr_sequencer_chk, and the top-level round_lock lines +seed=181 to
+       183 (a loss in the sequence, the header and the payload of the
+       response) against the model.
    * - A step whose first sample reaches the correlator in the clock of the
        candidate falls between the accumulation rule and the pending rule.
      - low

@@ -823,8 +823,8 @@ end-cap and filler cells among them.
      - 0
    * - mnr_regs
      - full
-     - not run
-     -
+     - 40eff1d
+     - killed for memory in detailed routing
      -
      -
      -
@@ -834,15 +834,15 @@ end-cap and filler cells among them.
      -
    * - mnr_sts_keystream
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 40eff1d
+     - 37,798
+     - 4,709.5
+     - +842.8
+     - +1,385.1
+     - +70.5
+     - +18.6
+     - 0
+     - 0
    * - mnr_rx_payload
      - full
      - not run

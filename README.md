@@ -46,7 +46,9 @@ The block contains:
   decision directed through the header and payload (one update per header bit
   and per eight payload periods). A loss of lock in the preamble returns the
   receive to acquisition inside its window, and one after the delimiter ends
-  the frame with LOCK_LOST once the timestamp group is out. Fractional-timing
+  the frame with LOCK_LOST once the timestamp group is out. After the
+  delimiter a slip is seen by the size of the carrier error in the sequence
+  and by its wraps in the header and payload. Fractional-timing
   correction of the timestamp. Each update runs in 64 clocks on two shared multipliers.
 - AGC loop with hysteresis, settle handling, freeze at acquisition, forced
   step-down on sustained clipping, and the estimator restart and unverified
@@ -79,7 +81,8 @@ The block contains:
   late responses dropped.
 - Sequencer for single transmit and receive operations and whole two-way
   ranging rounds (initiator or responder, single- or double-sided, reply at the
-  received RMARKER plus a programmed delay, per-message records), antenna-delay
+  received RMARKER plus a programmed delay, per-message records with the
+  receive status and LOCK_LOST), antenna-delay
   correction, an exit bound for every state, a hard receive deadline, return
   to acquisition after a delimiter timeout inside the window, and abort. The
   host can load the time base, and every receive starts with the correlators

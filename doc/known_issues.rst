@@ -95,10 +95,11 @@ were run again on them is stated under Features above.
        latency that the P_REF limit relies on needs four multipliers.
    * - CI run time
      - Half an hour once every unit runs at the top level
-     - 3,219 s for the clean run of this tree on 8 cores, with two layouts,
-       a figure run and a full synthesis beside it (doc/verification.rst).
-       The earlier runs without them took 1,362 and 1,486 s. A run on 2
-       cores, or on 8 with nothing beside it, was not measured on this tree.
+     - Met on 8 cores: 1,757 s for the clean run of commit 02a40df with
+       nothing beside it (doc/verification.rst). A run on 2 cores was not
+       measured. That run used 192 minutes of CPU time, so on 2 cores it
+       would take at least 96 minutes, past the half hour and close to the
+       two-hour limit of CI.
 
 Failing tests
 -------------

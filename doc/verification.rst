@@ -1712,8 +1712,8 @@ Results
 ~~~~~~~
 
 The figures below come from `make coverage` after `make test COVERAGE=1` in
-a clean run of .ci/run on commit 097999d, on the coverage files of the passing
-tests. A test that fails writes no data, so the two listed known issues of
+a clean run of .ci/run on commit 02a40df, on the coverage files of the passing
+tests. A test that fails writes no data, so the four listed known issues of
 that run added none.
 
 .. list-table::
@@ -1724,15 +1724,15 @@ that run added none.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 6,964 of 7,077 (98.4%)
+     - 6,829 of 6,942 (98.4%)
    * - Branches of the RTL
      - 90%
-     - 3,084 of 3,180 (97.0%)
+     - 3,030 of 3,125 (97.0%)
    * - Cover points hit
-     - All 53
-     - 53
+     - All 55
+     - 55
 
-Two files lie below 90%. mnr_rx_acq_recip.sv (55 of 100 lines) is a
+Two files lie below 90% of lines. mnr_rx_acq_recip.sv (52 of 100 lines) is a
 constant table over the code length, and the tests use only some lengths.
 mnr_dma.sv (12 of 18 lines) holds abort and error paths that the DMA unit
 tests drive on the client modules rather than through this wrapper.
@@ -1772,14 +1772,12 @@ installs ccache, starts each run from an empty cache in build/ccache, and runs
 `make mutants` at nice 10 beside `make test`, so that the tests keep their
 cores and the mutants take what is left.
 
-The clean run of .ci/run on commit 097999d, with an empty HOME on the 8-core
-machine, took 3,219 s: lint 17 s, formal to 293 s, the tests to 3,144 s,
-coverage to 3,152 s and the mutants to 3,217 s. Two layouts and a figure run
-of two jobs ran beside it for its first half hour and a full synthesis for
-most of it, and the machine's load stood near 30, so the run is no measure of
-the half hour that CI aims at. Its tests gave 204 passed and 0 failed, and the two listed known
-issues failed as listed. The earlier clean runs without other jobs took 1,362
-and 1,486 s.
+The clean run of .ci/run on commit 02a40df, with an empty HOME on the 8-core
+machine and no other job running, took 1,757 s: lint 13 s, formal to 214 s,
+the tests to 1,700 s, coverage to 1,708 s and the mutants to 1,757 s. Its
+tests gave 208 passed and 0 failed, and the four listed known issues failed
+as listed. An earlier run on commit 097999d took 3,219 s with two layouts, a
+figure run and a full synthesis beside it. A run on 2 cores was not measured.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~

@@ -135,11 +135,11 @@ Each figure names the make target that measured it, and the figures of
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` (in .ci/run) | 204 passed, 0 failed, and the 2 listed known issues (acc_file on acc_figure_1195, sts_loopback +seed=81) ran and failed as listed, in the clean run of commit 097999d |
-| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines, 97.0% of branches, 53 of 53 cover points, commit 097999d |
-| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst), commit 097999d |
-| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 4 min 53 s within CI, commit 097999d |
-| CI run time (aim half an hour) | `.ci/run` | 3,219 s on 8 cores for commit 097999d, with two layouts, a full synthesis and a figure run beside it, so not a measure of the aim. Runs without them took about 1,360 to 1,490 s |
+| Unit and top-level tests | `make test` (in .ci/run) | 208 passed, 0 failed, and the 4 listed known issues (acc_file on acc_figure_1195, pull_n24_p20 and pull_n24_m20, sts_loopback +seed=81) ran and failed as listed, in the clean run of commit 02a40df |
+| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines, 97.0% of branches, 55 of 55 cover points, commit 02a40df |
+| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst), commit 02a40df |
+| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 3 min 21 s within CI, commit 02a40df |
+| CI run time (aim half an hour) | `.ci/run` | 1,757 s (29 minutes) on 8 cores for commit 02a40df, with an empty HOME and no other job running. A run on 2 cores was not measured |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |

@@ -297,9 +297,8 @@ figure was run again on it and gave the same result on every frame as on
 b657944, with a different error on 29 frames. The joint angle of
 acquisition is the change that acts on near-equal path pairs, but the frames
 were not traced one by one. The interference figure was run on commit
-645cd30, which has the same RTL as 097999d. The tamper figure was run
-again on commit 40eff1d, which has the same RTL as 097999d. The noise figure
-below ran before those changes. Commit 01d0c81 changes the RTL again. The
+645cd30, which has the same RTL as 097999d. The tamper and noise
+figures were run again on commit 40eff1d, which has the same RTL as 097999d. Commit 01d0c81 changes the RTL again. The
 loss of lock reads data records by the wraps of their carrier error, the
 four vectoring CORDICs became one shared module with the same results and
 latencies, and the record of a round message carries LOCK_LOST. Of the
@@ -373,10 +372,10 @@ check are listed below.
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows
-     - make figures FIGURES=noise NOISE_SYMBOLS=10000 (b657944, and the
-       RTL of 65fbdb8 with harness a107cd1)
-     - 0 in 10,198 whole windows (0 in 10,299 on the earlier RTL), 95 %
-       upper bound 2.9 in 10,000
+     - make figures FIGURES=noise NOISE_SYMBOLS=10000 JOBS=2 (40eff1d, the
+       RTL of 097999d), b657944, and the RTL of 65fbdb8 with harness a107cd1
+     - 0 in 10,198 whole windows on 40eff1d and on b657944 (0 in 10,299 on
+       the earliest RTL), 95 % upper bound 2.9 in 10,000
      - Met as counted, but about 10,000 windows cannot show the rate at 95 %
    * - Timestamp latency after the guard, P = 0
      - At most 6,656 clocks

@@ -53,10 +53,8 @@ Features not built or not complete
    * - Figures on the receive changes of this tree
      - The joint angle of acquisition, the sequence loop and the loss of lock
        after the delimiter changed acquisition, the loops and the marking of
-       UNVERIFIED. The acquisition, multipath, interference and tamper
-       figures were run again on that RTL (097999d) and met their targets.
-       The noise figure was not, so its result is from the tree before those
-       changes. The wrap rule of the data records, the shared CORDIC and
+       UNVERIFIED. Every figure of the requirements was run again on that
+       RTL (097999d) and met its target. The wrap rule of the data records, the shared CORDIC and
        LOCK_LOST in the round records came later (01d0c81), and only the
        lock figure ran on them. In the tamper run one clean multipath frame
        (seed 71101, five gain steps) ended without a result and was not

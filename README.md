@@ -152,12 +152,12 @@ Each figure names the make target that measured it, and the figures of
 | Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit 097999d. 29 frames gave a different error than at b657944 (not traced one by one), and the count stayed |
 | Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, at commit 645cd30 (the RTL of 097999d), as at b657944 |
 | Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit 40eff1d (the RTL of 097999d). One clean multipath frame ended without a result and is not scored |
-| False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,198 whole windows, at commit b657944 |
+| False acquisitions on noise (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,198 whole windows, at commit 40eff1d (the RTL of 097999d), as at b657944 |
 
 doc/figures.rst gives the method, the settings and every run, and
 doc/synthesis.rst the synthesis and layout of every unit. The tree is not a
-release: the layouts, the tamper and noise figures on this tree's receive
-changes and the other items of doc/known_issues.rst are open.
+release: the layouts, the figures on the last receive changes (only the lock
+figure ran on them) and the other items of doc/known_issues.rst are open.
 
 ## Known issues
 

@@ -28,19 +28,21 @@ Features not built or not complete
        client and the transmit byte stream. The configuration is held
        constant in both sequencer proofs (doc/formal.rst).
    * - Layout of every unit, tracking probe on the netlist
-     - make pnr lays out 27 units one after another. Ten pass
+     - make pnr lays out 27 units one after another. Thirteen pass
        (doc/synthesis.rst): mnr_tx and mnr_sequencer on earlier commits,
        mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc,
-       mnr_rx_sts_place and mnr_rx_dump with 50 ps of hold uncertainty, and
-       mnr_dma (commit 7d20f26) with 20 ps. mnr_rx_derot failed with -5.1 ps
-       of hold slack at BC and was then ended by the out-of-memory killer in
-       detailed routing, as was mnr_rx_engine on its first attempt, both
-       while other jobs ran. mnr_rx_ctrl needs its second attempt at 10%
-       utilization. mnr_rx_corr and mnr_rx_acq were still running when the
-       session ended, and the other units of the list were not laid out on
-       this tree (among them the notches, the conditioning, the registers,
-       the AES core, the payload decoder, the header, the delimiter, the
-       tracking unit and the first-path unit at its reduced size). The glue
+       mnr_rx_sts_place and mnr_rx_dump with 50 ps of hold uncertainty,
+       mnr_dma (commit 7d20f26) with 20 ps, and mnr_sts_keystream,
+       mnr_rx_payload and mnr_rx_sts_check on commit 40eff1d. mnr_rx_derot
+       failed with -5.1 ps of hold slack at BC and was then ended by the
+       out-of-memory killer in detailed routing, as were mnr_rx_engine and
+       mnr_regs on their first attempts, each while other jobs ran.
+       mnr_rx_ctrl needs its second attempt at 10% utilization. The other
+       units were not laid out on this tree (the notches, the conditioning,
+       the correlator, the labeller, the sequence estimate, acquisition, the
+       header, the delimiter, the tracking unit and the first-path unit at
+       its reduced size), and the tracking, acquisition, first-path and notch
+       units changed after 40eff1d. The glue
        of mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
        design, which is not laid out. The port clock delay is a fixed 250 ps
        (50 ps for the smallest units), which need not match each unit's

@@ -845,15 +845,15 @@ end-cap and filler cells among them.
      - 0
    * - mnr_rx_payload
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 40eff1d
+     - 29,376
+     - 4,918.5
+     - +1,169.3
+     - +1,487.9
+     - +67.5
+     - +19.3
+     - 0
+     - 0
    * - mnr_rx_corr
      - MAX_CODE_LENGTH = 31
      - not run
@@ -934,15 +934,15 @@ end-cap and filler cells among them.
      -
    * - mnr_rx_sts_check
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 40eff1d
+     - 44,573
+     - 5,791.1
+     - +978.1
+     - +1,054.9
+     - +65.5
+     - +18.2
+     - 0
+     - 0
    * - mnr_rx_sts_place
      - full
      - 07d21ac
@@ -1123,6 +1123,16 @@ and mnr_rx_ctrl has more pins than its die edge holds at 40%, so it now runs
 at 10% (PNR_UTILIZATION_mnr_rx_ctrl) and has not been laid out again. The
 units of the table that are marked not run were still queued when the
 session ended.
+
+On commit 40eff1d, two layouts ran side by side with NUM_CORES=2.
+mnr_sts_keystream, mnr_rx_payload and mnr_rx_sts_check pass. Their RTL is unchanged in the
+later commits of this tree. mnr_regs began detailed routing with 9,551
+violations after the first iteration and was ended by the out-of-memory
+killer at 8.4 GB after 80 minutes, while a gate-level compile in Icarus and
+several test builds ran beside it, so it has no result. mnr_rx_sts was still in placement when the session
+ended, and the other units of that list (mnr_rx_corr, mnr_rx_header,
+mnr_rx_acq, mnr_rx_label, mnr_rx_notch, mnr_rx_delim, mnr_rx_derot and
+mnr_rx_cond) did not start.
 
 The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging
 sequence and the rounds are no longer listed, because their commit was not

@@ -405,7 +405,7 @@ fixed.
        stop assertion. No test of the stop clock itself.
 
 Review of the confirming acquisition, the data updates and the loss of lock
---------------------------------------------------------------------------
+---------------------------------------------------------------------------
 
 The confirming acquisition, the decision-directed updates of the loops
 through header and payload, the loss of lock in the preamble and the new

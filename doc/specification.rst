@@ -1347,7 +1347,7 @@ First path and timestamp
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The first-path unit reads H_A and H_B as a stream and forms
-p[t] = |H_A[t]|^2 + |H_B[t]|^2 from the values shifted right by FP_SHIFT. It
+p[t] = ``|H_A[t]|^2 + |H_B[t]|^2`` from the values shifted right by FP_SHIFT. It
 finds the peak p_max at t_peak (the earliest on a tie), and the noise floor
 as the mean of p over 2^FP_NOISE_LOG2 taps starting FP_NOISE_OFFSET taps after
 the peak (modulo 8L). The leading edge t_e is the earliest tap t in the window
@@ -1542,7 +1542,7 @@ in 1/64 sample is the vertex of the parabola through the three energies,
 
 o = 4 (c - a) / D, rounded to the nearest integer with halves away from zero.
 
-Because b is the largest energy of its kind, |c - a| never exceeds D and o
+Because b is the largest energy of its kind, abs(c - a) never exceeds D and o
 runs from -4 to +4. The offset is 0 when D is 0 and when a neighbour is not a
 candidate of the search, which is the case for j* = 0 or 63 with one path and
 for j1* = 0, j1* = 39 or j2* - j1* = 4 with two.

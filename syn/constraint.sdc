@@ -30,12 +30,28 @@ set_clock_latency $clk_tree_delay [get_clocks core_clock]
 set_clock_uncertainty -setup 50 [get_clocks {core_clock port_clock}]
 set_clock_uncertainty -hold 20 [get_clocks {core_clock port_clock}]
 
+# Find the asynchronous reset input
+# Only mnr_top and the synchronizer take the raw reset. In every other unit
+# rst_n is the synchronized reset, which is timed like data so that its
+# recovery and removal checks at the clear pins are run.
+set async_reset_ports [get_ports -quiet rst_n_async]
+if {$::env(DESIGN_NAME) eq "mnr_top"} {
+  set async_reset_ports [get_ports rst_n]
+}
+
 # Port delays, separate maximum and minimum
-set port_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+set port_inputs [all_inputs -no_clocks]
+foreach port $async_reset_ports {
+  set port_inputs [lsearch -inline -all -not -exact $port_inputs $port]
+}
 set_input_delay -max [expr {$clk_period * 0.3}] -clock port_clock $port_inputs
 set_input_delay -min [expr {$clk_period * 0.05}] -clock port_clock $port_inputs
 set_output_delay -max [expr {$clk_period * 0.3}] -clock port_clock [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock port_clock [all_outputs]
 
-# The asynchronous reset enters through the synchronizer, so only its release is timed there
-set_false_path -from [get_ports rst_n]
+# Leave the asynchronous reset untimed
+# Its assertion needs no clock, and its release is timed from the
+# synchronizer flops on.
+if {[llength $async_reset_ports] > 0} {
+  set_false_path -from $async_reset_ports
+}

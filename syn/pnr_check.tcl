@@ -23,6 +23,7 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
+set sta_recovery_removal_checks_enabled 1
 
 # Check setup and hold at every corner
 # A corner without a timed path reports an infinite slack, which fails too.
@@ -42,6 +43,36 @@ foreach corner $::env(CORNERS) {
   }
   puts [format "\[pnr\] corner %s: worst setup slack %s ps, worst hold slack %s ps" \
     $corner [dict get $slack setup $corner] [dict get $slack hold $corner]]
+}
+
+# Check the reset release at the clear pins
+# The setup and hold figures above include recovery and removal, and these
+# lines show them apart. A unit with clear pins but no timed check fails,
+# because its reset would then be untimed. In the synchronizer the clear pins
+# hang on the raw reset only, whose false path leaves them untimed.
+set async_pins [all_registers -async_pins]
+set untimed_reset [expr {[llength [get_ports -quiet rst_n_async]] > 0}]
+foreach corner $::env(CORNERS) {
+  foreach {kind direction} {recovery max removal min} {
+    if { [llength $async_pins] == 0 || $untimed_reset } {
+      dict set slack $kind $corner none
+      continue
+    }
+    set paths [find_timing_paths -path_delay $direction -scenes $corner \
+      -to $async_pins -group_path_count 1 -endpoint_path_count 1]
+    if { [llength $paths] == 0 } {
+      lappend failures "no timed $kind check at $corner"
+      dict set slack $kind $corner none
+      continue
+    }
+    set value [get_property [lindex $paths 0] slack]
+    dict set slack $kind $corner [format %.1f $value]
+    if { $value < 0 } {
+      lappend failures "$kind slack [format %.1f $value] ps at $corner"
+    }
+  }
+  puts [format "\[pnr\] corner %s: %d clear pins, worst recovery slack %s ps, worst removal slack %s ps" \
+    $corner [llength $async_pins] [dict get $slack recovery $corner] [dict get $slack removal $corner]]
 }
 
 # Count nets left unrouted
@@ -97,6 +128,7 @@ if { [info exists ::env(PNR_RESULTS)] && $::env(PNR_RESULTS) != "" } {
   puts $handle [join [list $design $params $commit $instances [format %.1f $die_area] \
     [dict get $slack setup WC] [dict get $slack setup BC] \
     [dict get $slack hold WC] [dict get $slack hold BC] \
+    [dict get $slack recovery WC] [dict get $slack removal BC] \
     $unrouted $drc_count $verdict] "\t"]
   close $handle
 }

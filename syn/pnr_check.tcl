@@ -71,8 +71,12 @@ foreach corner $::env(CORNERS) {
       lappend failures "$kind slack [format %.1f $value] ps at $corner"
     }
   }
-  puts [format "\[pnr\] corner %s: %d clear pins, worst recovery slack %s ps, worst removal slack %s ps" \
-    $corner [llength $async_pins] [dict get $slack recovery $corner] [dict get $slack removal $corner]]
+  if { $untimed_reset } {
+    puts "\[pnr\] corner $corner: [llength $async_pins] clear pins on the untimed raw reset"
+  } else {
+    puts [format "\[pnr\] corner %s: %d clear pins, worst recovery slack %s ps, worst removal slack %s ps" \
+      $corner [llength $async_pins] [dict get $slack recovery $corner] [dict get $slack removal $corner]]
+  }
 }
 
 # Count nets left unrouted

@@ -84,6 +84,9 @@ fails a unit if any of these holds:
 
 - a corner (WC or BC) has negative setup or hold slack on the extracted
   parasitics, or no timed path,
+- a unit with clear pins has negative recovery or removal slack, or no timed
+  recovery or removal check, at either corner (the synchronizer, whose clear
+  pins hang on the untimed asynchronous reset alone, is exempt),
 - a signal net with two or more pins has no wire,
 - the detailed router reports a DRC violation,
 - the final database, its SDC, the extracted parasitics or the router DRC
@@ -92,9 +95,10 @@ fails a unit if any of these holds:
 The check prints each figure and appends one line for the unit to
 build/flow/pnr_results.txt, tab-separated: unit, parameters, commit (marked
 +changes where rtl/ or syn/ differ from it), instances, die area in um\ :sup:`2`,
-setup slack at WC and BC, hold slack at WC and BC in ps, unrouted nets, router
-DRC violations and the verdict. To check a unit that is already laid out
-again, run ``make -C syn pnr-check DESIGN_NAME=<unit>``.
+setup slack at WC and BC, hold slack at WC and BC, recovery slack at WC and
+removal slack at BC in ps, unrouted nets, router DRC violations and the
+verdict. Setup and hold include recovery and removal. To check a unit that
+is already laid out again, run ``make -C syn pnr-check DESIGN_NAME=<unit>``.
 
 A unit of about 30,000 cells routes in about an hour with NUM_CORES=2, and a
 unit of 60,000 cells needs about 18 GB. On a shared machine you should run one
@@ -123,13 +127,14 @@ Constraints
      - core_clock and port_clock
    * - Input delay
      - 901.4 ps maximum, 150.2 ps minimum (30% and 5% of the period)
-     - Every input but clk and rst_n
+     - Every input but clk and the asynchronous reset, so the synchronized
+       reset rst_n of a unit laid out as its own top is included
    * - Output delay
      - 901.4 ps maximum, 150.2 ps minimum
      - Every output
    * - False path
-     - From rst_n
-     - The asynchronous reset, which enters through mnr_reset_sync
+     - From the asynchronous reset
+     - rst_n of mnr_top and rst_n_async of mnr_reset_sync
 
 The port delays are given against port_clock, because the flops that drive and
 capture the ports sit behind a clock tree just as the flops inside do. Its
@@ -151,10 +156,18 @@ another flop needed a hold buffer, and hold repair reached its buffer limit in
 mnr_dma (4,664 endpoints) and mnr_rx_corr (5,232). The units laid out before
 this change (their rows below name the commit) met hold with the 50 ps figure.
 
-The false path on rst_n is the only timing exception. Its assertion is
-asynchronous, and its release reaches the design through the synchronizer
-flops, so the recovery checks start at those flops and are timed after
-placement. The period is set with ``set clk_period``, because the flow reads
+The false path on the asynchronous reset is the only timing exception. Its
+assertion needs no clock, and its release reaches the design through the
+synchronizer flops, so nothing before those flops can be timed. Every other
+unit receives the synchronized reset as its port rst_n, and the SDC gives that
+port the input delays of a data input, so the recovery and removal checks of
+its clear pins are timed against the port clock. ``make pnr`` times them
+at both corners (see `Layout unit by unit`_), and syn/pnr_check.tcl
+prints the worst recovery slack and the worst removal slack apart from setup
+and hold. ``make synth`` does not time them (see `Timing before placement`_),
+and the full design is not laid out, so the release from the synchronizer of
+mnr_top to its clear pins is timed only unit by unit, from the unit's rst_n
+port on. The period is set with ``set clk_period``, because the flow reads
 that name to give ABC its delay target.
 
 When a unit runs as its own top, the registers of its neighbours become ports

@@ -190,11 +190,11 @@ TRACK_CONFIG (both loops enabled), P_REF, STS_OFFSET and TAMPER_CONFIG.
        false-alarm rate at any level
    * - ACQ_CONFIG, ACQ_THRESHOLD
      - ACQ_BLOCK 8, ACQ_SHIFT 4, 0x400, and ACQ_BLOCK 4 for N = 16
-     - Reset values. A 16-symbol preamble at ACQ_BLOCK 8 is received only
-       when it reaches the ADC at least one whole frame after the receive
-       enable (specification, Acquisition, E + N >= S + 9), which the
-       launch of 600 to 1,600 samples does not give, so the specification's
-       advice to lower ACQ_BLOCK is followed
+     - Reset values. A 16-symbol preamble at ACQ_BLOCK 8 is sure to be
+       received only when it reaches the ADC at least one whole frame after
+       the receive enable (specification, Acquisition, E + N >= S + 9),
+       which the launch of 600 to 1,600 samples does not give, so the
+       specification's advice to lower ACQ_BLOCK is followed
    * - ACQ_ALPHA
      - 128 (a peak 8 times the mean)
      - The largest of 1,016 noise taps is about 4 times the mean, and a

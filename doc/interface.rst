@@ -81,8 +81,11 @@ synchronized release, no port accepts a transfer: s_axil_awready,
 s_axil_wready and s_axil_arready are low, every AXI4 master valid is low, the
 DAC port drives zero with mnr_dac_enable low, mnr_rf_valid is low and
 mnr_host_irq is low. After the release every register holds its reset value,
-the time base is zero, and the first AXI4-Lite access is accepted in the first
-clock in which the slave's ready is seen high.
+and the first AXI4-Lite access is accepted in the first clock in which the
+slave's ready is seen high. The time base is zero in the first clock after the
+release, in which the readies are still low, and adds 192 in every clock from
+there. A TIME_LO read in the first clock in which ARREADY is high therefore
+returns 192.
 
 A reset in the middle of an AXI4 burst abandons it. The interconnect must be
 reset with the block.
@@ -92,10 +95,11 @@ Register access
 
 The slave accepts one write and one read at a time. A write takes effect at
 the clock edge at which both its AW and W handshakes have completed, and its B
-response follows. WSTRB selects the bytes written. A write to a read-only
-register is ignored with an OKAY response. An access to an address that is not
-in the map gets SLVERR, and a read of it returns zero. A read returns the value
-at the clock edge of its AR handshake.
+response follows. The clock after that edge is the command clock of the write.
+WSTRB selects the bytes written. A write to a read-only register is ignored
+with an OKAY response. An access to an address that is not in the map gets
+SLVERR, and a read of it returns zero. A read returns the value at the clock
+edge of its AR handshake.
 
 Configuration registers can be written at any time. A change while an
 operation is running takes effect at once, and the result of that operation is
@@ -105,8 +109,9 @@ Register map
 ------------
 
 Access types are RW (read and write), RO (read only), WO (write only, reads as
-zero), W1C (write one to clear), CMD (write only, each set bit is a one-clock
-command) and TL (reads as given, and a write goes to the time base load).
+zero), W1C (write one to clear), CMD (write only, reads as zero, each set bit
+is a one-clock command) and TL (reads as given, and a write goes to the time
+base load).
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +231,11 @@ command) and TL (reads as given, and a write goes to the time base load).
    * - 0x078
      - ACQ_ALPHA
      - RW
-     - alpha in 1/16 (15:0), 0x0400
+     - alpha in 1/16 (15:0), 0x0400. With CFAR_ENABLE clear, as after reset,
+       ACQ_THRESHOLD alone does not meet the false-acquisition figure of the
+       requirements on noise inside the band that the AGC holds. The figures
+       are measured with CFAR_ENABLE set and ACQ_ALPHA 128 (a peak 8 times
+       the mean)
    * - 0x07C
      - CARRIER_RATE
      - RW
@@ -304,15 +313,15 @@ command) and TL (reads as given, and a write goes to the time base load).
    * - 0x0C0, 0x0C4
      - DUMP_ADDR_LO, _HI
      - RW
-     - Estimate dump address, 0
+     - Estimate dump address, bits 31:0 in _LO and bits 63:32 in _HI (31:0), 0
    * - 0x0C8, 0x0CC
      - RX_BUF_ADDR_LO, _HI
      - RW
-     - Receive payload buffer address, 0
+     - Receive payload buffer address, bits 31:0 in _LO and bits 63:32 in _HI (31:0), 0
    * - 0x0D0, 0x0D4
      - TX_BUF_ADDR_LO, _HI
      - RW
-     - Transmit payload address, 0
+     - Transmit payload address, bits 31:0 in _LO and bits 63:32 in _HI (31:0), 0
    * - 0x0D8
      - BUS_TIMEOUT
      - RW
@@ -561,7 +570,7 @@ TX_START transmits one frame. With OP_CTRL.TX_DELAYED clear the launch time
 is the time base at the command plus 192 (TX_LEAD_CLOCKS + TX_ARM_CLOCKS),
 and with it set the launch time is TX_TIME. The late-transmit rule and the
 launch lane are given in the specification's Launch section. The command takes
-effect in the clock in which its write takes effect.
+effect in its command clock.
 
 RX_START opens a receive window. With OP_CTRL.RX_DELAYED set the receiver is
 enabled in the first clock whose time base is at or past RX_TIME, and without
@@ -572,20 +581,23 @@ periods for the delimiter, receives the header and the payload, runs the first
 path search and, with OP_CTRL.DUMP_ENABLE set, dumps the estimates. RX_DONE is
 raised at the end, after the dump.
 
-DUMP_ADDR, RX_BUF_ADDR and TX_BUF_ADDR must be multiples of 8. Their low three
-bits are stored and read back, but the DMA master ignores them and starts at the
-address rounded down to a multiple of 8.
+DUMP_ADDR, RX_BUF_ADDR and TX_BUF_ADDR must be multiples of 8. All 64 bits of
+each are stored and read back. The DMA master ignores the low three bits and
+starts at the address rounded down to a multiple of 8, and it ignores the bits
+from AXI_ADDR_WIDTH up.
 
 The dump writes 64-bit words to DUMP_ADDR: antenna 0's preamble estimate (8L
 taps), antenna 1's preamble estimate, then antenna 0's and antenna 1's
 sequence estimates (128 taps each, zero for a frame without a sequence). Each
 word holds I sign-extended in bits 31:0 and Q sign-extended in bits 63:32.
 
-A command while STATUS.BUSY is high is refused and counts CONFIG_ERROR. So is
-a TX_START, RX_START or ROUND_START whose STS_PULSES is not a multiple of 128
-or is above 4,096, and an RX_START or ROUND_START whose P_REF is 0 or above
-8 CODE_LEN - 62 or whose RX_DELIM_LIMIT is above 4,112. The specification's
-Acquisition section gives the reasons. A transmission whose CODE_LEN is below 31 or whose
+A start command (TX_START, RX_START or ROUND_START) while STATUS.BUSY is high
+is refused and counts CONFIG_ERROR. So is a start whose STS_PULSES is not a
+multiple of 128 or is above 4,096, and an RX_START or ROUND_START whose P_REF
+is 0 or above 8 CODE_LEN - 62 or whose RX_DELIM_LIMIT is above 4,112. The
+specification's Acquisition section gives the reasons. A start written
+together with ABORT is refused as well, and its ABORT still ends a running
+operation and counts ABORT. A transmission whose CODE_LEN is below 31 or whose
 PRE_SYMBOLS is outside 16 to 4,096 is refused when the transmitter is armed,
 sends nothing and counts CONFIG_ERROR as well.
 
@@ -675,14 +687,19 @@ Requests that meet
    * - KEY_COMMIT and the end-of-frame counter advance
      - The commit wins, and the advance is cancelled
    * - KEY_COMMIT and the capture at a frame start
-     - The frame captures the values from before the commit
+     - Only the command clock of the commit counts. A commit whose command
+       clock comes after the arming of the transmitter or the enable of the
+       receiver misses the frame and cancels its advance. That is from the
+       third clock after the command clock of a transmit and from the second
+       after that of an immediate receive. An earlier commit reaches the
+       frame, and the advance stands
    * - ABORT and a launch
      - Nothing is transmitted, or the frame is cut, and the DAC returns to zero
    * - ABORT and a completing receive
      - The receive completes if its RX_DONE is already raised, otherwise it is aborted
    * - RX_START during an estimate dump
      - Refused, because BUSY covers the dump
-   * - ROUND_START with TX_START or RX_START
+   * - Two or more of TX_START, RX_START and ROUND_START in one write
      - Refused with one CONFIG_ERROR
    * - ABORT between two messages of a round
      - The round ends with cause ABORT and no further message starts

@@ -81,6 +81,12 @@ preamble symbol is a pulse of polarity c[k] on sample 8k of the symbol, and the
 other samples of the symbol carry no pulse. The preamble repeats the symbol N
 times, where N is the PRE_SYMBOLS register.
 
+The code must have low periodic autocorrelation sidelobes, as a
+maximal-length sequence has, for the first-path search and the consistency
+check to hold. With a random ternary code the sidelobes of the estimate power
+p (First path and timestamp) can exceed EARLY_FRACTION x p_max, and an early
+copy in the sequence can then go unflagged.
+
 Delimiter
 ~~~~~~~~~
 
@@ -348,9 +354,10 @@ high from the first to the last sample of the frame, including the filter tail.
 Keystream capture
 ~~~~~~~~~~~~~~~~~
 
-A frame with P > 0 takes its key, nonce and C0 at the arming, so a commit after
-the arming applies to the next frame. The sequence changes neither the late
-rule nor the timestamp, because RMARKER lies before it.
+A frame with P > 0 takes its key, nonce and C0 at the arming. A KEY_COMMIT
+whose command clock comes after the arming applies to the next frame. The
+sequence changes neither the late rule nor the timestamp, because RMARKER lies
+before it.
 
 Payload source
 ~~~~~~~~~~~~~~
@@ -784,9 +791,9 @@ The confirmation moves the earliest load to the frame at phase 2 after the
 first block, which is frame S + 3 when frame 0 is dead. The estimator then
 starts four frames later, and its estimate must hold at least two preamble
 frames. A preamble of N symbols whose first sample reaches the ADC E whole
-frames after the receive enable is therefore received only when
-E + N >= S + 9. For the shortest preambles you should open the window early
-enough or lower ACQ_BLOCK.
+frames after the receive enable is therefore received when E + N >= S + 9 and
+can be missed when E + N is smaller. For the shortest preambles you should open
+the window early enough or lower ACQ_BLOCK.
 
 The confirmation is needed because a block that the preamble enters during its
 last frame or two holds no product of two whole preamble windows. At the true
@@ -1815,12 +1822,13 @@ Result timing
 
 The receiver publishes its results in two groups. The timestamp group holds
 RX_TS, RX_FIRST_PATH, the quality and angle registers, RX_FRAMES,
-RX_STS_FIRST_PATH, RX_STS_POWER and the STS_CHECKED, TAMPER and UNVERIFIED
-bits. It is written with TS_VALID, and RX_TIMESTAMP is raised, within 6,656
-clocks (20 us) of the last sequence sample, or of the end of the guard when
-P = 0. The last sequence sample is the one 32L + 128P - 1 samples after the
-received RMARKER (RX_TS + RX_ANT_DELAY). The header group (VALID, HEADER_OK,
-PAYLOAD_OK, LOCK_LOST, RX_HEADER) follows at the end of the frame.
+RX_CARRIER_RATE, RX_CLOCK_RATE, RX_TIMING_CORRECTION, RX_STS_FIRST_PATH,
+RX_STS_POWER and the STS_CHECKED, TAMPER and UNVERIFIED bits. It is written
+with TS_VALID, and RX_TIMESTAMP is raised, within 6,656 clocks (20 us) of the
+last sequence sample, or of the end of the guard when P = 0. The last sequence
+sample is the one 32L + 128P - 1 samples after the received RMARKER
+(RX_TS + RX_ANT_DELAY). The header group (VALID, HEADER_OK, PAYLOAD_OK,
+LOCK_LOST, RX_HEADER) follows at the end of the frame.
 
 Loss of lock after the delimiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

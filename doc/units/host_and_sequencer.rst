@@ -328,7 +328,8 @@ the sequencer as it was:
 - any start with a STS_PULSES that is not a multiple of 128 or is above 4,096,
 - RX_START or ROUND_START with P_REF of 0 or above 8 CODE_LEN - 62, or with
   RX_DELIM_LIMIT above 4,112,
-- two start bits together, or a start together with ABORT.
+- two start bits together, or a start together with ABORT, whose ABORT still
+  acts as under Abort.
 
 COUNTER_CLEAR and KEY_COMMIT are never refused. A tx_seq_config_error from the
 transmitter ends the transmit with CONFIG_ERROR.
@@ -343,10 +344,11 @@ outcome, so a transmit that is late, refused at arming or aborted before its
 launch steps the counter exactly as the peer's receive timeout does. In a round
 every message end advances by 32, and the end of the round advances by 32
 times the messages that remain including the current one, whether or not their
-frames started. seq_sts_capture pulses one clock after arming or receiver
-enable, for the keystream and mnr_key.
+frames started. seq_sts_capture pulses with seq_tx_arm.arm and in the first
+clock of seq_rx_enable, for the keystream and mnr_key.
 
-A KEY_COMMIT from the capture clock on cancels the advance of the frame that
+A KEY_COMMIT whose write edge ends the capture clock or a later clock, so
+whose command clock follows the capture, cancels the advance of the frame that
 captured the old counter (mnr_key). The sequencer itself never drops an
 advance. A transmit that is not armed ends in the clock in which it would have
 been armed, so its advance reaches mnr_key in the clock its capture would have

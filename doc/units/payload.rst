@@ -146,6 +146,9 @@ Special cases
 
 - An abort, or the end of the receive, stops the decoder and the header
   demodulator at the next edge. No result is published for that frame.
+- An abort or a header fault also empties the rounding and pairing stages,
+  and a pair that meets it at the decoder is dropped with the frame. Neither
+  is reported as a lost pair.
 - A LENGTH over RX_BUF_LEN is a header error. No period is demodulated and no
   byte is sent.
 - An empty payload still carries 22 steps, so its result comes after the
@@ -201,6 +204,9 @@ the weight scale, each delivered byte and pay_ctl_ok. It takes +seed=N
      - No period demodulated, no byte, no payload result
    * - Abort in the payload, then a clean frame
      - Both units idle, no result, the next frame decodes
+   * - Abort in the clock in which a pair reaches the decoder, then a clean
+       frame
+     - Both units idle, no result, no lost pair, the next frame decodes
    * - LENGTH 1,023 with coded errors
      - All 1,023 bytes, PAYLOAD_OK set
 

@@ -156,7 +156,8 @@ Frame control
 -------------
 
 A pair is accepted in a running frame when the add-compare-select is idle,
-and in the clock of a start, where it becomes step 0 of the new frame. Every
+and in the clock of a start, where it becomes step 0 of the new frame. A pair
+in the clock of an abort is dropped with its frame and is not reported. Every
 other pair is dropped and reported on vit_ctl_overrun, including pairs that
 arrive while the decoder is idle or flushing. A traceback request that finds
 the previous traceback still running is dropped with its bit and reported the
@@ -180,7 +181,8 @@ Checks
 
 The checkers mnr_rx_viterbi_chk, mnr_rx_viterbi_acs_chk and
 mnr_rx_viterbi_trace_chk are bound to the three modules. They assert that
-every pair is accepted or reported, that a lost traceback is reported, the
+every pair outside the clock of an abort is accepted or reported, that an
+abort reports no overrun, that a lost traceback is reported, the
 step count and survivor address, that the traceback reads only words written
 in the current frame and never the word being written, that tracebacks start
 only when the previous one has ended, a quiet idle state, the last flag only
@@ -227,8 +229,9 @@ Gaussian on a soft amplitude of 16 before rounding and saturation.
        flush, and before the flush
      - New frame equal to the reference, 34 old bits before the mid-frame
        restart
-   * - Abort in mid-frame, in the flush, and together with a start
-     - Idle in the next clock, no bit afterwards
+   * - Abort in mid-frame, together with a pair, in the flush, and together
+       with a start
+     - Idle in the next clock, no bit and no overrun afterwards
    * - Reset in mid-frame, then a start with a pair in the first clock after it
      - Whole frame equal to the reference
    * - Empty frame, and an end in the clock of a start

@@ -7,6 +7,7 @@ module mnr_rx_viterbi_chk
     input logic                       clk,
     input logic                       rst_n,
     input logic                       restart,
+    input logic                       ctl_vit_abort,
     input logic                       dem_vit_soft_valid_p0,
     input logic                       accept,
     input logic                       idle,
@@ -51,7 +52,10 @@ module mnr_rx_viterbi_chk
 
   // Check every pair
   a_pair_taken_or_reported :
-  assert property ((dem_vit_soft_valid_p0 && !accept) |=> vit_ctl_overrun);
+  assert property ((dem_vit_soft_valid_p0 && !accept && !ctl_vit_abort) |=> vit_ctl_overrun);
+
+  a_abort_not_reported :
+  assert property (ctl_vit_abort |=> !vit_ctl_overrun);
 
   a_lost_trace_reported :
   assert property ((trace_normal && trace_busy) |=> vit_ctl_overrun);
@@ -100,6 +104,7 @@ bind mnr_rx_viterbi mnr_rx_viterbi_chk u_mnr_rx_viterbi_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .restart              (restart),
+    .ctl_vit_abort        (ctl_vit_abort),
     .dem_vit_soft_valid_p0(dem_vit_soft_valid_p0),
     .accept               (accept),
     .idle                 (state_q == FRAME_IDLE),

@@ -69,6 +69,7 @@ module mnr_rx_payload
   vit_soft_pair_t pair_p3;
   logic vit_start_q;
   logic last_pair;
+  logic frame_stop;
 
   logic vit_busy;
   logic vit_overrun;
@@ -111,12 +112,17 @@ module mnr_rx_payload
     end
   end
 
+  // Drop the frame in flight on an abort or a header fault
+  // The decoder stops in the same clock, so a soft value left in the pipeline
+  // would reach it idle and be reported as an overrun.
+  assign frame_stop = ctl_pay_abort || hdr_pay_fault;
+
   // Round the soft value at the shift point
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p1 <= 1'b0;
       valid_p2 <= 1'b0;
-    end else if (ctl_pay_abort || ctl_pay_start) begin
+    end else if (frame_stop || ctl_pay_start) begin
       valid_p1 <= 1'b0;
       valid_p2 <= 1'b0;
     end else begin
@@ -157,7 +163,7 @@ module mnr_rx_payload
       pair_valid_p3 <= 1'b0;
       pair_last_p3 <= 1'b0;
       vit_start_q <= 1'b0;
-    end else if (ctl_pay_abort || ctl_pay_start) begin
+    end else if (frame_stop || ctl_pay_start) begin
       second_q <= 1'b0;
       pairs_q <= '0;
       pair_valid_p3 <= 1'b0;
@@ -195,7 +201,7 @@ module mnr_rx_payload
       .rst_n                (rst_n),
       .ctl_vit_start        (vit_start_q),
       .ctl_vit_end          (pair_last_p3),
-      .ctl_vit_abort        (ctl_pay_abort || hdr_pay_fault),
+      .ctl_vit_abort        (frame_stop),
       .dem_vit_soft_valid_p0(pair_valid_p3),
       .dem_vit_soft_p0      (pair_p3),
       .vit_ctl_busy         (vit_busy),

@@ -187,11 +187,13 @@ module mnr_rx_viterbi
   );
 
   // Report a dropped pair or a lost traceback
+  // A pair that meets an abort is dropped with its frame and is no overrun.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vit_ctl_overrun <= 1'b0;
     end else begin
-      vit_ctl_overrun <= (dem_vit_soft_valid_p0 && !accept) || (trace_normal && trace_busy);
+      vit_ctl_overrun <= (dem_vit_soft_valid_p0 && !accept && !ctl_vit_abort)
+          || (trace_normal && trace_busy);
     end
   end
 

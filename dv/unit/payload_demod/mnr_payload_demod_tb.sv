@@ -25,6 +25,8 @@ module mnr_payload_demod_tb;
   logic start;
   logic [FRAME_WIDTH-1:0] last_frame;
   logic abort;
+  logic abort_request;
+  logic abort_armed;
   mnr_lanes_t [NUM_ANTENNAS-1:0] lanes;
   mnr_label_bundle_t label;
   logic weight_load;
@@ -73,6 +75,9 @@ module mnr_payload_demod_tb;
       .hdr_trk_ref       (record),
       .hdr_trk_phase     (record_phase)
   );
+
+  // Abort at a request, or on the first decoder pair once armed
+  assign abort = abort_request || (abort_armed && u_payload.pair_valid_p3);
 
   // Start the payload on a good header, as the receive path does
   assign payload_start = header_result.done && header_result.crc_ok &&
@@ -124,6 +129,8 @@ module mnr_payload_demod_tb;
   int pairs_seen = 0;
   int header_dones = 0;
   int payload_dones = 0;
+  int pair_aborts = 0;
+  int pair_abort_clock = -1;
   bit last_ok;
   byte unsigned received[$];
   int inputs_zero = 0;
@@ -348,6 +355,10 @@ module mnr_payload_demod_tb;
       end
       soft_seen++;
     end
+    if (rst_n && abort && u_payload.pair_valid_p3) begin
+      pair_aborts++;
+      pair_abort_clock = clock_index;
+    end
     if (rst_n && u_payload.pair_valid_p3) begin
       vit_soft_pair_t pair;
       int expected_g0;
@@ -485,7 +496,7 @@ module mnr_payload_demod_tb;
   task automatic run_frame(string name, int length, bit corrupt, int flip_spacing, int noise,
                            int buffer_length = PAYLOAD_BYTES_MAX, int abort_clock = -1,
                            int frames = 64, int payload_shift = PayloadShiftReset,
-                           bit check_scale = 0, int gain_percent = 100);
+                           bit check_scale = 0, int gain_percent = 100, bit abort_on_pair = 0);
     int limit;
     int begin_cycle;
     bit expect_payload;
@@ -500,14 +511,18 @@ module mnr_payload_demod_tb;
     expect_payload = (length <= buffer_length);
     limit = (HEADER_SAMPLES + 128 * coded_count + 6 * taps) / NUM_LANES + FrameMarginClocks;
 
+    pair_aborts = 0;
+    pair_abort_clock = -1;
     generating = 1'b1;
     begin_cycle = cycle;
     while (cycle - begin_cycle < limit) begin
       @(posedge clk);
       start <= (clock_index == 2);
       weight_load <= (clock_index == 5);
-      abort <= (clock_index == abort_clock);
-      if (abort_clock >= 0 && clock_index > abort_clock + 4) break;
+      abort_request <= (clock_index == abort_clock) && !abort_on_pair;
+      abort_armed <= abort_on_pair && (clock_index >= abort_clock) && (pair_aborts == 0);
+      if (abort_clock >= 0 && !abort_on_pair && clock_index > abort_clock + 4) break;
+      if (pair_abort_clock >= 0 && clock_index > pair_abort_clock + 4) break;
       if (expect_payload && payload_dones > 0 && !payload_busy) break;
       if (!expect_payload && header_dones > 0 && cycle - begin_cycle > 64 && !u_header.hdr_ctl_busy)
         break;
@@ -515,7 +530,8 @@ module mnr_payload_demod_tb;
     @(posedge clk);
     start <= 1'b0;
     weight_load <= 1'b0;
-    abort <= 1'b0;
+    abort_request <= 1'b0;
+    abort_armed <= 1'b0;
     generating = 1'b0;
     repeat (8) @(posedge clk);
 
@@ -527,6 +543,8 @@ module mnr_payload_demod_tb;
     if (abort_clock >= 0) begin
       if (payload_busy || u_header.hdr_ctl_busy) fail($sformatf("%s: busy after the abort", name));
       if (payload_dones != 0) fail($sformatf("%s: result after the abort", name));
+      if (abort_on_pair && pair_aborts != 1)
+        fail($sformatf("%s: %0d aborts met a decoder pair, expected 1", name, pair_aborts));
       return;
     end
     if (header_dones != 1) fail($sformatf("%s: %0d header results", name, header_dones));
@@ -605,7 +623,8 @@ module mnr_payload_demod_tb;
       if (check != 16'h89F6) fail($sformatf("testbench frame check %h, expected 89F6", check));
     end
     start = 1'b0;
-    abort = 1'b0;
+    abort_request = 1'b0;
+    abort_armed = 1'b0;
     weight_load = 1'b0;
     cfg = '0;
     last_frame = '0;
@@ -641,10 +660,13 @@ module mnr_payload_demod_tb;
     run_frame("inputs cleared", 12, 0, 0, 4, PAYLOAD_BYTES_MAX, -1, 64, 31);
     run_frame("inputs cleared, empty", 0, 0, 0, 4, PAYLOAD_BYTES_MAX, -1, 11, 31);
 
-    // LENGTH over RX_BUF_LEN, an abort in the payload, and the longest payload
+    // LENGTH over RX_BUF_LEN, aborts in the payload, and the longest payload
     run_frame("over buffer", 30, 0, 0, 8, 20);
     run_frame("abort", 20, 0, 0, 8, PAYLOAD_BYTES_MAX, 20_000);
     run_frame("after abort", 5, 0, 0, 8);
+    run_frame("abort with a decoder pair", 30, 0, 0, 8, PAYLOAD_BYTES_MAX, 20_000, 64,
+              PayloadShiftReset, 0, 100, 1);
+    run_frame("after abort with a pair", 5, 0, 0, 8);
     run_frame("longest", PAYLOAD_BYTES_MAX, 0, 20, 16);
 
     $display("[payload] %0d tracking records of eight periods checked", groups_checked);

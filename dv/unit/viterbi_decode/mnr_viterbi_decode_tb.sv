@@ -596,7 +596,7 @@ module mnr_viterbi_decode_tb;
     make_soft(0.0);
     run_frame("restart before the flush", PAIR_SPACING, PAIR_SPACING, 2, 1, 5);
 
-    // Abort in mid-frame, in the flush and with a start
+    // Abort in mid-frame, with a pair, in the flush and with a start
     $display("[viterbi] aborts");
     build_frame(20);
     make_soft(0.0);
@@ -606,6 +606,17 @@ module mnr_viterbi_decode_tb;
     @(posedge clk);
     abort <= 1'b0;
     expect_quiet("abort in mid-frame", 300);
+    build_frame(20);
+    make_soft(0.0);
+    drive_partial(90);
+    repeat (PAIR_SPACING - 1) @(posedge clk);
+    abort <= 1'b1;
+    soft_valid <= 1'b1;
+    soft_pair <= pair_at(90);
+    @(posedge clk);
+    abort <= 1'b0;
+    soft_valid <= 1'b0;
+    expect_quiet("abort with a pair", 300);
     build_frame(12);
     make_soft(0.0);
     drive_frame(PAIR_SPACING, PAIR_SPACING, 1);

@@ -348,6 +348,9 @@ banks, one window end and one header start per frame, stream reads only while
 the accumulation is idle, taps streamed in order and held until taken,
 one-clock records and done pulses, both accumulators in lockstep, the
 reductions within 10 clocks and the passes and decision within 640 clocks.
+An abort or a new start ends each of these obligations early. It empties the
+stream, so a word not yet taken is dropped, and it returns the check to idle
+or wait without a result (the flush of mnr_rx_sts_check).
 
 Verification
 ------------
@@ -383,6 +386,12 @@ BUILD_DIR=build/NAME scripts/sim.sh dv/unit/sts_accum.
    * - abort, reset
      - An abort and a reset in mid-sequence, each followed by a frame, the
        second one started in the first clock after the reset
+   * - abort in the check, abort in a stalled read
+     - L = 35, P = 128. An abort 200 clocks after the first pass of the check
+       starts, after which no result may come for 700 clocks and the check
+       must be idle. An abort while the estimate stream offers a word that the
+       reader does not take, after which the stream must offer nothing. A
+       clean frame follows both
    * - long, short code
      - L = 31, P = 4,096, the pulse shape on P_REF with a little noise
    * - full scale

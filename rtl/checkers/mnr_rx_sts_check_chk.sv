@@ -12,6 +12,7 @@ module mnr_rx_sts_check_chk
     input logic [NUM_ANTENNAS-1:0][STS_TAP_WIDTH-1:0] acc_chk_read_tap,
     input logic chk_ctl_busy,
     input logic chk_ctl_done,
+    input logic flush,
     input logic launch_q,
     input logic target_loaded_q,
     input logic target_reduced,
@@ -45,14 +46,20 @@ module mnr_rx_sts_check_chk
   assert property (chk_acc_read_start |-> chk_ctl_busy);
 
   // Bounded steps
+  // A flush (abort or new start) returns the check to idle or wait without
+  // done, so it ends each obligation as well.
   a_target_reduced_in_bound :
-  assert property ($rose(target_loaded_q) |-> ##[0:REDUCTION_BOUND] target_reduced);
+  assert property ($rose(target_loaded_q) |-> ##[0:REDUCTION_BOUND] (target_reduced || flush));
 
   a_frame_tap_reduced_in_bound :
-  assert property ($rose(state_q == STATE_PLACE) |-> ##[0:REDUCTION_BOUND] frame_tap_reduced);
+  assert property ($rose(
+      state_q == STATE_PLACE
+  ) |-> ##[0:REDUCTION_BOUND] (frame_tap_reduced || flush));
 
   a_search_in_bound :
-  assert property (launch_q && $past(state_q) == STATE_WAIT |-> ##[1:SEARCH_BOUND] chk_ctl_done);
+  assert property (launch_q && $past(
+      state_q
+  ) == STATE_WAIT |-> ##[1:SEARCH_BOUND] (chk_ctl_done || flush));
 
   a_done_one_clock :
   assert property (chk_ctl_done |=> !chk_ctl_done);
@@ -68,6 +75,7 @@ bind mnr_rx_sts_check mnr_rx_sts_check_chk u_mnr_rx_sts_check_chk (
     .acc_chk_read_tap  (acc_chk_read_tap),
     .chk_ctl_busy      (chk_ctl_busy),
     .chk_ctl_done      (chk_ctl_done),
+    .flush             (flush),
     .launch_q          (launch_q),
     .target_loaded_q   (target_loaded_q),
     .target_reduced    (target_reduced),

@@ -9,6 +9,7 @@ module mnr_rx_sts_chk
     input logic busy,
     input logic read_enable,
     input logic read_start,
+    input logic read_stop,
     input logic acc_read_valid,
     input logic rd_acc_ready,
     input logic [STS_TAP_WIDTH-1:0] acc_read_tap,
@@ -38,8 +39,11 @@ module mnr_rx_sts_chk
       acc_read_tap
   ) + 1'b1);
 
+  // An abort or a new start empties the stream, so a word not yet taken is dropped
   a_word_held_until_taken :
-  assert property (acc_read_valid && !rd_acc_ready |=> acc_read_valid && $stable(acc_read_tap));
+  assert property (acc_read_valid && !rd_acc_ready && !read_stop |=> acc_read_valid && $stable(
+      acc_read_tap
+  ));
 
   // Records and ends are one-clock pulses
   a_record_one_clock :
@@ -56,6 +60,7 @@ bind mnr_rx_sts mnr_rx_sts_chk u_mnr_rx_sts_chk (
     .busy             (busy),
     .read_enable      (read_enable),
     .read_start       (read_start),
+    .read_stop        (ctl_acc_abort || ctl_acc_start),
     .acc_read_valid   (acc_read_valid),
     .rd_acc_ready     (rd_acc_ready),
     .acc_read_tap     (acc_read_tap),

@@ -6,6 +6,7 @@ module mnr_sts_accum_tb;
 
   localparam string TestName = "sts_accum";
   localparam longint WatchdogCycles = 40_000_000;
+  localparam int CheckQuietClocks = 700;
   localparam int PulseCountWidth = STS_PULSE_COUNT_WIDTH;
 
   `include "mnr_sts_accum_model.svh"
@@ -32,6 +33,8 @@ module mnr_sts_accum_tb;
     int invalid_rate;
     int forced_skip_pulse;
     int abort_clock;
+    int check_abort_clocks;
+    int read_abort_tap;
     int reset_clock;
     int fp_shift;
     int power_fraction;
@@ -253,6 +256,23 @@ module mnr_sts_accum_tb;
     return NUM_ANTENNAS * h * h;
   endfunction
 
+  // Abort the estimate stream while it offers a word that is not taken
+  task automatic abort_stalled_read(string name);
+    int held_tap;
+    tb_read_ready = 1'b0;
+    while (!(&read_valid)) @(negedge clk);
+    held_tap  = int'(read_tap[0]);
+    acc_abort = 1'b1;
+    @(negedge clk);
+    acc_abort = 1'b0;
+    repeat (8) begin
+      if (read_valid != '0)
+        error($sformatf("%s: stream still offers a word after the abort", name));
+      @(negedge clk);
+    end
+    note($sformatf("%s: stream stopped by an abort while tap %0d was held", name, held_tap));
+  endtask
+
   // Run one frame against the reference
   task automatic run_frame(scenario_t s);
     mnr_sts_accum_model model;
@@ -449,12 +469,40 @@ module mnr_sts_accum_tb;
       return;
     end
 
-    // Wait for the check
+    // Wait for the check, or abort it some clocks after its first pass starts
     begin
       int wait_clocks = 0;
+      int launched_clocks = -1;
       while (!check_done && wait_clocks < 2000) begin
         @(negedge clk);
         wait_clocks++;
+        if (launched_clocks >= 0) launched_clocks++;
+        else if (check_read_start) launched_clocks = 0;
+        if (launched_clocks >= 0 && launched_clocks == s.check_abort_clocks) begin
+          stop = 1'b1;
+          acc_abort = 1'b1;
+          @(negedge clk);
+          stop = 1'b0;
+          acc_abort = 1'b0;
+          break;
+        end
+      end
+      if (s.check_abort_clocks >= 0) begin
+        repeat (CheckQuietClocks) begin
+          @(negedge clk);
+          if (check_done) error($sformatf("%s: check result after the abort", s.name));
+        end
+        if (launched_clocks != s.check_abort_clocks)
+          error($sformatf("%s: the check was not aborted in its search", s.name));
+        if (check_busy) error($sformatf("%s: check busy after the abort", s.name));
+        fp_known = 1'b0;
+        note($sformatf(
+             "%s: check aborted %0d clocks after its launch, idle and quiet for %0d clocks",
+             s.name,
+             launched_clocks,
+             CheckQuietClocks
+             ));
+        return;
       end
       if (!check_done) begin
         error($sformatf("%s: no check result", s.name));
@@ -546,6 +594,11 @@ module mnr_sts_accum_tb;
       @(negedge clk);
       tb_read_start = 1'b0;
       while (taken < STS_TAPS) begin
+        if (a == 0 && taken == s.read_abort_tap) begin
+          abort_stalled_read(s.name);
+          fp_known = 1'b0;
+          return;
+        end
         tb_read_ready = ($urandom_range(0, 2) != 0);
         @(posedge clk);
         if (tb_read_ready && (&read_valid)) begin
@@ -605,6 +658,8 @@ module mnr_sts_accum_tb;
     s.invalid_rate = 0;
     s.forced_skip_pulse = -1;
     s.abort_clock = -1;
+    s.check_abort_clocks = -1;
+    s.read_abort_tap = -1;
     s.reset_clock = -1;
     s.fp_shift = 8;
     s.power_fraction = 64;
@@ -763,6 +818,17 @@ module mnr_sts_accum_tb;
     s = plain("after abort", 127, 128);
     s.skip_rate = 10;
     s.forced_skip_pulse = 0;
+    run_frame(s);
+
+    s = plain("abort in the check", 35, 128);
+    s.check_abort_clocks = 200;
+    run_frame(s);
+
+    s = plain("abort in a stalled read", 35, 128);
+    s.read_abort_tap = 50;
+    run_frame(s);
+
+    s = plain("after the check and read aborts", 35, 128);
     run_frame(s);
 
     s = plain("reset", 31, 256);

@@ -201,9 +201,11 @@ Keystream ownership
 
 mnr_sts_ownership_formal joins the sequencer, the launch control of the
 transmitter (mnr_tx_launch, which drives tx_seq_busy), the keystream generator
-with its AES core and the owner multiplexer. The receive chain, the shaper,
-the builder, the DMA and the RF port are free inputs. Two rules of those free
-units are assumed, and both are checked in simulation by mnr_sts_owner_chk:
+with its AES core and the owner multiplexer. The generator takes the
+sequencer's abort (seq_dma_abort) as it does in mnr_top. The receive chain,
+the shaper, the builder, the DMA and the RF port are free inputs. Two rules of
+those free units are assumed, and both are checked in simulation by
+mnr_sts_owner_chk:
 
 - The receiver takes no bit in the first clock of its enable
   (rx_ready_after_enable). The generator restarts in that clock and may still
@@ -225,7 +227,8 @@ units are assumed, and both are checked in simulation by mnr_sts_owner_chk:
        that side
    * - pulses_tied
      - The pulse number offered equals the number of bits taken since the
-       capture, so no bit is lost, repeated or carried from another frame
+       last capture or abort, so no bit is lost, repeated or carried from
+       another frame
 
 The checker twins in mnr_sts_owner_chk carry the same labels. The proof
 replaces the assumption of mnr_sts_owner_formal, which is kept as a proof of

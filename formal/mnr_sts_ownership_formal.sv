@@ -180,7 +180,7 @@ module mnr_sts_ownership_formal
       .regs_sts_nonce  (regs_sts_nonce),
       .regs_sts_counter(regs_sts_counter),
       .seq_sts_capture (seq_sts_capture),
-      .seq_sts_abort   (1'b0),
+      .seq_sts_abort   (seq_dma_abort),
       .client_sts_ready(owner_sts_ready),
       .sts_client_valid(sts_owner_valid),
       .sts_client_bit  (sts_owner_bit),
@@ -273,6 +273,8 @@ module mnr_sts_ownership_formal
       if (seq_sts_capture) begin
         captured_q <= 1'b1;
         frame_rx_q <= !seq_tx_arm.arm;
+      end
+      if (seq_sts_capture || seq_dma_abort) begin
         taken_q <= '0;
       end else if (tx_transfer || rx_transfer) begin
         taken_q <= taken_q + 1'b1;

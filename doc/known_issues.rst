@@ -364,9 +364,9 @@ Weaknesses
      - Unit test corr_random
    * - Coverage counts what Verilator instruments: statements and the arms
        of if and case. Continuous assignments at module level carry no
-       points, a run that ends on an assertion writes no data, and the
-       correlator's delay line is excluded by a line range that must move
-       with the code (dv/coverage/exclusions.vlt). The counter cover points
+       points, and a run that ends on an assertion writes no data. The
+       correlator's delay line (g_line) is left out by a coverage_off and
+       coverage_on pair in its source. The counter cover points
        sit in the register checker, where host_regs drives the events
        directly, and RX_OVERRUN is not produced at the top level.
      - make coverage

@@ -1582,11 +1582,12 @@ report also gives every file and folder, which have no target of their own.
 Exclusions
 ~~~~~~~~~~
 
-dv/coverage/exclusions.vlt is the only place where code leaves the figures.
-It is a Verilator configuration file that only coverage builds read, and
-every entry states its reason. Cover properties are counted wherever they
-sit. An entry that names a line range must be moved when the code it names
-moves, because Verilator matches the lines and not the block.
+Whole files leave the figures through dv/coverage/exclusions.vlt, a
+Verilator configuration file that only coverage builds read. Code inside a
+design file is left out with a `// verilator coverage_off` and
+`// verilator coverage_on` pair around it in the source, with the reason above
+the pair, so that the exclusion moves with the code. No exclusion names a
+line range. Cover properties are counted wherever they sit.
 
 .. list-table::
    :header-rows: 1
@@ -1598,7 +1599,8 @@ moves, because Verilator matches the lines and not the block.
    * - Every file under rtl/checkers/
      - The bound checkers hold assertions and their own bookkeeping, which
        is verification code placed beside the design
-   * - The delay line of mnr_rx_corr (generate block g_line, by line range)
+   * - The delay line of mnr_rx_corr (generate block g_line, by a
+       coverage_off and coverage_on pair in the source)
      - It repeats one register in about 1,000 slots for each antenna. Its
        counters would more than double the coverage points of the design and
        run in every clock of every receive, while the slots differ only in

@@ -2,7 +2,9 @@
 // Coverage exclusions
 //
 // Every entry removes code from the line and branch figures of make coverage
-// and gives its reason. A line range must be moved with the code it names.
+// and gives its reason. Code left out inside a design file is marked there
+// instead, between coverage_off and coverage_on metacomments with the reason
+// beside them, so that the exclusion moves with its code.
 // Cover properties are counted wherever they sit.
 
 // Testbenches, models and unit test tops are verification code
@@ -11,9 +13,3 @@ coverage_off -file "*dv/*"
 // The bound checkers hold assertions and their own bookkeeping, which is
 // verification code placed beside the design
 coverage_off -file "*rtl/checkers/*"
-
-// The correlator delay line (generate block g_line) repeats one register in
-// about 1,000 slots for each antenna. Its counters would more than double the
-// coverage points of the design and run in every clock of every receive, while
-// the slots differ only in their index.
-coverage_off -file "*rtl/rx/mnr_rx_corr.sv" -lines 153-191

@@ -168,6 +168,10 @@ module mnr_rx_corr
   // New samples enter at the group that matches the code length, so the
   // window taps stay at fixed slots and the delay tracks L. Every slot is its
   // own register so that synthesis sees flops and not a memory.
+  // Coverage is switched off over g_line. Its slots differ only in their
+  // index, and their counters would more than double the points of the design
+  // and run in every clock of every receive.
+  // verilator coverage_off
   for (genvar g = 0; g < LINE_GROUPS; g++) begin : g_line
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
       localparam int SLOT = NUM_LANES * g + l;
@@ -207,6 +211,7 @@ module mnr_rx_corr
       assign line_span_q[SLOT]   = slot_span_q;
     end
   end
+  // verilator coverage_on
 
   // Correlate each lane
   for (genvar j = 0; j < NUM_LANES; j++) begin : g_corr_lane

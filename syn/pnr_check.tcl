@@ -126,7 +126,11 @@ if { [info exists ::env(PNR_RESULTS)] && $::env(PNR_RESULTS) != "" } {
   if { $params == "" } {
     set params default
   }
-  set commit [expr {[info exists ::env(PNR_COMMIT)] ? $::env(PNR_COMMIT) : "unknown"}]
+  # Keep the commit a string, because expr reads a hash such as 53767e5 as a number
+  set commit unknown
+  if { [info exists ::env(PNR_COMMIT)] && $::env(PNR_COMMIT) != "" } {
+    set commit $::env(PNR_COMMIT)
+  }
   set verdict [expr {[llength $failures] == 0 ? "pass" : "FAIL"}]
   set handle [open $::env(PNR_RESULTS) a]
   puts $handle [join [list $design $params $commit $instances [format %.1f $die_area] \

@@ -144,6 +144,13 @@ separately.
        and the payload bytes of the frame (16 by default)
    * - +gap=N
      - Clocks seq_bounds waits before each receive, 3,000 by default
+   * - +abort_clocks=N
+     - Places the ABORT of abort_search N clocks after the last sequence
+       sample, and that of abort_pair and the receive abort of abort_sweep N
+       clocks after the receive start, in place of the drawn clock
+   * - +phase=NAME
+     - Part of the receive in which abort_sweep writes its ABORT (preamble,
+       delimiter, sequence, check, header, payload or end), drawn by default
 
 The receive tests on the channel model need stimulus files. You write them
 into the folder inputs/ of the build folder, from which the tests run:
@@ -301,6 +308,13 @@ and drive with non-blocking assignments.
      - The air between two instances: the other instance's DAC stream,
        delayed by a distance in samples and resampled onto this instance's ADC
        sample instants, with the carrier offset between the two clocks
+   * - mnr_tb_abort_probe
+     - Bound by port names into mnr_rx_viterbi and mnr_rx_sts_check of the
+       main instance. It records the clocks in which a soft pair reaches the
+       decoder, in which each unit starts, receives its inputs, reports done or
+       an overrun, and sees its abort input rise, with the busy output of that
+       clock. The abort tests read the record to place an abort and to show
+       that it met the case. The gate-level testbench leaves it out
 
 You lint the testbench with its own waivers, each with its reason in
 dv/tb/mnr_tb.vlt:
@@ -500,6 +514,35 @@ count equal but changes the dump under a clock offset.
        the payload state of a frame with 8 payload bytes
      - Specification, Sequencer
      - Passes
+   * - abort_search
+     - A frame with L = 35, N = 22, P = 128 and 20 payload bytes is sent once
+       and played back noiseless. The first receive gets an ABORT 160 to 280
+       clocks after the last sequence sample (drawn by seed), which must reach
+       the sequence check while it searches, that is busy, with its inputs in
+       and before its done. The receive must end with ABORT counted once and
+       nothing else, STATUS.BUSY low within 64 clocks, no bus request and no
+       DAC sample after that, IRQ_STATUS with ABORT_DONE, ERROR and
+       RX_TIMESTAMP as RX_STATUS.TS_VALID, and COUNTER advanced by 32. A
+       second receive of the same frame must then match the model in every
+       result register, the dump, the payload bytes and the counters
+     - Interface guide, Operations. Specification, State exit bounds
+     - Fails on all four lines (expected to fail): a_search_in_bound of
+       mnr_rx_sts_check_chk fires 640 clocks after the last sequence sample,
+       because the abort ends the search without done
+   * - abort_pair
+     - A frame with L = 31, N = 32, P = 128 and 60 payload bytes is played
+       back as in abort_search, with an ABORT written at a drawn clock of a
+       drawn pair period (pair 4 to 120) of the payload. If that abort does
+       not reach the decoder in a clock with a soft pair, a second receive
+       writes it so that it does, from the pair clocks and the abort latency
+       that the probe recorded in the first. Each abort must end the receive
+       as in abort_search, the aimed one must meet a pair, and a whole
+       receive must follow
+     - Interface guide, Operations
+     - Fails on both lines (expected to fail): a_decoder_keeps_up of
+       mnr_rx_payload_chk fires two clocks after the aimed abort takes
+       effect, because the decoder reports the pair that the abort drops as
+       an overrun
    * - rx_timeout
      - Silent window of 40 symbols, RX_TIMEOUT counted once, the operation
        ending after the window closes and before the hard deadline

@@ -9,6 +9,7 @@ package mnr_tb_pkg;
 
   `include "mnr_tb_log.svh"
   `include "mnr_tb_track_log.svh"
+  `include "mnr_tb_abort_log.svh"
   `include "mnr_tb_regmap.svh"
   `include "mnr_tb_axil_master.svh"
   `include "mnr_tb_axi_memory.svh"

@@ -14,4 +14,5 @@ dv/tests/top/mnr_top_tests_pkg.sv
 dv/tb/mnr_tb_protocol_chk.sv
 dv/tb/mnr_tb_harness.sv
 dv/tb/mnr_tb_track_probe.sv
+dv/tb/mnr_tb_abort_probe.sv
 dv/tb/mnr_tb_top.sv

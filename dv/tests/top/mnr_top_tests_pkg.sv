@@ -21,6 +21,7 @@ package mnr_top_tests_pkg;
   `include "mnr_test_bounds.svh"
   `include "mnr_test_random.svh"
   `include "mnr_test_random_rounds.svh"
+  `include "mnr_test_abort.svh"
 
   // Create a test by name
   function automatic mnr_tb_test create_test(string name, mnr_tb_env env);
@@ -75,6 +76,9 @@ package mnr_top_tests_pkg;
     mnr_test_seq_counter seq_counter;
     mnr_test_random_frames random_frames;
     mnr_test_random_rounds random_rounds;
+    mnr_test_abort_search abort_search;
+    mnr_test_abort_pair abort_pair;
+    mnr_test_abort_sweep abort_sweep;
     case (name)
       "reg_reset": begin
         reg_reset = new(name, env);
@@ -279,6 +283,18 @@ package mnr_top_tests_pkg;
       "random_rounds": begin
         random_rounds = new(name, env);
         return random_rounds;
+      end
+      "abort_search": begin
+        abort_search = new(name, env);
+        return abort_search;
+      end
+      "abort_pair": begin
+        abort_pair = new(name, env);
+        return abort_pair;
+      end
+      "abort_sweep": begin
+        abort_sweep = new(name, env);
+        return abort_sweep;
       end
       default: return null;
     endcase

@@ -148,6 +148,12 @@ gives its reason there.
      - An ABORT that reaches the payload decoder in the clock of a soft pair
        sets vit_ctl_overrun for the pair it drops, and a_decoder_keeps_up of
        mnr_rx_payload_chk fires.
+   * - abort_sweep on seeds 607 and 635
+     - Seed 607 aborts the search of the sequence check and stops on
+       a_search_in_bound as abort_search does. Seed 635 aborts the estimate
+       dump while the sequence accumulators stream their estimates, and
+       a_word_held_until_taken of mnr_rx_sts_chk fires in both, because the
+       abort drops a word that the reader had not taken.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

@@ -150,7 +150,8 @@ separately.
        clocks after the receive start, in place of the drawn clock
    * - +phase=NAME
      - Part of the receive in which abort_sweep writes its ABORT (preamble,
-       delimiter, sequence, check, header, payload or end), drawn by default
+       delimiter, sequence, check, header, payload, end or done), drawn by
+       default
 
 The receive tests on the channel model need stimulus files. You write them
 into the folder inputs/ of the build folder, from which the tests run:
@@ -543,6 +544,31 @@ count equal but changes the dump under a clock offset.
        mnr_rx_payload_chk fires two clocks after the aimed abort takes
        effect, because the decoder reports the pair that the abort drops as
        an overrun
+   * - abort_sweep
+     - A frame with L = 31 to 48, N = 24 to 32, P = 128 or 256 and 4 to 16
+       payload bytes, the dump on and the notches drawn on or off. A transmit
+       of it is aborted at a drawn clock up to its end, and the frame is then
+       sent and checked against the model. A first receive must match the
+       model. A second receive is aborted at a drawn clock of a drawn phase:
+       the preamble, the delimiter and guard, the sequence, the search of the
+       sequence check as the probe saw it in the first receive, the header,
+       the payload, the end of the frame up to RX_DONE (result publication,
+       payload DMA and estimate dump), or within 64 clocks of the first
+       receive's RX_DONE. Every abort is checked as in abort_search, a
+       transmit abort also with the DAC port against the model up to the
+       cut. A receive whose RX_DONE was set by the clock in which the abort
+       acted must complete without an ABORT count and match the model. A
+       third receive must match the model. The dump area is filled with
+       words that no estimate can give before each receive
+     - Interface guide, Operations and Requests that meet
+     - Passes on six lines (the preamble, delimiter, sequence, header,
+       payload and done phases, the last completing before the abort). Fails
+       on two (expected to fail): seed 607 on a_search_in_bound as in
+       abort_search, and seed 635, aborted in the estimate dump, on
+       a_word_held_until_taken of mnr_rx_sts_chk in both sequence
+       accumulators two clocks after the abort. Over seeds 601 to 640, 35
+       passed, four failed on a_search_in_bound and one on
+       a_word_held_until_taken
    * - rx_timeout
      - Silent window of 40 symbols, RX_TIMEOUT counted once, the operation
        ending after the window closes and before the hard deadline

@@ -7,6 +7,7 @@ class mnr_test_abort_base extends mnr_test_random_frames;
   localparam longint START_LEAD_CLOCKS = 1000;
   localparam int P_REF_RESET = 64;
   localparam int STATUS_BUSY = 4;
+  localparam logic [7:0] DUMP_FILL_BYTE = 8'hA5;
 
   // The sent frame, played back for every receive from a later clock on the same lane phase
   mnr_model_pkg::mnr_model_frame frame;
@@ -88,6 +89,11 @@ class mnr_test_abort_base extends mnr_test_random_frames;
 
     // Fill the buffer with the inverted payload, so that only a written byte can match
     foreach (frame.payload[n]) env.memory.write_byte(rx_buffer + 64'(n), ~frame.payload[n]);
+
+    // Fill the dump area with words that no estimate can give, because every receive of the
+    // frame dumps the same estimates
+    for (int n = 0; n < 8 * NUM_ANTENNAS * (8 * settings.code_len + STS_TAPS); n++)
+      env.memory.write_byte(dump_buffer + 64'(n), DUMP_FILL_BYTE);
     clear_irq();
     env.write(REG_IRQ_ENABLE, 32'h1 << IRQ_RX_DONE | 32'h1 << IRQ_TX_DONE);
     env.read_counters(start_counts);
@@ -226,8 +232,15 @@ class mnr_test_abort_base extends mnr_test_random_frames;
     env.expect_reg(REG_COUNTER, settings.counter + 32'd32, $sformatf(
                    "%s: COUNTER after the operation", what));
 
-    // An operation that completed first must have raised its done interrupt by the abort
+    // An operation that completed first must have raised its done interrupt by the abort. The
+    // pin follows IRQ_STATUS one clock later, so a rise in the clock after the abort still means
+    // that the bit was set when the abort acted.
     if (!aborted) begin
+      info($sformatf(
+           "%s: the done interrupt rose %0d clocks before ABORT",
+           what,
+           longint'(effect) - longint'(irq_rise)
+           ));
       if (irq_rise == 0 || irq_rise > effect + 1)
         error(
             $sformatf(
@@ -448,23 +461,25 @@ endclass
 
 // ABORT at a random clock of a transmit and of a receive
 class mnr_test_abort_sweep extends mnr_test_abort_base;
-  localparam string PHASES[7] = '{
+  localparam string PHASES[8] = '{
       "preamble",
       "delimiter",
       "sequence",
       "check",
       "header",
       "payload",
-      "end"
+      "end",
+      "done"
   };
   localparam longint CHECK_CLOCKS = 700;
+  localparam longint DONE_CLOCKS = 64;
 
   function new(string name, mnr_tb_env env);
     super.new(name, env);
   endfunction
 
   virtual task run();
-    string phase = PHASES[$urandom_range(0, 6)];
+    string phase = PHASES[$urandom_range(0, 7)];
     longint unsigned effect;
     longint error_units;
     longint end_clocks;
@@ -490,16 +505,21 @@ class mnr_test_abort_sweep extends mnr_test_abort_base;
     abort_transmit(transmit_clocks, "transmit abort");
     send_once("transmit");
 
-    // Receive it whole, and note where the sequence check ran
+    // Receive it whole, and note where the sequence check searched
     receive_whole("first receive", end_clocks);
     begin
-      longint unsigned starts[$];
-      longint unsigned dones [$];
-      mnr_tb_abort_log::clocks("sequence check", "start", starts);
+      longint unsigned readies[$];
+      longint unsigned dones  [$];
+      mnr_tb_abort_log::clocks("sequence check", "ready", readies);
       mnr_tb_abort_log::clocks("sequence check", "report", dones);
-      if (starts.size() != 0 && dones.size() != 0) begin
-        check_start = longint'(starts[0]) - longint'(rx_cycle);
+      if (readies.size() != 0 && dones.size() != 0) begin
+        check_start = longint'(readies[0]) - longint'(rx_cycle);
         check_done  = longint'(dones[0]) - longint'(rx_cycle);
+        info($sformatf(
+             "first receive: sequence check searched from clock %0d to %0d of the receive",
+             check_start,
+             check_done
+             ));
       end
     end
 
@@ -530,6 +550,7 @@ class mnr_test_abort_sweep extends mnr_test_abort_base;
     longint header = section_clock(env.board.tx_model.header_start(frame));
     longint payload = section_clock(env.board.tx_model.payload_start(frame));
     longint frame_end = section_clock(env.board.tx_model.frame_samples(frame));
+    longint done_clocks = (end_clocks > frame_end) ? end_clocks : frame_end + CHECK_CLOCKS;
 
     if (check_start < 0 || check_done < check_start) begin
       check_start = header;
@@ -562,7 +583,11 @@ class mnr_test_abort_sweep extends mnr_test_abort_base;
       end
       "end": begin
         first = frame_end;
-        last  = (end_clocks > frame_end) ? end_clocks + 2 : frame_end + CHECK_CLOCKS;
+        last  = done_clocks;
+      end
+      "done": begin
+        first = done_clocks - DONE_CLOCKS;
+        last  = done_clocks + DONE_CLOCKS;
       end
       default: mnr_tb_log::fail($sformatf("+phase=%s is not a receive phase", phase));
     endcase

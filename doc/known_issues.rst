@@ -140,20 +140,13 @@ gives its reason there.
        1/8 turn, which is meant to catch a half-turn step across the
        delimiter. The same frame at -15 dB, where neither limit applies,
        passes.
-   * - abort_search on seeds 501, 507, 510 and 527
-     - An ABORT while the sequence check searches ends the search without
-       done, and a_search_in_bound of mnr_rx_sts_check_chk, which expects done
-       within 640 clocks of the launch, fires. The check stops as specified.
-   * - abort_pair on seeds 511 and 512
-     - An ABORT that reaches the payload decoder in the clock of a soft pair
-       sets vit_ctl_overrun for the pair it drops, and a_decoder_keeps_up of
-       mnr_rx_payload_chk fires.
-   * - abort_sweep on seeds 607 and 635
-     - Seed 607 aborts the search of the sequence check and stops on
-       a_search_in_bound as abort_search does. Seed 635 aborts the estimate
-       dump while the sequence accumulators stream their estimates, and
-       a_word_held_until_taken of mnr_rx_sts_chk fires in both, because the
-       abort drops a word that the reader had not taken.
+   * - abort_sweep +seed=650
+     - An ABORT 719 clocks into the sequence makes rx_ready_owned of
+       mnr_sts_owner_chk fire one clock later, because the receiver's ready
+       is high while it no longer owns the keystream. Seed 678 does the same,
+       and the other 14 sequence aborts of seeds 601 to 680 do not. With the
+       check waived the receive ends with ABORT alone within the bound, and
+       the next receive matches the model.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

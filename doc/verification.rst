@@ -527,9 +527,9 @@ count equal but changes the dump under a clock offset.
        second receive of the same frame must then match the model in every
        result register, the dump, the payload bytes and the counters
      - Interface guide, Operations. Specification, State exit bounds
-     - Fails on all four lines (expected to fail): a_search_in_bound of
-       mnr_rx_sts_check_chk fires 640 clocks after the last sequence sample,
-       because the abort ends the search without done
+     - Passes on all four lines. The abort reaches the sequence check 171 to
+       279 clocks after the last sequence sample, while it is busy with its
+       inputs in
    * - abort_pair
      - A frame with L = 31, N = 32, P = 128 and 60 payload bytes is played
        back as in abort_search, with an ABORT written at a drawn clock of a
@@ -540,15 +540,14 @@ count equal but changes the dump under a clock offset.
        as in abort_search, the aimed one must meet a pair, and a whole
        receive must follow
      - Interface guide, Operations
-     - Fails on both lines (expected to fail): a_decoder_keeps_up of
-       mnr_rx_payload_chk fires two clocks after the aimed abort takes
-       effect, because the decoder reports the pair that the abort drops as
-       an overrun
+     - Passes on both lines. On each the first abort reaches the decoder 6
+       clocks after a pair, and the aimed one meets a pair with no overrun
+       reported
    * - abort_sweep
      - A frame with L = 31 to 48, N = 24 to 32, P = 128 or 256 and 4 to 16
        payload bytes, the dump on and the notches drawn on or off. A transmit
-       of it is aborted at a drawn clock up to its end, and the frame is then
-       sent and checked against the model. A first receive must match the
+       with these settings is aborted at a drawn clock up to its end, and the
+       frame is then sent and checked against the model. A first receive must match the
        model. A second receive is aborted at a drawn clock of a drawn phase:
        the preamble, the delimiter and guard, the sequence, the search of the
        sequence check as the probe saw it in the first receive, the header,
@@ -561,14 +560,12 @@ count equal but changes the dump under a clock offset.
        third receive must match the model. The dump area is filled with
        words that no estimate can give before each receive
      - Interface guide, Operations and Requests that meet
-     - Passes on six lines (the preamble, delimiter, sequence, header,
-       payload and done phases, the last completing before the abort). Fails
-       on two (expected to fail): seed 607 on a_search_in_bound as in
-       abort_search, and seed 635, aborted in the estimate dump, on
-       a_word_held_until_taken of mnr_rx_sts_chk in both sequence
-       accumulators two clocks after the abort. Over seeds 601 to 640, 35
-       passed, four failed on a_search_in_bound and one on
-       a_word_held_until_taken
+     - Passes on seven lines. Seed 607 aborts the search of the sequence
+       check, seed 635 the estimate dump, and in seed 624 RX_DONE is set in
+       the clock before the abort, so the receive completes. Seed 650 fails
+       (expected to fail): an ABORT 719 clocks into the sequence makes
+       rx_ready_owned of mnr_sts_owner_chk fire in the next clock. Of seeds
+       601 to 680, 78 pass, and 650 and 678 fail in this way
    * - rx_timeout
      - Silent window of 40 symbols, RX_TIMEOUT counted once, the operation
        ending after the window closes and before the hard deadline

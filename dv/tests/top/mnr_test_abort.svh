@@ -166,6 +166,7 @@ class mnr_test_abort_base extends mnr_test_random_frames;
     finish_operation();
   endtask
 
+  // Leave the interrupt pin and the ADC quiet
   task automatic finish_operation();
     env.write(REG_IRQ_ENABLE, 32'h0);
     clear_irq();

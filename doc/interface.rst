@@ -300,7 +300,7 @@ command) and TL (reads as given, and a write goes to the time base load).
    * - 0x0BC
      - NOTCH_LEVEL
      - RW
-     - NOTCH_FIND (7:0), 224, and NOTCH_LOSE (23:16), 192, lag fractions in units of 1/256
+     - NOTCH_FIND (7:0), 80, the bin-pair share of the power that finds a tone, and NOTCH_LOSE (23:16), 32, the share of the tone's own power below which it is lost, both in units of 1/256
    * - 0x0C0, 0x0C4
      - DUMP_ADDR_LO, _HI
      - RW

@@ -411,23 +411,33 @@ longer of the two lengths.
 Notches
 ^^^^^^^
 
-Each antenna has two notches in cascade. Notch 0 takes the requantized
-samples, and notch 1 takes the output of notch 0. A notch mixes its input down with its own
-NCO, low-pass filters the sum of the three mixed lanes to estimate the complex
-amplitude of a tone at the NCO frequency, and subtracts that estimate, mixed
-back up, from every lane. It searches for a tone with the lag-1
-autocorrelation of its input and follows the tone by steering the NCO with the
-phase advance of the estimate. While a notch searches, its estimate is zero and
-it passes its input through unchanged. Input and output samples are 8-bit
-signed I and Q in the symmetric range -127 to +127.
+Each antenna has two notches in cascade and one search engine that serves
+both. Notch 0 takes the requantized samples, and notch 1 takes the output of
+notch 0. A notch mixes its input down with its own NCO, low-pass filters the
+sum of the three mixed lanes to estimate the complex amplitude of a tone at
+the NCO frequency, and subtracts that estimate, mixed back up, from every lane.
+The search engine looks for a tone in the spectrum of the input of notch 1,
+averaged over eight blocks of 64 samples. When one bin pair holds a large
+enough part of the power, the notch that the search served tunes its NCO to
+the bin, measures the remaining offset with its own mixer, and then tracks the
+tone by steering the NCO with the phase advance of the estimate. A tracking
+notch keeps its tone while the power of its estimate stays a large enough part
+of its input power. Input and output samples are 8-bit signed I and Q in the
+symmetric range -127 to +127.
+
+A notch is in one of three states. It searches (the reset state), it tunes,
+or it tracks. While it searches or tunes, its estimate is zero and it passes
+its input through unchanged.
 
 A notch works on records. Record k is the three samples of the k-th clock after
-the receive enable rose, so record 0 is the first. A record is valid when its
+the receive enable rose, so record 0 is the first. Record k of notch 1 is the
+output of notch 0 for its record k, and the search engine takes the records of
+notch 1 in the clock in which they enter notch 1. A record is valid when its
 samples are valid, which excludes an RF settle time. While the receive path is
-disabled, or while the notch's NOTCH_ENABLE bit is clear, the notch restarts: it
-searches, P, F, the estimate a, the window count and the window sums are zero,
-and every sample passes unchanged. NOTCH_CONFIG and NOTCH_LEVEL must not change
-during a reception.
+disabled, or while the notch's NOTCH_ENABLE bit is clear, the notch restarts:
+it searches, P, F, the estimate a and the tracking window are zero, and every
+sample passes unchanged. The search engine restarts while the receive path is
+disabled. NOTCH_CONFIG and NOTCH_LEVEL must not change during a reception.
 
 The filter applies the rules below to every record. All products are exact,
 all shifts are arithmetic, and v(z) stands for z when z >= 0 and for -1 - z
@@ -450,8 +460,8 @@ when z < 0.
        sum of d over the three lanes.
    * - Estimate
      - In a tracking record, a' = a + ((16 D) >>> mu) - ((3a) >>> mu) per
-       component, with mu = NOTCH_MU. In a searching record, a' = 0. The
-       estimate a is 20-bit signed and never wraps.
+       component, with mu = NOTCH_MU. In a searching or tuning record, a' = 0.
+       The estimate a is 20-bit signed and never wraps.
    * - Mantissa
      - r = a' >>> 8 per component (11-bit signed). With n the bit length of
        v(r_I) OR v(r_Q), the exponent is g = max(0, n - 8) and the mantissa is
@@ -476,34 +486,99 @@ that settles (see Settle below), steers the frequency:
 The step of record k is added to F, and to the advance of P, from record
 k + 10 on. Records that do not steer add nothing.
 
-Every valid record adds to a lag sum R and a power sum E. What it adds depends
-on whether the notch searches or tracks in that record.
+Search
+""""""
 
-- A searching record adds x_0 conj(p) + x_1 conj(x_0) + x_2 conj(x_1) to R and
-  the power I^2 + Q^2 of all three lanes to E. Here p is lane 2 of the last
-  valid searching record, and p is zero after a restart or a tracking record.
-- A tracking record adds x_1 conj(x_0) to R and the power of lane 1 to E.
+The search engine serves one notch at a time, called its target. The target of
+a record is decided when the record enters notch 1:
 
-After 256 valid records the window closes. The next window starts with R = 0,
-and with E equal to the power of lane 2 of the closing record when that record
-searched (otherwise E = 0), because the first lag product of the next window
-reaches back to that sample. A record that searches while the record before it
-tracked, or the reverse, restarts the window with itself as its first record,
-so a window never mixes the two kinds. With m = max(v(R_I), v(R_Q)) +
-(min(v(R_I), v(R_Q)) >> 1), the window holds a tone when E >= 1024 n and
-m >= level (E >> 8), where n is 3 for a searching window and 1 for a tracking
-one. The level is NOTCH_FIND while the notch searches and NOTCH_LOSE while it
-tracks, so both are fractions of the power in units of 1/256.
+- notch 0 when its NOTCH_ENABLE bit is set and it took the record while it
+  searched,
+- otherwise notch 1 when its NOTCH_ENABLE bit is set, it searches in that
+  clock, and notch 0 has reported FOUND in each of the 512 clocks before that
+  clock or has its NOTCH_ENABLE bit clear,
+- otherwise none.
 
-In a searching window every sample enters E once and every lag product joins
-two neighbouring samples of one chain, so abs(R) <= E for every input. A tone
-gives abs(R) within 0.2% of E, while a pulse of N samples reaches at most
-cos(pi / (N + 1)) of its power. The pulse of the Pulse shape section reaches
-0.69 (4,788 against 6,985), and m overstates abs(R) by at most 12%, so no
-window of a clean frame reaches 0.80, whatever its pulses and silences. Two
-paths of equal strength and phase 2 or 3 samples apart lengthen the pulse and
-reach 0.85 and 0.82, so the reset NOTCH_FIND is 224 (0.875). A tone is then
-found when it stands about 8.5 dB above the rest of the input.
+A searching notch 0 passes its samples unchanged, so the engine sees its input.
+A notch 1 target sees the input with the tone of notch 0 removed, and the wait
+of 512 clocks keeps notch 0 settling on a new tone out of the window.
+
+While the engine is idle, a valid record with a target starts a window, and
+its number is w. The window holds eight blocks. Block b (0 to 7) starts at
+record w + 67b, and its sample n (0 to 63) is lane (n mod 3) of record
+w + 67b + (n div 3), so a block takes 22 records and its last one gives lane 0
+only. The last record of the window is e = w + 490. The window ends without a
+decision at the first record from w to e whose target differs from that of
+record w, or at the first record of a block that is not valid. The engine is
+then idle, and that record can start the next window. Records between blocks
+need not be valid.
+
+Each block is transformed by a 64-point decimation-in-frequency FFT in six
+stages. The words are 12-bit signed per component, and the input of stage 0
+is y_n = 8 x_n. Stage s (0 to 5) has the half span h = 32 >> s, and for every
+group start g (a multiple of 2h) and every t from 0 to h - 1 it takes
+p = y_(g+t) and q = y_(g+t+h) and writes
+
+- y_(g+t) = (p + q + 1) >>> 1 per component,
+- y_(g+t+h) = (u + 2^6) >>> 7 per component, where c = p - q, the table
+  index is i = t 2^(s+3), u_I = c_I C[i] + c_Q S[i] and
+  u_Q = c_Q C[i] - c_I S[i] (the phasor table above).
+
+After stage 5, y_m is bin X_k with k the six bits of m in reverse order, and
+X_k is close to the sum over n of 8 x_n exp(-2 pi sqrt(-1) nk / 64) / 64. Every component stays
+within +/-1,500, so the words never wrap. The bin power is
+T_k = sum over the eight blocks of (X_k,I^2 + X_k,Q^2), and the window power
+is E = sum over k of T_k. Both stay below 2^25, and E is close to the sum of
+I^2 + Q^2 over the 512 samples.
+
+The decision takes the pair sums U_k = T_k + T_((k+1) mod 64). Let k* be the
+smallest k with the largest U_k, and let the bin c be k* when
+T_k* >= T_((k*+1) mod 64), otherwise (k* + 1) mod 64. The window holds a tone
+when
+
+- E >= 2048, and
+- 256 U_k* >= NOTCH_FIND E.
+
+The decision clock is the clock in which record e + 192 enters notch 1. From
+record e + 193 on, the engine is idle again, so windows never overlap. A window
+with a tone makes its target tune. For notch 1 the tuning starts at record
+e + 193, and for notch 0 at record e + 200, which are the first records to
+enter each notch after the decision clock.
+
+Tune
+""""
+
+Let j be the first tuning record. From record j on, F = c 2^26, and P keeps
+running. Records j to j + 127 form eight groups of 16 records. Each group sums
+D over its valid records, and an invalid record adds nothing. With V_g the
+group sum of group g shifted right by 8 (13-bit signed per component), the lag
+sum is
+
+- Z_I = sum for g = 1 to 7 of (V_g,I V_(g-1),I + V_g,Q V_(g-1),Q),
+- Z_Q = sum for g = 1 to 7 of (V_g,Q V_(g-1),I - V_g,I V_(g-1),Q),
+
+both 28-bit signed. Z is shifted right by s = max(0, n - 15), where n is the
+bit length of v(Z_I) OR v(Z_Q), and the CORDIC steps of the receive control
+guide with an input width of 16 bits give its angle A in 2^-16 turn, which is
+the phase advance of the mixed tone over 48 samples. From record j + 160 on,
+the notch tracks with F = (c 2^26 + ((5461 A) >>> 2)) mod 2^32. The tone lies
+within half a bin of c, so A stays inside +/-0.4 turn and does not wrap.
+
+Track and lose
+""""""""""""""
+
+A tracking notch sums the power I^2 + Q^2 of the three input lanes of every
+valid record into a window power W. The first window starts at the first
+tracking record. After 256 valid records the window closes, and the next one
+starts from W = 0. With a' the estimate after the update by the closing record
+and u = a' >>> 6 per component, the window holds its tone when
+
+- W >= 3072, and
+- 768 (u_I^2 + u_Q^2) >= NOTCH_LOSE W.
+
+A steady tone of amplitude A per sample gives abs(a) = 1024 A, so
+(u_I^2 + u_Q^2) / 256 is its power per sample, and the rule compares the power
+of the tone with NOTCH_LOSE / 256 of the power of the input.
 
 .. list-table::
    :header-rows: 1
@@ -511,30 +586,21 @@ found when it stands about 8.5 dB above the rest of the input.
    * - Event
      - Rule
    * - Find
-     - A window with a tone closes at record k while the notch searches. For
-       notch 1 this also needs notch 0 to have reported FOUND in each of the
-       512 clocks before the decision clock, or notch 0 to have its
-       NOTCH_ENABLE bit clear. The decision clock is 14 clocks after record k
-       entered the notch. R is shifted right by s = max(0, n - 15), where n is
-       the bit length of v(R_I) OR v(R_Q), and the CORDIC steps of the receive
-       control guide with an input width of 16 bits give its angle A in
-       2^-16 turn. From record k + 35 on, the notch tracks with F = A 2^16. P
-       keeps running.
+     - A window of the search engine holds a tone. Its target tunes as given
+       under Search and tracks from record j + 160, where j is its first
+       tuning record.
    * - Lose
-     - A window without a tone closes at record k while the notch tracks, and
-       record k was taken with the freeze input low. From record k + 15 on, the
-       notch searches. F keeps its value.
+     - A tracking window without its tone closes at record k, and record k was
+       taken with the freeze input low. From record k + 15 on, the notch
+       searches. F keeps its value.
    * - Settle
-     - A find as above, where record k was taken with the freeze input high.
-       Records k + 35 to k + 1058 (1,024 records) steer as if the freeze input
-       were low. A lose ends the settling.
+     - A find whose last tuning record (j + 127) was taken with the freeze
+       input high. Records j + 160 to j + 1183 (1,024 records) steer as if the
+       freeze input were low. A lose ends the settling.
    * - Restart request
-     - The last settling record (k + 1058) was taken with the freeze input
+     - The last settling record (j + 1183) was taken with the freeze input
        high. The notch requests a restart in the clock in which record
-       k + 1059 enters it.
-
-The wait of notch 1 keeps it from finding the tone that notch 0 has just found,
-because notch 0 needs about a hundred clocks to settle on a new tone.
+       j + 1184 enters it.
 
 A record is taken with the freeze input high when the freeze level is high in
 the clock in which the record enters the notch. The receive controller holds
@@ -542,24 +608,23 @@ freeze high from a detection until the end of the reception, and a
 reacquisition lowers it again. The notches therefore behave as follows.
 
 - During acquisition they search, find and follow tones freely. A tone that
-  dominates the input is found 256 + 34 clocks after the enable, and the
-  estimate settles within about 2^mu clocks.
+  dominates the input from the enable on is tracked by notch 0 from record 850,
+  and the estimate settles within about 2^mu clocks. A second tone is searched
+  for by notch 1 once notch 0 has tracked for 512 clocks.
 - During the coherent accumulation of the channel estimate, the sequence and
   the payload, F stays fixed and no tone is lost, so a tracking notch is a
   fixed linear filter and every symbol of the accumulation sees the same
   filter. The estimate keeps running because it is part of that filter.
 - A searching notch may still find a tone that starts after the detection,
   because an interferer left in the path would corrupt the estimate more than
-  a change of the filter. Its frequency then comes from one window's lag sum,
-  which can miss a weak tone by more than the notch width, so the notch
-  settles: it steers through the freeze for 1,024 records and then requests a
-  restart. A restart request from any notch of either antenna
-  acts on the receive control as a gain step whose new gain applies from the
-  ADC port clock in which the request is made. During accumulation the
-  estimator therefore restarts with a writing frame and the delimiter's
-  decision count restarts, so the estimate holds only frames taken with the
-  settled filter. The request is not a forced gain step, and it never counts
-  AGC_RESTART.
+  a change of the filter. It then settles: it steers through the freeze for
+  1,024 records and then requests a restart. A restart request from any notch
+  of either antenna acts on the receive control as a gain step whose new gain
+  applies from the ADC port clock in which the request is made. During
+  accumulation the estimator therefore restarts with a writing frame and the
+  delimiter's decision count restarts, so the estimate holds only frames taken
+  with the settled filter. The request is not a forced gain step, and it never
+  counts AGC_RESTART.
 - A request marks the frame unverified when its first sample at the new gain
   (the sample of the ADC port clock in which it is made) reaches the
   correlator input in one of two spans. The first runs from the clock of a
@@ -577,15 +642,30 @@ reacquisition lowers it again. The notches therefore behave as follows.
   forced or not, and an ordinary step whose accept comes after the detection
   follows the rule of a request in the second span as well.
 - After a gain step the estimate follows the new amplitude within about 2^mu
-  clocks. Records inside the settle time are invalid, so they neither steer nor
-  count in a window. The window test compares powers, so it does not depend on
-  the gain.
+  clocks. Records inside the settle time are invalid, so they neither steer,
+  nor count in a tracking window, nor enter a block. Both tests compare powers,
+  so they do not depend on the gain.
 - With its NOTCH_ENABLE bit clear, a notch is bypassed. It keeps its latency of
   7 clocks and outputs its input unchanged.
 
 NOTCH_STATUS reports for each notch whether it tracks (FOUND) and the upper 16
 bits of F (FREQUENCY), which is the tone frequency in 2^-16 of the sample rate,
-signed.
+signed. A tuning notch reports FOUND low and the frequency of its bin.
+
+The statistic 256 U_k* / E was measured with this fixed-point rule on random
+draws. Noiseless pulse trains of a maximal-length preamble through two paths
+(the first path 0 to 6 dB down and 1 to 4 samples earlier, random phases,
+peaks of 50 to 100) stay below 0.24 (60) for L = 31, 63 and 127, and a single
+path below 0.15. White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of
+its share of the power, so two equal tones 20 dB above white noise give 0.40
+to 0.99 (0.49 at +0.11 and -0.14 of the sample rate), and one tone 3 dB above
+white noise gives at least 0.35. The reset NOTCH_FIND is 80 (0.31), so a tone
+is found when it holds at least about 0.39 of the input power, other tones
+included. On the lose side, a notch that tracks one of two equal tones 20 dB
+above the noise measures 768 (u_I^2 + u_Q^2) / W at 122 to 130, a tone alone
+reaches 254, and white noise alone stays below 3. The reset NOTCH_LOSE is 32
+(0.125), which keeps one of two equal tones and stays below the find level,
+so a tone that was just found is not lost.
 
 At the reset values (NOTCH_MU = 6, NOTCH_FREQ = 8), a tracking notch must
 remove a continuous-wave tone by at least 30 dB. Its 3 dB width is 3 2^-mu

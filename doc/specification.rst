@@ -539,10 +539,10 @@ when
 - E >= 2048, and
 - 256 U_k* >= NOTCH_FIND E.
 
-The decision clock is the clock in which record e + 192 enters notch 1. From
-record e + 193 on, the engine is idle again, so windows never overlap. A window
+The decision clock is the clock in which record e + 208 enters notch 1. From
+record e + 209 on, the engine is idle again, so windows never overlap. A window
 with a tone makes its target tune. For notch 1 the tuning starts at record
-e + 193, and for notch 0 at record e + 200, which are the first records to
+e + 209, and for notch 0 at record e + 216, which are the first records to
 enter each notch after the decision clock.
 
 Tune
@@ -560,7 +560,7 @@ sum is
 both 28-bit signed. Z is shifted right by s = max(0, n - 15), where n is the
 bit length of v(Z_I) OR v(Z_Q), and the CORDIC steps of the receive control
 guide with an input width of 16 bits give its angle A in 2^-16 turn, which is
-the phase advance of the mixed tone over 48 samples. From record j + 160 on,
+the phase advance of the mixed tone over 48 samples. From record j + 168 on,
 the notch tracks with F = (c 2^26 + ((5461 A) >>> 2)) mod 2^32. The tone lies
 within half a bin of c, so A stays inside +/-0.4 turn and does not wrap.
 
@@ -587,7 +587,7 @@ of the tone with NOTCH_LOSE / 256 of the power of the input.
      - Rule
    * - Find
      - A window of the search engine holds a tone. Its target tunes as given
-       under Search and tracks from record j + 160, where j is its first
+       under Search and tracks from record j + 168, where j is its first
        tuning record.
    * - Lose
      - A tracking window without its tone closes at record k, and record k was
@@ -595,12 +595,12 @@ of the tone with NOTCH_LOSE / 256 of the power of the input.
        searches. F keeps its value.
    * - Settle
      - A find whose last tuning record (j + 127) was taken with the freeze
-       input high. Records j + 160 to j + 1183 (1,024 records) steer as if the
+       input high. Records j + 168 to j + 1191 (1,024 records) steer as if the
        freeze input were low. A lose ends the settling.
    * - Restart request
-     - The last settling record (j + 1183) was taken with the freeze input
+     - The last settling record (j + 1191) was taken with the freeze input
        high. The notch requests a restart in the clock in which record
-       j + 1184 enters it.
+       j + 1192 enters it.
 
 A record is taken with the freeze input high when the freeze level is high in
 the clock in which the record enters the notch. The receive controller holds
@@ -608,7 +608,7 @@ freeze high from a detection until the end of the reception, and a
 reacquisition lowers it again. The notches therefore behave as follows.
 
 - During acquisition they search, find and follow tones freely. A tone that
-  dominates the input from the enable on is tracked by notch 0 from record 850,
+  dominates the input from the enable on is tracked by notch 0 from record 874,
   and the estimate settles within about 2^mu clocks. A second tone is searched
   for by notch 1 once notch 0 has tracked for 512 clocks.
 - During the coherent accumulation of the channel estimate, the sequence and
@@ -655,8 +655,8 @@ signed. A tuning notch reports FOUND low and the frequency of its bin.
 The statistic 256 U_k* / E was measured with this fixed-point rule on random
 draws. Noiseless pulse trains of a maximal-length preamble through two paths
 (the first path 0 to 6 dB down and 1 to 4 samples earlier, random phases,
-peaks of 50 to 100) stay below 0.24 (60) for L = 31, 63 and 127, and a single
-path below 0.15. White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of
+peaks of 50 to 100) stay below 0.24 (60) in 800 draws each for L = 31 and 63
+and 1,200 draws for L = 127, and a single path stays below 0.13. White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of
 its share of the power, so two equal tones 20 dB above white noise give 0.40
 to 0.99 (0.49 at +0.11 and -0.14 of the sample rate), and one tone 3 dB above
 white noise gives at least 0.35. The reset NOTCH_FIND is 80 (0.31), so a tone

@@ -515,18 +515,18 @@ need not be valid.
 
 Each block is transformed by a 64-point decimation-in-frequency FFT in six
 stages. The words are 12-bit signed per component, and the input of stage 0
-is y_n = 8 x_n. Stage s (0 to 5) has the half span h = 32 >> s, and for every
-group start g (a multiple of 2h) and every t from 0 to h - 1 it takes
-p = y_(g+t) and q = y_(g+t+h) and writes
+is y_n = 8 x_n. Stage s (0 to 5) has the half span h = 32 >> s. For every
+group start g (a multiple of 2h) and every t from 0 to h - 1 it takes the pair
+y_(g+t) and y_(g+t+h), with z = y_(g+t) - y_(g+t+h), and writes
 
-- y_(g+t) = (p + q + 1) >>> 1 per component,
-- y_(g+t+h) = (u + 2^6) >>> 7 per component, where c = p - q, the table
-  index is i = t 2^(s+3), u_I = c_I C[i] + c_Q S[i] and
-  u_Q = c_Q C[i] - c_I S[i] (the phasor table above).
+- y_(g+t) = (y_(g+t) + y_(g+t+h) + 1) >>> 1 per component,
+- y_(g+t+h) = (u + 2^6) >>> 7 per component, where the table index is
+  i = t 2^(s+3), u_I = z_I C[i] + z_Q S[i] and u_Q = z_Q C[i] - z_I S[i]
+  (the phasor table above).
 
 After stage 5, y_m is bin X_k with k the six bits of m in reverse order, and
-X_k is close to the sum over n of 8 x_n exp(-2 pi sqrt(-1) nk / 64) / 64. Every component stays
-within +/-1,500, so the words never wrap. The bin power is
+X_k is close to (1/64) times the sum over n of 8 x_n exp(-2 pi sqrt(-1) nk / 64).
+Every component stays within +/-1,500, so the words never wrap. The bin power is
 T_k = sum over the eight blocks of (X_k,I^2 + X_k,Q^2), and the window power
 is E = sum over k of T_k. Both stay below 2^25, and E is close to the sum of
 I^2 + Q^2 over the 512 samples.
@@ -557,7 +557,7 @@ sum is
 - Z_I = sum for g = 1 to 7 of (V_g,I V_(g-1),I + V_g,Q V_(g-1),Q),
 - Z_Q = sum for g = 1 to 7 of (V_g,Q V_(g-1),I - V_g,I V_(g-1),Q),
 
-both 28-bit signed. Z is shifted right by s = max(0, n - 15), where n is the
+both 28-bit signed. Z is shifted right by max(0, n - 15), where n is the
 bit length of v(Z_I) OR v(Z_Q), and the CORDIC steps of the receive control
 guide with an input width of 16 bits give its angle A in 2^-16 turn, which is
 the phase advance of the mixed tone over 48 samples. From record j + 168 on,
@@ -576,7 +576,7 @@ and u = a' >>> 6 per component, the window holds its tone when
 - W >= 3072, and
 - 768 (u_I^2 + u_Q^2) >= NOTCH_LOSE W.
 
-A steady tone of amplitude A per sample gives abs(a) = 1024 A, so
+For a steady tone, abs(a) is 1024 times its amplitude per sample, so
 (u_I^2 + u_Q^2) / 256 is its power per sample, and the rule compares the power
 of the tone with NOTCH_LOSE / 256 of the power of the input.
 
@@ -656,10 +656,11 @@ The statistic 256 U_k* / E was measured with this fixed-point rule on random
 draws. Noiseless pulse trains of a maximal-length preamble through two paths
 (the first path 0 to 6 dB down and 1 to 4 samples earlier, random phases,
 peaks of 50 to 100) stay below 0.24 (60) in 800 draws each for L = 31 and 63
-and 1,200 draws for L = 127, and a single path stays below 0.13. White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of
-its share of the power, so two equal tones 20 dB above white noise give 0.40
-to 0.99 (0.49 at +0.11 and -0.14 of the sample rate), and one tone 3 dB above
-white noise gives at least 0.35. The reset NOTCH_FIND is 80 (0.31), so a tone
+and 1,200 draws for L = 127, and a single path stays below 0.13. White noise
+gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power, so
+two equal tones 20 dB above white noise give 0.40 to 0.99 (0.49 at +0.11 and
+-0.14 of the sample rate), and one tone 3 dB above white noise gives at least
+0.35. The reset NOTCH_FIND is 80 (0.31), so a tone
 is found when it holds at least about 0.39 of the input power, other tones
 included. On the lose side, a notch that tracks one of two equal tones 20 dB
 above the noise measures 768 (u_I^2 + u_Q^2) / W at 122 to 130, a tone alone

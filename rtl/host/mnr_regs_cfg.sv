@@ -64,8 +64,8 @@ module mnr_regs_cfg
       notch_enable: '1,
       notch_mu_shift: 4'd6,
       notch_freq_shift: 4'd8,
-      notch_find_level: 8'd224,
-      notch_lose_level: 8'd192,
+      notch_find_level: 8'd80,
+      notch_lose_level: 8'd32,
       round_rx_window: 16'd16,
       default: '0
   };

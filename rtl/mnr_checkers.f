@@ -13,6 +13,9 @@ rtl/checkers/mnr_rx_acq_chk.sv
 rtl/checkers/mnr_rx_agc_chk.sv
 rtl/checkers/mnr_rx_notch_chk.sv
 rtl/checkers/mnr_rx_notch_adapt_chk.sv
+rtl/checkers/mnr_rx_notch_fft_stage_chk.sv
+rtl/checkers/mnr_rx_notch_search_chk.sv
+rtl/checkers/mnr_rx_notch_pair_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv
 rtl/checkers/mnr_rx_corr_chk.sv
 rtl/checkers/mnr_rx_corr_label_chk.sv

@@ -42,6 +42,10 @@ rtl/rx/mnr_rx_notch_table_pkg.sv
 rtl/rx/mnr_rx_notch_pkg.sv
 rtl/rx/mnr_rx_notch_adapt.sv
 rtl/rx/mnr_rx_notch.sv
+rtl/rx/mnr_rx_notch_fft_stage.sv
+rtl/rx/mnr_rx_notch_fft.sv
+rtl/rx/mnr_rx_notch_search.sv
+rtl/rx/mnr_rx_notch_pair.sv
 rtl/rx/mnr_rx_cond.sv
 rtl/rx/mnr_rx_derot.sv
 rtl/rx/mnr_rx_label.sv

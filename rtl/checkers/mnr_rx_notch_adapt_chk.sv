@@ -7,10 +7,14 @@ module mnr_rx_notch_adapt_chk
     input logic                                     clk,
     input logic                                     rst_n,
     input logic                                     notch_adapt_run_p0,
+    input logic                                     search_adapt_find_q,
     input mnr_notch_state_t                         state_q,
-    input logic                                     angle_valid,
-    input logic                                     find_decide,
+    input logic                                     find,
+    input logic                                     track_load,
+    input logic                                     scaled_valid_q,
     input logic                                     lose_decide,
+    input logic signed      [                 27:0] lag_i_q,
+    input logic signed      [                 27:0] lag_q_q,
     input logic                                     adapt_notch_settle_q,
     input logic                                     adapt_notch_restart_q,
     input logic             [NOTCH_PHASE_WIDTH-1:0] adapt_notch_frequency_q
@@ -24,19 +28,41 @@ module mnr_rx_notch_adapt_chk
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
-  // A find arrives only while searching, and a window either finds or loses
-  angle_in_search :
-  assert property (angle_valid && notch_adapt_run_p0 |-> state_q == NOTCH_SEARCH)
-  else $error("notch angle arrived while tracking");
+  // The search serves only a searching notch
+  find_in_search :
+  assert property (search_adapt_find_q && notch_adapt_run_p0 |-> state_q == NOTCH_SEARCH)
+  else $error("notch search reported a tone to a notch that does not search");
 
   one_decision :
-  assert property (!(find_decide && lose_decide))
-  else $error("notch window both found and lost a tone");
+  assert property (!(find && lose_decide) && !(track_load && lose_decide))
+  else $error("notch found, loaded and lost a tone in one clock");
+
+  // The tuned frequency is ready before the notch starts to track
+  logic angle_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_seen_q <= 1'b0;
+    end else if (find || !notch_adapt_run_p0) begin
+      angle_seen_q <= 1'b0;
+    end else if (scaled_valid_q && state_q == NOTCH_TUNE) begin
+      angle_seen_q <= 1'b1;
+    end
+  end
+
+  tuned_in_time :
+  assert property (track_load |-> angle_seen_q)
+  else $error("notch started to track before its tuning angle arrived");
+
+  // The lag sum of the tuning stays inside +/-2^27
+  lag_bound :
+  assert property (state_q == NOTCH_TUNE |-> lag_i_q[27] == lag_i_q[26] && lag_q_q[27] == lag_q_q[26])
+  else $error("notch tuning lag sum %0d,%0d out of range", lag_i_q, lag_q_q);
 
   // Only a tracking notch settles, and a restart request ends the settling and lasts one clock
   settle_in_track :
   assert property (adapt_notch_settle_q |-> state_q == NOTCH_TRACK)
-  else $error("notch settles while searching");
+  else $error("notch settles while it does not track");
 
   restart_after_settle :
   assert property (adapt_notch_restart_q |-> $past(adapt_notch_settle_q) && !adapt_notch_settle_q)
@@ -51,20 +77,15 @@ module mnr_rx_notch_adapt_chk
   assert property (!notch_adapt_run_p0 |=> state_q == NOTCH_SEARCH && adapt_notch_frequency_q == '0)
   else $error("notch did not restart in search");
 
-  // Keep the state of the clock before
-  mnr_notch_state_t previous_state_q;
+  // Cover a find, a track, a loss and a restart request after a find under freeze
+  c_tune :
+  cover property (find);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      previous_state_q <= NOTCH_SEARCH;
-    end else begin
-      previous_state_q <= state_q;
-    end
-  end
+  c_track :
+  cover property (track_load);
 
-  // Cover a find and a restart request after a find under freeze
-  c_found :
-  cover property (previous_state_q == NOTCH_SEARCH && state_q == NOTCH_TRACK);
+  c_lose :
+  cover property (lose_decide);
 
   c_restart_request :
   cover property (adapt_notch_restart_q);
@@ -75,10 +96,14 @@ bind mnr_rx_notch_adapt mnr_rx_notch_adapt_chk u_notch_adapt_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .notch_adapt_run_p0     (notch_adapt_run_p0),
+    .search_adapt_find_q    (search_adapt_find_q),
     .state_q                (state_q),
-    .angle_valid            (angle_valid),
-    .find_decide            (find_decide),
+    .find                   (find),
+    .track_load             (track_load),
+    .scaled_valid_q         (scaled_valid_q),
     .lose_decide            (lose_decide),
+    .lag_i_q                (lag_i_q),
+    .lag_q_q                (lag_q_q),
     .adapt_notch_settle_q   (adapt_notch_settle_q),
     .adapt_notch_restart_q  (adapt_notch_restart_q),
     .adapt_notch_frequency_q(adapt_notch_frequency_q)

@@ -298,102 +298,58 @@ module mnr_rx_cond
     end
   end
 
-  // Count the clocks for which each notch has held its tone
-  // The first notch takes about a hundred clocks to settle on a new tone, and a window of the
-  // second notch that overlaps that settling would find the same tone again.
-  localparam int NOTCH_HOLD_WIDTH = NOTCH_WINDOW_LOG2 + 2;
-  localparam int HELD_NOTCHES = (NOTCHES > 1) ? NOTCHES - 1 : 1;
-  localparam int ENABLE_DELAY = (NOTCHES > 1) ? (NOTCHES - 1) * NOTCH_LATENCY : 1;
+  // Two notches in cascade with their search
+  mnr_notch_cfg_t [1:0] notch_cfg;
+  logic [NUM_LANES-1:0] notch_valid_out;
+  mnr_notch_iq_t [NUM_LANES-1:0] notch_sample_in, notch_sample_out;
+  logic [1:0] notch_found;
+  logic [1:0][NOTCH_FREQ_WIDTH-1:0] notch_frequency;
 
-  logic [NOTCHES-1:0] notch_found;
-  logic [HELD_NOTCHES-1:0][NOTCH_HOLD_WIDTH-1:0] notch_held_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      notch_held_q <= '0;
-    end else begin
-      for (int notch = 0; notch < NOTCHES - 1; notch++) begin
-        if (!notch_found[notch]) begin
-          notch_held_q[notch] <= '0;
-        end else if (!notch_held_q[notch][NOTCH_HOLD_WIDTH-1]) begin
-          notch_held_q[notch] <= notch_held_q[notch] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Two notches in cascade
-  mnr_notch_cfg_t [NOTCHES-1:0] notch_cfg;
-  logic [NOTCHES-1:0][NUM_LANES-1:0] notch_valid_in, notch_valid_out;
-  mnr_notch_iq_t [NOTCHES-1:0][NUM_LANES-1:0] notch_sample_in, notch_sample_out;
-  logic [NOTCHES-1:0] notch_enable_in, notch_find_allow, notch_restart;
-  logic [NOTCHES-1:0][NOTCH_FREQ_WIDTH-1:0] notch_frequency;
-  logic [ENABLE_DELAY:1] enable_notch_p;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_notch_p <= '0;
-    end else begin
-      enable_notch_p <= ENABLE_DELAY'({enable_notch_p, enable_p5});
-    end
+  if (NOTCHES != 2) begin : g_notches_check
+    $error("mnr_rx_cond: the notch pair holds exactly two notches");
   end
 
   always_comb begin
-    for (int notch = 0; notch < NOTCHES; notch++) begin
+    for (int notch = 0; notch < 2; notch++) begin
       notch_cfg[notch].enable = cfg.notch_enable[notch];
       notch_cfg[notch].mu_shift = cfg.notch_mu_shift;
       notch_cfg[notch].freq_shift = cfg.notch_freq_shift;
       notch_cfg[notch].find_level = cfg.notch_find_level;
       notch_cfg[notch].lose_level = cfg.notch_lose_level;
     end
-
-    // The second notch searches only once the first has held a tone for two windows, or is off
-    notch_enable_in[0]  = enable_p5;
-    notch_valid_in[0]   = {NUM_LANES{valid_p5}};
-    notch_find_allow[0] = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      notch_sample_in[0][lane].i = sample_p5[lane].i;
-      notch_sample_in[0][lane].q = sample_p5[lane].q;
-    end
-    for (int notch = 1; notch < NOTCHES; notch++) begin
-      notch_enable_in[notch] = enable_notch_p[notch*NOTCH_LATENCY];
-      notch_valid_in[notch] = notch_valid_out[notch-1];
-      notch_sample_in[notch] = notch_sample_out[notch-1];
-      notch_find_allow[notch] = notch_held_q[notch-1][NOTCH_HOLD_WIDTH-1] ||
-          !cfg.notch_enable[notch-1];
+      notch_sample_in[lane].i = sample_p5[lane].i;
+      notch_sample_in[lane].q = sample_p5[lane].q;
     end
   end
 
-  for (genvar notch = 0; notch < NOTCHES; notch++) begin : g_notch
-    mnr_rx_notch u_notch (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .cfg                   (notch_cfg[notch]),
-        .cond_notch_enable_p0  (notch_enable_in[notch]),
-        .cond_notch_freeze_p0  (ctl_cond_notch_freeze),
-        .cond_notch_find_allow (notch_find_allow[notch]),
-        .cond_notch_valid_p0   (notch_valid_in[notch]),
-        .cond_notch_sample_p0  (notch_sample_in[notch]),
-        .notch_cond_valid_p7   (notch_valid_out[notch]),
-        .notch_cond_sample_p7  (notch_sample_out[notch]),
-        .notch_cond_restart_q  (notch_restart[notch]),
-        .notch_host_found_q    (notch_found[notch]),
-        .notch_host_frequency_q(notch_frequency[notch])
-    );
+  mnr_rx_notch_pair u_notches (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (notch_cfg),
+      .cond_pair_enable_p0  (enable_p5),
+      .cond_pair_freeze     (ctl_cond_notch_freeze),
+      .cond_pair_valid_p0   ({NUM_LANES{valid_p5}}),
+      .cond_pair_sample_p0  (notch_sample_in),
+      .pair_cond_valid_p14  (notch_valid_out),
+      .pair_cond_sample_p14 (notch_sample_out),
+      .pair_cond_restart_q  (cond_agc_notch_restart_q),
+      .pair_host_found_q    (notch_found),
+      .pair_host_frequency_q(notch_frequency)
+  );
 
+  for (genvar notch = 0; notch < NOTCHES; notch++) begin : g_status
     assign cond_host_notch_status_q[notch].found = notch_found[notch];
     assign cond_host_notch_status_q[notch].frequency = notch_frequency[notch];
   end
 
-  assign cond_agc_notch_restart_q = |notch_restart;
-
   // The last notch output is the conditioned output, already in the symmetric range
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      cond_derot_lanes_p19.sample[lane].i = notch_sample_out[NOTCHES-1][lane].i;
-      cond_derot_lanes_p19.sample[lane].q = notch_sample_out[NOTCHES-1][lane].q;
+      cond_derot_lanes_p19.sample[lane].i = notch_sample_out[lane].i;
+      cond_derot_lanes_p19.sample[lane].q = notch_sample_out[lane].q;
     end
-    cond_derot_lanes_p19.valid = notch_valid_out[NOTCHES-1];
+    cond_derot_lanes_p19.valid = notch_valid_out;
   end
 
   // Lane powers and clip count

@@ -11,12 +11,17 @@ module mnr_rx_notch
 
     input logic                          cond_notch_enable_p0,
     input logic                          cond_notch_freeze_p0,
-    input logic                          cond_notch_find_allow,
     input logic          [NUM_LANES-1:0] cond_notch_valid_p0,
     input mnr_notch_iq_t [NUM_LANES-1:0] cond_notch_sample_p0,
 
+    input logic                      search_notch_find_q,
+    input logic [NOTCH_FFT_LOG2-1:0] search_notch_bin_q,
+
     output logic          [NUM_LANES-1:0] notch_cond_valid_p7,
     output mnr_notch_iq_t [NUM_LANES-1:0] notch_cond_sample_p7,
+
+    output logic notch_search_open_p7,
+    output logic notch_search_open_q,
 
     output logic notch_cond_restart_q,
 
@@ -35,7 +40,6 @@ module mnr_rx_notch
   localparam int REMOD_FRACTION = 8;
   localparam int OUTPUT_SUM_WIDTH = SCALED_WIDTH - REMOD_FRACTION + 1;
   localparam int LENGTH_WIDTH = 4;
-  localparam int QUARTER_WIDTH = NOTCH_TABLE_INDEX_WIDTH - 2;
   localparam int INDEX_LOW = NOTCH_PHASE_WIDTH - NOTCH_TABLE_INDEX_WIDTH;
 
   localparam logic [NOTCH_PHASE_WIDTH-1:0] INDEX_ROUND = NOTCH_PHASE_WIDTH'(1) << (INDEX_LOW - 1);
@@ -43,11 +47,6 @@ module mnr_rx_notch
   localparam logic signed [OUTPUT_SUM_WIDTH-1:0] DATA_MAX = OUTPUT_SUM_WIDTH'(
       2 ** (NOTCH_DATA_WIDTH - 1) - 1);
   localparam logic signed [OUTPUT_SUM_WIDTH-1:0] DATA_MIN = -DATA_MAX;
-
-  typedef struct packed {
-    logic signed [NOTCH_TABLE_WIDTH-1:0] cos;
-    logic signed [NOTCH_TABLE_WIDTH-1:0] sin;
-  } phasor_t;
 
   typedef struct packed {
     logic signed [MIX_PRODUCT_WIDTH-1:0] i_cos;
@@ -73,15 +72,19 @@ module mnr_rx_notch
     logic signed [NOTCH_ESTIMATE_WIDTH-1:0] q;
   } estimate_iq_t;
 
-  // Enable, valid, freeze and track pipeline
+  // Enable, valid, freeze and state pipeline
   logic [NOTCH_LATENCY-1:1] enable_p;
   logic [NUM_LANES-1:0] valid_p[NOTCH_LATENCY];
   logic [4:1] freeze_p, track_p, settle_p;
+  logic [NOTCH_LATENCY-1:1] open_p;
   logic run_p0;
   logic track_q, settle_q;
+  mnr_notch_state_t state_q;
 
   assign run_p0 = cond_notch_enable_p0 && cfg.enable;
   assign valid_p[0] = cond_notch_valid_p0;
+  assign track_q = state_q == NOTCH_TRACK;
+  assign notch_search_open_q = cfg.enable && state_q == NOTCH_SEARCH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,6 +92,7 @@ module mnr_rx_notch
       freeze_p <= '0;
       track_p  <= '0;
       settle_p <= '0;
+      open_p   <= '0;
       for (int stage = 1; stage < NOTCH_LATENCY; stage++) begin
         valid_p[stage] <= '0;
       end
@@ -97,6 +101,7 @@ module mnr_rx_notch
       freeze_p   <= {freeze_p[3:1], cond_notch_freeze_p0};
       track_p    <= {track_p[3:1], run_p0 && track_q};
       settle_p   <= {settle_p[3:1], run_p0 && settle_q};
+      open_p     <= {open_p[NOTCH_LATENCY-2:1], run_p0 && state_q == NOTCH_SEARCH};
       valid_p[1] <= cond_notch_enable_p0 ? cond_notch_valid_p0 : '0;
       for (int stage = 2; stage < NOTCH_LATENCY; stage++) begin
         valid_p[stage] <= valid_p[stage-1];
@@ -137,8 +142,9 @@ module mnr_rx_notch
       .notch_adapt_sum_q_p4    (sum_p4.q),
       .notch_adapt_estimate_i_q(estimate_q.i),
       .notch_adapt_estimate_q_q(estimate_q.q),
-      .cond_adapt_find_allow   (cond_notch_find_allow),
-      .adapt_notch_track_q     (track_q),
+      .search_adapt_find_q     (search_notch_find_q),
+      .search_adapt_bin_q      (search_notch_bin_q),
+      .adapt_notch_state_q     (state_q),
       .adapt_notch_settle_q    (settle_q),
       .adapt_notch_restart_q   (notch_cond_restart_q),
       .adapt_notch_frequency_q (frequency_q),
@@ -178,49 +184,13 @@ module mnr_rx_notch
     end
   end
 
-  // Look up the phasors, folding the quarter turn
-  function automatic phasor_t lookup(input logic [NOTCH_TABLE_INDEX_WIDTH-1:0] index);
-    logic [QUARTER_WIDTH-1:0] entry;
-    logic signed [NOTCH_TABLE_WIDTH-1:0] cos_value, sin_value;
-    entry = index[QUARTER_WIDTH-1:0];
-    cos_value = NOTCH_COS_TABLE[entry];
-    sin_value = NOTCH_SIN_TABLE[entry];
-    unique case (index[NOTCH_TABLE_INDEX_WIDTH-1-:2])
-      2'd0: return '{cos: cos_value, sin: sin_value};
-      2'd1: return '{cos: -sin_value, sin: cos_value};
-      2'd2: return '{cos: -cos_value, sin: -sin_value};
-      default: return '{cos: sin_value, sin: -cos_value};
-    endcase
-  endfunction
-
-  // Hold lane 2 of the last valid searching record
-  mnr_notch_iq_t previous_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      previous_q <= '0;
-    end else if (!enable_p[1] || !cfg.enable || track_p[1]) begin
-      previous_q <= '0;
-    end else if (&valid_p[1]) begin
-      previous_q <= input_p[1][NUM_LANES-1];
-    end
-  end
-
-  // Load the phasors, or the earlier samples while searching
-  // A searching notch has no estimate, so the mixer is free to form the lag product of every lane
-  // with the sample before it, and the phasors that reach the remodulation are multiplied by zero.
-  phasor_t phasor_p[2:5][NUM_LANES];
+  // Look up the phasors
+  mnr_notch_phasor_t phasor_p[2:5][NUM_LANES];
 
   always_ff @(posedge clk) begin
     if (enable_p[1]) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (track_p[1]) begin
-          phasor_p[2][lane] <= lookup(index_p1[lane]);
-        end else if (lane == 0) begin
-          phasor_p[2][lane] <= '{cos: previous_q.i, sin: previous_q.q};
-        end else begin
-          phasor_p[2][lane] <= '{cos: input_p[1][lane-1].i, sin: input_p[1][lane-1].q};
-        end
+        phasor_p[2][lane] <= notch_phasor(index_p1[lane]);
       end
     end
     for (int stage = 3; stage <= 5; stage++) begin
@@ -326,6 +296,15 @@ module mnr_rx_notch
       remod_p6[lane].q_cos <= mantissa_q_p5 * phasor_p[5][lane].cos;
     end
     exponent_p6 <= exponent_p5;
+  end
+
+  // Report whether each record was taken while searching
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notch_search_open_p7 <= 1'b0;
+    end else begin
+      notch_search_open_p7 <= enable_p[6] && open_p[6];
+    end
   end
 
   // Subtract, round and saturate

@@ -6,6 +6,10 @@ rtl/lib/mnr_cordic_stage.sv
 rtl/lib/mnr_cordic.sv
 rtl/rx/mnr_rx_notch_adapt.sv
 rtl/rx/mnr_rx_notch.sv
+rtl/rx/mnr_rx_notch_fft_stage.sv
+rtl/rx/mnr_rx_notch_fft.sv
+rtl/rx/mnr_rx_notch_search.sv
+rtl/rx/mnr_rx_notch_pair.sv
 rtl/rx/mnr_rx_cond.sv
 rtl/rx/mnr_rx_derot.sv
 rtl/rx/mnr_rx_label.sv
@@ -15,6 +19,9 @@ rtl/rx/mnr_rx_agc.sv
 rtl/checkers/mnr_cordic_chk.sv
 rtl/checkers/mnr_rx_notch_chk.sv
 rtl/checkers/mnr_rx_notch_adapt_chk.sv
+rtl/checkers/mnr_rx_notch_fft_stage_chk.sv
+rtl/checkers/mnr_rx_notch_search_chk.sv
+rtl/checkers/mnr_rx_notch_pair_chk.sv
 rtl/checkers/mnr_rx_cond_chk.sv
 rtl/checkers/mnr_rx_derot_chk.sv
 rtl/checkers/mnr_rx_label_chk.sv

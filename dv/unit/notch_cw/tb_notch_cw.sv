@@ -14,7 +14,12 @@ module tb_notch_cw;
   localparam real PI = 3.14159265358979323846;
   localparam real DEPTH_TARGET_DB = 30.0;
   localparam int FIND_LIMIT = 1200;
+  // A tone that starts just after a search window began waits for the next window, which starts
+  // at most 699 records later and tracks 874 records after its start.
+  localparam int LATE_FIND_LIMIT = 1600;
   localparam real LOSS_LIMIT_DB = 0.2;
+  localparam int FIND_LEVEL = 80;
+  localparam int LOSE_LEVEL = 32;
 
   typedef struct {
     real i;
@@ -23,73 +28,53 @@ module tb_notch_cw;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  mnr_notch_cfg_t cfg_first, cfg_second;
-  logic first_enable, second_enable, freeze;
+  mnr_notch_cfg_t [1:0] cfg;
+  logic enable, freeze;
   logic [NUM_LANES-1:0] first_valid;
   mnr_notch_iq_t [NUM_LANES-1:0] first_samples;
   logic [NUM_LANES-1:0] first_out_valid, second_out_valid;
   mnr_notch_iq_t [NUM_LANES-1:0] first_out, second_out;
+  logic [1:0] found, restart_request;
+  logic [1:0][NOTCH_FREQUENCY_WIDTH-1:0] frequency;
   logic first_found, second_found;
   logic first_restart, second_restart;
   logic [NOTCH_FREQUENCY_WIDTH-1:0] first_frequency, second_frequency;
 
-  mnr_rx_notch u_first (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cfg                   (cfg_first),
-      .cond_notch_enable_p0  (first_enable),
-      .cond_notch_freeze_p0  (freeze),
-      .cond_notch_find_allow (1'b1),
-      .cond_notch_valid_p0   (first_valid),
-      .cond_notch_sample_p0  (first_samples),
-      .notch_cond_valid_p7   (first_out_valid),
-      .notch_cond_sample_p7  (first_out),
-      .notch_cond_restart_q  (first_restart),
-      .notch_host_found_q    (first_found),
-      .notch_host_frequency_q(first_frequency)
+  mnr_rx_notch_pair u_pair (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .cond_pair_enable_p0  (enable),
+      .cond_pair_freeze     (freeze),
+      .cond_pair_valid_p0   (first_valid),
+      .cond_pair_sample_p0  (first_samples),
+      .pair_cond_valid_p14  (second_out_valid),
+      .pair_cond_sample_p14 (second_out),
+      .pair_cond_restart_q  (),
+      .pair_host_found_q    (found),
+      .pair_host_frequency_q(frequency)
   );
 
-  mnr_rx_notch u_second (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cfg                   (cfg_second),
-      .cond_notch_enable_p0  (second_enable),
-      .cond_notch_freeze_p0  (freeze),
-      .cond_notch_find_allow (first_held[NOTCH_WINDOW_LOG2+1] || !cfg_first.enable),
-      .cond_notch_valid_p0   (first_out_valid),
-      .cond_notch_sample_p0  (first_out),
-      .notch_cond_valid_p7   (second_out_valid),
-      .notch_cond_sample_p7  (second_out),
-      .notch_cond_restart_q  (second_restart),
-      .notch_host_found_q    (second_found),
-      .notch_host_frequency_q(second_frequency)
-  );
+  // Probe the output of the first notch and the request of each notch
+  assign first_out_valid = u_pair.middle_valid;
+  assign first_out = u_pair.middle_sample;
+  assign restart_request = u_pair.restart;
+  assign first_found = found[0];
+  assign second_found = found[1];
+  assign first_restart = restart_request[0];
+  assign second_restart = restart_request[1];
+  assign first_frequency = frequency[0];
+  assign second_frequency = frequency[1];
 
   always #1.5 clk = ~clk;
 
-
-  // Clocks for which the first notch has held its tone, as the conditioning unit counts them
-  logic [NOTCH_WINDOW_LOG2+1:0] first_held;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_held <= '0;
-    end else if (!first_found) begin
-      first_held <= '0;
-    end else if (!first_held[NOTCH_WINDOW_LOG2+1]) begin
-      first_held <= first_held + 1'b1;
-    end
-  end
-
-  // Models and their expected outputs by clock
-  notch_model models[2];
+  // Model and the expected outputs by clock
+  notch_pair_model model;
   model_iq_t expected[2][RING][NUM_LANES];
   bit [NUM_LANES-1:0] expected_valid[2][RING];
-  bit enable_history[RING];
   longint clock_count;
   int errors;
   bit release_reset;
-  int model_held;
 
   // Stimulus of the running scenario
   string scenario;
@@ -98,7 +83,8 @@ module tb_notch_cw;
   real tone_drift[MAX_TONES];
   longint tone_on[MAX_TONES], tone_off[MAX_TONES];
   real noise_sigma;
-  bit pulses, sparse, full_scale, random_valid, random_gaps, random_freeze;
+  bit pulses, sparse, multipath, full_scale, random_valid, random_gaps, random_freeze;
+  int code[31];
   longint pulse_at;
   longint sample_index, scenario_clock;
 
@@ -180,6 +166,27 @@ module tb_notch_cw;
           lanes[lane].i = 0;
           lanes[lane].q = 0;
         end
+      end else if (multipath) begin
+        // A noiseless L = 31 preamble through two paths, the earlier one 2 samples ahead at
+        // 0.7 and 0.137 turn, which the former lag rule took for a tone
+        int shape[7] = '{-8, 0, 38, 63, 38, 0, -8};
+        real angle = 2.0 * PI * 0.137;
+        real value_i = 0.0, value_q = 0.0;
+        for (int path = 0; path < 2; path++) begin
+          longint position = sample_index + (path == 0 ? 0 : 2);
+          int offset = int'(position % 8);
+          int chip = int'((position / 8) % 31);
+          if (offset < 7) begin
+            if (path == 0) begin
+              value_i += real'(code[chip] * shape[offset]);
+            end else begin
+              value_i += 0.7 * $cos(angle) * real'(code[chip] * shape[offset]);
+              value_q += 0.7 * $sin(angle) * real'(code[chip] * shape[offset]);
+            end
+          end
+        end
+        lanes[lane].i = round_sample(value_i);
+        lanes[lane].q = round_sample(value_q);
       end else if (pulses) begin
         // Shaped pulses every eight samples, as the transmitter sends them
         int shape[7] = '{-8, 0, 38, 63, 38, 0, -8};
@@ -200,8 +207,8 @@ module tb_notch_cw;
 
   // Replay one part through one notch with the model's phasors and states
   function automatic complex_t replay_lane(int notch, complex_t x, int lane);
-    real c = real'(notch_model::cos_table[models[notch].last_index[lane]]);
-    real s = real'(notch_model::sin_table[models[notch].last_index[lane]]);
+    real c = real'(notch_pair_model::cos_table[model.last_index[notch][lane]]);
+    real s = real'(notch_pair_model::sin_table[model.last_index[notch][lane]]);
     complex_t d;
     d.i = x.i * c + x.q * s;
     d.q = x.q * c - x.i * s;
@@ -210,10 +217,10 @@ module tb_notch_cw;
 
   function automatic void replay(int notch, complex_t x[PARTS][NUM_LANES],
                                  output complex_t y[PARTS][NUM_LANES], input bit running);
-    real scale = real'(longint'(1) << models[notch].mu_shift);
+    real scale = real'(longint'(1) << model.mu_shift);
     for (int part = 0; part < PARTS; part++) begin
       complex_t sum = '{0.0, 0.0};
-      if (!running || !models[notch].last_track) begin
+      if (!running || !model.last_track[notch]) begin
         replay_estimate[notch][part] = '{0.0, 0.0};
         y[part] = x[part];
         continue;
@@ -226,8 +233,8 @@ module tb_notch_cw;
       replay_estimate[notch][part].i += (16.0 * sum.i - 3.0 * replay_estimate[notch][part].i) / scale;
       replay_estimate[notch][part].q += (16.0 * sum.q - 3.0 * replay_estimate[notch][part].q) / scale;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        real c = real'(notch_model::cos_table[models[notch].last_index[lane]]);
-        real s = real'(notch_model::sin_table[models[notch].last_index[lane]]);
+        real c = real'(notch_pair_model::cos_table[model.last_index[notch][lane]]);
+        real s = real'(notch_pair_model::sin_table[model.last_index[notch][lane]]);
         real r_i = replay_estimate[notch][part].i / 256.0;
         real r_q = replay_estimate[notch][part].q / 256.0;
         y[part][lane].i = x[part][lane].i - (r_i * c - r_q * s) / 256.0;
@@ -264,19 +271,19 @@ module tb_notch_cw;
                ));
         end
       end
-      if (restart_seen !== models[notch].status_restart) begin
-        fail($sformatf("notch %0d restart %b, model %b", notch, restart_seen,
-                       models[notch].status_restart));
+      if (restart_seen !== model.status_restart[notch]) begin
+        fail($sformatf(
+             "notch %0d restart %b, model %b", notch, restart_seen, model.status_restart[notch]));
       end
-      if (found_seen !== models[notch].status_track ||
-          frequency_seen !== NOTCH_FREQUENCY_WIDTH'(models[notch].status_frequency)) begin
+      if (found_seen !== model.status_track[notch] ||
+          frequency_seen !== NOTCH_FREQUENCY_WIDTH'(model.status_frequency[notch])) begin
         fail($sformatf(
              "notch %0d status %b %0d, model %b %0d",
              notch,
              found_seen,
              frequency_seen,
-             models[notch].status_track,
-             models[notch].status_frequency
+             model.status_track[notch],
+             model.status_frequency[notch]
              ));
       end
     end
@@ -284,7 +291,7 @@ module tb_notch_cw;
 
   // Run one clock: drive the inputs, run the models and the replay, check the outputs
   task automatic cycle(bit enable_in, bit freeze_in);
-    model_iq_t lanes[NUM_LANES], first_in[NUM_LANES], outputs[NUM_LANES];
+    model_iq_t lanes[NUM_LANES];
     bit [NUM_LANES-1:0] lane_valid;
     complex_t first_parts[PARTS][NUM_LANES], second_parts[PARTS][NUM_LANES];
     int slot, out_slot;
@@ -305,33 +312,22 @@ module tb_notch_cw;
     make_samples(lanes);
     lane_valid = '1;
     if (random_valid && $urandom_range(3) == 0) lane_valid = NUM_LANES'($urandom_range(7));
-    enable_history[slot] = enable_in;
-    second_in = enable_history[(slot+RING-NOTCH_LATENCY)%RING];
-    first_enable = enable_in;
-    second_enable = second_in;
+    enable = enable_in;
     freeze = freeze_in;
     first_valid = lane_valid;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       first_samples[lane].i = NOTCH_DATA_WIDTH'(lanes[lane].i);
       first_samples[lane].q = NOTCH_DATA_WIDTH'(lanes[lane].q);
-      first_in[lane].i = longint'(first_out[lane].i);
-      first_in[lane].q = longint'(first_out[lane].q);
     end
 
-    // First notch
-    models[0].run_clock(enable_in, &lane_valid, freeze_in, 1'b1, lanes, outputs);
-    expected_valid[0][out_slot] = enable_in ? lane_valid : '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      expected[0][out_slot][lane] = enable_in ? outputs[lane] : '{0, 0};
-    end
-
-    // Second notch on the first one's output of this clock
-    models[1].run_clock(second_in, &first_out_valid, freeze_in,
-                        model_held >= 512 || !models[0].enable, first_in, outputs);
-    model_held = models[0].status_track ? (model_held >= 512 ? 512 : model_held + 1) : 0;
-    expected_valid[1][out_slot] = second_in ? first_out_valid : '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      expected[1][out_slot][lane] = second_in ? outputs[lane] : '{0, 0};
+    // Both notches and their search, each notch on the record that enters it in this clock
+    model.run_clock(enable_in, lane_valid, freeze_in, lanes);
+    second_in = model.second_enable;
+    for (int notch = 0; notch < 2; notch++) begin
+      expected_valid[notch][out_slot] = model.out_valid[notch];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        expected[notch][out_slot][lane] = model.out[notch][lane];
+      end
     end
     check_clock();
 
@@ -361,17 +357,27 @@ module tb_notch_cw;
       end
     end
     for (int notch = 0; notch < 2; notch++) begin
-      if (models[notch].status_track) begin
+      if (model.status_track[notch]) begin
         found_clocks[notch]++;
         if (found_at[notch] < 0) found_at[notch] = scenario_clock;
       end
-      if (models[notch].status_restart) begin
+      if (model.status_restart[notch]) begin
         restarts[notch]++;
         restart_at[notch] = scenario_clock;
       end
     end
     scenario_clock++;
   endtask
+
+  // Set the model to the configuration of the design
+  function automatic void configure_model();
+    model.mu_shift   = 6;
+    model.freq_shift = 8;
+    model.find_level = FIND_LEVEL;
+    model.lose_level = LOSE_LEVEL;
+    model.enable[0]  = 1'b1;
+    model.enable[1]  = 1'b1;
+  endfunction
 
   // Start a scenario with both notches restarted
   task automatic start(string name, bit enable_first = 1'b1, bit enable_second = 1'b1);
@@ -380,6 +386,7 @@ module tb_notch_cw;
     noise_sigma = 4.0;
     pulses = 0;
     sparse = 0;
+    multipath = 0;
     pulse_at = -1;
     full_scale = 0;
     random_valid = 0;
@@ -392,10 +399,10 @@ module tb_notch_cw;
       tone_phase[tone] = 2.0 * PI * real'($urandom) / 4294967296.0;
     end
     repeat (2 * NOTCH_LATENCY + 2) cycle(1'b0, 1'b0);
-    cfg_first.enable  = enable_first;
-    cfg_second.enable = enable_second;
-    models[0].enable  = enable_first;
-    models[1].enable  = enable_second;
+    cfg[0].enable   = enable_first;
+    cfg[1].enable   = enable_second;
+    model.enable[0] = enable_first;
+    model.enable[1] = enable_second;
     cycle(1'b0, 1'b0);
     sample_index = 0;
     scenario_clock = 0;
@@ -460,33 +467,31 @@ module tb_notch_cw;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("[tb_notch_cw] seed %0d", seed);
-    models[0] = new();
-    models[1] = new();
-    for (int notch = 0; notch < 2; notch++) begin
-      models[notch].mu_shift   = 6;
-      models[notch].freq_shift = 8;
-      models[notch].find_level = 205;
-      models[notch].lose_level = 192;
+    begin
+      bit [4:0] state = '1;
+      for (int chip = 0; chip < 31; chip++) begin
+        code[chip] = state[4] ? 1 : -1;
+        state = {state[3:0], state[4] ^ state[2]};
+      end
     end
-    cfg_first = '{
+    model = new();
+    configure_model();
+    cfg[0] = '{
         enable: 1'b1,
         mu_shift: 4'd6,
         freq_shift: 4'd8,
-        find_level: 8'd205,
-        lose_level: 8'd192
+        find_level: 8'(FIND_LEVEL),
+        lose_level: 8'(LOSE_LEVEL)
     };
-    cfg_second = cfg_first;
-    first_enable = 0;
-    second_enable = 0;
+    cfg[1] = cfg[0];
+    enable = 0;
     freeze = 0;
     first_valid = '0;
     first_samples = '0;
     clock_count = 0;
     errors = 0;
     release_reset = 0;
-    model_held = 0;
     for (int slot = 0; slot < RING; slot++) begin
-      enable_history[slot] = 0;
       expected_valid[0][slot] = '0;
       expected_valid[1][slot] = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -532,7 +537,9 @@ module tb_notch_cw;
     measure_end   = 12000;
     repeat (12000) cycle(1'b1, 1'b0);
     $display("[tb_notch_cw]   found at clock %0d, depth %.1f dB", found_at[0], depth(0));
-    if (found_at[0] < 6000 || found_at[0] > 6000 + FIND_LIMIT) fail("late tone not found in time");
+    if (found_at[0] < 6000 || found_at[0] > 6000 + LATE_FIND_LIMIT) begin
+      fail("late tone not found in time");
+    end
     if (depth(0) < DEPTH_TARGET_DB) fail("late tone depth below target");
 
     // Two tones, one per notch
@@ -549,6 +556,29 @@ module tb_notch_cw;
     if (depth(0) < DEPTH_TARGET_DB || depth(1) < DEPTH_TARGET_DB)
       fail("two-tone depth below target");
 
+    // Two tones of equal power, one per notch
+    start("two equal tones");
+    noise_sigma = 2.0;
+    add_tone(30.0, 2.0 * PI * 0.11);
+    add_tone(30.0, -2.0 * PI * 0.14);
+    measure_start = 6000;
+    measure_end   = 12000;
+    repeat (12000) cycle(1'b1, 1'b0);
+    begin
+      real first_reported, second_reported;
+      first_reported  = 2.0 * PI * real'($signed(first_frequency)) / 65536.0;
+      second_reported = 2.0 * PI * real'($signed(second_frequency)) / 65536.0;
+      $display(
+          "[tb_notch_cw]   found at %0d and %0d, %.4f and %.4f rad, depths %.1f dB and %.1f dB",
+          found_at[0], found_at[1], first_reported, second_reported, depth(0), depth(1));
+      if (found_at[0] < 0 || found_at[1] < 0) fail("equal tones not both found");
+      if (first_reported - second_reported < 0.1 && second_reported - first_reported < 0.1) begin
+        fail("both notches on one tone");
+      end
+      if (depth(0) < DEPTH_TARGET_DB || depth(1) < DEPTH_TARGET_DB)
+        fail("equal-tone depth below target");
+    end
+
     // Clean inputs never find a tone
     start("white noise");
     repeat (10000) cycle(1'b1, 1'b0);
@@ -560,6 +590,12 @@ module tb_notch_cw;
     repeat (10000) cycle(1'b1, 1'b0);
     $display("[tb_notch_cw]   found in %0d and %0d clocks", found_clocks[0], found_clocks[1]);
     if (found_clocks[0] != 0 || found_clocks[1] != 0) fail("tone found in clean pulses");
+
+    start("two-path preamble");
+    multipath = 1;
+    repeat (10000) cycle(1'b1, 1'b0);
+    $display("[tb_notch_cw]   found in %0d and %0d clocks", found_clocks[0], found_clocks[1]);
+    if (found_clocks[0] != 0 || found_clocks[1] != 0) fail("tone found in a two-path preamble");
 
     start("sparse pulses and silence");
     sparse = 1;
@@ -574,16 +610,17 @@ module tb_notch_cw;
     begin
       real reported;
       reported = 2.0 * PI * real'($signed(first_frequency)) / 65536.0;
-      $display(
-          "[tb_notch_cw]   found at %0d, restart at %0d, %0d restarts, frequency %.4f rad",
-          found_at[0], restart_at[0], restarts[0], reported);
-      if (found_at[0] < 3000 || found_at[0] > 3000 + FIND_LIMIT) fail("frozen tone not found");
+      $display("[tb_notch_cw]   found at %0d, restart at %0d, %0d restarts, frequency %.4f rad",
+               found_at[0], restart_at[0], restarts[0], reported);
+      if (found_at[0] < 3000 || found_at[0] > 3000 + LATE_FIND_LIMIT) begin
+        fail("frozen tone not found");
+      end
       if (restarts[0] != 1 || restart_at[0] != found_at[0] + NOTCH_SETTLE_RECORDS)
         fail("no single restart request at the end of the settling");
       if (restarts[1] != 0) fail("second notch asked for a restart");
     end
     measure_start = scenario_clock;
-    measure_end = scenario_clock + 4000;
+    measure_end   = scenario_clock + 4000;
     repeat (4000) cycle(1'b1, 1'b1);
     $display("[tb_notch_cw]   depth after the restart %.1f dB", depth(0));
     if (depth(0) < DEPTH_TARGET_DB) fail("frozen tone depth below target");
@@ -633,20 +670,11 @@ module tb_notch_cw;
     repeat (3000) cycle(1'b1, 1'b0);
     @(negedge clk);
     rst_n = 1'b0;
-    first_enable = 1'b0;
-    second_enable = 1'b0;
+    enable = 1'b0;
     release_reset = 1'b1;
-    models[0] = new();
-    models[1] = new();
-    for (int notch = 0; notch < 2; notch++) begin
-      models[notch].mu_shift = 6;
-      models[notch].freq_shift = 8;
-      models[notch].find_level = 205;
-      models[notch].lose_level = 192;
-      models[notch].enable = 1'b1;
-    end
+    model = new();
+    configure_model();
     for (int slot = 0; slot < RING; slot++) begin
-      enable_history[slot] = 0;
       expected_valid[0][slot] = '0;
       expected_valid[1][slot] = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -656,7 +684,6 @@ module tb_notch_cw;
     end
     found_at = '{-1, -1};
     scenario_clock = 0;
-    model_held = 0;
     repeat (3000) cycle(1'b1, 1'b0);
     if (found_at[0] < 0) fail("tone not found after reset");
 

@@ -305,8 +305,8 @@ module mnr_rx_cond
   logic [1:0] notch_found;
   logic [1:0][NOTCH_FREQ_WIDTH-1:0] notch_frequency;
 
-  if (NOTCHES != 2) begin : g_notches_check
-    $error("mnr_rx_cond: the notch pair holds exactly two notches");
+  if (NOTCHES < 1 || NOTCHES > 2) begin : g_notches_check
+    $error("mnr_rx_cond: the notch pair holds one or two notches");
   end
 
   always_comb begin
@@ -323,7 +323,9 @@ module mnr_rx_cond
     end
   end
 
-  mnr_rx_notch_pair u_notches (
+  mnr_rx_notch_pair #(
+      .NOTCHES(NOTCHES)
+  ) u_notches (
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg                  (notch_cfg),

@@ -3,7 +3,9 @@
 module mnr_rx_notch_pair
   import mnr_pkg::*;
   import mnr_rx_notch_pkg::*;
-(
+#(
+    parameter int NOTCHES = 2
+) (
     input logic                 clk,
     input logic                 rst_n,
     input mnr_notch_cfg_t [1:0] cfg,
@@ -76,24 +78,35 @@ module mnr_rx_notch_pair
       .notch_host_frequency_q(pair_host_frequency_q[0])
   );
 
-  mnr_rx_notch u_second (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cfg                   (cfg[1]),
-      .cond_notch_enable_p0  (enable_p[NOTCH_LATENCY]),
-      .cond_notch_freeze_p0  (cond_pair_freeze),
-      .cond_notch_valid_p0   (middle_valid),
-      .cond_notch_sample_p0  (middle_sample),
-      .search_notch_find_q   (find[1]),
-      .search_notch_bin_q    (bin),
-      .notch_cond_valid_p7   (pair_cond_valid_p14),
-      .notch_cond_sample_p7  (pair_cond_sample_p14),
-      .notch_search_open_p7  (open_record[1]),
-      .notch_search_open_q   (open_state[1]),
-      .notch_cond_restart_q  (restart[1]),
-      .notch_host_found_q    (pair_host_found_q[1]),
-      .notch_host_frequency_q(pair_host_frequency_q[1])
-  );
+  // The layout runs of the conditioning unit build it with one notch to save time
+  if (NOTCHES > 1) begin : g_second
+    mnr_rx_notch u_second (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .cfg                   (cfg[1]),
+        .cond_notch_enable_p0  (enable_p[NOTCH_LATENCY]),
+        .cond_notch_freeze_p0  (cond_pair_freeze),
+        .cond_notch_valid_p0   (middle_valid),
+        .cond_notch_sample_p0  (middle_sample),
+        .search_notch_find_q   (find[1]),
+        .search_notch_bin_q    (bin),
+        .notch_cond_valid_p7   (pair_cond_valid_p14),
+        .notch_cond_sample_p7  (pair_cond_sample_p14),
+        .notch_search_open_p7  (open_record[1]),
+        .notch_search_open_q   (open_state[1]),
+        .notch_cond_restart_q  (restart[1]),
+        .notch_host_found_q    (pair_host_found_q[1]),
+        .notch_host_frequency_q(pair_host_frequency_q[1])
+    );
+  end else begin : g_single
+    assign pair_cond_valid_p14 = middle_valid;
+    assign pair_cond_sample_p14 = middle_sample;
+    assign open_record[1] = 1'b0;
+    assign open_state[1] = 1'b0;
+    assign restart[1] = 1'b0;
+    assign pair_host_found_q[1] = 1'b0;
+    assign pair_host_frequency_q[1] = '0;
+  end
 
   assign pair_cond_restart_q = |restart;
 

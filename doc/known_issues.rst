@@ -350,15 +350,15 @@ Weaknesses
        parameters. Its full size needs PNR_PARAMS_mnr_rx_fp= on the command
        line, which the first-path area figure uses.
      - syn/Makefile
-   * - A tone must stand about 8.5 dB above the rest of the window to be
-       found (NOTCH_FIND 224). Two strong paths 1 to 3 samples apart with
-       different phases in a noiseless channel can pass NOTCH_FIND, a DC
-       offset not yet removed can be found as a tone, the lose rule still
-       uses lanes 1 and 0 only, and the settle count of 1,024 records was run
-       only at NOTCH_MU 6. The notch model's freeze timing is an
-       approximation.
-     - Unit test notch_cw, top-level notch_file, Notches section of the
-       specification
+   * - A tone is found when its pair of FFT bins holds NOTCH_FIND / 256 of
+       the power (0.31 at reset), so a tone more than about 2 dB below the
+       rest of the input, other tones included, waits until a stronger one
+       is removed. Noiseless two-path pulse trains reached 0.23 in the draws
+       that set the level, so a stronger comb has less margin. A DC offset
+       not yet removed can be found as a tone in bin 0. Notch 0 that searches
+       again while notch 1 tracks sees the tone of notch 1 and can take it
+       too. The settle count of 1,024 records was run only at NOTCH_MU 6.
+     - Unit test notch_cw, Notches section of the specification
    * - The correlator's label delay is rated for 8 irregular events (skip,
        repeat, jump, enable) per correlator latency.
      - Unit test corr_random

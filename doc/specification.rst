@@ -416,8 +416,8 @@ both. Notch 0 takes the requantized samples, and notch 1 takes the output of
 notch 0. A notch mixes its input down with its own NCO, low-pass filters the
 sum of the three mixed lanes to estimate the complex amplitude of a tone at
 the NCO frequency, and subtracts that estimate, mixed back up, from every lane.
-The search engine looks for a tone in the spectrum of the input of notch 1,
-averaged over eight blocks of 64 samples. When one bin pair holds a large
+The search engine looks for a tone in a running average of the spectra of
+64-sample blocks of the input of notch 1. When one bin pair holds a large
 enough part of the power, the notch that the search served tunes its NCO to
 the bin, measures the remaining offset with its own mixer, and then tracks the
 tone by steering the NCO with the phase advance of the estimate. A tracking
@@ -501,17 +501,15 @@ a record is decided when the record enters notch 1:
 
 A searching notch 0 passes its samples unchanged, so the engine sees its input.
 A notch 1 target sees the input with the tone of notch 0 removed, and the wait
-of 512 clocks keeps notch 0 settling on a new tone out of the window.
+of 512 clocks keeps notch 0 settling on a new tone out of the run.
 
-While the engine is idle, a valid record with a target starts a window, and
-its number is w. The window holds eight blocks. Block b (0 to 7) starts at
-record w + 67b, and its sample n (0 to 63) is lane (n mod 3) of record
-w + 67b + (n div 3), so a block takes 22 records and its last one gives lane 0
-only. The last record of the window is e = w + 490. The window ends without a
-decision at the first record from w to e whose target differs from that of
-record w, or at the first record of a block that is not valid. The engine is
-then idle, and that record can start the next window. Records between blocks
-need not be valid.
+While the engine is idle, a valid record with a target starts a run, and its
+number is w. The run takes block b (0, 1, 2 and so on) from record w + 67b,
+and its sample n (0 to 63) is lane (n mod 3) of record w + 67b + (n div 3), so
+a block takes 22 records and its last one gives lane 0 only. The run ends at
+the first record whose target differs from that of record w, or at the first
+record of a block that is not valid. The engine is then idle, and that record
+can start the next run. Records between blocks need not be valid.
 
 Each block is transformed by a 64-point decimation-in-frequency FFT in six
 stages. The words are 12-bit signed per component, and the input of stage 0
@@ -526,30 +524,36 @@ y_(g+t) and y_(g+t+h), with z = y_(g+t) - y_(g+t+h), and writes
 
 After stage 5, y_m is bin X_k with k the six bits of m in reverse order, and
 X_k is close to (1/64) times the sum over n of 8 x_n exp(-2 pi sqrt(-1) nk / 64).
-Every component stays within +/-1,500, so the words never wrap. The bin power is
-T_k = sum over the eight blocks of (X_k,I^2 + X_k,Q^2), and the window power
-is E = sum over k of T_k. Both stay below 2^25, and E is close to the sum of
-I^2 + Q^2 over the 512 samples.
+Every component stays within +/-1,500, so the words never wrap. After block b
+the bin sums are
 
+- T_k = T_k - (T_k >> 3) + X_k,I^2 + X_k,Q^2, with T_k = 0 before block 0,
+
+and the power sum is E = sum over k of T_k. Both stay below 2^25, and E is
+close to the sum of I^2 + Q^2 over the blocks of the run, each block weighted
+down by 7/8 for every later block.
+
+The engine decides on the sums after every block b from block 5 on. The
+decision clock of block b is the clock in which record d = w + 67b + 160 enters
+notch 1, and the decision is made when the run still holds at record d - 1.
 The decision takes the pair sums U_k = T_k + T_((k+1) mod 64). Let k* be the
 smallest k with the largest U_k, and let the bin c be k* when
-T_k* >= T_((k*+1) mod 64), otherwise (k* + 1) mod 64. The window holds a tone
+T_k* >= T_((k*+1) mod 64), otherwise (k* + 1) mod 64. The sums hold a tone
 when
 
 - E >= 2048, and
 - 256 U_k* >= NOTCH_FIND E.
 
-The decision clock is the clock in which record e + 208 enters notch 1. From
-record e + 209 on, the engine is idle again, so windows never overlap. A window
-with a tone makes its target tune. For notch 1 the tuning starts at record
-e + 209, and for notch 0 at record e + 216, which are the first records to
+A decision with a tone ends the run in its decision clock, the record of that
+clock starts no run, and the target tunes. For notch 1 the tuning starts at
+record d + 1, and for notch 0 at record d + 8, which are the first records to
 enter each notch after the decision clock.
 
 Tune
 """"
 
 Let j be the first tuning record. From record j on, F = c 2^26, and P keeps
-running. Records j to j + 127 form eight groups of 16 records. Each group sums
+running. Records j to j + 63 form eight groups of 8 records. Each group sums
 D over its valid records, and an invalid record adds nothing. With V_g the
 group sum of group g shifted right by 8 (13-bit signed per component), the lag
 sum is
@@ -560,9 +564,9 @@ sum is
 both 28-bit signed. Z is shifted right by max(0, n - 15), where n is the
 bit length of v(Z_I) OR v(Z_Q), and the CORDIC steps of the receive control
 guide with an input width of 16 bits give its angle A in 2^-16 turn, which is
-the phase advance of the mixed tone over 48 samples. From record j + 168 on,
-the notch tracks with F = (c 2^26 + ((5461 A) >>> 2)) mod 2^32. The tone lies
-within half a bin of c, so A stays inside +/-0.4 turn and does not wrap.
+the phase advance of the mixed tone over 24 samples. From record j + 104 on,
+the notch tracks with F = (c 2^26 + ((10923 A) >>> 2)) mod 2^32. The tone lies
+within half a bin of c, so A stays inside +/-0.2 turn and does not wrap.
 
 Track and lose
 """"""""""""""
@@ -586,21 +590,21 @@ of the tone with NOTCH_LOSE / 256 of the power of the input.
    * - Event
      - Rule
    * - Find
-     - A window of the search engine holds a tone. Its target tunes as given
-       under Search and tracks from record j + 168, where j is its first
+     - A decision of the search engine finds a tone. Its target tunes as given
+       under Search and tracks from record j + 104, where j is its first
        tuning record.
    * - Lose
      - A tracking window without its tone closes at record k, and record k was
        taken with the freeze input low. From record k + 15 on, the notch
        searches. F keeps its value.
    * - Settle
-     - A find whose last tuning record (j + 127) was taken with the freeze
-       input high. Records j + 168 to j + 1191 (1,024 records) steer as if the
+     - A find whose last tuning record (j + 63) was taken with the freeze
+       input high. Records j + 104 to j + 1127 (1,024 records) steer as if the
        freeze input were low. A lose ends the settling.
    * - Restart request
-     - The last settling record (j + 1191) was taken with the freeze input
+     - The last settling record (j + 1127) was taken with the freeze input
        high. The notch requests a restart in the clock in which record
-       j + 1192 enters it.
+       j + 1128 enters it.
 
 A record is taken with the freeze input high when the freeze level is high in
 the clock in which the record enters the notch. The receive controller holds
@@ -608,7 +612,7 @@ freeze high from a detection until the end of the reception, and a
 reacquisition lowers it again. The notches therefore behave as follows.
 
 - During acquisition they search, find and follow tones freely. A tone that
-  dominates the input from the enable on is tracked by notch 0 from record 874,
+  dominates the input from the enable on is tracked by notch 0 from record 607,
   and the estimate settles within about 2^mu clocks. A second tone is searched
   for by notch 1 once notch 0 has tracked for 512 clocks.
 - During the coherent accumulation of the channel estimate, the sequence and
@@ -653,20 +657,22 @@ bits of F (FREQUENCY), which is the tone frequency in 2^-16 of the sample rate,
 signed. A tuning notch reports FOUND low and the frequency of its bin.
 
 The statistic 256 U_k* / E was measured with this fixed-point rule on random
-draws. Noiseless pulse trains of a maximal-length preamble through two paths
-(the first path 0 to 6 dB down and 1 to 4 samples earlier, random phases,
-peaks of 50 to 100) stay below 0.24 (60) in 800 draws each for L = 31 and 63
-and 1,200 draws for L = 127, and a single path stays below 0.13. White noise
-gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power, so
-two equal tones 20 dB above white noise give 0.40 to 0.99 (0.49 at +0.11 and
--0.14 of the sample rate), and one tone 3 dB above white noise gives at least
-0.35. The reset NOTCH_FIND is 80 (0.31), so a tone
-is found when it holds at least about 0.39 of the input power, other tones
-included. On the lose side, a notch that tracks one of two equal tones 20 dB
-above the noise measures 768 (u_I^2 + u_Q^2) / W at 122 to 130, a tone alone
-reaches 254, and white noise alone stays below 3. The reset NOTCH_LOSE is 32
-(0.125), which keeps one of two equal tones and stays below the find level,
-so a tone that was just found is not lost.
+draws of 40 blocks each, at every decision from block 5 on. Noiseless pulse
+trains of a maximal-length preamble through two paths (the first path 0 to
+6 dB down and 1 to 4 samples earlier, random phases, peaks of 50 to 100)
+stayed below 0.25 (64) in 5,250 decisions each for L = 31, 63 and 127. White
+noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power,
+so two equal tones 20 dB above white noise give 0.40 to 0.99 (0.49 at +0.11
+and -0.14 of the sample rate), and one tone 3 dB above white noise gives at
+least 0.35. The reset NOTCH_FIND is 80 (0.31), so a tone is found when it holds
+at least about 0.39 of the input power, other tones included. A tone that
+starts during a run enters the sums with the first block that holds it, so a
+strong one is found at the decision of that block. On the lose side, a notch
+that tracks one of two equal tones 20 dB above the noise measures
+768 (u_I^2 + u_Q^2) / W at 122 to 130, a tone alone reaches 254, and white
+noise alone stays below 3. The reset NOTCH_LOSE is 32 (0.125), which keeps one
+of two equal tones and stays below the find level, so a tone that was just
+found is not lost.
 
 At the reset values (NOTCH_MU = 6, NOTCH_FREQ = 8), a tracking notch must
 remove a continuous-wave tone by at least 30 dB. Its 3 dB width is 3 2^-mu

@@ -11,10 +11,10 @@ multiplier sits inside a recursion. The conditioning unit holds two notches in
 cascade per antenna, after requantization, together with one search engine
 that finds tones for both.
 
-The search engine takes eight blocks of 64 samples, 67 records apart, from the
-input of the second notch. It transforms each block with a 64-point FFT,
-sums the bin powers over the blocks and compares the largest pair of adjacent
-bins with the total power. A tone puts 0.81 to 1.0 of its power into one pair,
+The search engine takes a block of 64 samples every 67 records from the input
+of the second notch. It transforms each block with a 64-point FFT, adds the
+bin powers into leaky sums that lose 1/8 per block, and after every block from
+the sixth on compares the largest pair of adjacent bins with the total power. A tone puts 0.81 to 1.0 of its power into one pair,
 while a pulse train spreads its power over the band, so the rule tells a tone
 from a clean frame even when two tones share the input. The engine serves the
 first notch while that one searches. Once the first notch has tracked for 512
@@ -22,8 +22,8 @@ clocks, the engine serves the second, which then sees the input with the first
 tone removed.
 
 When the engine finds a tone, the notch that it served tunes. Its NCO jumps to
-the bin frequency, and for 128 records the notch sums its own mixed lanes in
-groups of 16 records. The angle of the lag product of successive group sums
+the bin frequency, and for 64 records the notch sums its own mixed lanes in
+groups of 8 records. The angle of the lag product of successive group sums
 gives the offset from the bin, which the notch adds before it starts to track.
 While it tracks, the phase advance of the estimate steers the NCO, so the notch
 follows a drifting tone. Every 256 valid records it compares the power of its
@@ -55,8 +55,8 @@ Structure
        (mnr_cordic), phase detector and frequency steps, the tracking window
        and lose test, settling count and restart request
    * - mnr_rx_notch_search
-     - Block capture, windows and their schedule, bin power sums, the pair
-       scan and the decision
+     - Block capture, runs and their schedule, leaky bin sums, the pair
+       search and the decision
    * - mnr_rx_notch_fft, mnr_rx_notch_fft_stage
      - Single-path delay-feedback FFT, one butterfly and one rotation per stage
        and clock, fed one sample per clock
@@ -75,12 +75,13 @@ table (index t 2^(s+3) in stage s).
 The FFT advances only in the clocks in which the engine feeds it, so the three
 clocks between blocks leave it unchanged. A block is fed one word per clock
 from the clock after its first record, while the rest of it is still being
-captured. After the last block the engine feeds 74 zeros to push the last
-outputs out. The bins leave in bit-reversed order, and the engine adds each
-bin power into a register file of 64 sums, which it scans in bin order for the
-decision. A window decides once in 699 records, so the engine shares one
-butterfly per stage, one read port on the sums and a shift-and-add for the
-threshold instead of holding a multiplier per term.
+captured, and its outputs leave while the next two blocks are fed. The bins
+leave in bit-reversed order, so the even bins of a block are final before the
+odd ones. The engine updates each bin sum in place, and every odd bin reads its
+two even neighbours and closes the pairs on both sides, which finds the largest
+pair without a scan. The decision comes once per block, so the engine shares
+one butterfly per stage and a shift-and-add for the threshold instead of
+holding a multiplier per term.
 
 Ports
 -----
@@ -196,7 +197,7 @@ The conditioning unit fills mnr_notch_cfg_t from NOTCH_CONFIG and NOTCH_LEVEL.
      - NOTCH_FIND
      - 0 to 255
      - 80
-     - Share of the window power, in 1/256, that the largest bin pair must
+     - Share of the power sum, in 1/256, that the largest bin pair must
        reach to find a tone
    * - lose_level
      - NOTCH_LOSE
@@ -216,8 +217,7 @@ Timing
 ------
 
 Records of the second notch and of the search engine are numbered as in the
-specification. Window w runs from its first record w to its last record
-e = w + 490.
+specification. A run starts at record w and takes block b from record w + 67b.
 
 .. list-table::
    :header-rows: 1
@@ -230,34 +230,32 @@ e = w + 490.
      - The NCO of the clock in which the record enters
    * - Step of record k in use
      - From record k + 10
-   * - Decision clock of window w
-     - The clock in which record e + 208 enters the second notch
+   * - Decision on block b (from block 5 on)
+     - The clock in which record d = w + 67b + 160 enters the second notch
    * - First tuning record j
-     - e + 216 for the first notch, e + 209 for the second
+     - d + 8 for the first notch, d + 1 for the second
    * - Tuning groups
-     - Records j to j + 127, eight groups of 16
+     - Records j to j + 63, eight groups of 8
    * - Tracking from
-     - Record j + 168
+     - Record j + 104
    * - Lose decided on the window closing at record k
      - From record k + 15
    * - Settling after a find under freeze (NOTCH_SETTLE_RECORDS)
-     - Records j + 168 to j + 1191
+     - Records j + 104 to j + 1127
    * - Restart request after a find under freeze
-     - In the clock of record j + 1192
+     - In the clock of record j + 1128
    * - First notch tracking a tone present from the enable
-     - Record 874
-   * - Next window after a decision
-     - From record e + 209
+     - Record 607
 
-The search spends 699 records on a window, so a tone that starts just after a
-window began is found with the next one, at most 699 + 874 records after it
-starts. The transform outputs of block 7 leave by record w + 608, the scan of
-the 64 sums runs over records w + 610 to w + 674, and the tone register is set
-at w + 676, which leaves 21 clocks before the decision clock. In the tuning
-notch the lag of the last group is complete 9 clocks after record j + 127, the
-CORDIC (receive control guide, Shared CORDIC) returns the angle 20 clocks
-later, and the scaled frequency is ready 32 clocks after record j + 127, 8
-clocks before the load.
+The last output of block b leaves the transform at offset 10 of block b + 2,
+its bin sum is written at offset 12, the pair search closes at offset 13, the
+threshold is formed at offsets 14 to 21 and the tone register is set at offset
+22, four clocks before the decision clock at offset 26. A strong tone that
+starts during a run is found at the decision of the first block that holds it,
+about 300 records after it starts. In the tuning notch the lag of the last
+group is complete 9 clocks after record j + 63, the CORDIC (receive control
+guide, Shared CORDIC) returns the angle 20 clocks later, and the scaled
+frequency is ready 32 clocks after record j + 63, 8 clocks before the load.
 
 Find under freeze
 -----------------
@@ -286,11 +284,12 @@ Restart and reset
 -----------------
 
 A clock with the enable low restarts the notches and the engine: the state
-returns to search, the NCO, the estimate, the tuning sums and the windows
-clear, and an angle, a step or a window still in flight is dropped. A single
+returns to search, the NCO, the estimate, the tuning sums, the run and the
+tracking window clear, and an angle, a step or a decision still in flight is
+dropped. A single
 low clock is enough, and you can raise the enable in the first clock after
-rst_n. The FFT delay lines have no reset. A window restarts the stage counters
-at its first record, and the engine takes no output of a block fed before that.
+rst_n. The FFT delay lines have no reset. A run restarts the stage counters at
+its first record, and the engine takes no output of a block fed before that.
 
 Verification
 ------------
@@ -322,7 +321,7 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - Tone drifting from 0.5 to 0.52 rad/sample in 20,000 clocks
      - 30 dB
    * - Tone switched on at clock 6,000
-     - 30 dB, found within 1,600 clocks
+     - 30 dB, found within 1,200 clocks
    * - Tones at 0.8 and -1.7 rad/sample, 30 and 18 dB above the noise
      - 30 dB each, one per notch
    * - Two equal tones at +0.11 and -0.14 of the sample rate, 30 dB above the
@@ -336,7 +335,7 @@ mnr_rx_notch_pair_chk) run with assertions on.
        samples
      - Never found
    * - Tone switched on at clock 3,000 under freeze, 10 dB above the noise
-     - Found within 1,600 clocks, one restart request 1,024 records after the
+     - Found within 1,200 clocks, one restart request 1,024 records after the
        load, 30 dB after it
    * - Freeze with the tone switched off
      - Frequency held, tone kept, lost after the release
@@ -357,12 +356,13 @@ Known limits
   between two bins and 0.31 for one on a bin, other tones included, so a tone
   more than about 2 dB below the rest of the input is not found until a
   stronger one is removed.
-- Noiseless two-path pulse trains reached 0.23 of the power in one bin pair in
+- Noiseless two-path pulse trains reached 0.25 of the power in one bin pair in
   the draws that set the level, against a find level of 0.31. A channel with
   a stronger comb than those draws, or a code with long runs of equal chips,
   has less margin.
-- The find takes 874 records from the enable, against 290 for the former lag
-  rule, and a tone that starts in mid-window waits for the next window.
+- The first find takes 607 records from the enable, against 290 for the
+  former lag rule, because no decision is made before the sixth block of a
+  run.
 - While notch 1 tracks a tone and notch 0 searches again after a loss, the
   engine sees the input of notch 0, which still holds the tone of notch 1, and
   can give notch 0 the same tone.

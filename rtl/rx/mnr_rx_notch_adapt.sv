@@ -305,8 +305,8 @@ module mnr_rx_notch_adapt
       .cordic_client_tag  (angle_tag)
   );
 
-  // Turn the angle over 48 samples into the offset per sample
-  // 5461 / 4 stands for 2^16 / 48, which leaves no divide on the path.
+  // Turn the angle over 24 samples into the offset per sample
+  // 10923 / 4 stands for 2^16 / 24, which leaves no divide on the path.
   logic signed [SCALED_WIDTH-1:0] scaled_q;
   logic scaled_valid_q;
   logic [NOTCH_FFT_LOG2-1:0] bin_q;

@@ -28,26 +28,26 @@ package mnr_rx_notch_pkg;
   // Clocks that notch 0 tracks before notch 1 may be searched for
   localparam int NOTCH_HOLD_LOG2 = 9;
 
-  // Search blocks, their spacing in records and the window timing from its first record
+  // Search blocks, their spacing in records, the leak of the bin sums and the decision timing
   localparam int NOTCH_FFT_LOG2 = 6;
   localparam int NOTCH_FFT_POINTS = 2 ** NOTCH_FFT_LOG2;
   localparam int NOTCH_FFT_WIDTH = 12;
   localparam int NOTCH_FFT_LIFT = 3;
-  localparam int NOTCH_BLOCKS = 8;
+  localparam int NOTCH_FFT_LATENCY = 75;
   localparam int NOTCH_BLOCK_RECORDS = 22;
   localparam int NOTCH_BLOCK_SPACING = 67;
-  localparam int NOTCH_WINDOW_LAST = (NOTCH_BLOCKS - 1) * NOTCH_BLOCK_SPACING + NOTCH_BLOCK_RECORDS - 1;
-  localparam int NOTCH_DECIDE_RECORDS = 208;
+  localparam int NOTCH_LEAK_SHIFT = 3;
+  localparam int NOTCH_DECIDE_BLOCK = 5;
+  localparam int NOTCH_DECIDE_OFFSET = 26;
   localparam int NOTCH_SEARCH_POWER_MIN = 2048;
   localparam int NOTCH_BIN_POWER_WIDTH = 25;
-  localparam int NOTCH_FFT_LATENCY = 75;
 
   // Tuning groups, the drop of their sums and the scale of the angle
-  localparam int NOTCH_TUNE_GROUP_LOG2 = 4;
+  localparam int NOTCH_TUNE_GROUP_LOG2 = 3;
   localparam int NOTCH_TUNE_GROUPS = 8;
   localparam int NOTCH_TUNE_DROP = 8;
   localparam int NOTCH_TUNE_WIDTH = 13;
-  localparam int NOTCH_TUNE_SCALE = 5461;
+  localparam int NOTCH_TUNE_SCALE = 10923;
   localparam int NOTCH_TUNE_SCALE_SHIFT = 2;
 
   // Records that a notch found under freeze steers before it asks for a restart
@@ -102,7 +102,7 @@ package mnr_rx_notch_pkg;
   localparam int NOTCH_MU_SHIFT_MAX = 12;
   localparam int NOTCH_STEP_RECORDS = 10;
   localparam int NOTCH_LOSE_RECORDS = 15;
-  localparam int NOTCH_TUNE_RECORDS = 168;
+  localparam int NOTCH_TUNE_RECORDS = 104;
   // verilator lint_on UNUSEDPARAM
 
 endpackage

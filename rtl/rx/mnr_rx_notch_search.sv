@@ -19,28 +19,23 @@ module mnr_rx_notch_search
 );
 
   localparam int POINTS = NOTCH_FFT_POINTS;
+  localparam int HALF_POINTS = POINTS / 2;
   localparam int BIN_WIDTH = NOTCH_FFT_LOG2;
-  localparam int DECIDE_COUNT = NOTCH_WINDOW_LAST + NOTCH_DECIDE_RECORDS;
-  localparam int COUNT_WIDTH = $clog2(DECIDE_COUNT + 1);
   localparam int OFFSET_WIDTH = $clog2(NOTCH_BLOCK_SPACING);
-  localparam int FEED_LAST = (NOTCH_BLOCKS - 1) * NOTCH_BLOCK_SPACING + POINTS;
-  localparam int FLUSH_FIRST = FEED_LAST + 1;
-  localparam int FLUSH_LAST = FLUSH_FIRST + NOTCH_FFT_LATENCY - 2;
-  localparam int SCAN_FIRST = FLUSH_LAST + 3;
-  localparam int SCAN_LAST = SCAN_FIRST + POINTS;
-  localparam int OUTPUT_COUNT_WIDTH = $clog2(NOTCH_BLOCKS * POINTS) + 2;
-  localparam int OUTPUTS = NOTCH_BLOCKS * POINTS;
+  localparam int BLOCK_COUNT_WIDTH = $clog2(NOTCH_DECIDE_BLOCK + 3);
+  localparam int LATENCY_WIDTH = $clog2(NOTCH_FFT_LATENCY + 1);
   localparam int SQUARE_WIDTH = 2 * NOTCH_FFT_WIDTH - 1;
   localparam int POWER_WIDTH = SQUARE_WIDTH + 1;
   localparam int SUM_WIDTH = NOTCH_BIN_POWER_WIDTH;
   localparam int PAIR_WIDTH = SUM_WIDTH + 1;
   localparam int LEVEL_SHIFT = NOTCH_LEVEL_WIDTH;
   localparam int COMPARE_WIDTH = PAIR_WIDTH + LEVEL_SHIFT;
-  localparam int STEP_WIDTH = $clog2(POINTS + 1);
   localparam int LEVEL_INDEX_WIDTH = $clog2(NOTCH_LEVEL_WIDTH);
 
-  localparam logic signed [OUTPUT_COUNT_WIDTH-1:0] OUTPUT_START = -OUTPUT_COUNT_WIDTH'(
-      NOTCH_FFT_LATENCY);
+  // Offsets inside a block of the end of the previous block's sums and of the decision
+  localparam int LEVEL_FIRST = NOTCH_DECIDE_OFFSET - 12;
+  localparam int LEVEL_LAST = LEVEL_FIRST + NOTCH_LEVEL_WIDTH - 1;
+  localparam int COMPARE_OFFSET = LEVEL_LAST + 1;
 
   function automatic logic [BIN_WIDTH-1:0] reversed(input logic [BIN_WIDTH-1:0] position);
     for (int bit_index = 0; bit_index < BIN_WIDTH; bit_index++) begin
@@ -48,45 +43,48 @@ module mnr_rx_notch_search
     end
   endfunction
 
-  // Window state
+  // Run state
+  // A run takes a block every NOTCH_BLOCK_SPACING records for as long as its target holds.
   logic busy_q;
   logic [1:0] target_q;
-  logic [COUNT_WIDTH-1:0] count_q;
   logic [OFFSET_WIDTH-1:0] offset_q;
-  logic in_capture, in_block, abort, start;
+  logic [BLOCK_COUNT_WIDTH-1:0] block_q;
+  logic in_block, abort, start, decide;
 
-  assign in_capture = busy_q && count_q <= COUNT_WIDTH'(NOTCH_WINDOW_LAST);
-  assign in_block = in_capture && offset_q < OFFSET_WIDTH'(NOTCH_BLOCK_RECORDS);
-  assign abort = in_capture && (pair_search_target_p0 != target_q ||
+  assign in_block = busy_q && offset_q < OFFSET_WIDTH'(NOTCH_BLOCK_RECORDS);
+  assign abort = busy_q && (pair_search_target_p0 != target_q ||
       (in_block && !pair_search_valid_p0));
-  assign start = pair_search_enable_p0 && (!busy_q || abort) && pair_search_valid_p0 &&
-      pair_search_target_p0 != '0;
+  assign decide = search_pair_find_q != '0;
+  assign start = pair_search_enable_p0 && (!busy_q || abort) && !decide &&
+      pair_search_valid_p0 && pair_search_target_p0 != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q   <= 1'b0;
       target_q <= '0;
-      count_q  <= '0;
       offset_q <= '0;
+      block_q  <= '0;
     end else if (!pair_search_enable_p0) begin
       busy_q   <= 1'b0;
       target_q <= '0;
-      count_q  <= '0;
       offset_q <= '0;
+      block_q  <= '0;
     end else if (start) begin
       busy_q   <= 1'b1;
       target_q <= pair_search_target_p0;
-      count_q  <= COUNT_WIDTH'(1);
       offset_q <= OFFSET_WIDTH'(1);
-    end else if (abort || count_q == COUNT_WIDTH'(DECIDE_COUNT)) begin
+      block_q  <= '0;
+    end else if (abort || decide) begin
       busy_q   <= 1'b0;
       target_q <= '0;
-      count_q  <= '0;
       offset_q <= '0;
+      block_q  <= '0;
     end else if (busy_q) begin
-      count_q <= count_q + 1'b1;
       if (offset_q == OFFSET_WIDTH'(NOTCH_BLOCK_SPACING - 1)) begin
         offset_q <= '0;
+        if (block_q != '1) begin
+          block_q <= block_q + 1'b1;
+        end
       end else begin
         offset_q <= offset_q + 1'b1;
       end
@@ -94,7 +92,7 @@ module mnr_rx_notch_search
   end
 
   // Capture the block, three words per record
-  mnr_notch_iq_t block_q[POINTS];
+  mnr_notch_iq_t block_words_q[POINTS];
   logic capture;
   logic [OFFSET_WIDTH-1:0] capture_offset;
 
@@ -104,23 +102,20 @@ module mnr_rx_notch_search
   always_ff @(posedge clk) begin
     for (int word = 0; word < POINTS; word++) begin
       if (capture && capture_offset == OFFSET_WIDTH'(word / NUM_LANES)) begin
-        block_q[word] <= pair_search_sample_p0[word%NUM_LANES];
+        block_words_q[word] <= pair_search_sample_p0[word%NUM_LANES];
       end
     end
   end
 
-  // Feed one word per clock, then flush the transform with zeros
-  logic feeding, flushing, advance;
+  // Feed one word per clock from the clock after the first record of each block
+  logic feeding;
   mnr_notch_iq_t feed_sample;
   logic [BIN_WIDTH-1:0] feed_word;
 
-  assign feeding = busy_q && !abort && count_q <= COUNT_WIDTH'(FEED_LAST) &&
-      offset_q != '0 && offset_q <= OFFSET_WIDTH'(POINTS);
-  assign flushing = busy_q && count_q >= COUNT_WIDTH'(FLUSH_FIRST) &&
-      count_q <= COUNT_WIDTH'(FLUSH_LAST);
-  assign advance = pair_search_enable_p0 && !start && (feeding || flushing);
+  assign feeding = pair_search_enable_p0 && busy_q && !abort && offset_q != '0 &&
+      offset_q <= OFFSET_WIDTH'(POINTS);
   assign feed_word = BIN_WIDTH'(offset_q - 1'b1);
-  assign feed_sample = feeding ? block_q[feed_word] : '0;
+  assign feed_sample = block_words_q[feed_word];
 
   logic signed [NOTCH_FFT_WIDTH-1:0] bin_i, bin_q;
 
@@ -128,41 +123,53 @@ module mnr_rx_notch_search
       .clk               (clk),
       .rst_n             (rst_n),
       .search_fft_restart(start),
-      .search_fft_advance(advance),
+      .search_fft_advance(feeding),
       .search_fft_sample (feed_sample),
       .fft_search_i_q    (bin_i),
       .fft_search_q_q    (bin_q)
   );
 
   // Number the transform outputs
-  // The output register holds output n after the advance numbered n + NOTCH_FFT_LATENCY - 1, and
+  // The output register holds output n after advance n + NOTCH_FFT_LATENCY - 1 of the run, and
   // only the clock after an advance may take it.
-  logic signed [OUTPUT_COUNT_WIDTH-1:0] output_count_q;
+  logic [LATENCY_WIDTH-1:0] latency_q;
+  logic [BIN_WIDTH-1:0] position_q;
+  logic first_block_q;
   logic advanced_q;
-  logic take;
+  logic primed, take;
+
+  assign primed = latency_q == LATENCY_WIDTH'(NOTCH_FFT_LATENCY);
+  assign take   = pair_search_enable_p0 && busy_q && !start && advanced_q && primed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      output_count_q <= OUTPUT_START;
+      latency_q <= '0;
+      position_q <= '0;
+      first_block_q <= 1'b1;
       advanced_q <= 1'b0;
     end else if (start) begin
-      output_count_q <= OUTPUT_START;
+      latency_q <= '0;
+      position_q <= '0;
+      first_block_q <= 1'b1;
       advanced_q <= 1'b0;
     end else begin
-      if (advance) begin
-        output_count_q <= output_count_q + 1'b1;
+      advanced_q <= feeding;
+      if (feeding && !primed) begin
+        latency_q <= latency_q + 1'b1;
       end
-      advanced_q <= advance;
+      if (take) begin
+        position_q <= position_q + 1'b1;
+        if (position_q == '1) begin
+          first_block_q <= 1'b0;
+        end
+      end
     end
   end
-
-  assign take = pair_search_enable_p0 && busy_q && !start && advanced_q &&
-      output_count_q >= 0 && output_count_q < OUTPUT_COUNT_WIDTH'(OUTPUTS);
 
   // Square the bin
   logic power_valid_q;
   logic [POWER_WIDTH-1:0] power_q;
-  logic [BIN_WIDTH-1:0] power_bin_q;
+  logic [BIN_WIDTH-1:0] power_position_q;
   logic power_first_q;
   logic signed [SQUARE_WIDTH-1:0] square_i, square_q;
 
@@ -173,110 +180,134 @@ module mnr_rx_notch_search
     if (!rst_n) begin
       power_valid_q <= 1'b0;
     end else begin
-      power_valid_q <= take;
+      power_valid_q <= take && !abort;
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
       power_q <= POWER_WIDTH'(square_i) + POWER_WIDTH'(square_q);
-      power_bin_q <= reversed(output_count_q[BIN_WIDTH-1:0]);
-      power_first_q <= output_count_q[OUTPUT_COUNT_WIDTH-1:BIN_WIDTH] == '0;
+      power_position_q <= position_q;
+      power_first_q <= first_block_q;
     end
   end
 
-  // Sum the bins over the blocks and the power of the window
+  // Update the leaky bin sums in place
+  // The bins leave in bit-reversed order, so the even bins of a block are final before its odd
+  // ones, and each odd bin closes the pairs on both of its sides.
   logic [SUM_WIDTH-1:0] bin_sum_q[POINTS];
-  logic [SUM_WIDTH-1:0] window_power_q;
-  logic [SUM_WIDTH-1:0] read_value;
-  logic [BIN_WIDTH-1:0] read_bin;
-  logic scanning;
-  logic [STEP_WIDTH-1:0] scan_step;
+  logic [SUM_WIDTH-1:0] old_sum, new_sum, lower_sum, upper_sum;
+  logic [BIN_WIDTH-1:0] bin;
+  logic [BIN_WIDTH-2:0] lower_half, upper_half;
+  logic odd_bin;
 
-  assign scanning = busy_q && count_q >= COUNT_WIDTH'(SCAN_FIRST) &&
-      count_q <= COUNT_WIDTH'(SCAN_LAST);
-  assign scan_step = STEP_WIDTH'(count_q - COUNT_WIDTH'(SCAN_FIRST));
-  assign read_bin = scanning ? scan_step[BIN_WIDTH-1:0] : power_bin_q;
-  assign read_value = bin_sum_q[read_bin];
+  assign bin = reversed(power_position_q);
+  assign odd_bin = bin[0];
+  assign lower_half = bin[BIN_WIDTH-1:1];
+  assign upper_half = lower_half + 1'b1;
+  assign old_sum = power_first_q ? '0 : bin_sum_q[bin];
+  assign new_sum = old_sum - (old_sum >> NOTCH_LEAK_SHIFT) + SUM_WIDTH'(power_q);
+  assign lower_sum = bin_sum_q[{lower_half, 1'b0}];
+  assign upper_sum = bin_sum_q[{upper_half, 1'b0}];
 
   always_ff @(posedge clk) begin
     if (power_valid_q) begin
-      bin_sum_q[power_bin_q] <= (power_first_q ? '0 : read_value) + SUM_WIDTH'(power_q);
+      bin_sum_q[bin] <= new_sum;
     end
   end
+
+  // Sum the window power of the block and latch it after its last bin
+  logic [SUM_WIDTH-1:0] power_sum_q, window_power_q;
+  logic last_bin;
+
+  assign last_bin = power_position_q == '1;
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      window_power_q <= '0;
-    end else if (power_valid_q) begin
-      window_power_q <= window_power_q + SUM_WIDTH'(power_q);
+    if (power_valid_q) begin
+      power_sum_q <= (power_position_q == '0 ? '0 : power_sum_q) + new_sum;
+      if (last_bin) begin
+        window_power_q <= power_sum_q + new_sum;
+      end
     end
   end
 
-  // Scan the bin pairs in bin order, wrapping to bin 0 at the end
-  logic scan_valid_q;
-  logic [STEP_WIDTH-1:0] scan_step_q;
-  logic [SUM_WIDTH-1:0] scan_value_q, scan_previous_q;
-  logic [PAIR_WIDTH-1:0] pair_sum, best_pair_q;
-  logic [BIN_WIDTH-1:0] best_bin_q;
-  logic pair_better;
+  // Form the two pairs of an odd bin
+  logic pair_valid_q, pair_first_q, pair_last_q;
+  logic [SUM_WIDTH-1:0] pair_lower_q, pair_middle_q, pair_upper_q;
+  logic [BIN_WIDTH-1:0] pair_bin_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_valid_q <= 1'b0;
+      pair_valid_q <= 1'b0;
     end else begin
-      scan_valid_q <= pair_search_enable_p0 && scanning;
+      pair_valid_q <= power_valid_q && odd_bin && busy_q && !abort && !decide;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scanning) begin
-      scan_value_q <= read_value;
-      scan_step_q  <= scan_step;
+    if (power_valid_q && odd_bin) begin
+      pair_lower_q  <= lower_sum;
+      pair_middle_q <= new_sum;
+      pair_upper_q  <= upper_sum;
+      pair_bin_q    <= bin;
+      pair_first_q  <= power_position_q == BIN_WIDTH'(HALF_POINTS);
+      pair_last_q   <= last_bin;
     end
   end
 
-  assign pair_sum = PAIR_WIDTH'(scan_previous_q) + PAIR_WIDTH'(scan_value_q);
-  assign pair_better = scan_step_q == STEP_WIDTH'(1) || pair_sum > best_pair_q;
+  // Keep the largest pair, the smaller index on a tie
+  logic [PAIR_WIDTH-1:0] lower_pair, upper_pair, candidate_pair, best_pair_q, block_pair_q;
+  logic [BIN_WIDTH-1:0] lower_index, lower_choice, upper_choice;
+  logic [BIN_WIDTH-1:0] candidate_index, candidate_choice, best_index_q, best_bin_q, block_bin_q;
+  logic lower_wins, candidate_wins;
+
+  assign lower_pair = PAIR_WIDTH'(pair_lower_q) + PAIR_WIDTH'(pair_middle_q);
+  assign upper_pair = PAIR_WIDTH'(pair_middle_q) + PAIR_WIDTH'(pair_upper_q);
+  assign lower_index = pair_bin_q - 1'b1;
+  assign lower_choice = pair_lower_q >= pair_middle_q ? lower_index : pair_bin_q;
+  assign upper_choice = pair_middle_q >= pair_upper_q ? pair_bin_q : pair_bin_q + 1'b1;
+  assign lower_wins = lower_pair > upper_pair || (lower_pair == upper_pair && lower_index < pair_bin_q);
+  assign candidate_pair = lower_wins ? lower_pair : upper_pair;
+  assign candidate_index = lower_wins ? lower_index : pair_bin_q;
+  assign candidate_choice = lower_wins ? lower_choice : upper_choice;
+  assign candidate_wins = pair_first_q || candidate_pair > best_pair_q ||
+      (candidate_pair == best_pair_q && candidate_index < best_index_q);
 
   always_ff @(posedge clk) begin
-    if (scan_valid_q) begin
-      scan_previous_q <= scan_value_q;
-      if (scan_step_q != '0 && pair_better) begin
-        best_pair_q <= pair_sum;
-        best_bin_q  <= scan_previous_q >= scan_value_q ? BIN_WIDTH'(scan_step_q - 1'b1) :
-            scan_step_q[BIN_WIDTH-1:0];
-      end
+    if (pair_valid_q && candidate_wins) begin
+      best_pair_q  <= candidate_pair;
+      best_index_q <= candidate_index;
+      best_bin_q   <= candidate_choice;
+    end
+    if (pair_valid_q && pair_last_q) begin
+      block_pair_q <= candidate_wins ? candidate_pair : best_pair_q;
+      block_bin_q  <= candidate_wins ? candidate_choice : best_bin_q;
     end
   end
 
   // Multiply the window power by the level, one level bit per clock from the top
   logic [COMPARE_WIDTH-1:0] threshold_q;
-  logic [LEVEL_INDEX_WIDTH-1:0] level_step;
   logic [LEVEL_INDEX_WIDTH-1:0] level_index;
   logic leveling;
 
-  assign leveling = busy_q && count_q >= COUNT_WIDTH'(SCAN_FIRST) &&
-      count_q < COUNT_WIDTH'(SCAN_FIRST + NOTCH_LEVEL_WIDTH);
-  assign level_step = LEVEL_INDEX_WIDTH'(count_q - COUNT_WIDTH'(SCAN_FIRST));
-  assign level_index = LEVEL_INDEX_WIDTH'(NOTCH_LEVEL_WIDTH - 1) - level_step;
+  assign leveling = busy_q && offset_q >= OFFSET_WIDTH'(LEVEL_FIRST) &&
+      offset_q <= OFFSET_WIDTH'(LEVEL_LAST);
+  assign level_index = LEVEL_INDEX_WIDTH'(LEVEL_LAST) - LEVEL_INDEX_WIDTH'(offset_q);
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      threshold_q <= '0;
-    end else if (leveling) begin
-      threshold_q <= (threshold_q << 1) + (pair_search_find_level[level_index] ?
-          COMPARE_WIDTH'(window_power_q) : '0);
+    if (leveling) begin
+      threshold_q <= (offset_q == OFFSET_WIDTH'(LEVEL_FIRST) ? '0 : threshold_q << 1) +
+          (pair_search_find_level[level_index] ? COMPARE_WIDTH'(window_power_q) : '0);
     end
   end
 
-  // Decide and report to the target in the decision clock
+  // Decide on the block two blocks back and report to the target in the decision clock
   logic tone_q;
 
   always_ff @(posedge clk) begin
-    if (count_q == COUNT_WIDTH'(SCAN_LAST + 2)) begin
+    if (offset_q == OFFSET_WIDTH'(COMPARE_OFFSET)) begin
       tone_q <= window_power_q >= SUM_WIDTH'(NOTCH_SEARCH_POWER_MIN) &&
-          {best_pair_q, LEVEL_SHIFT'(0)} >= threshold_q;
+          {block_pair_q, LEVEL_SHIFT'(0)} >= threshold_q;
     end
   end
 
@@ -286,9 +317,10 @@ module mnr_rx_notch_search
       search_pair_bin_q  <= '0;
     end else begin
       search_pair_find_q <= pair_search_enable_p0 && busy_q && !abort && tone_q &&
-          count_q == COUNT_WIDTH'(DECIDE_COUNT - 1) ? target_q : '0;
-      if (busy_q && count_q == COUNT_WIDTH'(DECIDE_COUNT - 1)) begin
-        search_pair_bin_q <= best_bin_q;
+          block_q >= BLOCK_COUNT_WIDTH'(NOTCH_DECIDE_BLOCK + 2) &&
+          offset_q == OFFSET_WIDTH'(NOTCH_DECIDE_OFFSET - 1) ? target_q : '0;
+      if (busy_q && offset_q == OFFSET_WIDTH'(NOTCH_DECIDE_OFFSET - 1)) begin
+        search_pair_bin_q <= block_bin_q;
       end
     end
   end

@@ -14,9 +14,6 @@ module tb_notch_cw;
   localparam real PI = 3.14159265358979323846;
   localparam real DEPTH_TARGET_DB = 30.0;
   localparam int FIND_LIMIT = 1200;
-  // A tone that starts just after a search window began waits for the next window, which starts
-  // at most 699 records later and tracks 874 records after its start.
-  localparam int LATE_FIND_LIMIT = 1600;
   localparam real LOSS_LIMIT_DB = 0.2;
   localparam int FIND_LEVEL = 80;
   localparam int LOSE_LEVEL = 32;
@@ -537,7 +534,7 @@ module tb_notch_cw;
     measure_end   = 12000;
     repeat (12000) cycle(1'b1, 1'b0);
     $display("[tb_notch_cw]   found at clock %0d, depth %.1f dB", found_at[0], depth(0));
-    if (found_at[0] < 6000 || found_at[0] > 6000 + LATE_FIND_LIMIT) begin
+    if (found_at[0] < 6000 || found_at[0] > 6000 + FIND_LIMIT) begin
       fail("late tone not found in time");
     end
     if (depth(0) < DEPTH_TARGET_DB) fail("late tone depth below target");
@@ -612,7 +609,7 @@ module tb_notch_cw;
       reported = 2.0 * PI * real'($signed(first_frequency)) / 65536.0;
       $display("[tb_notch_cw]   found at %0d, restart at %0d, %0d restarts, frequency %.4f rad",
                found_at[0], restart_at[0], restarts[0], reported);
-      if (found_at[0] < 3000 || found_at[0] > 3000 + LATE_FIND_LIMIT) begin
+      if (found_at[0] < 3000 || found_at[0] > 3000 + FIND_LIMIT) begin
         fail("frozen tone not found");
       end
       if (restarts[0] != 1 || restart_at[0] != found_at[0] + NOTCH_SETTLE_RECORDS)

@@ -310,43 +310,69 @@ mnr_rx_notch_pair_chk) run with assertions on.
 
    * - Case
      - Target
+     - Result (seeds 1 to 4)
    * - One tone at 0.3, 1.5, -2.5 and 3.0 rad/sample, 25, 30 and 35 dB above
        the noise
      - 30 dB depth, found within 1,200 clocks
+     - Depth 42.3 to 42.8 dB, found after 607 clocks
    * - Tone alone (amplitude 60), depth of the fixed-point output
      - 30 dB
+     - 37.8 to 38.1 dB
    * - Wideband loss while tracking, correlation of the notched noise with
        the noise
      - Below 0.2 dB
+     - 0.133 to 0.145 dB
    * - Tone drifting from 0.5 to 0.52 rad/sample in 20,000 clocks
      - 30 dB
+     - 40.7 to 41.2 dB
    * - Tone switched on at clock 6,000
      - 30 dB, found within 1,200 clocks
+     - Found at clock 6,302, 42.6 dB
    * - Tones at 0.8 and -1.7 rad/sample, 30 and 18 dB above the noise
      - 30 dB each, one per notch
+     - Found at 607 and 1,719, 42.3 to 42.8 dB and 38.6 to 39.0 dB
    * - Two equal tones at +0.11 and -0.14 of the sample rate, 30 dB above the
        noise
      - Both found, one per notch, 30 dB each
+     - Found at 607 and 1,719, one per notch, 37.7 to 42.1 dB
    * - White noise, clean shaped pulses every 8 samples, and a noiseless
        L = 31 preamble through two paths 2 samples apart (the earlier at 0.7
        and 0.137 turn)
      - Never found, samples unchanged
+     - Never found
    * - Shaped pulses every 128 samples, then silence with one pulse per 768
        samples
+     - Never found
      - Never found
    * - Tone switched on at clock 3,000 under freeze, 10 dB above the noise
      - Found within 1,200 clocks, one restart request 1,024 records after the
        load, 30 dB after it
+     - Found at clock 3,287, request at clock 4,311, 32.7 to 40.8 dB
    * - Freeze with the tone switched off
      - Frequency held, tone kept, lost after the release
+     - Passed
    * - First notch bypassed
      - Second notch takes the tone
+     - Passed, found at 607
    * - Full-scale random input, random valid bits, enable gaps and freeze,
        reset in mid-traffic with the enable in the first clock after it
      - Bit for bit
+     - Passed
 
 Run the test from the repository root with scripts/sim.sh dv/unit/notch_cw, and
 add +seed=N for another seed.
+
+Synthesis
+---------
+
+``make -C syn synth DESIGN_NAME=mnr_rx_cond`` builds the conditioning unit with
+one notch (its layout size) and the search engine. It synthesizes to 82,631
+cells (10,518.3 um\ :sup:`2`) at the slow corner, against 36,812 cells
+(4,573.7 um\ :sup:`2`) for the lag search it replaces, with 849.0 ps of setup
+slack at the worst path. The search engine takes 41,885 cells, of which FFT
+stages 0 to 4 take 18,523, and the notch with its adaptation takes 33,356 (29,376
+before). The engine is shared by both notches of an antenna, so the design
+holds two engines.
 
 Known limits
 ------------
@@ -363,6 +389,10 @@ Known limits
 - The first find takes 607 records from the enable, against 290 for the
   former lag rule, because no decision is made before the sixth block of a
   run.
+- A strong tone that starts during a run passes unchanged for about 300
+  records (to the decision of the first block that holds it, then 8 records
+  and the 104 of the tuning). In the top-level line notch_late_settle, a tone
+  from symbol 58 of the preamble leads to a false delimiter in that time.
 - While notch 1 tracks a tone and notch 0 searches again after a loss, the
   engine sees the input of notch 0, which still holds the tone of notch 1, and
   can give notch 0 the same tone.

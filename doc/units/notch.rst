@@ -391,8 +391,9 @@ Known limits
   run.
 - A strong tone that starts during a run passes unchanged for about 300
   records (to the decision of the first block that holds it, then 8 records
-  and the 104 of the tuning). In the top-level line notch_late_settle, a tone
-  from symbol 58 of the preamble leads to a false delimiter in that time.
+  and the 104 of the tuning). In the top-level line notch_late_settle, the
+  frames taken while a tone from symbol 58 of the preamble passed lead to a
+  delimiter confirmed 7 symbols early.
 - While notch 1 tracks a tone and notch 0 searches again after a loss, the
   engine sees the input of notch 0, which still holds the tone of notch 1, and
   can give notch 0 the same tone.

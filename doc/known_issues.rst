@@ -140,6 +140,17 @@ gives its reason there.
        1/8 turn, which is meant to catch a half-turn step across the
        delimiter. The same frame at -15 dB, where neither limit applies,
        passes.
+   * - notch_file on notch_clean_two_path.adc
+     - A noiseless L = 31 frame through two paths 2.047 samples apart with
+       different phases. Its pulse train passes NOTCH_FIND 224, so notch 0 of
+       both antennas reports FOUND 1.7 symbols into the preamble and notch 1
+       follows. RX_TS is 111,100 units (521 m) late, RX_STATUS reads 0x41
+       and HEADER_ERROR counts. The notch model finds the same false tone.
+   * - notch_file on notch_two_equal.adc
+     - Two tones of equal power, 0.25 of the sample rate apart, give
+       abs(R) / E of 0.71, so no window reaches NOTCH_FIND 224. No notch
+       finds a tone, nothing is acquired and the receive ends with
+       RX_TIMEOUT. The notch model agrees.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

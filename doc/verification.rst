@@ -1016,8 +1016,8 @@ count equal but changes the dump under a clock offset.
        file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
        figures. NOTCH_STATUS0 to 3 are read every 500 clocks. Every tone must
        be found on both antennas within two windows plus 35 clocks of its
-       start (plus 768 clocks for the second tone, which waits for notch 0)
-       and the poll interval, and held to the end of the frame, with
+       start (plus 768 clocks for the tone found second, which waits for
+       notch 0) and the poll interval, and held to the end of the frame, with
        FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
        of the tone. Nothing may be found before a tone starts. Each reading
        inside the receive is compared with the notch model of the
@@ -1042,6 +1042,42 @@ count equal but changes the dump under a clock offset.
        (notch_switch and notch_switch_noisy) are found under the freeze, and
        the model makes one restart request for each, at receive clocks 3,938
        and 12,386. In the drifting file it makes one at 3,682
+   * - notch_file +case=clean
+     - notch_clean_two_path.adc, a noiseless L = 31 frame (N = 20, no
+       payload) that arrives 3,000 samples after the first received sample
+       through two paths on each antenna. The strongest path is 8 samples
+       late with amplitude 1.0 (phase 0 on antenna A and a quarter turn on
+       antenna B), and the first path lies 2.047 samples earlier at 0.70
+       with 0.137 turn more phase. OP_CTRL is 0 apart from the RX_DELAYED bit
+       that starts the receive, the notch registers and the tracking loops
+       keep their reset values, and the RF port accepts each request in the
+       clock after it. NOTCH_STATUS is read every 200 clocks, which is
+       shorter than a find followed by a lose. No reading may show FOUND,
+       and the notch model must find nothing either. The frame must be
+       received with a good header, RX_TS within 10 cm (21.3 units) of the
+       first path and no counter moving
+     - Specification, Notches (a notch that finds nothing). Requirements,
+       multipath figure
+     - Fails (known issue). Notch 0 of both antennas reads FOUND from clock
+       1,144 of the receive, 1.7 symbols into the preamble, and notch 1
+       from clock 3,552. RX_STATUS reads 0x41, RX_TS is 111,100 units late
+       and HEADER_ERROR counts. The notch model finds the same false tone
+   * - notch_file with two tones
+     - notch_two_equal.adc holds an L = 63 frame (N = 48, no payload) through
+       one path of amplitude 0.3 that arrives four symbols after the first
+       received sample, white noise of 2 per component, and from the receive
+       enable two tones of amplitude 89 at +0.11 and -0.14 of the sample
+       rate, each 20 dB above the preamble power per sample. Together the
+       tones clip 15% of the ADC components. OP_CTRL holds DC_ENABLE and
+       CFAR_ENABLE, ACQ_ALPHA is 384, RX_WINDOW 100, and the notch registers
+       and the tracking loops keep their reset values. The checks of
+       notch_file apply, so each notch of each antenna must hold one of the
+       two tones at the end of the frame. notch_two_17db.adc puts the second
+       tone 17 dB below the first
+     - Specification, Notches. Requirements, two notches per antenna
+     - The 17 dB line passes, with both tones found by clocks 688 and
+       1,708. The equal-power line fails (known issue). No notch reads
+       FOUND, the model agrees, and the receive ends with RX_TIMEOUT
    * - notch_file +case=bypass
      - The 150 MHz file with NOTCH_ENABLE 0, a window of 200 symbols and
        RX_DELIM_LIMIT 100. Every NOTCH_STATUS must read zero and the receive

@@ -158,8 +158,8 @@ def code_text(code):
 
 
 def m_sequence(length):
-    """Maximal-length +1/-1 code of length 31 or 127 for tests."""
-    order, taps = {31: (5, (5, 3)), 127: (7, (7, 6))}[length]
+    """Maximal-length +1/-1 code of length 31, 63 or 127 for tests."""
+    order, taps = {31: (5, (5, 3)), 63: (6, (6, 5)), 127: (7, (7, 6))}[length]
     state = [1] * order
     out = []
     for _ in range(length):

@@ -40,7 +40,9 @@ class Channel:
         self.carrier_phase = 0.0
         self.paths = [Path(0.0)]
         self.snr_db = None
+        self.noise_sigma = None
         self.angle_deg = 0.0
+        self.phase_b = 0.0
         self.cw_db = None
         self.cw_offset_hz = 50e6
         self.cw_start = 0
@@ -139,8 +141,14 @@ def simulate(frame, channel, launches, length):
     for antenna in range(ANTENNAS):
         extra = channel.antenna_delay if antenna == 1 else 0.0
         samples = waveform(frame, launches, length, channel, extra)
-        if channel.snr_db is not None:
+        if antenna == 1:
+            samples = samples * np.exp(2j * np.pi * channel.phase_b)
+        sigma = None
+        if channel.noise_sigma is not None:
+            sigma = channel.noise_sigma / channel.gain
+        elif channel.snr_db is not None:
             sigma = math.sqrt(power / 10.0 ** (channel.snr_db / 10.0) / 2.0)
+        if sigma is not None:
             samples = samples + sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
         if channel.cw_db is not None:
             amplitude = math.sqrt(power * 10.0 ** (channel.cw_db / 10.0))
@@ -345,7 +353,7 @@ def build_frame(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="ADC stimulus file to write")
-    parser.add_argument("--code-len", type=int, default=31, choices=(31, 127))
+    parser.add_argument("--code-len", type=int, default=31, choices=(31, 63, 127))
     parser.add_argument("--code", help="code as + - 0 characters, overrides --code-len")
     parser.add_argument("--pre-symbols", type=int, default=32)
     parser.add_argument("--sts-pulses", type=int, default=0)
@@ -360,11 +368,14 @@ def main():
     parser.add_argument("--time0", type=lambda v: int(v, 0), default=0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--snr-db", type=float)
+    parser.add_argument("--noise-sigma", type=float, help="noise per component in ADC steps, overrides --snr-db")
     parser.add_argument("--ppm", type=float, default=0.0)
     parser.add_argument("--carrier-hz", type=float, default=8e9)
     parser.add_argument("--carrier-phase", type=float, default=0.0, help="turns")
     parser.add_argument("--paths", default="0:0:0", help="delay:dB:turns,... after the first path")
     parser.add_argument("--angle-deg", type=float, default=0.0)
+    parser.add_argument("--phase-b", type=float, default=0.0,
+                        help="carrier phase of antenna B over antenna A in turns, without a delay")
     parser.add_argument("--cw-db", type=float)
     parser.add_argument("--cw-offset-hz", type=float, default=50e6)
     parser.add_argument("--cw-start", type=int, default=0)
@@ -387,7 +398,9 @@ def main():
     channel.carrier_phase = args.carrier_phase
     channel.paths = parse_paths(args.paths)
     channel.snr_db = args.snr_db
+    channel.noise_sigma = args.noise_sigma
     channel.angle_deg = args.angle_deg
+    channel.phase_b = args.phase_b
     channel.cw_db = args.cw_db
     channel.cw_offset_hz = args.cw_offset_hz
     channel.cw_start = args.cw_start
@@ -423,11 +436,13 @@ def main():
         "launch": ",".join(f"{value - LANES * args.skip_clocks:.4f}" for value in launches),
         "seed": args.seed,
         "snr_db": "none" if args.snr_db is None else args.snr_db,
+        "noise_sigma": "none" if args.noise_sigma is None else args.noise_sigma,
         "ppm": args.ppm,
         "carrier_hz": args.carrier_hz,
         "paths": args.paths,
         "angle_deg": args.angle_deg,
         "angle_turns": f"{0.5 * math.sin(math.radians(args.angle_deg)):.6f}",
+        "phase_b": args.phase_b,
         "cw_db": "none" if args.cw_db is None else args.cw_db,
         "gain": args.gain,
         "key": args.key,

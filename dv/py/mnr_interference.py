@@ -8,7 +8,8 @@ import sys
 import numpy as np
 
 import mnr_air
-from mnr_channel import ANTENNAS, SAMPLE_RATE, Channel, quantize, signal_power, simulate, write_adc
+from mnr_channel import (ANTENNAS, SAMPLE_RATE, Channel, parse_paths, quantize, signal_power, simulate,
+                         write_adc)
 
 FREQUENCY_UNITS = 1 << 16
 
@@ -50,12 +51,13 @@ def tone_samples(tone, length, amplitude, antenna):
     return np.where(n >= tone.start, samples, 0.0)
 
 
-def add_tones(result, tones, power, gain):
+def add_tones(result, tones, strongest_amplitude):
     """Add the tones to the analog samples of both antennas and quantize again."""
+    strongest = max(tone.power_db for tone in tones)
     for antenna in range(ANTENNAS):
         analog = result["analog"][antenna]
         for tone in tones:
-            amplitude = math.sqrt(power * 10.0 ** (tone.power_db / 10.0)) * gain
+            amplitude = strongest_amplitude * 10.0 ** ((tone.power_db - strongest) / 20.0)
             analog = analog + tone_samples(tone, len(analog), amplitude, antenna)
         result["analog"][antenna] = analog
         result["i"][antenna], result["q"][antenna] = quantize(analog, 1.0)
@@ -88,7 +90,7 @@ def parse_step(text):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="ADC stimulus file to write")
-    parser.add_argument("--code-len", type=int, default=31, choices=(31, 127))
+    parser.add_argument("--code-len", type=int, default=31, choices=(31, 63, 127))
     parser.add_argument("--pre-symbols", type=int, default=64)
     parser.add_argument("--payload", type=int, default=0, help="payload bytes")
     parser.add_argument("--launch", type=float, default=600.0, help="launch in samples after the first sample")
@@ -96,7 +98,10 @@ def main():
     parser.add_argument("--no-frame", action="store_true", help="noise and tones only")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--snr-db", type=float)
-    parser.add_argument("--gain", type=float, default=1.0, help="channel gain without tones")
+    parser.add_argument("--noise-sigma", type=float, help="noise per component in ADC steps, overrides --snr-db")
+    parser.add_argument("--paths", default="0:0:0", help="delay:dB:turns,... after the first path")
+    parser.add_argument("--gain", type=float,
+                        help="channel gain, by default 1 or the gain that puts the strongest tone at its amplitude")
     parser.add_argument("--tone", action="append", default=[], type=parse_tone,
                         help="HZ:DB[:START[:DRIFT_HZ]], repeatable")
     parser.add_argument("--tone-amplitude", type=float, default=90.0,
@@ -111,8 +116,13 @@ def main():
     frame = mnr_air.Frame(code, args.pre_symbols, header=args.payload, payload=payload)
     channel = Channel(args.seed)
     channel.snr_db = args.snr_db
+    channel.noise_sigma = args.noise_sigma
+    channel.paths = parse_paths(args.paths)
     power = signal_power(frame, channel)
-    channel.gain = tone_gain(power, args.tone, args.tone_amplitude) if args.tone else args.gain
+    if args.gain is not None:
+        channel.gain = args.gain
+    else:
+        channel.gain = tone_gain(power, args.tone, args.tone_amplitude) if args.tone else 1.0
 
     # Simulate the clean channel, then add tones and steps
     launches = [] if args.no_frame else [args.launch]
@@ -121,7 +131,9 @@ def main():
           f"tones={len(args.tone)} steps={len(args.step)} gain={channel.gain:.4f} seed={args.seed}")
     result = simulate(frame, channel, launches, length)
     if args.tone:
-        add_tones(result, args.tone, power, channel.gain)
+        add_tones(result, args.tone, args.tone_amplitude)
+        above = 20.0 * math.log10(args.tone_amplitude / (channel.gain * math.sqrt(power)))
+        print(f"[interference] strongest tone {above:.2f} dB above the preamble power per sample")
     if args.step:
         apply_gain_steps(result, args.step)
 
@@ -140,6 +152,8 @@ def main():
         "launch": ",".join(f"{value:.4f}" for value in launches),
         "seed": args.seed,
         "snr_db": "none" if args.snr_db is None else args.snr_db,
+        "noise_sigma": "none" if args.noise_sigma is None else args.noise_sigma,
+        "paths": args.paths,
         "ppm": 0.0,
         "carrier_hz": channel.carrier_hz,
         "gain": f"{channel.gain:.6f}",

@@ -196,4 +196,20 @@ interference notch_late_settle.adc --tone 150e6:25:14984 --seed 78
 # Noise alone for 20,000 clocks
 interference notch_noise.adc --no-frame --snr-db 0 --samples 60000 --seed 76
 
+# A clean L = 31 frame through two paths, the first 3.1 dB down and 2.047 samples ahead of the
+# strongest with 0.137 turn more phase, and antenna B a quarter turn ahead of antenna A. The file
+# starts one clock ahead of the first received sample, so the frame lies 3,000 samples after it.
+stimulus notch_clean_two_path.adc --code-len 31 --pre-symbols 20 --launch 3003 \
+  --paths 5.953:-3.098:0.137,8:0:0 --phase-b 0.25 --seed 95
+
+# Two tones of amplitude 89 at +0.11 and -0.14 of the sample rate from the receive enable, with
+# noise of 2 per component and an L = 63 frame through one path of 0.3 four symbols in. The two
+# tones together drive the ADC into clipping.
+two_tones() {
+  interference "$@" --code-len 63 --pre-symbols 48 --payload 0 --launch 2019 --paths 0:-10.4576:0 \
+    --gain 1 --noise-sigma 2 --tone-amplitude 89
+}
+two_tones notch_two_equal.adc --tone 109.824e6:20 --tone=-139.776e6:20 --seed 96
+two_tones notch_two_17db.adc --tone 109.824e6:20 --tone=-139.776e6:3 --seed 97
+
 echo "[prepare] wrote $(find "$folder" -name '*.adc' | wc -l) stimulus files to $folder"

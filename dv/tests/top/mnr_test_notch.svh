@@ -21,6 +21,9 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam int COND_STAGES = 5;
   localparam int NOTCH_STAGES = 7;
   localparam int UNVERIFIED_BIT = 5;
+  localparam int DC_ENABLE_BIT = 4;
+  localparam int CFAR_ENABLE_BIT = 5;
+  localparam real UNIT_CM = 0.4692;
 
   mnr_model_pkg::mnr_model_adc_file reader;
   int notch_enable = 3;
@@ -28,6 +31,18 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   int delim_limit = 4112;
   int cfar = 1;
   string case_name = "cw";
+  logic [31:0] op_ctrl;
+  int alpha = CFAR_ALPHA;
+  int poll_clocks = POLL_CLOCKS;
+  int rf_delay = -1;
+  int notch_reset = 0;
+  real timestamp_limit = TIMESTAMP_TOLERANCE;
+
+  // Notch settings of the run, which the model takes too
+  int mu_shift = MU_SHIFT;
+  int freq_shift = FREQ_SHIFT;
+  int find_level = FIND_LEVEL;
+  int lose_level = LOSE_LEVEL;
 
   // Register polls during the receive
   longint unsigned poll_cycles[$];
@@ -56,7 +71,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
 
   // The tolerance is the 3 dB half-width of the notch, 2^-mu radians per sample
   function int frequency_tolerance();
-    return int'($floor(real'(FREQUENCY_UNITS >> MU_SHIFT) / (2.0 * 3.14159265358979) + 0.5));
+    return int'($floor(real'(FREQUENCY_UNITS >> mu_shift) / (2.0 * 3.14159265358979) + 0.5));
   endfunction
 
   function int signed_units(int value);
@@ -80,6 +95,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     longint error_units;
     string path;
     bit done;
+    int limit_cm;
 
     reader = new();
     if (!$value$plusargs("stimulus=%s", path)) mnr_tb_log::fail("no +stimulus=FILE given");
@@ -89,6 +105,13 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("delim_limit=%d", delim_limit));
     void'($value$plusargs("cfar=%d", cfar));
+    op_ctrl = (cfar != 0) ? OP_DC_CFAR : OP_DC;
+    void'($value$plusargs("op_ctrl=%h", op_ctrl));
+    void'($value$plusargs("alpha=%d", alpha));
+    void'($value$plusargs("poll=%d", poll_clocks));
+    void'($value$plusargs("rf_delay=%d", rf_delay));
+    void'($value$plusargs("notch_reset=%d", notch_reset));
+    if ($value$plusargs("ts_limit_cm=%d", limit_cm)) timestamp_limit = real'(limit_cm) / UNIT_CM;
     reader.code(frame.code);
     frame.cfg.code_len = CODE_LEN_WIDTH'(frame.code.size());
     frame.cfg.pre_symbols = SYMBOL_COUNT_WIDTH'(reader.number("pre_symbols"));
@@ -96,8 +119,22 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     frame.cfg.rx_window = 16'(window);
     frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(delim_limit);
     frame.cfg.rf_settle = 16'(RF_SETTLE_CLOCKS);
-    frame.cfg.cfar_enable = cfar != 0;
-    frame.cfg.acq_alpha = 16'(CFAR_ALPHA);
+    frame.cfg.cfar_enable = op_ctrl[CFAR_ENABLE_BIT];
+    frame.cfg.acq_alpha = 16'(alpha);
+    frame.cfg.track_enable = track_loops();
+
+    // Leave the notch registers at reset when asked, and give the model what they hold
+    if (notch_reset != 0) begin
+      logic [31:0] notch_config;
+      logic [31:0] notch_levels;
+      env.read(REG_NOTCH_CONFIG, notch_config);
+      env.read(REG_NOTCH_LEVEL, notch_levels);
+      notch_enable = int'(notch_config[1:0]);
+      mu_shift = int'(notch_config[11:8]);
+      freq_shift = int'(notch_config[15:12]);
+      find_level = int'(notch_levels[7:0]);
+      lose_level = int'(notch_levels[23:16]);
+    end
     info($sformatf(
          "%s: case %s, %0d clocks, %0d tones at%s units, NOTCH_ENABLE %0d, tolerance %0d units",
          path,
@@ -110,6 +147,21 @@ class mnr_test_notch_file extends mnr_test_rx_base;
          notch_enable,
          frequency_tolerance()
          ));
+    info($sformatf(
+         "OP_CTRL 0x%02h, ACQ_ALPHA %0d, RX_WINDOW %0d, NOTCH_FIND %0d, NOTCH_LOSE %0d, NOTCH_MU %0d",
+         op_ctrl,
+         alpha,
+         window,
+         find_level,
+         lose_level,
+         mu_shift
+         ));
+
+    // Accept every RF request in the clock after it when asked
+    if (rf_delay >= 0) begin
+      env.rf.min_delay = rf_delay;
+      env.rf.max_delay = rf_delay;
+    end
 
     // Program the code and the notches, then play the file from the receive enable
     env.calibrate_time(error_units);
@@ -119,14 +171,16 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     for (int word = 0; word < 8; word++) env.write(REG_CODE0 + 12'(4 * word), code_words[word]);
     env.write(REG_CODE_LEN, 32'(frame.cfg.code_len));
     env.write(REG_PRE_SYMBOLS, 32'(frame.cfg.pre_symbols));
-    env.write(REG_NOTCH_CONFIG, 32'(notch_enable) | 32'(MU_SHIFT) << 8 | 32'(FREQ_SHIFT) << 12);
-    env.write(REG_NOTCH_LEVEL, 32'(FIND_LEVEL) | 32'(LOSE_LEVEL) << 16);
+    if (notch_reset == 0) begin
+      env.write(REG_NOTCH_CONFIG, 32'(notch_enable) | 32'(mu_shift) << 8 | 32'(freq_shift) << 12);
+      env.write(REG_NOTCH_LEVEL, 32'(find_level) | 32'(lose_level) << 16);
+    end
     env.write(REG_RF_SETTLE, RF_SETTLE_CLOCKS);
     rx_config(window, delim_limit, 0);
 
-    // Run the detector as the figures do, with CFAR at a peak 8 times the mean
-    env.set_op_ctrl((cfar != 0) ? OP_DC_CFAR : OP_DC);
-    env.write(REG_ACQ_ALPHA, CFAR_ALPHA);
+    // Run the detector as the figures do, by default with CFAR at a peak 8 times the mean
+    env.set_op_ctrl(op_ctrl);
+    env.write(REG_ACQ_ALPHA, 32'(alpha));
     rx_cycle = env.sys.cycle + 400;
     void'(env.adc.load_file(path, rx_cycle));
     env.read_counters(start_counts);
@@ -139,7 +193,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     while (env.sys.cycle < limit && !done) begin
       logic [31:0] values [NOTCHES];
       logic [31:0] status;
-      env.wait_clocks(POLL_CLOCKS);
+      env.wait_clocks(poll_clocks);
       env.read(REG_STATUS, status, 1);
       poll_cycles.push_back(env.host.read_cycle);
       poll_busy.push_back(status[4]);
@@ -165,13 +219,14 @@ class mnr_test_notch_file extends mnr_test_rx_base;
            ));
       run_notch_model(rx_cycle, handshakes, expected.load_clock);
     end
-    check_against_model(rx_cycle);
     case (case_name)
+      "clean": check_clean(frame, rx_cycle, start_counts);
       "noise": check_noise(frame, rx_cycle, handshakes, start_counts);
       "bypass": check_bypass(frame, rx_cycle, handshakes, start_counts);
       "late_settle": check_late_settle(frame, rx_cycle, start_counts);
       default: check_tones(frame, rx_cycle, start_counts);
     endcase
+    check_against_model(rx_cycle);
     clear_irq();
     env.adc.mode = ADC_SILENT;
   endtask
@@ -193,10 +248,10 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     mnr_model_pkg::mnr_model_frame defaults = new();
 
     cfg = defaults.cfg;
-    cfg.dc_enable = 1'b1;
+    cfg.dc_enable = op_ctrl[DC_ENABLE_BIT];
     for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
       conditioners[antenna] = new(cfg);
-      pairs[antenna] = new(MU_SHIFT, FREQ_SHIFT, FIND_LEVEL, LOSE_LEVEL, 2'(notch_enable));
+      pairs[antenna] = new(mu_shift, freq_shift, find_level, lose_level, 2'(notch_enable));
     end
     for (int notch = 0; notch < NOTCHES; notch++) begin
       model_found[notch].delete();
@@ -356,13 +411,6 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   // Every tone is found on both antennas, the frame is received, and nothing is counted
   task automatic check_tones(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
                              logic [31:0] start_counts[NUM_COUNTERS]);
-    mnr_model_pkg::mnr_model_rx_result expected = predict_notched(frame);
-    int increments[NUM_COUNTERS];
-    logic [31:0] status;
-    logic [31:0] low;
-    logic [31:0] high;
-    real truth;
-    real error_units;
     int last = -1;
 
     // Use the last reading that surely falls inside the receive
@@ -374,11 +422,11 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     end
 
     // Every tone is found and held
-    for (int tone = 0; tone < reader.number("tones"); tone++) begin
-      int start_units = int'(reader.real_value("tone_units", tone));
-      int end_units = int'(reader.real_value("tone_end_units", tone));
-      longint start_clock = longint'(reader.real_value("tone_start", tone)) / NUM_LANES;
-      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      longint found_cycles[$];
+      for (int tone = 0; tone < reader.number("tones"); tone++) begin
+        int start_units = int'(reader.real_value("tone_units", tone));
+        int end_units = int'(reader.real_value("tone_end_units", tone));
         longint found_cycle = -1;
         int best = FREQUENCY_UNITS;
         int best_units = 0;
@@ -395,6 +443,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
             best_units = signed_units(int'(value[15:0]));
           end
         end
+        found_cycles.push_back(found_cycle);
         if (found_cycle < 0) begin
           error($sformatf(
                 "antenna %0d: tone at %0d units never found", antenna, signed_units(start_units)));
@@ -409,13 +458,6 @@ class mnr_test_notch_file extends mnr_test_rx_base;
              found_cycle - longint'(rx_cycle),
              best_units
              ));
-        if (found_cycle - longint'(rx_cycle) > start_clock + find_bound(tone) + POLL_CLOCKS + 64)
-          error($sformatf(
-                "antenna %0d: tone starting in clock %0d found only by clock %0d",
-                antenna,
-                start_clock,
-                found_cycle - longint'(rx_cycle)
-                ));
         if (!found_in_poll(last, antenna, start_units, end_units))
           error($sformatf(
                 "antenna %0d: tone at %0d units not held at the end of the frame",
@@ -425,18 +467,56 @@ class mnr_test_notch_file extends mnr_test_rx_base;
                 )
                 ));
       end
+
+      // Give the tone found first the bound of notch 0 and the next the bound of notch 1, because
+      // tones of equal power can be found in either order
+      foreach (found_cycles[tone]) begin
+        longint start_clock = longint'(reader.real_value("tone_start", tone)) / NUM_LANES;
+        longint bound;
+        int order = 0;
+        if (found_cycles[tone] < 0) continue;
+        foreach (found_cycles[other])
+        if (found_cycles[other] >= 0 && (found_cycles[other] < found_cycles[tone] ||
+              (found_cycles[other] == found_cycles[tone] && other < tone)))
+          order++;
+        bound = start_clock + find_bound(order) + poll_clocks + 64;
+        if (found_cycles[tone] - longint'(rx_cycle) > bound)
+          error($sformatf(
+                "antenna %0d: tone starting in clock %0d found only by clock %0d",
+                antenna,
+                start_clock,
+                found_cycles[tone] - longint'(rx_cycle)
+                ));
+      end
     end
 
     // Nothing is found before a tone starts
     check_quiet_before(rx_cycle);
+    check_frame(frame, rx_cycle, start_counts);
+  endtask
 
-    // Check the frame and its timestamp against the channel truth
+  // Check the frame and its timestamp against the channel truth, and that nothing is counted
+  task automatic check_frame(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                             logic [31:0] start_counts[NUM_COUNTERS]);
+    mnr_model_pkg::mnr_model_rx_result expected = predict_notched(frame);
+    int increments[NUM_COUNTERS];
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    real truth;
+    real error_units;
+
     env.read(REG_RX_STATUS, status);
     env.read(REG_RX_TS_LO, low);
     env.read(REG_RX_TS_HI, high);
     truth = real'(env.time_at(rx_cycle)) + reader.real_value("rmarker_a", 0);
     error_units = real'({high[7:0], low}) - truth;
-    info($sformatf("RX_STATUS 0x%02h, design minus truth %0.1f units", status, error_units));
+    info($sformatf(
+         "RX_STATUS 0x%02h, design minus truth %0.1f units (%0.1f cm)",
+         status,
+         error_units,
+         error_units * UNIT_CM
+         ));
     info($sformatf(
          "model on the notched stream: %s, %0d detections, minus truth %0.1f units",
          string'(expected.header_ok ? "good header" : "no good header"),
@@ -445,14 +525,48 @@ class mnr_test_notch_file extends mnr_test_rx_base;
          ));
     if (status[1:0] != 2'b11)
       error($sformatf("RX_STATUS 0x%02h without VALID and HEADER_OK", status));
-    else if (error_units > TIMESTAMP_TOLERANCE || error_units < -TIMESTAMP_TOLERANCE)
+    else if (error_units > timestamp_limit || error_units < -timestamp_limit)
       error($sformatf(
-            "timestamp %0.1f units from the truth, limit %0d", error_units, TIMESTAMP_TOLERANCE));
+            "timestamp %0.1f units from the truth, limit %0.1f", error_units, timestamp_limit));
     if (status[UNVERIFIED_BIT] != expected.unverified)
       error($sformatf("RX_STATUS 0x%02h, model UNVERIFIED %0d", status, expected.unverified));
     increments = '{default: 0};
     increments[CNT_UNVERIFIED] = int'(expected.unverified);
     env.expect_counters(start_counts, increments, case_name);
+  endtask
+
+  // A clean frame: no notch reports FOUND in any reading, and the frame is received. The polls
+  // must come faster than a find and its lose, which take a window and 15 clocks at the least.
+  task automatic check_clean(mnr_model_pkg::mnr_model_frame frame, longint unsigned rx_cycle,
+                             logic [31:0] start_counts[NUM_COUNTERS]);
+    int found_polls = 0;
+    bit model_found_any = 0;
+
+    // Check every reading of the design
+    if (poll_clocks >= WINDOW_CLOCKS + 15)
+      error($sformatf("polls every %0d clocks can miss a find on a clean frame", poll_clocks));
+    foreach (poll_values[poll])
+      for (int notch = 0; notch < NOTCHES; notch++)
+        if (poll_values[poll][notch][FOUND_BIT]) begin
+          if (found_polls < 8)
+            error($sformatf(
+                  "clock %0d: NOTCH_STATUS%0d 0x%08h on a clean frame",
+                  poll_cycles[poll] - rx_cycle,
+                  notch,
+                  poll_values[poll][notch]
+                  ));
+          found_polls++;
+        end
+    info($sformatf("%0d readings of %0d polls report FOUND", found_polls, poll_values.size()));
+
+    // Hold the notch model to the same
+    for (int notch = 0; notch < NOTCHES; notch++)
+      foreach (model_found[notch][record])
+        if (model_found[notch][record] && !model_found_any) begin
+          error($sformatf("model: notch %0d finds a tone in record %0d", notch, record));
+          model_found_any = 1;
+        end
+    check_frame(frame, rx_cycle, start_counts);
   endtask
 
   // A tone that starts late in the preamble is found under the freeze, and its settling ends after

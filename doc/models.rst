@@ -520,12 +520,13 @@ Known limits of the models
   for settle time, and push_clock's gain_step marks the first samples of a
   forced step for the AGC_RESTART count, but the unverified flag is not
   predicted.
-- The notch model (mnr_model_notch and mnr_model_notch_pair) runs apart from
-  the receive model, in notch_file. It follows the Notches section record by
-  record, but it takes its freeze from the receive model's rate load and
-  lets notch 1 find from notch 0's state of the record, so both are close
-  to the design's clocks without being exact. A restart request reaches the
-  receive model as one invalid clock.
+- The notch model (mnr_model_notch, mnr_model_notch_search and
+  mnr_model_notch_pair) runs apart from the receive model, in notch_file. It
+  follows the Notches section clock by clock, with notch 1 and the search
+  engine seven clocks behind notch 0, but it takes its freeze from the
+  receive model's rate load, which is close to the design's detect clock
+  without being exact. A restart request reaches the receive model as one
+  invalid clock.
 - Payload demodulation, the Viterbi decoder, the sequencer, the DMA and
   transmit underrun are not modeled yet. A forced gain step in the sequence,
   which makes a frame unverified, is not modeled either.

@@ -1014,15 +1014,19 @@ count equal but changes the dump under a clock offset.
        in preamble symbol 32, at 80 MHz together with a second tone at -170
        MHz 13 dB above the frame, and at 100 MHz drifting by 3 MHz over the
        file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
-       figures. NOTCH_STATUS0 to 3 are read every 500 clocks. Every tone must
-       be found on both antennas within two windows plus 35 clocks of its
-       start (plus 768 clocks for the tone found second, which waits for
-       notch 0) and the poll interval, and held to the end of the frame, with
+       figures, and NOTCH_LEVEL holds its reset values (NOTCH_FIND 80,
+       NOTCH_LOSE 32). NOTCH_STATUS0 to 3 are read every 500 clocks. Every
+       tone must be found on both antennas within two searches of 700 clocks
+       (a window of 491 records and its decision 208 records later) plus 176
+       clocks of tuning after its start, and the poll interval. The tone
+       found second waits 512 clocks for notch 0 and then one search and the
+       tuning of notch 1 (1,380 clocks more). Every tone must be held to the
+       end of the frame, with
        FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
        of the tone. Nothing may be found before a tone starts. Each reading
        inside the receive is compared with the notch model of the
        specification (dv/model/mnr_model_notch.svh) where the model keeps its
-       FOUND for 300 records on both sides: FOUND must agree, and FREQUENCY
+       FOUND for 300 clocks on both sides: FOUND must agree, and FREQUENCY
        must lie within the same tolerance of the model's for tones that the
        model found before its freeze, or once a notch that found under the
        freeze has settled (1,024 records). The model freezes at the rate load
@@ -1038,10 +1042,16 @@ count equal but changes the dump under a clock offset.
      - Specification, Notches. Notch guide, Configuration and Timing.
        Requirements, interference figure and the interferer that starts
        halfway through the preamble
-     - All seven lines pass. The tones switched on after the detection
-       (notch_switch and notch_switch_noisy) are found under the freeze, and
-       the model makes one restart request for each, at receive clocks 3,938
-       and 12,386. In the drifting file it makes one at 3,682
+     - Every reading agrees with the model in all seven lines. Four lines
+       pass (1.5, 150 and -240 MHz, and notch_switch_noisy, whose tone is
+       found under the freeze with a restart request at receive clock
+       13,149). Three lines fail because the header is lost (known issue),
+       and the model's receive on its own notched output loses it as well.
+       In notch_switch the tone is found by clock 3,743 and the restart
+       request comes at receive clock 4,762. In notch_two the tones are found
+       by clocks 1,206 and 2,736 and the detection comes at receive clock
+       3,103. In notch_drift the tone is found by clock 1,202 and a restart
+       request comes at receive clock 5,444
    * - notch_file +case=clean
      - notch_clean_two_path.adc, a noiseless L = 31 frame (N = 20, no
        payload) that arrives 3,000 samples after the first received sample
@@ -1058,10 +1068,8 @@ count equal but changes the dump under a clock offset.
        first path and no counter moving
      - Specification, Notches (a notch that finds nothing). Requirements,
        multipath figure
-     - Fails (known issue). Notch 0 of both antennas reads FOUND from clock
-       1,144 of the receive, 1.7 symbols into the preamble, and notch 1
-       from clock 3,552. RX_STATUS reads 0x41, RX_TS is 111,100 units late
-       and HEADER_ERROR counts. The notch model finds the same false tone
+     - Passes. None of the 81 readings shows FOUND, RX_STATUS reads 0x47 and
+       RX_TS equals the truth of the first path
    * - notch_file with two tones
      - notch_two_equal.adc holds an L = 63 frame (N = 48, no payload) through
        one path of amplitude 0.3 that arrives four symbols after the first
@@ -1075,9 +1083,10 @@ count equal but changes the dump under a clock offset.
        two tones at the end of the frame. notch_two_17db.adc puts the second
        tone 17 dB below the first
      - Specification, Notches. Requirements, two notches per antenna
-     - The 17 dB line passes, with both tones found by clocks 688 and
-       1,708. The equal-power line fails (known issue). No notch reads
-       FOUND, the model agrees, and the receive ends with RX_TIMEOUT
+     - Both lines pass. Notch 0 of each antenna takes the tone at +0.11 of
+       the sample rate by clock 1,196 and notch 1 the tone at -0.14 by clock
+       2,726 (1,198 and 2,728 at 17 dB), and RX_TS lies within one unit of
+       the truth
    * - notch_file +case=bypass
      - The 150 MHz file with NOTCH_ENABLE 0, a window of 200 symbols and
        RX_DELIM_LIMIT 100. Every NOTCH_STATUS must read zero and the receive

@@ -5,17 +5,27 @@ typedef struct {
   longint q;
 } mnr_model_notch_iq_t;
 
+typedef enum int {
+  MNR_NOTCH_SEARCH,
+  MNR_NOTCH_TUNE,
+  MNR_NOTCH_TRACK
+} mnr_model_notch_state_e;
+
+// One notch, record by record
 class mnr_model_notch;
 
   localparam int TABLE_SIZE = 512;
-  localparam int WINDOW_RECORDS = 256;
   localparam int STEP_DELAY = 10;
   localparam int LOSE_DELAY = 15;
-  localparam int FIND_DELAY = 35;
-  localparam int DECISION_DELAY = 14;
+  localparam int TUNE_GROUPS = 8;
+  localparam int TUNE_GROUP_RECORDS = 16;
+  localparam int TUNE_RECORDS = TUNE_GROUPS * TUNE_GROUP_RECORDS;
+  localparam int TRACK_DELAY = 168;
   localparam int SETTLE_RECORDS = 1024;
-  localparam int SEARCH_LANES = 3;
-  localparam int SAMPLE_LIMIT = 255;
+  localparam int TRACK_WINDOW_RECORDS = 256;
+  localparam longint TRACK_POWER_MIN = 3072;
+  localparam int BIN_SHIFT = 26;
+  localparam int SAMPLE_LIMIT = 127;
   localparam int ANGLE_WIDTH = 16;
   localparam longint WORD_MASK = 64'hFFFF_FFFF;
 
@@ -25,7 +35,6 @@ class mnr_model_notch;
 
   int mu_shift;
   int freq_shift;
-  int find_level;
   int lose_level;
   bit enable;
 
@@ -34,10 +43,17 @@ class mnr_model_notch;
   longint frequency;
   longint estimate_i;
   longint estimate_q;
-  bit tracking;
-  bit was_tracking;
+  mnr_model_notch_state_e state;
+  bit took_searching;
   int record;
   int find_record;
+
+  // Tuning from its first record, with the group sums of D
+  int tune_first;
+  int tune_bin;
+  longint tuned_frequency;
+  longint group_i[TUNE_GROUPS];
+  longint group_q[TUNE_GROUPS];
 
   // Settling after a find under the freeze, as the first and last steering record
   int settle_first;
@@ -45,24 +61,20 @@ class mnr_model_notch;
   bit settle_freeze;
   bit restart_request;
 
-  // Search window, with lane 2 of the last valid searching record
+  // Tracking window
   int window_count;
-  longint lag_i;
-  longint lag_q;
-  longint power;
-  longint last_i;
-  longint last_q;
+  longint window_power;
 
-  // Decisions in flight, by the record from which they act
+  // Phasor indices of the last record, for a floating-point replay
+  int last_index[NUM_LANES];
+
+  // Steps and loses in flight, by the record from which they act
   longint pending_steps[int];
-  longint pending_find[int];
   bit pending_lose[int];
 
-  function new(int mu_shift = 6, int freq_shift = 8, int find_level = 205, int lose_level = 192,
-               bit enable = 1);
+  function new(int mu_shift = 6, int freq_shift = 8, int lose_level = 32, bit enable = 1);
     this.mu_shift = mu_shift;
     this.freq_shift = freq_shift;
-    this.find_level = find_level;
     this.lose_level = lose_level;
     this.enable = enable;
     if (!table_ready) fill_table();
@@ -100,7 +112,7 @@ class mnr_model_notch;
 
   static function longint saturate(longint value);
     if (value > SAMPLE_LIMIT) return SAMPLE_LIMIT;
-    if (value < -SAMPLE_LIMIT - 1) return -SAMPLE_LIMIT - 1;
+    if (value < -SAMPLE_LIMIT) return -SAMPLE_LIMIT;
     return value;
   endfunction
 
@@ -109,31 +121,30 @@ class mnr_model_notch;
     frequency = 0;
     estimate_i = 0;
     estimate_q = 0;
-    tracking = 0;
-    was_tracking = 0;
+    state = MNR_NOTCH_SEARCH;
+    took_searching = 0;
     record = 0;
     find_record = -1;
+    tune_first = -1;
+    tune_bin = 0;
+    tuned_frequency = 0;
     settle_first = -1;
     settle_last = -1;
     settle_freeze = 0;
     restart_request = 0;
-    clear_window();
+    window_count = 0;
+    window_power = 0;
+    last_index = '{default: 0};
     pending_steps.delete();
-    pending_find.delete();
     pending_lose.delete();
   endfunction
 
-  function void clear_window();
-    window_count = 0;
-    lag_i = 0;
-    lag_q = 0;
-    power = 0;
-    last_i = 0;
-    last_q = 0;
+  function bit found();
+    return state == MNR_NOTCH_TRACK;
   endfunction
 
-  function bit found();
-    return tracking;
+  function bit searching();
+    return state == MNR_NOTCH_SEARCH;
   endfunction
 
   function bit settling();
@@ -145,9 +156,65 @@ class mnr_model_notch;
     return int'((frequency >> 16) & 16'hFFFF);
   endfunction
 
-  // Run one record. find_allow is the level in the decision clock of a window that closes here.
+  // Tune to a bin of the search from a record of this notch on
+  function void start_tune(int first, int bin);
+    tune_first = first;
+    tune_bin   = bin;
+  endfunction
+
+  // Apply the decisions due at this record
+  function void apply_events();
+    if (pending_steps.exists(record)) begin
+      frequency = (frequency + pending_steps[record]) & WORD_MASK;
+      pending_steps.delete(record);
+    end
+    if (pending_lose.exists(record)) begin
+      state = MNR_NOTCH_SEARCH;
+      settle_first = -1;
+      settle_last = -1;
+      pending_lose.delete(record);
+    end
+    if (record == tune_first) begin
+      state = MNR_NOTCH_TUNE;
+      frequency = longint'(tune_bin) << BIN_SHIFT;
+      group_i = '{default: 0};
+      group_q = '{default: 0};
+    end
+    if (state == MNR_NOTCH_TUNE && record == tune_first + TRACK_DELAY) begin
+      state = MNR_NOTCH_TRACK;
+      frequency = tuned_frequency;
+      find_record = record;
+      tune_first = -1;
+      window_count = 0;
+      window_power = 0;
+    end
+  endfunction
+
+  // Angle of the lag sum of the group sums, and the tracking frequency it gives
+  function void finish_tune();
+    longint lag_i = 0;
+    longint lag_q = 0;
+    int shift;
+    int angle;
+    for (int group = 1; group < TUNE_GROUPS; group++) begin
+      longint now_i = group_i[group] >>> 8;
+      longint now_q = group_q[group] >>> 8;
+      longint before_i = group_i[group-1] >>> 8;
+      longint before_q = group_q[group-1] >>> 8;
+      lag_i += now_i * before_i + now_q * before_q;
+      lag_q += now_q * before_i - now_i * before_q;
+    end
+    shift = bit_length(folded(lag_i) | folded(lag_q)) - 15;
+    if (shift < 0) shift = 0;
+    angle = mnr_model_math::cordic_angle(lag_i >>> shift, lag_q >>> shift, ANGLE_WIDTH);
+    if (angle >= 32768) angle -= 65536;
+    tuned_frequency = ((longint'(tune_bin) << BIN_SHIFT) + ((longint'(5461) * angle) >>> 2)) &
+        WORD_MASK;
+  endfunction
+
+  // Run one record
   function void run(input mnr_model_notch_iq_t x[NUM_LANES], input bit valid, input bit freeze,
-                    input bit find_allow, output mnr_model_notch_iq_t y[NUM_LANES]);
+                    output mnr_model_notch_iq_t y[NUM_LANES]);
     longint mixed_i = 0;
     longint mixed_q = 0;
     longint next_i;
@@ -160,68 +227,68 @@ class mnr_model_notch;
     int cosine[NUM_LANES];
     int sine[NUM_LANES];
 
+    restart_request = 0;
     if (!enable) begin
       y = x;
+      took_searching = 0;
       return;
     end
-
-    // Apply the decisions due at this record
-    if (pending_steps.exists(record)) begin
-      frequency = (frequency + pending_steps[record]) & WORD_MASK;
-      pending_steps.delete(record);
-    end
-    if (pending_lose.exists(record)) begin
-      tracking = 0;
-      settle_first = -1;
-      settle_last = -1;
-      pending_lose.delete(record);
-    end
-    if (pending_find.exists(record)) begin
-      tracking = 1;
-      find_record = record;
-      frequency = pending_find[record];
-      pending_find.delete(record);
-    end
+    apply_events();
+    took_searching = searching();
 
     // Request a restart in the record after a settling that ended under the freeze
-    restart_request = 0;
     if (settle_first >= 0 && record == settle_last + 1) begin
       restart_request = settle_freeze;
       settle_first = -1;
       settle_last = -1;
     end
 
-    // A change between searching and tracking starts a new window with this record
-    if (record > 0 && tracking != was_tracking) clear_window();
-    was_tracking = tracking;
-
     // Look up the phasors and mix down
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       longint theta = (phase + longint'(lane) * frequency) & WORD_MASK;
       int index = int'(((theta + (longint'(1) << 22)) >> 23) % TABLE_SIZE);
+      last_index[lane] = index;
       cosine[lane] = cosine_table[index];
-      sine[lane]   = sine_table[index];
+      sine[lane] = sine_table[index];
       mixed_i += x[lane].i * cosine[lane] + x[lane].q * sine[lane];
       mixed_q += x[lane].q * cosine[lane] - x[lane].i * sine[lane];
     end
 
     // Steer from the estimate before its update
     if (record == settle_last) settle_freeze = freeze;
-    if (tracking && valid && (!freeze || settling())) begin
-      longint mixed12_i = mixed_i >>> 6;
-      longint mixed12_q = mixed_q >>> 6;
-      longint estimate12_i = estimate_i >>> 8;
-      longint estimate12_q = estimate_q >>> 8;
-      longint advance = mixed12_q * estimate12_i - mixed12_i * estimate12_q;
-      int length = bit_length(folded(estimate12_i) | folded(estimate12_q));
+    if (state == MNR_NOTCH_TRACK && valid && (!freeze || settling())) begin
+      longint mixed10_i = mixed_i >>> 7;
+      longint mixed10_q = mixed_q >>> 7;
+      longint estimate10_i = estimate_i >>> 9;
+      longint estimate10_q = estimate_q >>> 9;
+      longint advance = mixed10_q * estimate10_i - mixed10_i * estimate10_q;
+      int length = bit_length(folded(estimate10_i) | folded(estimate10_q));
       longint step = ((advance <<< 26) >>> (2 * length + freq_shift)) & WORD_MASK;
       int due = record + STEP_DELAY;
       if (pending_steps.exists(due)) pending_steps[due] = (pending_steps[due] + step) & WORD_MASK;
       else pending_steps[due] = step;
     end
 
+    // Sum D over the tuning groups and measure the offset after the last one
+    if (state == MNR_NOTCH_TUNE && record < tune_first + TUNE_RECORDS) begin
+      int group = (record - tune_first) / TUNE_GROUP_RECORDS;
+      if (valid) begin
+        group_i[group] += mixed_i;
+        group_q[group] += mixed_q;
+      end
+      if (record == tune_first + TUNE_RECORDS - 1) begin
+        finish_tune();
+
+        // A find under the freeze steers through it for a while
+        if (freeze) begin
+          settle_first = tune_first + TRACK_DELAY;
+          settle_last  = tune_first + TRACK_DELAY + SETTLE_RECORDS - 1;
+        end
+      end
+    end
+
     // Update the estimate
-    if (tracking) begin
+    if (state == MNR_NOTCH_TRACK) begin
       next_i = estimate_i + ((16 * mixed_i) >>> mu_shift) - ((3 * estimate_i) >>> mu_shift);
       next_q = estimate_q + ((16 * mixed_q) >>> mu_shift) - ((3 * estimate_q) >>> mu_shift);
     end else begin
@@ -247,101 +314,259 @@ class mnr_model_notch;
     estimate_i = next_i;
     estimate_q = next_q;
 
-    // Sum the window, over all lane pairs while searching
-    if (valid && !tracking) begin
-      lag_i += x[0].i * last_i + x[0].q * last_q;
-      lag_q += x[0].q * last_i - x[0].i * last_q;
-      for (int lane = 1; lane < NUM_LANES; lane++) begin
-        lag_i += x[lane].i * x[lane-1].i + x[lane].q * x[lane-1].q;
-        lag_q += x[lane].q * x[lane-1].i - x[lane].i * x[lane-1].q;
-      end
+    // Close a tracking window on the power of the estimate
+    if (state == MNR_NOTCH_TRACK && valid) begin
       for (int lane = 0; lane < NUM_LANES; lane++)
-      power += x[lane].i * x[lane].i + x[lane].q * x[lane].q;
-      last_i = x[NUM_LANES-1].i;
-      last_q = x[NUM_LANES-1].q;
-    end else if (valid) begin
-      lag_i += x[1].i * x[0].i + x[1].q * x[0].q;
-      lag_q += x[1].q * x[0].i - x[1].i * x[0].q;
-      power += x[1].i * x[1].i + x[1].q * x[1].q;
-    end
-    if (tracking) begin
-      last_i = 0;
-      last_q = 0;
-    end
-    if (valid) begin
-      longint last_power = x[NUM_LANES-1].i * x[NUM_LANES-1].i + x[NUM_LANES-1].q * x[NUM_LANES-1].q;
+      window_power += x[lane].i * x[lane].i + x[lane].q * x[lane].q;
       window_count++;
-      if (window_count == WINDOW_RECORDS) decide(freeze, find_allow, last_power);
+      if (window_count == TRACK_WINDOW_RECORDS) begin
+        longint tone_i = estimate_i >>> 6;
+        longint tone_q = estimate_q >>> 6;
+        bit tone = window_power >= TRACK_POWER_MIN &&
+            768 * (tone_i * tone_i + tone_q * tone_q) >= longint'(lose_level) * window_power;
+        if (!tone && !freeze) pending_lose[record+LOSE_DELAY] = 1;
+        window_count = 0;
+        window_power = 0;
+      end
     end
 
     phase = (phase + 3 * frequency) & WORD_MASK;
     record++;
   endfunction
 
-  // Close the window at this record. A searching window carries the power of its last sample
-  // into the next one, whose first lag product reaches back to it.
-  function void decide(bit freeze, bit find_allow, longint last_power);
-    longint larger = folded(lag_i);
-    longint smaller = folded(lag_q);
-    longint swap;
-    bit tone;
-    int level = tracking ? lose_level : find_level;
-    int lanes = tracking ? 1 : SEARCH_LANES;
+endclass
 
-    if (smaller > larger) begin
-      swap = larger;
-      larger = smaller;
-      smaller = swap;
-    end
-    tone = power >= 1024 * lanes && larger + (smaller >> 1) >= longint'(level) * (power >> 8);
+// Search engine of one antenna: averaged 64-point spectra of the input of notch 1
+class mnr_model_notch_search;
 
-    if (!tracking && tone && find_allow) begin
-      int shift = bit_length(folded(lag_i) | folded(lag_q)) - 15;
-      int angle;
-      if (shift < 0) shift = 0;
-      angle = mnr_model_math::cordic_angle(lag_i >>> shift, lag_q >>> shift, ANGLE_WIDTH);
-      pending_find[record+FIND_DELAY] = longint'(angle) << 16;
+  localparam int BINS = 64;
+  localparam int BLOCKS = 8;
+  localparam int BLOCK_STRIDE = 67;
+  localparam int BLOCK_RECORDS = 22;
+  localparam int WINDOW_LAST = (BLOCKS - 1) * BLOCK_STRIDE + BLOCK_RECORDS - 1;
+  localparam int DECISION_DELAY = 208;
+  localparam longint POWER_MIN = 2048;
+  localparam int NONE = -1;
 
-      // A find under the freeze steers through it for a while
-      if (freeze) begin
-        settle_first = record + FIND_DELAY;
-        settle_last  = record + FIND_DELAY + SETTLE_RECORDS - 1;
+  int find_level;
+
+  // Window from record start, for target notch, then the decision at record decision_record
+  bit active;
+  bit waiting;
+  int start;
+  int target;
+  int decision_record;
+  bit decision_tone;
+  int decision_bin;
+  longint bin_power[BINS];
+  longint block_i[BINS];
+  longint block_q[BINS];
+
+  // Last decision statistic, for reports
+  longint last_share;
+  longint last_power;
+
+  function new(int find_level = 80);
+    this.find_level = find_level;
+    restart();
+  endfunction
+
+  function void restart();
+    active = 0;
+    waiting = 0;
+    start = 0;
+    target = NONE;
+    decision_record = -1;
+    decision_tone = 0;
+    decision_bin = 0;
+    last_share = 0;
+    last_power = 0;
+  endfunction
+
+  static function int reverse6(int value);
+    int result = 0;
+    for (int position = 0; position < 6; position++)
+    if (value[position]) result |= 1 << (5 - position);
+    return result;
+  endfunction
+
+  // Transform one block in place and add its bin powers
+  function void transform_block();
+    for (int stage = 0; stage < 6; stage++) begin
+      int half = 32 >> stage;
+      for (int group = 0; group < BINS; group += 2 * half)
+      for (int t = 0; t < half; t++) begin
+        int top = group + t;
+        int bottom = group + t + half;
+        int index = t << (stage + 3);
+        longint cosine = longint'(mnr_model_notch::cosine_table[index]);
+        longint sine = longint'(mnr_model_notch::sine_table[index]);
+        longint difference_i = block_i[top] - block_i[bottom];
+        longint difference_q = block_q[top] - block_q[bottom];
+        longint turned_i = difference_i * cosine + difference_q * sine;
+        longint turned_q = difference_q * cosine - difference_i * sine;
+        block_i[top] = (block_i[top] + block_i[bottom] + 1) >>> 1;
+        block_q[top] = (block_q[top] + block_q[bottom] + 1) >>> 1;
+        block_i[bottom] = (turned_i + 64) >>> 7;
+        block_q[bottom] = (turned_q + 64) >>> 7;
       end
-    end else if (tracking && !tone && !freeze) pending_lose[record+LOSE_DELAY] = 1;
+    end
+    for (int bin = 0; bin < BINS; bin++) begin
+      int slot = reverse6(bin);
+      bin_power[bin] += block_i[slot] * block_i[slot] + block_q[slot] * block_q[slot];
+    end
+  endfunction
 
-    window_count = 0;
-    lag_i = 0;
-    lag_q = 0;
-    power = tracking ? 0 : last_power;
+  // Pick the strongest bin pair of the window
+  function void decide_window(int last_record);
+    longint total = 0;
+    longint best = -1;
+    int best_bin = 0;
+    for (int bin = 0; bin < BINS; bin++) total += bin_power[bin];
+    for (int bin = 0; bin < BINS; bin++) begin
+      longint pair = bin_power[bin] + bin_power[(bin+1)%BINS];
+      if (pair > best) begin
+        best = pair;
+        best_bin = bin;
+      end
+    end
+    last_share = best;
+    last_power = total;
+    decision_tone = total >= POWER_MIN && 256 * best >= longint'(find_level) * total;
+    decision_bin = (bin_power[best_bin] >= bin_power[(best_bin+1)%BINS]) ? best_bin :
+        (best_bin + 1) % BINS;
+    decision_record = last_record + DECISION_DELAY;
+    active = 0;
+    waiting = 1;
+  endfunction
+
+  function void open_window(int record, int target_notch);
+    active = 1;
+    start = record;
+    target = target_notch;
+    bin_power = '{default: 0};
+  endfunction
+
+  // Take one record of notch 1. Returns the notch to tune at this record, or NONE.
+  function int run(input mnr_model_notch_iq_t x[NUM_LANES], input bit valid, input int record,
+                   input int record_target, output int bin);
+    int offset;
+    int block;
+    int place;
+    bin = 0;
+
+    // Decide at the decision record, and stay idle through it
+    if (waiting) begin
+      if (record != decision_record) return NONE;
+      waiting = 0;
+      bin = decision_bin;
+      return decision_tone ? target : NONE;
+    end
+
+    // End the window on a change of target, then start one on a valid record with a target
+    if (active && record_target != target) active = 0;
+    if (!active) begin
+      if (!valid || record_target == NONE) return NONE;
+      open_window(record, record_target);
+    end
+
+    // Collect the block samples, which must all be valid
+    offset = record - start;
+    block  = offset / BLOCK_STRIDE;
+    place  = offset % BLOCK_STRIDE;
+    if (place >= BLOCK_RECORDS) return NONE;
+    if (!valid) begin
+      active = 0;
+      return NONE;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int sample = NUM_LANES * place + lane;
+      if (sample < BINS) begin
+        block_i[sample] = 8 * x[lane].i;
+        block_q[sample] = 8 * x[lane].q;
+      end
+    end
+    if (place == BLOCK_RECORDS - 1) begin
+      transform_block();
+      if (block == BLOCKS - 1) decide_window(record);
+    end
+    return NONE;
   endfunction
 
 endclass
 
-// Two notches of one antenna in cascade
+// Both notches of one antenna and their search, one clock at a time. Notch 1 takes the output
+// that notch 0 gave LATENCY clocks earlier, so run returns the final output of that record.
 class mnr_model_notch_pair;
 
   localparam int ALLOW_CLOCKS = 512;
+  localparam int LATENCY = 7;
+  localparam int NONE = -1;
 
   mnr_model_notch first;
   mnr_model_notch second;
-  int found_run;
+  mnr_model_notch_search search;
+  int held;
+
+  // Outputs of notch 0 on their way to notch 1
+  mnr_model_notch_iq_t delayed[LATENCY][NUM_LANES];
+  bit delayed_valid[LATENCY];
+  bit delayed_searched[LATENCY];
+  bit delayed_ready[LATENCY];
+  int clock;
+
+  // Results of the last clock
+  mnr_model_notch_iq_t first_output[NUM_LANES];
+  bit output_ready;
+  bit output_valid;
 
   function new(int mu_shift, int freq_shift, int find_level, int lose_level, bit [1:0] enable);
-    first = new(mu_shift, freq_shift, find_level, lose_level, enable[0]);
-    second = new(mu_shift, freq_shift, find_level, lose_level, enable[1]);
-    found_run = 0;
+    first = new(mu_shift, freq_shift, lose_level, enable[0]);
+    second = new(mu_shift, freq_shift, lose_level, enable[1]);
+    search = new(find_level);
+    held = 0;
+    clock = 0;
+    delayed_ready = '{default: 0};
   endfunction
 
-  // Notch 1 may find once notch 0 has tracked through the 512 clocks before its decision, which
-  // falls 14 clocks after the record; the model takes notch 0's state of the record instead.
+  // Run one clock: notch 0 takes x, notch 1 and the search take the record of LATENCY clocks ago
   function void run(input mnr_model_notch_iq_t x[NUM_LANES], input bit valid, input bit freeze,
                     output mnr_model_notch_iq_t y[NUM_LANES]);
+    int slot = clock % LATENCY;
+    int held_before = held;
     mnr_model_notch_iq_t middle[NUM_LANES];
-    bit allow;
-    first.run(x, valid, freeze, 1'b1, middle);
-    found_run = first.found() ? found_run + 1 : 0;
-    allow = !first.enable || found_run > ALLOW_CLOCKS;
-    second.run(middle, valid, freeze, allow, y);
+    bit middle_valid = delayed_valid[slot];
+    bit middle_searched = delayed_searched[slot];
+    bit middle_ready = delayed_ready[slot];
+    int target = NONE;
+    int tuned;
+    int bin;
+
+    middle = delayed[slot];
+    first.run(x, valid, freeze, first_output);
+    delayed[slot] = first_output;
+    delayed_valid[slot] = valid;
+    delayed_searched[slot] = first.enable && first.took_searching;
+    delayed_ready[slot] = 1;
+
+    output_ready = middle_ready;
+    output_valid = middle_valid;
+    y = middle;
+    if (middle_ready) begin
+      second.run(middle, middle_valid, freeze, y);
+
+      // Serve notch 0 while it searches, else notch 1 once notch 0 has held its tone
+      if (middle_searched) target = 0;
+      else if (second.enable && second.took_searching &&
+               (held_before >= ALLOW_CLOCKS || !first.enable))
+        target = 1;
+      tuned = search.run(middle, middle_valid, clock - LATENCY, target, bin);
+      if (tuned == 0) first.start_tune(first.record, bin);
+      else if (tuned == 1) second.start_tune(second.record, bin);
+    end
+
+    held = first.found() ? ((held >= ALLOW_CLOCKS) ? ALLOW_CLOCKS : held + 1) : 0;
+    clock++;
   endfunction
 
   function bit restart_request();

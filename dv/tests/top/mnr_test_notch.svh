@@ -4,14 +4,17 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam int NOTCHES = NUM_ANTENNAS * NOTCHES_PER_ANTENNA;
   localparam int POLL_CLOCKS = 500;
   localparam int STABLE_RECORDS = 300;
-  localparam int FIND_BOUND_CLOCKS = 2 * 256 + 35 + 64;
+  localparam int SEARCH_CLOCKS = 491 + 208 + 1;
+  localparam int TUNE_CLOCKS = 168;
+  localparam int NOTCH_STAGES = 7;
+  localparam int FIND_BOUND_CLOCKS = 2 * SEARCH_CLOCKS + NOTCH_STAGES + 1 + TUNE_CLOCKS;
   localparam int ALLOW_CLOCKS = 512;
   localparam int WINDOW_CLOCKS = 256;
   localparam int TIMESTAMP_TOLERANCE = 32;
   localparam int MU_SHIFT = 6;
   localparam int FREQ_SHIFT = 8;
-  localparam int FIND_LEVEL = 205;
-  localparam int LOSE_LEVEL = 192;
+  localparam int FIND_LEVEL = 80;
+  localparam int LOSE_LEVEL = 32;
   localparam int FREQUENCY_UNITS = 65536;
   localparam int FOUND_BIT = 31;
   localparam int RF_SETTLE_CLOCKS = 64;
@@ -19,7 +22,6 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam logic [31:0] OP_DC_CFAR = 32'h30;
   localparam int CFAR_ALPHA = 128;
   localparam int COND_STAGES = 5;
-  localparam int NOTCH_STAGES = 7;
   localparam int UNVERIFIED_BIT = 5;
   localparam int DC_ENABLE_BIT = 4;
   localparam int CFAR_ENABLE_BIT = 5;
@@ -245,7 +247,10 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     mnr_model_pkg::mnr_model_conditioner conditioners[NUM_ANTENNAS];
     mnr_model_pkg::mnr_model_notch_pair pairs[NUM_ANTENNAS];
     longint unsigned first_cycle = rx_cycle + longint'(FRONT_ENABLE_LAG_CLOCKS);
+    longint unsigned last_cycle = rx_cycle + longint'(reader.clocks.size()) + NOTCH_STAGES;
     mnr_model_pkg::mnr_model_frame defaults = new();
+    bit record_valid[$];
+    bit requested[longint];
 
     cfg = defaults.cfg;
     cfg.dc_enable = op_ctrl[DC_ENABLE_BIT];
@@ -266,18 +271,20 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     request_clocks.delete();
     request_notch.delete();
 
-    for (
-        longint unsigned cycle = first_cycle;
-        cycle < rx_cycle + longint'(reader.clocks.size());
-        cycle++
-    ) begin
-      bit valid = 1'b1;
+    // Run the notch latency past the file, so that notch 1 gives out the last records
+    for (longint unsigned cycle = first_cycle; cycle < last_cycle; cycle++) begin
+      longint record = longint'(cycle - first_cycle);
+      longint ready = record - NOTCH_STAGES;
+      bit in_file = cycle < rx_cycle + longint'(reader.clocks.size());
+      bit freeze = freeze_record >= 0 && record >= freeze_record;
+      bit valid = in_file;
       bit request = 1'b0;
       mnr_model_pkg::mnr_model_adc_clock_t entry;
-      mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] raw = env.adc.samples_at(cycle);
+      mnr_iq8_t [NUM_ANTENNAS-1:0][NUM_LANES-1:0] raw = in_file ? env.adc.samples_at(cycle) : '0;
       foreach (handshakes[index])
       if (cycle > handshakes[index] && cycle <= handshakes[index] + longint'(RF_SETTLE_CLOCKS))
         valid = 1'b0;
+      record_valid.push_back(valid);
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         mnr_iq8_t [NUM_LANES-1:0] conditioned = conditioners[antenna].run(raw[antenna]);
         mnr_model_pkg::mnr_model_notch_iq_t x[NUM_LANES];
@@ -286,44 +293,50 @@ class mnr_test_notch_file extends mnr_test_rx_base;
           x[lane].i = longint'(conditioned[lane].i);
           x[lane].q = longint'(conditioned[lane].q);
         end
-        pairs[antenna].run(x, valid,
-                           freeze_record >= 0 && longint'(cycle - first_cycle) >= freeze_record, y);
+        pairs[antenna].run(x, valid, freeze, y);
         request |= pairs[antenna].restart_request();
-        note_settling(2 * antenna, pairs[antenna].first, cycle - first_cycle);
-        note_settling(2 * antenna + 1, pairs[antenna].second, cycle - first_cycle);
+        note_settling(2 * antenna, pairs[antenna].first, record);
+        note_settling(2 * antenna + 1, pairs[antenna].second, record);
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          entry.sample[antenna][lane].i = 8'(y[lane].i > 127 ? 127 : y[lane].i < -128 ? -128 : y[lane].i);
-          entry.sample[antenna][lane].q = 8'(y[lane].q > 127 ? 127 : y[lane].q < -128 ? -128 : y[lane].q);
+          entry.sample[antenna][lane].i = 8'(y[lane].i);
+          entry.sample[antenna][lane].q = 8'(y[lane].q);
         end
-        model_found[2*antenna].push_back(pairs[antenna].first.found());
-        model_steered[2*antenna].push_back(steered(pairs[antenna].first, freeze_record));
-        model_steered[2*antenna+1].push_back(steered(pairs[antenna].second, freeze_record));
-        model_frequency[2*antenna].push_back(pairs[antenna].first.frequency_units());
-        model_found[2*antenna+1].push_back(pairs[antenna].second.found());
-        model_frequency[2*antenna+1].push_back(pairs[antenna].second.frequency_units());
+        if (in_file) begin
+          model_found[2*antenna].push_back(pairs[antenna].first.found());
+          model_steered[2*antenna].push_back(steered(pairs[antenna].first, freeze_record));
+          model_steered[2*antenna+1].push_back(steered(pairs[antenna].second, freeze_record));
+          model_frequency[2*antenna].push_back(pairs[antenna].first.frequency_units());
+          model_found[2*antenna+1].push_back(pairs[antenna].second.found());
+          model_frequency[2*antenna+1].push_back(pairs[antenna].second.frequency_units());
+        end
       end
-      entry.time_base = env.time_at(cycle);
-      notched.push_back(entry);
 
       // A restart request acts as a gain step in its clock. The receive model takes it as one
       // invalid clock, which kills the same correlator windows.
-      if (request && freeze_record >= 0)
-        info($sformatf("model: notch restart request in receive clock %0d", cycle - first_cycle));
-      notched_valid.push_back(valid && !request);
+      if (request) begin
+        requested[record] = 1;
+        if (freeze_record >= 0)
+          info($sformatf("model: notch restart request in receive clock %0d", record));
+      end
+      if (ready < 0) continue;
+      entry.time_base = env.time_at(first_cycle + longint'(ready));
+      notched.push_back(entry);
+      notched_valid.push_back(record_valid[ready] && !requested.exists(ready));
     end
   endfunction
 
-  // Note a new settling and every restart request, at the clock in which the record enters the
-  // notch, which is where the request takes effect as a gain step
-  function void note_settling(int notch, mnr_model_pkg::mnr_model_notch model, longint record);
+  // Note a new settling and every restart request. A settling is placed at the clocks in which
+  // its records enter the notch, and a request at the clock in which it is made, which is where it
+  // takes effect as a gain step.
+  function void note_settling(int notch, mnr_model_pkg::mnr_model_notch model, longint clock);
     longint entry = longint'(COND_STAGES + NOTCH_STAGES * (notch % NOTCHES_PER_ANTENNA));
-    if (model.settle_first >= 0 && record == longint'(model.settle_first)) begin
+    if (model.settle_first >= 0 && model.record - 1 == model.settle_first) begin
       settle_first.push_back(longint'(model.settle_first) + entry);
       settle_last.push_back(longint'(model.settle_last) + entry);
       settle_notch.push_back(notch);
     end
     if (model.restart_request) begin
-      request_clocks.push_back(record + entry);
+      request_clocks.push_back(clock + longint'(COND_STAGES));
       request_notch.push_back(notch);
     end
   endfunction
@@ -349,9 +362,9 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     return model.result;
   endfunction
 
-  // A notch that found its tone under the freeze starts from the raw angle of one window, which
-  // the approximate freeze clock cannot reproduce, so its frequency is compared only once it has
-  // settled
+  // A notch that found its tone under the freeze steers through the freeze from its tuning, and
+  // the approximate freeze clock cannot reproduce that, so its frequency is compared only once it
+  // has settled
   function bit steered(mnr_model_pkg::mnr_model_notch notch, longint freeze_record);
     return notch.found() && (freeze_record < 0 || longint'(notch.find_record) < freeze_record ||
                              notch.record > notch.find_record + notch.SETTLE_RECORDS);
@@ -367,7 +380,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     return int'(value);
   endfunction
 
-  // Compare every poll taken inside the receive while the model is steady. The model freezes at
+  // Compare every poll taken in_file the receive while the model is steady. The model freezes at
   // its own rate load, which only approximates the design's detect clock, so FREQUENCY is held
   // to the tolerance. The last busy poll is left out because the enable can fall during its reads.
   function void check_against_model(longint unsigned rx_cycle);
@@ -413,11 +426,11 @@ class mnr_test_notch_file extends mnr_test_rx_base;
                              logic [31:0] start_counts[NUM_COUNTERS]);
     int last = -1;
 
-    // Use the last reading that surely falls inside the receive
+    // Use the last reading that surely falls in_file the receive
     foreach (poll_busy[poll])
       if (poll_busy[poll] && poll + 1 < poll_busy.size() && poll_busy[poll+1]) last = poll;
     if (last < 0) begin
-      error("no notch reading inside the receive");
+      error("no notch reading in_file the receive");
       return;
     end
 
@@ -613,9 +626,11 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     check_tones(frame, rx_cycle, start_counts);
   endtask
 
-  // A second tone waits in notch 1 for notch 0 to track for 512 clocks and then for a window
-  function longint find_bound(int tone);
-    return (tone == 0) ? FIND_BOUND_CLOCKS : FIND_BOUND_CLOCKS + ALLOW_CLOCKS + WINDOW_CLOCKS;
+  // A tone is found by the second search after it starts at the latest. The second tone waits
+  // for notch 0 to track for 512 clocks, and then for one search and the tuning of notch 1.
+  function longint find_bound(int order);
+    return (order == 0) ? FIND_BOUND_CLOCKS :
+        FIND_BOUND_CLOCKS + ALLOW_CLOCKS + SEARCH_CLOCKS + TUNE_CLOCKS;
   endfunction
 
   function bit found_in_poll(int poll, int antenna, int start_units, int end_units);

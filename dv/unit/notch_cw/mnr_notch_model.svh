@@ -1,88 +1,66 @@
-// Clock-level model of one notch
+// Clock-level model of the notch pair
 
 typedef struct {
   longint i;
   longint q;
 } model_iq_t;
 
-class notch_model;
-  localparam int WINDOW_RECORDS = 256;
-  localparam longint POWER_MIN = 1024;
-  localparam int STEP_CLOCKS = 10;
-  localparam int DECIDE_CLOCKS = 14;
-  localparam int LOSE_CLOCKS = 15;
-  localparam int FIND_CLOCKS = 35;
-  localparam int SETTLE_RECORDS = 1024;
-  localparam longint MASK32 = 64'hFFFF_FFFF;
-  localparam int EVENT_RING = 64;
+typedef class notch_pair_model;
 
-  // Configuration
-  bit enable;
+// One notch. A clock starts with begin_clock, which applies the decisions due at the record that
+// enters in it, and then either take_record or restart.
+class notch_core;
+  localparam int STEP_RECORDS = 10;
+  localparam int LOSE_RECORDS = 15;
+  localparam int GROUPS = 8;
+  localparam int GROUP_RECORDS = 16;
+  localparam int TRACK_RECORDS = 168;
+  localparam int SETTLE_RECORDS = 1024;
+  localparam int WINDOW_RECORDS = 256;
+  localparam longint WINDOW_POWER_MIN = 3072;
+  localparam longint MASK32 = 64'hFFFF_FFFF;
+
   int mu_shift;
   int freq_shift;
-  longint find_level;
   longint lose_level;
 
-  // Registers as seen during the current clock
+  // State of the record that enters in this clock
+  int record;
   longint phase;
   longint frequency;
-  bit track;
+  int mode;
   longint estimate_i, estimate_q;
+  bit took_searching;
 
-  // Settling after a find under freeze
-  bit settle;
-  int settle_count;
+  // Tuning
+  int tune_first;
+  int tune_bin;
+  longint tuned_frequency;
+  longint group_i[GROUPS], group_q[GROUPS];
+
+  // Settling under the freeze
+  int settle_first;
+  int settle_last;
+  bit settle_freeze;
   bit restart_request;
-  bit last_freeze;
-  bit last_run;
 
-  // Search window, the kind of the last record and lane 2 of the last searching record
-  int count;
-  longint lag_i, lag_q, power;
-  bit last_kind;
-  model_iq_t previous;
+  // Tracking window
+  int window_count;
+  longint window_power;
 
-  // Events by clock: steps, loads, losses and deferred window decisions
-  longint clock;
-  bit step_due[EVENT_RING];
-  longint step_value[EVENT_RING];
-  bit load_due[EVENT_RING];
-  longint load_value[EVENT_RING];
-  bit load_frozen[EVENT_RING];
-  bit lose_due[EVENT_RING];
-  bit decide_due[EVENT_RING];
-  bit decide_tone[EVENT_RING];
-  bit decide_freeze[EVENT_RING];
-  longint decide_lag_i[EVENT_RING], decide_lag_q[EVENT_RING];
+  // Steps and loses by the record from which they act
+  longint step_due[int];
+  bit lose_due[int];
 
-  // Status registers of this clock
-  bit status_track;
-  longint status_frequency;
-  bit status_restart;
-
-  // Per-record values for the floating-point replay
   int last_index[3];
   bit last_track;
 
-  static longint cos_table[512];
-  static longint sin_table[512];
-  static bit table_ready;
+  localparam int SEARCH = 0;
+  localparam int TUNE = 1;
+  localparam int TRACK = 2;
 
   function new();
-    if (!table_ready) begin
-      for (int index = 0; index < 512; index++) begin
-        cos_table[index] = round_away(64.0 * $cos(2.0 * 3.14159265358979323846 * index / 512.0));
-        sin_table[index] = round_away(64.0 * $sin(2.0 * 3.14159265358979323846 * index / 512.0));
-      end
-      table_ready = 1;
-    end
-    clock = 0;
     restart();
-  endfunction
-
-  static function longint round_away(real value);
-    if (value >= 0.0) return longint'($floor(value + 0.5));
-    return -longint'($floor(-value + 0.5));
   endfunction
 
   static function int bit_length(longint value);
@@ -98,6 +76,267 @@ class notch_model;
     return value < 0 ? -1 - value : value;
   endfunction
 
+  function void restart();
+    record = 0;
+    phase = 0;
+    frequency = 0;
+    mode = SEARCH;
+    estimate_i = 0;
+    estimate_q = 0;
+    took_searching = 0;
+    tune_first = -1;
+    tune_bin = 0;
+    tuned_frequency = 0;
+    settle_first = -1;
+    settle_last = -1;
+    settle_freeze = 0;
+    window_count = 0;
+    window_power = 0;
+    step_due.delete();
+    lose_due.delete();
+  endfunction
+
+  function bit settling();
+    return settle_first >= 0 && record >= settle_first && record <= settle_last;
+  endfunction
+
+  function void start_tune(int first, int bin);
+    tune_first = first;
+    tune_bin   = bin;
+  endfunction
+
+  // Apply what is due at the entering record and raise the restart request
+  function void begin_clock();
+    if (step_due.exists(record)) begin
+      frequency = (frequency + step_due[record]) & MASK32;
+      step_due.delete(record);
+    end
+    if (lose_due.exists(record)) begin
+      mode = SEARCH;
+      settle_first = -1;
+      settle_last = -1;
+      lose_due.delete(record);
+    end
+    if (record == tune_first) begin
+      mode = TUNE;
+      frequency = longint'(tune_bin) << 26;
+      group_i = '{default: 0};
+      group_q = '{default: 0};
+    end
+    if (mode == TUNE && record == tune_first + TRACK_RECORDS) begin
+      mode = TRACK;
+      frequency = tuned_frequency;
+      tune_first = -1;
+      window_count = 0;
+      window_power = 0;
+    end
+    restart_request = 0;
+    if (settle_first >= 0 && record == settle_last + 1) begin
+      restart_request = settle_freeze;
+      settle_first = -1;
+      settle_last = -1;
+    end
+    took_searching = mode == SEARCH;
+  endfunction
+
+  function void finish_tune();
+    longint lag_i = 0, lag_q = 0, angle;
+    int shift;
+    for (int group = 1; group < GROUPS; group++) begin
+      longint now_i = group_i[group] >>> 8, now_q = group_q[group] >>> 8;
+      longint before_i = group_i[group-1] >>> 8, before_q = group_q[group-1] >>> 8;
+      lag_i += now_i * before_i + now_q * before_q;
+      lag_q += now_q * before_i - now_i * before_q;
+    end
+    shift = bit_length(ones(lag_i) | ones(lag_q)) - 15;
+    if (shift < 0) shift = 0;
+    angle = notch_pair_model::cordic_angle(lag_i >>> shift, lag_q >>> shift, 16);
+    if (angle >= 32768) angle -= 65536;
+    tuned_frequency = ((longint'(tune_bin) << 26) + ((5461 * angle) >>> 2)) & MASK32;
+  endfunction
+
+  // Filter the record that enters in this clock
+  function void take_record(bit valid, bit freeze, model_iq_t samples[3],
+                            output model_iq_t outputs[3]);
+    longint sum_i = 0, sum_q = 0;
+
+    // Phasors and mixing
+    for (int lane = 0; lane < 3; lane++) begin
+      longint theta = (phase + lane * frequency) & MASK32;
+      int index = int'((((theta + (64'd1 << 22)) & MASK32) >> 23) & 511);
+      last_index[lane] = index;
+      sum_i += samples[lane].i * notch_pair_model::cos_table[index] +
+          samples[lane].q * notch_pair_model::sin_table[index];
+      sum_q += samples[lane].q * notch_pair_model::cos_table[index] -
+          samples[lane].i * notch_pair_model::sin_table[index];
+    end
+
+    // Steer from the estimate before its update
+    if (record == settle_last) settle_freeze = freeze;
+    if (mode == TRACK && valid && (!freeze || settling())) begin
+      longint sum10_i = sum_i >>> 7, sum10_q = sum_q >>> 7;
+      longint est10_i = estimate_i >>> 9, est10_q = estimate_q >>> 9;
+      longint detector = sum10_q * est10_i - sum10_i * est10_q;
+      int length = bit_length(ones(est10_i) | ones(est10_q));
+      longint step = ((detector <<< 26) >>> (2 * length + freq_shift)) & MASK32;
+      int due = record + STEP_RECORDS;
+      step_due[due] = step_due.exists(due) ? (step_due[due] + step) & MASK32 : step;
+    end
+
+    // Tuning groups
+    if (mode == TUNE && record < tune_first + GROUPS * GROUP_RECORDS) begin
+      if (valid) begin
+        group_i[(record-tune_first)/GROUP_RECORDS] += sum_i;
+        group_q[(record-tune_first)/GROUP_RECORDS] += sum_q;
+      end
+      if (record == tune_first + GROUPS * GROUP_RECORDS - 1) begin
+        finish_tune();
+        if (freeze) begin
+          settle_first = tune_first + TRACK_RECORDS;
+          settle_last  = tune_first + TRACK_RECORDS + SETTLE_RECORDS - 1;
+        end
+      end
+    end
+
+    // Estimate and subtraction
+    if (mode == TRACK) begin
+      estimate_i = estimate_i + ((16 * sum_i) >>> mu_shift) - ((3 * estimate_i) >>> mu_shift);
+      estimate_q = estimate_q + ((16 * sum_q) >>> mu_shift) - ((3 * estimate_q) >>> mu_shift);
+    end else begin
+      estimate_i = 0;
+      estimate_q = 0;
+    end
+    last_track = mode == TRACK;
+    begin
+      longint remod_i = estimate_i >>> 8, remod_q = estimate_q >>> 8;
+      int exponent = bit_length(ones(remod_i) | ones(remod_q)) - 8;
+      if (exponent < 0) exponent = 0;
+      for (int lane = 0; lane < 3; lane++) begin
+        longint c = notch_pair_model::cos_table[last_index[lane]];
+        longint s = notch_pair_model::sin_table[last_index[lane]];
+        longint mantissa_i = remod_i >>> exponent, mantissa_q = remod_q >>> exponent;
+        longint value_i = samples[lane].i -
+            ((((mantissa_i * c - mantissa_q * s) <<< exponent) + 128) >>> 8);
+        longint value_q = samples[lane].q -
+            ((((mantissa_i * s + mantissa_q * c) <<< exponent) + 128) >>> 8);
+        outputs[lane].i = value_i > 127 ? 127 : value_i < -127 ? -127 : value_i;
+        outputs[lane].q = value_q > 127 ? 127 : value_q < -127 ? -127 : value_q;
+      end
+    end
+
+    // Tracking window on the power of the estimate
+    if (mode == TRACK && valid) begin
+      for (int lane = 0; lane < 3; lane++)
+      window_power += samples[lane].i * samples[lane].i + samples[lane].q * samples[lane].q;
+      window_count++;
+      if (window_count == WINDOW_RECORDS) begin
+        longint tone_i = estimate_i >>> 6, tone_q = estimate_q >>> 6;
+        bit tone = window_power >= WINDOW_POWER_MIN &&
+            768 * (tone_i * tone_i + tone_q * tone_q) >= lose_level * window_power;
+        if (!tone && !freeze) lose_due[record+LOSE_RECORDS] = 1;
+        window_count = 0;
+        window_power = 0;
+      end
+    end
+
+    phase = (phase + 3 * frequency) & MASK32;
+    record++;
+  endfunction
+
+endclass
+
+// Both notches, the search engine and the hold count of notch 0
+class notch_pair_model;
+  localparam int LATENCY = 7;
+  localparam int HOLD_CLOCKS = 512;
+  localparam int STRIDE = 67;
+  localparam int BLOCK_RECORDS = 22;
+  localparam int BLOCKS = 8;
+  localparam int DECISION_RECORDS = 208;
+  localparam longint SEARCH_POWER_MIN = 2048;
+
+  // Configuration
+  bit enable[2];
+  int mu_shift;
+  int freq_shift;
+  longint find_level;
+  longint lose_level;
+
+  // Results of the clock
+  model_iq_t out[2][3];
+  bit [2:0] out_valid[2];
+  bit second_enable;
+  bit status_track[2];
+  longint status_frequency[2];
+  bit status_restart[2];
+  int last_index[2][3];
+  bit last_track[2];
+
+  notch_core notches[2];
+  int held;
+
+  // Notch 0 outputs on their way to notch 1
+  int clock;
+  model_iq_t ring_samples[LATENCY][3];
+  bit [2:0] ring_valid[LATENCY];
+  bit ring_enable[LATENCY];
+  bit ring_searched[LATENCY];
+
+  // Search engine
+  int search_record;
+  bit window_open;
+  bit window_waiting;
+  int window_start;
+  int window_target;
+  int decision_record;
+  bit decision_tone;
+  int decision_bin;
+  longint bin_power[64];
+  longint block_i[64], block_q[64];
+
+  static longint cos_table[512];
+  static longint sin_table[512];
+  static bit table_ready;
+
+  function new();
+    if (!table_ready) begin
+      for (int index = 0; index < 512; index++) begin
+        cos_table[index] = round_away(64.0 * $cos(2.0 * 3.14159265358979323846 * index / 512.0));
+        sin_table[index] = round_away(64.0 * $sin(2.0 * 3.14159265358979323846 * index / 512.0));
+      end
+      table_ready = 1;
+    end
+    enable = '{1'b1, 1'b1};
+    mu_shift = 6;
+    freq_shift = 8;
+    find_level = 80;
+    lose_level = 32;
+    notches[0] = new();
+    notches[1] = new();
+    held = 0;
+    clock = 0;
+    for (int slot = 0; slot < LATENCY; slot++) begin
+      ring_samples[slot] = '{default: '{0, 0}};
+      ring_valid[slot] = '0;
+      ring_enable[slot] = 0;
+      ring_searched[slot] = 0;
+    end
+    search_restart();
+    out = '{default: '{default: '{0, 0}}};
+    out_valid = '{default: '0};
+    second_enable = 0;
+    status_track = '{0, 0};
+    status_frequency = '{0, 0};
+    status_restart = '{0, 0};
+    last_index = '{default: '{default: 0}};
+    last_track = '{0, 0};
+  endfunction
+
+  static function longint round_away(real value);
+    if (value >= 0.0) return longint'($floor(value + 0.5));
+    return -longint'($floor(-value + 0.5));
+  endfunction
+
   static function longint magnitude(longint value);
     return value < 0 ? -value : value;
   endfunction
@@ -109,7 +348,7 @@ class notch_model;
     int shift;
     if (in_i == 0 && in_q == 0) return 0;
     top = magnitude(in_i) | magnitude(in_q);
-    shift = width - bit_length(top);
+    shift = width - notch_core::bit_length(top);
     x = in_i <<< shift;
     y = in_q <<< shift;
     phase_sum = 0;
@@ -119,8 +358,8 @@ class notch_model;
       phase_sum = 64'd1 << 19;
     end
     for (int step = 0; step < 16; step++) begin
-      step_angle = round_away(1048576.0 * $atan(1.0 / real'(64'd1 << step)) /
-                              (2.0 * 3.14159265358979323846));
+      step_angle = round_away(
+          1048576.0 * $atan(1.0 / real'(64'd1 << step)) / (2.0 * 3.14159265358979323846));
       if (y >= 0) begin
         next_x = x + (y >>> step);
         next_y = y - (x >>> step);
@@ -137,195 +376,177 @@ class notch_model;
     return ((phase_sum + 8) >> 4) & 16'hFFFF;
   endfunction
 
-  function void restart();
-    phase = 0;
-    frequency = 0;
-    track = 0;
-    estimate_i = 0;
-    estimate_q = 0;
-    count = 0;
-    lag_i = 0;
-    lag_q = 0;
-    power = 0;
-    last_kind = 0;
-    previous = '{0, 0};
-    settle = 0;
-    settle_count = 0;
-    for (int slot = 0; slot < EVENT_RING; slot++) begin
-      step_due[slot] = 0;
-      load_due[slot] = 0;
-      lose_due[slot] = 0;
-      decide_due[slot] = 0;
-    end
+  static function int reverse6(int value);
+    int result = 0;
+    for (int position = 0; position < 6; position++)
+    if (value[position]) result |= 1 << (5 - position);
+    return result;
   endfunction
 
-  // Register values at the start of this clock
-  function void begin_clock();
-    int slot = int'(clock % EVENT_RING);
-    restart_request = last_run && last_freeze && settle && settle_count == SETTLE_RECORDS - 1 &&
-        !lose_due[slot];
-    if (load_due[slot]) begin
-      frequency = load_value[slot];
-      track = 1;
-      settle = load_frozen[slot];
-      settle_count = 0;
-    end else begin
-      if (lose_due[slot]) begin
-        track = 0;
-        settle = 0;
-        settle_count = 0;
-      end else if (settle) begin
-        settle = settle_count != SETTLE_RECORDS - 1;
-        settle_count++;
-      end
-      if (step_due[slot]) frequency = (frequency + step_value[slot]) & MASK32;
-    end
-    step_due[slot] = 0;
-    load_due[slot] = 0;
-    lose_due[slot] = 0;
-    status_track = track;
-    status_frequency = frequency >> 16;
-    status_restart = restart_request;
+  function void search_restart();
+    search_record = 0;
+    window_open = 0;
+    window_waiting = 0;
+    window_start = 0;
+    window_target = -1;
+    decision_record = -1;
+    decision_tone = 0;
+    decision_bin = 0;
   endfunction
 
-  function void schedule_step(longint value);
-    int slot = int'((clock + STEP_CLOCKS) % EVENT_RING);
-    step_due[slot] = 1;
-    step_value[slot] = value;
-  endfunction
-
-  // Run one clock, returning the output samples of the record that enters
-  function void run_clock(bit enable_in, bit all_valid, bit freeze, bit find_allow,
-                          model_iq_t samples[3], output model_iq_t outputs[3]);
-    int slot;
-    longint sum_i, sum_q;
-    begin_clock();
-    slot = int'(clock % EVENT_RING);
-
-    // Decide a window that closed seven clocks ago
-    if (decide_due[slot]) begin
-      decide_due[slot] = 0;
-      if (enable_in && enable) begin
-        if (!track && decide_tone[slot] && find_allow) begin
-          longint shifted_i, shifted_q, angle;
-          int shift = bit_length(ones(decide_lag_i[slot]) | ones(decide_lag_q[slot])) - 15;
-          if (shift < 0) shift = 0;
-          shifted_i = decide_lag_i[slot] >>> shift;
-          shifted_q = decide_lag_q[slot] >>> shift;
-          angle = cordic_angle(shifted_i, shifted_q, 16);
-          load_due[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = 1;
-          load_value[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = angle << 16;
-          load_frozen[int'((clock + FIND_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = decide_freeze[slot];
-        end else if (track && !decide_tone[slot] && !decide_freeze[slot]) begin
-          lose_due[int'((clock + LOSE_CLOCKS - DECIDE_CLOCKS) % EVENT_RING)] = 1;
+  // Six stages of the decimation-in-frequency FFT, then the bin powers of the block
+  function void transform_block();
+    for (int stage = 0; stage < 6; stage++) begin
+      int half = 32 >> stage;
+      for (int group = 0; group < 64; group += 2 * half) begin
+        for (int t = 0; t < half; t++) begin
+          int top = group + t, bottom = group + t + half;
+          int index = t << (stage + 3);
+          longint z_i = block_i[top] - block_i[bottom], z_q = block_q[top] - block_q[bottom];
+          longint u_i = z_i * cos_table[index] + z_q * sin_table[index];
+          longint u_q = z_q * cos_table[index] - z_i * sin_table[index];
+          block_i[top] = (block_i[top] + block_i[bottom] + 1) >>> 1;
+          block_q[top] = (block_q[top] + block_q[bottom] + 1) >>> 1;
+          block_i[bottom] = (u_i + 64) >>> 7;
+          block_q[bottom] = (u_q + 64) >>> 7;
         end
       end
     end
+    for (int bin = 0; bin < 64; bin++)
+    bin_power[bin] += block_i[reverse6(bin)] ** 2 + block_q[reverse6(bin)] ** 2;
+  endfunction
 
-    last_freeze = freeze;
-    last_run = enable_in && enable;
-    if (!(enable_in && enable)) begin
-      outputs = samples;
-      last_track = 0;
-      restart();
-      clock++;
+  function void decide_window(int last_record);
+    longint total = 0, best = -1;
+    int best_bin = 0;
+    for (int bin = 0; bin < 64; bin++) total += bin_power[bin];
+    for (int bin = 0; bin < 64; bin++) begin
+      if (bin_power[bin] + bin_power[(bin+1)%64] > best) begin
+        best = bin_power[bin] + bin_power[(bin+1)%64];
+        best_bin = bin;
+      end
+    end
+    decision_tone = total >= SEARCH_POWER_MIN && 256 * best >= find_level * total;
+    decision_bin = bin_power[best_bin] >= bin_power[(best_bin+1)%64] ? best_bin :
+        (best_bin + 1) % 64;
+    decision_record = last_record + DECISION_RECORDS;
+    window_open = 0;
+    window_waiting = 1;
+  endfunction
+
+  // Take the record that enters notch 1, and tune the target at a decision with a tone
+  function void search_clock(model_iq_t samples[3], bit valid, int target);
+    int record = search_record;
+    int offset, place;
+    search_record++;
+
+    // Stay idle up to and including the decision record
+    if (window_waiting) begin
+      if (record != decision_record) return;
+      window_waiting = 0;
+      if (decision_tone && window_target == 0)
+        notches[0].start_tune(notches[0].record, decision_bin);
+      else if (decision_tone && window_target == 1)
+        notches[1].start_tune(notches[1].record, decision_bin);
       return;
     end
 
-    // Phasors and mixing
-    sum_i = 0;
-    sum_q = 0;
+    // End on a change of target, and start on a valid record with a target
+    if (window_open && target != window_target) window_open = 0;
+    if (!window_open) begin
+      if (!valid || target < 0) return;
+      window_open = 1;
+      window_start = record;
+      window_target = target;
+      bin_power = '{default: 0};
+    end
+
+    // Blocks of 22 records every 67, whose records must all be valid
+    offset = record - window_start;
+    place  = offset % STRIDE;
+    if (place >= BLOCK_RECORDS) return;
+    if (!valid) begin
+      window_open = 0;
+      return;
+    end
     for (int lane = 0; lane < 3; lane++) begin
-      longint theta = (phase + lane * frequency) & MASK32;
-      int index = int'((((theta + (64'd1 << 22)) & MASK32) >> 23) & 511);
-      last_index[lane] = index;
-      sum_i += samples[lane].i * cos_table[index] + samples[lane].q * sin_table[index];
-      sum_q += samples[lane].q * cos_table[index] - samples[lane].i * sin_table[index];
+      if (3 * place + lane < 64) begin
+        block_i[3*place+lane] = 8 * samples[lane].i;
+        block_q[3*place+lane] = 8 * samples[lane].q;
+      end
     end
-
-    // Steer from the estimate before its update
-    if (track && all_valid && (!freeze || settle)) begin
-      longint sum16_i = sum_i >>> 7, sum16_q = sum_q >>> 7;
-      longint est16_i = estimate_i >>> 9, est16_q = estimate_q >>> 9;
-      longint detector = sum16_q * est16_i - sum16_i * est16_q;
-      int length = bit_length(ones(est16_i) | ones(est16_q));
-      schedule_step(((detector <<< 26) >>> (2 * length + freq_shift)) & MASK32);
+    if (place == BLOCK_RECORDS - 1) begin
+      transform_block();
+      if (offset / STRIDE == BLOCKS - 1) decide_window(record);
     end
+  endfunction
 
-    // Estimate and subtraction
-    if (track) begin
-      estimate_i = estimate_i + ((16 * sum_i) >>> mu_shift) - ((3 * estimate_i) >>> mu_shift);
-      estimate_q = estimate_q + ((16 * sum_q) >>> mu_shift) - ((3 * estimate_q) >>> mu_shift);
+  // One clock: notch 0 takes lanes, notch 1 and the search take notch 0's output of LATENCY
+  // clocks before
+  function void run_clock(bit enable_in, bit [2:0] valid, bit freeze, model_iq_t lanes[3]);
+    int slot = clock % LATENCY;
+    model_iq_t middle[3] = ring_samples[slot];
+    bit [2:0] middle_valid = ring_valid[slot];
+    bit middle_searched = ring_searched[slot];
+    int held_before = held;
+    int target = -1;
+    bit run_first = enable_in && enable[0];
+    bit run_second;
+
+    foreach (notches[n]) begin
+      notches[n].mu_shift   = mu_shift;
+      notches[n].freq_shift = freq_shift;
+      notches[n].lose_level = lose_level;
+    end
+    second_enable = ring_enable[slot];
+    run_second = second_enable && enable[1];
+
+    // Notch 0
+    notches[0].begin_clock();
+    status_track[0] = notches[0].mode == notch_core::TRACK;
+    status_frequency[0] = notches[0].frequency >> 16;
+    status_restart[0] = notches[0].restart_request;
+    if (run_first) begin
+      notches[0].take_record(&valid, freeze, lanes, out[0]);
+      last_index[0] = notches[0].last_index;
+      last_track[0] = notches[0].last_track;
     end else begin
-      estimate_i = 0;
-      estimate_q = 0;
+      notches[0].restart();
+      out[0] = enable_in ? lanes : '{default: '{0, 0}};
+      last_track[0] = 0;
     end
-    last_track = track;
-    begin
-      longint remod_i = estimate_i >>> 8, remod_q = estimate_q >>> 8;
-      int exponent = bit_length(ones(remod_i) | ones(remod_q)) - 8;
-      if (exponent < 0) exponent = 0;
-      for (int lane = 0; lane < 3; lane++) begin
-        longint c = cos_table[last_index[lane]], s = sin_table[last_index[lane]];
-        longint mantissa_i = remod_i >>> exponent, mantissa_q = remod_q >>> exponent;
-        longint value_i = samples[lane].i -
-            ((((mantissa_i * c - mantissa_q * s) <<< exponent) + 128) >>> 8);
-        longint value_q = samples[lane].q -
-            ((((mantissa_i * s + mantissa_q * c) <<< exponent) + 128) >>> 8);
-        outputs[lane].i = value_i > 127 ? 127 : value_i < -127 ? -127 : value_i;
-        outputs[lane].q = value_q > 127 ? 127 : value_q < -127 ? -127 : value_q;
-      end
+    out_valid[0] = enable_in ? valid : '0;
+    ring_samples[slot] = out[0];
+    ring_valid[slot] = out_valid[0];
+    ring_enable[slot] = enable_in;
+    ring_searched[slot] = run_first && notches[0].took_searching;
+
+    // Notch 1
+    notches[1].begin_clock();
+    status_track[1] = notches[1].mode == notch_core::TRACK;
+    status_frequency[1] = notches[1].frequency >> 16;
+    status_restart[1] = notches[1].restart_request;
+    if (run_second) begin
+      notches[1].take_record(&middle_valid, freeze, middle, out[1]);
+      last_index[1] = notches[1].last_index;
+      last_track[1] = notches[1].last_track;
+    end else begin
+      notches[1].restart();
+      out[1] = second_enable ? middle : '{default: '{0, 0}};
+      last_track[1] = 0;
+    end
+    out_valid[1] = second_enable ? middle_valid : '0;
+
+    // Search on the record that entered notch 1
+    if (!second_enable) search_restart();
+    else begin
+      if (middle_searched) target = 0;
+      else if (run_second && notches[1].took_searching && (held_before >= HOLD_CLOCKS || !enable[0]))
+        target = 1;
+      search_clock(middle, &middle_valid, target);
     end
 
-    // Window sums, over all lane pairs while searching and over lanes 1 and 0 while tracking
-    if (track != last_kind) begin
-      count = 0;
-      lag_i = 0;
-      lag_q = 0;
-      power = 0;
-    end
-    last_kind = track;
-    if (all_valid) begin
-      longint closing_power = 0;
-      if (track) begin
-        lag_i += samples[1].i * samples[0].i + samples[1].q * samples[0].q;
-        lag_q += samples[1].q * samples[0].i - samples[1].i * samples[0].q;
-        power += samples[1].i * samples[1].i + samples[1].q * samples[1].q;
-      end else begin
-        model_iq_t earlier = previous;
-        for (int lane = 0; lane < 3; lane++) begin
-          lag_i += samples[lane].i * earlier.i + samples[lane].q * earlier.q;
-          lag_q += samples[lane].q * earlier.i - samples[lane].i * earlier.q;
-          power += samples[lane].i * samples[lane].i + samples[lane].q * samples[lane].q;
-          earlier = samples[lane];
-        end
-        previous = samples[2];
-        closing_power = samples[2].i * samples[2].i + samples[2].q * samples[2].q;
-      end
-      count++;
-      if (count == WINDOW_RECORDS) begin
-        longint larger = ones(lag_i) > ones(lag_q) ? ones(lag_i) : ones(lag_q);
-        longint smaller = ones(lag_i) > ones(lag_q) ? ones(lag_q) : ones(lag_i);
-        longint level = track ? lose_level : find_level;
-        longint least = track ? POWER_MIN : 3 * POWER_MIN;
-        int decide_slot = int'((clock + DECIDE_CLOCKS) % EVENT_RING);
-        decide_due[decide_slot] = 1;
-        decide_tone[decide_slot] = power >= least &&
-            (larger + (smaller >> 1)) >= level * (power >> 8);
-        decide_freeze[decide_slot] = freeze;
-
-        decide_lag_i[decide_slot] = lag_i;
-        decide_lag_q[decide_slot] = lag_q;
-        count = 0;
-        lag_i = 0;
-        lag_q = 0;
-        power = closing_power;
-      end
-    end
-    if (track) previous = '{0, 0};
-
-    // Advance the phase for the next clock
-    phase = (phase + 3 * frequency) & MASK32;
+    held = status_track[0] ? (held >= HOLD_CLOCKS ? HOLD_CLOCKS : held + 1) : 0;
     clock++;
   endfunction
 

@@ -65,9 +65,6 @@ class mnr_model_notch;
   int window_count;
   longint window_power;
 
-  // Phasor indices of the last record, for a floating-point replay
-  int last_index[NUM_LANES];
-
   // Steps and loses in flight, by the record from which they act
   longint pending_steps[int];
   bit pending_lose[int];
@@ -134,7 +131,6 @@ class mnr_model_notch;
     restart_request = 0;
     window_count = 0;
     window_power = 0;
-    last_index = '{default: 0};
     pending_steps.delete();
     pending_lose.delete();
   endfunction
@@ -247,9 +243,8 @@ class mnr_model_notch;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       longint theta = (phase + longint'(lane) * frequency) & WORD_MASK;
       int index = int'(((theta + (longint'(1) << 22)) >> 23) % TABLE_SIZE);
-      last_index[lane] = index;
       cosine[lane] = cosine_table[index];
-      sine[lane] = sine_table[index];
+      sine[lane]   = sine_table[index];
       mixed_i += x[lane].i * cosine[lane] + x[lane].q * sine[lane];
       mixed_q += x[lane].q * cosine[lane] - x[lane].i * sine[lane];
     end
@@ -362,10 +357,6 @@ class mnr_model_notch_search;
   longint block_i[BINS];
   longint block_q[BINS];
 
-  // Last decision statistic, for reports
-  longint last_share;
-  longint last_power;
-
   function new(int find_level = 80);
     this.find_level = find_level;
     restart();
@@ -379,8 +370,6 @@ class mnr_model_notch_search;
     decision_record = -1;
     decision_tone = 0;
     decision_bin = 0;
-    last_share = 0;
-    last_power = 0;
   endfunction
 
   static function int reverse6(int value);
@@ -430,8 +419,6 @@ class mnr_model_notch_search;
         best_bin = bin;
       end
     end
-    last_share = best;
-    last_power = total;
     decision_tone = total >= POWER_MIN && 256 * best >= longint'(find_level) * total;
     decision_bin = (bin_power[best_bin] >= bin_power[(best_bin+1)%BINS]) ? best_bin :
         (best_bin + 1) % BINS;
@@ -515,10 +502,8 @@ class mnr_model_notch_pair;
   bit delayed_ready[LATENCY];
   int clock;
 
-  // Results of the last clock
+  // Output of notch 0 in the last clock
   mnr_model_notch_iq_t first_output[NUM_LANES];
-  bit output_ready;
-  bit output_valid;
 
   function new(int mu_shift, int freq_shift, int find_level, int lose_level, bit [1:0] enable);
     first = new(mu_shift, freq_shift, lose_level, enable[0]);
@@ -549,8 +534,6 @@ class mnr_model_notch_pair;
     delayed_searched[slot] = first.enable && first.took_searching;
     delayed_ready[slot] = 1;
 
-    output_ready = middle_ready;
-    output_valid = middle_valid;
     y = middle;
     if (middle_ready) begin
       second.run(middle, middle_valid, freeze, y);

@@ -140,16 +140,6 @@ gives its reason there.
        1/8 turn, which is meant to catch a half-turn step across the
        delimiter. The same frame at -15 dB, where neither limit applies,
        passes.
-   * - notch_file on notch_switch.adc, notch_two.adc and notch_drift.adc
-     - Each tone is found and followed as the notch model predicts, but the
-       header is lost (RX_STATUS 0x41, HEADER_ERROR), and the model's receive
-       on its own notched output loses it too. The spectral search finds a
-       tone later than the lag test before it. In notch_switch the tone that
-       starts at preamble symbol 32 is tracked by clock 3,743 and the restart
-       request of its settling comes at receive clock 4,762, about nine
-       symbols before the delimiter. In notch_two the second tone is tracked
-       by clock 2,736 and the detection comes at clock 3,103. In notch_drift
-       a restart request comes at clock 5,444 and RX_TS is 75,439 units late.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

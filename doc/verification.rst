@@ -1045,8 +1045,8 @@ count equal but changes the dump under a clock offset.
      - Every reading agrees with the model in all seven lines. Four lines
        pass (1.5, 150 and -240 MHz, and notch_switch_noisy, whose tone is
        found under the freeze with a restart request at receive clock
-       13,149). Three lines fail because the header is lost (known issue),
-       and the model's receive on its own notched output loses it as well.
+       13,149). Three lines fail because the header is lost, and the
+       model's receive on its own notched output loses it as well.
        In notch_switch the tone is found by clock 3,743 and the restart
        request comes at receive clock 4,762. In notch_two the tones are found
        by clocks 1,206 and 2,736 and the detection comes at receive clock

@@ -1016,12 +1016,12 @@ count equal but changes the dump under a clock offset.
        file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
        figures, and NOTCH_LEVEL holds its reset values (NOTCH_FIND 80,
        NOTCH_LOSE 32). NOTCH_STATUS0 to 3 are read every 500 clocks. Every
-       tone must be found on both antennas within two searches of 700 clocks
-       (a window of 491 records and its decision 208 records later) plus 176
-       clocks of tuning after its start, and the poll interval. The tone
-       found second waits 512 clocks for notch 0 and then one search and the
-       tuning of notch 1 (1,380 clocks more). Every tone must be held to the
-       end of the frame, with
+       tone must be found on both antennas within 674 clocks of its start
+       and the poll interval, which is the first decision of a run (495
+       clocks) plus one block, the hand-over to notch 0 and its tuning. The
+       tone found second waits 512 clocks for notch 0 and then the first
+       decision of a run for notch 1 and its tuning (1,112 clocks more).
+       Every tone must be held to the end of the frame, with
        FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
        of the tone. Nothing may be found before a tone starts. Each reading
        inside the receive is compared with the notch model of the
@@ -1042,16 +1042,14 @@ count equal but changes the dump under a clock offset.
      - Specification, Notches. Notch guide, Configuration and Timing.
        Requirements, interference figure and the interferer that starts
        halfway through the preamble
-     - Every reading agrees with the model in all seven lines. Four lines
-       pass (1.5, 150 and -240 MHz, and notch_switch_noisy, whose tone is
-       found under the freeze with a restart request at receive clock
-       13,149). Three lines fail because the header is lost, and the
-       model's receive on its own notched output loses it as well.
-       In notch_switch the tone is found by clock 3,743 and the restart
-       request comes at receive clock 4,762. In notch_two the tones are found
-       by clocks 1,206 and 2,736 and the detection comes at receive clock
-       3,103. In notch_drift the tone is found by clock 1,202 and a restart
-       request comes at receive clock 5,444
+     - Every reading agrees with the model in all seven lines. Six lines
+       pass. notch_two fails because the header is lost with RX_TS 2 units
+       from the truth, and the model's receive on its own notched output
+       loses it as well. The tones are found by clocks 696 and 2,226 and the
+       detection comes at receive clock 2,442. The same line passes with the
+       tracking loops on (+track=1). The line with +case=late_settle (seed
+       94) fails too, with RX_STATUS 0x61 and RX_TS 111,105 units early as
+       in the model, and UNVERIFIED is not counted where the model counts it
    * - notch_file +case=clean
      - notch_clean_two_path.adc, a noiseless L = 31 frame (N = 20, no
        payload) that arrives 3,000 samples after the first received sample

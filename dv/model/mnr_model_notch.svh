@@ -18,9 +18,9 @@ class mnr_model_notch;
   localparam int STEP_DELAY = 10;
   localparam int LOSE_DELAY = 15;
   localparam int TUNE_GROUPS = 8;
-  localparam int TUNE_GROUP_RECORDS = 16;
+  localparam int TUNE_GROUP_RECORDS = 8;
   localparam int TUNE_RECORDS = TUNE_GROUPS * TUNE_GROUP_RECORDS;
-  localparam int TRACK_DELAY = 168;
+  localparam int TRACK_DELAY = 104;
   localparam int SETTLE_RECORDS = 1024;
   localparam int TRACK_WINDOW_RECORDS = 256;
   localparam longint TRACK_POWER_MIN = 3072;
@@ -204,7 +204,7 @@ class mnr_model_notch;
     if (shift < 0) shift = 0;
     angle = mnr_model_math::cordic_angle(lag_i >>> shift, lag_q >>> shift, ANGLE_WIDTH);
     if (angle >= 32768) angle -= 65536;
-    tuned_frequency = ((longint'(tune_bin) << BIN_SHIFT) + ((longint'(5461) * angle) >>> 2)) &
+    tuned_frequency = ((longint'(tune_bin) << BIN_SHIFT) + ((longint'(10923) * angle) >>> 2)) &
         WORD_MASK;
   endfunction
 
@@ -331,28 +331,30 @@ class mnr_model_notch;
 
 endclass
 
-// Search engine of one antenna: averaged 64-point spectra of the input of notch 1
+// Search engine of one antenna: running spectra of 64-sample blocks of the input of notch 1
 class mnr_model_notch_search;
 
   localparam int BINS = 64;
-  localparam int BLOCKS = 8;
   localparam int BLOCK_STRIDE = 67;
   localparam int BLOCK_RECORDS = 22;
-  localparam int WINDOW_LAST = (BLOCKS - 1) * BLOCK_STRIDE + BLOCK_RECORDS - 1;
-  localparam int DECISION_DELAY = 208;
+  localparam int FIRST_DECISION_BLOCK = 5;
+  localparam int DECISION_DELAY = 160;
   localparam longint POWER_MIN = 2048;
   localparam int NONE = -1;
 
+  typedef struct {
+    int record;
+    bit tone;
+    int bin;
+  } decision_t;
+
   int find_level;
 
-  // Window from record start, for target notch, then the decision at record decision_record
+  // Run from record start for its target, with the decisions that wait for their clocks
   bit active;
-  bit waiting;
   int start;
   int target;
-  int decision_record;
-  bit decision_tone;
-  int decision_bin;
+  decision_t decisions[$];
   longint bin_power[BINS];
   longint block_i[BINS];
   longint block_q[BINS];
@@ -364,12 +366,9 @@ class mnr_model_notch_search;
 
   function void restart();
     active = 0;
-    waiting = 0;
-    start = 0;
+    start  = 0;
     target = NONE;
-    decision_record = -1;
-    decision_tone = 0;
-    decision_bin = 0;
+    decisions.delete();
   endfunction
 
   static function int reverse6(int value);
@@ -379,7 +378,7 @@ class mnr_model_notch_search;
     return result;
   endfunction
 
-  // Transform one block in place and add its bin powers
+  // Transform one block in place and add its bin powers to the leaky sums
   function void transform_block();
     for (int stage = 0; stage < 6; stage++) begin
       int half = 32 >> stage;
@@ -402,12 +401,14 @@ class mnr_model_notch_search;
     end
     for (int bin = 0; bin < BINS; bin++) begin
       int slot = reverse6(bin);
-      bin_power[bin] += block_i[slot] * block_i[slot] + block_q[slot] * block_q[slot];
+      bin_power[bin] = bin_power[bin] - (bin_power[bin] >> 3) + block_i[slot] * block_i[slot] +
+          block_q[slot] * block_q[slot];
     end
   endfunction
 
-  // Pick the strongest bin pair of the window
-  function void decide_window(int last_record);
+  // Pick the strongest bin pair of the sums, for the decision at a later record
+  function decision_t decide(int record);
+    decision_t decision;
     longint total = 0;
     longint best = -1;
     int best_bin = 0;
@@ -419,22 +420,19 @@ class mnr_model_notch_search;
         best_bin = bin;
       end
     end
-    decision_tone = total >= POWER_MIN && 256 * best >= longint'(find_level) * total;
-    decision_bin = (bin_power[best_bin] >= bin_power[(best_bin+1)%BINS]) ? best_bin :
+    decision.record = record;
+    decision.tone = total >= POWER_MIN && 256 * best >= longint'(find_level) * total;
+    decision.bin = (bin_power[best_bin] >= bin_power[(best_bin+1)%BINS]) ? best_bin :
         (best_bin + 1) % BINS;
-    decision_record = last_record + DECISION_DELAY;
+    return decision;
+  endfunction
+
+  function void end_run();
     active = 0;
-    waiting = 1;
+    decisions.delete();
   endfunction
 
-  function void open_window(int record, int target_notch);
-    active = 1;
-    start = record;
-    target = target_notch;
-    bin_power = '{default: 0};
-  endfunction
-
-  // Take one record of notch 1. Returns the notch to tune at this record, or NONE.
+  // Take one record of notch 1. Returns the notch to tune from its next record, or NONE.
   function int run(input mnr_model_notch_iq_t x[NUM_LANES], input bit valid, input int record,
                    input int record_target, output int bin);
     int offset;
@@ -442,19 +440,25 @@ class mnr_model_notch_search;
     int place;
     bin = 0;
 
-    // Decide at the decision record, and stay idle through it
-    if (waiting) begin
-      if (record != decision_record) return NONE;
-      waiting = 0;
-      bin = decision_bin;
-      return decision_tone ? target : NONE;
+    // Decide in the clock of a decision record, before this record can end the run
+    if (active && decisions.size() > 0 && decisions[0].record == record) begin
+      decision_t decision = decisions.pop_front();
+      if (decision.tone) begin
+        int tuned = target;
+        bin = decision.bin;
+        end_run();
+        return tuned;
+      end
     end
 
-    // End the window on a change of target, then start one on a valid record with a target
-    if (active && record_target != target) active = 0;
+    // End the run on a change of target, then start one on a valid record with a target
+    if (active && record_target != target) end_run();
     if (!active) begin
       if (!valid || record_target == NONE) return NONE;
-      open_window(record, record_target);
+      active = 1;
+      start = record;
+      target = record_target;
+      bin_power = '{default: 0};
     end
 
     // Collect the block samples, which must all be valid
@@ -463,7 +467,7 @@ class mnr_model_notch_search;
     place  = offset % BLOCK_STRIDE;
     if (place >= BLOCK_RECORDS) return NONE;
     if (!valid) begin
-      active = 0;
+      end_run();
       return NONE;
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -475,7 +479,8 @@ class mnr_model_notch_search;
     end
     if (place == BLOCK_RECORDS - 1) begin
       transform_block();
-      if (block == BLOCKS - 1) decide_window(record);
+      if (block >= FIRST_DECISION_BLOCK)
+        decisions.push_back(decide(start + BLOCK_STRIDE * block + DECISION_DELAY));
     end
     return NONE;
   endfunction

@@ -4,10 +4,12 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam int NOTCHES = NUM_ANTENNAS * NOTCHES_PER_ANTENNA;
   localparam int POLL_CLOCKS = 500;
   localparam int STABLE_RECORDS = 300;
-  localparam int SEARCH_CLOCKS = 491 + 208 + 1;
-  localparam int TUNE_CLOCKS = 168;
+  localparam int BLOCK_CLOCKS = 67;
+  localparam int FIRST_DECISION_CLOCKS = 5 * BLOCK_CLOCKS + 160;
+  localparam int TUNE_CLOCKS = 104;
   localparam int NOTCH_STAGES = 7;
-  localparam int FIND_BOUND_CLOCKS = 2 * SEARCH_CLOCKS + NOTCH_STAGES + 1 + TUNE_CLOCKS;
+  localparam int FIND_BOUND_CLOCKS =
+      FIRST_DECISION_CLOCKS + BLOCK_CLOCKS + NOTCH_STAGES + 1 + TUNE_CLOCKS;
   localparam int ALLOW_CLOCKS = 512;
   localparam int WINDOW_CLOCKS = 256;
   localparam int TIMESTAMP_TOLERANCE = 32;
@@ -626,11 +628,12 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     check_tones(frame, rx_cycle, start_counts);
   endtask
 
-  // A tone is found by the second search after it starts at the latest. The second tone waits
-  // for notch 0 to track for 512 clocks, and then for one search and the tuning of notch 1.
+  // A strong tone is found at the first decision of a run, or at the decision of the first block
+  // that holds it. The second tone waits for notch 0 to track for 512 clocks, and then for the
+  // first decision of a run for notch 1 and its tuning.
   function longint find_bound(int order);
     return (order == 0) ? FIND_BOUND_CLOCKS :
-        FIND_BOUND_CLOCKS + ALLOW_CLOCKS + SEARCH_CLOCKS + TUNE_CLOCKS;
+        FIND_BOUND_CLOCKS + ALLOW_CLOCKS + FIRST_DECISION_CLOCKS + 1 + TUNE_CLOCKS;
   endfunction
 
   function bit found_in_poll(int poll, int antenna, int start_units, int end_units);

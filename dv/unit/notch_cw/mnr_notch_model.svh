@@ -13,8 +13,8 @@ class notch_core;
   localparam int STEP_RECORDS = 10;
   localparam int LOSE_RECORDS = 15;
   localparam int GROUPS = 8;
-  localparam int GROUP_RECORDS = 16;
-  localparam int TRACK_RECORDS = 168;
+  localparam int GROUP_RECORDS = 8;
+  localparam int TRACK_RECORDS = 104;
   localparam int SETTLE_RECORDS = 1024;
   localparam int WINDOW_RECORDS = 256;
   localparam longint WINDOW_POWER_MIN = 3072;
@@ -152,7 +152,7 @@ class notch_core;
     if (shift < 0) shift = 0;
     angle = notch_pair_model::cordic_angle(lag_i >>> shift, lag_q >>> shift, 16);
     if (angle >= 32768) angle -= 65536;
-    tuned_frequency = ((longint'(tune_bin) << 26) + ((5461 * angle) >>> 2)) & MASK32;
+    tuned_frequency = ((longint'(tune_bin) << 26) + ((10923 * angle) >>> 2)) & MASK32;
   endfunction
 
   // Filter the record that enters in this clock
@@ -251,8 +251,8 @@ class notch_pair_model;
   localparam int HOLD_CLOCKS = 512;
   localparam int STRIDE = 67;
   localparam int BLOCK_RECORDS = 22;
-  localparam int BLOCKS = 8;
-  localparam int DECISION_RECORDS = 208;
+  localparam int FIRST_DECISION = 5;
+  localparam int DECISION_RECORDS = 160;
   localparam longint SEARCH_POWER_MIN = 2048;
 
   // Configuration
@@ -282,15 +282,14 @@ class notch_pair_model;
   bit ring_enable[LATENCY];
   bit ring_searched[LATENCY];
 
-  // Search engine
+  // Search engine, with the decisions of a run by record
   int search_record;
-  bit window_open;
-  bit window_waiting;
-  int window_start;
-  int window_target;
-  int decision_record;
-  bit decision_tone;
-  int decision_bin;
+  bit run_open;
+  int run_start;
+  int run_target;
+  int decision_record[$];
+  bit decision_tone[$];
+  int decision_bin[$];
   longint bin_power[64];
   longint block_i[64], block_q[64];
 
@@ -385,13 +384,16 @@ class notch_pair_model;
 
   function void search_restart();
     search_record = 0;
-    window_open = 0;
-    window_waiting = 0;
-    window_start = 0;
-    window_target = -1;
-    decision_record = -1;
-    decision_tone = 0;
-    decision_bin = 0;
+    end_run();
+    run_start  = 0;
+    run_target = -1;
+  endfunction
+
+  function void end_run();
+    run_open = 0;
+    decision_record.delete();
+    decision_tone.delete();
+    decision_bin.delete();
   endfunction
 
   // Six stages of the decimation-in-frequency FFT, then the bin powers of the block
@@ -413,10 +415,12 @@ class notch_pair_model;
       end
     end
     for (int bin = 0; bin < 64; bin++)
-    bin_power[bin] += block_i[reverse6(bin)] ** 2 + block_q[reverse6(bin)] ** 2;
+    bin_power[bin] = bin_power[bin] - (bin_power[bin] >> 3) + block_i[reverse6(bin)] ** 2 +
+        block_q[reverse6(bin)] ** 2;
   endfunction
 
-  function void decide_window(int last_record);
+  // Queue the decision on the sums after a block for its record
+  function void decide_block(int record);
     longint total = 0, best = -1;
     int best_bin = 0;
     for (int bin = 0; bin < 64; bin++) total += bin_power[bin];
@@ -426,12 +430,10 @@ class notch_pair_model;
         best_bin = bin;
       end
     end
-    decision_tone = total >= SEARCH_POWER_MIN && 256 * best >= find_level * total;
-    decision_bin = bin_power[best_bin] >= bin_power[(best_bin+1)%64] ? best_bin :
-        (best_bin + 1) % 64;
-    decision_record = last_record + DECISION_RECORDS;
-    window_open = 0;
-    window_waiting = 1;
+    decision_record.push_back(record);
+    decision_tone.push_back(total >= SEARCH_POWER_MIN && 256 * best >= find_level * total);
+    decision_bin.push_back(
+        bin_power[best_bin] >= bin_power[(best_bin+1)%64] ? best_bin : (best_bin + 1) % 64);
   endfunction
 
   // Take the record that enters notch 1, and tune the target at a decision with a tone
@@ -440,33 +442,35 @@ class notch_pair_model;
     int offset, place;
     search_record++;
 
-    // Stay idle up to and including the decision record
-    if (window_waiting) begin
-      if (record != decision_record) return;
-      window_waiting = 0;
-      if (decision_tone && window_target == 0)
-        notches[0].start_tune(notches[0].record, decision_bin);
-      else if (decision_tone && window_target == 1)
-        notches[1].start_tune(notches[1].record, decision_bin);
-      return;
+    // Decide before this record can end the run. A tone ends it, and this record starts none.
+    if (run_open && decision_record.size() > 0 && decision_record[0] == record) begin
+      bit tone = decision_tone.pop_front();
+      int bin = decision_bin.pop_front();
+      void'(decision_record.pop_front());
+      if (tone) begin
+        if (run_target == 0) notches[0].start_tune(notches[0].record, bin);
+        else notches[1].start_tune(notches[1].record, bin);
+        end_run();
+        return;
+      end
     end
 
     // End on a change of target, and start on a valid record with a target
-    if (window_open && target != window_target) window_open = 0;
-    if (!window_open) begin
+    if (run_open && target != run_target) end_run();
+    if (!run_open) begin
       if (!valid || target < 0) return;
-      window_open = 1;
-      window_start = record;
-      window_target = target;
-      bin_power = '{default: 0};
+      run_open   = 1;
+      run_start  = record;
+      run_target = target;
+      bin_power  = '{default: 0};
     end
 
     // Blocks of 22 records every 67, whose records must all be valid
-    offset = record - window_start;
+    offset = record - run_start;
     place  = offset % STRIDE;
     if (place >= BLOCK_RECORDS) return;
     if (!valid) begin
-      window_open = 0;
+      end_run();
       return;
     end
     for (int lane = 0; lane < 3; lane++) begin
@@ -477,7 +481,8 @@ class notch_pair_model;
     end
     if (place == BLOCK_RECORDS - 1) begin
       transform_block();
-      if (offset / STRIDE == BLOCKS - 1) decide_window(record);
+      if (offset / STRIDE >= FIRST_DECISION)
+        decide_block(run_start + STRIDE * (offset / STRIDE) + DECISION_RECORDS);
     end
   endfunction
 

@@ -1080,15 +1080,19 @@ count equal but changes the dump under a clock offset.
        in preamble symbol 32, at 80 MHz together with a second tone at -170
        MHz 13 dB above the frame, and at 100 MHz drifting by 3 MHz over the
        file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
-       figures. NOTCH_STATUS0 to 3 are read every 500 clocks. Every tone must
-       be found on both antennas within two windows plus 35 clocks of its
-       start (plus 768 clocks for the second tone, which waits for notch 0)
-       and the poll interval, and held to the end of the frame, with
+       figures, and NOTCH_LEVEL holds its reset values (NOTCH_FIND 80,
+       NOTCH_LOSE 32). NOTCH_STATUS0 to 3 are read every 500 clocks. Every
+       tone must be found on both antennas within 674 clocks of its start
+       and the poll interval, which is the first decision of a run (495
+       clocks) plus one block, the hand-over to notch 0 and its tuning. The
+       tone found second waits 512 clocks for notch 0 and then the first
+       decision of a run for notch 1 and its tuning (1,112 clocks more).
+       Every tone must be held to the end of the frame, with
        FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
        of the tone. Nothing may be found before a tone starts. Each reading
        inside the receive is compared with the notch model of the
        specification (dv/model/mnr_model_notch.svh) where the model keeps its
-       FOUND for 300 records on both sides: FOUND must agree, and FREQUENCY
+       FOUND for 300 clocks on both sides: FOUND must agree, and FREQUENCY
        must lie within the same tolerance of the model's for tones that the
        model found before its freeze, or once a notch that found under the
        freeze has settled (1,024 records). The model freezes at the rate load
@@ -1104,10 +1108,49 @@ count equal but changes the dump under a clock offset.
      - Specification, Notches. Notch guide, Configuration and Timing.
        Requirements, interference figure and the interferer that starts
        halfway through the preamble
-     - All seven lines pass. The tones switched on after the detection
-       (notch_switch and notch_switch_noisy) are found under the freeze, and
-       the model makes one restart request for each, at receive clocks 3,938
-       and 12,386. In the drifting file it makes one at 3,682
+     - Every reading agrees with the model in all seven lines. Six lines
+       pass. notch_two fails because the header is lost with RX_TS 2 units
+       from the truth, and the model's receive on its own notched output
+       loses it as well. The tones are found by clocks 696 and 2,226 and the
+       detection comes at receive clock 2,442. The same line passes with the
+       tracking loops on (+track=1). The line with +case=late_settle (seed
+       94) fails too, with RX_STATUS 0x61 and RX_TS 111,105 units early as
+       in the model, and UNVERIFIED is not counted where the model counts it
+   * - notch_file +case=clean
+     - notch_clean_two_path.adc, a noiseless L = 31 frame (N = 20, no
+       payload) that arrives 3,000 samples after the first received sample
+       through two paths on each antenna. The strongest path is 8 samples
+       late with amplitude 1.0 (phase 0 on antenna A and a quarter turn on
+       antenna B), and the first path lies 2.047 samples earlier at 0.70
+       with 0.137 turn more phase. OP_CTRL is 0 apart from the RX_DELAYED bit
+       that starts the receive, the notch registers and the tracking loops
+       keep their reset values, and the RF port accepts each request in the
+       clock after it. NOTCH_STATUS is read every 200 clocks, which is
+       shorter than a find followed by a lose. No reading may show FOUND,
+       and the notch model must find nothing either. The frame must be
+       received with a good header, RX_TS within 10 cm (21.3 units) of the
+       first path and no counter moving
+     - Specification, Notches (a notch that finds nothing). Requirements,
+       multipath figure
+     - Passes. None of the 81 readings shows FOUND, RX_STATUS reads 0x47 and
+       RX_TS equals the truth of the first path
+   * - notch_file with two tones
+     - notch_two_equal.adc holds an L = 63 frame (N = 48, no payload) through
+       one path of amplitude 0.3 that arrives four symbols after the first
+       received sample, white noise of 2 per component, and from the receive
+       enable two tones of amplitude 89 at +0.11 and -0.14 of the sample
+       rate, each 20 dB above the preamble power per sample. Together the
+       tones clip 15% of the ADC components. OP_CTRL holds DC_ENABLE and
+       CFAR_ENABLE, ACQ_ALPHA is 384, RX_WINDOW 100, and the notch registers
+       and the tracking loops keep their reset values. The checks of
+       notch_file apply, so each notch of each antenna must hold one of the
+       two tones at the end of the frame. notch_two_17db.adc puts the second
+       tone 17 dB below the first
+     - Specification, Notches. Requirements, two notches per antenna
+     - Both lines pass. Notch 0 of each antenna takes the tone at +0.11 of
+       the sample rate by clock 1,196 and notch 1 the tone at -0.14 by clock
+       2,726 (1,198 and 2,728 at 17 dB), and RX_TS lies within one unit of
+       the truth
    * - notch_file +case=bypass
      - The 150 MHz file with NOTCH_ENABLE 0, a window of 200 symbols and
        RX_DELIM_LIMIT 100. Every NOTCH_STATUS must read zero and the receive

@@ -442,8 +442,9 @@ command) and TL (reads as given, and a write goes to the time base load).
      - RO
      - See below, 0
 
-RX_STATUS and the receive results are cleared when a receive starts, and the
-transmit timestamp is written when a transmission starts.
+RX_STATUS and the receive results are cleared when a receive starts and when
+a header error returns it to acquisition, and the transmit timestamp is
+written when a transmission starts.
 
 Sequencer state
 ~~~~~~~~~~~~~~~
@@ -486,9 +487,11 @@ Event counters
 
 Each counter is 32 bits, saturates at 0xFFFFFFFF and is cleared by
 COUNTER_CLEAR. Every rejected or aborted frame increments exactly one of them.
-A delimiter timeout inside an open receive window counts DELIM_TIMEOUT for the
-abandoned acquisition, and the receive goes on, so the frame it finally ends
-with can count a reason of its own. A loss of lock of the tracking loops in the
+A delimiter timeout or a header error inside an open receive window counts
+DELIM_TIMEOUT or HEADER_ERROR for the abandoned acquisition, and the receive
+returns to acquisition and goes on, so the frame it finally ends with can count
+a reason of its own. The specification's section Return to acquisition gives
+the rules. A loss of lock of the tracking loops in the
 preamble counts as a delimiter timeout, so DELIM_TIMEOUT can count while the
 preamble is still on the air, long before RX_DELIM_LIMIT has passed. A loss of
 lock after the delimiter confirmation counts LOCK_LOST besides the frame's own
@@ -570,7 +573,10 @@ frame 0, is lane 0 of the ADC port in the clock after the enable. The receiver t
 preamble for RX_WINDOW symbol periods, waits at most RX_DELIM_LIMIT symbol
 periods for the delimiter, receives the header and the payload, runs the first
 path search and, with OP_CTRL.DUMP_ENABLE set, dumps the estimates. RX_DONE is
-raised at the end, after the dump.
+raised at the end, after the dump. A delimiter timeout or a header error
+inside the window returns the receiver to the preamble search, so a receive
+can raise RX_TIMESTAMP for a frame whose header then fails, and only the
+results that remain at RX_DONE belong to the received frame.
 
 DUMP_ADDR, RX_BUF_ADDR and TX_BUF_ADDR must be multiples of 8. Their low three
 bits are stored and read back, but the DMA master ignores them and starts at the

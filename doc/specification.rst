@@ -287,8 +287,8 @@ The step of 32 blocks is fixed, so both ends of a round agree on every
 message's counter even when a message is lost. A commit replaces the stored
 counter and cancels a pending advance, and when a commit and an advance fall in
 one clock the commit wins. The working key, nonce and C0 are captured when a
-frame starts (transmit arming or receive enable), so a commit during a frame
-applies to the next frame.
+frame starts (transmit arming, receive enable, or a return to acquisition after
+a header error), so a commit during a frame applies to the next frame.
 
 One AES-128 core computes the keystream for both directions. The transmitter
 owns it from its arming to the end of its frame, and the receiver from the
@@ -1119,10 +1119,11 @@ updates the phase sums.
 
 These events, in falling priority, change the state and drop every update in
 flight (its integrator changes included): receive enable low, an acquisition
-load, the receive controller's delim_timeout to the sequencer (see Delimiter),
-a delimiter candidate, a rejection and a confirmation. When several fall in
-one clock, the highest one decides the new state. The delim_timeout puts the
-loops in Off, so no load and no loss of lock follows a return to acquisition.
+load, the receive controller's delim_timeout to the sequencer (see Delimiter)
+or a seq_rx_reacquire from the sequencer, a delimiter candidate, a rejection
+and a confirmation. When several fall in one clock, the highest one decides
+the new state. The delim_timeout and seq_rx_reacquire put the loops in Off, so
+no load and no loss of lock follows a return to acquisition.
 
 Loop states
 ^^^^^^^^^^^
@@ -1134,7 +1135,8 @@ Loop states
      - Entered on
      - Updates
    * - Off
-     - Reset, receive enable low, a delim_timeout, or a loss of lock
+     - Reset, receive enable low, a delim_timeout, seq_rx_reacquire, or a loss
+       of lock
      - None. After an enable the front runs on CARRIER_RATE and CLOCK_RATE
        until acquisition loads its rates.
    * - Track
@@ -1825,9 +1827,8 @@ PAYLOAD_OK, LOCK_LOST, RX_HEADER) follows at the end of the frame.
 Loss of lock after the delimiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the confirmation a return to acquisition makes no sense, so a loss of
-lock ends the frame with its own status bit (RX_STATUS.LOCK_LOST) and its own
-counter (LOCK_LOST). A loss reported by the tracking loops in clock c counts as
+After the confirmation a loss of lock ends the frame with its own status bit
+(RX_STATUS.LOCK_LOST) and its own counter (LOCK_LOST). A loss reported by the tracking loops in clock c counts as
 a loss after the delimiter when the delimiter was confirmed in clock c - 1 or
 earlier and seq_rx_enable is high in clocks c and c + 1. The receive
 controller passes it on in clock c + 1, and the receive path acts on it in that
@@ -1863,14 +1864,16 @@ sequence cannot withhold TAMPER. The timestamp group then carries
 STS_CHECKED and TAMPER as the check found them, with the sequence estimate
 taken across the slip. Result timing bounds the wait at 6,656 clocks after
 the last sequence sample, or after the end of the guard when P = 0. When the
-header ends, in clock e, the sequencer ends the receive with one HEADER_ERROR
-count in clock e (State exit bounds, SEQ_RX_HEADER, which counts once also when
-its bound falls in the same clock) and seq_rx_enable falls in clock e + 1.
-RX_DONE is raised, or a round ends with cause HEADER_ERROR. The first-path
-unit, the sequence accumulators and check and the header demodulator stop
-with the enable, the keystream generator stops on the sequencer's abort of
-the failed operation, and the stored counter advances as at the end of every
-operation. No timestamp group is published after clock e.
+header ends, in clock e, the sequencer counts HEADER_ERROR once in clock e
+(State exit bounds, SEQ_RX_HEADER, which counts once also when its bound falls
+in the same clock). Inside the open window the receive then returns to
+acquisition (Return to acquisition). Otherwise it ends there and
+seq_rx_enable falls in clock e + 1. RX_DONE is raised, or a round ends with
+cause HEADER_ERROR. The first-path unit, the sequence accumulators and check
+and the header demodulator stop with the enable, the keystream generator stops
+on the sequencer's abort of the failed operation, and the stored counter
+advances as at the end of every operation. In both cases no timestamp group is
+published after clock e.
 
 When the loss falls in the payload, the frame ends with the payload. The
 timestamp group was published before the header ended (Result timing), so the
@@ -2008,7 +2011,7 @@ A round ends after its last message or at the first message that fails.
    * - Condition in a message
      - Round
      - Counted
-   * - Receive timeout, delimiter timeout after the window, header error,
+   * - Receive timeout, delimiter timeout or header error after the window,
        late transmit, transmit underrun, DMA error, DMA timeout, receive
        overrun
      - Ends with that cause
@@ -2036,7 +2039,8 @@ round under the tamper policy. ROUND_START clears every record.
 
 LOCK_LOST in the record of a received message is the LOCK_LOST bit of the
 header group that the receive path publishes between the start of the message
-and the clock in which the message ends, both included. It is clear for a
+and the clock in which the message ends, both included, and after the last
+return to acquisition that followed a header error. It is clear for a
 transmitted message and for a receive that ends before its header group, so
 it always equals RX_STATUS.LOCK_LOST after the message. The cases of section
 Loss of lock after the delimiter give these records:
@@ -2051,8 +2055,9 @@ Loss of lock after the delimiter give these records:
      - PAYLOAD_OK
      - LOCK_LOST
    * - In the sequence or header, before the header result
-     - Fails with HEADER_ERROR, or with a DMA_ERROR, DMA_TIMEOUT or
-       RX_OVERRUN of the same clock
+     - Fails with HEADER_ERROR after the window, or with a DMA_ERROR,
+       DMA_TIMEOUT or RX_OVERRUN of the same clock. Inside the window the
+       message returns to acquisition and its record starts again
      - 0
      - 0
      - 0
@@ -2075,7 +2080,8 @@ An ABORT writes no record, so an aborted message keeps its record cleared.
 A loss of lock before the delimiter confirmation ends the preamble like a
 delimiter timeout (section Delimiter) and never sets LOCK_LOST. The record of
 a failed message holds the timestamp group if that group was published by the
-clock in which the message ended, and zero fields otherwise.
+clock in which the message ended and after its last return to acquisition, and
+zero fields otherwise.
 
 For a round whose frames carry a sequence, the stored counter advances by 32
 at the end of every message. When the round ends early it advances by 32 for
@@ -2157,11 +2163,91 @@ base in the clock of the event that caused the state.
 
 The preamble bound keeps counting from the receiver enable after a return to
 acquisition, so a receive never waits longer than the window plus the slack for
-the preamble. A delimiter timeout inside an open receive window is counted,
-releases the AGC freeze and returns to acquisition for the rest of the window.
-The receive ends with a receive timeout only when the window closes. ABORT
-returns every unit to idle within 64 clocks of the command, in any state of an
-operation or a round.
+the preamble. A delimiter timeout or a header error inside an open receive
+window is counted and returns the receive to acquisition for the rest of the
+window (Return to acquisition). The receive ends with a receive timeout only
+when the window closes. ABORT returns every unit to idle within 64 clocks of
+the command, in any state of an operation or a round.
+
+Return to acquisition
+~~~~~~~~~~~~~~~~~~~~~
+
+A receive whose detection leads to no frame goes back to acquisition for the
+rest of its window. A false acquisition, or a false delimiter on noise, then
+costs the time it takes to fail and never the frame that follows it. Two
+failures return:
+
+- a delimiter timeout in SEQ_RX_DELIMITER (delim_timeout, or the state's
+  bound), and
+- a header error in SEQ_RX_HEADER (header_done with header_ok low, or the
+  state's bound). That is a header CRC error, a LENGTH above RX_BUF_LEN, or a
+  loss of lock that ends the header (Loss of lock after the delimiter).
+
+A failure in clock e returns when the window is open in clock e, which is the
+case when the time base of clock e - 1 is before the window end. The window
+end is the time base at the receiver enable plus W symbol periods. A failure
+after the window has closed ends the receive with that failure as its reason.
+A payload error, TAMPER, UNVERIFIED and every other reason end the receive as
+before, inside the window as well, because they follow a good header.
+
+On a return in clock e the sequencer
+
+- counts DELIM_TIMEOUT or HEADER_ERROR once in clock e, as an event of its
+  own, so the receive can later end with a reason of its own,
+- moves to SEQ_RX_PREAMBLE in clock e + 1, with its bound still at the
+  receiver enable plus (W + 4 (S + 2)) symbol periods,
+- keeps seq_rx_enable high and raises seq_rx_reacquire for one clock, in
+  clock e + 1.
+
+After a header error it also
+
+- clears the record of the running message in clock e, so a header group of
+  clock e does not enter it,
+- clears RX_STATUS and every receive result register as RX_START does. They
+  read zero from clock e + 2 until the receive path publishes its next group.
+  In clock e + 1 they still show the groups that the abandoned frame
+  published, with HEADER_OK clear,
+- captures the key, nonce and C0 again in clock e + 1, as at a receive enable,
+  so a frame received after the return takes its keystream from its first
+  block. A KEY_COMMIT made during the receive therefore applies to that frame,
+  and the operation still advances the stored counter once at its end.
+
+On seq_rx_reacquire the receive path
+
+- starts acquisition again with a store-only frame and clears the armed
+  state, while the refusal of the first detection's grid (Acquisition) stays,
+- releases the AGC freeze and the notch freeze,
+- puts the tracking loops in Off and drops every update in flight (Tracking
+  loops, Update timing),
+- stops the first-path unit, the sequence placement and check, the header
+  demodulator and the payload decoder, as at receive enable low,
+- starts its result collection again as at a receive enable. No result group
+  of the abandoned frame is published after clock e, and an UNVERIFIED mark
+  of that frame does not carry over.
+
+A delimiter timeout comes before any keystream is taken and before any result
+group, so it clears no register and captures nothing.
+
+The host sees every abandoned acquisition only through the counters and the
+ERROR interrupt. A frame that failed in its header has already published its
+timestamp group and raised RX_TIMESTAMP, so one receive can raise RX_TIMESTAMP
+more than once, and RX_DONE (or the end of a round message) comes once, at the
+end. Only what the result registers hold after RX_DONE belongs to the frame
+that ended the receive. If you read the timestamp group on RX_TIMESTAMP, read
+RX_STATUS last and discard the group unless TS_VALID is still set. At the
+close of a window that found no frame after a return, RX_STATUS and the
+results read zero and the receive ends with RX_TIMEOUT.
+
+In a round, a receive message returns in the same way inside its
+ROUND_RX_WINDOW. The round goes on with that message and ends with cause
+HEADER_ERROR or DELIM_TIMEOUT only for a failure after the window. The
+message's record holds only the frame that ended it.
+
+A return never moves the window end or the preamble bound. A detection inside
+the window can still take its delimiter search and header past the window end,
+as for the first detection. Acquisition resumes only after the failure, so a
+frame that arrives while a false header is demodulated is received only when
+enough of its preamble is left after the return (Acquisition).
 
 Counting
 ~~~~~~~~

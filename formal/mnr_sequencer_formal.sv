@@ -312,7 +312,7 @@ module mnr_sequencer_formal
     end
   end
 
-  assign reacquired = entered ? previous_state_q == SEQ_RX_DELIMITER &&
+  assign reacquired = entered ? previous_state_q inside {SEQ_RX_DELIMITER, SEQ_RX_HEADER} &&
       seq_regs_state == SEQ_RX_PREAMBLE : reacquired_q;
 
   always_comb begin
@@ -479,6 +479,8 @@ module mnr_sequencer_formal
       reach_tx_run_timeout : cover (previous_state_q == SEQ_TX_RUN && seq_regs_events.tx_underrun);
       reach_reacquire :
       cover (previous_state_q == SEQ_RX_DELIMITER && seq_regs_state == SEQ_RX_PREAMBLE);
+      reach_header_reacquire :
+      cover (previous_state_q == SEQ_RX_HEADER && seq_regs_state == SEQ_RX_PREAMBLE);
       reach_payload : cover (previous_state_q == SEQ_RX_HEADER && seq_regs_state == SEQ_RX_PAYLOAD);
       reach_dump : cover (previous_state_q == SEQ_RX_FIRST_PATH && seq_regs_state == SEQ_DUMP);
       reach_round_receive :

@@ -302,7 +302,8 @@ module mnr_sts_ownership_formal
       assert (!tx_seq_busy || seq_tx_abort || seq_regs_state inside {SEQ_TX_WAIT, SEQ_TX_RUN});
       arm_from_idle : assert (!seq_tx_arm.arm || (!tx_seq_busy && seq_regs_state == SEQ_TX_WAIT));
       capture_at_start :
-      assert (seq_sts_capture == (seq_tx_arm.arm || (seq_rx_enable && !rx_enable_q)));
+      assert (seq_sts_capture == (seq_tx_arm.arm || (seq_rx_enable && !rx_enable_q) ||
+                                  (seq_rx_enable && rx_enable_q && seq_regs_rx_start)));
       enable_in_receive :
       assert (seq_rx_enable == (seq_regs_state inside {SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER,
                                                        SEQ_RX_HEADER, SEQ_RX_PAYLOAD,

@@ -11,6 +11,7 @@ module mnr_rx_result_chk
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      seq_result_enable,
+    input logic                                      seq_result_reacquire,
     input logic                                      lock_lost,
     input logic                                      lock_ends_header,
     input logic                                      lock_ended_q,
@@ -34,9 +35,16 @@ module mnr_rx_result_chk
       result_seq_result.valid && result_seq_result.lock_lost && !result_seq_result.payload_ok &&
       result_seq_result.header == '0);
 
-  // The sequencer ends that receive, so the enable falls one clock later
+  // The sequencer ends that receive or returns it to acquisition one clock later
   a_lock_header_end_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_ends_header |=> !seq_result_enable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_ends_header |=> !seq_result_enable || seq_result_reacquire);
+
+  // Nothing of the abandoned frame is published on the return
+  a_return_publishes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_result_reacquire |-> !result_seq_result.ts_valid && !result_seq_result.valid &&
+      !result_seq_result.lock_lost_event);
 
   // No timestamp group after the loss has ended the header
   a_lock_no_late_timestamp :
@@ -83,17 +91,18 @@ module mnr_rx_result_chk
 endmodule
 
 bind mnr_rx_result mnr_rx_result_chk u_result_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .seq_result_enable(seq_result_enable),
-    .lock_lost        (lock_lost),
-    .lock_ends_header (lock_ends_header),
-    .lock_ended_q     (lock_ended_q),
-    .timestamp_valid  (timestamp_valid),
-    .published_q      (published_q),
-    .header_seen_q    (header_seen_q),
-    .header_ok_q      (header_ok_q),
-    .header_length    (header_q[PAYLOAD_LENGTH_WIDTH-1:0]),
-    .result_seq_event (result_seq_event),
-    .result_seq_result(result_seq_result)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .seq_result_enable   (seq_result_enable),
+    .seq_result_reacquire(seq_result_reacquire),
+    .lock_lost           (lock_lost),
+    .lock_ends_header    (lock_ends_header),
+    .lock_ended_q        (lock_ended_q),
+    .timestamp_valid     (timestamp_valid),
+    .published_q         (published_q),
+    .header_seen_q       (header_seen_q),
+    .header_ok_q         (header_ok_q),
+    .header_length       (header_q[PAYLOAD_LENGTH_WIDTH-1:0]),
+    .result_seq_event    (result_seq_event),
+    .result_seq_result   (result_seq_result)
 );

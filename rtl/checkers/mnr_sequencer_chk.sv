@@ -310,12 +310,14 @@ module mnr_sequencer_chk
   else $error("seq: record written outside a round");
 
   // Loss of lock in the header group of the running message
-  // The flag clears only where no message runs, so at the record write it still
-  // holds what the message collected up to and including its end clock.
+  // The flag clears only where no message runs, or on the return after a
+  // header error, so at the record write it still holds what the message
+  // collected up to and including its end clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_seen_q <= 1'b0;
-    end else if (state_q inside {SEQ_IDLE, SEQ_ROUND_NEXT, SEQ_ABORT}) begin
+    end else if (state_q inside {SEQ_IDLE, SEQ_ROUND_NEXT, SEQ_ABORT} ||
+                 (previous_state_q == SEQ_RX_HEADER && state_q == SEQ_RX_PREAMBLE)) begin
       lock_seen_q <= 1'b0;
     end else if (state_q inside {SEQ_RX_WAIT, SEQ_RX_PREAMBLE, SEQ_RX_DELIMITER, SEQ_RX_HEADER,
                                  SEQ_RX_PAYLOAD, SEQ_RX_FIRST_PATH} &&
@@ -465,6 +467,10 @@ module mnr_sequencer_chk
   c_rx_delimiter_to_rx_preamble :
   cover property (@(posedge clk) disable iff (!rst_n)
       previous_state_q == SEQ_RX_DELIMITER && state_q == SEQ_RX_PREAMBLE);
+
+  c_rx_header_to_rx_preamble :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      previous_state_q == SEQ_RX_HEADER && state_q == SEQ_RX_PREAMBLE);
 
   c_rx_header_to_rx_payload :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -11,6 +11,7 @@ module mnr_sts_owner_chk
     input logic                   seq_sts_abort,
     input logic                   seq_tx_arm,
     input logic                   seq_rx_enable,
+    input logic                   seq_rx_start,
     input logic                   tx_owns,
     input logic                   rx_owns,
     input logic                   tx_sts_ready,
@@ -155,9 +156,17 @@ module mnr_sts_owner_chk
   else $error("mnr_sts_owner_chk: transmit done while the launch is not draining");
 
   // Capture at every frame start and nowhere else
+  // A header error inside the window restarts the receive with the enable
+  // held, and the result clear of that restart marks it.
   capture_at_start :
-  assert property (seq_sts_capture |-> seq_tx_arm || (seq_rx_enable && !$past(seq_rx_enable)))
+  assert property (seq_sts_capture |-> seq_tx_arm || (seq_rx_enable && !$past(
+      seq_rx_enable
+  )) || (seq_rx_enable && seq_rx_start))
   else $error("mnr_sts_owner_chk: capture away from a frame start");
+
+  restart_captures :
+  assert property (seq_rx_enable && $past(seq_rx_enable) && seq_rx_start |-> seq_sts_capture)
+  else $error("mnr_sts_owner_chk: receive restart without a capture");
 
   start_captures :
   assert property (seq_tx_arm || (seq_rx_enable && !$past(seq_rx_enable)) |-> seq_sts_capture)
@@ -176,6 +185,7 @@ bind mnr_top mnr_sts_owner_chk u_mnr_sts_owner_chk (
     .seq_sts_abort  (seq_dma_abort),
     .seq_tx_arm     (seq_tx_arm.arm),
     .seq_rx_enable  (seq_rx_enable),
+    .seq_rx_start   (seq_regs_rx_start),
     .tx_owns        (tx_seq_busy),
     .rx_owns        (seq_rx_enable),
     .tx_sts_ready   (tx_sts_ready),

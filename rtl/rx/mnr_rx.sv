@@ -298,7 +298,7 @@ module mnr_rx
       .rst_n                 (rst_n),
       .cfg                   (cfg),
       .ctl_trk_enable        (ctl_front_enable),
-      .ctl_trk_timeout       (ctl_seq_event.delim_timeout),
+      .ctl_trk_timeout       (ctl_seq_event.delim_timeout || seq_rx_reacquire),
       .acq_trk_rate_load     (acq_front_rate_load),
       .acq_trk_carrier_rate  (acq_front_carrier_rate),
       .acq_trk_clock_rate    (acq_front_clock_rate),
@@ -321,6 +321,11 @@ module mnr_rx
       .trk_result_clock_rate (trk_result_clock_rate),
       .trk_ctl_lock_lost     (trk_ctl_lock_lost)
   );
+
+  // Stop the frame's units at a return to acquisition as at the end of the receive
+  logic receive_stop;
+
+  assign receive_stop = !seq_rx_enable || seq_rx_reacquire;
 
   // Sequence estimates, placed once for both antennas
   logic sequence_start;
@@ -347,7 +352,7 @@ module mnr_rx
       .cfg                 (cfg),
       .ctl_place_start     (sequence_start),
       .ctl_place_last_frame(delim_ctl_event.last_frame),
-      .ctl_place_abort     (!seq_rx_enable),
+      .ctl_place_abort     (receive_stop),
       .front_place_label_p0(front_corr_label),
       .place_sts_ready     (rx_sts_ready),
       .sts_place_valid     (sts_rx_valid),
@@ -391,9 +396,6 @@ module mnr_rx
   // verilator lint_off UNUSEDSIGNAL
   mnr_fp_result_t fp_result;
   // verilator lint_on UNUSEDSIGNAL
-  logic receive_stop;
-
-  assign receive_stop = !seq_rx_enable;
 
   mnr_rx_fp u_fp (
       .clk                (clk),
@@ -572,6 +574,7 @@ module mnr_rx
       .rst_n                  (rst_n),
       .cfg_result_buf_len     (cfg.rx_buf_len),
       .seq_result_enable      (seq_rx_enable),
+      .seq_result_reacquire   (seq_rx_reacquire),
       .ctl_result_event       (ctl_seq_event),
       .ctl_result_frames      (ctl_seq_frames),
       .ctl_result_unverified  (ctl_result_unverified),

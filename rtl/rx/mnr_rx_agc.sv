@@ -505,12 +505,13 @@ module mnr_rx_agc
   assign agc_ctl_step   = step_pipe_q[FRONT_LATENCY];
   assign agc_ctl_forced = forced_pipe_q[FRONT_LATENCY];
 
-  // Forced step after the estimate stopped, held until the next enable
+  // Forced step after the estimate stopped, held until the next enable or return
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unverified_q <= 1'b0;
-    end else if (enable_rise_p0 || (agc_ctl_forced && ctl_agc_stopped_p0)) begin
-      unverified_q <= !enable_rise_p0;
+    end else if (enable_rise_p0 || seq_agc_reacquire_p0 ||
+                 (agc_ctl_forced && ctl_agc_stopped_p0)) begin
+      unverified_q <= !enable_rise_p0 && !seq_agc_reacquire_p0;
     end
   end
 

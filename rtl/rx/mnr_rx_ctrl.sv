@@ -624,7 +624,7 @@ module mnr_rx_ctrl
       ctl_eng_read_start <= 1'b0;
     end else begin
       ctl_eng_read_start <= 1'b0;
-      if (enable_rise) begin
+      if (enable_rise || seq_rx_reacquire) begin
         read_pending_q <= 1'b0;
       end else if (read_pending_q && applied_mode_q == ENGINE_READ) begin
         read_pending_q <= 1'b0;

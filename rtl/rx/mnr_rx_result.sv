@@ -11,6 +11,7 @@ module mnr_rx_result
 
     input logic [PAYLOAD_LENGTH_WIDTH:0] cfg_result_buf_len,
     input logic                          seq_result_enable,
+    input logic                          seq_result_reacquire,
 
     input mnr_rx_event_t                          ctl_result_event,
     input logic          [SYMBOL_COUNT_WIDTH-1:0] ctl_result_frames,
@@ -75,7 +76,8 @@ module mnr_rx_result
   // Before the header result the loss ends the header, but not before the
   // timestamp group, so that a finished sequence check keeps its verdict. A
   // header result of that clock is dropped, so no payload starts.
-  assign lock_lost = ctl_result_event.lock_lost && seq_result_enable && !published_q;
+  assign lock_lost = ctl_result_event.lock_lost && seq_result_enable && !seq_result_reacquire &&
+      !published_q;
   assign lock_waiting = (lock_lost || lock_held_q) && seq_result_enable && !header_seen_q &&
       !lock_ended_q;
   assign lock_ends_header = lock_waiting &&
@@ -122,7 +124,7 @@ module mnr_rx_result
       lock_ended_q <= 1'b0;
       frames_q <= '0;
       carrier_rate_q <= '0;
-    end else if (seq_result_enable && !enable_q) begin
+    end else if ((seq_result_enable && !enable_q) || seq_result_reacquire) begin
       header_q <= '0;
       header_ok_q <= 1'b0;
       header_seen_q <= 1'b0;
@@ -197,10 +199,10 @@ module mnr_rx_result
   assign result_fp_known = fp_result_data.done || fp_seen_q;
   assign check_known = !sequence_q || chk_result_done || check_seen_q;
   assign timestamp_valid = !timestamp_published_q && !lock_ended_q && result_fp_known &&
-      check_known;
+      check_known && !seq_result_reacquire;
   assign header_failed = (header_done && !header_ok) || (header_seen_q && !header_ok_q);
   assign payload_known = pay_result_done || payload_seen_q;
-  assign result_valid = !published_q && (lock_ends_header ||
+  assign result_valid = !published_q && !seq_result_reacquire && (lock_ends_header ||
       ((timestamp_published_q || timestamp_valid) && (header_failed || payload_known)));
 
   assign unverified = timestamp_valid ? agc_result_unverified || ctl_result_unverified :

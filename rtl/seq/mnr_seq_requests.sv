@@ -25,6 +25,7 @@ module mnr_seq_requests
     input logic                                   seq_requests_rx_payload,
     input logic                                   seq_requests_dump,
     input logic                                   seq_requests_reacquire,
+    input logic                                   seq_requests_restart_rx,
     input logic                                   seq_requests_sequence_frame,
     input mnr_events_t                            seq_requests_events,
     input mnr_events_t                            seq_requests_extra_events,
@@ -121,7 +122,8 @@ module mnr_seq_requests
       rx_dump_start_q <= seq_requests_dump;
       dma_abort_q <= seq_requests_abort || seq_requests_fail;
       rx_reacquire_q <= seq_requests_reacquire;
-      capture_q <= seq_requests_arm || seq_requests_enable_rx;
+      // Capture again on a restart, so the next frame's keystream starts at C0
+      capture_q <= seq_requests_arm || seq_requests_enable_rx || seq_requests_restart_rx;
     end
   end
 
@@ -166,7 +168,7 @@ module mnr_seq_requests
       irq_set_q[IRQ_DUMP_DONE] <= seq_requests_end && !seq_requests_fail && seq_requests_dumping;
       irq_set_q[IRQ_ABORT_DONE] <= seq_requests_abort_done;
       irq_set_q[IRQ_ROUND_DONE] <= seq_requests_round_end && !seq_requests_abort;
-      rx_start_q <= seq_requests_start_rx;
+      rx_start_q <= seq_requests_start_rx || seq_requests_restart_rx;
 
       // Advance every single operation, started or not
       // An unarmed transmit ends in its arming clock, so its advance meets the

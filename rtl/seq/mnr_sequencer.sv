@@ -175,6 +175,7 @@ module mnr_sequencer
   logic                                     abort_p0;
   logic                                     abort_done_p0;
   logic                                     reacquire_p0;
+  logic                                     restart_rx_p0;
   logic                                     dump_p0;
   logic                                     rx_payload_p0;
   logic                                     load_p0;
@@ -276,6 +277,7 @@ module mnr_sequencer
     abort_p0 = 1'b0;
     abort_done_p0 = 1'b0;
     reacquire_p0 = 1'b0;
+    restart_rx_p0 = 1'b0;
     dump_p0 = 1'b0;
     rx_payload_p0 = 1'b0;
     load_p0 = 1'b0;
@@ -385,7 +387,18 @@ module mnr_sequencer
             load_p0 = 1'b1;
             load_span_p0 = payload_span_p0;
           end else if (rx_seq_event.header_done || deadline_hit_p0) begin
-            reason_p0.header_error = 1'b1;
+            // Search again for the rest of the window, with fresh results and keystream
+            if (window_open_q && !rx_seq_event.window_closed) begin
+              events_p0.header_error = 1'b1;
+              reacquire_p0 = 1'b1;
+              restart_rx_p0 = 1'b1;
+              state_d = SEQ_RX_PREAMBLE;
+              load_p0 = 1'b1;
+              load_base_p0 = window_end_q;
+              load_span_p0 = slack_span_q;
+            end else begin
+              reason_p0.header_error = 1'b1;
+            end
           end
         end
         SEQ_RX_PAYLOAD: begin
@@ -533,7 +546,7 @@ module mnr_sequencer
   mnr_seq_record u_record (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .seq_record_clear      (start_tx_p0 || start_rx_p0),
+      .seq_record_clear      (start_tx_p0 || start_rx_p0 || restart_rx_p0),
       .seq_record_transmit   (start_tx_p0),
       .seq_record_listen     (rx_op_p0),
       .tx_seq_status         (tx_seq_status),
@@ -602,6 +615,7 @@ module mnr_sequencer
       .seq_requests_rx_payload      (rx_payload_p0),
       .seq_requests_dump            (dump_p0),
       .seq_requests_reacquire       (reacquire_p0),
+      .seq_requests_restart_rx      (restart_rx_p0),
       .seq_requests_sequence_frame  (sequence_frame_q),
       .seq_requests_events          (events_p0),
       .seq_requests_extra_events    (extra_events_p0),

@@ -19,6 +19,7 @@ module mnr_rx_result_tb;
   // Result collection under test
   logic [PAYLOAD_LENGTH_WIDTH:0] cfg_result_buf_len;
   logic seq_result_enable;
+  logic seq_result_reacquire;
   mnr_rx_event_t ctl_result_event;
   logic [SYMBOL_COUNT_WIDTH-1:0] ctl_result_frames;
   logic ctl_result_unverified;
@@ -51,6 +52,7 @@ module mnr_rx_result_tb;
       .rst_n                  (rst_n),
       .cfg_result_buf_len     (cfg_result_buf_len),
       .seq_result_enable      (seq_result_enable),
+      .seq_result_reacquire   (seq_result_reacquire),
       .ctl_result_event       (ctl_result_event),
       .ctl_result_frames      (ctl_result_frames),
       .ctl_result_unverified  (ctl_result_unverified),
@@ -353,11 +355,116 @@ module mnr_rx_result_tb;
                      ));
   endtask
 
+  // Return to acquisition after a header error, then a second frame
+  // Frame 1 publishes its timestamp in clock 20 and fails its header in clock
+  // 40, with a notch mark and a late loss of lock. The return in clock 41 must
+  // publish nothing and carry nothing over, and frame 2 is received whole.
+  localparam int ReturnClock = 41;
+
+  int return_ts[$];
+  int return_valid[$];
+  int return_lock_events;
+  mnr_rx_result_t return_last_ts;
+  mnr_rx_result_t return_last_valid;
+  bit returning = 1'b0;
+
+  function automatic string clock_list(int clocks[$]);
+    string text = "";
+    foreach (clocks[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", clocks[k])};
+    return (clocks.size() == 0) ? "none" : text;
+  endfunction
+
+  always @(posedge clk) begin
+    if (returning && seq_result_enable) begin
+      if (result_seq_result.ts_valid) begin
+        return_ts.push_back(clock_index);
+        return_last_ts = result_seq_result;
+      end
+      if (result_seq_result.valid) begin
+        return_valid.push_back(clock_index);
+        return_last_valid = result_seq_result;
+      end
+      if (result_seq_result.lock_lost_event) return_lock_events++;
+    end
+  end
+
+  task automatic run_return();
+    string ts_text;
+    string valid_text;
+    mnr_tb_log::info(TestName, "scenario header_error_return");
+    return_ts.delete();
+    return_valid.delete();
+    return_lock_events = 0;
+
+    // Drive both frames
+    @(negedge clk);
+    seq_result_enable = 1'b1;
+    returning = 1'b1;
+    for (clock_index = 0; clock_index < RUN_CLOCKS; clock_index++) begin
+      ctl_result_event = '0;
+      ctl_result_event.lock_lost = clock_index == ReturnClock;
+      seq_result_reacquire = clock_index == ReturnClock;
+      delim_result_confirm = clock_index == 2 || clock_index == 60;
+      ctl_result_unverified = clock_index >= 10 && clock_index <= ReturnClock;
+      fp_result_data = '0;
+      fp_result_data.done = clock_index == 20 || clock_index == 80;
+      fp_result_data.timestamp = TIME_WIDTH'(40'h12_3456_789A);
+      hdr_result_data = '0;
+      hdr_result_data.done = clock_index == 40 || clock_index == 100;
+      hdr_result_data.crc_ok = clock_index != 40;
+      hdr_result_data.fields = HeaderFields;
+      pay_result_done = clock_index == 120;
+      pay_result_ok = 1'b1;
+      @(negedge clk);
+    end
+    returning = 1'b0;
+    seq_result_enable = 1'b0;
+    seq_result_reacquire = 1'b0;
+    ctl_result_event = '0;
+    ctl_result_unverified = 1'b0;
+    fp_result_data = '0;
+    hdr_result_data = '0;
+    pay_result_done = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // Compare with the rules
+    ts_text = clock_list(return_ts);
+    valid_text = clock_list(return_valid);
+    if (return_ts.size() != 2 || return_ts[0] != 20 || return_ts[1] != 80)
+      mnr_tb_log::error(
+          TestName, {"header_error_return: timestamp groups in clocks ", ts_text, ", expected 20 80"
+          });
+    if (return_valid.size() != 2 || return_valid[0] != 40 || return_valid[1] != 120)
+      mnr_tb_log::error(
+          TestName, {
+          "header_error_return: header groups in clocks ", valid_text, ", expected 40 120"});
+    if (return_lock_events != 0)
+      mnr_tb_log::error(TestName, $sformatf(
+                        "header_error_return: LOCK_LOST counted %0d times", return_lock_events));
+    if (return_last_ts.unverified)
+      mnr_tb_log::error(TestName, "header_error_return: UNVERIFIED carried into the second frame");
+    if (!return_last_valid.header_ok || !return_last_valid.payload_ok ||
+        return_last_valid.lock_lost)
+      mnr_tb_log::error(TestName, $sformatf(
+                        "header_error_return: HEADER_OK %0b PAYLOAD_OK %0b LOCK_LOST %0b",
+                        return_last_valid.header_ok,
+                        return_last_valid.payload_ok,
+                        return_last_valid.lock_lost
+                        ));
+    mnr_tb_log::info(TestName, $sformatf(
+                     "header_error_return: timestamps %s, header groups %s, %0d errors so far",
+                     ts_text,
+                     valid_text,
+                     mnr_tb_log::error_count
+                     ));
+  endtask
+
   initial begin
     scenario_t setting;
     mnr_tb_log::test_name = TestName;
     cfg_result_buf_len = '1;
     seq_result_enable = 1'b0;
+    seq_result_reacquire = 1'b0;
     ctl_result_event = '0;
     ctl_result_frames = 13'd40;
     ctl_result_unverified = 1'b0;
@@ -471,6 +578,9 @@ module mnr_rx_result_tb;
     setting.check_done = 30;
     setting.notch_mark = 31;
     run_scenario(setting);
+
+    // A header error inside the window returns to acquisition
+    run_return();
 
     mnr_tb_log::finish();
   end

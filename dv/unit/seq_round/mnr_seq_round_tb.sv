@@ -14,6 +14,9 @@ module mnr_seq_round_tb;
   localparam longint ReplyDelay = 500_000;
   localparam int TxRunClocks = 200;
   localparam int StepClocks = 30;
+  // Eight symbol periods of L = 31 last 661 clocks, so a header held this long
+  // after the confirmation ends after the window
+  localparam int WindowPassClocks = 700;
 
   // Event counter indexes in register order
   localparam int RxTimeout = 0;
@@ -37,7 +40,9 @@ module mnr_seq_round_tb;
     RX_UNVERIFIED,
     RX_LOCK_HEADER,
     RX_LOCK_HEADER_DMA,
-    RX_LOCK_PAYLOAD
+    RX_LOCK_PAYLOAD,
+    RX_HEADER_RETURN,
+    RX_LOCK_RETURN
   } rx_kind_t;
 
   typedef enum {
@@ -325,6 +330,9 @@ module mnr_seq_round_tb;
 
   // Receive path stand-in, one planned frame per receiver enable
   rx_kind_t rx_plan[$];
+
+  // Clocks a failing header waits after the confirmation, past the window when large
+  int header_hold = 0;
   logic [TIME_WIDTH-1:0] rx_timestamps[$];
   logic [TIME_WIDTH-1:0] enable_times[$];
   logic rx_enable_q = 1'b0;
@@ -369,15 +377,36 @@ module mnr_seq_round_tb;
     rmarker = time_now - TIME_WIDTH'($urandom_range(0, 5000));
     rx_wait(StepClocks, stopped);
     if (stopped) return;
-    if (kind inside {RX_LOCK_HEADER, RX_LOCK_HEADER_DMA}) begin
+    if (kind inside {RX_HEADER_BAD, RX_LOCK_HEADER, RX_LOCK_HEADER_DMA}) begin
+      rx_wait(header_hold, stopped);
+      if (stopped) return;
+    end
+    if (kind inside {RX_LOCK_HEADER, RX_LOCK_HEADER_DMA, RX_LOCK_RETURN}) begin
       lock_in_header(kind, rmarker);
+    end else begin
+      if (kind == RX_HEADER_RETURN) begin
+        rx_result.timestamp <= rmarker;
+        rx_result.ts_valid  <= 1'b1;
+        rx_result.fp_power  <= 32'(rmarker);
+        rx_timestamps.push_back(rmarker);
+        rx_wait(3, stopped);
+        if (stopped) return;
+      end
+      rx_event.header_done <= 1'b1;
+      rx_event.header_ok <= !(kind inside {RX_HEADER_BAD, RX_HEADER_RETURN});
+      rx_result.header <= 16'd5;
+      rx_wait(1, stopped);
+    end
+    if (stopped || kind inside {RX_HEADER_BAD, RX_LOCK_HEADER, RX_LOCK_HEADER_DMA}) return;
+
+    // Search on with the enable held, as after the sequencer's return, and
+    // present the next planned frame with the results cleared
+    if (kind inside {RX_HEADER_RETURN, RX_LOCK_RETURN}) begin
+      rx_timestamps.pop_back();
+      rx_result.lock_lost <= 1'b0;
+      rx_frame(rx_plan.pop_front());
       return;
     end
-    rx_event.header_done <= 1'b1;
-    rx_event.header_ok <= kind != RX_HEADER_BAD;
-    rx_result.header <= 16'd5;
-    rx_wait(1, stopped);
-    if (stopped || kind == RX_HEADER_BAD) return;
 
     // Payload DMA, then the result groups
     repeat (10) @(posedge clk);
@@ -697,6 +726,7 @@ module mnr_seq_round_tb;
     cfg.round_responder = responder;
     cfg.round_double_sided = double_sided;
     cfg.tamper_policy = 1'b1;
+    header_hold = WindowPassClocks;
     snapshot();
     for (int message = 0; message <= lost; message++) begin
       if (!own_transmit(responder, message)) rx_plan.push_back(message == lost ? kind : RX_GOOD);
@@ -724,6 +754,35 @@ module mnr_seq_round_tb;
       mnr_tb_log::error(name, $sformatf("record %0d valid %0d", lost, records[lost].valid));
     end
     check_lost_lock(name, lost, kind inside {RX_LOCK_HEADER, RX_LOCK_HEADER_DMA});
+    header_hold = 0;
+  endtask
+
+  // A header error inside the receive window returns to acquisition, and the
+  // next frame of the same window completes the round
+  task automatic run_return(string name, bit responder, rx_kind_t kind);
+    int messages = 3;
+    int lost = responder ? 0 : 1;
+    mnr_tb_log::info(TestName, {name, ": message returns to acquisition and completes"});
+    default_config();
+    cfg.round_responder = responder;
+    cfg.round_double_sided = 1'b1;
+    snapshot();
+    for (int message = 0; message < messages; message++) begin
+      if (!own_transmit(responder, message)) begin
+        if (message == lost) rx_plan.push_back(kind);
+        rx_plan.push_back(RX_GOOD);
+      end
+    end
+    issue('{round_start: 1'b1, default: 1'b0});
+    wait_idle(name, 60_000);
+    settle(2);
+    expect_outcome(name, {HeaderError}, {IRQ_ROUND_DONE});
+    expect_status(name, 1, messages - 1, 0);
+    expect_advance(name, messages);
+    check_times(name, responder, messages);
+    if (records_written != messages) begin
+      mnr_tb_log::error(name, $sformatf("%0d records written", records_written));
+    end
   endtask
 
   // Header group of a loss of lock in the record of the failed message
@@ -761,6 +820,8 @@ module mnr_seq_round_tb;
     run_failure("lock_header", 0, 1, 1, RX_LOCK_HEADER, HeaderError, {HeaderError}, 20_000);
     run_failure("lock_header_poll", 1, 1, 0, RX_LOCK_HEADER, HeaderError, {HeaderError}, 20_000);
     run_failure("lock_header_dma_error", 1, 1, 2, RX_LOCK_HEADER_DMA, DmaError, {DmaError}, 60_000);
+    run_return("header_error_return", 0, RX_HEADER_RETURN);
+    run_return("lock_header_return", 1, RX_LOCK_RETURN);
   endtask
 
   // A loss of lock in the payload keeps the message and the round going

@@ -203,6 +203,8 @@ module mnr_seq_sequencer_tb;
   int base_counts[NUM_COUNTERS];
   int base_irqs[NUM_IRQS];
   int reacquires;
+  int captures;
+  int rx_starts;
   int tx_aborts;
   int dma_aborts;
 
@@ -214,6 +216,8 @@ module mnr_seq_sequencer_tb;
       end
       for (int index = 0; index < NUM_IRQS; index++) if (irq_set[index]) irqs[index]++;
       if (rx_reacquire) reacquires++;
+      if (sts_capture) captures++;
+      if (rx_start) rx_starts++;
       if (tx_abort) tx_aborts++;
       if (dma_abort) dma_aborts++;
     end
@@ -338,6 +342,8 @@ module mnr_seq_sequencer_tb;
     base_counts = counts;
     base_irqs   = irqs;
     reacquires  = 0;
+    captures    = 0;
+    rx_starts   = 0;
     tx_aborts   = 0;
     dma_aborts  = 0;
   endfunction
@@ -740,7 +746,7 @@ module mnr_seq_sequencer_tb;
     settle(2);
     expect_outcome("header_silent", {HeaderError}, {IRQ_RX_DONE});
 
-    // Header CRC error
+    // Header CRC error inside the window returns with fresh results and keystream
     snapshot();
     start(0, clock, at);
     settle(20);
@@ -749,9 +755,39 @@ module mnr_seq_sequencer_tb;
     pulse("confirm");
     settle(20);
     pulse("header_bad");
+    settle(2);
+    if (state != SEQ_RX_PREAMBLE || !rx_enable || reacquires != 1 || captures != 2 ||
+        rx_starts != 2) begin
+      mnr_tb_log::error("header_bad", $sformatf(
+                        "no return: state %0d, %0d returns, %0d captures, %0d result clears",
+                        state,
+                        reacquires,
+                        captures,
+                        rx_starts
+                        ));
+    end
+    settle(20);
+    pulse("window_closed");
     wait_state(SEQ_IDLE, 5, "header_bad");
     settle(2);
-    expect_outcome("header_bad", {HeaderError}, {IRQ_RX_DONE});
+    expect_outcome("header_bad", {HeaderError, RxTimeout}, {IRQ_RX_DONE});
+
+    // Header CRC error after the window end
+    cfg.rx_window = 16'd2;
+    snapshot();
+    start(0, clock, at);
+    settle(50);
+    pulse("detect");
+    settle(20);
+    pulse("confirm");
+    settle(300);
+    pulse("header_bad");
+    wait_state(SEQ_IDLE, 5, "header_late");
+    settle(2);
+    expect_outcome("header_late", {HeaderError}, {IRQ_RX_DONE});
+    if (reacquires != 0 || captures != 1)
+      mnr_tb_log::error("header_late", "returned after the window");
+    cfg.rx_window = 16'd40;
 
     // Payload DMA never done
     dma_silent = 1;

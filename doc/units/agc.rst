@@ -235,7 +235,8 @@ because any step inside an accumulation mixes two gains. agc_ctl_forced marks
 the forced ones.
 
 A forced step whose report arrives while ctl_agc_stopped_p0 is high sets
-agc_seq_unverified. It stays set until the next receive enable, so you can
+agc_seq_unverified. It stays set until the next receive enable or
+seq_agc_reacquire_p0, so you can
 take it into the receive result at the end of the frame (RX_STATUS.UNVERIFIED
 and the UNVERIFIED counter).
 

@@ -116,7 +116,8 @@ Results
 The receive results take the timestamp group of rx_regs_result in a clock
 where ts_valid is high and the header group where valid is high, and they are
 cleared when a receive starts (seq_regs_rx_start, also for each received
-message of a round). TX_TS takes tx_regs_status.timestamp in a clock where
+message of a round and for each return to acquisition after a header
+error). TX_TS takes tx_regs_status.timestamp in a clock where
 tx_regs_status.started is high. The ERROR bit of IRQ_STATUS is set by any bit
 of seq_regs_events or seq_regs_extra_events, RX_TIMESTAMP by ts_valid, and
 every bit also by seq_regs_irq_set.
@@ -294,17 +295,23 @@ end the receive. Refused commands and RF timeouts that belong to no running
 operation go out on seq_regs_extra_events, so they count even in the clock of
 an operation's own reason for the same counter.
 
-Delimiter timeout
-~~~~~~~~~~~~~~~~~
+Return to acquisition
+~~~~~~~~~~~~~~~~~~~~~
 
 A delim_timeout, or the delimiter bound, while the window is open counts
 DELIM_TIMEOUT, pulses seq_rx_reacquire, keeps seq_rx_enable high and returns
-to SEQ_RX_PREAMBLE. The window is open when no window_closed has been seen
+to SEQ_RX_PREAMBLE. A header error in SEQ_RX_HEADER (header_done with
+header_ok low, or the header bound) while the window is open does the same
+with a HEADER_ERROR count. It also clears the message record in its own
+clock, and in the next clock pulses seq_regs_rx_start, which clears RX_STATUS
+and the result registers, and seq_sts_capture, which restarts the keystream
+from C0. The window is open when no window_closed has been seen
 since the enable and the time base is before the window end, which is the
 receiver enable + RX_WINDOW symbol periods (ROUND_RX_WINDOW for a round
 receive after message 0). A delimiter timeout after the
-window has closed ends the receive with DELIM_TIMEOUT alone. A delim_confirm in
-the same clock as a delim_timeout wins.
+window has closed ends the receive with DELIM_TIMEOUT alone, and a header
+error after it ends the receive with HEADER_ERROR. A delim_confirm in the same
+clock as a delim_timeout wins.
 
 Abort
 ~~~~~
@@ -343,8 +350,10 @@ outcome, so a transmit that is late, refused at arming or aborted before its
 launch steps the counter exactly as the peer's receive timeout does. In a round
 every message end advances by 32, and the end of the round advances by 32
 times the messages that remain including the current one, whether or not their
-frames started. seq_sts_capture pulses one clock after arming or receiver
-enable, for the keystream and mnr_key.
+frames started. seq_sts_capture pulses one clock after arming, receiver
+enable or a return after a header error, for the keystream and mnr_key. The
+capture of a return leaves one advance owed, so the operation still advances
+the stored counter once.
 
 A KEY_COMMIT from the capture clock on cancels the advance of the frame that
 captured the old counter (mnr_key). The sequencer itself never drops an

@@ -312,6 +312,9 @@ without a new one, the estimator resumes at frame s + 2, adding, or writing if
 frame s + 1 is dead. A confirmation ends the estimate, and the policy changes
 to ENGINE_READ. A read request (seq_ctl_read_request) is held until the
 engines have applied ENGINE_READ, and then ctl_eng_read_start pulses once.
+seq_rx_reacquire drops a held request. It also takes the controller from
+ENGINE_READ back to acquisition when a header error returns the receive, in
+the same way as after a delimiter timeout.
 
 The delimiter limit is measured from the detection frame b (the streamed frame
 of the detecting block). After a timeout and a reacquisition, b is the frame
@@ -632,18 +635,27 @@ states. Before the header result it holds the loss until the timestamp group
 is published, so a finished sequence check keeps its verdict, and then
 presents header_done with header_ok low and publishes the header group with
 lock_lost set in that clock. The sequencer then ends the receive with
-HEADER_ERROR. After a good header it
+HEADER_ERROR, or returns it to acquisition inside the window. After a good
+header it
 clears payload_ok and sets lock_lost in the header group, which comes at the
 end of the payload. lock_lost_event of the result counts LOCK_LOST in the
 register file. The bound checker mnr_rx_result_chk asserts the published
-header group with the header end, the fall of the enable one clock later, no
-timestamp group after that, and a header group within
+header group with the header end, the fall of the enable or seq_rx_reacquire
+one clock later, no timestamp group after that, and a header group within
 86 (8 LENGTH + 22) + 1,024 clocks of a loss in the payload.
+
+seq_rx_reacquire restarts the result collection as a receive enable does, and
+no group, header end or lock_lost_event is presented in its clock. A header
+error inside the window therefore leaves nothing of the abandoned frame for
+the next frame of the same receive. The sequencer clears the registers and
+the record itself (specification, Return to acquisition).
 
 The dump unit is aborted by seq_dma_abort, which the sequencer pulses for a
 failed or aborted operation, so a dump cut by a bus timeout or an ABORT leaves
-the unit idle for the next one. The first-path unit and the header demodulator
-are aborted when seq_rx_enable falls.
+the unit idle for the next one. The first-path unit, the sequence placement
+and check, the header demodulator and the payload decoder are aborted when
+seq_rx_enable falls and at seq_rx_reacquire. The tracking loops take
+seq_rx_reacquire like the controller's delim_timeout and go to Off.
 
 Whole receive path
 ------------------

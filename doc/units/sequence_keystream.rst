@@ -151,8 +151,9 @@ Sharing between transmit and receive
 ------------------------------------
 
 The sequencer pulses seq_sts_capture in the clock in which it arms the
-transmitter and in the clock in which it raises the receive enable, and it
-never runs a transmission and a reception at once. mnr_sts_owner grants the bit
+transmitter, in the clock in which it raises the receive enable, and in the
+clock in which a header error returns a receive to acquisition with the enable
+held. It never runs a transmission and a reception at once. mnr_sts_owner grants the bit
 port to the side that runs. It is combinational and holds no state.
 
 .. list-table::
@@ -286,8 +287,9 @@ and mnr_sts_keystream. They assert these rules:
 The checker mnr_sts_owner_chk is bound to mnr_top. It asserts that the
 transmitter and the receiver never own the bit port together, that a side
 takes a bit only while it owns the port, and that seq_sts_capture comes with
-every transmitter arming and every rise of the receive enable and at no other
-time, never while the transmitter runs. mnr_tx_chk asserts that the
+every transmitter arming, every rise of the receive enable and every receive
+restart (seq_regs_rx_start while the enable stays high) and at no other time,
+never while the transmitter runs. mnr_tx_chk asserts that the
 transmitter finds its bit on offer whenever a sequence pulse needs one.
 
 Verification

@@ -187,6 +187,23 @@ Weaknesses
        low, so the controller's confirming stream, its window hold while
        armed and its end on a loss of lock run only in top-level tests.
      - Unit tests rxctrl_policy and acq_detect
+   * - The delimiter test has no level against noise, so an acquisition on
+       noise, or one that outlives its preamble, still confirms a false
+       delimiter within about a dozen frames. Inside the window the header
+       error returns the receive to acquisition, but the guard, any sequence
+       and the header (132 symbol periods at L = 31 and P = 0) are lost to
+       the search first. A frame that starts in that time is received only
+       when enough of its preamble is left after the return.
+     - Specification, Return to acquisition, and the top-level acc_file
+       lines on stray_preamble stimuli
+   * - After a header error the abandoned frame's payload can still be on the
+       air. Acquisition refuses only its first grid (jump 0, 1 or 7 modulo
+       8). In rx_slip seed 161, with a 10 ppm clock step in the header, a
+       second detection in the same window led to a second false delimiter,
+       whose header error fell after the window and ended the receive with
+       HEADER_ERROR counted twice. What that detection locked onto was not
+       traced.
+     - Top-level rx_slip seed 161
    * - The eight delimiter frames add noise but no signal to H, a loss of
        N/(N + 8): 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
      - The design review

@@ -84,7 +84,8 @@ The block contains:
   received RMARKER plus a programmed delay, per-message records with the
   receive status and LOCK_LOST), antenna-delay
   correction, an exit bound for every state, a hard receive deadline, return
-  to acquisition after a delimiter timeout inside the window, and abort. The
+  to acquisition after a delimiter timeout or a header error inside the
+  window, and abort. The
   host can load the time base, and every receive starts with the correlators
   flushed.
 

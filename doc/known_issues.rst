@@ -191,9 +191,9 @@ Weaknesses
        noise, or one that outlives its preamble, still confirms a false
        delimiter within about a dozen frames. Inside the window the header
        error returns the receive to acquisition, but the guard, any sequence
-       and the header (132 symbol periods at L = 31 and P = 0) are lost to
-       the search first. A frame that starts in that time is received only
-       when enough of its preamble is left after the return.
+       and the header (about 136 symbol periods at L = 31 and P = 0) are
+       lost to the search first. A frame that starts in that time is
+       received only when enough of its preamble is left after the return.
      - Specification, Return to acquisition, and the top-level acc_file
        lines on stray_preamble stimuli
    * - After a header error the abandoned frame's payload can still be on the

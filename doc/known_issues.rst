@@ -196,14 +196,13 @@ Weaknesses
        received only when enough of its preamble is left after the return.
      - Specification, Return to acquisition, and the top-level acc_file
        lines on stray_preamble stimuli
-   * - After a header error the abandoned frame's payload can still be on the
-       air. Acquisition refuses only its first grid (jump 0, 1 or 7 modulo
-       8). In rx_slip seed 161, with a 10 ppm clock step in the header, a
-       second detection in the same window led to a second false delimiter,
-       whose header error fell after the window and ended the receive with
-       HEADER_ERROR counted twice. What that detection locked onto was not
-       traced.
-     - Top-level rx_slip seed 161
+   * - After a header error the abandoned frame's header and payload can
+       still be on the air. Acquisition refuses them only within one sample
+       of the acquired grid (jump 0, 1 or 7 modulo 8), so a frame whose
+       pulses have drifted further since its acquisition can be acquired
+       again on its own data and fail its header once more. This follows
+       from the rules and was not seen in a test.
+     - Specification, Return to acquisition
    * - The eight delimiter frames add noise but no signal to H, a loss of
        N/(N + 8): 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
      - The design review

@@ -2215,7 +2215,10 @@ After a header error it also
 On seq_rx_reacquire the receive path
 
 - starts acquisition again with a store-only frame and clears the armed
-  state, while the refusal of the first detection's grid (Acquisition) stays,
+  state, while the refusal of the acquired frame's grid (Acquisition) stays.
+  A loss of lock after the delimiter confirmation does not clear the refusal,
+  so acquisition cannot go back to the header and payload of a frame that
+  lost lock after its delimiter,
 - releases the AGC freeze and the notch freeze,
 - puts the tracking loops in Off and drops every update in flight (Tracking
   loops, Update timing),

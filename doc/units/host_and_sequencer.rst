@@ -386,9 +386,9 @@ Three unit tests cover these modules. All run with the bound checkers
    * - host_regs
      - Reset values of every register, RW round trips with random strobes and random AW, W and AR timing and B and R backpressure, RO, WO and CMD behaviour, SLVERR on random unmapped addresses, the W1C clear against a same-clock set, counting, two events for one counter in one clock, saturation and clear against a same-clock increment, key and nonce shadows, commit, advance and commit against a same-clock advance, the TIME_LO and TIME_HI snapshot across a carry into bit 32, results and STATUS, ROUND_STATUS, the record words and their clear, the command clock, reset during accesses and an access held through reset
    * - seq_sequencer
-     - The arming clock and launch time of an immediate transmit, delayed transmits at 13, 14 and 15 clocks of arming difference, across the time base wrap and 2^39 + 192 units ahead, every state bound with a stand-in that never answers, a full receive with dump, the hard deadline with a silent receive path, the delimiter timeout inside and after the window, abort in every state, refused commands, a stalled RF port, and the timeout of the previous operation's RF request while the next receive waits
+     - The arming clock and launch time of an immediate transmit, delayed transmits at 13, 14 and 15 clocks of arming difference, across the time base wrap and 2^39 + 192 units ahead, every state bound with a stand-in that never answers, a full receive with dump, the hard deadline with a silent receive path, the delimiter timeout and the header error inside and after the window (the return with its result clear and keystream capture), abort in every state, refused commands, a stalled RF port, and the timeout of the previous operation's RF request while the next receive waits
    * - seq_round
-     - Complete rounds in all four roles with the reply time (ROUND_REPLY_DELAY to ROUND_REPLY_DELAY + 63 between the corrected timestamps), the window start, records, buffer offsets and the counter advance, a lost or silent receive in each position, delimiter, header and first-path failures, tamper and unverified with and without the policy, LATE_TX on the reply, a reply that never starts, abort in every state of a round (SEQ_ROUND_NEXT included, idle within 64 clocks), refused round starts, and a loss of lock before the header result (alone and with a DMA error in the same clock) and in the payload, with LOCK_LOST in the record and the port's LOCK_LOST held high into the next message
+     - Complete rounds in all four roles with the reply time (ROUND_REPLY_DELAY to ROUND_REPLY_DELAY + 63 between the corrected timestamps), the window start, records, buffer offsets and the counter advance, a lost or silent receive in each position, delimiter, header and first-path failures, tamper and unverified with and without the policy, LATE_TX on the reply, a reply that never starts, abort in every state of a round (SEQ_ROUND_NEXT included, idle within 64 clocks), refused round starts, and a loss of lock before the header result (alone and with a DMA error in the same clock) and in the payload, a header error and a loss of lock inside the window that return to acquisition and let the next frame complete the round, with LOCK_LOST in the record and the port's LOCK_LOST held high into the next message
 
 Expected values come from the interface guide and the specification, written
 into the testbenches as their own tables and formulas. The counter saturation

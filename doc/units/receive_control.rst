@@ -172,7 +172,10 @@ refuses every later detection of the same enable whose jump is 0, 1 or 7
 modulo 8, because that peak lies on the pulse grid of the acquired frame and
 is most likely its own remaining preamble, delimiter or data. A refused
 detection neither arms nor loads. A pulse on trk_acq_lock_lost clears the
-refusal.
+refusal. mnr_rx passes the tracking loops' loss there only while the
+controller has not confirmed a delimiter, so a frame that loses lock after its
+delimiter and fails its header cannot be acquired again on its own header and
+payload after the return.
 
 RECIP[L] = round(2^24 / (8L)) for L = 31 to 127 and 0 for other L. The table
 is written by scripts/gen_acq_recip.py.
@@ -483,6 +486,7 @@ Ports
      - trk_acq_carrier_load, trk_acq_carrier_rate, trk_acq_lock_lost
      - in
      - Every carrier rate load presented to the derotator, loss of lock
+       before the delimiter confirmation
    * - mnr_rx_acq
      - acq_front_rate_load, acq_front_carrier_rate, acq_front_clock_rate,
        acq_front_jump, acq_front_jump_offset

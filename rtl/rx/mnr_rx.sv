@@ -262,7 +262,7 @@ module mnr_rx
       .acq_ctl_armed         (acq_ctl_armed),
       .trk_acq_carrier_load  (trk_front_carrier_load),
       .trk_acq_carrier_rate  (trk_front_carrier_rate),
-      .trk_acq_lock_lost     (trk_ctl_lock_lost),
+      .trk_acq_lock_lost     (trk_ctl_lock_lost && !ctl_agc_stopped),
       .acq_front_rate_load   (acq_front_rate_load),
       .acq_front_carrier_rate(acq_front_carrier_rate),
       .acq_front_clock_rate  (acq_front_clock_rate),

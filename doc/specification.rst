@@ -829,8 +829,9 @@ acquisition after a delimiter timeout can never lock onto that frame's
 delimiter or data. A refused detection neither arms nor loads, and acquisition
 goes on as after a block without detection. A frame from another transmitter falls on
 the refused taps with a probability of 3/8, and it is then missed for the
-rest of the enable. A loss of lock (see Tracking loops) clears the refusal,
-so that the next detection of the same frame can load again.
+rest of the enable. A loss of lock before the delimiter confirmation (see
+Tracking loops) clears the refusal, so that the next detection of the same
+frame can load again.
 
 P_REF must lie from 1 to 8L - 62, because the estimator must stop at the end
 of the candidate's frame. Let t be the clock in which the correlator output
@@ -2216,9 +2217,9 @@ On seq_rx_reacquire the receive path
 
 - starts acquisition again with a store-only frame and clears the armed
   state, while the refusal of the acquired frame's grid (Acquisition) stays.
-  A loss of lock after the delimiter confirmation does not clear the refusal,
-  so acquisition cannot go back to the header and payload of a frame that
-  lost lock after its delimiter,
+  A loss of lock after the confirmation leaves the refusal standing, so
+  acquisition cannot go back to the header and payload of a frame that lost
+  lock after its delimiter,
 - releases the AGC freeze and the notch freeze,
 - puts the tracking loops in Off and drops every update in flight (Tracking
   loops, Update timing),

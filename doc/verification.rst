@@ -1261,6 +1261,9 @@ counter events.
      - A confirmed delimiter, and a delimiter timeout inside the window that
        returns to the preamble search
    * - mnr_sequencer_chk
+     - c_rx_header_to_rx_preamble
+     - A header error inside the window that returns to the preamble search
+   * - mnr_sequencer_chk
      - c_rx_header_to_rx_payload, c_rx_payload_to_rx_first_path
      - A good header, and a payload written to memory
    * - mnr_sequencer_chk

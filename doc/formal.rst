@@ -184,7 +184,8 @@ sequencer.
 
 A bound of a timed state is counted from the clock of the event that caused
 the state, except the preamble bound, which is counted from the receiver
-enable and keeps counting after a return from SEQ_RX_DELIMITER. A round
+enable and keeps counting after a return from SEQ_RX_DELIMITER or
+SEQ_RX_HEADER. A round
 receive after message 0 waits for the time that the round computed from the
 previous timestamp. For that case the proof states only that the wait ends
 when the time base reaches the stored start time, which is never more than

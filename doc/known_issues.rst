@@ -188,12 +188,13 @@ Weaknesses
        armed and its end on a loss of lock run only in top-level tests.
      - Unit tests rxctrl_policy and acq_detect
    * - The delimiter test has no level against noise, so an acquisition on
-       noise, or one that outlives its preamble, still confirms a false
-       delimiter within about a dozen frames. Inside the window the header
-       error returns the receive to acquisition, but the guard, any sequence
-       and the header (about 136 symbol periods at L = 31 and P = 0) are
-       lost to the search first. A frame that starts in that time is
-       received only when enough of its preamble is left after the return.
+       noise, or one that outlives its preamble, can still confirm a false
+       delimiter on an estimate that holds only noise. Inside the window
+       the header error returns the receive to acquisition, but the guard,
+       any sequence and the header (about 136 symbol periods at L = 31 and
+       P = 0) are lost to the search first. A frame that starts in that
+       time is received only when enough of its preamble is left after the
+       return.
      - Specification, Return to acquisition, and the top-level acc_file
        lines on stray_preamble stimuli
    * - After a header error the abandoned frame's header and payload can

@@ -140,6 +140,12 @@ gives its reason there.
        1/8 turn, which is meant to catch a half-turn step across the
        delimiter. The same frame at -15 dB, where neither limit applies,
        passes.
+   * - acc_file on stray_preamble_190, 191, 192, 194 and 195
+     - A 32-symbol preamble with no delimiter is acquired, a delimiter is
+       then confirmed on noise and its header fails. The header error ends
+       the receive 89 to 189 symbols into its window of 600 symbols, as the
+       specification's State exit bounds allow, so the whole frame that
+       arrives at symbol 400 is lost.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

@@ -344,7 +344,10 @@ samples wide) at every pulse in continuous time and applies the channel
   step of both to a second offset at a given receive sample,
 - multipath given as delay, power and phase per path after the first path,
 - complex white noise at a given SNR per sample, relative to the mean preamble
-  power,
+  power, or at a given level per component in ADC steps (--noise-sigma),
+- preambles alone of the same code, with no delimiter, at given receive
+  samples (--stray-preamble LAUNCH:SYMBOLS), as from a transmitter that
+  stopped. They carry no truth,
 - a continuous-wave interferer with a level relative to the signal, a
   frequency and a start sample,
 - two antennas half a wavelength apart, with the delay and carrier phase of a
@@ -405,7 +408,10 @@ after the header is the first clock after receive enable.
    * - rmarker_a, rmarker_b
      - True RMARKER time of each frame at each antenna in time units, comma
        separated
-   * - seed, snr_db, ppm, carrier_hz, paths, angle_deg, angle_turns, cw_db, gain
+   * - payload_data
+     - The payload bytes in hex, or none
+   * - seed, snr_db, noise_sigma, strays, ppm, carrier_hz, paths, angle_deg,
+       angle_turns, cw_db, gain
      - Channel settings (angle_turns is the expected angle of A conj(B))
 
 Keystream and rule tables

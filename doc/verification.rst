@@ -69,6 +69,9 @@ separately.
    * - +acq_block=N
      - ACQ_BLOCK for acc_file, written to the design and the model, 8 by
        default. The lock figure receives a 16-symbol preamble at 4
+   * - +agc=0
+     - acc_file with +figure=1 leaves OP_CTRL.AGC_ENABLE clear, in the design
+       and in the model
    * - +header_phases
      - acc_file prints the model's header fields, CRC result, the phase of
        every header bit sum against H and every soft value, also on a noisy
@@ -512,6 +515,30 @@ count equal but changes the dump under a clock offset.
      - Specification, Sequencer. Design review, receive window never
        compared case
      - Passes
+   * - acc_file on stray_preamble_190 to 195
+     - A false acquisition ahead of a frame. L = 31 with the channel model's
+       code, OP_CTRL with DC_ENABLE and CFAR_ENABLE and the AGC off
+       (+figure=1 +agc=0), ACQ_ALPHA 128, RX_WINDOW 600 and RX_DELIM_LIMIT
+       96, and noise of 12 per component on both antennas, 6 dB below the
+       power of preamble and noise together. From two symbols (496 samples)
+       after the first received sample a 32-symbol preamble arrives alone,
+       as from a transmitter that stopped. From symbol 400 plus 4 samples,
+       off that preamble's 8-sample grid, a whole frame follows with N = 64,
+       P = 0 and 4 payload bytes. The six lines differ in the noise seed.
+       The receive must go on searching for the rest of its window and
+       receive the frame: header and PAYLOAD_OK, every payload byte in the
+       receive buffer (filled with the inverted bytes beforehand), RX_TS
+       within 3 cm of the frame's true arrival, and the results and dump
+       equal to the model's as on the other acc_file lines
+     - Specification, State exit bounds
+     - Five of the six fail and are marked expected to fail. On seeds 190,
+       191, 192, 194 and 195 a delimiter is confirmed on noise after the
+       lone preamble and the header fails (RX_STATUS 0xC1 three times and
+       0x41 twice, HEADER_ERROR counted), which ends the receive 89 to 189
+       symbols into its window, so the frame is lost. The model predicts the
+       same header error. On seed 193 a loss of lock returns the receive to
+       acquisition first (one DELIM_TIMEOUT), and the frame is received with
+       RX_TS on the truth
    * - rx_loopback
      - Noiseless loopback, receive minus transmit timestamp equal to 64D
        within one unit, for L = 31 and L = 127, N = 16 and 64, and with

@@ -40,6 +40,7 @@ class Channel:
         self.carrier_phase = 0.0
         self.paths = [Path(0.0)]
         self.snr_db = None
+        self.noise_sigma = None
         self.angle_deg = 0.0
         self.cw_db = None
         self.cw_offset_hz = 50e6
@@ -130,8 +131,11 @@ def quantize(samples, gain):
     return i, q
 
 
-def simulate(frame, channel, launches, length):
-    """ADC samples of both antennas and the true RMARKER time per frame and antenna in samples."""
+def simulate(frame, channel, launches, length, strays=()):
+    """ADC samples of both antennas and the true RMARKER time per frame and antenna in samples.
+
+    Each (frame, launch) pair of strays goes through the same channel and has no truth.
+    """
     rng = np.random.default_rng(channel.seed)
     power = signal_power(frame, channel)
     result = {"power": power, "i": [], "q": [], "truth": [], "analog": []}
@@ -139,8 +143,16 @@ def simulate(frame, channel, launches, length):
     for antenna in range(ANTENNAS):
         extra = channel.antenna_delay if antenna == 1 else 0.0
         samples = waveform(frame, launches, length, channel, extra)
+        for stray, launch in strays:
+            samples = samples + waveform(stray, [launch], length, channel, extra)
+
+        # Noise is set against the preamble power, or in ADC steps at the output
+        sigma = None
         if channel.snr_db is not None:
             sigma = math.sqrt(power / 10.0 ** (channel.snr_db / 10.0) / 2.0)
+        elif channel.noise_sigma is not None:
+            sigma = channel.noise_sigma / channel.gain
+        if sigma is not None:
             samples = samples + sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
         if channel.cw_db is not None:
             amplitude = math.sqrt(power * 10.0 ** (channel.cw_db / 10.0))
@@ -177,6 +189,24 @@ def skip_clocks(result, clocks):
     for key in ("i", "q", "analog"):
         result[key] = [values[samples:] for values in result[key]]
     result["truth"] = [[t - samples for t in times] for times in result["truth"]]
+
+
+class PreambleFrame(mnr_air.Frame):
+    """A preamble with nothing after it, as from a transmitter that stopped."""
+
+    def impulses(self):
+        positions, polarities_ = super().impulses()
+        keep = positions < self.symbol * self.pre_symbols
+        return positions[keep], polarities_[keep]
+
+
+def parse_strays(items, code):
+    """LAUNCH:SYMBOLS pairs of --stray-preamble."""
+    strays = []
+    for item in items or []:
+        launch, _, symbols = item.partition(":")
+        strays.append((PreambleFrame(code, int(symbols)), float(launch)))
+    return strays
 
 
 class EarlyCopyFrame:
@@ -359,7 +389,9 @@ def main():
     parser.add_argument("--samples", type=int, help="samples to write, default the whole frame")
     parser.add_argument("--time0", type=lambda v: int(v, 0), default=0)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--snr-db", type=float)
+    noise = parser.add_mutually_exclusive_group()
+    noise.add_argument("--snr-db", type=float)
+    noise.add_argument("--noise-sigma", type=float, help="noise per component in ADC steps")
     parser.add_argument("--ppm", type=float, default=0.0)
     parser.add_argument("--carrier-hz", type=float, default=8e9)
     parser.add_argument("--carrier-phase", type=float, default=0.0, help="turns")
@@ -369,6 +401,8 @@ def main():
     parser.add_argument("--cw-offset-hz", type=float, default=50e6)
     parser.add_argument("--cw-start", type=int, default=0)
     parser.add_argument("--gain", type=float, default=1.0)
+    parser.add_argument("--stray-preamble", action="append", metavar="LAUNCH:SYMBOLS",
+                        help="preamble alone of the same code, with no delimiter, from a receive sample")
     parser.add_argument("--step-ppm", type=float, help="offset after a step of the transmitter clock")
     parser.add_argument("--step-sample", type=float, default=0.0, help="receive sample of the clock step")
     parser.add_argument("--phase-step", action="append", metavar="WHERE:TURNS",
@@ -387,6 +421,7 @@ def main():
     channel.carrier_phase = args.carrier_phase
     channel.paths = parse_paths(args.paths)
     channel.snr_db = args.snr_db
+    channel.noise_sigma = args.noise_sigma
     channel.angle_deg = args.angle_deg
     channel.cw_db = args.cw_db
     channel.cw_offset_hz = args.cw_offset_hz
@@ -403,10 +438,13 @@ def main():
         print(f"[channel] carrier phase step of {turns} turn at receive sample {sample:.1f}")
     for sample, ppm in channel.carrier_steps:
         print(f"[channel] carrier frequency step of {ppm} ppm at receive sample {sample:.1f}")
+    strays = parse_strays(args.stray_preamble, frame.code)
+    for stray, launch in strays:
+        print(f"[channel] preamble alone of {stray.pre_symbols} symbols from receive sample {launch}")
     length = args.samples or int(math.ceil(launches[-1] + frame.length * 1.001 + 64))
     print(f"[channel] L={len(frame.code)} N={frame.pre_symbols} P={len(frame.sts)} "
           f"frames={args.frames} samples={length} seed={args.seed}")
-    result = simulate(frame, channel, launches, length)
+    result = simulate(frame, channel, launches, length, strays)
 
     # Replay the ADC of a figures run, with its gain steps and from its receive start
     if args.gain_steps:
@@ -423,6 +461,9 @@ def main():
         "launch": ",".join(f"{value - LANES * args.skip_clocks:.4f}" for value in launches),
         "seed": args.seed,
         "snr_db": "none" if args.snr_db is None else args.snr_db,
+        "noise_sigma": "none" if args.noise_sigma is None else args.noise_sigma,
+        "strays": ",".join(args.stray_preamble or []) or "none",
+        "payload_data": frame.payload.hex() or "none",
         "ppm": args.ppm,
         "carrier_hz": args.carrier_hz,
         "paths": args.paths,

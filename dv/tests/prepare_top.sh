@@ -81,6 +81,16 @@ sequence sts_copy65.adc --sts-pulses 128 --launch 1200 --advance 65 --copy-db -2
 # True path on tap 300 with P_REF 300, copy on tap 280
 sequence sts_review.adc --sts-pulses 1024 --launch 1200 --advance 20 --copy-db 0 --seed 51
 
+# A preamble alone from symbol 2, as from a transmitter that stopped, then a whole frame from
+# symbol 400 plus 4 samples, off the first preamble's pulse grid, in noise of 12 per component
+stray() {
+  stimulus "$@" --code-len 31 --pre-symbols 64 --payload 4 --launch 99204 --stray-preamble 496:32 \
+    --noise-sigma 12
+}
+for seed in 190 191 192 193 194 195; do
+  stray "stray_preamble_$seed.adc" --seed "$seed"
+done
+
 # Offsets for the tracking loops, noiseless, with and without a sequence
 accuracy() {
   stimulus "$@" --code-len 127 --pre-symbols 64 --carrier-phase 0.2

@@ -313,6 +313,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     int slip = 0;
     int window = 1024;
     int delim_limit = 4112;
+    int agc = 1;
     bit noisy;
 
     // Load the stimulus and its truth, with the loops on as after reset
@@ -327,7 +328,8 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     ppm = (reader.text("step_ppm") == "none") ? reader.real_value("ppm", 0) :
         reader.real_value("step_ppm", 0);
     multipath = reader.text("paths") != "0:0:0";
-    noisy = reader.text("snr_db") != "none";
+    noisy = reader.text("snr_db") != "none" ||
+        (reader.has("noise_sigma") && reader.text("noise_sigma") != "none");
     void'($value$plusargs("figure=%d", figure));
     void'($value$plusargs("compare_loads=%d", strict_loads));
     void'($value$plusargs("slip=%d", slip));
@@ -398,15 +400,28 @@ class mnr_test_acc_file extends mnr_test_rx_base;
 
     // Receive as the figures do, with the AGC and CFAR at a peak 8 times the mean
     if (figure != 0) begin
-      frame.cfg.agc_enable  = 1'b1;
+      void'($value$plusargs("agc=%d", agc));
+      frame.cfg.agc_enable  = agc != 0;
       frame.cfg.cfar_enable = 1'b1;
       frame.cfg.acq_alpha   = 16'(FIGURE_ACQ_ALPHA);
       frame.cfg.delim_shift = 5'(FIGURE_DELIM_SHIFT);
       frame.cfg.delim_beta  = 8'(FIGURE_DELIM_BETA);
-      env.set_op_ctrl(32'h14 | OP_CFAR | OP_AGC);
+      env.set_op_ctrl(32'h14 | OP_CFAR | (agc != 0 ? OP_AGC : 32'h0));
       env.write(REG_ACQ_ALPHA, 32'(FIGURE_ACQ_ALPHA));
       env.write(REG_DELIM_CONFIG, 32'(FIGURE_DELIM_BETA) << 8 | 32'(FIGURE_DELIM_SHIFT));
-      info("figure settings: AGC, CFAR, ACQ_ALPHA 128, DELIM_SHIFT 8, DELIM_BETA 160");
+      info($sformatf("figure settings: AGC %s, CFAR, ACQ_ALPHA 128, DELIM_SHIFT 8, DELIM_BETA 160",
+                     agc != 0 ? "on" : "off"));
+    end
+
+    // Take the payload bytes from the file, and fill the buffer with their inverse
+    if (reader.has("payload_data") && reader.text("payload_data") != "none") begin
+      string data = reader.text("payload_data");
+      for (int n = 0; n + 1 < data.len(); n += 2) begin
+        logic [7:0] value;
+        void'($sscanf(data.substr(n, n + 1), "%h", value));
+        frame.payload.push_back(value);
+        env.memory.write_byte(rx_buffer + 64'(n / 2), ~value);
+      end
     end
 
     // Play the file from the receive enable
@@ -466,6 +481,12 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     end
     if (!status[0] || !status[1]) error($sformatf("RX_STATUS 0x%02h, header not received", status));
     env.expect_reg(REG_RX_HEADER, 32'(reader.number("payload")), "RX_HEADER", 32'hFFFF);
+
+    // Check the payload where the file gives its bytes
+    if (frame.payload.size() != 0) begin
+      if (!status[2]) error($sformatf("RX_STATUS 0x%02h, payload not received", status));
+      check_payload_bytes(frame, "stimulus");
+    end
     if (sts_pulses != 0 && (!status[3] || status[4] || status[5]))
       error($sformatf("RX_STATUS 0x%02h, a clean sequence must be checked and pass", status));
     if (sts_pulses == 0 && status[3])

@@ -93,6 +93,9 @@ class mnr_model_rx;
   // Refusal of the acquired pulse grid, from a load until a loss of lock
   bit refusing;
 
+  // Frame in progress when a header error returned to acquisition, which acquisition leaves out
+  int skipped_frame;
+
   // Arming decision, loaded by the next decision unless that one detects on its own
   bit armed;
   int armed_frame;
@@ -179,6 +182,7 @@ class mnr_model_rx;
     streamed = 0;
     armed = 0;
     refusing = 0;
+    skipped_frame = -1;
     update_pending = 0;
     est_mode = EST_IDLE;
     sequence_block = 0;
@@ -269,7 +273,7 @@ class mnr_model_rx;
       sample.label.valid = valid;
       sample.input_clock = clock_index;
       for (int a = 0; a < NUM_ANTENNAS; a++) sample.x[a] = derotated[a][l];
-      if (correlator.push(sample, clock_index, out) && phase < RX_HEADER) process(out);
+      if (correlator.push(sample, clock_index, out) && phase != RX_DONE) process(out);
     end
 
     // Mark the frame for a notch request that H or its stopped estimate saw
@@ -299,14 +303,20 @@ class mnr_model_rx;
     position(out.label.frame, out.label.tap, kind, y, out.input_clock);
 
     // Mark the frame dead
-    if (phase < RX_HEADER && (!out.valid || out.label.jump)) current_dead = 1;
+    if (!out.valid || out.label.jump) current_dead = 1;
   endfunction
 
   // One engine position in arrival order
   function void position(int frame_number, int tap, mnr_model_tap_kind_e kind,
                          mnr_iq15_t y[NUM_ANTENNAS], int input_clock);
     if (frame_open && frame_number != current_frame) end_frame(current_frame);
-    if (phase >= RX_HEADER) return;
+
+    // Follow the frames and their shift behind the delimiter too, for a return after the header
+    if (phase == RX_HEADER) begin
+      if (frame_number != current_frame) start_frame(frame_number);
+      if (kind == TAP_SAMPLE) foreach (engines[a]) engines[a].observe(y[a], int'(cfg.acq_shift));
+      return;
+    end
 
     // Restart acquisition at the first frame that starts after a loss of lock has been reported
     if (frame_open && frame_number != current_frame && lock_pending &&
@@ -320,6 +330,7 @@ class mnr_model_rx;
 
     // Gather the next frame shift in every mode
     if (kind == TAP_SAMPLE) foreach (engines[a]) engines[a].observe(y[a], int'(cfg.acq_shift));
+    if (phase == RX_ACQUIRE && frame_number == skipped_frame) return;
     if (phase == RX_ACQUIRE) acquire(tap, kind, y, input_clock);
     else if (phase == RX_ESTIMATE) estimate(tap, kind, y, input_clock);
   endfunction
@@ -790,7 +801,7 @@ class mnr_model_rx;
     lock_after_pending = 0;
     if (phase != RX_HEADER) return;
     result.lock_lost = 1;
-    result.lock_lost_count = 1;
+    result.lock_lost_count++;
     if (result.ts_valid) end_header_on_loss();
     else lock_wait_timestamp = 1;
   endfunction
@@ -809,7 +820,45 @@ class mnr_model_rx;
       result.sts_checked = 0;
       result.tamper = 0;
     end
-    phase = RX_DONE;
+    header_error();
+  endfunction
+
+  // Count a header error. Inside the window the receive returns to acquisition with the results
+  // cleared, and after it the error ends the receive. The window test takes the header result
+  // clock, which the model places only roughly.
+  function void header_error();
+    result.header_errors++;
+    if (NUM_LANES * longint'(clock_index) >= longint'(cfg.rx_window) * taps) begin
+      phase = RX_DONE;
+      return;
+    end
+    result.header_returns++;
+    result.clear_frame();
+
+    // Restart acquisition at the next whole frame, keeping the refused grid
+    delimiter.restart(current_frame);
+    armed = 0;
+    streamed = 0;
+    stream_open = 0;
+    store_next = 1;
+    skipped_frame = current_frame;
+    update_pending = 0;
+
+    // Stop the loops, the sequence and the header, and drop the abandoned frame's marks
+    track.state = LOOP_OFF;
+    drop_loads(longint'(clock_index));
+    lock_after_pending = 0;
+    lock_wait_timestamp = 0;
+    sts = new(frame);
+    header = new();
+    first_path = new();
+    sequence_block = 0;
+    foreach (sequence_ref[a, d]) sequence_ref[a][d] = '0;
+    notch_request_clocks.delete();
+    write_clocks.delete();
+    pending_from.delete();
+    pending_to.delete();
+    phase = RX_ACQUIRE;
   endfunction
 
   // The window test uses the clock in which the sequencer sees the decision,
@@ -874,7 +923,6 @@ class mnr_model_rx;
     sts.armed = 0;
     result.sts_checked = 1;
     result.ts_valid = 1;
-    if (lock_wait_timestamp) end_header_on_loss();
     result.sts_skips = sts.skips;
     result.sts_repeats = sts.repeats;
     result.sts_slips = sts.slips;
@@ -889,6 +937,7 @@ class mnr_model_rx;
       result.sts_estimate[a] = new[STS_TAPS];
       for (int u = 0; u < STS_TAPS; u++) result.sts_estimate[a][u] = sts.estimate[a][u];
     end
+    if (lock_wait_timestamp) end_header_on_loss();
   endfunction
 
   // The header result follows the last header sample by about the data record latency, so a loss
@@ -915,9 +964,10 @@ class mnr_model_rx;
     if (lock_after_pending && result.header_ok) begin
       lock_after_pending = 0;
       result.lock_lost = 1;
-      result.lock_lost_count = 1;
+      result.lock_lost_count++;
     end
-    phase = RX_DONE;
+    if (result.header_ok) phase = RX_DONE;
+    else header_error();
   endfunction
 
   function mnr_model_rx_result predict_estimate(mnr_model_adc_clock_t stream[$],

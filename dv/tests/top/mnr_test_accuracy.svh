@@ -30,6 +30,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     super.new(name, env);
   endfunction
 
+  // Clocks of the file, or to the window end if that comes later
+  function longint receive_clocks(mnr_model_pkg::mnr_model_frame frame,
+                                  mnr_model_pkg::mnr_model_adc_file reader);
+    longint clocks = longint'(reader.clocks.size());
+    return (clocks < window_end_clocks(frame)) ? window_end_clocks(frame) : clocks;
+  endfunction
+
   // Program the key, nonce and counter of the file's sequence
   task automatic load_key();
     logic [127:0] key;
@@ -431,9 +438,9 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     bursts = env.memory.write_bursts;
     mnr_tb_track_log::clear();
     start_rx_at(rx_cycle, effect);
-    // Wait for RX_DONE alone, because a loss of lock counts a delimiter timeout and the receive
-    // goes on
-    env.wait_irq(32'h1 << IRQ_RX_DONE, longint'(reader.clocks.size()) + 40000, irq);
+    // Wait for RX_DONE alone, because a loss of lock or a header error inside the window counts
+    // its reason and the receive goes on, up to the window end
+    env.wait_irq(32'h1 << IRQ_RX_DONE, receive_clocks(frame, reader) + 40000, irq);
     moved_counters(start_counts, moved);
     if (!irq[IRQ_RX_DONE]) begin
       error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h), counted:%s", irq, moved));
@@ -443,10 +450,11 @@ class mnr_test_acc_file extends mnr_test_rx_base;
       rf_handshakes(handshakes);
       expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
       info($sformatf(
-           "model: %0d loads, %0d losses of lock, %0d delimiter timeouts, confirmed %0d, header %s",
+           "model: %0d loads, %0d losses of lock, %0d delimiter timeouts, %0d header errors, confirmed %0d, header %s",
            expected.detections,
            expected.lock_losses,
            expected.delim_timeouts,
+           expected.header_errors,
            expected.confirmed,
            expected.header_ok ? "good" : "bad"
            ));
@@ -573,12 +581,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          expected.sequence_records
          ));
     info($sformatf(
-         "model: detect frame %0d armed in %0d (own load %0d), %0d losses of lock, %0d delimiter timeouts",
+         "model: detect frame %0d armed in %0d (own load %0d), %0d losses of lock, %0d delimiter timeouts, %0d header errors",
          expected.detect_frame,
          expected.armed_frame,
          expected.confirmed_own,
          expected.lock_losses,
-         expected.delim_timeouts
+         expected.delim_timeouts,
+         expected.header_errors
          ));
     info($sformatf(
          "model: first path %0d and %0d/64, correction %0d, F + I_t %0d",

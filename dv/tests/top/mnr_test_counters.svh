@@ -131,7 +131,7 @@ class mnr_test_counters extends mnr_test_rx_base;
 
   // Loop a frame back and receive it with a given buffer length
   task automatic loop_frame(mnr_model_pkg::mnr_model_frame frame, int buffer_len, bit flip_payload,
-                            string what);
+                            string what, int window = 1024);
     logic [TIME_WIDTH-1:0] tx_stamp;
     longint unsigned effect;
     longint delay;
@@ -144,7 +144,7 @@ class mnr_test_counters extends mnr_test_rx_base;
     end
     env.adc.set_loopback(delay, 96);
     env.adc.set_offset(0.0, 8179, 0);
-    rx_config(1024, 4112, 0);
+    rx_config(window, 4112, 0);
     env.write(REG_RX_BUF_LEN, 32'(buffer_len));
     snapshot();
     env.command(1 << CMD_RX_START, effect);
@@ -155,8 +155,10 @@ class mnr_test_counters extends mnr_test_rx_base;
 
   task automatic count_header_error();
     mnr_model_pkg::mnr_model_frame frame = make_frame(31, 16, 8);
-    info("HEADER_ERROR: LENGTH 8 against RX_BUF_LEN 4");
-    loop_frame(frame, 4, 0, "HEADER_ERROR");
+    // Close the window before the header, because a header error inside it returns the receive to
+    // acquisition
+    info("HEADER_ERROR: LENGTH 8 against RX_BUF_LEN 4, window 64");
+    loop_frame(frame, 4, 0, "HEADER_ERROR", 64);
     increments[CNT_HEADER_ERROR] = 1;
     settle_and_check("HEADER_ERROR");
     env.adc.mode = ADC_SILENT;

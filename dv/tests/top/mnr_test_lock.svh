@@ -11,6 +11,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
   localparam int SWEEP_BEFORE = 4;
   localparam int SWEEP_AFTER = 2;
   localparam int DATA_RECORD_PERIODS = 8;
+  localparam int SLIP_WINDOW = 64;
   localparam real CARRIER_HZ = 8.0e9;
   localparam real SAMPLE_HZ = 998.4e6;
 
@@ -147,8 +148,11 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
          slip
          ));
 
-    // Receive with the dump on, so that the DMA would run at the end of a whole frame
-    rx_config(1024, 4112, 1);
+    // Receive with the dump on, so that the DMA would run at the end of a whole frame. The window
+    // closes before the header, so that a loss there ends the receive instead of returning it to
+    // acquisition.
+    rx_config(SLIP_WINDOW, 4112, 1);
+    frame.cfg.rx_window = 16'(SLIP_WINDOW);
     frame.cfg.rx_delayed = 1'b1;
     frame.cfg.dump_enable = 1'b1;
     rx_cycle = rx_start_clock(frame, delay);
@@ -298,7 +302,7 @@ class mnr_test_rx_slip extends mnr_test_sts_base;
     // LOCK_LOST counts on its own beside the frame's reason
     increments = '{default: 0};
     increments[CNT_LOCK_LOST] = expected.lock_lost_count;
-    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_HEADER_ERROR] = expected.header_errors;
     increments[CNT_PAYLOAD_ERROR] = int'(expected.lock_lost && expected.header_ok);
     increments[CNT_TAMPER] = int'(expected.tamper && expected.header_ok);
     increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;

@@ -627,7 +627,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
     increments = '{default: 0};
     increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
     increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
-    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_HEADER_ERROR] = expected.header_errors;
     increments[CNT_AGC_RESTART] = expected.agc_restarts;
     env.expect_counters(start_counts, increments, "bypass");
   endtask

@@ -278,7 +278,8 @@ class mnr_test_random_frames extends mnr_test_sts_base;
          arrival,
          delay
          ));
-    wait_rx_done(clocks + 40000, done, irq);
+    wait_rx_done(((clocks < window_end_clocks(frame)) ? window_end_clocks(frame) : clocks) + 40000,
+                 done, irq);
     if (!done) begin
       error($sformatf("%s: RX_DONE not raised (IRQ_STATUS 0x%02h)", what, irq));
       recover(what);
@@ -330,7 +331,7 @@ class mnr_test_random_frames extends mnr_test_sts_base;
     increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
 
     // A frame counts one reason only, so a bad header hides a sequence flag
-    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_HEADER_ERROR] = expected.header_errors;
     increments[CNT_TAMPER] = int'(expected.tamper && expected.header_ok);
     increments[CNT_AGC_RESTART] = expected.agc_restarts;
     env.expect_counters(start_counts, increments, what);

@@ -1130,7 +1130,7 @@ class mnr_test_round_delim extends mnr_test_round_base;
     increments = '{default: 0};
     increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
     increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
-    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_HEADER_ERROR] = expected.header_errors;
     increments[CNT_AGC_RESTART] = expected.agc_restarts;
     env.expect_counters(start_counts[0], increments, $sformatf("limit %0d, initiator", limit));
     recover_both($sformatf("limit %0d", limit));

@@ -87,14 +87,24 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
   // Clocks from the receive enable to the first sample the front end labels
   localparam int FRONT_ENABLE_LAG_CLOCKS = 1;
 
-  // Predict the receive result from the ADC stream that was or will be driven
+  // Clocks from the receive start to the preamble bound, which a receive that returns to
+  // acquisition after a header error can reach
+  function longint window_end_clocks(mnr_model_pkg::mnr_model_frame frame);
+    longint block = (frame.cfg.acq_block == 0) ? 1 : longint'(frame.cfg.acq_block);
+    return symbol_clocks(frame, longint'(frame.cfg.rx_window) + 4 * (block + 2)) + 2000;
+  endfunction
+
+  // Predict the receive result from the ADC stream that was or will be driven. The model runs on
+  // to the window end unless it finishes first, and the port is silent past the given clocks.
   function mnr_model_pkg::mnr_model_rx_result predict(
       mnr_model_pkg::mnr_model_frame frame, longint unsigned first_cycle, longint clocks,
-      longint unsigned handshakes[$], bit report_settle = 1);
+      longint unsigned handshakes[$], bit report_settle = 1, bit to_window_end = 1);
     mnr_model_pkg::mnr_model_rx model;
     longint settle_first = -1;
     longint settle_last = -1;
     int offset = 0;
+
+    if (to_window_end && clocks < window_end_clocks(frame)) clocks = window_end_clocks(frame);
 
     frame.cfg.track_enable = track_loops();
     model = new(frame);
@@ -510,8 +520,8 @@ class mnr_test_rx_file extends mnr_test_rx_base;
     env.read_counters(start_counts);
     bursts = env.memory.write_bursts;
     start_rx_at(rx_cycle, effect);
-    wait_rx(longint'(reader.clocks.size()) + 40000, irq);
-    wait_done(irq, longint'(reader.clocks.size()) + 40000, irq);
+    wait_rx(longint'(reader.clocks.size()) + window_end_clocks(frame) + 40000, irq);
+    wait_done(irq, longint'(reader.clocks.size()) + window_end_clocks(frame) + 40000, irq);
     if (!irq[IRQ_RX_DONE]) begin
       error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h)", irq));
       recover("stimulus");
@@ -655,7 +665,7 @@ class mnr_test_rx_delim_limit extends mnr_test_rx_base;
     info($sformatf("search with the enable handshake in receive clock %0d", ENABLE_HANDSHAKE_CLOCK
          ));
     frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(4112);
-    expected = predict(frame, rx_cycle, clocks, handshakes, 0);
+    expected = predict(frame, rx_cycle, clocks, handshakes, 0, 0);
     report_model("at limit 4112", expected);
     if (!received_first(expected)) begin
       error("the model does not receive the delimiter from its first detection");
@@ -667,7 +677,7 @@ class mnr_test_rx_delim_limit extends mnr_test_rx_base;
     first = (estimate > SEARCH_BELOW) ? estimate - SEARCH_BELOW : 1;
     for (int candidate = first; candidate <= estimate + SEARCH_ABOVE; candidate++) begin
       frame.cfg.rx_delim_limit = SYMBOL_COUNT_WIDTH'(candidate);
-      expected = predict(frame, rx_cycle, clocks, handshakes, 0);
+      expected = predict(frame, rx_cycle, clocks, handshakes, 0, 0);
       if (received_first(expected)) begin
         info($sformatf("model: smallest receiving limit %0d", candidate));
         return candidate;
@@ -735,7 +745,7 @@ class mnr_test_rx_delim_limit extends mnr_test_rx_base;
     increments = '{default: 0};
     increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
     increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
-    increments[CNT_HEADER_ERROR] = int'(expected.confirmed && !expected.header_ok);
+    increments[CNT_HEADER_ERROR] = expected.header_errors;
     increments[CNT_AGC_RESTART] = expected.agc_restarts;
     env.expect_counters(start_counts, increments, $sformatf("limit %0d", limit));
     clear_irq();
@@ -747,8 +757,11 @@ class mnr_test_rx_header_error extends mnr_test_rx_base;
     super.new(name, env);
   endfunction
 
-  // Loop a frame back, with one header bit inverted or none, and check the counters
-  task automatic loop_frame(int bit_index);
+  // Loop a frame back, with one header bit inverted or none, and check the counters. A window of
+  // HEADER_AFTER_WINDOW closes between the detection and the header.
+  localparam int HEADER_AFTER_WINDOW = 64;
+
+  task automatic loop_frame(int bit_index, int window = 1024);
     mnr_model_pkg::mnr_model_frame frame = make_frame(31, 32, payload_bytes());
     logic [TIME_WIDTH-1:0] tx_stamp;
     logic [31:0] start_counts[NUM_COUNTERS];
@@ -759,7 +772,10 @@ class mnr_test_rx_header_error extends mnr_test_rx_base;
     longint first;
     bit idle;
     longint unsigned idle_cycle;
-    string what = (bit_index < 0) ? "clean frame" : $sformatf("header bit %0d inverted", bit_index);
+    bit returns = bit_index >= 0 && window > HEADER_AFTER_WINDOW;
+    string what = (bit_index < 0) ? "clean frame" : $sformatf(
+        "header bit %0d inverted, window %0d", bit_index, window
+    );
 
     send(frame, tx_stamp);
     delay = env.board.tx_model.frame_samples(frame) + 9000;
@@ -774,11 +790,11 @@ class mnr_test_rx_header_error extends mnr_test_rx_base;
     end
     info(what);
 
-    rx_config(1024, 4112, 0);
+    rx_config(window, 4112, 0);
     env.read_counters(start_counts);
     env.command(1 << CMD_RX_START, effect);
-    env.wait_idle(delay / 3 + env.board.tx_model.frame_samples(frame) / 3 + 30000, idle,
-                  idle_cycle);
+    env.wait_idle(delay / 3 + env.board.tx_model.frame_samples(frame) / 3 + 30000 +
+                  symbol_clocks(frame, window + 4 * (8 + 2)), idle, idle_cycle);
     if (!idle) begin
       error($sformatf("%s: receive never ended", what));
       recover(what);
@@ -787,8 +803,14 @@ class mnr_test_rx_header_error extends mnr_test_rx_base;
     increments = '{default: 0};
     if (bit_index < 0) begin
       if (status[1:0] != 2'b11) error($sformatf("%s: RX_STATUS 0x%02h", what, status));
+    end else if (returns) begin
+      if (status[7:0] != 0)
+        error($sformatf("%s: RX_STATUS 0x%02h after the return, expected 0", what, status));
+      increments[CNT_HEADER_ERROR] = 1;
+      increments[CNT_RX_TIMEOUT] = 1;
     end else begin
-      if (status[1]) error($sformatf("%s: RX_STATUS 0x%02h claims HEADER_OK", what, status));
+      if (status[1:0] != 2'b01)
+        error($sformatf("%s: RX_STATUS 0x%02h, expected VALID without HEADER_OK", what, status));
       increments[CNT_HEADER_ERROR] = 1;
     end
     env.expect_counters(start_counts, increments, what);
@@ -802,8 +824,10 @@ class mnr_test_rx_header_error extends mnr_test_rx_base;
     longint error_units;
     env.calibrate_time(error_units);
 
-    // Receive the frame cleanly first, so the error below is the inverted bit's
+    // Receive the frame cleanly first, so the errors below are the inverted bit's. The header
+    // error ends the receive after the window and returns it to acquisition inside.
     loop_frame(-1);
+    loop_frame($urandom_range(0, 31), HEADER_AFTER_WINDOW);
     loop_frame($urandom_range(0, 31));
   endtask
 endclass

@@ -24,6 +24,7 @@ class mnr_test_sts_base extends mnr_test_rx_base;
 
   localparam int LOOPBACK_GAIN = 96;
   localparam int RX_START_SYMBOLS = 2;
+  localparam int FAILED_HEADER_WINDOW = 64;
 
   // ACQ_SHIFT of 6 keeps the acquisition words of L = 127 at this gain below sat9. At the reset
   // value of 4 the peak and its neighbours saturate, and a strong sidelobe of a random code can
@@ -449,7 +450,10 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       env.adc.set_loopback(delay, LOOPBACK_GAIN);
       env.adc.set_offset(real'(ppm), 8179, longint'(launch_index) + delay - $urandom_range(0, 3000
                          ));
-      rx_config(1024, 4112, 1);
+      // Close the window before the header of an inverted bit, so that the failed header ends the
+      // receive and its timestamp group and sequence verdict stand
+      frame.cfg.rx_window = 16'((flip_bit >= 0) ? FAILED_HEADER_WINDOW : 1024);
+      rx_config(int'(frame.cfg.rx_window), 4112, 1);
       env.write(REG_ACQ_CONFIG, {21'd0, frame.cfg.acq_shift, 2'd0, frame.cfg.acq_block});
 
       // Invert one header bit on the way back
@@ -473,7 +477,8 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       foreach (frame.payload[n]) env.memory.write_byte(rx_buffer + 64'(n), ~frame.payload[n]);
       start_rx_at(rx_cycle, effect);
       info($sformatf("%s: receive from clock %0d, delay %0d samples", what, rx_cycle, delay));
-      wait_rx_done(clocks + 40000, done, irq);
+      wait_rx_done(((clocks < window_end_clocks(frame)) ? window_end_clocks(frame) : clocks) + 40000,
+                   done, irq);
       if (!done) begin
         error($sformatf("%s: RX_DONE not raised (IRQ_STATUS 0x%02h)", what, irq));
         recover(what);
@@ -523,7 +528,9 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       if (flip_bit >= 0) check_failed_header(expected, wrong_key, what);
       else check_sequence(wrong_key, expected, what);
       increments = '{default: 0};
-      increments[CNT_HEADER_ERROR] = int'(!expected.header_ok);
+      increments[CNT_HEADER_ERROR] = expected.header_errors;
+      increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
+      increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
       increments[CNT_TAMPER] = int'(expected.tamper && expected.header_ok);
       env.expect_counters(start_counts, increments, what);
       clear_irq();

@@ -127,8 +127,10 @@ gives its reason there.
        Weaknesses).
    * - sts_loopback +seed=81 with a 16-symbol preamble and a payload
      - The model and the design both acquire in frame 11 of the 16-symbol
-       preamble and miss the header. A short preamble needs E + N >= S + 9
-       frames (see Weaknesses).
+       preamble and miss the header. The header error returns the receive to
+       acquisition, and the window then closes with RX_TIMEOUT, so no
+       timestamp or sequence check is left. A short preamble needs
+       E + N >= S + 9 frames (see Weaknesses).
    * - acc_file on pull_n24_p20.adc and pull_n24_m20.adc
      - Clean frames with L = 127, N = 24 and P = 0 at +20 and -20 ppm, with
        both acquisition rates forced 2 ppm further from zero. The design
@@ -140,12 +142,6 @@ gives its reason there.
        1/8 turn, which is meant to catch a half-turn step across the
        delimiter. The same frame at -15 dB, where neither limit applies,
        passes.
-   * - acc_file on stray_preamble_190, 191, 192, 194 and 195
-     - A 32-symbol preamble with no delimiter is acquired, a delimiter is
-       then confirmed on noise and its header fails. The header error ends
-       the receive 89 to 189 symbols into its window of 600 symbols, as the
-       specification's State exit bounds allow, so the whole frame that
-       arrives at symbol 400 is lost.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.
@@ -336,8 +332,9 @@ Weaknesses
        the timestamp group at the end of the sequence (P > 0) or at the
        confirmation (P = 0), and data records as on a steady stream. A loss
        or notch request close to those clocks can be predicted on the wrong
-       side. The model stops at the header result, so rx_slip with a slip in
-       the payload takes the loss from the tracking unit's report and checks
+       side, and so can a header error close to the end of the window. The
+       model stops at a good header result, so rx_slip with a slip in the
+       payload takes the loss from the tracking unit's report and checks
        only the stated end of the frame.
      - dv/model, top-level rx_slip
    * - The expected values of the rx_result unit test were written with the

@@ -211,8 +211,8 @@ sign correction (sequence_turns). The plusargs +acq_carrier_offset=N and
 +acq_clock_offset=N add N to every acquisition rate load, as the testbench
 does on the design.
 
-After a load, and until a loss of lock, a detection whose jump is 0, 1 or 7
-modulo 8 is refused. Every decision adds its angle to the rate that the
+After a load, and until a loss of lock before or after the delimiter, a
+detection whose jump is 0, 1 or 7 modulo 8 is refused. Every decision adds its angle to the rate that the
 derotator runs at when the decision is made, which after a return to
 acquisition is the carrier loop's last rate.
 
@@ -271,10 +271,8 @@ readings below. They may change when the documents decide.
 - Each engine takes its frame shift where the model starts a frame, which is
   the first sample, invalid or skipped position with a new frame label. The
   OR of the complemented components is gathered over the valid samples of
-  every frame before the header, whatever the engine does with them, so the
-  first frame after a return to acquisition takes its shift from an
-  estimator frame. No frames are tracked from the header on, because no
-  acquisition can follow there.
+  every frame, whatever the engine does with them, so the first frame after
+  a return to acquisition takes its shift from an estimator or header frame.
 - After a loading decision the later decisions of the same receive are
   ignored, which matters only with S = 1, where two decisions can be open.
 - With S = 1 the confirming decision is the next frame's, and the model
@@ -289,6 +287,16 @@ readings below. They may change when the documents decide.
   timed-out decision. The window counts as open when the decision reaches the
   sequencer before the receiver enable time plus RX_WINDOW symbol periods,
   taken to within a clock or two.
+- A header error (a CRC error, LENGTH above RX_BUF_LEN or a loss of lock
+  that ends the header) counts in header_errors. When the model's header
+  result clock k lies inside the window (3k below RX_WINDOW x 8L), the model
+  returns to acquisition and counts the return in header_returns. It clears
+  the frame's results as RX_START does (clear_frame), keeps the counts and
+  the refused grid, turns the loops off, drops the loads in flight, restarts
+  the sequence, header and first-path state and drops the notch marks. The
+  frame in progress is left out of acquisition, and the next whole frame is
+  the store-only frame. After the window the header error ends the receive.
+  LOCK_LOST counts every loss that ends a header (lock_lost_count).
 - The first-path angle runs the CORDIC steps on the 33-bit product with the
   leading zeros counted over 33 bits and no truncation inside the steps. The
   first-path guide allows the design 3 units of difference, so compare
@@ -488,10 +496,12 @@ through its prepare.sh, and it fails when they are missing.
        CRC. Invalid samples in acquisition (dead frames and store-only
        frames against the window rule) and in estimation (one restart),
        a delimiter on the last allowed frame and one frame past it, with the
-       window open and closed, an inverted header field bit and CRC bit, and
+       window open and closed, an inverted header field bit and CRC bit,
+       each returning to acquisition inside the window and ending the
+       receive after it, and
        the loopback entry point at a gain of 1.5 across the time base wrap,
        and a 16-symbol preamble with every other setting at its reset value
-       for L = 31 and 127 (199 checks, the entry point on P_REF since the
+       for L = 31 and 127 (201 checks, the entry point on P_REF since the
        frame shift)
      - Passed
    * - model_channel

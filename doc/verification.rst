@@ -31,6 +31,13 @@ that ends in ``# expected-fail: <reason>`` is a test whose part of the design
 is not built or not integrated yet. It stays in the list and is reported
 separately.
 
+A header error inside the receive window returns the receive to acquisition,
+and a detection just before the window closes can still wait RX_DELIM_LIMIT
+symbol periods for its delimiter. A receive test therefore waits for RX_DONE
+up to RX_WINDOW + RX_DELIM_LIMIT + 8 (S + 2) symbol periods. The reference
+model is run on the same stream to that point unless it finishes first, and
+the port reads zero past the end of a stimulus.
+
 .. list-table::
    :header-rows: 1
 
@@ -531,14 +538,13 @@ count equal but changes the dump under a clock offset.
        within 3 cm of the frame's true arrival, and the results and dump
        equal to the model's as on the other acc_file lines
      - Specification, State exit bounds
-     - Five of the six fail and are marked expected to fail. On seeds 190,
-       191, 192, 194 and 195 a delimiter is confirmed on noise after the
-       lone preamble and the header fails (RX_STATUS 0xC1 three times and
-       0x41 twice, HEADER_ERROR counted), which ends the receive 89 to 189
-       symbols into its window, so the frame is lost. The model predicts the
-       same header error. On seed 193 a loss of lock returns the receive to
-       acquisition first (one DELIM_TIMEOUT), and the frame is received with
-       RX_TS on the truth
+     - Passes on all six lines. On seeds 190, 191, 192, 194 and 195 a
+       delimiter is confirmed on noise after the lone preamble, its header
+       fails (HEADER_ERROR counted, and LOCK_LOST on three of them) and the
+       receive returns to acquisition. On seed 193 a loss of lock returns it
+       first (DELIM_TIMEOUT). Every line then acquires the frame in symbol
+       402 to 408, receives it with RX_STATUS 0x47 and the four payload
+       bytes, and gives RX_TS on the truth, equal to the model's
    * - rx_loopback
      - Noiseless loopback, receive minus transmit timestamp equal to 64D
        within one unit, for L = 31 and L = 127, N = 16 and 64, and with
@@ -575,9 +581,11 @@ count equal but changes the dump under a clock offset.
      - The same comparison on a channel-model stimulus, with the timestamp
        printed next to the channel truth
      - Specification, Receive datapath
-     - Passes on all four files. rx_offset_l31 ends with HEADER_ERROR in the
-       design and in the model. RX_TS equals the model's to the unit on all
-       four files (-4.7, -17.0, +6.5 and -33.7 units from the truth)
+     - Passes on all four files. rx_offset_l31 is received with a good
+       header and counts PAYLOAD_ERROR, in the design as in the model. RX_TS
+       equals the model's to the unit on all four files (+0.3, -1.0, +0.5 and
+       -0.7 units from the truth for clean_l31, clean_l127, offset_l31 and
+       drift_l127, with the loops on and off)
    * - rx_delim_limit
      - A fresh L = 31, N = 64 frame is looped back for each of two receives.
        The model finds the smallest RX_DELIM_LIMIT at which the first
@@ -590,9 +598,15 @@ count equal but changes the dump under a clock offset.
        payload, confirm a false delimiter there and count HEADER_ERROR
    * - rx_header_error
      - A clean looped-back frame received with HEADER_OK, then the same frame
-       with one header bit inverted, HEADER_ERROR counted once and HEADER_OK
-       clear. The list runs it with LENGTH = 0 and with one payload byte
-     - Specification, Header. Interface guide, Event counters
+       twice with one header bit inverted. With RX_WINDOW 64, which closes
+       between the detection and the header, HEADER_ERROR is counted once and
+       ends the receive with VALID set and HEADER_OK clear. With RX_WINDOW
+       1,024 the header error returns the receive to acquisition, and the
+       window then closes with HEADER_ERROR and RX_TIMEOUT counted once each
+       and RX_STATUS zero. The list runs it with LENGTH = 0 and with one
+       payload byte
+     - Specification, Header, Return to acquisition. Interface guide, Event
+       counters
      - Passes on both lines
    * - acc_file
      - A noiseless channel-model frame (L = 127, N = 64) from one of the
@@ -671,7 +685,15 @@ count equal but changes the dump under a clock offset.
        header bit 2 and ended with HEADER_ERROR and LOCK_LOST, in the design
        as in the model. The carrier step in the header (slip_hdr_carrier)
        now loses the lock one data record (341 clocks) later than under
-       that rule, in the design as in the model. Before the joint-angle rule for a
+       that rule, in the design as in the model. On the three +slip=1 lines
+       the header error falls inside the window and returns the receive to
+       acquisition. The two sequence slips end about 396,000 clocks after
+       the start, past the window, with RX_STATUS 0x59, HEADER_ERROR and
+       LOCK_LOST counted and all 151 and 154 rate loads equal to the
+       model's. On slip_hdr_carrier the loss has cleared the refusal, the
+       rest of the frame is acquired again (frame 630 in the model), and the
+       receive ends with DELIM_TIMEOUT after the window, 1.6 million clocks
+       after the start, with all 4,226 rate loads equal to the model's. Before the joint-angle rule for a
        confirming peak on another path, each lost lock, counted DELIM_TIMEOUT
        and HEADER_ERROR and was flagged, in the design as in the model. The
        line on acc_figure_1195 is a known issue: the design equals the model
@@ -699,10 +721,12 @@ count equal but changes the dump under a clock offset.
        +40 and -40 ppm over two rounds each, P = 4,096 at +40 and -40 ppm
        over one round each, and P = 128 with L = 31 and N = 32. One more
        line inverts header bit 5 on the way back and receives under the
-       inverted key (+flip_header=5 +wrong_key). The model's check must flag
+       inverted key (+flip_header=5 +wrong_key), with RX_WINDOW 64 so that the
+       failed header ends the receive. The model's check must flag
        that sequence, and after the failed header RX_STATUS must keep the
        model's STS_CHECKED and TAMPER without HEADER_OK, with HEADER_ERROR
-       the only counter that moves
+       the only counter that moves. The counters of every line must equal
+       the model's HEADER_ERROR, DELIM_TIMEOUT and RX_TIMEOUT
      - Specification, Sequence estimate and Consistency check. Requirements,
        correctness points
      - The line with the inverted header bit and key passes with
@@ -933,7 +957,8 @@ count equal but changes the dump under a clock offset.
        other: a STS_PULSES of 100 (CONFIG_ERROR), a launch in the past
        (LATE_TX), an abort (ABORT), a silent window (RX_TIMEOUT), SLVERR on
        the payload fetch (DMA_ERROR), RF ready held low (DMA_TIMEOUT), slow
-       payload memory (TX_UNDERRUN), LENGTH over RX_BUF_LEN (HEADER_ERROR),
+       payload memory (TX_UNDERRUN), LENGTH over RX_BUF_LEN in a window of
+       64 symbols that closes before the header (HEADER_ERROR),
        half the coded payload inverted on the air (PAYLOAD_ERROR), a preamble
        without a delimiter past the window (DELIM_TIMEOUT), and an RF stall
        lifted in the delimiter wait (DELIM_TIMEOUT alone, because a restart

@@ -30,11 +30,11 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     super.new(name, env);
   endfunction
 
-  // Clocks of the file, or to the window end if that comes later
+  // Clocks of the file, or to the latest end of the receive if that comes later
   function longint receive_clocks(mnr_model_pkg::mnr_model_frame frame,
                                   mnr_model_pkg::mnr_model_adc_file reader);
     longint clocks = longint'(reader.clocks.size());
-    return (clocks < window_end_clocks(frame)) ? window_end_clocks(frame) : clocks;
+    return (clocks < receive_end_clocks(frame)) ? receive_end_clocks(frame) : clocks;
   endfunction
 
   // Program the key, nonce and counter of the file's sequence
@@ -444,20 +444,22 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     moved_counters(start_counts, moved);
     if (!irq[IRQ_RX_DONE]) begin
       error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h), counted:%s", irq, moved));
-      recover("stimulus");
 
-      // Print what the model expected of the same stream
+      // Print what the model expected of the same stream, before the abort silences the port
       rf_handshakes(handshakes);
       expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
       info($sformatf(
-           "model: %0d loads, %0d losses of lock, %0d delimiter timeouts, %0d header errors, confirmed %0d, header %s",
+           "model: %0d loads, the last detecting in frame %0d, %0d losses of lock, %0d delimiter timeouts, %0d header errors, confirmed %0d, header %s, receive timeout %0d",
            expected.detections,
+           expected.detect_frame,
            expected.lock_losses,
            expected.delim_timeouts,
            expected.header_errors,
            expected.confirmed,
-           expected.header_ok ? "good" : "bad"
+           expected.header_ok ? "good" : "bad",
+           expected.receive_timeout
            ));
+      recover("stimulus");
       return;
     end
 

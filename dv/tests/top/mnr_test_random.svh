@@ -278,7 +278,7 @@ class mnr_test_random_frames extends mnr_test_sts_base;
          arrival,
          delay
          ));
-    wait_rx_done(((clocks < window_end_clocks(frame)) ? window_end_clocks(frame) : clocks) + 40000,
+    wait_rx_done(((clocks < receive_end_clocks(frame)) ? receive_end_clocks(frame) : clocks) + 40000,
                  done, irq);
     if (!done) begin
       error($sformatf("%s: RX_DONE not raised (IRQ_STATUS 0x%02h)", what, irq));

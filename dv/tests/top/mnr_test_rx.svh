@@ -87,24 +87,26 @@ class mnr_test_rx_base extends mnr_test_seq_abort;
   // Clocks from the receive enable to the first sample the front end labels
   localparam int FRONT_ENABLE_LAG_CLOCKS = 1;
 
-  // Clocks from the receive start to the preamble bound, which a receive that returns to
-  // acquisition after a header error can reach
-  function longint window_end_clocks(mnr_model_pkg::mnr_model_frame frame);
+  // Clocks from the receive start to the end of a receive that returns to acquisition, detects
+  // again as its window closes and then finds no delimiter
+  function longint receive_end_clocks(mnr_model_pkg::mnr_model_frame frame);
     longint block = (frame.cfg.acq_block == 0) ? 1 : longint'(frame.cfg.acq_block);
-    return symbol_clocks(frame, longint'(frame.cfg.rx_window) + 4 * (block + 2)) + 2000;
+    return symbol_clocks(frame, longint'(frame.cfg.rx_window) + longint'(frame.cfg.rx_delim_limit) +
+                         8 * (block + 2)) + 2000;
   endfunction
 
   // Predict the receive result from the ADC stream that was or will be driven. The model runs on
-  // to the window end unless it finishes first, and the port is silent past the given clocks.
+  // to the latest end of the receive unless it finishes first, and the port is silent past the
+  // given clocks.
   function mnr_model_pkg::mnr_model_rx_result predict(
       mnr_model_pkg::mnr_model_frame frame, longint unsigned first_cycle, longint clocks,
-      longint unsigned handshakes[$], bit report_settle = 1, bit to_window_end = 1);
+      longint unsigned handshakes[$], bit report_settle = 1, bit to_receive_end = 1);
     mnr_model_pkg::mnr_model_rx model;
     longint settle_first = -1;
     longint settle_last = -1;
     int offset = 0;
 
-    if (to_window_end && clocks < window_end_clocks(frame)) clocks = window_end_clocks(frame);
+    if (to_receive_end && clocks < receive_end_clocks(frame)) clocks = receive_end_clocks(frame);
 
     frame.cfg.track_enable = track_loops();
     model = new(frame);
@@ -520,8 +522,8 @@ class mnr_test_rx_file extends mnr_test_rx_base;
     env.read_counters(start_counts);
     bursts = env.memory.write_bursts;
     start_rx_at(rx_cycle, effect);
-    wait_rx(longint'(reader.clocks.size()) + window_end_clocks(frame) + 40000, irq);
-    wait_done(irq, longint'(reader.clocks.size()) + window_end_clocks(frame) + 40000, irq);
+    wait_rx(longint'(reader.clocks.size()) + receive_end_clocks(frame) + 40000, irq);
+    wait_done(irq, longint'(reader.clocks.size()) + receive_end_clocks(frame) + 40000, irq);
     if (!irq[IRQ_RX_DONE]) begin
       error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h)", irq));
       recover("stimulus");

@@ -477,7 +477,7 @@ class mnr_test_sts_loopback extends mnr_test_sts_base;
       foreach (frame.payload[n]) env.memory.write_byte(rx_buffer + 64'(n), ~frame.payload[n]);
       start_rx_at(rx_cycle, effect);
       info($sformatf("%s: receive from clock %0d, delay %0d samples", what, rx_cycle, delay));
-      wait_rx_done(((clocks < window_end_clocks(frame)) ? window_end_clocks(frame) : clocks) + 40000,
+      wait_rx_done(((clocks < receive_end_clocks(frame)) ? receive_end_clocks(frame) : clocks) + 40000,
                    done, irq);
       if (!done) begin
         error($sformatf("%s: RX_DONE not raised (IRQ_STATUS 0x%02h)", what, irq));

@@ -314,9 +314,18 @@ module mnr_model_loopback_tb;
     logic [TIME_WIDTH-1:0] tx_stamp;
     logic [HEADER_FIELD_BITS-1:0] sent = {2'b00, frame.cfg.tx_header[13:0]};
     options.flip_bit = bit_index;
+
+    // Inside the window the error returns to acquisition and clears the frame's results
     result = receive(frame, options, tx_stamp);
-    check(result.header_done && !result.crc_ok && !result.header_ok, $sformatf(
-          "header bit %0d inverted: CRC error", bit_index));
+    check(result.header_errors == 1 && result.header_returns == 1 && !result.confirmed &&
+            !result.header_done && !result.ts_valid, $sformatf(
+          "header bit %0d inverted: return to acquisition", bit_index));
+
+    // Close the window before the header, so that the error ends the receive
+    frame.cfg.rx_window = 16'(result.detect_frame + 4);
+    result = receive(frame, options, tx_stamp);
+    check(result.header_done && !result.crc_ok && !result.header_ok && result.header_errors == 1 &&
+            result.header_returns == 0, $sformatf("header bit %0d inverted: CRC error", bit_index));
     check((result.header_fields == sent) == (bit_index >= HEADER_FIELD_BITS), $sformatf(
           "header bit %0d inverted: fields", bit_index));
     check(

@@ -212,9 +212,9 @@ sign correction (sequence_turns). The plusargs +acq_carrier_offset=N and
 does on the design.
 
 After a load, and until a loss of lock before or after the delimiter, a
-detection whose jump is 0, 1 or 7 modulo 8 is refused. Every decision adds its angle to the rate that the
-derotator runs at when the decision is made, which after a return to
-acquisition is the carrier loop's last rate.
+detection whose jump is 0, 1 or 7 modulo 8 is refused. Every decision adds
+its angle to the rate that the derotator runs at when the decision is made,
+which after a return to acquisition is the carrier loop's last rate.
 
 Receive model setting
 ~~~~~~~~~~~~~~~~~~~~~

@@ -537,7 +537,7 @@ count equal but changes the dump under a clock offset.
        receive buffer (filled with the inverted bytes beforehand), RX_TS
        within 3 cm of the frame's true arrival, and the results and dump
        equal to the model's as on the other acc_file lines
-     - Specification, State exit bounds
+     - Specification, State exit bounds and Return to acquisition
      - Passes on all six lines. On seeds 190, 191, 192, 194 and 195 a
        delimiter is confirmed on noise after the lone preamble, its header
        fails (HEADER_ERROR counted, and LOCK_LOST on three of them) and the
@@ -693,7 +693,8 @@ count equal but changes the dump under a clock offset.
        model's. On slip_hdr_carrier the loss has cleared the refusal, the
        rest of the frame is acquired again (frame 630 in the model), and the
        receive ends with DELIM_TIMEOUT after the window, 1.6 million clocks
-       after the start, with all 4,226 rate loads equal to the model's. Before the joint-angle rule for a
+       after the start, with all 4,226 rate loads equal to the model's.
+       Before the joint-angle rule for a
        confirming peak on another path, each lost lock, counted DELIM_TIMEOUT
        and HEADER_ERROR and was flagged, in the design as in the model. The
        line on acc_figure_1195 is a known issue: the design equals the model

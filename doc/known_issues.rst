@@ -189,6 +189,22 @@ Weaknesses
        low, so the controller's confirming stream, its window hold while
        armed and its end on a loss of lock run only in top-level tests.
      - Unit tests rxctrl_policy and acq_detect
+   * - The delimiter test has no level against noise, so an acquisition on
+       noise, or one that outlives its preamble, still confirms a false
+       delimiter within about a dozen frames. Inside the window the header
+       error returns the receive to acquisition, but the guard, any sequence
+       and the header (about 136 symbol periods at L = 31 and P = 0) are
+       lost to the search first. A frame that starts in that time is
+       received only when enough of its preamble is left after the return.
+     - Specification, Return to acquisition, and the top-level acc_file
+       lines on stray_preamble stimuli
+   * - After a header error the abandoned frame's header and payload can
+       still be on the air. Acquisition refuses them only within one sample
+       of the acquired grid (jump 0, 1 or 7 modulo 8), so a frame whose
+       pulses have drifted further since its acquisition can be acquired
+       again on its own data and fail its header once more. This follows
+       from the rules and was not seen in a test.
+     - Specification, Return to acquisition
    * - The eight delimiter frames add noise but no signal to H, a loss of
        N/(N + 8): 1 dB at N = 30 and 4 dB for a 16-symbol preamble.
      - The design review

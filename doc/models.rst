@@ -211,7 +211,7 @@ sign correction (sequence_turns). The plusargs +acq_carrier_offset=N and
 +acq_clock_offset=N add N to every acquisition rate load, as the testbench
 does on the design.
 
-After a load, and until a loss of lock before or after the delimiter, a
+After a load, and until a loss of lock before the delimiter confirmation, a
 detection whose jump is 0, 1 or 7 modulo 8 is refused. Every decision adds
 its angle to the rate that the derotator runs at when the decision is made,
 which after a return to acquisition is the carrier loop's last rate.

@@ -687,13 +687,11 @@ count equal but changes the dump under a clock offset.
        now loses the lock one data record (341 clocks) later than under
        that rule, in the design as in the model. On the three +slip=1 lines
        the header error falls inside the window and returns the receive to
-       acquisition. The two sequence slips end about 396,000 clocks after
-       the start, past the window, with RX_STATUS 0x59, HEADER_ERROR and
-       LOCK_LOST counted and all 151 and 154 rate loads equal to the
-       model's. On slip_hdr_carrier the loss has cleared the refusal, the
-       rest of the frame is acquired again (frame 630 in the model), and the
-       receive ends with DELIM_TIMEOUT after the window, 1.6 million clocks
-       after the start, with all 4,226 rate loads equal to the model's.
+       acquisition. The refusal of the acquired grid stands after a loss
+       past the confirmation, so nothing more is acquired, and each receive
+       ends with RX_TIMEOUT when the window closes, about 347,000 clocks
+       after the start, with RX_STATUS zero, HEADER_ERROR and LOCK_LOST
+       counted and all 78, 81 and 117 rate loads equal to the model's.
        Before the joint-angle rule for a
        confirming peak on another path, each lost lock, counted DELIM_TIMEOUT
        and HEADER_ERROR and was flagged, in the design as in the model. The

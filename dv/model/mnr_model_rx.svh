@@ -785,7 +785,6 @@ class mnr_model_rx;
   // result was published first
   function void lose_lock_after_delimiter(longint report_clock);
     track.state = LOOP_OFF;
-    refusing = 0;
     result.lock_losses++;
     result.lock_loss_clocks.push_back(report_clock);
     if (lock_after_pending) return;

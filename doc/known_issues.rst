@@ -127,8 +127,10 @@ gives its reason there.
        Weaknesses).
    * - sts_loopback +seed=81 with a 16-symbol preamble and a payload
      - The model and the design both acquire in frame 11 of the 16-symbol
-       preamble and miss the header. A short preamble needs E + N >= S + 9
-       frames (see Weaknesses).
+       preamble and miss the header. The header error returns the receive to
+       acquisition, and the window then closes with RX_TIMEOUT, so no
+       timestamp or sequence check is left. A short preamble needs
+       E + N >= S + 9 frames (see Weaknesses).
    * - acc_file on pull_n24_p20.adc and pull_n24_m20.adc
      - Clean frames with L = 127, N = 24 and P = 0 at +20 and -20 ppm, with
        both acquisition rates forced 2 ppm further from zero. The design
@@ -354,8 +356,9 @@ Weaknesses
        the timestamp group at the end of the sequence (P > 0) or at the
        confirmation (P = 0), and data records as on a steady stream. A loss
        or notch request close to those clocks can be predicted on the wrong
-       side. The model stops at the header result, so rx_slip with a slip in
-       the payload takes the loss from the tracking unit's report and checks
+       side, and so can a header error close to the end of the window. The
+       model stops at a good header result, so rx_slip with a slip in the
+       payload takes the loss from the tracking unit's report and checks
        only the stated end of the frame.
      - dv/model, top-level rx_slip
    * - The expected values of the rx_result unit test were written with the

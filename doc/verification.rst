@@ -31,6 +31,13 @@ that ends in ``# expected-fail: <reason>`` is a test whose part of the design
 is not built or not integrated yet. It stays in the list and is reported
 separately.
 
+A header error inside the receive window returns the receive to acquisition,
+and a detection just before the window closes can still wait RX_DELIM_LIMIT
+symbol periods for its delimiter. A receive test therefore waits for RX_DONE
+up to RX_WINDOW + RX_DELIM_LIMIT + 8 (S + 2) symbol periods. The reference
+model is run on the same stream to that point unless it finishes first, and
+the port reads zero past the end of a stimulus.
+
 .. list-table::
    :header-rows: 1
 
@@ -69,6 +76,9 @@ separately.
    * - +acq_block=N
      - ACQ_BLOCK for acc_file, written to the design and the model, 8 by
        default. The lock figure receives a 16-symbol preamble at 4
+   * - +agc=0
+     - acc_file with +figure=1 leaves OP_CTRL.AGC_ENABLE clear, in the design
+       and in the model
    * - +header_phases
      - acc_file prints the model's header fields, CRC result, the phase of
        every header bit sum against H and every soft value, also on a noisy
@@ -578,6 +588,29 @@ count equal but changes the dump under a clock offset.
      - Specification, Sequencer. Design review, receive window never
        compared case
      - Passes
+   * - acc_file on stray_preamble_190 to 195
+     - A false acquisition ahead of a frame. L = 31 with the channel model's
+       code, OP_CTRL with DC_ENABLE and CFAR_ENABLE and the AGC off
+       (+figure=1 +agc=0), ACQ_ALPHA 128, RX_WINDOW 600 and RX_DELIM_LIMIT
+       96, and noise of 12 per component on both antennas, 6 dB below the
+       power of preamble and noise together. From two symbols (496 samples)
+       after the first received sample a 32-symbol preamble arrives alone,
+       as from a transmitter that stopped. From symbol 400 plus 4 samples,
+       off that preamble's 8-sample grid, a whole frame follows with N = 64,
+       P = 0 and 4 payload bytes. The six lines differ in the noise seed.
+       The receive must go on searching for the rest of its window and
+       receive the frame: header and PAYLOAD_OK, every payload byte in the
+       receive buffer (filled with the inverted bytes beforehand), RX_TS
+       within 3 cm of the frame's true arrival, and the results and dump
+       equal to the model's as on the other acc_file lines
+     - Specification, State exit bounds and Return to acquisition
+     - Passes on all six lines. On seeds 190, 191, 192, 194 and 195 a
+       delimiter is confirmed on noise after the lone preamble, its header
+       fails (HEADER_ERROR counted, and LOCK_LOST on three of them) and the
+       receive returns to acquisition. On seed 193 a loss of lock returns it
+       first (DELIM_TIMEOUT). Every line then acquires the frame in symbol
+       402 to 408, receives it with RX_STATUS 0x47 and the four payload
+       bytes, and gives RX_TS on the truth, equal to the model's
    * - rx_loopback
      - Noiseless loopback, receive minus transmit timestamp equal to 64D
        within one unit, for L = 31 and L = 127, N = 16 and 64, and with
@@ -614,9 +647,11 @@ count equal but changes the dump under a clock offset.
      - The same comparison on a channel-model stimulus, with the timestamp
        printed next to the channel truth
      - Specification, Receive datapath
-     - Passes on all four files. rx_offset_l31 ends with HEADER_ERROR in the
-       design and in the model. RX_TS equals the model's to the unit on all
-       four files (-4.7, -17.0, +6.5 and -33.7 units from the truth)
+     - Passes on all four files. rx_offset_l31 is received with a good
+       header and counts PAYLOAD_ERROR, in the design as in the model. RX_TS
+       equals the model's to the unit on all four files (+0.3, -1.0, +0.5 and
+       -0.7 units from the truth for clean_l31, clean_l127, offset_l31 and
+       drift_l127, with the loops on and off)
    * - rx_delim_limit
      - A fresh L = 31, N = 64 frame is looped back for each of two receives.
        The model finds the smallest RX_DELIM_LIMIT at which the first
@@ -629,9 +664,15 @@ count equal but changes the dump under a clock offset.
        payload, confirm a false delimiter there and count HEADER_ERROR
    * - rx_header_error
      - A clean looped-back frame received with HEADER_OK, then the same frame
-       with one header bit inverted, HEADER_ERROR counted once and HEADER_OK
-       clear. The list runs it with LENGTH = 0 and with one payload byte
-     - Specification, Header. Interface guide, Event counters
+       twice with one header bit inverted. With RX_WINDOW 64, which closes
+       between the detection and the header, HEADER_ERROR is counted once and
+       ends the receive with VALID set and HEADER_OK clear. With RX_WINDOW
+       1,024 the header error returns the receive to acquisition, and the
+       window then closes with HEADER_ERROR and RX_TIMEOUT counted once each
+       and RX_STATUS zero. The list runs it with LENGTH = 0 and with one
+       payload byte
+     - Specification, Header, Return to acquisition. Interface guide, Event
+       counters
      - Passes on both lines
    * - acc_file
      - A noiseless channel-model frame (L = 127, N = 64) from one of the
@@ -710,7 +751,14 @@ count equal but changes the dump under a clock offset.
        header bit 2 and ended with HEADER_ERROR and LOCK_LOST, in the design
        as in the model. The carrier step in the header (slip_hdr_carrier)
        now loses the lock one data record (341 clocks) later than under
-       that rule, in the design as in the model. Before the joint-angle rule for a
+       that rule, in the design as in the model. On the three +slip=1 lines
+       the header error falls inside the window and returns the receive to
+       acquisition. The refusal of the acquired grid stands after a loss
+       past the confirmation, so nothing more is acquired, and each receive
+       ends with RX_TIMEOUT when the window closes, about 347,000 clocks
+       after the start, with RX_STATUS zero, HEADER_ERROR and LOCK_LOST
+       counted and all 78, 81 and 117 rate loads equal to the model's.
+       Before the joint-angle rule for a
        confirming peak on another path, each lost lock, counted DELIM_TIMEOUT
        and HEADER_ERROR and was flagged, in the design as in the model. The
        line on acc_figure_1195 is a known issue: the design equals the model
@@ -738,10 +786,12 @@ count equal but changes the dump under a clock offset.
        +40 and -40 ppm over two rounds each, P = 4,096 at +40 and -40 ppm
        over one round each, and P = 128 with L = 31 and N = 32. One more
        line inverts header bit 5 on the way back and receives under the
-       inverted key (+flip_header=5 +wrong_key). The model's check must flag
+       inverted key (+flip_header=5 +wrong_key), with RX_WINDOW 64 so that the
+       failed header ends the receive. The model's check must flag
        that sequence, and after the failed header RX_STATUS must keep the
        model's STS_CHECKED and TAMPER without HEADER_OK, with HEADER_ERROR
-       the only counter that moves
+       the only counter that moves. The counters of every line must equal
+       the model's HEADER_ERROR, DELIM_TIMEOUT and RX_TIMEOUT
      - Specification, Sequence estimate and Consistency check. Requirements,
        correctness points
      - The line with the inverted header bit and key passes with
@@ -972,7 +1022,8 @@ count equal but changes the dump under a clock offset.
        other: a STS_PULSES of 100 (CONFIG_ERROR), a launch in the past
        (LATE_TX), an abort (ABORT), a silent window (RX_TIMEOUT), SLVERR on
        the payload fetch (DMA_ERROR), RF ready held low (DMA_TIMEOUT), slow
-       payload memory (TX_UNDERRUN), LENGTH over RX_BUF_LEN (HEADER_ERROR),
+       payload memory (TX_UNDERRUN), LENGTH over RX_BUF_LEN in a window of
+       64 symbols that closes before the header (HEADER_ERROR),
        half the coded payload inverted on the air (PAYLOAD_ERROR), a preamble
        without a delimiter past the window (DELIM_TIMEOUT), and an RF stall
        lifted in the delimiter wait (DELIM_TIMEOUT alone, because a restart

@@ -97,8 +97,9 @@ def main():
     parser.add_argument("--samples", type=int, help="samples to write, default the whole frame")
     parser.add_argument("--no-frame", action="store_true", help="noise and tones only")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--snr-db", type=float)
-    parser.add_argument("--noise-sigma", type=float, help="noise per component in ADC steps, overrides --snr-db")
+    noise = parser.add_mutually_exclusive_group()
+    noise.add_argument("--snr-db", type=float)
+    noise.add_argument("--noise-sigma", type=float, help="noise per component in ADC steps")
     parser.add_argument("--paths", default="0:0:0", help="delay:dB:turns,... after the first path")
     parser.add_argument("--gain", type=float,
                         help="channel gain, by default 1 or the gain that puts the strongest tone at its amplitude")

@@ -30,6 +30,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     super.new(name, env);
   endfunction
 
+  // Clocks of the file, or to the latest end of the receive if that comes later
+  function longint receive_clocks(mnr_model_pkg::mnr_model_frame frame,
+                                  mnr_model_pkg::mnr_model_adc_file reader);
+    longint clocks = longint'(reader.clocks.size());
+    return (clocks < receive_end_clocks(frame)) ? receive_end_clocks(frame) : clocks;
+  endfunction
+
   // Program the key, nonce and counter of the file's sequence
   task automatic load_key();
     logic [127:0] key;
@@ -313,6 +320,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     int slip = 0;
     int window = 1024;
     int delim_limit = 4112;
+    int agc = 1;
     bit noisy;
 
     // Load the stimulus and its truth, with the loops on as after reset
@@ -327,7 +335,8 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     ppm = (reader.text("step_ppm") == "none") ? reader.real_value("ppm", 0) :
         reader.real_value("step_ppm", 0);
     multipath = reader.text("paths") != "0:0:0";
-    noisy = reader.text("snr_db") != "none";
+    noisy = reader.text("snr_db") != "none" ||
+        (reader.has("noise_sigma") && reader.text("noise_sigma") != "none");
     void'($value$plusargs("figure=%d", figure));
     void'($value$plusargs("compare_loads=%d", strict_loads));
     void'($value$plusargs("slip=%d", slip));
@@ -398,15 +407,28 @@ class mnr_test_acc_file extends mnr_test_rx_base;
 
     // Receive as the figures do, with the AGC and CFAR at a peak 8 times the mean
     if (figure != 0) begin
-      frame.cfg.agc_enable  = 1'b1;
+      void'($value$plusargs("agc=%d", agc));
+      frame.cfg.agc_enable  = agc != 0;
       frame.cfg.cfar_enable = 1'b1;
       frame.cfg.acq_alpha   = 16'(FIGURE_ACQ_ALPHA);
       frame.cfg.delim_shift = 5'(FIGURE_DELIM_SHIFT);
       frame.cfg.delim_beta  = 8'(FIGURE_DELIM_BETA);
-      env.set_op_ctrl(32'h14 | OP_CFAR | OP_AGC);
+      env.set_op_ctrl(32'h14 | OP_CFAR | (agc != 0 ? OP_AGC : 32'h0));
       env.write(REG_ACQ_ALPHA, 32'(FIGURE_ACQ_ALPHA));
       env.write(REG_DELIM_CONFIG, 32'(FIGURE_DELIM_BETA) << 8 | 32'(FIGURE_DELIM_SHIFT));
-      info("figure settings: AGC, CFAR, ACQ_ALPHA 128, DELIM_SHIFT 8, DELIM_BETA 160");
+      info($sformatf("figure settings: AGC %s, CFAR, ACQ_ALPHA 128, DELIM_SHIFT 8, DELIM_BETA 160",
+                     agc != 0 ? "on" : "off"));
+    end
+
+    // Take the payload bytes from the file, and fill the buffer with their inverse
+    if (reader.has("payload_data") && reader.text("payload_data") != "none") begin
+      string data = reader.text("payload_data");
+      for (int n = 0; n + 1 < data.len(); n += 2) begin
+        logic [7:0] value;
+        void'($sscanf(data.substr(n, n + 1), "%h", value));
+        frame.payload.push_back(value);
+        env.memory.write_byte(rx_buffer + 64'(n / 2), ~value);
+      end
     end
 
     // Play the file from the receive enable
@@ -416,25 +438,28 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     bursts = env.memory.write_bursts;
     mnr_tb_track_log::clear();
     start_rx_at(rx_cycle, effect);
-    // Wait for RX_DONE alone, because a loss of lock counts a delimiter timeout and the receive
-    // goes on
-    env.wait_irq(32'h1 << IRQ_RX_DONE, longint'(reader.clocks.size()) + 40000, irq);
+    // Wait for RX_DONE alone, because a loss of lock or a header error inside the window counts
+    // its reason and the receive goes on, up to the window end
+    env.wait_irq(32'h1 << IRQ_RX_DONE, receive_clocks(frame, reader) + 40000, irq);
     moved_counters(start_counts, moved);
     if (!irq[IRQ_RX_DONE]) begin
       error($sformatf("RX_DONE not raised (IRQ_STATUS 0x%02h), counted:%s", irq, moved));
-      recover("stimulus");
 
-      // Print what the model expected of the same stream
+      // Print what the model expected of the same stream, before the abort silences the port
       rf_handshakes(handshakes);
       expected = predict(frame, rx_cycle, longint'(reader.clocks.size()), handshakes);
       info($sformatf(
-           "model: %0d loads, %0d losses of lock, %0d delimiter timeouts, confirmed %0d, header %s",
+           "model: %0d loads, the last detecting in frame %0d, %0d losses of lock, %0d delimiter timeouts, %0d header errors, confirmed %0d, header %s, receive timeout %0d",
            expected.detections,
+           expected.detect_frame,
            expected.lock_losses,
            expected.delim_timeouts,
+           expected.header_errors,
            expected.confirmed,
-           expected.header_ok ? "good" : "bad"
+           expected.header_ok ? "good" : "bad",
+           expected.receive_timeout
            ));
+      recover("stimulus");
       return;
     end
 
@@ -466,6 +491,12 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     end
     if (!status[0] || !status[1]) error($sformatf("RX_STATUS 0x%02h, header not received", status));
     env.expect_reg(REG_RX_HEADER, 32'(reader.number("payload")), "RX_HEADER", 32'hFFFF);
+
+    // Check the payload where the file gives its bytes
+    if (frame.payload.size() != 0) begin
+      if (!status[2]) error($sformatf("RX_STATUS 0x%02h, payload not received", status));
+      check_payload_bytes(frame, "stimulus");
+    end
     if (sts_pulses != 0 && (!status[3] || status[4] || status[5]))
       error($sformatf("RX_STATUS 0x%02h, a clean sequence must be checked and pass", status));
     if (sts_pulses == 0 && status[3])
@@ -552,12 +583,13 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          expected.sequence_records
          ));
     info($sformatf(
-         "model: detect frame %0d armed in %0d (own load %0d), %0d losses of lock, %0d delimiter timeouts",
+         "model: detect frame %0d armed in %0d (own load %0d), %0d losses of lock, %0d delimiter timeouts, %0d header errors",
          expected.detect_frame,
          expected.armed_frame,
          expected.confirmed_own,
          expected.lock_losses,
-         expected.delim_timeouts
+         expected.delim_timeouts,
+         expected.header_errors
          ));
     info($sformatf(
          "model: first path %0d and %0d/64, correction %0d, F + I_t %0d",

@@ -161,12 +161,13 @@ and says so in the last column.
        frame is lost (about 9% of 1 ms windows at the allowed false-alarm
        rate).
      - medium
-     - A delimiter timeout inside the window is counted, releases the
-       estimator and returns to acquisition. The operation ends only when the
-       window closes.
-     - Unit tests seq_sequencer and rxctrl_policy. A weakness remains: after a
-       timeout the receiver can acquire on the delimiter itself and confirm a
-       false one in the header, as the known issues state.
+     - A delimiter timeout or a header error inside the window is counted,
+       releases the estimator and returns to acquisition, so a false
+       delimiter confirmed on noise costs only the time it takes to fail. The
+       operation ends only when the window closes.
+     - Top-level acc_file lines on stray_preamble_190 to 195 (a lone
+       preamble, then a whole frame at symbol 400 in noise), unit tests
+       seq_sequencer, seq_round, rx_result and rxctrl_policy.
    * - After a gain step the restarted acquisition block multiplies the new
        symbol by a previous symbol taken at the old gain, so the first product
        dominates D and noise crosses a normal CFAR threshold in well over 10%

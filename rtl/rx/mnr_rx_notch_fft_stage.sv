@@ -27,6 +27,7 @@ module mnr_rx_notch_fft_stage
   localparam int PRODUCT_WIDTH = WIDE + NOTCH_TABLE_WIDTH;
   localparam int ROUND_SHIFT = NOTCH_TABLE_WIDTH - 1;
   localparam int INDEX_SHIFT = STAGE + 3;
+  localparam int RAM_HALF_MIN = 16;
 
   localparam logic signed [PRODUCT_WIDTH-1:0] ROUND = PRODUCT_WIDTH'(1) <<< (ROUND_SHIFT - 1);
 
@@ -54,12 +55,10 @@ module mnr_rx_notch_fft_stage
   // Delay line of one half span
   // The first half stores the inputs, and the second half stores the differences, which leave
   // during the first half of the next span.
-  wide_iq_t delay_q[HALF];
   wide_iq_t delayed, entry, butterfly;
   wide_iq_t incoming;
 
   assign incoming = '{i: WIDE'(fft_stage_i), q: WIDE'(fft_stage_q)};
-  assign delayed  = delay_q[HALF-1];
 
   always_comb begin
     if (second_half) begin
@@ -71,11 +70,49 @@ module mnr_rx_notch_fft_stage
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fft_stage_advance) begin
-      delay_q[0] <= entry;
-      for (int slot = 1; slot < HALF; slot++) begin
-        delay_q[slot] <= delay_q[slot-1];
+  // Keep the long delay lines in a RAM, read one slot ahead of the write
+  if (HALF >= RAM_HALF_MIN) begin : g_ram
+    localparam int RAM_DEPTH = 32;
+    localparam int RAM_WIDTH = 46;
+    localparam int SLOT_WIDTH = $clog2(HALF);
+
+    logic [SLOT_WIDTH-1:0] slot_q, next_slot;
+    logic [RAM_WIDTH-1:0] read_word;
+
+    assign next_slot = slot_q + 1'b1;
+    assign delayed   = wide_iq_t'(read_word[$bits(wide_iq_t)-1:0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_q <= '0;
+      end else if (fft_stage_advance) begin
+        slot_q <= next_slot;
+      end
+    end
+
+    mnr_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(RAM_WIDTH)
+    ) u_delay (
+        .clk         (clk),
+        .read_enable (fft_stage_advance),
+        .read_addr   ($clog2(RAM_DEPTH)'(next_slot)),
+        .read_data   (read_word),
+        .write_enable(fft_stage_advance),
+        .write_addr  ($clog2(RAM_DEPTH)'(slot_q)),
+        .write_data  (RAM_WIDTH'(entry))
+    );
+  end else begin : g_flops
+    wide_iq_t delay_q[HALF];
+
+    assign delayed = delay_q[HALF-1];
+
+    always_ff @(posedge clk) begin
+      if (fft_stage_advance) begin
+        delay_q[0] <= entry;
+        for (int slot = 1; slot < HALF; slot++) begin
+          delay_q[slot] <= delay_q[slot-1];
+        end
       end
     end
   end

@@ -91,19 +91,84 @@ module mnr_rx_notch_search
     end
   end
 
-  // Capture the block, three words per record
-  mnr_notch_iq_t block_words_q[POINTS];
-  logic capture;
+  // Capture the block, one record per clock
+  // Lanes 0 and 1 share one RAM word and lane 2 takes another, because a record is wider than
+  // a word of the register-file macro.
+  localparam int RAM_DEPTH = 32;
+  localparam int RAM_WIDTH = 46;
+  localparam int RAM_ADDR_WIDTH = $clog2(RAM_DEPTH);
+  localparam int WORD_WIDTH = $bits(mnr_notch_iq_t);
+
+  logic capture, reading;
   logic [OFFSET_WIDTH-1:0] capture_offset;
+  logic [RAM_ADDR_WIDTH-1:0] read_record_q;
+  logic [1:0] read_lane_q;
+  logic [1:0] feed_lane_q;
+  logic read_first;
+  logic [RAM_ADDR_WIDTH-1:0] read_address;
+  logic [RAM_WIDTH-1:0] pair_word, last_word, pair_read, last_read;
+  mnr_notch_iq_t first_word_q;
 
   assign capture = start || (in_block && !abort);
   assign capture_offset = start ? '0 : offset_q;
+  assign reading = start || (busy_q && !abort && offset_q < OFFSET_WIDTH'(POINTS));
+  assign pair_word = RAM_WIDTH'({pair_search_sample_p0[1], pair_search_sample_p0[0]});
+  assign last_word = RAM_WIDTH'(pair_search_sample_p0[2]);
 
-  always_ff @(posedge clk) begin
-    for (int word = 0; word < POINTS; word++) begin
-      if (capture && capture_offset == OFFSET_WIDTH'(word / NUM_LANES)) begin
-        block_words_q[word] <= pair_search_sample_p0[word%NUM_LANES];
+  mnr_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_block_pair (
+      .clk         (clk),
+      .read_enable (reading),
+      .read_addr   (read_address),
+      .read_data   (pair_read),
+      .write_enable(capture),
+      .write_addr  (RAM_ADDR_WIDTH'(capture_offset)),
+      .write_data  (pair_word)
+  );
+
+  mnr_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_block_last (
+      .clk         (clk),
+      .read_enable (reading),
+      .read_addr   (read_address),
+      .read_data   (last_read),
+      .write_enable(capture),
+      .write_addr  (RAM_ADDR_WIDTH'(capture_offset)),
+      .write_data  (last_word)
+  );
+
+  // Step through the words of the block, one per clock from the first record
+
+  assign read_first   = start || offset_q == '0;
+  assign read_address = read_first ? '0 : read_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_record_q <= '0;
+      read_lane_q   <= '0;
+      feed_lane_q   <= '0;
+    end else if (reading) begin
+      feed_lane_q <= read_first ? '0 : read_lane_q;
+      if (read_first) begin
+        read_record_q <= '0;
+        read_lane_q   <= 2'd1;
+      end else if (read_lane_q == 2'd2) begin
+        read_record_q <= read_record_q + 1'b1;
+        read_lane_q   <= '0;
+      end else begin
+        read_lane_q <= read_lane_q + 1'b1;
       end
+    end
+  end
+
+  // Hold lane 0 of the first record, because its read meets its own write
+  always_ff @(posedge clk) begin
+    if (capture && capture_offset == '0) begin
+      first_word_q <= pair_search_sample_p0[0];
     end
   end
 
@@ -115,7 +180,17 @@ module mnr_rx_notch_search
   assign feeding = pair_search_enable_p0 && busy_q && !abort && offset_q != '0 &&
       offset_q <= OFFSET_WIDTH'(POINTS);
   assign feed_word = BIN_WIDTH'(offset_q - 1'b1);
-  assign feed_sample = block_words_q[feed_word];
+
+  always_comb begin
+    unique case (feed_lane_q)
+      2'd0: feed_sample = pair_read[WORD_WIDTH-1:0];
+      2'd1: feed_sample = pair_read[2*WORD_WIDTH-1:WORD_WIDTH];
+      default: feed_sample = last_read[WORD_WIDTH-1:0];
+    endcase
+    if (feed_word == '0) begin
+      feed_sample = first_word_q;
+    end
+  end
 
   logic signed [NOTCH_FFT_WIDTH-1:0] bin_i, bin_q;
 
@@ -192,29 +267,68 @@ module mnr_rx_notch_search
     end
   end
 
-  // Update the leaky bin sums in place
+  // Keep the leaky bin sums in three RAMs of 32 sums
   // The bins leave in bit-reversed order, so the even bins of a block are final before its odd
-  // ones, and each odd bin closes the pairs on both of its sides.
-  logic [SUM_WIDTH-1:0] bin_sum_q[POINTS];
+  // ones, and each odd bin closes the pairs on both of its sides. The even sums are written to
+  // two RAMs, so that an odd bin can read both of its neighbours in one clock.
   logic [SUM_WIDTH-1:0] old_sum, new_sum, lower_sum, upper_sum;
-  logic [BIN_WIDTH-1:0] bin;
-  logic [BIN_WIDTH-2:0] lower_half, upper_half;
-  logic odd_bin;
+  logic [RAM_WIDTH-1:0] even_read, odd_read, upper_read, sum_word;
+  logic [BIN_WIDTH-1:0] bin, take_bin;
+  logic [RAM_ADDR_WIDTH-1:0] take_half, take_upper_half, half;
+  logic take_odd, odd_bin;
+
+  assign take_bin = reversed(position_q);
+  assign take_odd = take_bin[0];
+  assign take_half = take_bin[BIN_WIDTH-1:1];
+  assign take_upper_half = take_half + 1'b1;
 
   assign bin = reversed(power_position_q);
   assign odd_bin = bin[0];
-  assign lower_half = bin[BIN_WIDTH-1:1];
-  assign upper_half = lower_half + 1'b1;
-  assign old_sum = power_first_q ? '0 : bin_sum_q[bin];
+  assign half = bin[BIN_WIDTH-1:1];
+  assign old_sum = power_first_q ? '0 : SUM_WIDTH'(odd_bin ? odd_read : even_read);
   assign new_sum = old_sum - (old_sum >> NOTCH_LEAK_SHIFT) + SUM_WIDTH'(power_q);
-  assign lower_sum = bin_sum_q[{lower_half, 1'b0}];
-  assign upper_sum = bin_sum_q[{upper_half, 1'b0}];
+  assign lower_sum = SUM_WIDTH'(even_read);
+  assign upper_sum = SUM_WIDTH'(upper_read);
+  assign sum_word = RAM_WIDTH'(new_sum);
 
-  always_ff @(posedge clk) begin
-    if (power_valid_q) begin
-      bin_sum_q[bin] <= new_sum;
-    end
-  end
+  mnr_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_even_sums (
+      .clk         (clk),
+      .read_enable (take),
+      .read_addr   (take_half),
+      .read_data   (even_read),
+      .write_enable(power_valid_q && !odd_bin),
+      .write_addr  (half),
+      .write_data  (sum_word)
+  );
+
+  mnr_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_upper_sums (
+      .clk         (clk),
+      .read_enable (take && take_odd),
+      .read_addr   (take_upper_half),
+      .read_data   (upper_read),
+      .write_enable(power_valid_q && !odd_bin),
+      .write_addr  (half),
+      .write_data  (sum_word)
+  );
+
+  mnr_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_odd_sums (
+      .clk         (clk),
+      .read_enable (take && take_odd),
+      .read_addr   (take_half),
+      .read_data   (odd_read),
+      .write_enable(power_valid_q && odd_bin),
+      .write_addr  (half),
+      .write_data  (sum_word)
+  );
 
   // Sum the window power of the block and latch it after its last bin
   logic [SUM_WIDTH-1:0] power_sum_q, window_power_q;

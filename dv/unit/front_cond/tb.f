@@ -1,6 +1,7 @@
 rtl/pkg/mnr_pkg.sv
 rtl/rx/mnr_rx_notch_table_pkg.sv
 rtl/rx/mnr_rx_notch_pkg.sv
+rtl/lib/mnr_ram_1r1w.sv
 rtl/lib/mnr_cordic_stage.sv
 rtl/lib/mnr_cordic.sv
 rtl/rx/mnr_rx_notch_adapt.sv

@@ -502,13 +502,13 @@ a record is decided when the record enters notch 1:
 - notch 0 when its NOTCH_ENABLE bit is set and it took the record while it
   searched,
 - otherwise notch 1 when its NOTCH_ENABLE bit is set, it searches in that
-  clock, and notch 0 has reported FOUND in each of the 512 clocks before that
+  clock, and notch 0 has reported FOUND in each of the 256 clocks before that
   clock or has its NOTCH_ENABLE bit clear,
 - otherwise none.
 
 A searching notch 0 passes its samples unchanged, so the engine sees its input.
 A notch 1 target sees the input with the tone of notch 0 removed, and the wait
-of 512 clocks keeps notch 0 settling on a new tone out of the run.
+of 256 clocks keeps notch 0 settling on a new tone out of the run.
 
 While the engine is idle, a valid record with a target starts a run, and its
 number is w. The run takes block b (0, 1, 2 and so on) from record w + 67b,
@@ -540,7 +540,7 @@ and the power sum is E = sum over k of T_k. Both stay below 2^25, and E is
 close to the sum of I^2 + Q^2 over the blocks of the run, each block weighted
 down by 7/8 for every later block.
 
-The engine decides on the sums after every block b from block 5 on. The
+The engine decides on the sums after every block b from block 3 on. The
 decision clock of block b is the clock in which record d = w + 67b + 160 enters
 notch 1, and the decision is made when the run still holds at record d - 1.
 The decision takes the pair sums U_k = T_k + T_((k+1) mod 64). Let k* be the
@@ -560,18 +560,18 @@ Tune
 """"
 
 Let j be the first tuning record. From record j on, F = c 2^26, and P keeps
-running. Records j to j + 63 form eight groups of 8 records. Each group sums
+running. Records j to j + 31 form four groups of 8 records. Each group sums
 D over its valid records, and an invalid record adds nothing. With V_g the
 group sum of group g shifted right by 8 (13-bit signed per component), the lag
 sum is
 
-- Z_I = sum for g = 1 to 7 of (V_g,I V_(g-1),I + V_g,Q V_(g-1),Q),
-- Z_Q = sum for g = 1 to 7 of (V_g,Q V_(g-1),I - V_g,I V_(g-1),Q),
+- Z_I = sum for g = 1 to 3 of (V_g,I V_(g-1),I + V_g,Q V_(g-1),Q),
+- Z_Q = sum for g = 1 to 3 of (V_g,Q V_(g-1),I - V_g,I V_(g-1),Q),
 
 both 28-bit signed. Z is shifted right by max(0, n - 15), where n is the
 bit length of v(Z_I) OR v(Z_Q), and the CORDIC steps of the receive control
 guide with an input width of 16 bits give its angle A in 2^-16 turn, which is
-the phase advance of the mixed tone over 24 samples. From record j + 104 on,
+the phase advance of the mixed tone over 24 samples. From record j + 72 on,
 the notch tracks with F = (c 2^26 + ((10923 A) >>> 2)) mod 2^32. The tone lies
 within half a bin of c, so A stays inside +/-0.2 turn and does not wrap.
 
@@ -598,20 +598,20 @@ of the tone with NOTCH_LOSE / 256 of the power of the input.
      - Rule
    * - Find
      - A decision of the search engine finds a tone. Its target tunes as given
-       under Search and tracks from record j + 104, where j is its first
+       under Search and tracks from record j + 72, where j is its first
        tuning record.
    * - Lose
      - A tracking window without its tone closes at record k, and record k was
        taken with the freeze input low. From record k + 15 on, the notch
        searches. F keeps its value.
    * - Settle
-     - A find whose last tuning record (j + 63) was taken with the freeze
-       input high. Records j + 104 to j + 1127 (1,024 records) steer as if the
+     - A find whose last tuning record (j + 31) was taken with the freeze
+       input high. Records j + 72 to j + 1095 (1,024 records) steer as if the
        freeze input were low. A lose ends the settling.
    * - Restart request
-     - The last settling record (j + 1127) was taken with the freeze input
+     - The last settling record (j + 1095) was taken with the freeze input
        high. The notch requests a restart in the clock in which record
-       j + 1128 enters it.
+       j + 1096 enters it.
 
 A record is taken with the freeze input high when the freeze level is high in
 the clock in which the record enters the notch. The receive controller holds
@@ -619,9 +619,9 @@ freeze high from a detection until the end of the reception, and a
 reacquisition lowers it again. The notches therefore behave as follows.
 
 - During acquisition they search, find and follow tones freely. A tone that
-  dominates the input from the enable on is tracked by notch 0 from record 607,
+  dominates the input from the enable on is tracked by notch 0 from record 441,
   and the estimate settles within about 2^mu clocks. A second tone is searched
-  for by notch 1 once notch 0 has tracked for 512 clocks.
+  for by notch 1 once notch 0 has tracked for 256 clocks.
 - During the coherent accumulation of the channel estimate, the sequence and
   the payload, F stays fixed and no tone is lost, so a tracking notch is a
   fixed linear filter and every symbol of the accumulation sees the same
@@ -667,8 +667,12 @@ The statistic 256 U_k* / E was measured with this fixed-point rule on random
 draws of 40 blocks each, at every decision from block 5 on. Noiseless pulse
 trains of a maximal-length preamble through two paths (the first path 0 to
 6 dB down and 1 to 4 samples earlier, random phases, peaks of 50 to 100)
-stayed below 0.25 (64) in 5,250 decisions each for L = 31, 63 and 127. White
-noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power,
+stayed below 0.25 (64) in 5,250 decisions each for L = 31, 63 and 127. The
+first decisions of a run hold fewer blocks, so they were measured apart with a
+floating-point transform on 400 such draws for each L. Blocks 3 and 4 stayed
+below 0.29 (74), the same as the later blocks of that measurement, while
+block 2 reached 0.30 (78), which is why no decision is made before block 3.
+White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power,
 so two equal tones 20 dB above white noise give 0.40 to 0.99 (0.49 at +0.11
 and -0.14 of the sample rate), and one tone 3 dB above white noise gives at
 least 0.35. The reset NOTCH_FIND is 80 (0.31), so a tone is found when it holds

@@ -77,7 +77,10 @@ module mnr_rx_notch_fft_stage
     localparam int SLOT_WIDTH = $clog2(HALF);
 
     logic [SLOT_WIDTH-1:0] slot_q, next_slot;
+    // The macro word is wider than a complex word, so its upper bits are never read.
+    // verilator lint_off UNUSEDSIGNAL
     logic [RAM_WIDTH-1:0] read_word;
+    // verilator lint_on UNUSEDSIGNAL
 
     assign next_slot = slot_q + 1'b1;
     assign delayed   = wide_iq_t'(read_word[$bits(wide_iq_t)-1:0]);

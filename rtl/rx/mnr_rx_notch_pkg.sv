@@ -26,7 +26,7 @@ package mnr_rx_notch_pkg;
   localparam int NOTCH_LOSE_SHIFT = 6;
 
   // Clocks that notch 0 tracks before notch 1 may be searched for
-  localparam int NOTCH_HOLD_LOG2 = 9;
+  localparam int NOTCH_HOLD_LOG2 = 8;
 
   // Search blocks, their spacing in records, the leak of the bin sums and the decision timing
   localparam int NOTCH_FFT_LOG2 = 6;
@@ -37,14 +37,14 @@ package mnr_rx_notch_pkg;
   localparam int NOTCH_BLOCK_RECORDS = 22;
   localparam int NOTCH_BLOCK_SPACING = 67;
   localparam int NOTCH_LEAK_SHIFT = 3;
-  localparam int NOTCH_DECIDE_BLOCK = 5;
+  localparam int NOTCH_DECIDE_BLOCK = 3;
   localparam int NOTCH_DECIDE_OFFSET = 26;
   localparam int NOTCH_SEARCH_POWER_MIN = 2048;
   localparam int NOTCH_BIN_POWER_WIDTH = 25;
 
   // Tuning groups, the drop of their sums and the scale of the angle
   localparam int NOTCH_TUNE_GROUP_LOG2 = 3;
-  localparam int NOTCH_TUNE_GROUPS = 8;
+  localparam int NOTCH_TUNE_GROUPS = 4;
   localparam int NOTCH_TUNE_DROP = 8;
   localparam int NOTCH_TUNE_WIDTH = 13;
   localparam int NOTCH_TUNE_SCALE = 10923;
@@ -102,7 +102,7 @@ package mnr_rx_notch_pkg;
   localparam int NOTCH_MU_SHIFT_MAX = 12;
   localparam int NOTCH_STEP_RECORDS = 10;
   localparam int NOTCH_LOSE_RECORDS = 15;
-  localparam int NOTCH_TUNE_RECORDS = 104;
+  localparam int NOTCH_TUNE_RECORDS = 72;
   // verilator lint_on UNUSEDPARAM
 
 endpackage

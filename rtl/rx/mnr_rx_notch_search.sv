@@ -106,7 +106,11 @@ module mnr_rx_notch_search
   logic [1:0] feed_lane_q;
   logic read_first;
   logic [RAM_ADDR_WIDTH-1:0] read_address;
-  logic [RAM_WIDTH-1:0] pair_word, last_word, pair_read, last_read;
+  logic [RAM_WIDTH-1:0] pair_word, last_word;
+  // The macro word is wider than the data, so its upper bits are never read.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [RAM_WIDTH-1:0] pair_read, last_read;
+  // verilator lint_on UNUSEDSIGNAL
   mnr_notch_iq_t first_word_q;
 
   assign capture = start || (in_block && !abort);
@@ -272,7 +276,10 @@ module mnr_rx_notch_search
   // ones, and each odd bin closes the pairs on both of its sides. The even sums are written to
   // two RAMs, so that an odd bin can read both of its neighbours in one clock.
   logic [SUM_WIDTH-1:0] old_sum, new_sum, lower_sum, upper_sum;
-  logic [RAM_WIDTH-1:0] even_read, odd_read, upper_read, sum_word;
+  logic [RAM_WIDTH-1:0] sum_word;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [RAM_WIDTH-1:0] even_read, odd_read, upper_read;
+  // verilator lint_on UNUSEDSIGNAL
   logic [BIN_WIDTH-1:0] bin, take_bin;
   logic [RAM_ADDR_WIDTH-1:0] take_half, take_upper_half, half;
   logic take_odd, odd_bin;

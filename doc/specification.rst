@@ -540,7 +540,7 @@ and the power sum is E = sum over k of T_k. Both stay below 2^25, and E is
 close to the sum of I^2 + Q^2 over the blocks of the run, each block weighted
 down by 7/8 for every later block.
 
-The engine decides on the sums after every block b from block 3 on. The
+The engine decides on the sums after every block b from block 4 on. The
 decision clock of block b is the clock in which record d = w + 67b + 160 enters
 notch 1, and the decision is made when the run still holds at record d - 1.
 The decision takes the pair sums U_k = T_k + T_((k+1) mod 64). Let k* be the
@@ -619,7 +619,7 @@ freeze high from a detection until the end of the reception, and a
 reacquisition lowers it again. The notches therefore behave as follows.
 
 - During acquisition they search, find and follow tones freely. A tone that
-  dominates the input from the enable on is tracked by notch 0 from record 441,
+  dominates the input from the enable on is tracked by notch 0 from record 508,
   and the estimate settles within about 2^mu clocks. A second tone is searched
   for by notch 1 once notch 0 has tracked for 256 clocks.
 - During the coherent accumulation of the channel estimate, the sequence and
@@ -663,16 +663,14 @@ NOTCH_STATUS reports for each notch whether it tracks (FOUND) and the upper 16
 bits of F (FREQUENCY), which is the tone frequency in 2^-16 of the sample rate,
 signed. A tuning notch reports FOUND low and the frequency of its bin.
 
-The statistic 256 U_k* / E was measured with this fixed-point rule on random
-draws of 40 blocks each, at every decision from block 5 on. Noiseless pulse
-trains of a maximal-length preamble through two paths (the first path 0 to
-6 dB down and 1 to 4 samples earlier, random phases, peaks of 50 to 100)
-stayed below 0.25 (64) in 5,250 decisions each for L = 31, 63 and 127. The
-first decisions of a run hold fewer blocks, so they were measured apart with a
-floating-point transform on 400 such draws for each L. Blocks 3 and 4 stayed
-below 0.29 (74), the same as the later blocks of that measurement, while
-block 2 reached 0.30 (78), which is why no decision is made before block 3.
-White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power,
+The statistic 256 U_k* / E was measured with this fixed-point rule on 150
+random draws of 40 blocks for each L = 31, 63 and 127, at every block from
+block 3 on (5,550 decisions for each L). The draws are noiseless pulse trains
+of a maximal-length preamble through two paths (the first path 0 to 6 dB down
+and 1 to 4 samples earlier, random phases, peaks of 50 to 100). From block 4
+on the statistic stayed at or below 75 (0.29, L = 63), so the margin under
+the reset NOTCH_FIND is 5 (0.02). Block 3 reached 78 (L = 127), which is why
+no decision is made before block 4. White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power,
 so two equal tones 20 dB above white noise give 0.40 to 0.99 (0.49 at +0.11
 and -0.14 of the sample rate), and one tone 3 dB above white noise gives at
 least 0.35. The reset NOTCH_FIND is 80 (0.31), so a tone is found when it holds

@@ -37,7 +37,7 @@ package mnr_rx_notch_pkg;
   localparam int NOTCH_BLOCK_RECORDS = 22;
   localparam int NOTCH_BLOCK_SPACING = 67;
   localparam int NOTCH_LEAK_SHIFT = 3;
-  localparam int NOTCH_DECIDE_BLOCK = 3;
+  localparam int NOTCH_DECIDE_BLOCK = 4;
   localparam int NOTCH_DECIDE_OFFSET = 26;
   localparam int NOTCH_SEARCH_POWER_MIN = 2048;
   localparam int NOTCH_BIN_POWER_WIDTH = 25;

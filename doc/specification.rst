@@ -668,9 +668,10 @@ random draws of 40 blocks for each L = 31, 63 and 127, at every block from
 block 3 on (5,550 decisions for each L). The draws are noiseless pulse trains
 of a maximal-length preamble through two paths (the first path 0 to 6 dB down
 and 1 to 4 samples earlier, random phases, peaks of 50 to 100). From block 4
-on the statistic stayed at or below 75 (0.29, L = 63), so the margin under
-the reset NOTCH_FIND is 5 (0.02). Block 3 reached 78 (L = 127), which is why
-no decision is made before block 4. White noise gives 0.04 to 0.07. One tone gives 0.81 to 1.0 of its share of the power,
+on the statistic reached at most 75.4 (0.29, L = 63), so the margin under
+the reset NOTCH_FIND is 4.6 (0.018). Block 3 reached 78.4 (L = 127), which is
+why no decision is made before block 4. White noise gives 0.04 to 0.07. One
+tone gives 0.81 to 1.0 of its share of the power,
 so two equal tones 20 dB above white noise give 0.40 to 0.99 (0.49 at +0.11
 and -0.14 of the sample rate), and one tone 3 dB above white noise gives at
 least 0.35. The reset NOTCH_FIND is 80 (0.31), so a tone is found when it holds

@@ -12,17 +12,17 @@ cascade per antenna, after requantization, together with one search engine
 that finds tones for both.
 
 The search engine takes a block of 64 samples every 67 records from the input
-of the second notch. It transforms each block with a 64-point FFT, adds the
-bin powers into leaky sums that lose 1/8 per block, and after every block from
-the sixth on compares the largest pair of adjacent bins with the total power. A tone puts 0.81 to 1.0 of its power into one pair,
-while a pulse train spreads its power over the band, so the rule tells a tone
-from a clean frame even when two tones share the input. The engine serves the
-first notch while that one searches. Once the first notch has tracked for 512
-clocks, the engine serves the second, which then sees the input with the first
-tone removed.
+of the second notch. It transforms each block with a 64-point FFT, adds the bin
+powers into leaky sums that lose 1/8 per block, and after every block from the
+fifth on compares the largest pair of adjacent bins with the total power. A
+tone puts 0.81 to 1.0 of its power into one pair, while a pulse train spreads
+its power over the band, so the rule tells a tone from a clean frame even when
+two tones share the input. The engine serves the first notch while that one
+searches. Once the first notch has tracked for 256 clocks, the engine serves
+the second, which then sees the input with the first tone removed.
 
 When the engine finds a tone, the notch that it served tunes. Its NCO jumps to
-the bin frequency, and for 64 records the notch sums its own mixed lanes in
+the bin frequency, and for 32 records the notch sums its own mixed lanes in
 groups of 8 records. The angle of the lag product of successive group sums
 gives the offset from the bin, which the notch adds before it starts to track.
 While it tracks, the phase advance of the estimate steers the NCO, so the notch
@@ -230,32 +230,33 @@ specification. A run starts at record w and takes block b from record w + 67b.
      - The NCO of the clock in which the record enters
    * - Step of record k in use
      - From record k + 10
-   * - Decision on block b (from block 5 on)
+   * - Decision on block b (from block 4 on)
      - The clock in which record d = w + 67b + 160 enters the second notch
    * - First tuning record j
      - d + 8 for the first notch, d + 1 for the second
    * - Tuning groups
-     - Records j to j + 63, eight groups of 8
+     - Records j to j + 31, four groups of 8
    * - Tracking from
-     - Record j + 104
+     - Record j + 72
    * - Lose decided on the window closing at record k
      - From record k + 15
    * - Settling after a find under freeze (NOTCH_SETTLE_RECORDS)
-     - Records j + 104 to j + 1127
+     - Records j + 72 to j + 1095
    * - Restart request after a find under freeze
-     - In the clock of record j + 1128
+     - In the clock of record j + 1096
    * - First notch tracking a tone present from the enable
-     - Record 607
+     - Record 508
 
 The last output of block b leaves the transform at offset 10 of block b + 2,
 its bin sum is written at offset 12, the pair search closes at offset 13, the
 threshold is formed at offsets 14 to 21 and the tone register is set at offset
 22, four clocks before the decision clock at offset 26. A strong tone that
 starts during a run is found at the decision of the first block that holds it,
-about 300 records after it starts. In the tuning notch the lag of the last
-group is complete 9 clocks after record j + 63, the CORDIC (receive control
-guide, Shared CORDIC) returns the angle 20 clocks later, and the scaled
-frequency is ready 32 clocks after record j + 63, 8 clocks before the load.
+and it is tracked up to about 310 records after it starts. In the tuning notch
+the lag of the last group is complete 9 clocks after record j + 31, the CORDIC
+(receive control guide, Shared CORDIC) returns the angle 20 clocks later, and
+the scaled frequency is ready 32 clocks after record j + 31, 8 clocks before
+the load.
 
 Find under freeze
 -----------------
@@ -382,18 +383,20 @@ Known limits
   between two bins and 0.31 for one on a bin, other tones included, so a tone
   more than about 2 dB below the rest of the input is not found until a
   stronger one is removed.
-- Noiseless two-path pulse trains reached 0.25 of the power in one bin pair in
-  the draws that set the level, against a find level of 0.31. A channel with
-  a stronger comb than those draws, or a code with long runs of equal chips,
-  has less margin.
-- The first find takes 607 records from the enable, against 290 for the
-  former lag rule, because no decision is made before the sixth block of a
+- Noiseless two-path pulse trains reached 75.4/256 (0.29) of the power in one
+  bin pair in the draws of the specification's measurement, against a find
+  level of 80/256. A channel with a stronger comb than those draws, or a code
+  with long runs of equal chips, has less margin. Decisions before block 4 of
+  a run would have even less, so none is made.
+- The first find takes 508 records from the enable, against 290 for the
+  former lag rule, because no decision is made before the fifth block of a
   run.
-- A strong tone that starts during a run passes unchanged for about 300
+- A strong tone that starts during a run passes unchanged for up to about 310
   records (to the decision of the first block that holds it, then 8 records
-  and the 104 of the tuning). In the top-level line notch_late_settle, the
-  frames taken while a tone from symbol 58 of the preamble passed lead to a
-  delimiter confirmed 7 symbols early.
+  and the 72 of the tuning), and the delimiter decisions of those frames see
+  it. In the top-level line notch_late_settle the tone passes for about 280
+  records and the true delimiter is confirmed. How much longer it can pass
+  before a delimiter is confirmed early was not measured.
 - While notch 1 tracks a tone and notch 0 searches again after a loss, the
   engine sees the input of notch 0, which still holds the tone of notch 1, and
   can give notch 0 the same tone.

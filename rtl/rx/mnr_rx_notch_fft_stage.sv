@@ -28,6 +28,7 @@ module mnr_rx_notch_fft_stage
   localparam int ROUND_SHIFT = NOTCH_TABLE_WIDTH - 1;
   localparam int INDEX_SHIFT = STAGE + 3;
   localparam int RAM_HALF_MIN = 16;
+  localparam int EIGHTH_STAGE = 3;
 
   localparam logic signed [PRODUCT_WIDTH-1:0] ROUND = PRODUCT_WIDTH'(1) <<< (ROUND_SHIFT - 1);
 
@@ -123,30 +124,88 @@ module mnr_rx_notch_fft_stage
   // Register the butterfly output with its twiddle
   // Sums take the phasor of index 0, which halves them with the same rounding as the differences.
   wide_iq_t value_q;
-  mnr_notch_phasor_t twiddle_q;
+  // The late stages read only the eighth-turn bits of the index.
+  // verilator lint_off UNUSEDSIGNAL
   logic [NOTCH_TABLE_INDEX_WIDTH-1:0] twiddle_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [PRODUCT_WIDTH-1:0] rotated_i, rotated_q;
 
   assign twiddle_index = second_half ? '0 :
       NOTCH_TABLE_INDEX_WIDTH'(NOTCH_TABLE_INDEX_WIDTH'(count_q) << INDEX_SHIFT);
 
   always_ff @(posedge clk) begin
     if (fft_stage_advance) begin
-      value_q   <= butterfly;
-      twiddle_q <= notch_phasor(twiddle_index);
+      value_q <= butterfly;
     end
   end
 
-  // Rotate, round and drop the guard bit
+  // Rotate by a table phasor in the early stages
+  if (STAGE < EIGHTH_STAGE) begin : g_table
+    mnr_notch_phasor_t twiddle_q;
+
+    always_ff @(posedge clk) begin
+      if (fft_stage_advance) begin
+        twiddle_q <= notch_phasor(twiddle_index);
+      end
+    end
+
+    assign rotated_i = PRODUCT_WIDTH'(value_q.i) * PRODUCT_WIDTH'(twiddle_q.cos) +
+        PRODUCT_WIDTH'(value_q.q) * PRODUCT_WIDTH'(twiddle_q.sin);
+    assign rotated_q = PRODUCT_WIDTH'(value_q.q) * PRODUCT_WIDTH'(twiddle_q.cos) -
+        PRODUCT_WIDTH'(value_q.i) * PRODUCT_WIDTH'(twiddle_q.sin);
+  end else begin : g_eighth
+    // Rotate by eighth turns with constant products in the late stages
+    // The table holds 64 and 45 (64 cos 45 degrees rounded) there, so the products below equal
+    // the table products bit for bit.
+    localparam int EIGHTH_SCALE = 45;
+    localparam int TURN_SHIFT = NOTCH_TABLE_INDEX_WIDTH - 3;
+    localparam int UNIT_SHIFT = NOTCH_TABLE_WIDTH - 2;
+
+    logic [1:0] eighth_q;
+    logic signed [PRODUCT_WIDTH-1:0] in_phase, quadrature, phase_sum, phase_difference;
+    logic signed [PRODUCT_WIDTH-1:0] scaled_sum, scaled_difference;
+
+    always_ff @(posedge clk) begin
+      if (fft_stage_advance) begin
+        eighth_q <= twiddle_index[TURN_SHIFT+:2];
+      end
+    end
+
+    assign in_phase = PRODUCT_WIDTH'(value_q.i);
+    assign quadrature = PRODUCT_WIDTH'(value_q.q);
+    assign phase_sum = in_phase + quadrature;
+    assign phase_difference = quadrature - in_phase;
+    assign scaled_sum = phase_sum * PRODUCT_WIDTH'(EIGHTH_SCALE);
+    assign scaled_difference = phase_difference * PRODUCT_WIDTH'(EIGHTH_SCALE);
+
+    always_comb begin
+      unique case (eighth_q)
+        2'd0: begin
+          rotated_i = in_phase <<< UNIT_SHIFT;
+          rotated_q = quadrature <<< UNIT_SHIFT;
+        end
+        2'd1: begin
+          rotated_i = scaled_sum;
+          rotated_q = scaled_difference;
+        end
+        2'd2: begin
+          rotated_i = quadrature <<< UNIT_SHIFT;
+          rotated_q = -(in_phase <<< UNIT_SHIFT);
+        end
+        default: begin
+          rotated_i = scaled_difference;
+          rotated_q = -scaled_sum;
+        end
+      endcase
+    end
+  end
+
+  // Round and drop the guard bit
   // The components stay within +/-1,500, so the rounded result fits the word.
-  logic signed [PRODUCT_WIDTH-1:0] rotated_i, rotated_q;
   // verilator lint_off UNUSEDSIGNAL
   logic signed [PRODUCT_WIDTH-1:0] rounded_i, rounded_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign rotated_i = PRODUCT_WIDTH'(value_q.i) * PRODUCT_WIDTH'(twiddle_q.cos) +
-      PRODUCT_WIDTH'(value_q.q) * PRODUCT_WIDTH'(twiddle_q.sin);
-  assign rotated_q = PRODUCT_WIDTH'(value_q.q) * PRODUCT_WIDTH'(twiddle_q.cos) -
-      PRODUCT_WIDTH'(value_q.i) * PRODUCT_WIDTH'(twiddle_q.sin);
   assign rounded_i = (rotated_i + ROUND) >>> ROUND_SHIFT;
   assign rounded_q = (rotated_q + ROUND) >>> ROUND_SHIFT;
 

@@ -360,8 +360,11 @@ Weaknesses
    * - A tone is found when its pair of FFT bins holds NOTCH_FIND / 256 of
        the power (0.31 at reset), so a tone more than about 2 dB below the
        rest of the input, other tones included, waits until a stronger one
-       is removed. Noiseless two-path pulse trains reached 0.25 in the draws
-       that set the level, so a stronger comb has less margin. A DC offset
+       is removed. Noiseless two-path pulse trains reached 0.29 (75.4/256)
+       in the draws that set the level, so a stronger comb has less margin.
+       A tone that starts during a run passes unnotched for up to about 310
+       records, and how much of that the delimiter tolerates was not
+       measured. A DC offset
        not yet removed can be found as a tone in bin 0. Notch 0 that searches
        again while notch 1 tracks sees the tone of notch 1 and can take it
        too. The settle count of 1,024 records was run only at NOTCH_MU 6.

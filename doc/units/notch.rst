@@ -56,10 +56,13 @@ Structure
        and lose test, settling count and restart request
    * - mnr_rx_notch_search
      - Block capture, runs and their schedule, leaky bin sums, the pair
-       search and the decision
+       search and the decision, with the capture buffer and the bin sums in
+       five register-file RAMs (mnr_ram_1r1w, 32 words of 46 bits)
    * - mnr_rx_notch_fft, mnr_rx_notch_fft_stage
      - Single-path delay-feedback FFT, one butterfly and one rotation per stage
-       and clock, fed one sample per clock
+       and clock, fed one sample per clock. The delay lines of stages 0 and 1
+       are register-file RAMs, and stages 3 to 5 rotate by eighth turns with
+       constant products
    * - mnr_rx_notch_pkg
      - Widths, the state type, the configuration struct mnr_notch_cfg_t, the
        phasor lookup and the timing constants
@@ -79,9 +82,14 @@ captured, and its outputs leave while the next two blocks are fed. The bins
 leave in bit-reversed order, so the even bins of a block are final before the
 odd ones. The engine updates each bin sum in place, and every odd bin reads its
 two even neighbours and closes the pairs on both sides, which finds the largest
-pair without a scan. The decision comes once per block, so the engine shares
-one butterfly per stage and a shift-and-add for the threshold instead of
-holding a multiplier per term.
+pair without a scan. The even sums are written to two RAMs, so that an odd bin
+reads both neighbours in one clock, and the odd sums to a third. Each RAM read
+is issued in the clock in which the transform output is taken, one clock ahead
+of its use. The capture buffer keeps lanes 0 and 1 of a record in one RAM and
+lane 2 in another, and lane 0 of the first record of a block is also held in
+flops, because its RAM read is issued in the clock in which it is written. The
+decision comes once per block, so the engine shares one butterfly per stage and
+a shift-and-add for the threshold instead of holding a multiplier per term.
 
 Ports
 -----
@@ -315,27 +323,27 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - One tone at 0.3, 1.5, -2.5 and 3.0 rad/sample, 25, 30 and 35 dB above
        the noise
      - 30 dB depth, found within 1,200 clocks
-     - Depth 42.3 to 42.8 dB, found after 607 clocks
+     - Depth 42.4 to 42.7 dB, found after 508 clocks
    * - Tone alone (amplitude 60), depth of the fixed-point output
      - 30 dB
-     - 37.8 to 38.1 dB
+     - 37.9 to 38.1 dB
    * - Wideband loss while tracking, correlation of the notched noise with
        the noise
      - Below 0.2 dB
      - 0.133 to 0.145 dB
    * - Tone drifting from 0.5 to 0.52 rad/sample in 20,000 clocks
      - 30 dB
-     - 40.7 to 41.2 dB
+     - 40.8 to 41.1 dB
    * - Tone switched on at clock 6,000
      - 30 dB, found within 1,200 clocks
-     - Found at clock 6,302, 42.6 dB
+     - Found at clock 6,270, 42.6 to 42.7 dB
    * - Tones at 0.8 and -1.7 rad/sample, 30 and 18 dB above the noise
      - 30 dB each, one per notch
-     - Found at 607 and 1,719, 42.3 to 42.8 dB and 38.6 to 39.0 dB
+     - Found at 508 and 1,265, 42.4 to 42.8 dB and 38.3 to 39.0 dB
    * - Two equal tones at +0.11 and -0.14 of the sample rate, 30 dB above the
        noise
      - Both found, one per notch, 30 dB each
-     - Found at 607 and 1,719, one per notch, 37.7 to 42.1 dB
+     - Found at 508 and 1,265, one per notch, 37.7 to 42.6 dB
    * - White noise, clean shaped pulses every 8 samples, and a noiseless
        L = 31 preamble through two paths 2 samples apart (the earlier at 0.7
        and 0.137 turn)
@@ -348,13 +356,13 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - Tone switched on at clock 3,000 under freeze, 10 dB above the noise
      - Found within 1,200 clocks, one restart request 1,024 records after the
        load, 30 dB after it
-     - Found at clock 3,287, request at clock 4,311, 32.7 to 40.8 dB
+     - Found at clock 3,255, request at clock 4,279, 31.5 to 42.6 dB
    * - Freeze with the tone switched off
      - Frequency held, tone kept, lost after the release
      - Passed
    * - First notch bypassed
      - Second notch takes the tone
-     - Passed, found at 607
+     - Passed, found at 508
    * - Full-scale random input, random valid bits, enable gaps and freeze,
        reset in mid-traffic with the enable in the first clock after it
      - Bit for bit
@@ -367,13 +375,29 @@ Synthesis
 ---------
 
 ``make -C syn synth DESIGN_NAME=mnr_rx_cond`` builds the conditioning unit with
-one notch (its layout size) and the search engine. It synthesizes to 82,631
-cells (10,518.3 um\ :sup:`2`) at the slow corner, against 36,812 cells
-(4,573.7 um\ :sup:`2`) for the lag search it replaces, with 849.0 ps of setup
-slack at the worst path. The search engine takes 41,885 cells, of which FFT
-stages 0 to 4 take 18,523, and the notch with its adaptation takes 33,356 (29,376
-before). The engine is shared by both notches of an antenna, so the design
-holds two engines.
+one notch (its layout size) and the search engine. The results at the slow
+corner are given below. The areas include the seven register-file macros of
+the engine (82.4 um\ :sup:`2` each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Area
+     - Worst setup slack
+   * - mnr_rx_cond
+     - 59,733
+     - 7,966.2 um\ :sup:`2`
+     - 886.7 ps
+   * - mnr_rx_notch_search (``DESIGN_NAME=mnr_rx_notch_search``)
+     - 18,865
+     - 2,902.9 um\ :sup:`2`
+     - 981.6 ps
+
+Inside mnr_rx_cond the engine takes 19,108 cells, of which the FFT stages take
+13,077, and the notch with its adaptation takes 33,067. The engine is shared by
+both notches of an antenna, so the design holds two engines.
 
 Known limits
 ------------

@@ -20,7 +20,13 @@ module mnr_rx_notch_search_chk
     input logic [NOTCH_BIN_POWER_WIDTH-1:0] new_sum,
     input logic                             pair_valid_q,
     input logic                             pair_last_q,
-    input logic [                      1:0] search_pair_find_q
+    input logic [                      1:0] search_pair_find_q,
+    input logic                             take,
+    input logic                             take_odd,
+    input logic [                      4:0] take_half,
+    input logic [                      4:0] take_upper_half,
+    input logic                             odd_bin,
+    input logic [                      4:0] half
 );
 
   localparam int SUM_WIDTH = NOTCH_BIN_POWER_WIDTH;
@@ -71,6 +77,24 @@ module mnr_rx_notch_search_chk
   assert property (power_valid_q |-> !bin_total[SUM_WIDTH] && !window_total[SUM_WIDTH])
   else $error("notch search bin sum or window power wrapped");
 
+  // A bin sum RAM is never read at the address that it writes in the same clock
+  logic even_write, odd_write;
+
+  assign even_write = power_valid_q && !odd_bin;
+  assign odd_write  = power_valid_q && odd_bin;
+
+  even_read_apart :
+  assert property (take && even_write |-> take_half != half)
+  else $error("notch search read even bin sum %0d in the clock that writes it", half);
+
+  upper_read_apart :
+  assert property (take && take_odd && even_write |-> take_upper_half != half)
+  else $error("notch search read even bin sum %0d in the clock that writes it", half);
+
+  odd_read_apart :
+  assert property (take && take_odd && odd_write |-> take_half != half)
+  else $error("notch search read odd bin sum %0d in the clock that writes it", half);
+
   // Cover a find and a dropped run
   c_find :
   cover property (search_pair_find_q != '0);
@@ -97,5 +121,11 @@ bind mnr_rx_notch_search mnr_rx_notch_search_chk u_notch_search_chk (
     .new_sum              (new_sum),
     .pair_valid_q         (pair_valid_q),
     .pair_last_q          (pair_last_q),
-    .search_pair_find_q   (search_pair_find_q)
+    .search_pair_find_q   (search_pair_find_q),
+    .take                 (take),
+    .take_odd             (take_odd),
+    .take_half            (take_half),
+    .take_upper_half      (take_upper_half),
+    .odd_bin              (odd_bin),
+    .half                 (half)
 );

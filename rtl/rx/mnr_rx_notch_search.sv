@@ -146,7 +146,6 @@ module mnr_rx_notch_search
   );
 
   // Step through the words of the block, one per clock from the first record
-
   assign read_first   = start || offset_q == '0;
   assign read_address = read_first ? '0 : read_record_q;
 

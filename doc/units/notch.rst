@@ -12,17 +12,17 @@ cascade per antenna, after requantization, together with one search engine
 that finds tones for both.
 
 The search engine takes a block of 64 samples every 67 records from the input
-of the second notch. It transforms each block with a 64-point FFT, adds the
-bin powers into leaky sums that lose 1/8 per block, and after every block from
-the sixth on compares the largest pair of adjacent bins with the total power. A tone puts 0.81 to 1.0 of its power into one pair,
-while a pulse train spreads its power over the band, so the rule tells a tone
-from a clean frame even when two tones share the input. The engine serves the
-first notch while that one searches. Once the first notch has tracked for 512
-clocks, the engine serves the second, which then sees the input with the first
-tone removed.
+of the second notch. It transforms each block with a 64-point FFT, adds the bin
+powers into leaky sums that lose 1/8 per block, and after every block from the
+fifth on compares the largest pair of adjacent bins with the total power. A
+tone puts 0.81 to 1.0 of its power into one pair, while a pulse train spreads
+its power over the band, so the rule tells a tone from a clean frame even when
+two tones share the input. The engine serves the first notch while that one
+searches. Once the first notch has tracked for 256 clocks, the engine serves
+the second, which then sees the input with the first tone removed.
 
 When the engine finds a tone, the notch that it served tunes. Its NCO jumps to
-the bin frequency, and for 64 records the notch sums its own mixed lanes in
+the bin frequency, and for 32 records the notch sums its own mixed lanes in
 groups of 8 records. The angle of the lag product of successive group sums
 gives the offset from the bin, which the notch adds before it starts to track.
 While it tracks, the phase advance of the estimate steers the NCO, so the notch
@@ -56,10 +56,13 @@ Structure
        and lose test, settling count and restart request
    * - mnr_rx_notch_search
      - Block capture, runs and their schedule, leaky bin sums, the pair
-       search and the decision
+       search and the decision, with the capture buffer and the bin sums in
+       five register-file RAMs (mnr_ram_1r1w, 32 words of 46 bits)
    * - mnr_rx_notch_fft, mnr_rx_notch_fft_stage
      - Single-path delay-feedback FFT, one butterfly and one rotation per stage
-       and clock, fed one sample per clock
+       and clock, fed one sample per clock. The delay lines of stages 0 and 1
+       are register-file RAMs, and stages 3 to 5 rotate by eighth turns with
+       constant products
    * - mnr_rx_notch_pkg
      - Widths, the state type, the configuration struct mnr_notch_cfg_t, the
        phasor lookup and the timing constants
@@ -79,9 +82,14 @@ captured, and its outputs leave while the next two blocks are fed. The bins
 leave in bit-reversed order, so the even bins of a block are final before the
 odd ones. The engine updates each bin sum in place, and every odd bin reads its
 two even neighbours and closes the pairs on both sides, which finds the largest
-pair without a scan. The decision comes once per block, so the engine shares
-one butterfly per stage and a shift-and-add for the threshold instead of
-holding a multiplier per term.
+pair without a scan. The even sums are written to two RAMs, so that an odd bin
+reads both neighbours in one clock, and the odd sums to a third. Each RAM read
+is issued in the clock in which the transform output is taken, one clock ahead
+of its use. The capture buffer keeps lanes 0 and 1 of a record in one RAM and
+lane 2 in another, and lane 0 of the first record of a block is also held in
+flops, because its RAM read is issued in the clock in which it is written. The
+decision comes once per block, so the engine shares one butterfly per stage and
+a shift-and-add for the threshold instead of holding a multiplier per term.
 
 Ports
 -----
@@ -230,32 +238,33 @@ specification. A run starts at record w and takes block b from record w + 67b.
      - The NCO of the clock in which the record enters
    * - Step of record k in use
      - From record k + 10
-   * - Decision on block b (from block 5 on)
+   * - Decision on block b (from block 4 on)
      - The clock in which record d = w + 67b + 160 enters the second notch
    * - First tuning record j
      - d + 8 for the first notch, d + 1 for the second
    * - Tuning groups
-     - Records j to j + 63, eight groups of 8
+     - Records j to j + 31, four groups of 8
    * - Tracking from
-     - Record j + 104
+     - Record j + 72
    * - Lose decided on the window closing at record k
      - From record k + 15
    * - Settling after a find under freeze (NOTCH_SETTLE_RECORDS)
-     - Records j + 104 to j + 1127
+     - Records j + 72 to j + 1095
    * - Restart request after a find under freeze
-     - In the clock of record j + 1128
+     - In the clock of record j + 1096
    * - First notch tracking a tone present from the enable
-     - Record 607
+     - Record 508
 
 The last output of block b leaves the transform at offset 10 of block b + 2,
 its bin sum is written at offset 12, the pair search closes at offset 13, the
 threshold is formed at offsets 14 to 21 and the tone register is set at offset
 22, four clocks before the decision clock at offset 26. A strong tone that
 starts during a run is found at the decision of the first block that holds it,
-about 300 records after it starts. In the tuning notch the lag of the last
-group is complete 9 clocks after record j + 63, the CORDIC (receive control
-guide, Shared CORDIC) returns the angle 20 clocks later, and the scaled
-frequency is ready 32 clocks after record j + 63, 8 clocks before the load.
+and it is tracked up to about 310 records after it starts. In the tuning notch
+the lag of the last group is complete 9 clocks after record j + 31, the CORDIC
+(receive control guide, Shared CORDIC) returns the angle 20 clocks later, and
+the scaled frequency is ready 32 clocks after record j + 31, 8 clocks before
+the load.
 
 Find under freeze
 -----------------
@@ -314,27 +323,27 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - One tone at 0.3, 1.5, -2.5 and 3.0 rad/sample, 25, 30 and 35 dB above
        the noise
      - 30 dB depth, found within 1,200 clocks
-     - Depth 42.3 to 42.8 dB, found after 607 clocks
+     - Depth 42.4 to 42.7 dB, found after 508 clocks
    * - Tone alone (amplitude 60), depth of the fixed-point output
      - 30 dB
-     - 37.8 to 38.1 dB
+     - 37.9 to 38.1 dB
    * - Wideband loss while tracking, correlation of the notched noise with
        the noise
      - Below 0.2 dB
      - 0.133 to 0.145 dB
    * - Tone drifting from 0.5 to 0.52 rad/sample in 20,000 clocks
      - 30 dB
-     - 40.7 to 41.2 dB
+     - 40.8 to 41.1 dB
    * - Tone switched on at clock 6,000
      - 30 dB, found within 1,200 clocks
-     - Found at clock 6,302, 42.6 dB
+     - Found at clock 6,270, 42.6 to 42.7 dB
    * - Tones at 0.8 and -1.7 rad/sample, 30 and 18 dB above the noise
      - 30 dB each, one per notch
-     - Found at 607 and 1,719, 42.3 to 42.8 dB and 38.6 to 39.0 dB
+     - Found at 508 and 1,265, 42.4 to 42.8 dB and 38.3 to 39.0 dB
    * - Two equal tones at +0.11 and -0.14 of the sample rate, 30 dB above the
        noise
      - Both found, one per notch, 30 dB each
-     - Found at 607 and 1,719, one per notch, 37.7 to 42.1 dB
+     - Found at 508 and 1,265, one per notch, 37.7 to 42.6 dB
    * - White noise, clean shaped pulses every 8 samples, and a noiseless
        L = 31 preamble through two paths 2 samples apart (the earlier at 0.7
        and 0.137 turn)
@@ -347,13 +356,13 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - Tone switched on at clock 3,000 under freeze, 10 dB above the noise
      - Found within 1,200 clocks, one restart request 1,024 records after the
        load, 30 dB after it
-     - Found at clock 3,287, request at clock 4,311, 32.7 to 40.8 dB
+     - Found at clock 3,255, request at clock 4,279, 31.5 to 42.6 dB
    * - Freeze with the tone switched off
      - Frequency held, tone kept, lost after the release
      - Passed
    * - First notch bypassed
      - Second notch takes the tone
-     - Passed, found at 607
+     - Passed, found at 508
    * - Full-scale random input, random valid bits, enable gaps and freeze,
        reset in mid-traffic with the enable in the first clock after it
      - Bit for bit
@@ -366,13 +375,29 @@ Synthesis
 ---------
 
 ``make -C syn synth DESIGN_NAME=mnr_rx_cond`` builds the conditioning unit with
-one notch (its layout size) and the search engine. It synthesizes to 82,631
-cells (10,518.3 um\ :sup:`2`) at the slow corner, against 36,812 cells
-(4,573.7 um\ :sup:`2`) for the lag search it replaces, with 849.0 ps of setup
-slack at the worst path. The search engine takes 41,885 cells, of which FFT
-stages 0 to 4 take 18,523, and the notch with its adaptation takes 33,356 (29,376
-before). The engine is shared by both notches of an antenna, so the design
-holds two engines.
+one notch (its layout size) and the search engine. The results at the slow
+corner are given below. The areas include the seven register-file macros of
+the engine (82.4 um\ :sup:`2` each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Area
+     - Worst setup slack
+   * - mnr_rx_cond
+     - 59,733
+     - 7,966.2 um\ :sup:`2`
+     - 886.7 ps
+   * - mnr_rx_notch_search (``DESIGN_NAME=mnr_rx_notch_search``)
+     - 18,865
+     - 2,902.9 um\ :sup:`2`
+     - 981.6 ps
+
+Inside mnr_rx_cond the engine takes 19,108 cells, of which the FFT stages take
+13,077, and the notch with its adaptation takes 33,067. The engine is shared by
+both notches of an antenna, so the design holds two engines.
 
 Known limits
 ------------
@@ -382,18 +407,20 @@ Known limits
   between two bins and 0.31 for one on a bin, other tones included, so a tone
   more than about 2 dB below the rest of the input is not found until a
   stronger one is removed.
-- Noiseless two-path pulse trains reached 0.25 of the power in one bin pair in
-  the draws that set the level, against a find level of 0.31. A channel with
-  a stronger comb than those draws, or a code with long runs of equal chips,
-  has less margin.
-- The first find takes 607 records from the enable, against 290 for the
-  former lag rule, because no decision is made before the sixth block of a
+- Noiseless two-path pulse trains reached 75.4/256 (0.29) of the power in one
+  bin pair in the draws of the specification's measurement, against a find
+  level of 80/256. A channel with a stronger comb than those draws, or a code
+  with long runs of equal chips, has less margin. Decisions before block 4 of
+  a run would have even less, so none is made.
+- The first find takes 508 records from the enable, against 290 for the
+  former lag rule, because no decision is made before the fifth block of a
   run.
-- A strong tone that starts during a run passes unchanged for about 300
+- A strong tone that starts during a run passes unchanged for up to about 310
   records (to the decision of the first block that holds it, then 8 records
-  and the 104 of the tuning). In the top-level line notch_late_settle, the
-  frames taken while a tone from symbol 58 of the preamble passed lead to a
-  delimiter confirmed 7 symbols early.
+  and the 72 of the tuning), and the delimiter decisions of those frames see
+  it. In the top-level line notch_late_settle the tone passes for about 280
+  records and the true delimiter is confirmed. How much longer it can pass
+  before a delimiter is confirmed early was not measured.
 - While notch 1 tracks a tone and notch 0 searches again after a loss, the
   engine sees the input of notch 0, which still holds the tone of notch 1, and
   can give notch 0 the same tone.

@@ -10,7 +10,8 @@ UNITS ?= mnr_rx_corr mnr_rx_engine mnr_rx_front mnr_tx mnr_sequencer mnr_dma
 # The full design is far past 40,000 cells, so every unit is laid out as its
 # own top. The units that change least come first.
 PNR_UNITS ?= mnr_tx mnr_sequencer mnr_dma mnr_regs mnr_sts_keystream \
-  mnr_rx_payload mnr_rx_corr mnr_rx_engine mnr_rx_notch mnr_rx_cond mnr_rx_derot \
+  mnr_rx_payload mnr_rx_corr mnr_rx_engine mnr_rx_notch mnr_rx_notch_search \
+  mnr_rx_cond mnr_rx_derot \
   mnr_rx_label mnr_rx_sts mnr_rx_sts_check mnr_rx_sts_place mnr_rx_agc \
   mnr_rx_ctrl mnr_rx_dump mnr_rf_ctrl mnr_timebase mnr_sts_owner \
   mnr_reset_sync mnr_rx_acq mnr_rx_header mnr_rx_delim mnr_rx_track mnr_rx_fp

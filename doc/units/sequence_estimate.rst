@@ -60,7 +60,9 @@ first in time), decodes pulse and tap from the position and picks the
 polarity. Two polarity bits are held, for the current and the next pulse, so a
 clock that crosses a pulse boundary finds both. The keystream generator
 computes each AES block while the previous one is used, so the bits are
-always there before their samples.
+always there before their samples. The request for the next bit
+(place_sts_ready) is low in every clock in which ctl_place_abort is high,
+because the receiver owns the keystream only while its enable is high.
 
 Each accumulator works in three steps after the placement:
 
@@ -343,9 +345,10 @@ Checks
 
 The checkers mnr_rx_sts_place_chk, mnr_rx_sts_chk and mnr_rx_sts_check_chk
 assert: no label more than one frame ahead, keystream bits taken in pulse
-order and present before their samples, the slots of a clock on distinct
-banks, one window end and one header start per frame, stream reads only while
-the accumulation is idle, taps streamed in order and held until taken,
+order and present before their samples, no keystream request while the
+placement is stopped, the slots of a clock on distinct banks, one window end
+and one header start per frame, stream reads only while the accumulation is
+idle, taps streamed in order and held until taken,
 one-clock records and done pulses, both accumulators in lockstep, the
 reductions within 10 clocks and the passes and decision within 640 clocks.
 An abort or a new start ends each of these obligations early. It empties the
@@ -386,6 +389,10 @@ BUILD_DIR=build/NAME scripts/sim.sh dv/unit/sts_accum.
    * - abort, reset
      - An abort and a reset in mid-sequence, each followed by a frame, the
        second one started in the first clock after the reset
+   * - abort on a keystream request, after the request abort
+     - L = 32, P = 256. An abort in the first clock from clock 700 of the
+       placement in which it requests a keystream bit. The request must be
+       low in that clock. A clean frame follows
    * - abort in the check, abort in a stalled read
      - L = 35, P = 128. An abort 200 clocks after the first pass of the check
        starts, after which no result may come for 700 clocks and the check

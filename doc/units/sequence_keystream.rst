@@ -286,7 +286,7 @@ and mnr_sts_keystream. They assert these rules:
 
 The checker mnr_sts_owner_chk is bound to mnr_top. It asserts that the
 transmitter and the receiver never own the bit port together, that a side
-takes a bit only while it owns the port, and that seq_sts_capture comes with
+asks for and takes a bit only while it owns the port, and that seq_sts_capture comes with
 every transmitter arming, every rise of the receive enable and every receive
 restart (seq_regs_rx_start while the enable stays high) and at no other time,
 never while the transmitter runs. mnr_tx_chk asserts that the

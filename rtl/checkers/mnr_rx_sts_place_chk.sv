@@ -7,10 +7,12 @@ module mnr_rx_sts_place_chk
     input logic clk,
     input logic rst_n,
     input logic start,
+    input logic ctl_place_abort,
     input logic active_q,
     input logic valid_p1,
     input logic [STS_SLOTS-1:0] slot_present,
     input logic [FRAME_WIDTH-1:0] frame_distance[STS_SLOTS],
+    input logic place_sts_ready,
     input logic take,
     input logic [STS_PULSE_COUNT_WIDTH-1:0] sts_place_pulse,
     input logic [STS_PULSE_COUNT_WIDTH-1:0] fetched_q,
@@ -65,6 +67,10 @@ module mnr_rx_sts_place_chk
   a_bit_ready_for_sample :
   assert property (bit_missing == '0);
 
+  // No request once the receive stops
+  a_no_request_at_abort :
+  assert property (ctl_place_abort |-> !place_sts_ready);
+
   // Slots of one clock never share a bank
   a_slots_on_distinct_banks :
   assert property (!bank_clash);
@@ -85,10 +91,12 @@ bind mnr_rx_sts_place mnr_rx_sts_place_chk u_mnr_rx_sts_place_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .start             (start),
+    .ctl_place_abort   (ctl_place_abort),
     .active_q          (active_q),
     .valid_p1          (valid_p1),
     .slot_present      (slot_present),
     .frame_distance    (frame_distance),
+    .place_sts_ready   (place_sts_ready),
     .take              (take),
     .sts_place_pulse   (sts_place_pulse),
     .fetched_q         (fetched_q),

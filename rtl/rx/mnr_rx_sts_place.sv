@@ -257,7 +257,10 @@ module mnr_rx_sts_place
   end
 
   // Keep the polarities of the current and the next pulse
-  assign place_sts_ready = active_q && !bit_valid_q[1] && (fetched_q < pulses_q);
+  // The abort also masks the request combinationally, because active_q falls a
+  // clock after it and the receiver no longer owns the keystream in that clock.
+  assign place_sts_ready = active_q && !ctl_place_abort && !bit_valid_q[1]
+      && (fetched_q < pulses_q);
   assign take = place_sts_ready && sts_place_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -33,6 +33,7 @@ module mnr_sts_accum_tb;
     int invalid_rate;
     int forced_skip_pulse;
     int abort_clock;
+    bit abort_on_request;
     int check_abort_clocks;
     int read_abort_tap;
     int reset_clock;
@@ -435,8 +436,22 @@ module mnr_sts_accum_tb;
       // Preamble result, early or late
       if (clock_index == longint'(fp_clock)) fp_known = 1'b1;
 
+      // Abort in a clock that requests a keystream bit
+      // The request must fall with the abort, because the receiver owns the
+      // keystream only while its enable is high.
+      if (s.abort_on_request && clock_index >= longint'(s.abort_clock) && sts_ready) begin
+        stop = 1'b1;
+        #1;
+        if (sts_ready) error($sformatf("%s: keystream request held in the abort clock", s.name));
+        note($sformatf("%s: aborted while requesting bit %0d", s.name, key_taken));
+        @(negedge clk);
+        stop = 1'b0;
+        aborted = 1;
+        break;
+      end
+
       // Abort or reset in mid-frame
-      if (clock_index == longint'(s.abort_clock)) begin
+      if (!s.abort_on_request && clock_index == longint'(s.abort_clock)) begin
         stop = 1'b1;
         @(negedge clk);
         stop = 1'b0;
@@ -658,6 +673,7 @@ module mnr_sts_accum_tb;
     s.invalid_rate = 0;
     s.forced_skip_pulse = -1;
     s.abort_clock = -1;
+    s.abort_on_request = 0;
     s.check_abort_clocks = -1;
     s.read_abort_tap = -1;
     s.reset_clock = -1;
@@ -818,6 +834,14 @@ module mnr_sts_accum_tb;
     s = plain("after abort", 127, 128);
     s.skip_rate = 10;
     s.forced_skip_pulse = 0;
+    run_frame(s);
+
+    s = plain("abort on a keystream request", 32, 256);
+    s.abort_clock = 700;
+    s.abort_on_request = 1;
+    run_frame(s);
+
+    s = plain("after the request abort", 31, 128);
     run_frame(s);
 
     s = plain("abort in the check", 35, 128);

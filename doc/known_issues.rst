@@ -142,13 +142,6 @@ gives its reason there.
        1/8 turn, which is meant to catch a half-turn step across the
        delimiter. The same frame at -15 dB, where neither limit applies,
        passes.
-   * - abort_sweep +seed=650
-     - An ABORT 719 clocks into the sequence makes rx_ready_owned of
-       mnr_sts_owner_chk fire one clock later, because the receiver's ready
-       is high while it no longer owns the keystream. Seed 678 does the same,
-       and the other 14 sequence aborts of seeds 601 to 680 do not. With the
-       check waived the receive ends with ABORT alone within the bound, and
-       the next receive matches the model.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

@@ -570,12 +570,12 @@ count equal but changes the dump under a clock offset.
        third receive must match the model. The dump area is filled with
        words that no estimate can give before each receive
      - Interface guide, Operations and Requests that meet
-     - Passes on seven lines. Seed 607 aborts the search of the sequence
+     - Passes on all nine lines. Seed 607 aborts the search of the sequence
        check, seed 635 the estimate dump, and in seed 624 RX_DONE is set in
-       the clock before the abort, so the receive completes. Seed 650 fails
-       (expected to fail): an ABORT 719 clocks into the sequence makes
-       rx_ready_owned of mnr_sts_owner_chk fire in the next clock. Of seeds
-       601 to 680, 78 pass, and 650 and 678 fail in this way
+       the clock before the abort, so the receive completes. Seeds 650 and
+       678 write the ABORT 719 and 1,999 clocks into the sequence, so the
+       enable falls in a clock in which the receiver asks for a keystream bit.
+       Seeds 601 to 680 all pass, 16 of them with the abort in the sequence
    * - rx_timeout
      - Silent window of 40 symbols, RX_TIMEOUT counted once, the operation
        ending after the window closes and before the hard deadline

@@ -1129,11 +1129,18 @@ count equal but changes the dump under a clock offset.
        shorter than a find followed by a lose. No reading may show FOUND,
        and the notch model must find nothing either. The frame must be
        received with a good header, RX_TS within 10 cm (21.3 units) of the
-       first path and no counter moving
+       first path and no counter moving. The lines with seeds 98 and 99 play
+       notch_clean_drawn_98.adc and notch_clean_drawn_99.adc, the same frame
+       through two paths that prepare_top.sh draws from the seed (the first
+       path 0 to 6 dB down and 1 to 4 samples ahead of the strongest, every
+       phase and the phase of antenna B drawn). Seed 98 gives a first path
+       5.1 dB down and 3.83 samples ahead, and seed 99 one 3.4 dB down and
+       2.52 samples ahead
      - Specification, Notches (a notch that finds nothing). Requirements,
        multipath figure
-     - Passes. None of the 81 readings shows FOUND, RX_STATUS reads 0x47 and
-       RX_TS equals the truth of the first path
+     - All three lines pass. None of the 81 readings of any line shows FOUND,
+       RX_STATUS reads 0x47, and RX_TS lies 0.0, -0.8 and -0.8 units from
+       the truth of the first path
    * - notch_file with two tones
      - notch_two_equal.adc holds an L = 63 frame (N = 48, no payload) through
        one path of amplitude 0.3 that arrives four symbols after the first

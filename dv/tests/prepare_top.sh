@@ -202,6 +202,24 @@ interference notch_noise.adc --no-frame --snr-db 0 --samples 60000 --seed 76
 stimulus notch_clean_two_path.adc --code-len 31 --pre-symbols 20 --launch 3003 \
   --paths 5.953:-3.098:0.137,8:0:0 --phase-b 0.25 --seed 95
 
+# Clean two-path frames as above with the paths drawn from the seed, the first 0 to 6 dB down
+# and 1 to 4 samples ahead of the strongest, and every phase drawn
+drawn_two_path() {
+  local name=$1 seed=$2 channel
+  read -ra channel <<<"$(python3 -c '
+import sys
+import numpy as np
+rng = np.random.default_rng(int(sys.argv[1]))
+ahead, down = rng.uniform(1.0, 4.0), rng.uniform(0.0, 6.0)
+first, strongest, antenna_b = rng.uniform(size=3)
+print(f"--paths {8 - ahead:.4f}:{-down:.3f}:{first:.4f},8:0:{strongest:.4f} --phase-b {antenna_b:.4f}")
+' "$seed")"
+  echo "[prepare] $name drawn with ${channel[*]}"
+  stimulus "$name" --code-len 31 --pre-symbols 20 --launch 3003 "${channel[@]}" --seed "$seed"
+}
+drawn_two_path notch_clean_drawn_98.adc 98
+drawn_two_path notch_clean_drawn_99.adc 99
+
 # Two tones of amplitude 89 at +0.11 and -0.14 of the sample rate from the receive enable, with
 # noise of 2 per component and an L = 63 frame through one path of 0.3 four symbols in. The two
 # tones together drive the ADC into clipping.

@@ -17,10 +17,10 @@ class mnr_model_notch;
   localparam int TABLE_SIZE = 512;
   localparam int STEP_DELAY = 10;
   localparam int LOSE_DELAY = 15;
-  localparam int TUNE_GROUPS = 8;
+  localparam int TUNE_GROUPS = 4;
   localparam int TUNE_GROUP_RECORDS = 8;
   localparam int TUNE_RECORDS = TUNE_GROUPS * TUNE_GROUP_RECORDS;
-  localparam int TRACK_DELAY = 104;
+  localparam int TRACK_DELAY = 72;
   localparam int SETTLE_RECORDS = 1024;
   localparam int TRACK_WINDOW_RECORDS = 256;
   localparam longint TRACK_POWER_MIN = 3072;
@@ -337,7 +337,7 @@ class mnr_model_notch_search;
   localparam int BINS = 64;
   localparam int BLOCK_STRIDE = 67;
   localparam int BLOCK_RECORDS = 22;
-  localparam int FIRST_DECISION_BLOCK = 5;
+  localparam int FIRST_DECISION_BLOCK = 3;
   localparam int DECISION_DELAY = 160;
   localparam longint POWER_MIN = 2048;
   localparam int NONE = -1;
@@ -491,7 +491,7 @@ endclass
 // that notch 0 gave LATENCY clocks earlier, so run returns the final output of that record.
 class mnr_model_notch_pair;
 
-  localparam int ALLOW_CLOCKS = 512;
+  localparam int ALLOW_CLOCKS = 256;
   localparam int LATENCY = 7;
   localparam int NONE = -1;
 

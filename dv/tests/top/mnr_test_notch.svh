@@ -5,12 +5,12 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam int POLL_CLOCKS = 500;
   localparam int STABLE_RECORDS = 300;
   localparam int BLOCK_CLOCKS = 67;
-  localparam int FIRST_DECISION_CLOCKS = 5 * BLOCK_CLOCKS + 160;
-  localparam int TUNE_CLOCKS = 104;
+  localparam int FIRST_DECISION_CLOCKS = 3 * BLOCK_CLOCKS + 160;
+  localparam int TUNE_CLOCKS = 72;
   localparam int NOTCH_STAGES = 7;
   localparam int FIND_BOUND_CLOCKS =
       FIRST_DECISION_CLOCKS + BLOCK_CLOCKS + NOTCH_STAGES + 1 + TUNE_CLOCKS;
-  localparam int ALLOW_CLOCKS = 512;
+  localparam int ALLOW_CLOCKS = 256;
   localparam int WINDOW_CLOCKS = 256;
   localparam int TIMESTAMP_TOLERANCE = 32;
   localparam int MU_SHIFT = 6;
@@ -629,7 +629,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   endtask
 
   // A strong tone is found at the first decision of a run, or at the decision of the first block
-  // that holds it. The second tone waits for notch 0 to track for 512 clocks, and then for the
+  // that holds it. The second tone waits for notch 0 to track for 256 clocks, and then for the
   // first decision of a run for notch 1 and its tuning.
   function longint find_bound(int order);
     return (order == 0) ? FIND_BOUND_CLOCKS :

@@ -12,9 +12,9 @@ typedef class notch_pair_model;
 class notch_core;
   localparam int STEP_RECORDS = 10;
   localparam int LOSE_RECORDS = 15;
-  localparam int GROUPS = 8;
+  localparam int GROUPS = 4;
   localparam int GROUP_RECORDS = 8;
-  localparam int TRACK_RECORDS = 104;
+  localparam int TRACK_RECORDS = 72;
   localparam int SETTLE_RECORDS = 1024;
   localparam int WINDOW_RECORDS = 256;
   localparam longint WINDOW_POWER_MIN = 3072;
@@ -248,10 +248,10 @@ endclass
 // Both notches, the search engine and the hold count of notch 0
 class notch_pair_model;
   localparam int LATENCY = 7;
-  localparam int HOLD_CLOCKS = 512;
+  localparam int HOLD_CLOCKS = 256;
   localparam int STRIDE = 67;
   localparam int BLOCK_RECORDS = 22;
-  localparam int FIRST_DECISION = 5;
+  localparam int FIRST_DECISION = 3;
   localparam int DECISION_RECORDS = 160;
   localparam longint SEARCH_POWER_MIN = 2048;
 

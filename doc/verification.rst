@@ -1082,11 +1082,11 @@ count equal but changes the dump under a clock offset.
        file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
        figures, and NOTCH_LEVEL holds its reset values (NOTCH_FIND 80,
        NOTCH_LOSE 32). NOTCH_STATUS0 to 3 are read every 500 clocks. Every
-       tone must be found on both antennas within 508 clocks of its start
-       and the poll interval, which is the first decision of a run (361
+       tone must be found on both antennas within 575 clocks of its start
+       and the poll interval, which is the first decision of a run (428
        clocks) plus one block, the hand-over to notch 0 and its tuning. The
        tone found second waits 256 clocks for notch 0 and then the first
-       decision of a run for notch 1 and its tuning (690 clocks more).
+       decision of a run for notch 1 and its tuning (757 clocks more).
        Every tone must be held to the end of the frame, with
        FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
        of the tone. Nothing may be found before a tone starts. Each reading

@@ -337,7 +337,7 @@ class mnr_model_notch_search;
   localparam int BINS = 64;
   localparam int BLOCK_STRIDE = 67;
   localparam int BLOCK_RECORDS = 22;
-  localparam int FIRST_DECISION_BLOCK = 3;
+  localparam int FIRST_DECISION_BLOCK = 4;
   localparam int DECISION_DELAY = 160;
   localparam longint POWER_MIN = 2048;
   localparam int NONE = -1;

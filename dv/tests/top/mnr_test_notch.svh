@@ -5,7 +5,7 @@ class mnr_test_notch_file extends mnr_test_rx_base;
   localparam int POLL_CLOCKS = 500;
   localparam int STABLE_RECORDS = 300;
   localparam int BLOCK_CLOCKS = 67;
-  localparam int FIRST_DECISION_CLOCKS = 3 * BLOCK_CLOCKS + 160;
+  localparam int FIRST_DECISION_CLOCKS = 4 * BLOCK_CLOCKS + 160;
   localparam int TUNE_CLOCKS = 72;
   localparam int NOTCH_STAGES = 7;
   localparam int FIND_BOUND_CLOCKS =

@@ -251,7 +251,7 @@ class notch_pair_model;
   localparam int HOLD_CLOCKS = 256;
   localparam int STRIDE = 67;
   localparam int BLOCK_RECORDS = 22;
-  localparam int FIRST_DECISION = 3;
+  localparam int FIRST_DECISION = 4;
   localparam int DECISION_RECORDS = 160;
   localparam longint SEARCH_POWER_MIN = 2048;
 

@@ -1108,14 +1108,13 @@ count equal but changes the dump under a clock offset.
      - Specification, Notches. Notch guide, Configuration and Timing.
        Requirements, interference figure and the interferer that starts
        halfway through the preamble
-     - Every reading agrees with the model in all seven lines. Six lines
-       pass. notch_two fails because the header is lost with RX_TS 2 units
-       from the truth, and the model's receive on its own notched output
-       loses it as well. The tones are found by clocks 696 and 2,226 and the
-       detection comes at receive clock 2,442. The same line passes with the
-       tracking loops on (+track=1). The line with +case=late_settle (seed
-       94) fails too, with RX_STATUS 0x61 and RX_TS 111,105 units early as
-       in the model, and UNVERIFIED is not counted where the model counts it
+     - All seven lines pass, every reading agrees with the model, and RX_TS
+       lies within 2 units of the truth. In notch_two the tones are found by
+       clocks 696 and 1,716, ahead of the detection at receive clock 2,442.
+       The line with +case=late_settle (seed 94) passes as well. Its tone is
+       found under the freeze by clock 5,274, the model requests the restart
+       in receive clock 6,297, after the true delimiter's candidate (6,173),
+       and RX_STATUS reads 0x67 with UNVERIFIED counted and RX_TS 1 unit early
    * - notch_file +case=clean
      - notch_clean_two_path.adc, a noiseless L = 31 frame (N = 20, no
        payload) that arrives 3,000 samples after the first received sample
@@ -1155,8 +1154,8 @@ count equal but changes the dump under a clock offset.
        tone 17 dB below the first
      - Specification, Notches. Requirements, two notches per antenna
      - Both lines pass. Notch 0 of each antenna takes the tone at +0.11 of
-       the sample rate by clock 1,196 and notch 1 the tone at -0.14 by clock
-       2,726 (1,198 and 2,728 at 17 dB), and RX_TS lies within one unit of
+       the sample rate by clock 686 and notch 1 the tone at -0.14 by clock
+       1,706 (688 and 1,708 at 17 dB), and RX_TS lies within one unit of
        the truth
    * - notch_file +case=bypass
      - The 150 MHz file with NOTCH_ENABLE 0, a window of 200 symbols and

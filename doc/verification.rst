@@ -1133,11 +1133,11 @@ count equal but changes the dump under a clock offset.
        file. The detector runs with CFAR and ACQ_ALPHA 128, as for the
        figures, and NOTCH_LEVEL holds its reset values (NOTCH_FIND 80,
        NOTCH_LOSE 32). NOTCH_STATUS0 to 3 are read every 500 clocks. Every
-       tone must be found on both antennas within 674 clocks of its start
-       and the poll interval, which is the first decision of a run (495
+       tone must be found on both antennas within 575 clocks of its start
+       and the poll interval, which is the first decision of a run (428
        clocks) plus one block, the hand-over to notch 0 and its tuning. The
-       tone found second waits 512 clocks for notch 0 and then the first
-       decision of a run for notch 1 and its tuning (1,112 clocks more).
+       tone found second waits 256 clocks for notch 0 and then the first
+       decision of a run for notch 1 and its tuning (757 clocks more).
        Every tone must be held to the end of the frame, with
        FREQUENCY within the notch's 3 dB half-width (163 units at NOTCH_MU 6)
        of the tone. Nothing may be found before a tone starts. Each reading
@@ -1159,14 +1159,13 @@ count equal but changes the dump under a clock offset.
      - Specification, Notches. Notch guide, Configuration and Timing.
        Requirements, interference figure and the interferer that starts
        halfway through the preamble
-     - Every reading agrees with the model in all seven lines. Six lines
-       pass. notch_two fails because the header is lost with RX_TS 2 units
-       from the truth, and the model's receive on its own notched output
-       loses it as well. The tones are found by clocks 696 and 2,226 and the
-       detection comes at receive clock 2,442. The same line passes with the
-       tracking loops on (+track=1). The line with +case=late_settle (seed
-       94) fails too, with RX_STATUS 0x61 and RX_TS 111,105 units early as
-       in the model, and UNVERIFIED is not counted where the model counts it
+     - All seven lines pass, every reading agrees with the model, and RX_TS
+       lies within 2 units of the truth. In notch_two the tones are found by
+       clocks 696 and 1,716, ahead of the detection at receive clock 2,442.
+       The line with +case=late_settle (seed 94) passes as well. Its tone is
+       found under the freeze by clock 5,274, the model requests the restart
+       in receive clock 6,297, after the true delimiter's candidate (6,173),
+       and RX_STATUS reads 0x67 with UNVERIFIED counted and RX_TS 1 unit early
    * - notch_file +case=clean
      - notch_clean_two_path.adc, a noiseless L = 31 frame (N = 20, no
        payload) that arrives 3,000 samples after the first received sample
@@ -1180,11 +1179,18 @@ count equal but changes the dump under a clock offset.
        shorter than a find followed by a lose. No reading may show FOUND,
        and the notch model must find nothing either. The frame must be
        received with a good header, RX_TS within 10 cm (21.3 units) of the
-       first path and no counter moving
+       first path and no counter moving. The lines with seeds 98 and 99 play
+       notch_clean_drawn_98.adc and notch_clean_drawn_99.adc, the same frame
+       through two paths that prepare_top.sh draws from the seed (the first
+       path 0 to 6 dB down and 1 to 4 samples ahead of the strongest, every
+       phase and the phase of antenna B drawn). Seed 98 gives a first path
+       5.1 dB down and 3.83 samples ahead, and seed 99 one 3.4 dB down and
+       2.52 samples ahead
      - Specification, Notches (a notch that finds nothing). Requirements,
        multipath figure
-     - Passes. None of the 81 readings shows FOUND, RX_STATUS reads 0x47 and
-       RX_TS equals the truth of the first path
+     - All three lines pass. None of the 81 readings of any line shows FOUND,
+       RX_STATUS reads 0x47, and RX_TS lies 0.0, -0.8 and -0.8 units from
+       the truth of the first path
    * - notch_file with two tones
      - notch_two_equal.adc holds an L = 63 frame (N = 48, no payload) through
        one path of amplitude 0.3 that arrives four symbols after the first
@@ -1199,8 +1205,8 @@ count equal but changes the dump under a clock offset.
        tone 17 dB below the first
      - Specification, Notches. Requirements, two notches per antenna
      - Both lines pass. Notch 0 of each antenna takes the tone at +0.11 of
-       the sample rate by clock 1,196 and notch 1 the tone at -0.14 by clock
-       2,726 (1,198 and 2,728 at 17 dB), and RX_TS lies within one unit of
+       the sample rate by clock 686 and notch 1 the tone at -0.14 by clock
+       1,706 (688 and 1,708 at 17 dB), and RX_TS lies within one unit of
        the truth
    * - notch_file +case=bypass
      - The 150 MHz file with NOTCH_ENABLE 0, a window of 200 symbols and

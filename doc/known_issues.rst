@@ -95,11 +95,12 @@ were run again on them is stated under Features above.
        latency that the P_REF limit relies on needs four multipliers.
    * - CI run time
      - Half an hour once every unit runs at the top level
-     - Met on 8 cores: 1,757 s for the clean run of commit 02a40df with
-       nothing beside it (doc/verification.rst). A run on 2 cores was not
-       measured. That run used 192 minutes of CPU time, so on 2 cores it
-       would take at least 96 minutes, past the half hour and close to the
-       two-hour limit of CI.
+     - Met on 8 cores: 1,714 s for commit ded62ab on a clean clone with an
+       empty HOME, while a layout and a figure run shared the machine. A run
+       on 2 cores was not measured. The run of commit 02a40df used 192
+       minutes of CPU time with 208 tests, and this tree runs 234, so on 2
+       cores a run would take well over 96 minutes, past the half hour and
+       close to the two-hour limit of CI.
 
 Failing tests
 -------------

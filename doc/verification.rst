@@ -1883,9 +1883,10 @@ Results
 ~~~~~~~
 
 The figures below come from `make coverage` after `make test COVERAGE=1` in
-a clean run of .ci/run on commit 02a40df, on the coverage files of the passing
-tests. A test that fails writes no data, so the four listed known issues of
-that run added none.
+a run of .ci/run on a clean clone of commit ded62ab, on the coverage files of
+the passing tests. A test that fails writes no data, so the four listed known
+issues of that run added none. The correlator delay line (g_line) is left out
+by a coverage_off and coverage_on pair in its source.
 
 .. list-table::
    :header-rows: 1
@@ -1895,18 +1896,20 @@ that run added none.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 6,829 of 6,942 (98.4%)
+     - 7,057 of 7,170 (98.4%)
    * - Branches of the RTL
      - 90%
-     - 3,030 of 3,125 (97.0%)
+     - 3,157 of 3,244 (97.3%)
    * - Cover points hit
-     - All 55
-     - 55
+     - All 61
+     - 61
 
-Two files lie below 90% of lines. mnr_rx_acq_recip.sv (52 of 100 lines) is a
-constant table over the code length, and the tests use only some lengths.
+Three files lie below 90% of lines. mnr_rx_acq_recip.sv (56 of 100 lines) is
+a constant table over the code length, and the tests use only some lengths.
 mnr_dma.sv (12 of 18 lines) holds abort and error paths that the DMA unit
 tests drive on the client modules rather than through this wrapper.
+mnr_rx_notch_fft.sv (0 of 8 lines) holds only two constant functions, which
+elaboration evaluates and Verilator counts as lines that never run.
 Continuous assignments outside generate loops carry no coverage point in
 Verilator, so they count neither as hit nor as missed.
 
@@ -1943,12 +1946,13 @@ installs ccache, starts each run from an empty cache in build/ccache, and runs
 `make mutants` at nice 10 beside `make test`, so that the tests keep their
 cores and the mutants take what is left.
 
-The clean run of .ci/run on commit 02a40df, with an empty HOME on the 8-core
-machine and no other job running, took 1,757 s: lint 13 s, formal to 214 s,
-the tests to 1,700 s, coverage to 1,708 s and the mutants to 1,757 s. Its
-tests gave 208 passed and 0 failed, and the four listed known issues failed
-as listed. An earlier run on commit 097999d took 3,219 s with two layouts, a
-figure run and a full synthesis beside it. A run on 2 cores was not measured.
+The run of .ci/run on a clean clone of commit ded62ab, with an empty HOME on
+the 8-core machine, took 1,714 s: lint 12 s, formal to 187 s, the tests to
+1,695 s, coverage to 1,702 s and the mutants to 1,714 s. A layout and a
+figure run shared the machine with it. Its tests gave 234 passed and 0
+failed, and the four listed known issues failed as listed. The clean run of
+commit 02a40df with no other job took 1,757 s for 208 tests. A run on 2 cores
+was not measured.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~

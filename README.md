@@ -37,7 +37,10 @@ The block contains:
   blanking, requantization, AGC statistics and two cascaded adaptive complex
   notches that find and follow narrowband interferers, on after reset, which
   keep following a tone found after acquisition and then restart the
-  estimate.
+  estimate. A tone is found by the share of a pair of bins in a leaky sum of
+  64-point FFT spectra (one search engine per antenna, serving both notches),
+  tuned by the notch's own mixer, and kept while the notch's estimate holds
+  enough of the input power.
   Carrier NCO and derotator, clock NCO with tap slips, frame labels and
   frame-boundary times.
 - Second-order carrier and clock tracking loops, sign-corrected with the symbol
@@ -136,11 +139,11 @@ Each figure names the make target that measured it, and the figures of
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` (in .ci/run) | 208 passed, 0 failed, and the 4 listed known issues (acc_file on acc_figure_1195, pull_n24_p20 and pull_n24_m20, sts_loopback +seed=81) ran and failed as listed, in the clean run of commit 02a40df |
-| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines, 97.0% of branches, 55 of 55 cover points, commit 02a40df |
-| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst), commit 02a40df |
-| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 3 min 21 s within CI, commit 02a40df |
-| CI run time (aim half an hour) | `.ci/run` | 1,757 s (29 minutes) on 8 cores for commit 02a40df, with an empty HOME and no other job running. A run on 2 cores was not measured |
+| Unit and top-level tests | `make test` (in .ci/run) | 234 passed, 0 failed, and the 4 listed known issues (acc_file on acc_figure_1195, pull_n24_p20 and pull_n24_m20, sts_loopback +seed=81 with a 16-symbol preamble) ran and failed as listed, in the run of .ci/run on a clean clone of commit ded62ab |
+| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines (7,057 of 7,170), 97.3% of branches (3,157 of 3,244), 61 of 61 cover points, commit ded62ab, with the correlator delay line left out by a coverage_off and coverage_on pair in its source |
+| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst), commit ded62ab |
+| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 187 s within CI, commit ded62ab |
+| CI run time (aim half an hour) | `.ci/run` | 1,714 s (29 minutes) on 8 cores for commit ded62ab with an empty HOME, while a layout and a figure run shared the machine. A run on 2 cores was not measured |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
@@ -151,7 +154,7 @@ Each figure names the make target that measured it, and the figures of
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
 | Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |
 | Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit 097999d. 29 frames gave a different error than at b657944 (not traced one by one), and the count stayed |
-| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, at commit 645cd30 (the RTL of 097999d), as at b657944 |
+| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, no LOCK_LOST, at commit ded62ab (the spectral notch search and the return after a header error) |
 | Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit 40eff1d (the RTL of 097999d). One clean multipath frame ended without a result and is not scored |
 | False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,198 whole windows, at commit 40eff1d (the RTL of 097999d), as at b657944 |
 

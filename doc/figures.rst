@@ -288,8 +288,16 @@ bound at 95 %.
 Results
 -------
 
-Each run below names the commit it ran on. Commit 097999d holds the RTL of
-the current tree, with its receive changes (the joint angle of acquisition
+Each run below names the commit it ran on. Commit ded62ab holds the RTL of
+the current tree: the notch search by the spectrum of 64-point FFT blocks and
+the return to acquisition after a header error inside the window. The
+acquisition, multipath and interference figures were run on it at their
+full counts. The acquisition and multipath runs gave the same counts,
+RMS and worst errors and angle figures as on 097999d (frames were not
+compared one by one), and the interference run found a tone in
+every frame. The other figures were not run on it.
+
+Commit 097999d holds the RTL before those changes (the joint angle of acquisition
 over up to four taps, the sequence loop and the loss of lock after the
 delimiter, and the UNVERIFIED marking of late gain steps). The acquisition
 figure was run again on it and gave the same result on every frame as on
@@ -340,8 +348,8 @@ check are listed below.
      - Verdict
    * - Acquisition within 32 symbols
      - At least 99 % of 500 trials
-     - make figures FIGURES=acquisition TRIALS=500 (097999d, 02abfb7, and
-       the RTL of 65fbdb8 with harness a107cd1)
+     - make figures FIGURES=acquisition TRIALS=500 (ded62ab, 097999d,
+       02abfb7, and the RTL of 65fbdb8 with harness a107cd1)
      - 500 of 500 (95 % interval 99.3 % to 100 %), loads 11.7 to 25.0
        symbol periods after the first preamble sample
      - Met
@@ -359,16 +367,18 @@ check are listed below.
      - Reported only
    * - Multipath errors within 10 cm
      - At least 90 % of 500
-     - make figures FIGURES=multipath TRIALS=500 (097999d, b657944, and
-       65fbdb8)
-     - 484 of 500 on both, 16 misses, all late but one (-14.2 cm), the worst
+     - make figures FIGURES=multipath TRIALS=500 (ded62ab, 097999d,
+       b657944, and 65fbdb8)
+     - 484 of 500 on each, 16 misses, all late but one (-14.2 cm), the worst
        +204.5 cm (seed 21145)
      - Met
    * - Acquisition at -12 dB with a tone 25 dB above the signal
      - At least 99 % of 500
-     - make figures FIGURES=interference TRIALS=500 (645cd30, b657944, and
-       65fbdb8)
-     - 500 of 500 on both, and a notch reported FOUND in all 500
+     - make figures FIGURES=interference TRIALS=500 (ded62ab, 645cd30,
+       b657944, and 65fbdb8)
+     - 500 of 500 on each, and a notch reported FOUND in all 500. On
+       ded62ab no frame ended with LOCK_LOST, and the timestamps were
+       published 5,714 to 5,716 clocks after the guard
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows

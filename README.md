@@ -150,10 +150,10 @@ Each figure names the make target that measured it, and the figures of
 | Full design, slow corner before placement | `make synth` | 815,590 cells, 114,656.9 um2, 97,996 flops, +955.0 ps worst setup slack, no failing endpoint, at commit 7f4f6a5 (the same figures as commit 097999d, whose RTL it holds). Yosys took 26 minutes and the whole target 32 on the loaded machine with NUM_CORES=2, at most 4.7 GB in one process |
 | Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 13 of the 27 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place, mnr_rx_dump, mnr_dma, mnr_sts_keystream, mnr_rx_payload and mnr_rx_sts_check), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC, then ended for memory), mnr_rx_engine and mnr_regs (ended for memory in detailed routing) have no result, mnr_rx_ctrl waits for its second attempt at 10% utilization, and the others, among them the correlator, the notches and the first-path unit at its reduced size of 35,654 cells, were not laid out on this tree |
 | Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | both pass on the netlist of commit 7f4f6a5 (the RTL of 097999d). Every control output known after reset, in 14 minutes with at most 8.3 GB in the Icarus compile. sts_loopback passed with receive minus transmit equal to the delay, a clean sequence check and correct payload bytes, built block by block in 1,428 s with at most 1.39 GB in one process and run in 1,063 s. The tracking probe of the testbench is left out of the netlist build |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm, with CFAR_ENABLE set and ACQ_ALPHA 128 (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 097999d (the same on every frame as at 02abfb7) |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm, with CFAR_ENABLE set and ACQ_ALPHA 128 (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit ded62ab, with the same summary figures as at 097999d |
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
 | Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |
-| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit 097999d. 29 frames gave a different error than at b657944 (not traced one by one), and the count stayed |
+| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit ded62ab, as at 097999d |
 | Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, no LOCK_LOST, at commit ded62ab (the spectral notch search and the return after a header error) |
 | Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit 40eff1d (the RTL of 097999d). One clean multipath frame ended without a result and is not scored |
 | False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,198 whole windows, at commit 40eff1d (the RTL of 097999d), as at b657944 |

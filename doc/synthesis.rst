@@ -766,8 +766,12 @@ are the full size used in mnr_top:
   and each lane correlates 31 taps. A longer code is run at the maximum
   length. The lane adder tree keeps its 128 leaves, the unused ones tied to
   zero.
-- mnr_rx_cond with NOTCHES = 1 instead of 2, which synthesizes to 37,588
-  cells. The notch itself is laid out at full size as mnr_rx_notch.
+- mnr_rx_cond with NOTCHES = 1 instead of 2, which synthesizes to 59,733
+  cells, because the notch search engine of the antenna sits inside it. That
+  is past 40,000 cells, so the unit needs a run of its own with nothing
+  beside it. The notch is laid out at full size as mnr_rx_notch and the
+  search engine (18,865 cells with seven fakeregfile_32x46 macros) as
+  mnr_rx_notch_search.
 - mnr_rx_fp with ESTIMATE_WIDTH = 12 instead of 27 and OPERAND_WIDTH = 8
   instead of 16, which synthesizes to 35,654 cells against 75,754 at full
   size. ESTIMATE_WIDTH is the width of I and Q of the estimate inside the
@@ -783,9 +787,12 @@ are the full size used in mnr_top:
 The register-file macros are placed with a halo of 2 um (MACRO_PLACE_HALO) and
 connected by the platform's power grid, which reaches each macro on M4 and M5.
 
-The table gives the result of each unit from ``make pnr``, with the commit that
-it ran on. Instances count every instance of the final database, the tap,
-end-cap and filler cells among them.
+The table gives the result of each unit from ``make pnr`` with the SDC that
+times the synchronized reset (see Constraints), with the commit that it ran
+on. Instances count every instance of the final database, the tap, end-cap
+and filler cells among them. Recovery and removal are the worst slacks at the
+clear pins. The RTL of every unit with a result is the same on the commit of
+this tree as on the commit of its row.
 
 .. list-table::
    :header-rows: 1
@@ -799,45 +806,55 @@ end-cap and filler cells among them.
      - Setup BC (ps)
      - Hold WC (ps)
      - Hold BC (ps)
+     - Recovery WC (ps)
+     - Removal BC (ps)
      - Unrouted nets
      - DRC
    * - mnr_tx
      - full
-     - c6aaf08
-     - 13,615
-     - 1,542.7
-     - +557.5
-     - +1,387.8
-     - +31.3
-     - +14.3
+     - e31f6de
+     - 12,907
+     - 1,546.0
+     - +339.7
+     - +1,146.2
+     - +63.9
+     - +9.1
+     - +1,539.1
+     - +302.8
      - 0
      - 0
    * - mnr_sequencer
      - full
-     - 136abba
-     - 32,634
-     - 3,970.0
-     - +577.2
-     - +1,262.9
-     - +88.3
-     - +0.2
+     - 344fa12
+     - 31,536
+     - 3,965.7
+     - +634.2
+     - +1,271.2
+     - +63.8
+     - +16.2
+     - +1,425.3
+     - +295.9
      - 0
      - 0
    * - mnr_dma
      - full
-     - 7d20f26
-     - 71,659
-     - 9,833.1
-     - +511.5
-     - +1,237.7
-     - +65.5
-     - +18.6
-     - 0
-     - 0
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - mnr_regs
      - full
-     - 40eff1d
-     - killed for memory in detailed routing
+     - not run
+     -
+     -
+     -
      -
      -
      -
@@ -847,24 +864,28 @@ end-cap and filler cells among them.
      -
    * - mnr_sts_keystream
      - full
-     - 40eff1d
-     - 37,798
-     - 4,709.5
-     - +842.8
-     - +1,385.1
-     - +70.5
-     - +18.6
-     - 0
-     - 0
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - mnr_rx_payload
      - full
-     - 40eff1d
-     - 29,376
-     - 4,918.5
-     - +1,169.3
-     - +1,487.9
-     - +67.5
-     - +19.3
+     - bab4438
+     - 28,663
+     - 4,901.0
+     - +1,212.1
+     - +1,562.1
+     - +66.5
+     - +11.5
+     - +1,806.8
+     - +261.1
      - 0
      - 0
    * - mnr_rx_corr
@@ -878,10 +899,14 @@ end-cap and filler cells among them.
      -
      -
      -
+     -
+     -
    * - mnr_rx_engine
      - full
-     - 7d20f26
-     - killed for memory in detailed routing
+     - not run
+     -
+     -
+     -
      -
      -
      -
@@ -900,6 +925,21 @@ end-cap and filler cells among them.
      -
      -
      -
+     -
+     -
+   * - mnr_rx_notch_search
+     - full
+     - f0dc437
+     - 49,170
+     - 7,955.4
+     - +759.1
+     - +1,337.3
+     - +74.0
+     - +15.4
+     - +1,776.5
+     - +262.2
+     - 0
+     - 0
    * - mnr_rx_cond
      - NOTCHES = 1
      - not run
@@ -911,11 +951,14 @@ end-cap and filler cells among them.
      -
      -
      -
+     -
+     -
    * - mnr_rx_derot
      - full
-     - 07d21ac, 5fb2321
-     - failed, hold slack -5.1 ps at BC, then killed for memory in detailed
-       routing
+     - not run
+     -
+     -
+     -
      -
      -
      -
@@ -926,6 +969,8 @@ end-cap and filler cells among them.
    * - mnr_rx_label
      - full
      - not run
+     -
+     -
      -
      -
      -
@@ -945,119 +990,143 @@ end-cap and filler cells among them.
      -
      -
      -
+     -
+     -
    * - mnr_rx_sts_check
      - full
-     - 40eff1d
-     - 44,573
-     - 5,791.1
-     - +978.1
-     - +1,054.9
-     - +65.5
-     - +18.2
-     - 0
-     - 0
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - mnr_rx_sts_place
      - full
-     - 07d21ac
-     - 12,652
-     - 1,586.3
-     - +1,083.4
-     - +1,480.9
-     - +90.7
-     - +2.6
+     - ded62ab
+     - 11,926
+     - 1,579.3
+     - +925.6
+     - +1,045.1
+     - +64.4
+     - +4.5
+     - +1,548.7
+     - +309.4
      - 0
      - 0
    * - mnr_rx_agc
      - full
-     - 07d21ac
-     - 8,372
-     - 1,077.7
-     - +1,272.0
-     - +1,564.7
-     - +90.0
-     - +7.5
-     - 0
-     - 0
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - mnr_rx_ctrl
      - full
-     - 044f5c0
-     - stopped in pin placement, 1,270 pins for 1,136 places
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 344fa12
+     - 13,457
+     - 3,057.9
+     - +459.8
+     - +1,121.5
+     - +65.9
+     - +5.9
+     - +1,619.9
+     - +323.0
+     - 0
+     - 0
    * - mnr_rx_dump
      - full
-     - 044f5c0
-     - 7,457
+     - 53767e5
+     - 7,111
      - 1,554.5
-     - +914.0
-     - +1,049.0
-     - +98.8
-     - +4.4
+     - +906.4
+     - +1,041.4
+     - +65.7
+     - +7.5
+     - +1,788.7
+     - +322.5
      - 0
      - 0
    * - mnr_rf_ctrl
      - full
-     - 07d21ac
-     - 2,725
+     - 53767e5
+     - 2,667
      - 627.3
-     - +1,502.1
-     - +1,778.2
-     - +99.3
-     - +16.1
+     - +1,517.6
+     - +1,796.1
+     - +73.6
+     - +21.7
+     - +1,911.5
+     - +144.2
      - 0
      - 0
    * - mnr_timebase
      - full
-     - 07d21ac
-     - 1,895
+     - 2488c35
+     - 1,846
      - 411.3
-     - +1,721.9
-     - +1,882.0
-     - +89.9
-     - +16.7
+     - +1,744.3
+     - +1,890.8
+     - +81.4
+     - +26.7
+     - +1,922.5
+     - +143.7
      - 0
      - 0
    * - mnr_sts_owner
      - full
-     - 07d21ac
+     - 53767e5
      - 102
      - 33.2
      - +1,061.2
      - +1,110.6
-     - +250.5
-     - +250.5
+     - +280.5
+     - +280.5
+     - no clear pins
+     - no clear pins
      - 0
      - 0
    * - mnr_reset_sync
      - full
-     - 07d21ac
-     - 113
+     - 2488c35
+     - 108
      - 33.0
      - +1,919.7
      - +2,018.2
-     - +90.8
-     - +26.4
+     - +69.5
+     - +22.5
+     - raw reset, untimed
+     - raw reset, untimed
      - 0
      - 0
    * - mnr_rx_acq
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - e31f6de
+     - 58,441
+     - 8,061.5
+     - +126.8
+     - +1,030.4
+     - +68.7
+     - +19.9
+     - +1,701.4
+     - +283.4
+     - 0
+     - 0
    * - mnr_rx_header
      - full
      - not run
+     -
+     -
      -
      -
      -
@@ -1077,17 +1146,21 @@ end-cap and filler cells among them.
      -
      -
      -
+     -
+     -
    * - mnr_rx_track
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - e31f6de
+     - 70,518
+     - 8,954.8
+     - +615.9
+     - +927.4
+     - +64.9
+     - +18.1
+     - +1,436.6
+     - +261.5
+     - 0
+     - 0
    * - mnr_rx_fp
      - ESTIMATE_WIDTH = 12, OPERAND_WIDTH = 8
      - not run
@@ -1099,57 +1172,39 @@ end-cap and filler cells among them.
      -
      -
      -
+     -
+     -
 
-mnr_tx ran with the constraints before the port clock (see Constraints), and
-it is laid out again near the end of the list. In mnr_sequencer, hold repair
-inserted 1,040 buffers after clock tree synthesis, and its hold slack at BC
-is the smallest of the table.
+
+The runs of this table went one after another in one queue with
+NUM_CORES=4, and for part of the time in a second queue with NUM_CORES=3,
+beside test builds and figure runs. The units marked not run were still
+queued or not started when the session ended. Earlier layouts with the
+untimed reset are not listed, because their recovery and removal were never
+checked. Of those, mnr_dma (commit 7d20f26), mnr_sts_keystream and
+mnr_rx_sts_check (commit 40eff1d) passed every other check. mnr_regs and
+mnr_rx_engine were ended by the out-of-memory killer in detailed routing
+while other jobs ran (8.4 and 11.8 GB), and mnr_rx_derot failed with -5.1 ps
+of hold slack at BC and was then ended the same way. Each of them runs alone
+next time.
 
 The first layout of mnr_dma (commit 65fbdb8, before the port clock) stopped in
-clock tree synthesis. Hold repair found 4,839 endpoints with negative hold
-slack, inserted 5,763 buffers and reached its buffer limit with -84.0 ps
-left (-170.7 ps before repair). Its second layout, on the port clock, was
-stopped in placement when its session ended. The third, on the port clock
-and with 50 ps of hold uncertainty, again reached the buffer limit in clock
-tree synthesis (4,664 endpoints within the 20 ps margin, 5,760 buffers),
-as did mnr_rx_corr (5,232 endpoints, 7,232 buffers). With the hold
-uncertainty at 20 ps (see Constraints), hold repair in mnr_dma found 3
-endpoints, and the unit passes on commit 7d20f26.
-
-mnr_rx_derot was laid out again with a hold margin of 50 ps
-(PNR_HOLD_MARGIN_mnr_rx_derot in syn/Makefile), and mnr_rx_engine for the
-first time. Both were ended by the machine's out-of-memory killer in
-detailed routing, at 5.5 and 11.8 GB, while other jobs ran beside them, so
-neither has a result. The engine began detailed routing with 12,531
-violations around its eight register-file macros.
+clock tree synthesis, because hold repair reached its buffer limit with
+-84.0 ps left (4,839 endpoints, -170.7 ps before repair). With the port clock
+and 50 ps of hold uncertainty it stopped there again (4,664 endpoints), as did
+mnr_rx_corr (5,232 endpoints). With the hold uncertainty at 20 ps (see
+Constraints) it passes.
 
 The units under a few thousand cells are laid out with two settings of their
 own in syn/Makefile. mnr_reset_sync, mnr_rf_ctrl, mnr_timebase and
 mnr_sts_owner run at a core utilization of 10% and with a port clock delay of
-50 ps, and mnr_rx_dump at 10%. At the common 40% and 250 ps, mnr_reset_sync
-failed detailed placement after hold repair, mnr_rf_ctrl (945 pins) and
-mnr_rx_dump (1,252 pins) had more ports than their die edge holds, and
-mnr_timebase ran out of hold buffers, because their outputs left a shallow
-clock tree against a port clock that carried 250 ps. mnr_rx_derot routed
-but failed the check with -5.1 ps of hold slack at BC on its first layout,
-and mnr_rx_ctrl has more pins than its die edge holds at 40%, so it now runs
-at 10% (PNR_UTILIZATION_mnr_rx_ctrl) and has not been laid out again. The
-units of the table that are marked not run were still queued when the
-session ended.
-
-On commit 40eff1d, two layouts ran side by side with NUM_CORES=2.
-mnr_sts_keystream, mnr_rx_payload and mnr_rx_sts_check pass. Their RTL is unchanged in the
-later commits of this tree. mnr_regs began detailed routing with 9,551
-violations after the first iteration and was ended by the out-of-memory
-killer at 8.4 GB after 80 minutes, while a gate-level compile in Icarus and
-several test builds ran beside it, so it has no result. mnr_rx_sts was still in placement when the session
-ended, and the other units of that list (mnr_rx_corr, mnr_rx_header,
-mnr_rx_acq, mnr_rx_label, mnr_rx_notch, mnr_rx_delim, mnr_rx_derot and
-mnr_rx_cond) did not start.
-
-The earlier layouts of mnr_tx and mnr_sequencer on a tree before the ranging
-sequence and the rounds are no longer listed, because their commit was not
-recorded.
+50 ps, and mnr_rx_dump and mnr_rx_ctrl at 10%. At the common 40% and 250 ps,
+mnr_reset_sync failed detailed placement after hold repair, mnr_rf_ctrl (945
+pins), mnr_rx_dump (1,252 pins) and mnr_rx_ctrl (1,270 pins) had more ports
+than their die edge holds, and mnr_timebase ran out of hold buffers, because
+their outputs left a shallow clock tree against a port clock that carried
+250 ps. mnr_sts_owner holds no flop with a clear pin, and the clear pins of
+mnr_reset_sync hang on the raw reset alone.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -1168,3 +1223,6 @@ Not run
 - Layout of the units marked not run in the table above and of the parts
   listed under `Not laid out`_.
 - Hold timing and the fast corner before layout.
+- make synth of this tree. The full-design figures above are those of commit
+  7f4f6a5, before the notch search engine (18,865 cells per antenna) and the
+  return after a header error.

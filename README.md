@@ -147,7 +147,7 @@ Each figure names the make target that measured it, and the figures of
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
-| Full design, slow corner before placement | `make synth` | 815,590 cells, 114,656.9 um2, 97,996 flops, +955.0 ps worst setup slack, no failing endpoint, at commit 7f4f6a5 (the same figures as commit 097999d, whose RTL it holds). Yosys took 26 minutes and the whole target 32 on the loaded machine with NUM_CORES=2, at most 4.7 GB in one process |
+| Full design, slow corner before placement | `make synth` | 815,590 cells, 114,656.9 um2, 97,996 flops, +955.0 ps worst setup slack, no failing endpoint, at commit 7f4f6a5 (the same figures as commit 097999d, whose RTL it holds). Yosys took 26 minutes and the whole target 32 on the loaded machine with NUM_CORES=2, at most 4.7 GB in one process. Not run on this tree, whose notch search engines (18,865 cells each, `make -C syn synth DESIGN_NAME=mnr_rx_notch_search`) came later |
 | Layout unit by unit, no negative slack at WC and BC, every net routed, no DRC | `make pnr` | 13 of the 27 units of the list pass (mnr_tx, mnr_sequencer, mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc, mnr_rx_sts_place, mnr_rx_dump, mnr_dma, mnr_sts_keystream, mnr_rx_payload and mnr_rx_sts_check), each with its commit in doc/synthesis.rst. mnr_rx_derot (hold -5.1 ps at BC, then ended for memory), mnr_rx_engine and mnr_regs (ended for memory in detailed routing) have no result, mnr_rx_ctrl waits for its second attempt at 10% utilization, and the others, among them the correlator, the notches and the first-path unit at its reduced size of 35,654 cells, were not laid out on this tree |
 | Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | both pass on the netlist of commit 7f4f6a5 (the RTL of 097999d). Every control output known after reset, in 14 minutes with at most 8.3 GB in the Icarus compile. sts_loopback passed with receive minus transmit equal to the delay, a clean sequence check and correct payload bytes, built block by block in 1,428 s with at most 1.39 GB in one process and run in 1,063 s. The tracking probe of the testbench is left out of the netlist build |
 | Acquisition within 32 symbols at -15 dB, +/-40 ppm, with CFAR_ENABLE set and ACQ_ALPHA 128 (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit ded62ab, with the same summary figures as at 097999d |

@@ -291,11 +291,11 @@ Results
 Each run below names the commit it ran on. Commit ded62ab holds the RTL of
 the current tree: the notch search by the spectrum of 64-point FFT blocks and
 the return to acquisition after a header error inside the window. The
-acquisition, multipath and interference figures were run on it at their
-full counts. The acquisition and multipath runs gave the same counts,
+acquisition, multipath, interference and noise figures were run on it at
+their full counts. The acquisition and multipath runs gave the same counts,
 RMS and worst errors and angle figures as on 097999d (frames were not
 compared one by one), and the interference run found a tone in
-every frame. The other figures were not run on it.
+every frame. The tamper and lock figures were not run on it.
 
 Commit 097999d holds the RTL before those changes (the joint angle of acquisition
 over up to four taps, the sequence loop and the loss of lock after the
@@ -382,10 +382,12 @@ check are listed below.
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows
-     - make figures FIGURES=noise NOISE_SYMBOLS=10000 JOBS=2 (40eff1d, the
-       RTL of 097999d), b657944, and the RTL of 65fbdb8 with harness a107cd1
-     - 0 in 10,198 whole windows on 40eff1d and on b657944 (0 in 10,299 on
-       the earliest RTL), 95 % upper bound 2.9 in 10,000
+     - make figures FIGURES=noise NOISE_SYMBOLS=10000 on ded62ab, 40eff1d
+       (the RTL of 097999d), b657944, and the RTL of 65fbdb8 with harness
+       a107cd1
+     - 0 in 10,299 whole windows on ded62ab, 0 in 10,198 on 40eff1d and on
+       b657944 (0 in 10,299 on the earliest RTL), 95 % upper bound 2.9 in
+       10,000
      - Met as counted, but about 10,000 windows cannot show the rate at 95 %
    * - Timestamp latency after the guard, P = 0
      - At most 6,656 clocks

@@ -156,7 +156,7 @@ Each figure names the make target that measured it, and the figures of
 | Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit ded62ab, as at 097999d |
 | Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, no LOCK_LOST, at commit ded62ab (the spectral notch search and the return after a header error) |
 | Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit 40eff1d (the RTL of 097999d). One clean multipath frame ended without a result and is not scored |
-| False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,198 whole windows, at commit 40eff1d (the RTL of 097999d), as at b657944 |
+| False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,299 whole windows, at commit ded62ab, as at 40eff1d and b657944 |
 
 doc/figures.rst gives the method, the settings and every run, and
 doc/synthesis.rst the synthesis and layout of every unit. The tree is not a

@@ -28,38 +28,39 @@ Features not built or not complete
        client and the transmit byte stream. The configuration is held
        constant in both sequencer proofs (doc/formal.rst).
    * - Layout of every unit, tracking probe on the netlist
-     - make pnr lays out 27 units one after another. Thirteen pass
-       (doc/synthesis.rst): mnr_tx and mnr_sequencer on earlier commits,
-       mnr_reset_sync, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_rx_agc,
-       mnr_rx_sts_place and mnr_rx_dump with 50 ps of hold uncertainty,
-       mnr_dma (commit 7d20f26) with 20 ps, and mnr_sts_keystream,
-       mnr_rx_payload and mnr_rx_sts_check on commit 40eff1d. mnr_rx_derot
-       failed with -5.1 ps of hold slack at BC and was then ended by the
-       out-of-memory killer in detailed routing, as were mnr_rx_engine and
-       mnr_regs on their first attempts, each while other jobs ran.
-       mnr_rx_ctrl needs its second attempt at 10% utilization. The other
-       units were not laid out on this tree (the notches, the conditioning,
-       the correlator, the labeller, the sequence estimate, acquisition, the
-       header, the delimiter, the tracking unit and the first-path unit at
-       its reduced size), and the tracking, acquisition, first-path and notch
-       units changed after 40eff1d. The glue
+     - make pnr lays out 28 units one after another, with the synchronized
+       reset timed like a data input. 14 pass on this tree with every check,
+       recovery and removal included (doc/synthesis.rst): mnr_tx,
+       mnr_sequencer, mnr_rx_payload, mnr_rx_notch_search, mnr_rx_sts_place,
+       mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump, mnr_rf_ctrl, mnr_timebase,
+       mnr_sts_owner, mnr_reset_sync, mnr_rx_acq and mnr_rx_track. Not laid out
+       with the timed reset: mnr_dma, mnr_regs, mnr_sts_keystream, mnr_rx_corr,
+       mnr_rx_engine, mnr_rx_notch, mnr_rx_cond, mnr_rx_derot, mnr_rx_label,
+       mnr_rx_sts, mnr_rx_sts_check, mnr_rx_header, mnr_rx_delim and mnr_rx_fp.
+       Of these, mnr_dma, mnr_sts_keystream and mnr_rx_sts_check passed earlier
+       layouts with the reset untimed, mnr_regs, mnr_rx_engine and mnr_rx_derot
+       were ended for memory beside other jobs (mnr_rx_derot also missed hold
+       by 5.1 ps at BC once), and mnr_rx_cond at NOTCHES = 1 has grown to
+       59,733 cells with the notch search engine inside, past 40,000, so it
+       needs a run alone. The glue
        of mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
        design, which is not laid out. The port clock delay is a fixed 250 ps
        (50 ps for the smallest units), which need not match each unit's
        tree. Both gate-level checks pass on the netlist of commit 7f4f6a5,
        whose RTL is that of 097999d (verification, Gate-level simulation).
-       The gate-level testbench leaves out the tracking probe, because its
-       references into the tracking and acquisition units cannot reach
-       inside a hierarchical block. Only the tests that read nothing from
-       the probe (sts_loopback among them) can therefore run on the netlist.
+       make synth and make gls were not run on this tree. The gate-level
+       testbench leaves out the tracking probe and the abort probe, because
+       their references into the tracking, acquisition, Viterbi and sequence
+       check units cannot reach inside a hierarchical block. Only the tests
+       that read nothing from the probes (sts_loopback among them) can
+       therefore run on the netlist.
    * - Figures on the receive changes of this tree
-     - The joint angle of acquisition, the sequence loop and the loss of lock
-       after the delimiter changed acquisition, the loops and the marking of
-       UNVERIFIED. Every figure of the requirements was run again on that
-       RTL (097999d) and met its target. The wrap rule of the data records, the shared CORDIC and
-       LOCK_LOST in the round records came later (01d0c81), and only the
-       lock figure ran on them. In the tamper run one clean multipath frame
-       (seed 71101, five gain steps) ended without a result and was not
+     - The acquisition, multipath, interference and noise figures were run
+       at their full counts on the RTL of this tree (commit ded62ab, with the
+       spectral notch search and the return after a header error) and met
+       their targets. The tamper figure ran on 097999d and the lock figure on
+       01d0c81, before those changes. In the tamper run one clean multipath
+       frame (seed 71101, five gain steps) ended without a result and was not
        traced.
 
 Targets not met or not measured

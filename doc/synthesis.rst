@@ -968,17 +968,17 @@ this tree as on the commit of its row.
      -
    * - mnr_rx_label
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - e31f6de
+     - 21,140
+     - 2,850.8
+     - +160.8
+     - +1,060.9
+     - +66.0
+     - +4.6
+     - +1,611.1
+     - +300.8
+     - 0
+     - 0
    * - mnr_rx_sts
      - full
      - not run
@@ -1020,17 +1020,17 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_agc
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 344fa12
+     - 8,257
+     - 1,120.2
+     - +1,300.1
+     - +1,581.2
+     - +67.1
+     - +10.3
+     - +1,421.2
+     - +317.2
+     - 0
+     - 0
    * - mnr_rx_ctrl
      - full
      - 344fa12

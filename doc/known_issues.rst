@@ -29,20 +29,20 @@ Features not built or not complete
        constant in both sequencer proofs (doc/formal.rst).
    * - Layout of every unit, tracking probe on the netlist
      - make pnr lays out 28 units one after another, with the synchronized
-       reset timed like a data input. 15 pass on this tree with every check,
+       reset timed like a data input. 16 pass on this tree with every check,
        recovery and removal included (doc/synthesis.rst): mnr_tx,
-       mnr_sequencer, mnr_rx_payload, mnr_rx_notch_search, mnr_rx_label,
-       mnr_rx_sts_place, mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump, mnr_rf_ctrl,
-       mnr_timebase, mnr_sts_owner, mnr_reset_sync, mnr_rx_acq and
+       mnr_sequencer, mnr_rx_payload, mnr_rx_notch, mnr_rx_notch_search,
+       mnr_rx_label, mnr_rx_sts_place, mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump,
+       mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_reset_sync, mnr_rx_acq and
        mnr_rx_track. Not laid out with the timed reset: mnr_dma, mnr_regs,
-       mnr_sts_keystream, mnr_rx_corr, mnr_rx_engine, mnr_rx_notch,
-       mnr_rx_cond, mnr_rx_derot, mnr_rx_sts, mnr_rx_sts_check, mnr_rx_header,
-       mnr_rx_delim and mnr_rx_fp. Of these, mnr_dma, mnr_sts_keystream and
-       mnr_rx_sts_check passed earlier layouts with the reset untimed,
-       mnr_regs, mnr_rx_engine and mnr_rx_derot were ended for memory beside
-       other jobs (mnr_rx_derot also missed hold by 5.1 ps at BC once), and
-       mnr_rx_cond at NOTCHES = 1 has grown to 59,733 cells with the notch
-       search engine inside, past 40,000, so it needs a run alone. The glue
+       mnr_sts_keystream, mnr_rx_corr, mnr_rx_engine, mnr_rx_cond,
+       mnr_rx_derot, mnr_rx_sts, mnr_rx_sts_check, mnr_rx_header, mnr_rx_delim
+       and mnr_rx_fp. Of these, mnr_dma, mnr_sts_keystream and mnr_rx_sts_check
+       passed earlier layouts with the reset untimed, mnr_regs, mnr_rx_engine
+       and mnr_rx_derot were ended for memory beside other jobs (mnr_rx_derot
+       also missed hold by 5.1 ps at BC once), and mnr_rx_cond at NOTCHES = 1
+       has grown to 59,733 cells with the notch search engine inside, past
+       40,000, so it needs a run alone. The glue
        of mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
        design, which is not laid out. The port clock delay is a fixed 250 ps
        (50 ps for the smallest units), which need not match each unit's

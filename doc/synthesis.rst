@@ -916,17 +916,17 @@ this tree as on the commit of its row.
      -
    * - mnr_rx_notch
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - f0dc437
+     - 81,641
+     - 10,673.8
+     - +697.2
+     - +1,077.2
+     - +60.6
+     - +16.7
+     - +1,612.6
+     - +273.1
+     - 0
+     - 0
    * - mnr_rx_notch_search
      - full
      - f0dc437

@@ -1483,9 +1483,29 @@ counter events.
      - c_skip_zero_write
      - A zero written to a tap skipped in a writing frame
    * - mnr_rx_notch_adapt_chk
-     - c_found, c_restart_request
-     - A notch finds a tone, and a notch that found a tone under the freeze
-       requests a restart (an interferer that starts during the preamble)
+     - c_tune, c_track, c_lose
+     - A searching notch starts to tune on a find, a tuned notch starts to
+       track, and a tracking window closes without its tone
+   * - mnr_rx_notch_adapt_chk
+     - c_restart_request
+     - A notch that found a tone under the freeze requests a restart (an
+       interferer that starts during the preamble)
+   * - mnr_rx_notch_search_chk
+     - c_find, c_abort
+     - A decision of the search engine with a tone, and a run that ends
+       because its target changed or a block record was not valid
+   * - mnr_rx_notch_pair_chk
+     - c_both_found
+     - Both notches of an antenna report FOUND
+   * - mnr_rx_result_chk
+     - c_lock_ends_header, c_lock_in_payload, c_lock_held
+     - A loss of lock after the delimiter that ends the header, one that
+       falls in the payload after a good header, and one that waits for the
+       timestamp group before the header ends
+   * - mnr_sequencer_chk
+     - c_record_lock_valid, c_record_lock_failed
+     - A round record written with LOCK_LOST, with VALID set and with VALID
+       clear
    * - mnr_rx_fp_chk
      - c_abort_busy
      - An abort while the first-path unit is busy

@@ -784,7 +784,8 @@ count equal but changes the dump under a clock offset.
        without TAMPER, and RX_STS_FIRST_PATH and RX_STS_POWER must equal the
        model's. The list runs P = 128, 1,024 and 4,096 at 0 ppm, P = 1,024 at
        +40 and -40 ppm over two rounds each, P = 4,096 at +40 and -40 ppm
-       over one round each, and P = 128 with L = 31 and N = 32. One more
+       over one round each, and P = 128 with L = 31 at N = 32 (without and
+       with 4 payload bytes) and at N = 16 with 4 payload bytes. One more
        line inverts header bit 5 on the way back and receives under the
        inverted key (+flip_header=5 +wrong_key), with RX_WINDOW 64 so that the
        failed header ends the receive. The model's check must flag
@@ -795,18 +796,13 @@ count equal but changes the dump under a clock offset.
      - Specification, Sequence estimate and Consistency check. Requirements,
        correctness points
      - The line with the inverted header bit and key passes with
-       RX_STATUS 0x59, where the model's check finds WEAK. Passes at 0 ppm
-       for P = 128, 1,024 and 4,096. The four offset lines
-       fail and are marked expected to fail. Their preamble words and RX_TS
-       match the model, but in every line a round with slips inside the
-       sequence window has sequence words and RX_STS_POWER that differ
-       (RX_STS_POWER 0.4 % low at P = 1,024 and +40 ppm, 8 % low at
-       P = 4,096 and -40 ppm). Not every slip does it: round 1 of the
-       +40 ppm line with P = 1,024 has five skips in the window and matches.
-       Runs with P = 128 at +2 and +40 ppm, without a slip in the window,
-       match. The line with L = 31 and N = 32 fails too (252 sequence words
-       differ, RX_STS_POWER 6 % low), while the same frame with N = 64
-       matches
+       RX_STATUS 0x59, where the model's check finds WEAK. Every other line
+       passes in the run of commit ded62ab, the four offset lines and the
+       L = 31 lines with N = 32 included, except the line with N = 16 and
+       4 payload bytes, which is marked expected to fail. There the model
+       and the design both acquire in frame 11 of the preamble and miss the
+       header, and the window then closes with RX_TIMEOUT, so no sequence
+       check is left (known issues)
    * - sts_tamper
      - One channel-model file is received with the file's key. RX_STATUS.TAMPER
        and the TAMPER counter must match the outcome given on the list line,
@@ -935,12 +931,7 @@ count equal but changes the dump under a clock offset.
        clean round must follow with both counters equal
      - Specification, Round end and Sequence keystream. Design review, lost
        reply case
-     - Passes on the three lines that lose message 1 or 2. The two lines that
-       lose message 0 fail (expected to fail): in the clean round after the
-       loss the initiator ends message 1 with HEADER_ERROR, and with P = 128
-       the responder then times out on message 2. Timeouts, ROUND_STATUS,
-       records, counters and the stored counters in step pass up to that
-       point
+     - Passes on all five lines in the run of commit ded62ab
    * - round_lock
      - A round at L = 31 and N = 32 with the tracking loops on, in which the
        response (message 1) turns its carrier on the way to the initiator as
@@ -1014,9 +1005,7 @@ count equal but changes the dump under a clock offset.
        ROUND_STATUS, IRQ_STATUS, the records and the counters at zero with
        the DAC enable low. A clean round follows
      - Interface guide, Reset
-     - Fails (expected to fail). Every check of both resets passes. The
-       clean round after them loses the response at the initiator, as in
-       round_pair with seed 92
+     - Passes in the run of commit ded62ab
    * - counters
      - One event at a time, each moving its own counter by exactly one and no
        other: a STS_PULSES of 100 (CONFIG_ERROR), a launch in the past
@@ -1326,9 +1315,8 @@ Design review cases
    * - Slip that skips a tap in a writing frame
      - rx_dump at +40 and -40 ppm, rx_file on rx_drift_l127, and sts_loopback
        at +40 and -40 ppm for the sequence estimate
-     - Passes in rx_dump, every round of every offset line, and in rx_file.
-       sts_loopback fails at +40 and -40 ppm once a slip falls
-       inside the sequence window
+     - Passes in rx_dump, every round of every offset line, in rx_file and
+       in sts_loopback at +40 and -40 ppm
    * - RMARKER one or two symbols off
      - rx_loopback, rx_file
      - Passes in rx_loopback. rx_file shows RX_TS equal to the model's
@@ -1348,8 +1336,10 @@ Design review cases
      - dma_stall
      - Passes
    * - First path merged with a stronger path
-     - None yet
-     - Needs multipath stimulus files and the accuracy figure
+     - acc_file on acc_two_path_1, acc_two_path_1p5 and acc_two_path_2, and
+       the multipath figure of `make figures`
+     - Passes. The multipath figure gives 484 of 500 within 10 cm at commit
+       ded62ab
    * - Notch recursion timing
      - None at the top level
      - Covered by synthesis and the notch unit test
@@ -1367,14 +1357,12 @@ Design review cases
    * - Early copy injected into the sequence ahead of an intact path
      - sts_tamper, including the review case of a true path on tap 300 and a
        copy on tap 280
-     - The review case and the other copies pass. A copy 4 taps ahead
-       (sts_copy4) is no longer flagged since EARLY counts from the
-       preamble's early tap, a known issue
+     - The review case and every other line pass (see sts_tamper)
    * - One lost reply puts the keystream counters out of step
      - round_lost with P = 128, losing message 0, 1 or 2 of a double-sided
        round, then a clean round whose sequence must verify
-     - The stored counters stay in step after a loss in every position. The
-       clean round after a lost message 0 flags TAMPER, see round_lost
+     - Passes. The stored counters stay in step after a loss in every
+       position, and the clean round after it verifies
    * - False acquisition on noise before the real frame
      - rx_delim_limit covers a delimiter timeout followed by reacquisition
        in one receive. Planned: noise that acquires falsely early in a long

@@ -1082,7 +1082,8 @@ count equal but changes the dump under a clock offset.
        unit of the loop delay and equal to the model's, RX_FRAMES must match
        the model, and no counter may move. The list runs it with RF_SETTLE 16
        and 300
-     - AGC guide, Normal operation, Settle time, Freeze. Requirements, AGC
+     - AGC guide, Normal operation, Settle time, Freeze and forced steps.
+       Requirements, AGC
      - Passes with both settle values. From 63 the steps are 57 and 51, from
        30 they are 45 and 48 (seed 80), and the timestamps equal the loop
        delay and the model
@@ -1281,7 +1282,7 @@ count equal but changes the dump under a clock offset.
        every result register must equal the model's
      - Requirements, correctness points and timestamp accuracy.
        Specification, Ranging rounds, Antenna delays and Round end. Interface
-       guide, Ranging rounds
+       guide, Operations
      - Passes on all five lines (seeds 401, 402, 403, 406 and 407, 14 to
        31 s of CPU each). They cover both roles on each instance, single- and
        double-sided rounds, L of 31, 46, 69 and 127, P of 0 and 256, the loops,

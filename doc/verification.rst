@@ -1714,10 +1714,9 @@ Known limits
   a physical clock offset. Physical offsets come from rx_file.
 - The round channel has no noise, no multipath and no angle of arrival, and
   both antennas of an instance get the same sample.
-- Ranging sequence, AGC and gain steps are not tested at the top
-  level yet. Frames with a payload are received to RX_DONE, but the payload
-  bytes in the receive buffer and PAYLOAD_OK are not checked, because the
-  model does not decode a payload.
+- The model stops at the header result and does not decode a payload, so
+  the payload bytes and PAYLOAD_OK are checked against the sent bytes and
+  not against the model.
 - rx_header_error checks the header CRC only through a whole-bit inversion.
 
 Coverage

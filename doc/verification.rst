@@ -1789,8 +1789,8 @@ Checks
 `make coverage` fails when the data cannot be trusted, and it reports a
 missed target by name. A missed target passes only when
 dv/coverage/known_misses.txt lists it, one name a line followed by # and the
-reason, as `# expected-fail` does for tests. The known issues list refers to
-that file.
+reason, as `# expected-fail` does for tests. The file lists no miss on this
+tree.
 
 .. list-table::
    :header-rows: 1

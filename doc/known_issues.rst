@@ -26,7 +26,7 @@ Features not built or not complete
        deadlines did not finish within 15 minutes and the DMA run grows
        steeply with depth. The DMA proof leaves out the receive-payload
        client and the transmit byte stream. The configuration is held
-       constant in both sequencer proofs (doc/formal.rst).
+       constant in both sequencer proofs (Formal proofs, What is not proved).
    * - Layout of every unit, tracking probe on the netlist
      - make pnr lays out 28 units one after another, with the synchronized
        reset timed like a data input. 16 pass on this tree with every check,
@@ -67,8 +67,9 @@ Targets not met or not measured
 -------------------------------
 
 Every figure of the requirements was measured at its count and met on the
-tree before the receive changes of this tree (doc/figures.rst). Which figures
-were run again on them is stated under Features above.
+tree before the receive changes of this tree (Menorca-UWB measured
+figures). Which figures were run again on them is stated under Features
+above.
 
 .. list-table::
    :header-rows: 1
@@ -366,7 +367,7 @@ Weaknesses
        with and without it were compared once on the whole design and were
        identical. The netlist then holds one module for identical instances,
        named after one instance's path.
-     - make synth, doc/synthesis.rst
+     - make synth, Synthesis and layout (Run time)
    * - make -C syn synth DESIGN_NAME=mnr_rx_fp gives the reduced layout size
        of the first-path unit, because the synthesis takes the unit's layout
        parameters. Its full size needs PNR_PARAMS_mnr_rx_fp= on the command

@@ -81,10 +81,11 @@ and says so in the last column.
      - The restart also resets the delimiter reference. After the estimator
        has stopped, a forced step leaves H alone and the sequence check
        reports unverified, which the policy treats like tamper.
-     - The AGC is built and tested as a unit (agc_loop, forced steps and the
-       unverified report) but not yet wired to the receive path. The
-       receive controller's restart rule is tested in rxctrl_policy. The
-       top-level test sts_gain_step forces steps during the sequence.
+     - Unit tests agc_loop (forced steps and the unverified report) and
+       rxctrl_policy (the restart rule). At the top level, agc_restart and
+       the AGC cases of top_smoke force steps in mid-accumulation and count
+       AGC_RESTART, top_smoke forces a step after the delimiter confirmation,
+       and sts_gain_step forces steps during the sequence.
    * - A write response held past the bus timeout returns SLVERR later and is
        counted again or stops the next frame's transfer, and a slave that
        holds WREADY low for good blocks abort and the next receive.
@@ -102,7 +103,8 @@ and says so in the last column.
        delay grid of 1/8 sample, run during the guard and the sequence.
      - Unit test fp_fit (two paths 6 dB apart on the 1/8-sample grid),
        top-level tests acc_file with two paths 1, 1.5 and 2 samples apart,
-       and the multipath figure of `make figures` (run on 30 trials only).
+       and the multipath figure of `make figures` (484 of 500 within 10 cm
+       at commit ded62ab).
    * - The notch recursion needs a multiply and two adds in one clock, about
        3.7 ns against 3.0 ns.
      - medium
@@ -142,10 +144,12 @@ and says so in the last column.
        is not flagged, because the checks look only for a later sequence path
        and for low power at the preamble path.
      - high
-     - The frame is also flagged when the sequence first path is more than
-       EARLY_TAPS taps before the preamble first path.
-     - Top-level test sts_tamper, with copies 4, 5, 20, 63 and 64 taps
-       ahead and the case of a true path on tap 300 and a copy on tap 280.
+     - The frame is also flagged when the early tap of the sequence
+       estimate lies more than EARLY_TAPS taps before the early tap of the
+       preamble estimate (specification, Consistency check).
+     - Top-level test sts_tamper, with copies 3, 4, 5, 20, 63 and 64 taps
+       ahead flagged, copies 2 and 65 taps ahead not flagged, and the case of
+       a true path on tap 300 and a copy on tap 280.
    * - One lost reply leaves the initiator's stored counter behind the
        responder's, so every later clean sequence is flagged until both hosts
        commit again.
@@ -154,8 +158,7 @@ and says so in the last column.
        index, and the stored counter advances by a fixed 32 blocks per frame
        or message whether or not the frame was received.
      - Top-level tests round_lost, which check that both stored counters stay
-       in step after a lost message (known issues while the round payload and
-       late-receive faults stand), and unit test seq_round.
+       in step after a lost message, and unit test seq_round.
    * - A false acquisition on noise before the real frame ends the receive
        with a delimiter timeout while the window is still open, and the real
        frame is lost (about 9% of 1 ms windows at the allowed false-alarm
@@ -177,8 +180,8 @@ and says so in the last column.
        D as zero, and the block starts on the next frame. Correlator outputs
        whose window reaches an invalid sample are themselves invalid.
      - Unit tests rxctrl_policy (dead frames by the correlator window rule)
-       and engine_accum (store-only and block-start frames). The gain-step
-       statistics test waits for the AGC's integration.
+       and engine_accum (store-only and block-start frames). No noise-only
+       statistics test across gain steps is built.
    * - The timestamp correction averages the timing phase over all N + 8
        accumulated frames, although the eight delimiter frames cancel in H,
        which costs about 2 cm at N = 30 and 40 ppm.
@@ -186,8 +189,8 @@ and says so in the last column.
      - The correction weights each frame's phase by its symbol sign and
        divides by the sum of the signs.
      - Unit test track_loop against the rule in the specification's First
-       path and timestamp section. The model's version does not yet match the
-       design, which the acc_file known issues show.
+       path and timestamp section, and the top-level acc_file lines, which
+       compare RX_TIMING_CORRECTION with the model bit for bit.
 
 Review of the changed architecture
 ----------------------------------

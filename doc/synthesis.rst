@@ -44,7 +44,7 @@ Makefile in syn/, which also takes the variables below.
      - the list in `Layout unit by unit`_
      - Units that ``make pnr`` lays out one after another
    * - PNR_PARAMS_<unit>
-     - set for mnr_rx_corr and mnr_rx_cond
+     - set for mnr_rx_corr, mnr_rx_cond and mnr_rx_fp
      - Parameter and value pairs that set the reduced size of a unit, used by
        both synthesis and layout of that unit
 

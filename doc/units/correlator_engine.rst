@@ -400,4 +400,6 @@ and the model does not follow lost clocks.
    * - Yosys elaboration of mnr_rx_engine alone (proc, check, no latch)
      - Clean
 
-Synthesis and timing of these units have not been run yet.
+Both units are synthesized as their own tops and in the full design, and
+their figures are given in the synthesis and layout guide (Units on their
+own, Full design).

@@ -377,7 +377,7 @@ two writes, so you cannot violate this through the bus.
 Verification
 ------------
 
-Three unit tests cover these modules. All run with the bound checkers
+Four unit tests cover these modules. All run with the bound checkers
 (mnr_regs_chk, mnr_rf_ctrl_chk, mnr_sequencer_chk, mnr_timebase_chk).
 
 .. list-table::
@@ -391,6 +391,8 @@ Three unit tests cover these modules. All run with the bound checkers
      - The arming clock and launch time of an immediate transmit, delayed transmits at 13, 14 and 15 clocks of arming difference, across the time base wrap and 2^39 + 192 units ahead, every state bound with a stand-in that never answers, a full receive with dump, the hard deadline with a silent receive path, the delimiter timeout and the header error inside and after the window (the return with its result clear and keystream capture), abort in every state, refused commands, a stalled RF port, and the timeout of the previous operation's RF request while the next receive waits
    * - seq_round
      - Complete rounds in all four roles with the reply time (ROUND_REPLY_DELAY to ROUND_REPLY_DELAY + 63 between the corrected timestamps), the window start, records, buffer offsets and the counter advance, a lost or silent receive in each position, delimiter, header and first-path failures, tamper and unverified with and without the policy, LATE_TX on the reply, a reply that never starts, abort in every state of a round (SEQ_ROUND_NEXT included, idle within 64 clocks), refused round starts, and a loss of lock before the header result (alone and with a DMA error in the same clock) and in the payload, a header error and a loss of lock inside the window that return to acquisition and let the next frame complete the round, with LOCK_LOST in the record and the port's LOCK_LOST held high into the next message
+   * - rf_ctrl
+     - mnr_rf_ctrl alone with a stalled RF port: a request that times out at BUS_TIMEOUT of 20, 1 and 0 (taken as 1) in the clock after its wait reaches the limit, with its tag, and a BUS_TIMEOUT lowered from 4,096 to 1,000 after 2,000 clocks of stall, which times the request out in the clock after the write and gives no second pulse when it is raised and lowered again
 
 Expected values come from the interface guide and the specification, written
 into the testbenches as their own tables and formulas. The counter saturation

@@ -417,17 +417,6 @@ BUILD_DIR=build/NAME scripts/sim.sh dv/unit/sts_accum.
 The test passes for seeds 1 to 9. In dv/unit/top_smoke two noiseless
 loopback cases carry a sequence. L = 127 with P = 128 gives the exact
 timestamp, STS_CHECKED without TAMPER and the exact pulse shape times 128 in
-the dumped sequence estimate. L = 31 with P = 4,096 gives the same results
-as long as no notch finds a tone, and the test fails on any notch find.
-
-With both notches enabled, notch 0 of each antenna finds a tone at frequency 0
-in the window that closes as the L = 31 sequence starts. The freeze input then
-keeps it tracking to the end of the reception, so it acts as a DC filter on
-the sparse sequence pulses. The derotated peak samples read 61 and 62 instead
-of 63, and the dumped estimate at tap 96 falls to 250,559. The find follows
-from the notch rule of the specification (Notches), which takes the lag
-product of lanes 1 and 0 and the power of lane 1 only. For example, a window
-that holds the silent guard and one sequence pulse with its peak on lane 0
-gives R = 63 x 38 = 2,394 against E = 38^2 = 1,444, which is above both the
-power floor of 1,024 and NOTCH_FIND. In the L = 127 case no notch finds a
-tone.
+the dumped sequence estimate. L = 31 with P = 4,096 gives the same results.
+Both run with the notches enabled at their reset values, and the test fails
+if any notch finds a tone in the clean loopback.

@@ -93,7 +93,7 @@ The block contains:
   flushed.
 
 The features that are missing or incomplete, failing tests and unmet figures
-are listed in doc/known_issues.rst.
+are listed in the known issues.
 
 ## Using it
 
@@ -115,21 +115,22 @@ plan. `make ci` runs what continuous integration runs: `lint` (Verilator
 register port, the event counters, the keystream ownership, the sequencer
 spans, the DMA FIFO, the RF control timeout and the owner multiplexer, and
 bounded proofs of the sequencer state bounds and the DMA transfer order, see
-doc/formal.rst), `elab` (Yosys reads the whole design and rejects latches,
+Formal proofs), `elab` (Yosys reads the whole design and rejects latches,
 loops, undriven and multiply driven nets), `test` with coverage, `coverage`
 and `mutants` (one-line faults, each applied to a copy and run against its
-unit test, doc/mutants.rst). `.ci/run` installs the Python packages and
+unit test, see Mutants). `.ci/run` installs the Python packages and
 ccache and runs the same targets, with `elab` and `mutants` beside `test`.
 `make synth` and `make pnr` call the OpenROAD flow with `syn/config.mk`.
 `make pnr` lays out a list of units one after another, the correlator at a
 maximum code length of 31, the conditioning with one notch and the first-path
-unit with narrower estimates and multipliers, and
-doc/synthesis.rst names the units and their sizes. `make gls` runs the
-gate-level checks outside CI (doc/verification.rst).
+unit with narrower estimates and multipliers, and the synthesis and layout
+guide names the units and their sizes. `make gls` runs the gate-level checks
+outside CI (verification plan, Gate-level simulation).
 
 The documents are in doc/: the specification, the interface guide (ports and
 registers), one guide per unit in doc/units/, the verification plan, the
-models, the mutant table, synthesis, the design review and the known issues.
+models, the formal proofs, the mutant table, the measured figures, synthesis,
+the design review and the known issues.
 The register header for software is sw/include/mnr_regs.h.
 
 ## Measured results
@@ -141,7 +142,7 @@ Each figure names the make target that measured it, and the figures of
 | --- | --- | --- |
 | Unit and top-level tests | `make test` (in .ci/run) | 234 passed, 0 failed, and the 4 listed known issues (acc_file on acc_figure_1195, pull_n24_p20 and pull_n24_m20, sts_loopback +seed=81 with a 16-symbol preamble) ran and failed as listed, in the run of .ci/run on a clean clone of commit ded62ab |
 | RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines (7,057 of 7,170), 97.3% of branches (3,157 of 3,244), 61 of 61 cover points, commit ded62ab, with the correlator delay line left out by a coverage_off and coverage_on pair in its source |
-| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (doc/mutants.rst), commit ded62ab |
+| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (Mutants), commit ded62ab |
 | Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 187 s within CI, commit ded62ab |
 | CI run time (aim half an hour) | `.ci/run` | 1,714 s (29 minutes) on 8 cores for commit ded62ab with an empty HOME, while a layout and a figure run shared the machine. A run on 2 cores was not measured |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
@@ -158,12 +159,12 @@ Each figure names the make target that measured it, and the figures of
 | Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit 40eff1d (the RTL of 097999d). One clean multipath frame ended without a result and is not scored |
 | False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,299 whole windows, at commit ded62ab, as at 40eff1d and b657944 |
 
-doc/figures.rst gives the method, the settings and every run, and
-doc/synthesis.rst the synthesis and layout of every unit. The tree is not a
+The measured figures document gives the method, the settings and every run,
+and the synthesis and layout guide the synthesis and layout of every unit. The tree is not a
 release: the layouts of 12 units, make synth and the gate-level checks of this
 tree, the tamper and lock figures on its RTL and the other items of
 doc/known_issues.rst are open.
 
 ## Known issues
 
-See doc/known_issues.rst.
+See the known issues in doc/.

@@ -484,5 +484,5 @@ Known limits
 - The convergence results come from a noise-like signal. A preamble of sparse
   pulses has a higher crest factor, so it clips at a lower mean power and the
   clip class gives smaller steps.
-- Synthesis and timing of the unit have not been run. Yosys reads it without
-  a latch or an undriven net.
+- The unit is synthesized within the full design and laid out on its own
+  (synthesis and layout guide).

@@ -218,7 +218,6 @@ PAYLOAD_OK, and that no counter moves.
 Known limits
 ------------
 
-- Synthesis and timing of the decoder have not been run.
 - The unit test has no slip, settle gap or reset inside the payload. The
   header test covers slips and gaps for the same position logic.
 - The bit error rate against Eb/N0 has not been measured.

@@ -274,10 +274,3 @@ All 33 scenarios pass. The simulation takes about two seconds after a build
 of under a minute. A failing assertion in a checker stops the
 simulation with the assertion message and a non-zero exit code, but without
 the closing TEST line.
-
-Known limits
-------------
-
-- The unit has not been synthesized or timed yet. The longest paths expected
-  are the 40-bit launch comparison into the start logic and the 127-way code
-  lookup, each in one clock.

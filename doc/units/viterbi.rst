@@ -245,10 +245,8 @@ about fifteen seconds.
 Known limits
 ------------
 
-- The unit has not been synthesized for ASAP7 or timed. Only a generic Yosys
-  synthesis was run, which found no latch. The paths expected to be longest
-  are the 12-bit compare and select in one clock and the 64-way selection of
-  the decision bit from the register-file output.
+- The decoder is synthesized and laid out inside mnr_rx_payload (synthesis
+  and layout guide), not on its own.
 - The payload demodulator is not part of this release, so the shift S of the
   soft-value rule has no register yet.
 - The bit error rate against Eb/N0 has not been measured.

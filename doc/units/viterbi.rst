@@ -82,13 +82,11 @@ coded 0, which matches the header rule that a bit is 1 when its soft value is
 negative. Zero carries no information, and -32 is read as -31.
 
 The payload demodulator forms v, the real part of the RAKE sum over the 128
-samples of one data period, exactly as for a header bit. It must deliver
-
-q = sat31((v + 2^(S-1)) >>> S) for S > 0, and q = sat31(v) for S = 0,
-
-where >>> is an arithmetic right shift and sat31 limits to -31 and +31. Choose
-S so that a clean bit lands near 16. The soft value of the first data period
-of a step goes to g0 and that of the second to g1.
+samples of one data period, exactly as for a header bit, and rounds it to q
+with the shift T = PAYLOAD_SHIFT + E, where E follows the largest RAKE weight
+(specification, Header and payload demodulation, and the payload decoder
+guide). The soft value of the first data period of a step goes to g0 and that
+of the second to g1.
 
 Decoding rules
 --------------
@@ -247,6 +245,4 @@ Known limits
 
 - The decoder is synthesized and laid out inside mnr_rx_payload (synthesis
   and layout guide), not on its own.
-- The payload demodulator is not part of this release, so the shift S of the
-  soft-value rule has no register yet.
 - The bit error rate against Eb/N0 has not been measured.

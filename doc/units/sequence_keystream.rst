@@ -370,8 +370,9 @@ ASAP7 corner (before placement, data pins only).
 Known limits
 ------------
 
-- The stored counter rules are tested for single frames only, not across
-  the messages of a ranging round.
+- The tests of this unit check the stored counter rules for single frames
+  only. The advance across the messages of a ranging round is checked by the
+  unit test seq_round and the top-level round_pair and round_lost tests.
 - Nearly all of the area is in the 20 S-boxes, although the core is busy for
   21 clocks out of the 5,461 that a block lasts at the sequence rate. A core
   that substitutes one column per clock with four shared S-boxes would be

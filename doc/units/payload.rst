@@ -174,8 +174,14 @@ estimate of a given frame count, with RAKE_SHIFT 0, and PAYLOAD_SHIFT stays
 at its reset value of 9 unless a scenario says otherwise. The test has its own
 header CRC, frame check, encoder, RAKE model and weight scale, so it checks
 every payload soft value exactly, every rounded pair against the rule above,
-the weight scale, each delivered byte and pay_ctl_ok. It takes +seed=N
-(default 1).
+the weight scale, each delivered byte and pay_ctl_ok, and that no pair is
+reported lost. It takes +seed=N (default 1).
+
+The header demodulator raises hdr_pay_fault only when its bit FIFO overflows
+in the payload, which its checker rules out. The test therefore raises the
+fault itself and aborts the header demodulator in the same clock. A soft value
+already out of the RAKE still reaches the decoder with the fault, as it would
+after a real overflow.
 
 .. list-table::
    :header-rows: 1
@@ -207,13 +213,22 @@ the weight scale, each delivered byte and pay_ctl_ok. It takes +seed=N
    * - Abort in the clock in which a pair reaches the decoder, then a clean
        frame
      - Both units idle, no result, no lost pair, the next frame decodes
+   * - Header fault in the clock in which the first soft value of a random
+       pair of a 12-byte payload reaches the decoder and in each of the 41
+       clocks after it, then in the clock of the second soft value and each of
+       the 4 after it (the pair reaches the Viterbi decoder in the third),
+       each fault followed by a clean frame
+     - One result with PAYLOAD_OK clear, pay_ctl_busy low from the next clock,
+       no soft value, pair or byte afterwards, no lost pair, the next frame
+       decodes. Every place of the pair in the rounding and pairing stages
+       meets a fault
    * - LENGTH 1,023 with coded errors
      - All 1,023 bytes, PAYLOAD_OK set
 
-The test passes for seeds 1 to 3 and runs in about eight seconds with its
-build. The top-level test top_smoke sends loopback frames with payloads of 0,
-1 and 37 bytes at L = 31 and 127 and checks the bytes at RX_BUF_ADDR,
-PAYLOAD_OK, and that no counter moves.
+The test passes for seeds 1 to 3. A run takes 4 to 7 seconds after a build
+of under a minute. The top-level test top_smoke sends loopback frames with
+payloads of 0, 1 and 37 bytes at L = 31 and 127 and checks the bytes at
+RX_BUF_ADDR, PAYLOAD_OK, and that no counter moves.
 
 Known limits
 ------------

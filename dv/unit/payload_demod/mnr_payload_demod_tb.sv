@@ -6,13 +6,31 @@ module mnr_payload_demod_tb;
   import mnr_rx_viterbi_pkg::*;
 
   localparam string TestName = "payload_demod";
-  localparam int MaxClocks = 3_000_000;
+  localparam int MaxClocks = 5_000_000;
   localparam int FrameMarginClocks = 2_000;
   localparam int CodedBitsMax = 2 * (8 * PAYLOAD_BYTES_MAX + PAYLOAD_CRC_BITS + TAIL_BITS);
   localparam int PayloadShiftReset = 9;
   localparam int WeightLead = 6;
   localparam logic [15:0] FrameCheckInit = 16'hFFFF;
   localparam int FrameCounts[3] = '{16, 64, 4096};
+  localparam int FaultLength = 12;
+  localparam int FaultPairLast = 8 * FaultLength + PAYLOAD_CRC_BITS + TAIL_BITS - 2;
+  localparam int PeriodClocksMin = 42;
+  localparam int PairClocks = 3;
+  localparam int FaultWatchClocks = 256;
+
+  typedef enum int {
+    StageNone,
+    StageFirstIn,
+    StageFirstRounded,
+    StageFirstLimited,
+    StageFirstHeld,
+    StageSecondIn,
+    StageSecondRounded,
+    StageSecondLimited,
+    StagePairAtDecoder,
+    StageCount
+  } fault_stage_e;
 
   typedef struct {
     int channel_i[NUM_ANTENNAS][RAKE_TAPS];
@@ -36,6 +54,14 @@ module mnr_payload_demod_tb;
   logic signed [SOFT_WIDTH-1:0] soft_value;
   logic [WEIGHT_LOG2_WIDTH-1:0] soft_scale;
   logic header_fault;
+  logic header_abort;
+  logic payload_fault;
+  logic fault_request;
+  logic fault_armed;
+  int armed_period;
+  int armed_delay;
+  int fault_periods_in;
+  int fault_clocks;
   logic payload_start;
   logic payload_busy;
   logic payload_done;
@@ -57,7 +83,7 @@ module mnr_payload_demod_tb;
       .ctl_hdr_start     (start),
       .ctl_hdr_last_frame(last_frame),
       .ctl_hdr_offset    ('0),
-      .ctl_hdr_abort     (abort),
+      .ctl_hdr_abort     (header_abort),
       .front_hdr_lanes_p0(lanes),
       .front_hdr_label_p0(label),
       .front_hdr_phase_p0(phase),
@@ -79,6 +105,28 @@ module mnr_payload_demod_tb;
   // Abort at a request, or on the first decoder pair once armed
   assign abort = abort_request || (abort_armed && u_payload.pair_valid_p3);
 
+  // Raise the payload's header fault from the testbench
+  // The header raises it only when its bit FIFO overflows in the payload,
+  // which its checker rules out. The header is aborted in the same clock, so
+  // it stops as after its own fault, and a period already out of its RAKE
+  // still reaches the payload with the fault.
+  assign fault_request = fault_armed && ((armed_delay == 0) ?
+      (soft_valid && (fault_periods_in == armed_period)) : (fault_clocks == armed_delay));
+  assign header_abort = abort || fault_request;
+  assign payload_fault = header_fault || fault_request;
+
+  // Count the clocks from the chosen period
+  always @(posedge clk) begin
+    if (!fault_armed) begin
+      fault_periods_in <= 0;
+      fault_clocks <= -1;
+    end else begin
+      if (soft_valid) fault_periods_in <= fault_periods_in + 1;
+      if (fault_clocks >= 0) fault_clocks <= fault_clocks + 1;
+      else if (soft_valid && (fault_periods_in == armed_period)) fault_clocks <= 1;
+    end
+  end
+
   // Start the payload on a good header, as the receive path does
   assign payload_start = header_result.done && header_result.crc_ok &&
       ({1'b0, header_result.fields[PAYLOAD_LENGTH_WIDTH-1:0]} <= cfg.rx_buf_len);
@@ -93,7 +141,7 @@ module mnr_payload_demod_tb;
       .hdr_pay_soft_valid_p0(soft_valid),
       .hdr_pay_soft_p0      (soft_value),
       .hdr_pay_soft_scale   (soft_scale),
-      .hdr_pay_fault        (header_fault),
+      .hdr_pay_fault        (payload_fault),
       .pay_ctl_busy         (payload_busy),
       .pay_ctl_done         (payload_done),
       .pay_ctl_ok           (payload_ok),
@@ -131,6 +179,14 @@ module mnr_payload_demod_tb;
   int payload_dones = 0;
   int pair_aborts = 0;
   int pair_abort_clock = -1;
+  int overruns = 0;
+  int faults_raised = 0;
+  int fault_cycle = -1;
+  fault_stage_e fault_stage;
+  int stage_hits[StageCount];
+  int late_inputs = 0;
+  int late_busy = 0;
+  int late_bytes = 0;
   bit last_ok;
   byte unsigned received[$];
   int inputs_zero = 0;
@@ -343,6 +399,31 @@ module mnr_payload_demod_tb;
     end
   end
 
+  // Place the pair's soft values in the payload stages
+  function automatic fault_stage_e payload_stage();
+    if (u_payload.pair_valid_p3) return StagePairAtDecoder;
+    if (u_payload.valid_p2) return u_payload.second_q ? StageSecondLimited : StageFirstLimited;
+    if (u_payload.valid_p1) return u_payload.second_q ? StageSecondRounded : StageFirstRounded;
+    if (soft_valid) return u_payload.second_q ? StageSecondIn : StageFirstIn;
+    if (u_payload.second_q) return StageFirstHeld;
+    return StageNone;
+  endfunction
+
+  // Watch the payload from a header fault on
+  always @(posedge clk) begin
+    if (rst_n && fault_request) begin
+      faults_raised++;
+      fault_cycle = cycle;
+      fault_stage = payload_stage();
+    end
+    if (rst_n && u_payload.vit_overrun) overruns++;
+    if (rst_n && fault_cycle >= 0 && cycle > fault_cycle) begin
+      if (soft_valid || u_payload.pair_valid_p3) late_inputs++;
+      if (u_payload.vit_busy || payload_busy) late_busy++;
+      if (byte_valid && cycle > fault_cycle + 1) late_bytes++;
+    end
+  end
+
   // Compare soft values, decoder pairs and bytes as they appear
   always @(posedge clk) begin
     if (rst_n && soft_valid) begin
@@ -496,7 +577,8 @@ module mnr_payload_demod_tb;
   task automatic run_frame(string name, int length, bit corrupt, int flip_spacing, int noise,
                            int buffer_length = PAYLOAD_BYTES_MAX, int abort_clock = -1,
                            int frames = 64, int payload_shift = PayloadShiftReset,
-                           bit check_scale = 0, int gain_percent = 100, bit abort_on_pair = 0);
+                           bit check_scale = 0, int gain_percent = 100, bit abort_on_pair = 0,
+                           int fault_period = -1, int fault_delay = 0);
     int limit;
     int begin_cycle;
     bit expect_payload;
@@ -513,6 +595,16 @@ module mnr_payload_demod_tb;
 
     pair_aborts = 0;
     pair_abort_clock = -1;
+    overruns = 0;
+    faults_raised = 0;
+    fault_cycle = -1;
+    fault_stage = StageNone;
+    late_inputs = 0;
+    late_busy = 0;
+    late_bytes = 0;
+    armed_period = fault_period;
+    armed_delay = fault_delay;
+    fault_armed = (fault_period >= 0);
     generating = 1'b1;
     begin_cycle = cycle;
     while (cycle - begin_cycle < limit) begin
@@ -523,7 +615,8 @@ module mnr_payload_demod_tb;
       abort_armed <= abort_on_pair && (clock_index >= abort_clock) && (pair_aborts == 0);
       if (abort_clock >= 0 && !abort_on_pair && clock_index > abort_clock + 4) break;
       if (pair_abort_clock >= 0 && clock_index > pair_abort_clock + 4) break;
-      if (expect_payload && payload_dones > 0 && !payload_busy) break;
+      if (fault_cycle >= 0 && cycle > fault_cycle + FaultWatchClocks) break;
+      if (expect_payload && fault_period < 0 && payload_dones > 0 && !payload_busy) break;
       if (!expect_payload && header_dones > 0 && cycle - begin_cycle > 64 && !u_header.hdr_ctl_busy)
         break;
     end
@@ -532,6 +625,7 @@ module mnr_payload_demod_tb;
     weight_load <= 1'b0;
     abort_request <= 1'b0;
     abort_armed <= 1'b0;
+    fault_armed = 1'b0;
     generating = 1'b0;
     repeat (8) @(posedge clk);
 
@@ -539,6 +633,27 @@ module mnr_payload_demod_tb;
         "[payload] %s: L %0d, %0d frames, LENGTH %0d, PAYLOAD_SHIFT %0d, weight scale %0d, %0d periods, %0d zero and %0d limited inputs, %0d bytes out, ok %0d, %0d clocks",
         name, code_length, frame_count, length, cfg.payload_shift, weight_log2, soft_seen,
         inputs_zero, inputs_saturated, received.size(), last_ok, cycle - begin_cycle);
+
+    if (overruns != 0) fail($sformatf("%s: %0d pairs reported lost", name, overruns));
+
+    // Header fault: one bad result, then nothing from either unit
+    if (fault_period >= 0) begin
+      $display("[payload] %s: fault with %s", name, fault_stage.name());
+      stage_hits[fault_stage]++;
+      if (faults_raised != 1)
+        fail($sformatf("%s: %0d faults raised, expected 1", name, faults_raised));
+      if (header_dones != 1) fail($sformatf("%s: %0d header results", name, header_dones));
+      if (payload_dones != 1 || last_ok)
+        fail($sformatf("%s: %0d payload results with ok %0d, expected one with ok 0", name,
+                       payload_dones, last_ok));
+      if (late_inputs != 0)
+        fail($sformatf("%s: %0d soft values or pairs after the fault", name, late_inputs));
+      if (late_busy != 0)
+        fail($sformatf("%s: payload or decoder busy in %0d clocks after the fault", name,
+                       late_busy));
+      if (late_bytes != 0) fail($sformatf("%s: %0d bytes after the fault", name, late_bytes));
+      return;
+    end
 
     if (abort_clock >= 0) begin
       if (payload_busy || u_header.hdr_ctl_busy) fail($sformatf("%s: busy after the abort", name));
@@ -595,6 +710,15 @@ module mnr_payload_demod_tb;
     end
   endtask
 
+  // Raise a header fault after one period of a random pair, then run a clean frame
+  task automatic run_fault(bit second, int delay);
+    int period = 2 * int'($urandom_range(1, FaultPairLast)) + int'(second);
+    run_frame($sformatf("header fault %0d clocks after period %0d", delay, period), FaultLength, 0,
+              0, 8, .fault_period(period), .fault_delay(delay));
+    run_frame($sformatf("after header fault %0d clocks after period %0d", delay, period),
+              int'($urandom_range(1, 8)), 0, 0, 8);
+  endtask
+
   // Cycle watchdog
   always @(posedge clk) begin
     if (cycle > MaxClocks) begin
@@ -625,6 +749,7 @@ module mnr_payload_demod_tb;
     start = 1'b0;
     abort_request = 1'b0;
     abort_armed = 1'b0;
+    fault_armed = 1'b0;
     weight_load = 1'b0;
     cfg = '0;
     last_frame = '0;
@@ -668,6 +793,19 @@ module mnr_payload_demod_tb;
               PayloadShiftReset, 0, 100, 1);
     run_frame("after abort with a pair", 5, 0, 0, 8);
     run_frame("longest", PAYLOAD_BYTES_MAX, 0, 20, 16);
+
+    // Sweep a header fault over one pair in the payload stages
+    // The periods of a pair come at least 42 clocks apart, so the first sweep
+    // ends before the second period arrives, and the second ends in the clock
+    // after the pair reaches the decoder.
+    foreach (stage_hits[n]) stage_hits[n] = 0;
+    for (int delay = 0; delay < PeriodClocksMin; delay++) run_fault(0, delay);
+    for (int delay = 0; delay <= PairClocks + 1; delay++) run_fault(1, delay);
+    for (int n = StageFirstIn; n < StageCount; n++) begin
+      fault_stage_e stage;
+      stage = fault_stage_e'(n);
+      if (stage_hits[n] == 0) fail($sformatf("no header fault met %s", stage.name()));
+    end
 
     $display("[payload] %0d tracking records of eight periods checked", groups_checked);
     if (errors == 0) begin

@@ -221,6 +221,15 @@ Weaknesses
        input to zero in one draw of six (PAYLOAD_OK clear, header good). At
        AGC_LOW (mean power 1,024) the 16- and 4,096-symbol loopbacks decode.
      - Unit test payload_demod, rx_loopback with +adc_power
+   * - A header fault that reaches the payload decoder after its last pair has
+       gone to the Viterbi decoder aborts the Viterbi decoder but leaves the
+       payload decoder in its flush, so no result is given and pay_ctl_busy
+       stays high. The header demodulator raises the fault only at a period
+       boundary before its last payload period is demodulated, so the receive
+       path cannot produce it. With the fault in the clock in which the last
+       pair reaches the Viterbi decoder, the run stopped on a_flush_bounded.
+     - Unit test payload_demod, run once with its fault sweep moved to the
+       last pair, a change that is not part of the suite
    * - The ADC range of the rx_loopback lines with +adc_power is taken as the
        band that the AGC holds at reset (mean power 1,024 to 4,096), because
        the specification states no other.

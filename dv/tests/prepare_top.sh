@@ -240,4 +240,8 @@ two_tones() {
 two_tones notch_two_equal.adc --tone 109.824e6:20 --tone=-139.776e6:20 --seed 96
 two_tones notch_two_17db.adc --tone 109.824e6:20 --tone=-139.776e6:3 --seed 97
 
+# Two equal tones at -0.3223 and -0.0527 of the sample rate, both found, where the first path is
+# reported about a sample early
+two_tones notch_two_equal_1207.adc --tone=-321758178:20 --tone=-52660435:20 --seed 1207
+
 echo "[prepare] wrote $(find "$folder" -name '*.adc' | wc -l) stimulus files to $folder"

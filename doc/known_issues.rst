@@ -145,6 +145,20 @@ gives its reason there.
        1/8 turn, which is meant to catch a half-turn step across the
        delimiter. The same frame at -15 dB, where neither limit applies,
        passes.
+   * - notch_file on notch_two_equal_1207.adc
+     - Two tones of equal power 20 dB above the preamble, at -0.322 and
+       -0.053 of the sample rate, with the settings of case B. Both notches
+       of both antennas find and hold their tones and the frame is received,
+       but RX_TS is 59 units (27.7 cm) early, because the first path is
+       placed on tap 63, which holds 0.16 of the peak power, ahead of the
+       peak on tap 64. The two tones clip the ADC, and the same frequencies
+       without clipping give 0 cm. The fit residual is 1,722 against about
+       160 on passing frames, so the two-path fit most likely takes the
+       clipped pulse for two paths, as in acc_figure_1195. This was read
+       from a probe build that printed the result registers and is not
+       confirmed inside the fit. 23 other two-tone draws (seeds 1200 to
+       1223) and 128 clean two-path draws (seeds 1000 to 1127) were within
+       10 cm with no false find.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

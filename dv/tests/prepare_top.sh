@@ -87,9 +87,13 @@ stray() {
   stimulus "$@" --code-len 31 --pre-symbols 64 --payload 4 --launch 99204 --stray-preamble 496:32 \
     --noise-sigma 12
 }
-for seed in 190 191 192 193 194 195; do
+for seed in 190 191 192 193 194 195 304 320 321; do
   stray "stray_preamble_$seed.adc" --seed "$seed"
 done
+
+# The same whole frame after noise alone of 32 per component, inside the reset AGC band
+stimulus reset_noise_340.adc --code-len 31 --pre-symbols 64 --payload 4 --launch 99204 \
+  --noise-sigma 32 --seed 340
 
 # Offsets for the tracking loops, noiseless, with and without a sequence
 accuracy() {

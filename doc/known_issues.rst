@@ -159,6 +159,32 @@ gives its reason there.
        confirmed inside the fit. 23 other two-tone draws (seeds 1200 to
        1223) and 128 clean two-path draws (seeds 1000 to 1127) were within
        10 cm with no false find.
+   * - acc_file on stray_preamble_304.adc and stray_preamble_321.adc
+     - A stray preamble is acquired, a false delimiter follows and a loss of
+       lock ends the header at header bit 8 or 13, so the receive returns to
+       acquisition. The frame at symbol 400 is then received exactly, but the
+       design acquires it four frames later (304) or one frame earlier (321)
+       than the model, so RX_FRAMES, the rate loads, the rates and the dump
+       differ. Seeds 311 and 326 of the same sweep behave as 304. Which side
+       departs from the specification is not settled.
+   * - acc_file on stray_preamble_320.adc
+     - After the same kind of return, with the loss of lock at header bit 18,
+       the whole frame is received exactly, but its first path lies at 14/64
+       with a timing correction of 18 units, so RX_TS is 15.0 cm (half a
+       sample) early against the test's 3 cm. The model gives the same
+       values. It is the only receive of the sweep of 32 (seeds 300 to 331)
+       with both a tap skip and a repeat. The cause is not settled.
+   * - acc_file on reset_noise_340.adc
+     - At the reset acquisition settings (CFAR_ENABLE clear, ACQ_THRESHOLD
+       0x400), noise of 2,048 per sample, in the middle of the band that the
+       AGC holds, is detected at nearly every decision. Three false
+       acquisitions, each with a false delimiter and a header error, come
+       before the frame at symbol 400, the third covers its preamble, and
+       the frame is lost as Return to acquisition allows. The model agrees.
+       In 16 such receives (seeds 340 to 355) no frame was received, and at
+       1,058 per sample one of 16. The interface guide states that the reset
+       settings do not meet the false-acquisition figure on noise inside the
+       AGC band, and the figures use CFAR_ENABLE with ACQ_ALPHA 128.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

@@ -2273,8 +2273,8 @@ Return to acquisition
 
 A receive whose detection leads to no frame goes back to acquisition for the
 rest of its window. A false acquisition, or a false delimiter on noise, then
-costs the time it takes to fail and never the frame that follows it. Two
-failures return:
+costs the time it takes to fail, and a frame whose preamble outlasts that time
+is still received. Two failures return:
 
 - a delimiter timeout in SEQ_RX_DELIMITER (delim_timeout, or the state's
   bound), and

@@ -250,14 +250,13 @@ Full design
 ~~~~~~~~~~~
 
 The two tables below were printed by scripts/synth_table.py from the reports,
-the netlist and the Yosys log of ``make synth`` at commit 7f4f6a5, run with
-NUM_CORES=2 on the shared machine beside two layouts and a figure run. The RTL
-and the flow settings are those of commit 097999d, which holds the receive
-changes of this tree, and its earlier run (NUM_CORES=1) gave the same cells,
-area, flops and slacks in every line. Only the run time and the peak memory
-differ. To print them for your own run, you call
-``python3 scripts/synth_table.py build/flow``. The script stops with an error
-if a report, a section that it reads or the netlist is missing.
+the netlist and the Yosys log of ``make synth`` at commit cb3789a, run with
+NUM_CORES=2 on the shared machine beside two layouts, test builds and a figure
+run. The RTL of this tree differs from that commit only in the notch pair,
+where one AND gate per antenna keeps a find of the engine from the first notch
+for NOTCH_LATENCY clocks after a low enable. To print the tables for your own
+run, you call ``python3 scripts/synth_table.py build/flow``. The script stops
+with an error if a report, a section that it reads or the netlist is missing.
 
 .. list-table::
    :header-rows: 1
@@ -265,30 +264,28 @@ if a report, a section that it reads or the netlist is missing.
    * - Figure
      - Value
    * - Cells
-     - 815,590
+     - 864,627
    * - Area
-     - 114,656.9 um\ :sup:`2`
+     - 121,898.2 um\ :sup:`2`
    * - Flops
-     - 97,996
+     - 100,753
    * - Register-file macros
-     - 18 fakeregfile_128x64, 9 fakeregfile_32x46
+     - 18 fakeregfile_128x64, 23 fakeregfile_32x46
    * - Worst setup slack at WC
-     - +955.0 ps
+     - +855.0 ps
    * - Worst path
-     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_acq/shared_a_q[32]``
+     - ``u_regs/u_cfg.cfg_regs_cfg[926]`` to ``u_rx/u_acq/shared_a_q[31]``
    * - Yosys run time
-     - 26 minutes (18 minutes in ABC), 21 minutes of CPU time
+     - 20 minutes (15 minutes in ABC), 20 minutes of CPU time
    * - Yosys peak memory
      - 1.4 GB
 
 No path of the full design exceeds the 3.0048 ns period at the slow corner,
 and no endpoint has negative setup slack. The worst path runs from a
 configuration register into the shared multiplier operand of acquisition.
-The whole ``make synth`` took 32 minutes on the loaded machine, and its
-largest process reached 4.7 GB. That was the timing step, because it is the
-only step whose log gives no peak, and the others stayed at 2.2 GB or less. The run of commit 097999d
-took 51 minutes beside a CI run, and that of commit 162db78 took 34 minutes
-in the runs of Run time.
+The whole ``make synth`` took 25 minutes on the loaded machine, and its
+largest process reached 4.9 GB in the timing step, the only step whose log
+gives no peak.
 
 The table by unit adds up every instance of a unit, so both antennas, every
 lane and every notch are in one line. A unit is an instance two levels below
@@ -312,148 +309,148 @@ no timed path.
      - Worst setup slack (ps)
      - Worst path
    * - ``u_rx.g_antenna[*].u_corr``
-     - 267,126
-     - 38,986.5
+     - 264,894
+     - 38,777.6
      - 44,686
      - none
-     - +1,717.2
-     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/g_antenna[0].u_corr/u_label/label_corr_bundle_p5[96]``
+     - +1,772.6
+     - ``u_regs/u_cfg.cfg_regs_cfg[929]`` to ``u_rx/g_antenna[0].u_corr/u_label/label_corr_bundle_p5[96]``
    * - ``u_rx.u_front``
-     - 160,491
-     - 19,924.9
-     - 10,427
-     - none
-     - +1,095.4
-     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_front.u_label/last_q[23]``
+     - 211,732
+     - 27,412.5
+     - 13,439
+     - 14 fakeregfile_32x46
+     - +1,174.7
+     - ``u_regs/u_cfg.cfg_regs_cfg[924]`` to ``u_rx/u_front.u_label/last_q[23]``
    * - ``u_rx.u_fp``
-     - 75,669
-     - 9,949.3
-     - 6,641
+     - 75,964
+     - 9,988.8
+     - 6,657
      - 1 fakeregfile_128x64, 1 fakeregfile_32x46
-     - +1,193.0
-     - ``u_rx/u_fp/u_fit/u_square/u_power.g_rf32x46.u_macro/rdata_out[18]`` to ``u_rx/u_fp/u_fit/term_p4[0][63]``
+     - +1,284.5
+     - ``u_rx/u_fp/u_stamp.u_angle/imaginary_q[4]`` to ``u_rx/u_fp/u_stamp.u_angle/u_cordic.u_stage.y_q[22]``
    * - ``u_rx.g_antenna[*].u_engine``
-     - 63,520
-     - 12,566.5
+     - 65,114
+     - 12,733.8
      - 6,932
      - 16 fakeregfile_128x64
-     - +1,465.4
+     - +1,412.5
      - ``u_rx/g_antenna[0].u_engine/shift_q[0]`` to ``u_rx/g_antenna[0].u_engine/g_update[0].u_update/v_i_p3[0]``
    * - ``u_rx.u_header``
-     - 37,783
-     - 4,895.0
+     - 37,951
+     - 4,912.4
      - 4,555
      - none
      - +1,264.2
      - ``u_rx/u_header/read_pointer_q[0]`` to ``u_rx/u_header/u_rake/product_i_p1[23]``
    * - ``u_rx.u_track``
-     - 26,957
-     - 3,447.5
-     - 2,472
+     - 27,158
+     - 3,481.0
+     - 2,507
      - none
-     - +1,124.3
-     - ``u_rx/u_track/count_q[0]`` to ``u_rx/u_track/u_detect/cordic_y_q[8]``
+     - +1,142.6
+     - ``u_rx/u_track/count_q[4]`` to ``u_rx/u_track/u_detect/u_cordic.x_q[38]``
    * - ``u_rx.u_acq``
-     - 24,789
-     - 3,411.1
-     - 3,240
+     - 22,449
+     - 3,082.6
+     - 2,928
      - none
-     - +955.0
-     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_acq/shared_a_q[32]``
+     - +855.0
+     - ``u_regs/u_cfg.cfg_regs_cfg[926]`` to ``u_rx/u_acq/shared_a_q[31]``
    * - ``u_dma.u_write``
-     - 20,859
-     - 2,819.4
+     - 20,824
+     - 2,818.4
      - 3,681
      - none
-     - +1,279.9
-     - ``m_axi_bvalid`` to ``u_dma.u_write/u_dump.client_write_word_addr[36]``
+     - +1,417.9
+     - ``m_axi_bid[2]`` to ``u_dma.u_write/u_dump.reserved_q[5]``
    * - ``u_rx.g_sequence[*].u_sts``
-     - 19,490
-     - 3,091.9
+     - 19,298
+     - 3,071.9
      - 1,978
      - 8 fakeregfile_32x46
-     - +2,102.6
-     - ``u_regs/u_cfg.cfg_regs_cfg[898]`` to ``u_rx/g_sequence[0].u_sts/u_read.issue_tap_q[6]``
+     - +2,126.1
+     - ``u_regs/u_cfg.cfg_regs_cfg[904]`` to ``u_rx/g_sequence[0].u_sts/u_read.issue_tap_q[6]``
    * - ``u_rx.u_sts_check``
-     - 18,283
-     - 2,388.6
+     - 18,210
+     - 2,382.0
      - 1,903
      - none
      - +1,548.6
      - ``u_rx/u_sts_check/u_power/root_p2[1][2]`` to ``u_rx/u_sts_check/u_power/square_p3[1][31]``
    * - ``u_rx.u_delim``
-     - 16,005
-     - 2,115.8
+     - 15,853
+     - 2,096.5
      - 1,494
      - none
-     - +1,245.4
-     - ``u_regs/u_cfg.cfg_regs_cfg[525]`` to ``u_rx/u_delim/product_q[28]``
+     - +1,253.4
+     - ``u_regs/u_cfg.cfg_regs_cfg[525]`` to ``u_rx/u_delim/product_q[27]``
    * - ``u_sts_keystream.u_aes``
-     - 13,780
-     - 1,478.0
+     - 13,757
+     - 1,489.8
      - 303
      - none
-     - +1,609.9
-     - ``u_rx/u_sts_place/fetched_q[0]`` to ``u_sts_keystream.u_aes/aes_client_block[105]``
+     - +1,735.5
+     - ``u_rx/u_sts_place/fetched_q[0]`` to ``u_sts_keystream.u_aes/aes_client_block[113]``
    * - ``u_regs``
-     - 12,787
-     - 1,818.8
-     - 2,697
+     - 12,833
+     - 1,825.4
+     - 2,701
      - none
-     - +1,292.9
-     - ``s_axil_awaddr[9]`` to ``u_regs/u_irq.mnr_host_irq``
+     - +1,252.3
+     - ``s_axil_awaddr[3]`` to ``u_regs/u_cfg.cfg_regs_cfg[549]``
    * - ``(top)``
-     - 11,695
-     - 1,581.0
+     - 11,682
+     - 1,585.1
      - 1,955
      - none
-     - +1,377.1
-     - ``u_regs/u_cfg.cfg_regs_cfg[927]`` to ``u_tx.u_builder.symbol_q[11]``
+     - +1,382.0
+     - ``u_regs/u_cfg.cfg_regs_cfg[927]`` to ``u_tx.u_builder.symbol_q[12]``
    * - ``u_rx.u_payload``
-     - 9,805
-     - 1,663.3
+     - 9,844
+     - 1,665.5
      - 1,848
      - 1 fakeregfile_128x64
-     - +2,027.1
-     - ``u_rx/u_header/u_rake/rake_hdr_soft[1]`` to ``u_rx/u_payload.rounded_p1[28]``
+     - +1,965.0
+     - ``u_rx/u_payload.shift_q[1]`` to ``u_rx/u_payload.rounded_p1[29]``
    * - ``u_sequencer``
-     - 6,253
-     - 802.4
-     - 602
+     - 6,279
+     - 807.5
+     - 604
      - none
-     - +1,469.1
-     - ``u_regs/u_cfg.cfg_regs_cfg[732]`` to ``u_sequencer/u_timing.deadline_limit_q[39]``
+     - +1,416.8
+     - ``u_rx/u_header/hdr_ctl_result[4]`` to ``u_sequencer/u_timing.deadline_limit_q[39]``
+   * - ``u_rx``
+     - 4,986
+     - 659.3
+     - 656
+     - none
+     - +1,410.5
+     - ``u_regs/u_cfg.cfg_regs_cfg[924]`` to ``u_rx/u_ctrl.disturbed_q[5]``
    * - ``u_sequencer.u_spans``
      - 4,968
      - 658.7
      - 443
      - none
-     - +1,553.5
-     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_sequencer/u_spans/reply_product_p1[18]``
-   * - ``u_rx``
-     - 4,936
-     - 656.1
-     - 656
-     - none
-     - +1,178.7
-     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_ctrl.disturbed_q[2]``
+     - +1,586.3
+     - ``u_regs/u_cfg.cfg_regs_cfg[924]`` to ``u_sequencer/u_spans/window_product_p1[19]``
    * - ``u_rx.u_sts_place``
-     - 4,067
-     - 545.9
+     - 4,346
+     - 576.5
      - 453
      - none
-     - +1,860.1
-     - ``u_regs/u_cfg.cfg_regs_cfg[928]`` to ``u_rx/u_sts_place/base_q[12]``
+     - +1,909.3
+     - ``u_rx/u_sts_place/header_position_q[0]`` to ``u_rx/u_sts_place/place_hdr_last_frame[2]``
    * - ``u_regs.u_read_map``
-     - 3,973
-     - 375.9
+     - 3,987
+     - 377.8
      - 0
      - none
      - no path
      - no timed endpoint
    * - ``u_regs.u_write_map``
-     - 3,973
-     - 375.9
+     - 3,987
+     - 377.8
      - 0
      - none
      - no path
@@ -463,22 +460,22 @@ no timed path.
      - 435.3
      - 480
      - none
-     - +1,408.3
-     - ``s_axil_awaddr[5]`` to ``u_regs/u_counters/counters_regs_value[0]``
+     - +1,409.5
+     - ``s_axil_awvalid`` to ``u_regs/u_counters/counters_regs_value[399]``
    * - ``u_rx.u_agc``
-     - 2,795
-     - 381.7
+     - 2,925
+     - 394.8
      - 377
      - none
-     - +2,157.8
+     - +2,144.4
      - ``u_rf_ctrl.settle_q[0]`` to ``u_rx/u_agc/state_q[2]``
    * - ``u_tx.u_launch``
      - 2,278
      - 287.4
      - 173
      - none
-     - +1,601.3
-     - ``u_regs/u_cfg.cfg_regs_cfg[926]`` to ``u_tx.u_launch/span_q[18]``
+     - +1,597.3
+     - ``u_regs/u_cfg.cfg_regs_cfg[924]`` to ``u_tx.u_launch/span_q[18]``
 
 The correlator is the largest unit because its job is large. Each antenna
 correlates three samples per clock against a code of up to 127 ternary elements

@@ -425,3 +425,44 @@ Weaknesses
    * - The result collection of the receive path (mnr_rx_result.sv) belongs
        to no unit of the mutant draw and has no row.
      - scripts/mutants.py
+   * - The abort tests hold the interface guide's idle bound to STATUS.BUSY,
+       the DAC port and new AXI bursts alone. A unit inside the block that
+       went on working past the 64 clocks without touching a port (the
+       sequence check, the decoder or the keystream generator, for example)
+       would pass, because the next receive flushes it and is then exact.
+     - Top-level abort_search, abort_pair and abort_sweep
+   * - a_search_in_bound takes a flush from the clock after the launch on.
+       A return to acquisition in the launch clock itself raises the flush
+       for that clock only, so the obligation would stay open and fire 640
+       clocks later on a check that is idle. The header ends long after the
+       search, so no test reaches that clock.
+     - mnr_rx_sts_check_chk
+   * - a_pair_taken_or_reported, a_abort_not_reported and
+       a_no_request_at_abort repeat the expression of the RTL line they
+       check, so they catch a change of that line and nothing else. At the
+       top level no pair is ever dropped, so the first has a reached
+       antecedent only in the unit test viterbi_decode.
+     - mnr_rx_viterbi_chk, mnr_rx_sts_place_chk
+   * - The keystream ownership proof leaves the receiver's request free
+       apart from the first clock of the enable, so the rule that the
+       receiver asks for a bit only while it owns the keystream
+       (rx_ready_owned of mnr_sts_owner_chk) is checked in simulation alone.
+     - Formal proof mnr_sts_ownership
+   * - acc_file compares RX_TS_LO, RX_TIMING_CORRECTION, RX_FIRST_PATH, the
+       rates, RX_FRAMES, RX_STATUS, the counters and the dump with the model,
+       but not RX_TS_HI, RX_PEAK_POWER, RX_NOISE_POWER, RX_ANGLE,
+       RX_FP_POWER or RX_FIT_RESIDUAL. Without +compare_loads a rate load
+       that differs from the model's fails nothing, and at every level the
+       design may make more loads than the model (171 against 157 on
+       stray_preamble_190).
+     - Top-level acc_file
+   * - The clean notch lines see FOUND only in their polls, one every 200
+       clocks plus five register reads. FOUND stays high for at least 271
+       clocks (a tracking window and the 15 records to the lose), so a find
+       while the receive runs is seen, but one in the last poll interval
+       before the receive path is disabled is not. check_clean also limits
+       the poll wait alone to a window and 15 clocks, without the reads.
+       The lines hold RX_TS to the channel truth within 10 cm and do not
+       compare the receive with the notch-free model, although a notch that
+       finds nothing passes its input unchanged.
+     - Top-level notch_file +case=clean

@@ -602,7 +602,11 @@ count equal but changes the dump under a clock offset.
        receive the frame: header and PAYLOAD_OK, every payload byte in the
        receive buffer (filled with the inverted bytes beforehand), RX_TS
        within 3 cm of the frame's true arrival, and the results and dump
-       equal to the model's as on the other acc_file lines
+       equal to the model's as on the other acc_file lines. RX_STATUS and
+       the counters must be as the model predicts, that is HEADER_ERROR or
+       DELIM_TIMEOUT once for each abandoned acquisition, LOCK_LOST once for
+       each loss of lock that ends a header, and no flag of an abandoned
+       frame left in RX_STATUS
      - Specification, State exit bounds and Return to acquisition
      - Passes on all six lines. On seeds 190, 191, 192, 194 and 195 a
        delimiter is confirmed on noise after the lone preamble, its header
@@ -704,7 +708,8 @@ count equal but changes the dump under a clock offset.
        off, so there the rates are reported and compared with the model
        alone. RX_TS, RX_TIMING_CORRECTION, RX_FIRST_PATH, RX_CARRIER_RATE,
        RX_CLOCK_RATE, RX_FRAMES and the dump must equal the model's, run with
-       TRACK_ENABLE set (+track=1).
+       TRACK_ENABLE set (+track=1). Except on the slip lines, RX_STATUS apart
+       from PAYLOAD_OK and every event counter must equal the model's too.
        The carrier phase across the delimiter and guard is checked twice.
        HEADER_OK with the sent fields shows it for the design, because a
        header decided half a turn off inverts every bit and fails its CRC.

@@ -21,6 +21,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
   localparam int FIGURE_ACQ_ALPHA = 128;
   localparam int FIGURE_DELIM_SHIFT = 8;
   localparam int FIGURE_DELIM_BETA = 160;
+  localparam int STATUS_PAYLOAD_OK = 2;
 
   mnr_model_pkg::mnr_model_adc_file reader;
   int code_len;
@@ -188,6 +189,46 @@ class mnr_test_acc_file extends mnr_test_rx_base;
          string'((flags == "") ? " no flag" : flags)
          ));
   endfunction
+
+  // Compare RX_STATUS and the counters with the model. A return to acquisition counts its reason
+  // and clears RX_STATUS, so the status must hold the final frame alone and every abandoned
+  // acquisition must count once. PAYLOAD_OK is checked against the file's bytes, not here.
+  task automatic check_counts(mnr_model_pkg::mnr_model_rx_result expected, logic [31:0] status,
+                              logic [31:0] start_counts[NUM_COUNTERS]);
+    int increments[NUM_COUNTERS];
+    logic [7:0] mask = ~(8'h1 << STATUS_PAYLOAD_OK);
+    logic [7:0] model_status = {
+      expected.lock_lost,
+      expected.ts_valid,
+      expected.unverified,
+      expected.tamper,
+      expected.sts_checked,
+      1'b0,
+      expected.header_ok,
+      expected.confirmed
+    };
+
+    info($sformatf(
+         "model: RX_STATUS 0x%02h apart from PAYLOAD_OK, %0d delimiter timeouts, %0d header errors, %0d LOCK_LOST counts",
+         model_status,
+         expected.delim_timeouts,
+         expected.header_errors,
+         expected.lock_lost_count
+         ));
+    if ((status[7:0] & mask) != (model_status & mask))
+      error($sformatf("RX_STATUS 0x%02h, model 0x%02h (mask 0x%02h)", status, model_status, mask));
+
+    // Count every abandoned acquisition once, and nothing for the frame received
+    increments = '{default: 0};
+    increments[CNT_RX_TIMEOUT] = int'(expected.receive_timeout);
+    increments[CNT_DELIM_TIMEOUT] = expected.delim_timeouts;
+    increments[CNT_HEADER_ERROR] = expected.header_errors;
+    increments[CNT_LOCK_LOST] = expected.lock_lost_count;
+    increments[CNT_TAMPER] = int'(expected.tamper && expected.header_ok);
+    increments[CNT_UNVERIFIED] = int'(expected.unverified && expected.header_ok);
+    increments[CNT_AGC_RESTART] = expected.agc_restarts;
+    env.expect_counters(start_counts, increments, "stimulus");
+  endtask
 
   // Compare the clocks of every loss of lock with the model's, counted as the loads are
   function void compare_losses(mnr_model_pkg::mnr_model_rx_result expected);
@@ -602,6 +643,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     if (sts_pulses != 0) report_sequence_phase(expected);
     compare_loads(expected, expected_clock, strict_loads);
     compare_losses(expected);
+    check_counts(expected, status, start_counts);
 
     // Skip the phase of single header bits under noise, where it says nothing of a half-turn step
     if (noisy) info("noisy stimulus, header bit phases not checked");

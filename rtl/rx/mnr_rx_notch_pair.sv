@@ -53,6 +53,7 @@ module mnr_rx_notch_pair
   logic [NUM_LANES-1:0] middle_valid;
   mnr_notch_iq_t [NUM_LANES-1:0] middle_sample;
   logic [1:0] restart, find;
+  logic first_find;
   // The search reads the record flag of the first notch and the state of the second.
   // verilator lint_off UNUSEDSIGNAL
   logic [1:0] open_record, open_state;
@@ -67,7 +68,7 @@ module mnr_rx_notch_pair
       .cond_notch_freeze_p0  (cond_pair_freeze),
       .cond_notch_valid_p0   (cond_pair_valid_p0),
       .cond_notch_sample_p0  (cond_pair_sample_p0),
-      .search_notch_find_q   (find[0]),
+      .search_notch_find_q   (first_find),
       .search_notch_bin_q    (bin),
       .notch_cond_valid_p7   (middle_valid),
       .notch_cond_sample_p7  (middle_sample),
@@ -109,6 +110,11 @@ module mnr_rx_notch_pair
   end
 
   assign pair_cond_restart_q = |restart;
+
+  // Drop a find that the engine made before it saw the last low enable
+  // The engine runs NOTCH_LATENCY clocks behind the first notch, so for that long after a
+  // restart of the first notch its decisions still come from the records of the old run.
+  assign first_find = find[0] && (&enable_p);
 
   // Pick the notch that the search serves for the record entering the second notch
   // A searching first notch passes its input unchanged, so both notches search on these records.

@@ -271,9 +271,12 @@ class notch_pair_model;
   bit status_restart[2];
   int last_index[2][3];
   bit last_track[2];
+  int find_target;
+  bit find_dropped;
 
   notch_core notches[2];
   int held;
+  int first_enabled_clocks;
 
   // Notch 0 outputs on their way to notch 1
   int clock;
@@ -313,6 +316,7 @@ class notch_pair_model;
     notches[0] = new();
     notches[1] = new();
     held = 0;
+    first_enabled_clocks = 0;
     clock = 0;
     for (int slot = 0; slot < LATENCY; slot++) begin
       ring_samples[slot] = '{default: '{0, 0}};
@@ -329,6 +333,8 @@ class notch_pair_model;
     status_restart = '{0, 0};
     last_index = '{default: '{default: 0}};
     last_track = '{0, 0};
+    find_target = -1;
+    find_dropped = 0;
   endfunction
 
   static function longint round_away(real value);
@@ -448,8 +454,12 @@ class notch_pair_model;
       int bin = decision_bin.pop_front();
       void'(decision_record.pop_front());
       if (tone) begin
-        if (run_target == 0) notches[0].start_tune(notches[0].record, bin);
-        else notches[1].start_tune(notches[1].record, bin);
+        // The engine sees the enable LATENCY clocks after notch 0, so a find made within that
+        // time of a low enable at notch 0 comes from the previous reception. Notch 0 drops it.
+        find_target  = run_target;
+        find_dropped = run_target == 0 && first_enabled_clocks < LATENCY;
+        if (run_target == 1) notches[1].start_tune(notches[1].record, bin);
+        else if (!find_dropped) notches[0].start_tune(notches[0].record, bin);
         end_run();
         return;
       end
@@ -505,6 +515,12 @@ class notch_pair_model;
     end
     second_enable = ring_enable[slot];
     run_second = second_enable && enable[1];
+    find_target = -1;
+    find_dropped = 0;
+
+    // Count the clocks since notch 0 last saw the enable low
+    if (!enable_in) first_enabled_clocks = 0;
+    else if (first_enabled_clocks < LATENCY) first_enabled_clocks++;
 
     // Notch 0
     notches[0].begin_clock();

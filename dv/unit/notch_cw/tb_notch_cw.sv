@@ -18,6 +18,13 @@ module tb_notch_cw;
   localparam int FIND_LEVEL = 80;
   localparam int LOSE_LEVEL = 32;
 
+  // First find of a run that starts at record 0, in the clock in which record d enters notch 1
+  localparam int GAP_DECISION_CLOCK = notch_pair_model::FIRST_DECISION * notch_pair_model::STRIDE
+      + notch_pair_model::DECISION_RECORDS + NOTCH_LATENCY;
+  localparam int GAP_MAX_CLOCKS = NOTCH_LATENCY;
+  localparam int GAP_MAX_LEAD = NOTCH_LATENCY + 1;
+  localparam int QUIET_CLOCKS = 600;
+
   typedef struct {
     real i;
     real q;
@@ -98,6 +105,9 @@ module tb_notch_cw;
   longint found_clocks[2];
   longint restart_at[2];
   int restarts[2];
+  int finds[2];
+  int dropped_finds;
+  longint find_clock;
 
   task automatic fail(string message);
     errors++;
@@ -363,6 +373,11 @@ module tb_notch_cw;
         restart_at[notch] = scenario_clock;
       end
     end
+    if (model.find_target >= 0) begin
+      finds[model.find_target]++;
+      find_clock = scenario_clock;
+    end
+    if (model.find_dropped) dropped_finds++;
     scenario_clock++;
   endtask
 
@@ -420,6 +435,9 @@ module tb_notch_cw;
     found_clocks = '{0, 0};
     restart_at = '{-1, -1};
     restarts = '{0, 0};
+    finds = '{0, 0};
+    dropped_finds = 0;
+    find_clock = -1;
     $display("[tb_notch_cw] scenario %s", name);
   endtask
 
@@ -457,6 +475,48 @@ module tb_notch_cw;
     if (depth(0) < DEPTH_TARGET_DB) fail($sformatf("depth %.1f dB below target", depth(0)));
     if (signal_loss() > LOSS_LIMIT_DB) fail($sformatf("signal loss %.3f dB", signal_loss()));
     if (found_clocks[1] != 0) fail("second notch took the tone of the first");
+  endtask
+
+  // Break a reception that holds a tone with a gap of gap_clocks low clocks, the last of which
+  // comes lead clocks before notch 0 would start to tune on the first find, then run a
+  // reception without a tone
+  task automatic gap_case(int gap_clocks, int lead, inout int dropped_cases);
+    longint tune_clock = GAP_DECISION_CLOCK + 1;
+    longint gap_first = tune_clock - lead - gap_clocks + 1;
+    bit expect_find, expect_drop;
+    string outcome;
+    start($sformatf("enable low for %0d clocks, %0d clocks before the tuning", gap_clocks, lead));
+    noise_sigma = 60.0 / ($sqrt(2.0) * $pow(10.0, 30.0 / 20.0));
+    add_tone(30.0, 1.2);
+    tone_off[0] = gap_first;
+
+    // Expect a find only when the engine decides before it sees the gap, and its drop when notch
+    // 0 saw the gap by then
+    expect_find = gap_first > GAP_DECISION_CLOCK - NOTCH_LATENCY;
+    expect_drop = expect_find && gap_first <= GAP_DECISION_CLOCK;
+
+    // Run the reception with the tone and the gap
+    while (scenario_clock < gap_first) cycle(1'b1, 1'b0);
+    repeat (gap_clocks) cycle(1'b0, 1'b0);
+
+    // Run the reception without a tone, in which neither notch may report a tone
+    repeat (QUIET_CLOCKS) begin
+      cycle(1'b1, 1'b0);
+      if (found !== '0 || frequency !== '0) begin
+        fail($sformatf("FOUND %b, FREQUENCY %h in the reception without a tone", found, frequency));
+      end
+    end
+
+    // Check that the find came at its decision clock, and was dropped when notch 0 had restarted
+    if (finds[0] != int'(expect_find) || (expect_find && find_clock != GAP_DECISION_CLOCK)) begin
+      fail($sformatf("model made %0d finds, the last at clock %0d", finds[0], find_clock));
+    end
+    if (dropped_finds != int'(expect_drop)) begin
+      fail($sformatf("model dropped %0d finds, expected %0d", dropped_finds, expect_drop));
+    end
+    if (expect_drop) dropped_cases++;
+    outcome = !expect_find ? "not made" : expect_drop ? "dropped" : "taken before the restart";
+    $display("[tb_notch_cw]   find %s", outcome);
   endtask
 
   initial begin
@@ -649,6 +709,16 @@ module tb_notch_cw;
     repeat (6000) cycle(1'b1, 1'b0);
     $display("[tb_notch_cw]   second notch found at %0d, depth %.1f dB", found_at[1], depth(0));
     if (found_clocks[0] != 0 || found_at[1] < 0) fail("bypass did not hand the tone on");
+
+    // Enable gaps of 1 to 7 clocks that end 0 to 8 clocks before the first notch would tune
+    begin
+      int dropped_cases;
+      dropped_cases = 0;
+      for (int gap_clocks = 1; gap_clocks <= GAP_MAX_CLOCKS; gap_clocks++) begin
+        for (int lead = 0; lead <= GAP_MAX_LEAD; lead++) gap_case(gap_clocks, lead, dropped_cases);
+      end
+      $display("[tb_notch_cw] %0d finds dropped after a restart of notch 0", dropped_cases);
+    end
 
     // Full-scale input, random valid bits, enable gaps and freeze
     start("random");

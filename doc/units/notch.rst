@@ -295,10 +295,15 @@ Restart and reset
 A clock with the enable low restarts the notches and the engine: the state
 returns to search, the NCO, the estimate, the tuning sums, the run and the
 tracking window clear, and an angle, a step or a decision still in flight is
-dropped. A single
-low clock is enough, and you can raise the enable in the first clock after
-rst_n. The FFT delay lines have no reset. A run restarts the stage counters at
-its first record, and the engine takes no output of a block fed before that.
+dropped. The engine takes the enable NOTCH_LATENCY clocks after the first
+notch, so for that long after a low clock it still decides on records of the
+previous reception. The first notch therefore drops a find when its own enable
+was low in the decision clock or in any of the 6 clocks before it. The second
+notch takes the enable together with the engine and needs no such rule. A
+single low clock is enough, and you can raise the enable in the first clock
+after rst_n. The FFT delay lines have no reset. A run restarts the stage
+counters at its first record, and the engine takes no output of a block fed
+before that.
 
 Verification
 ------------
@@ -363,6 +368,12 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - First notch bypassed
      - Second notch takes the tone
      - Passed, found at 508
+   * - Enable low for 1 to 7 clocks, the last low clock 0 to 8 clocks before
+       the first notch would start to tune on its first find, then a
+       reception without a tone
+     - No find of the previous reception taken, FOUND low and FREQUENCY zero
+       in the second reception, bit for bit
+     - Passed, the find dropped in 34 of the 63 gaps
    * - Full-scale random input, random valid bits, enable gaps and freeze,
        reset in mid-traffic with the enable in the first clock after it
      - Bit for bit

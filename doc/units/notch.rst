@@ -368,12 +368,14 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - First notch bypassed
      - Second notch takes the tone
      - Passed, found at 508
-   * - Enable low for 1 to 7 clocks, the last low clock 0 to 8 clocks before
-       the first notch would start to tune on its first find, then a
-       reception without a tone
+   * - Enable low for 1 to 7 clocks, the last low clock reaching the target
+       0 to 8 clocks before it would start to tune on its first find, then a
+       reception without a tone. The target is the first notch, and then the
+       second notch behind a bypassed first notch.
      - No find of the previous reception taken, FOUND low and FREQUENCY zero
        in the second reception, bit for bit
-     - Passed, the find dropped in 34 of the 63 gaps
+     - Passed. In 34 of the 63 gaps of the first notch the find came from the
+       previous reception and was dropped.
    * - Full-scale random input, random valid bits, enable gaps and freeze,
        reset in mid-traffic with the enable in the first clock after it
      - Bit for bit

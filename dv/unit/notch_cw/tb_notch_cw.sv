@@ -478,38 +478,51 @@ module tb_notch_cw;
   endtask
 
   // Break a reception that holds a tone with a gap of gap_clocks low clocks, the last of which
-  // comes lead clocks before notch 0 would start to tune on the first find, then run a
-  // reception without a tone
-  task automatic gap_case(int gap_clocks, int lead, inout int dropped_cases);
-    longint tune_clock = GAP_DECISION_CLOCK + 1;
+  // reaches the target lead clocks before it would start to tune on the first find, then run a
+  // reception without a tone. Notch 1 is the target when notch 0 is bypassed.
+  task automatic gap_case(int target, int gap_clocks, int lead, inout int dropped_cases);
+    longint tune_clock = GAP_DECISION_CLOCK + 1 - (target == 0 ? 0 : NOTCH_LATENCY);
     longint gap_first = tune_clock - lead - gap_clocks + 1;
-    bit expect_find, expect_drop;
-    string outcome;
-    start($sformatf("enable low for %0d clocks, %0d clocks before the tuning", gap_clocks, lead));
+    bit expect_find, expect_drop, find_right;
+    string name, outcome;
+    name = $sformatf(
+        "notch %0d, enable low for %0d clocks, %0d clocks before the tuning",
+        target,
+        gap_clocks,
+        lead
+    );
+    start(name, target == 0, 1'b1);
     noise_sigma = 60.0 / ($sqrt(2.0) * $pow(10.0, 30.0 / 20.0));
     add_tone(30.0, 1.2);
     tone_off[0] = gap_first;
 
     // Expect a find only when the engine decides before it sees the gap, and its drop when notch
-    // 0 saw the gap by then
-    expect_find = gap_first > GAP_DECISION_CLOCK - NOTCH_LATENCY;
-    expect_drop = expect_find && gap_first <= GAP_DECISION_CLOCK;
+    // 0 is the target and saw the gap by then
+    expect_find = gap_first + NOTCH_LATENCY > GAP_DECISION_CLOCK;
+    expect_drop = target == 0 && expect_find && gap_first <= GAP_DECISION_CLOCK;
 
     // Run the reception with the tone and the gap
     while (scenario_clock < gap_first) cycle(1'b1, 1'b0);
     repeat (gap_clocks) cycle(1'b0, 1'b0);
 
-    // Run the reception without a tone, in which neither notch may report a tone
-    repeat (QUIET_CLOCKS) begin
+    // Run the reception without a tone, in which neither notch may report a tone from the first
+    // record of it that the notch takes
+    for (int clock = 0; clock < QUIET_CLOCKS; clock++) begin
       cycle(1'b1, 1'b0);
-      if (found !== '0 || frequency !== '0) begin
-        fail($sformatf("FOUND %b, FREQUENCY %h in the reception without a tone", found, frequency));
+      for (int notch = 0; notch < 2; notch++) begin
+        bit quiet;
+        quiet = found[notch] === 1'b0 && frequency[notch] === '0;
+        if (clock >= notch * NOTCH_LATENCY && !quiet) begin
+          fail($sformatf("notch %0d reports a tone (FREQUENCY %h)", notch, frequency[notch]));
+        end
       end
     end
 
     // Check that the find came at its decision clock, and was dropped when notch 0 had restarted
-    if (finds[0] != int'(expect_find) || (expect_find && find_clock != GAP_DECISION_CLOCK)) begin
-      fail($sformatf("model made %0d finds, the last at clock %0d", finds[0], find_clock));
+    find_right = finds[target] == int'(expect_find) &&
+        (!expect_find || find_clock == GAP_DECISION_CLOCK);
+    if (!find_right) begin
+      fail($sformatf("model made %0d finds, the last at clock %0d", finds[target], find_clock));
     end
     if (dropped_finds != int'(expect_drop)) begin
       fail($sformatf("model dropped %0d finds, expected %0d", dropped_finds, expect_drop));
@@ -710,12 +723,17 @@ module tb_notch_cw;
     $display("[tb_notch_cw]   second notch found at %0d, depth %.1f dB", found_at[1], depth(0));
     if (found_clocks[0] != 0 || found_at[1] < 0) fail("bypass did not hand the tone on");
 
-    // Enable gaps of 1 to 7 clocks that end 0 to 8 clocks before the first notch would tune
+    // Enable gaps of 1 to 7 clocks that end 0 to 8 clocks before a notch would tune, first with
+    // notch 0 as the target and then with notch 1 behind a bypassed notch 0
     begin
       int dropped_cases;
       dropped_cases = 0;
-      for (int gap_clocks = 1; gap_clocks <= GAP_MAX_CLOCKS; gap_clocks++) begin
-        for (int lead = 0; lead <= GAP_MAX_LEAD; lead++) gap_case(gap_clocks, lead, dropped_cases);
+      for (int target = 0; target < 2; target++) begin
+        for (int gap_clocks = 1; gap_clocks <= GAP_MAX_CLOCKS; gap_clocks++) begin
+          for (int lead = 0; lead <= GAP_MAX_LEAD; lead++) begin
+            gap_case(target, gap_clocks, lead, dropped_cases);
+          end
+        end
       end
       $display("[tb_notch_cw] %0d finds dropped after a restart of notch 0", dropped_cases);
     end

@@ -554,7 +554,10 @@ when
 A decision with a tone ends the run in its decision clock, the record of that
 clock starts no run, and the target tunes. For notch 1 the tuning starts at
 record d + 1, and for notch 0 at record d + 8, which are the first records to
-enter each notch after the decision clock.
+enter each notch after the decision clock. The engine takes the enable
+NOTCH_LATENCY clocks after notch 0, so notch 0 drops a decision when its own
+enable was low in the decision clock or in any of the six clocks before it,
+because the engine then still decided on records of the previous reception.
 
 Tune
 """"

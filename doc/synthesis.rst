@@ -978,17 +978,17 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_sts
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - cb3789a
+     - 25,689
+     - 4,237.7
+     - +1,270.6
+     - +1,569.9
+     - +63.9
+     - +16.8
+     - +1,592.6
+     - +282.0
+     - 0
+     - 0
    * - mnr_rx_sts_check
      - full
      - not run

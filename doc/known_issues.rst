@@ -159,6 +159,30 @@ gives its reason there.
        confirmed inside the fit. 23 other two-tone draws (seeds 1200 to
        1223) and 128 clean two-path draws (seeds 1000 to 1127) were within
        10 cm with no false find.
+   * - acc_file on stray_preamble_304, 311 and 326
+     - A false delimiter on a stray preamble is followed by a loss of lock
+       in the header before the timestamp group is published, which comes
+       3,357 clocks after the confirmation at L = 31 and P = 0. The design
+       ends the header in the clock in which the group is published, as
+       Loss of lock after the delimiter states, and returns to acquisition
+       in the clock after. The model ends the header in the clock after the
+       loss, because the specification bounds the timestamp group only by
+       Result timing and gives no clock that a model could follow. The
+       return then restarts acquisition 312 to 996 clocks apart, the block
+       grids differ by four frames, and the frame at symbol 400, which the
+       design receives exactly, is acquired four frames later than in the
+       model.
+   * - acc_file on stray_preamble_320
+     - The return leaves the clock NCO running, and its phase stands at
+       0.495 sample (32,416 in 2^-16 sample) when the estimate of the frame
+       at symbol 400 starts. A tap skip after 17 of its 65 frames moves the
+       pulse by one sample in label space, so H adds 17 frames at a phase
+       near +1/2 sample and 48 near -1/2 sample. The phase sums follow the
+       rule of Phase sums and the correction C is 18 units, but the first
+       path is placed at 14/64 on tap 64 and RX_TS is 32 units (15.0 cm)
+       early. The model gives the same values, so the design follows the
+       specification. A pulse split by a slip into two unequal copies is
+       not placed at the mean that the correction assumes.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.
@@ -171,6 +195,14 @@ Weaknesses
 
    * - Weakness
      - Seen in
+   * - After a return to acquisition the receive controller moves to
+       acquisition in clock e + 2. An engine frame start in that clock
+       takes the policy registered in clock e + 1, in the state before the
+       return, but still sets the block phase from it and clears the
+       restart. The next frame is then a block start, D := v conj(previous),
+       with a previous value that no store-only frame wrote. This was found
+       by reading mnr_rx_ctrl and was not produced in a run.
+     - Specification, Return to acquisition
    * - A first path about 12 dB below the strongest sits on EARLY_FRACTION,
        so noise can lift it over the level in the sequence while it stays
        under in the preamble and flag a clean frame. Not tested. With the

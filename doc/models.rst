@@ -294,9 +294,19 @@ readings below. They may change when the documents decide.
   the frame's results as RX_START does (clear_frame), keeps the counts and
   the refused grid, turns the loops off, drops the loads in flight, restarts
   the sequence, header and first-path state and drops the notch marks. The
-  frame in progress is left out of acquisition, and the next whole frame is
-  the store-only frame. After the window the header error ends the receive.
+  store-only frame is the first frame whose policy the engine samples in
+  clock k + 3 or later, one clock after its first position enters the
+  engine. The model sees a position when its correlator output is ready,
+  five clocks before it enters the engine, so a frame whose first positions
+  it has already seen can still be that frame, and the model then replays
+  them as the store-only frame. An earlier frame in progress is left out of
+  acquisition. After the window the header error ends the receive.
   LOCK_LOST counts every loss that ends a header (lock_lost_count).
+- A loss of lock in the header ends the header in the clock after the loss,
+  also when the timestamp group is still due, because the specification
+  gives no clock for that group. The design ends it when the group is
+  published, so a return after such a loss can restart acquisition on
+  another block grid than the model.
 - The first-path angle runs the CORDIC steps on the 33-bit product with the
   leading zeros counted over 33 bits and no truncation inside the steps. The
   first-path guide allows the design 3 units of difference, so compare

@@ -35,6 +35,7 @@ localparam int MODEL_DELIM_EVENT = 13;
 localparam int MODEL_STS_RECORD = 5;
 localparam int MODEL_DATA_RECORD = 24;
 localparam int MODEL_LOCK_REACQUIRE = 4;
+localparam int MODEL_RETURN_POLICY = 3;
 localparam longint MODEL_OPEN_END = 64'h7FFF_FFFF_FFFF_FFFF;
 localparam int MODEL_MARK_AFTER_CONFIRM = 1024;
 
@@ -95,6 +96,12 @@ class mnr_model_rx;
 
   // Frame in progress when a header error returned to acquisition, which acquisition leaves out
   int skipped_frame;
+
+  // Positions of the frame in progress behind the delimiter, kept for a return that stores it
+  int frame_first_input;
+  int header_taps[$];
+  mnr_model_tap_kind_e header_kinds[$];
+  mnr_iq15_t header_y[$][NUM_ANTENNAS];
 
   // Arming decision, loaded by the next decision unless that one detects on its own
   bit armed;
@@ -313,8 +320,14 @@ class mnr_model_rx;
 
     // Follow the frames and their shift behind the delimiter too, for a return after the header
     if (phase == RX_HEADER) begin
-      if (frame_number != current_frame) start_frame(frame_number);
+      if (frame_number != current_frame) begin
+        position_clock = input_clock;
+        start_frame(frame_number);
+      end
       if (kind == TAP_SAMPLE) foreach (engines[a]) engines[a].observe(y[a], int'(cfg.acq_shift));
+      header_taps.push_back(tap);
+      header_kinds.push_back(kind);
+      header_y.push_back(y);
       return;
     end
 
@@ -342,6 +355,10 @@ class mnr_model_rx;
     frame_open = 1;
     current_frame = frame_number;
     current_dead = 0;
+    frame_first_input = position_clock;
+    header_taps.delete();
+    header_kinds.delete();
+    header_y.delete();
 
     // Close the window once no decision is open and nothing is armed
     if (phase == RX_ACQUIRE && frame_number >= int'(cfg.rx_window) && !armed) begin
@@ -350,19 +367,7 @@ class mnr_model_rx;
       return;
     end
 
-    // Pick the block phase
-    if (phase == RX_ACQUIRE) begin
-      if (store_next || previous_dead) acq_phase = 0;
-      else if (acq_phase == block_size) acq_phase = 1;
-      else acq_phase++;
-      store_next = 0;
-      acq_mode = (acq_phase == 0) ? ACQ_WRITE_ZERO : (acq_phase == 1) ? ACQ_WRITE_FIRST : ACQ_ADD;
-      streamed = (acq_phase == block_size) || (armed && acq_phase == 2);
-      result.acq_phases[frame_number] = acq_phase;
-      stream_open = 0;
-      armed_tap_sum = '0;
-      if (streamed) detector.open();
-    end
+    if (phase == RX_ACQUIRE) pick_block_phase(frame_number);
 
     if (phase == RX_SETTLE && result.estimate_first >= 0 && frame_number >= result.estimate_first)
       phase = RX_ESTIMATE;
@@ -383,6 +388,20 @@ class mnr_model_rx;
       foreach (ref_seen[n]) ref_seen[n] = 0;
       record_taken = 0;
     end
+  endfunction
+
+  // Pick the block phase
+  function void pick_block_phase(int frame_number);
+    if (store_next || previous_dead) acq_phase = 0;
+    else if (acq_phase == block_size) acq_phase = 1;
+    else acq_phase++;
+    store_next = 0;
+    acq_mode = (acq_phase == 0) ? ACQ_WRITE_ZERO : (acq_phase == 1) ? ACQ_WRITE_FIRST : ACQ_ADD;
+    streamed = (acq_phase == block_size) || (armed && acq_phase == 2);
+    result.acq_phases[frame_number] = acq_phase;
+    stream_open = 0;
+    armed_tap_sum = '0;
+    if (streamed) detector.open();
   endfunction
 
   function void acquire(int tap, mnr_model_tap_kind_e kind, mnr_iq15_t y[NUM_ANTENNAS],
@@ -753,16 +772,24 @@ class mnr_model_rx;
     track.update_data(x, labeller.tau >>> 16, cfg);
     if (track.data_lock_lost()) begin
       if (track_trace)
-        $display("[model] header bit %0d: %s, wraps %0d", j, track.errors_text(1),
-                 track.next_data_wraps);
+        $display(
+            "[model] header bit %0d: %s, wraps %0d", j, track.errors_text(1), track.next_data_wraps
+        );
       lose_lock(longint'(clock_index) + data_record_clocks);
       return;
     end
     track.commit_data();
     schedule_loop(longint'(clock_index) + data_record_clocks + MODEL_LOOP_CLOCKS, "data");
     if (track_trace)
-      $display("[model] header bit %0d: %s, wraps %0d, %s", j, track.errors_text(1),
-               track.data_wraps, track.rates_text());
+      $display(
+          "[model] header bit %0d: %s, wraps %0d, %s",
+          j,
+          track.errors_text(
+              1
+          ),
+          track.data_wraps,
+          track.rates_text()
+      );
   endfunction
 
   // Drop the update, stop the loops and report the loss 64 clocks after the record
@@ -835,7 +862,8 @@ class mnr_model_rx;
     result.header_returns++;
     result.clear_frame();
 
-    // Restart acquisition at the next whole frame, keeping the refused grid
+    // Restart acquisition at the first frame whose policy the engine samples from clock e + 3,
+    // keeping the refused grid
     delimiter.restart(current_frame);
     armed = 0;
     streamed = 0;
@@ -859,6 +887,23 @@ class mnr_model_rx;
     pending_from.delete();
     pending_to.delete();
     phase = RX_ACQUIRE;
+
+    // Store the frame in progress when the engine samples its policy in clock e + 3 or later, one
+    // clock after its first position enters
+    if (frame_first_input + insert_group + MODEL_CORR_EXTRA + 1 >= clock_index + MODEL_RETURN_POLICY)
+      store_current_frame();
+  endfunction
+
+  // Replay the positions of the frame in progress as its store-only frame. The model takes a
+  // position when the correlator output is ready, a few clocks before the engine samples the
+  // policy for it, so a return can reach a frame whose first positions the model has already seen.
+  function void store_current_frame();
+    skipped_frame = -1;
+    pick_block_phase(current_frame);
+    foreach (header_taps[n]) acquire(header_taps[n], header_kinds[n], header_y[n], position_clock);
+    header_taps.delete();
+    header_kinds.delete();
+    header_y.delete();
   endfunction
 
   // The window test uses the clock in which the sequencer sees the decision,
@@ -963,7 +1008,7 @@ class mnr_model_rx;
     foreach (header.quadrature[j]) result.header_quadrature[j] = header.quadrature[j];
     if (lock_after_pending && result.header_ok) begin
       lock_after_pending = 0;
-      result.lock_lost = 1;
+      result.lock_lost   = 1;
       result.lock_lost_count++;
     end
     if (result.header_ok) phase = RX_DONE;

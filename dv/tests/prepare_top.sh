@@ -87,7 +87,7 @@ stray() {
   stimulus "$@" --code-len 31 --pre-symbols 64 --payload 4 --launch 99204 --stray-preamble 496:32 \
     --noise-sigma 12
 }
-for seed in 190 191 192 193 194 195 304 320 321; do
+for seed in 190 191 192 193 194 195 304 311 320 321 326; do
   stray "stray_preamble_$seed.adc" --seed "$seed"
 done
 

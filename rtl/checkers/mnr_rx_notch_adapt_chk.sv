@@ -33,9 +33,52 @@ module mnr_rx_notch_adapt_chk
   assert property (search_adapt_find_q && notch_adapt_run_p0 |-> state_q == NOTCH_SEARCH)
   else $error("notch search reported a tone to a notch that does not search");
 
-  one_decision :
-  assert property (!(find && lose_decide) && !(track_load && lose_decide))
-  else $error("notch found, loaded and lost a tone in one clock");
+  // Count the clocks of the present state
+  localparam int TUNE_CLOCKS = NOTCH_TUNE_RECORDS;
+  localparam int TRACK_CLOCKS_MIN = 2 ** NOTCH_WINDOW_LOG2 - 1 + NOTCH_LOSE_RECORDS;
+  localparam int DWELL_WIDTH = $clog2(TRACK_CLOCKS_MIN + 1);
+
+  mnr_notch_state_t state_before_q;
+  logic [DWELL_WIDTH-1:0] dwell_q;
+  logic run_before_q, find_before_q, state_changes;
+
+  assign state_changes = state_q != state_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_before_q <= NOTCH_SEARCH;
+      dwell_q        <= '0;
+      run_before_q   <= 1'b0;
+      find_before_q  <= 1'b0;
+    end else begin
+      state_before_q <= state_q;
+      run_before_q   <= notch_adapt_run_p0;
+      find_before_q  <= search_adapt_find_q;
+      if (state_changes) begin
+        dwell_q <= DWELL_WIDTH'(1);
+      end else if (dwell_q != DWELL_WIDTH'(TRACK_CLOCKS_MIN)) begin
+        dwell_q <= dwell_q + 1'b1;
+      end
+    end
+  end
+
+  // A running notch tunes only after a find, tunes for NOTCH_TUNE_RECORDS clocks and then tracks,
+  // and searches again only after a closed tracking window and the lose delay
+  search_to_tune :
+  assert property (run_before_q && state_changes && state_before_q == NOTCH_SEARCH |->
+      state_q == NOTCH_TUNE && find_before_q)
+  else $error("notch left search without a find");
+
+  tune_to_track :
+  assert property (run_before_q && state_before_q == NOTCH_TUNE &&
+      (state_changes || dwell_q == DWELL_WIDTH'(TUNE_CLOCKS)) |->
+      state_q == NOTCH_TRACK && dwell_q == DWELL_WIDTH'(TUNE_CLOCKS))
+  else $error("notch tuned for %0d clocks and went to state %0d", dwell_q, state_q);
+
+  track_to_search :
+  assert property (run_before_q && state_changes && state_before_q == NOTCH_TRACK |->
+      state_q == NOTCH_SEARCH && dwell_q == DWELL_WIDTH'(TRACK_CLOCKS_MIN))
+  else $error("notch lost its tone after %0d clocks of tracking", dwell_q);
 
   // The tuned frequency is ready before the notch starts to track
   logic angle_seen_q;

@@ -10,12 +10,12 @@ module mnr_rx_notch_chk
     input logic                                      cond_notch_enable_p0,
     input mnr_notch_iq_t  [           NUM_LANES-1:0] cond_notch_sample_p0,
     input logic           [       NOTCH_LATENCY-1:1] enable_p,
-    input logic           [                     4:1] track_p,
     input mnr_notch_iq_t  [           NUM_LANES-1:0] input_p6,
     input logic signed    [NOTCH_ESTIMATE_WIDTH-1:0] estimate_i_q,
     input logic signed    [NOTCH_ESTIMATE_WIDTH-1:0] estimate_q_q,
     input logic           [           NUM_LANES-1:0] notch_cond_valid_p7,
-    input mnr_notch_iq_t  [           NUM_LANES-1:0] notch_cond_sample_p7
+    input mnr_notch_iq_t  [           NUM_LANES-1:0] notch_cond_sample_p7,
+    input logic                                      notch_host_found_q
 );
 
   default clocking @(posedge clk);
@@ -50,11 +50,15 @@ module mnr_rx_notch_chk
       notch_cond_valid_p7 == '0 && notch_cond_sample_p7 == '0)
   else $error("notch output not idle while disabled");
 
-  // Searching records leave no estimate, and a zero estimate passes the samples unchanged
-  search_estimate :
-  assert property (!enable_p[4] || !track_p[4] |=> estimate_i_q == '0 && estimate_q_q == '0)
-  else $error("notch estimate not cleared for a searching record");
+  // A record taken while the notch searches, tunes or is bypassed leaves it unchanged
+  search_passes :
+  assert property (cond_notch_enable_p0 && !(cfg.enable && notch_host_found_q) |->
+      ##NOTCH_LATENCY notch_cond_sample_p7 == $past(
+      cond_notch_sample_p0, NOTCH_LATENCY
+  ))
+  else $error("notch changed a sample that it took while not tracking");
 
+  // A zero estimate passes the samples unchanged
   zero_passes :
   assert property (enable_p[5] && estimate_i_q == '0 && estimate_q_q == '0 ##1 enable_p[6] |=>
       notch_cond_sample_p7 == $past(
@@ -71,10 +75,10 @@ bind mnr_rx_notch mnr_rx_notch_chk u_notch_chk (
     .cond_notch_enable_p0(cond_notch_enable_p0),
     .cond_notch_sample_p0(cond_notch_sample_p0),
     .enable_p            (enable_p),
-    .track_p             (track_p),
     .input_p6            (input_p[6]),
     .estimate_i_q        (estimate_q.i),
     .estimate_q_q        (estimate_q.q),
     .notch_cond_valid_p7 (notch_cond_valid_p7),
-    .notch_cond_sample_p7(notch_cond_sample_p7)
+    .notch_cond_sample_p7(notch_cond_sample_p7),
+    .notch_host_found_q  (notch_host_found_q)
 );

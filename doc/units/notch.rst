@@ -320,6 +320,12 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - Case
      - Target
      - Result (seeds 1 to 4)
+   * - Full-scale DC (127 on I and Q of every lane) as the first input after
+       power-up, while the power sum register still holds its random initial
+       value
+     - Found within 1,200 clocks, 30 dB, bin sums and window power inside
+       their bound
+     - Found after 508 clocks at frequency 0, nothing left in the replay
    * - One tone at 0.3, 1.5, -2.5 and 3.0 rad/sample, 25, 30 and 35 dB above
        the noise
      - 30 dB depth, found within 1,200 clocks
@@ -360,6 +366,11 @@ mnr_rx_notch_pair_chk) run with assertions on.
    * - Freeze with the tone switched off
      - Frequency held, tone kept, lost after the release
      - Passed
+   * - Tone 30 dB above the noise with the enable low for one clock at clock
+       430, five clocks before the engine decides for the first notch on the
+       records taken before the gap
+     - That find dropped, the tone found anew from the next enable
+     - One find dropped, found at clock 939
    * - First notch bypassed
      - Second notch takes the tone
      - Passed, found at 508

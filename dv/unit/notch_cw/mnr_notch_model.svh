@@ -275,6 +275,10 @@ class notch_pair_model;
   notch_core notches[2];
   int held;
 
+  // Notch 0 has run in the clocks of the records that the engine still holds
+  bit first_current;
+  int dropped_finds;
+
   // Notch 0 outputs on their way to notch 1
   int clock;
   model_iq_t ring_samples[LATENCY][3];
@@ -313,6 +317,8 @@ class notch_pair_model;
     notches[0] = new();
     notches[1] = new();
     held = 0;
+    first_current = 0;
+    dropped_finds = 0;
     clock = 0;
     for (int slot = 0; slot < LATENCY; slot++) begin
       ring_samples[slot] = '{default: '{0, 0}};
@@ -448,8 +454,10 @@ class notch_pair_model;
       int bin = decision_bin.pop_front();
       void'(decision_record.pop_front());
       if (tone) begin
-        if (run_target == 0) notches[0].start_tune(notches[0].record, bin);
-        else notches[1].start_tune(notches[1].record, bin);
+        // A find for notch 0 made on records from before its last restart is dropped
+        if (run_target == 1) notches[1].start_tune(notches[1].record, bin);
+        else if (first_current) notches[0].start_tune(notches[0].record, bin);
+        else dropped_finds++;
         end_run();
         return;
       end
@@ -525,6 +533,8 @@ class notch_pair_model;
     ring_valid[slot] = out_valid[0];
     ring_enable[slot] = enable_in;
     ring_searched[slot] = run_first && notches[0].took_searching;
+    first_current = 1;
+    foreach (ring_enable[clock_slot]) first_current &= ring_enable[clock_slot];
 
     // Notch 1
     notches[1].begin_clock();

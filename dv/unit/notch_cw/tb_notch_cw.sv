@@ -17,6 +17,8 @@ module tb_notch_cw;
   localparam real LOSS_LIMIT_DB = 0.2;
   localparam int FIND_LEVEL = 80;
   localparam int LOSE_LEVEL = 32;
+  localparam int FIRST_TRACK = 508;
+  localparam int GAP_CLOCK = 430;
 
   typedef struct {
     real i;
@@ -499,6 +501,20 @@ module tb_notch_cw;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    // Full-scale DC right after power-up, the largest bin sum of a block
+    start("full-scale DC");
+    noise_sigma = 0.0;
+    add_tone(0.0, 0.0);
+    tone_amplitude[0] = 127.0 * $sqrt(2.0);
+    tone_phase[0] = PI / 4.0;
+    measure_start = 3000;
+    measure_end = 6000;
+    repeat (6000) cycle(1'b1, 1'b0);
+    $display("[tb_notch_cw]   found after %0d clocks, depth %.1f dB, frequency %0d", found_at[0],
+             depth(0), $signed(first_frequency));
+    if (found_at[0] < 0 || found_at[0] > FIND_LIMIT) fail("DC not found in time");
+    if (depth(0) < DEPTH_TARGET_DB) fail($sformatf("DC depth %.1f dB below target", depth(0)));
+
     // One tone at several frequencies and levels
     tone_case(25.0, 0.3);
     tone_case(30.0, 1.5);
@@ -640,6 +656,24 @@ module tb_notch_cw;
     repeat (1000) cycle(1'b1, 1'b0);
     $display("[tb_notch_cw]   found after release: %b", first_found);
     if (first_found) fail("tone kept after release");
+
+    // Enable gap just before the first find, which the engine made on the old records
+    start("enable gap before the find");
+    add_tone(30.0, 0.8);
+    begin
+      int dropped_before;
+      dropped_before = model.dropped_finds;
+      repeat (GAP_CLOCK) cycle(1'b1, 1'b0);
+      cycle(1'b0, 1'b0);
+      repeat (3000) cycle(1'b1, 1'b0);
+      $display("[tb_notch_cw]   found at %0d, %0d finds dropped", found_at[0],
+               model.dropped_finds - dropped_before);
+      if (model.dropped_finds - dropped_before != 1)
+        fail("no find fell in the clocks after the gap");
+    end
+    if (found_at[0] <= GAP_CLOCK + FIRST_TRACK || found_at[0] > GAP_CLOCK + FIND_LIMIT) begin
+      fail("tone after the gap not found anew");
+    end
 
     // Bypass of the first notch, the second takes the tone
     start("first notch bypassed", 1'b0, 1'b1);

@@ -426,3 +426,18 @@ Weaknesses
    * - The result collection of the receive path (mnr_rx_result.sv) belongs
        to no unit of the mutant draw and has no row.
      - scripts/mutants.py
+   * - The notch adaptation checker bounds only the shortest tracking time
+       before a loss (a full window of 256 records and the lose delay). No
+       case of the notch unit test loses a tone that soon, so a fault that
+       shortens the tracking window was caught by the model comparison and
+       not by this property.
+     - mnr_rx_notch_adapt_chk (track_to_search), unit test notch_cw
+   * - make lint reads the design list only, so the bound checkers are
+       linted by the simulation builds and not by Verilator -Wall and slang.
+       With the checker list added, Verilator -Wall reports four warnings in
+       the AGC, result and conditioning checkers.
+     - Makefile (lint)
+   * - The unit test agc_loop fails at +seed=2 and passes at 1 and 3. In
+       receive 60 of its random part the model marks the frame unverified
+       and the design does not. The cause was not looked into.
+     - Unit test agc_loop +seed=2

@@ -278,6 +278,9 @@ class notch_pair_model;
   int held;
   int first_enabled_clocks;
 
+  // Finds of notch 0 dropped since the model was made
+  int dropped_finds;
+
   // Notch 0 outputs on their way to notch 1
   int clock;
   model_iq_t ring_samples[LATENCY][3];
@@ -317,6 +320,7 @@ class notch_pair_model;
     notches[1] = new();
     held = 0;
     first_enabled_clocks = 0;
+    dropped_finds = 0;
     clock = 0;
     for (int slot = 0; slot < LATENCY; slot++) begin
       ring_samples[slot] = '{default: '{0, 0}};
@@ -460,6 +464,7 @@ class notch_pair_model;
         find_dropped = run_target == 0 && first_enabled_clocks < LATENCY;
         if (run_target == 1) notches[1].start_tune(notches[1].record, bin);
         else if (!find_dropped) notches[0].start_tune(notches[0].record, bin);
+        if (find_dropped) dropped_finds++;
         end_run();
         return;
       end

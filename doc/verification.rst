@@ -1626,14 +1626,16 @@ to shorten the compile, at the cost of a slower run.
 Results
 ~~~~~~~
 
-Both steps passed on the netlist of ``make synth`` at commit 7f4f6a5, whose
-RTL is that of commit 097999d and holds the receive changes of this tree. The
-netlist has 484,623 cell instances in its module bodies. Each step ran on its
-own (GLS_STEPS), the loopback with GLS_JOBS=2 and the testbench of commit
-1b45ce7, and the times and peaks come from GNU time. The earlier rows are
-kept for comparison. The loopback step was run before on the netlist of
-commit 5fb2321 (812,466 cells, before the receive changes), and the reset
-step on those of 097999d and 65fbdb8.
+Both steps passed on the netlist of ``make synth`` at commit cb3789a. Its RTL
+differs from this tree only in the notch pair, where one AND gate per antenna
+keeps a find of the engine from the first notch for NOTCH_LATENCY clocks after
+a low enable. The netlist has 505,876 cell instances in its module bodies.
+Each step ran on its own (GLS_STEPS), the loopback with GLS_JOBS=2, beside two
+layouts, test builds and a figure run, and the times and peaks come from GNU
+time. The earlier rows are kept for comparison. They ran on the netlist of
+commit 7f4f6a5, whose RTL is that of commit 097999d, before the notch search
+engine and the return after a header error, and before that on the netlists
+of commits 5fb2321, 097999d and 65fbdb8.
 
 .. list-table::
    :header-rows: 1
@@ -1642,6 +1644,22 @@ step on those of 097999d and 65fbdb8.
      - Netlist
      - Result
      - Cost
+   * - reset
+     - cb3789a
+     - Passed. Every control output was 0 or 1 on every clock of the 272
+       checked, in reset and after it, and 64 of the 290 data output bits
+       were unknown after reset.
+     - Icarus compile 80 s with 8.8 GB peak, run of 272 clocks 138 s with
+       3.4 GB, 3.6 minutes in all
+   * - loopback
+     - cb3789a
+     - Passed. Receive minus transmit equalled the programmed delay
+       (5,333,632 units), the first path and the sequence first path were
+       tap 64 as in the model, the sequence check was clean and the four
+       payload bytes matched. RX_STATUS (0x4f) and RX_STS_POWER (1,143,072)
+       were the same as on the netlist of 7f4f6a5.
+     - Build of 49 blocks and the testbench 1,639 s, largest process
+       1.39 GB. Run 303 s with 64 MB. 32.5 minutes in all
    * - reset
      - 7f4f6a5
      - Passed. Every control output was 0 or 1 on every clock from the third

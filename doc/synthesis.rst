@@ -1215,11 +1215,8 @@ These parts of mnr_top are in no unit of the list:
 Not run
 -------
 
-- Layout of the full design. At 815,590 cells it is far past the 40,000 cells
+- Layout of the full design. At 864,627 cells it is far past the 40,000 cells
   above which the block is laid out unit by unit.
 - Layout of the units marked not run in the table above and of the parts
   listed under `Not laid out`_.
 - Hold timing and the fast corner before layout.
-- make synth of this tree. The full-design figures above are those of commit
-  7f4f6a5, before the notch search engine (18,865 cells per antenna) and the
-  return after a header error.

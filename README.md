@@ -148,9 +148,9 @@ Each figure names the make target that measured it, and the figures of
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
-| Full design, slow corner before placement | `make synth` | 815,590 cells, 114,656.9 um2, 97,996 flops, +955.0 ps worst setup slack, no failing endpoint, at commit 7f4f6a5 (the same figures as commit 097999d, whose RTL it holds). Yosys took 26 minutes and the whole target 32 on the loaded machine with NUM_CORES=2, at most 4.7 GB in one process. Not run on this tree, whose notch search engines (18,865 cells each, `make -C syn synth DESIGN_NAME=mnr_rx_notch_search`) came later |
+| Full design, slow corner before placement | `make synth` | 864,627 cells, 121,898.2 um2, 100,753 flops, +855.0 ps worst setup slack, no failing endpoint, at commit cb3789a, whose RTL differs from this tree only by one AND gate per antenna in the notch pair. 25 minutes on the loaded machine with NUM_CORES=2, at most 4.9 GB in one process |
 | Layout unit by unit, no negative slack at WC and BC, recovery and removal of the synchronized reset included, every net routed, no DRC | `make pnr` | 16 of the 28 units of the list pass on this tree (mnr_tx, mnr_sequencer, mnr_rx_payload, mnr_rx_notch, mnr_rx_notch_search, mnr_rx_label, mnr_rx_sts_place, mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_reset_sync, mnr_rx_acq and mnr_rx_track), each with its commit in doc/synthesis.rst. The other 12 were not laid out with the timed reset, among them mnr_rx_cond, now 59,733 cells at NOTCHES = 1, and mnr_regs, mnr_rx_engine and mnr_rx_derot, whose earlier runs ended for memory |
-| Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | both pass on the netlist of commit 7f4f6a5 (the RTL of 097999d). Every control output known after reset, in 14 minutes with at most 8.3 GB in the Icarus compile. sts_loopback passed with receive minus transmit equal to the delay, a clean sequence check and correct payload bytes, built block by block in 1,428 s with at most 1.39 GB in one process and run in 1,063 s. The tracking probe of the testbench is left out of the netlist build |
+| Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | both pass on the netlist of commit cb3789a. Every control output known after reset, in 3.6 minutes with at most 8.8 GB in the Icarus compile. sts_loopback passed with receive minus transmit equal to the delay, a clean sequence check and correct payload bytes, built block by block in 1,639 s with at most 1.39 GB in one process and run in 303 s. The tracking and abort probes of the testbench are left out of the netlist build |
 | Acquisition within 32 symbols at -15 dB, +/-40 ppm, with CFAR_ENABLE set and ACQ_ALPHA 128 (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit ded62ab, with the same summary figures as at 097999d |
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
 | Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |

@@ -169,6 +169,8 @@ module mnr_rxctrl_policy_tb;
     int delim_mode;
     int limit_mode;
     bit reacquire_after_timeout;
+    int reacquire_frame;
+    int reacquire_lead;
     bit real_delimiter;
     int decisions[$];
     int frames;
@@ -230,6 +232,9 @@ module mnr_rxctrl_policy_tb;
 
   event_t observed_events[$];
   int engine_frame = -1;
+  bit reacquire_request;
+  bit reacquire_done;
+  int return_placed = -1;
 
   // Front-end stand-in, every labelled sample is logged in arrival order
   typedef struct {
@@ -374,6 +379,20 @@ module mnr_rxctrl_policy_tb;
     end
   endtask
 
+  // Tell whether an engine frame starts the given number of clocks from now
+  function automatic bit frame_start_ahead(int clocks);
+    mnr_label_bundle_t bundle;
+    if (clocks == 0) return eng_ctl_frame_start;
+    bundle = delay_line[ENGINE_LAG-clocks];
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (bundle.lane[lane].valid && !bundle.lane[lane].repeat_tap &&
+          int'(bundle.lane[lane].frame) != last_engine_label_frame) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Sample the policy at the frame start, as the engine does
   always @(posedge clk) begin
     int   frame;
@@ -382,6 +401,16 @@ module mnr_rxctrl_policy_tb;
       frame = int'(eng_ctl_frame);
       entry = log_entry(LOG_FRAME, frame);
       engine_frame = frame;
+      if (return_placed >= 0) begin
+        $display("[rxctrl_policy] %s: frame %0d starts %0d clocks after seq_rx_reacquire",
+                 scenario.name, frame, int'(cycle) - return_placed);
+        if (scenario.reacquire_lead >= 0 && int'(cycle) - return_placed != scenario.reacquire_lead)
+        begin
+          errors++;
+          failure = "return not placed at its lead";
+        end
+        return_placed = -1;
+      end
       entry.mode = ctl_eng_mode;
       entry.write = ctl_eng_write;
       entry.block_start = ctl_eng_block_start;
@@ -593,17 +622,28 @@ module mnr_rxctrl_policy_tb;
   endtask
 
   // Drive everything at the falling edge
-  bit reacquire_request;
   always @(negedge clk) begin
+    bit return_due;
     front_clock();
     engine_clock();
     decision_clock();
     record_clock();
     lock_clock();
-    if (reacquire_request) begin
+
+    // Request a return once the engine has started the scenario's frame
+    if (!reacquire_done && scenario.reacquire_frame >= 0 &&
+        engine_frame >= scenario.reacquire_frame) begin
+      reacquire_done = 1'b1;
+      reacquire_request = 1'b1;
+    end
+
+    // Hold the request until the next frame start is the scenario's lead away
+    return_due = scenario.reacquire_lead < 0 || frame_start_ahead(scenario.reacquire_lead);
+    if (reacquire_request && return_due && seq_rx_enable) begin
       seq_rx_reacquire  = 1'b1;
       reacquire_request = 1'b0;
       stimulus.push_back(log_entry(LOG_REACQUIRE, engine_frame));
+      if (scenario.reacquire_lead >= 0) return_placed = int'(cycle);
     end
   end
 
@@ -656,6 +696,14 @@ module mnr_rxctrl_policy_tb;
     int confirm_clock = 0;
     int current = -1;
     int limit;
+    model_state_t return_state = M_ACQUIRE;
+    int return_phase = 0;
+    bit return_restart = 1;
+    bit return_stopped = 0;
+    bit return_step_pending = 0;
+    int return_clock = -10;
+    bit close_due = 0;
+    bit return_closed = 0;
     mnr_engine_mode_t mode;
     bit write, block_start, stream;
 
@@ -666,42 +714,61 @@ module mnr_rxctrl_policy_tb;
     foreach (stimulus[index]) begin
       log_t entry = stimulus[index];
       limit = int'(cfg.rx_delim_limit);
+
+      // A return past the window closes it two clocks later, and the event is
+      // logged ahead of a frame that starts in that clock
+      if (close_due && entry.clock >= return_clock + 2) begin
+        expected_events.push_back('{"window_closed", current});
+        close_due = 0;
+      end
       unique case (entry.kind)
         LOG_FRAME: begin
           int g = entry.frame;
+
+          // A frame that starts in the clock of a return or the next one takes
+          // the policy formed before the return and leaves the restart pending.
+          // A return past the window still hands out one store-only policy.
+          bit closing = return_closed && entry.clock == return_clock + 2;
+          bit held = entry.clock - return_clock <= 1 || closing;
+          model_state_t frame_state = closing ? M_ACQUIRE : held ? return_state : state;
           current = g;
           mode = ENGINE_IDLE;
           write = 0;
           block_start = 0;
           stream = 0;
-          case (state)
+          case (frame_state)
             M_ACQUIRE: begin
+              int next_phase = held ? return_phase : phase;
               mode = ENGINE_ACQUIRE;
-              if (restart || dead.exists(g - 1)) phase = 0;
-              else if (phase == block) phase = 1;
-              else phase++;
-              restart = 0;
-              write = phase == 0;
-              block_start = phase == 1;
-              stream = phase == block && g < scenario.window;
-              if (stream) pending.push_back(g);
+              if ((held ? return_restart || closing : restart) || dead.exists(g - 1))
+                next_phase = 0;
+              else if (next_phase == block) next_phase = 1;
+              else next_phase++;
+              write = next_phase == 0;
+              block_start = next_phase == 1;
+              stream = next_phase == block && g < scenario.window;
+              if (!held) begin
+                phase   = next_phase;
+                restart = 0;
+                if (stream) pending.push_back(g);
+              end
             end
             M_SETTLE: begin
               if (jump_seen && g >= estimate_first) begin
-                mode = ENGINE_ESTIMATE;
+                mode  = ENGINE_ESTIMATE;
                 write = 1;
-                state = M_ESTIMATE;
+                if (!held) state = M_ESTIMATE;
                 model_frames = 1;
               end
             end
             M_ESTIMATE: begin
-              if (!stopped) begin
+              if (!(held ? return_stopped : stopped)) begin
                 mode = ENGINE_ESTIMATE;
-                write = dead.exists(g - 1) || step_pending;
+                write = dead.exists(g - 1) || (held ? return_step_pending : step_pending);
                 step_pending = 0;
                 if (write) begin
                   model_frames = 1;
-                  model_unverified = 0;
+                  if (!held) model_unverified = 0;
                 end else begin
                   model_frames++;
                 end
@@ -785,18 +852,28 @@ module mnr_rxctrl_policy_tb;
           end
         end
         LOG_REACQUIRE: begin
-          state   = M_ACQUIRE;
+          return_state = state;
+          return_phase = phase;
+          return_restart = restart;
+          return_stopped = stopped;
+          return_step_pending = step_pending;
+          return_clock = entry.clock;
+          return_closed = current + 1 >= scenario.window;
+          state = M_ACQUIRE;
           restart = 1;
           pending.delete();
           stopped = 0;
+          step_pending = 0;
+          model_unverified = 0;
           if (current + 1 >= scenario.window) begin
-            expected_events.push_back('{"window_closed", current});
+            close_due = 1;
             state = M_STOPPED;
           end
         end
         default: ;
       endcase
     end
+    if (close_due) expected_events.push_back('{"window_closed", current});
   endtask
 
   // Delimiter rule on the designed decisions, for the real unit
@@ -935,6 +1012,9 @@ module mnr_rxctrl_policy_tb;
     record_frame_due.delete();
     lock_due.delete();
     streamed_count = 0;
+    reacquire_request = 1'b0;
+    reacquire_done = 1'b0;
+    return_placed = -1;
     delim_reject_seen = 0;
     delim_stub_starts = 0;
     delim_pending = 0;
@@ -1026,6 +1106,8 @@ module mnr_rxctrl_policy_tb;
     setting.delim_mode = 0;
     setting.limit_mode = 0;
     setting.reacquire_after_timeout = 0;
+    setting.reacquire_frame = -1;
+    setting.reacquire_lead = -1;
     setting.real_delimiter = 0;
     setting.frames = 45;
     return setting;
@@ -1192,6 +1274,36 @@ module mnr_rxctrl_policy_tb;
     setting.limit_mode = 3;
     setting.reacquire_after_timeout = 1;
     setting.frames = 60;
+    run_scenario(setting);
+
+    // Returns whose next frame starts in the clock of seq_rx_reacquire, one clock or two later
+    for (int lead = 0; lead <= 2; lead++) begin
+      setting = base_scenario($sformatf("return_after_timeout_lead_%0d", lead));
+      setting.limit_mode = 2;
+      setting.reacquire_after_timeout = 1;
+      setting.reacquire_lead = lead;
+      setting.window = 30;
+      setting.frames = 50;
+      run_scenario(setting);
+    end
+
+    setting = base_scenario("return_from_estimate_lead_1");
+    setting.reacquire_frame = 18;
+    setting.reacquire_lead = 1;
+    setting.frames = 60;
+    run_scenario(setting);
+
+    setting = base_scenario("return_after_confirm_lead_1");
+    setting.reacquire_frame = 30;
+    setting.reacquire_lead = 1;
+    setting.frames = 70;
+    run_scenario(setting);
+
+    setting = base_scenario("return_in_acquisition_lead_1");
+    setting.detect_from_stream = 0;
+    setting.reacquire_frame = 5;
+    setting.reacquire_lead = 1;
+    setting.frames = 20;
     run_scenario(setting);
 
     // RF settle after the receive-start gain load makes frame 0 dead

@@ -461,6 +461,9 @@ module mnr_rx_ctrl
   end
 
   // Advance the acquisition block
+  // A frame that starts in the clock after seq_rx_reacquire still takes the
+  // policy formed before the return, so only a store-only acquisition frame
+  // ends a restart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
@@ -468,7 +471,8 @@ module mnr_rx_ctrl
     end else if (enable_rise || seq_rx_reacquire) begin
       phase_q <= '0;
       restart_block_q <= 1'b1;
-    end else if (frame_start && state_q == CTL_ACQUIRE) begin
+    end else if (frame_start && state_q == CTL_ACQUIRE && policy_q.mode == ENGINE_ACQUIRE &&
+                 (policy_q.write || !restart_block_q)) begin
       phase_q <= policy_q.phase;
       restart_block_q <= 1'b0;
     end

@@ -206,14 +206,6 @@ Weaknesses
 
    * - Weakness
      - Seen in
-   * - After a return to acquisition the receive controller moves to
-       acquisition in clock e + 2. An engine frame start in that clock
-       takes the policy registered in clock e + 1, in the state before the
-       return, but still sets the block phase from it and clears the
-       restart. The next frame is then a block start, D := v conj(previous),
-       with a previous value that no store-only frame wrote. This was found
-       by reading mnr_rx_ctrl and was not produced in a run.
-     - Specification, Return to acquisition
    * - A first path about 12 dB below the strongest sits on EARLY_FRACTION,
        so noise can lift it over the level in the sequence while it stays
        under in the preamble and flag a clean frame. Not tested. With the

@@ -52,6 +52,15 @@ reacquisition and after a dead frame. Blocks of S frames then follow each other
 without a gap, and the first frame of each block writes D := v conj(previous).
 ACQ_BLOCK = 0 acts as S = 1.
 
+A frame that starts in the clock of seq_rx_reacquire or in the clock after it
+still takes the policy formed before the return. That is ENGINE_IDLE,
+ENGINE_ESTIMATE or ENGINE_READ, or a phase of the abandoned block when the
+return comes during acquisition. Such a frame does not end the restart. The
+controller takes the block phase only from an acquisition policy, and while a
+restart is pending only from a store-only one. The restart therefore ends with
+a store-only frame, which is normally the first frame whose policy is formed
+after the return, and the frame after it starts the block.
+
 The front end numbers the frames of every enable from 0. It delays the
 enable with its samples, so the labels of one enable can still reach the
 correlators for about 20 clocks after the next enable rises, and positions in
@@ -574,7 +583,10 @@ the specification and this guide.
        steps during estimation, reject and resume, a candidate on the last
        allowed frame and one after it with reacquisition, a timeout followed
        by reacquisition and a candidate on the last allowed frame of the new
-       detection, settle-time samples in frame 0, a closing window,
+       detection, returns whose next frame starts in the clock of
+       seq_rx_reacquire, one clock or two clocks later (after a timeout,
+       during the estimate, after the confirmation and during acquisition),
+       settle-time samples in frame 0, a closing window,
        detection in the last block of the window and S = 1. Steps without
        the forced mark (notch restart requests) during accumulation, after
        the confirmation inside and past the 1,024-clock settle window, and in

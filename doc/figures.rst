@@ -295,7 +295,13 @@ acquisition, multipath, interference and noise figures were run on it at
 their full counts. The acquisition and multipath runs gave the same counts,
 RMS and worst errors and angle figures as on 097999d (frames were not
 compared one by one), and the interference run found a tone in
-every frame. The tamper and lock figures were not run on it.
+every frame. Commit cb3789a holds the same RTL, and the tamper and lock
+figures were run on it at their full counts. The RTL of this tree differs
+from both commits in two places. The first notch drops a find that the search
+engine made before it saw the last low enable, and the receive control keeps
+the store-only restart for a frame that starts in the second clock after a
+return to acquisition. The figures were not run again after those two
+changes.
 
 Commit 097999d holds the RTL before those changes (the joint angle of acquisition
 over up to four taps, the sequence loop and the loss of lock after the
@@ -397,12 +403,14 @@ check are listed below.
    * - Early copies flagged, false flags on clean one-path and multipath
        frames
      - At least 99 % of at least 500, at most 1 % of at least 500 of each
-     - make figures FIGURES=tamper TRIALS=500 JOBS=2 (40eff1d, the RTL of
-       097999d), and 044f5c0 before the joint angle of acquisition
-     - 500 of 500 copies flagged, 0 of 500 clean one-path and 0 of 500 clean
-       multipath frames flagged, latency 317 to 328 clocks over 1,499 frames.
-       One clean multipath frame (seed 71101) ended without a result. On
-       044f5c0: 500, 0 and 3 of 500, latency 317 to 1,334 clocks
+     - make figures FIGURES=tamper TRIALS=500 JOBS=2 (cb3789a, 40eff1d with
+       the RTL of 097999d, and 044f5c0 before the joint angle of acquisition)
+     - On cb3789a 500 of 500 copies flagged, 0 of 500 clean one-path and 0
+       of 500 clean multipath frames flagged, no frame with LOCK_LOST,
+       latency 317 to 328 clocks over 1,499 frames. With the lock figure
+       the run took 85.6 minutes on two jobs. On 40eff1d the same counts, and one clean multipath frame (seed
+       71101) ended without a result. On 044f5c0: 500, 0 and 3 of 500,
+       latency 317 to 1,334 clocks
      - Met
    * - Frames that ended with LOCK_LOST, clean frames of the acquisition,
        multipath, interference and tamper figures

@@ -55,13 +55,15 @@ Features not built or not complete
        that read nothing from the probes (sts_loopback among them) can
        therefore run on the netlist.
    * - Figures on the receive changes of this tree
-     - The acquisition, multipath, interference and noise figures were run
-       at their full counts on the RTL of this tree (commit ded62ab, with the
-       spectral notch search and the return after a header error) and met
-       their targets. The tamper figure ran on 097999d and the lock figure on
-       01d0c81, before those changes. In the tamper run one clean multipath
-       frame (seed 71101, five gain steps) ended without a result and was not
-       traced.
+     - Every figure was run at its full count on the RTL of commit ded62ab
+       (the acquisition, multipath, interference and noise figures) or of
+       cb3789a, which holds the same RTL (the tamper and lock figures). Every
+       figure of the requirements met its target, and the lock figure, whose
+       target is the project's own, gave the counts listed under Weaknesses.
+       Two later changes were not followed by a figure run: the
+       first notch drops a find made before the engine saw the last low
+       enable, and the receive control keeps the store-only restart for a
+       frame that starts in the second clock after a return.
 
 Targets not met or not measured
 -------------------------------
@@ -312,14 +314,13 @@ Weaknesses
      - Unit guide of the tracking unit
    * - A short preamble whose acquisition loads late, after one to four
        gain steps of the AGC, near or past the rule E + N >= S + 9, can
-       confirm a delimiter well after the true one and publish a timestamp
-       group with VALID set and RX_TS 1.5 to 19.8 km late. The header then
-       fails. In the lock figure this ended 20 of 500 frames (9 at N = 24
-       with ACQ_BLOCK 8, 11 at N = 16 with ACQ_BLOCK 4), as it did again
-       with the wrap rule of the data records. Four more frames
-       at N = 16 that loaded acquisition 12.65 to 13.71 symbol periods into
-       the preamble decoded their header with RX_TS 13.5 to 134.8 m off, and
-       two of them, with P = 128, flagged TAMPER on a clean frame.
+       confirm a delimiter well after the true one, and the header then
+       fails. In the lock figure on commit cb3789a, 32 of 500 headers failed
+       (5 at N = 24 with P = 0, 4 at N = 24 with P = 128, 9 at N = 16 with
+       P = 0 and 14 at N = 16 with P = 128, ACQ_BLOCK 4 at N = 16) and 5
+       frames counted LOCK_LOST. Every failed frame ended with no
+       timestamp. Four more frames at N = 16 decoded their
+       header with RX_TS 13.5 to 134.8 m off.
      - Lock figure, measured figures
    * - With P = 128 the only sequence block is also the last, so its update
        loads the integrators alone. No proportional term then turns the

@@ -156,7 +156,7 @@ Each figure names the make target that measured it, and the figures of
 | Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |
 | Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit ded62ab, as at 097999d |
 | Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, no LOCK_LOST, at commit ded62ab (the spectral notch search and the return after a header error) |
-| Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit 40eff1d (the RTL of 097999d). One clean multipath frame ended without a result and is not scored |
+| Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit cb3789a (the RTL of ded62ab) |
 | False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,299 whole windows, at commit ded62ab, as at 40eff1d and b657944 |
 
 The measured figures document gives the method, the settings and every run,

@@ -233,7 +233,8 @@
       while (m_steps.size() > 0 && m_steps[$].clock > now) void'(m_steps.pop_back());
     end
 
-    if (state_now == M_IDLE && enable) m_unverified = 0;
+    // Clear the mark at enable and at a return to acquisition
+    if ((state_now == M_IDLE && enable) || reacquire) m_unverified = 0;
     else if (forced_now && stopped) m_unverified = 1;
 
     if (!enable) begin

@@ -234,6 +234,29 @@
     wait_clocks(3);
     if (agc_unverified) mnr_tb_log::error("forced", "unverified kept across enable");
     end_receive();
+
+    // Return to acquisition with the mark set
+    set_defaults();
+    start_receive();
+    wait_windows(20);
+    pulse_detect();
+    @(posedge clk);
+    stopped <= 1'b1;
+    channel_db = 25.0;
+    wait_windows(int'(agc_clip_run) + 4);
+    if (!agc_unverified) mnr_tb_log::error("forced", "no mark before the return");
+    @(posedge clk);
+    reacquire <= 1'b1;
+    @(posedge clk);
+    reacquire <= 1'b0;
+    stopped <= 1'b0;
+    channel_db = 0.0;
+    wait_clocks(2);
+    if (agc_unverified) mnr_tb_log::error("forced", "unverified kept across the return");
+    wait_windows(20);
+    if (agc_unverified) mnr_tb_log::error("forced", "unverified set again after the return");
+    mnr_tb_log::info("forced", "mark cleared by the return to acquisition");
+    end_receive();
   endtask
 
   task automatic disabled();

@@ -537,7 +537,3 @@ Weaknesses
        With the checker list added, Verilator -Wall reports four warnings in
        the AGC, result and conditioning checkers.
      - Makefile (lint)
-   * - The unit test agc_loop fails at +seed=2 and passes at 1 and 3. In
-       receive 60 of its random part the model marks the frame unverified
-       and the design does not. The cause was not looked into.
-     - Unit test agc_loop +seed=2

@@ -95,7 +95,8 @@ Ports
    * - agc_seq_unverified
      - out
      - Level. A forced step arrived while ctl_agc_stopped_p0 was high.
-       Cleared when the receiver is enabled again.
+       Cleared when the receiver is enabled again or returns to
+       acquisition.
 
 Registers
 ---------
@@ -236,9 +237,11 @@ the forced ones.
 
 A forced step whose report arrives while ctl_agc_stopped_p0 is high sets
 agc_seq_unverified. It stays set until the next receive enable or
-seq_agc_reacquire_p0, so you can
-take it into the receive result at the end of the frame (RX_STATUS.UNVERIFIED
-and the UNVERIFIED counter).
+seq_agc_reacquire_p0, so you can take it into the receive result at the end
+of the frame (RX_STATUS.UNVERIFIED and the UNVERIFIED counter). The return
+clears it because the mark belongs to the abandoned frame. A report in the
+clock of seq_agc_reacquire_p0 belongs to that frame as well, so the return
+wins and the level is clear in the next clock.
 
 In the receive path
 -------------------
@@ -413,7 +416,7 @@ scripts/sim.sh dv/unit/agc_loop [+seed=N].
    * - Forced steps, 15 dB and then 25 dB rise after the detect
      - Forced step within AGC_CLIP_RUN + 3 windows, only forced steps down,
        one report per step, unverified only while ctl_agc_stopped_p0 is
-       high, cleared at the next enable
+       high, cleared at the next enable and at a return to acquisition
      - Passed
    * - AGC_ENABLE clear, start 30 dB high, detect
      - No request, no report, gain stays

@@ -861,17 +861,17 @@ this tree as on the commit of its row.
      -
    * - mnr_sts_keystream
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - cb3789a
+     - 37,696
+     - 4,709.5
+     - +835.0
+     - +1,347.5
+     - +70.0
+     - +16.1
+     - +1,555.0
+     - +302.9
+     - 0
+     - 0
    * - mnr_rx_payload
      - full
      - bab4438

@@ -377,6 +377,3 @@ Known limits
   21 clocks out of the 5,461 that a block lasts at the sequence rate. A core
   that substitutes one column per clock with four shared S-boxes would be
   several times smaller at about 60 clocks per block.
-- The timing figures above come from synthesis. The layout of the unit and
-  its slacks at both corners are in the synthesis and layout guide (Layout
-  unit by unit).

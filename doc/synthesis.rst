@@ -939,17 +939,17 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_cond
      - NOTCHES = 1
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - e44788f
+     - 153,316
+     - 20,911.2
+     - +486.2
+     - +1,227.7
+     - +63.4
+     - +15.2
+     - +1,458.9
+     - +230.5
+     - 0
+     - 0
    * - mnr_rx_derot
      - full
      - not run

@@ -1030,15 +1030,15 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_ctrl
      - full
-     - 344fa12
-     - 13,457
-     - 3,057.9
-     - +459.8
-     - +1,121.5
-     - +65.9
-     - +5.9
-     - +1,619.9
-     - +323.0
+     - a20e083
+     - 13,789
+     - 3,026.9
+     - +425.6
+     - +1,119.7
+     - +65.2
+     - +5.1
+     - +1,584.1
+     - +323.9
      - 0
      - 0
    * - mnr_rx_dump

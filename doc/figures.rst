@@ -300,8 +300,9 @@ figures were run on it at their full counts. The RTL of this tree differs
 from both commits in two places. The first notch drops a find that the search
 engine made before it saw the last low enable, and the receive control keeps
 the store-only restart for a frame that starts in the second clock after a
-return to acquisition. The figures were not run again after those two
-changes.
+return to acquisition. The lock figure was run again on commit e412d07,
+which holds both, and gave the same result on every frame. The other figures
+were not run again after them.
 
 Commit 097999d holds the RTL before those changes (the joint angle of acquisition
 over up to four taps, the sequence loop and the loss of lock after the
@@ -423,13 +424,16 @@ check are listed below.
    * - Lock figure, clean frames with N = 24 or 16 and P = 0 or 128
      - None in the requirements. The project's target is zero frames with
        LOCK_LOST
-     - make figures FIGURES=lock TRIALS=500 JOBS=2 (01d0c81, with the wrap
-       rule of the data records)
-     - 468 of 500 headers decoded, 5 frames with LOCK_LOST, 32 with
-       HEADER_ERROR. Every loss fell on a frame whose acquisition loaded
-       late and whose timestamp was 1.5 to 19.8 km late. By pair: N = 24,
-       P = 0: 120 of 125 headers, 1 loss; N = 24, P = 128: 121, 2; N = 16,
-       P = 0: 116, 1; N = 16, P = 128: 111, 1
+     - make figures FIGURES=lock TRIALS=500 JOBS=2 (e412d07 and cb3789a,
+       and 01d0c81 with the wrap rule of the data records)
+     - On e412d07 and cb3789a, with the same result on every frame: 468 of
+       500 headers decoded, 5 frames with LOCK_LOST, 32 with HEADER_ERROR,
+       every failed frame without a timestamp at its end, and four frames at
+       N = 16 with a good header and RX_TS 13.5 to 134.8 m off. By pair:
+       N = 24, P = 0: 120 of 125 headers, 1 loss; N = 24, P = 128: 121, 2;
+       N = 16, P = 0: 116, 1; N = 16, P = 128: 111, 1. The same counts on
+       01d0c81, where every loss fell on a frame whose acquisition loaded
+       late and whose timestamp was 1.5 to 19.8 km late
      - Reported only, the project's target not met
    * - The same figure before the wrap rule
      - The same

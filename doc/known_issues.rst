@@ -57,13 +57,14 @@ Features not built or not complete
    * - Figures on the receive changes of this tree
      - Every figure was run at its full count on the RTL of commit ded62ab
        (the acquisition, multipath, interference and noise figures) or of
-       cb3789a, which holds the same RTL (the tamper and lock figures). Every
-       figure of the requirements met its target, and the lock figure, whose
-       target is the project's own, gave the counts listed under Weaknesses.
-       Two later changes were not followed by a figure run: the
-       first notch drops a find made before the engine saw the last low
-       enable, and the receive control keeps the store-only restart for a
-       frame that starts in the second clock after a return.
+       cb3789a, which holds the same RTL (the tamper figure). Every figure
+       of the requirements met its target. Two later changes were not
+       followed by a run of those figures: the first notch drops a find made
+       before the engine saw the last low enable, and the receive control
+       keeps the store-only restart for a frame that starts in the second
+       clock after a return. The lock figure, whose target is the project's
+       own, ran on the RTL of this tree (commit e412d07) and gave the counts
+       listed under Weaknesses.
 
 Targets not met or not measured
 -------------------------------
@@ -315,7 +316,7 @@ Weaknesses
    * - A short preamble whose acquisition loads late, after one to four
        gain steps of the AGC, near or past the rule E + N >= S + 9, can
        confirm a delimiter well after the true one, and the header then
-       fails. In the lock figure on commit cb3789a, 32 of 500 headers failed
+       fails. In the lock figure on commit e412d07, 32 of 500 headers failed
        (5 at N = 24 with P = 0, 4 at N = 24 with P = 128, 9 at N = 16 with
        P = 0 and 14 at N = 16 with P = 128, ACQ_BLOCK 4 at N = 16) and 5
        frames counted LOCK_LOST. Every failed frame ended with no

@@ -55,10 +55,10 @@ Features not built or not complete
        that read nothing from the probes (sts_loopback among them) can
        therefore run on the netlist.
    * - Figures on the receive changes of this tree
-     - Every figure was run at its full count on the RTL of commit ded62ab
-       (the acquisition, multipath, interference and noise figures) or of
-       cb3789a, which holds the same RTL (the tamper figure). Every figure
-       of the requirements met its target. Two later changes were not
+     - The figures of the requirements were run at their full counts on the
+       RTL of commit ded62ab (the acquisition, multipath, interference and
+       noise figures) or of cb3789a, which holds the same RTL (the tamper
+       figure), and every one met its target. Two later changes were not
        followed by a run of those figures: the first notch drops a find made
        before the engine saw the last low enable, and the receive control
        keeps the store-only restart for a frame that starts in the second

@@ -29,31 +29,25 @@ Features not built or not complete
        constant in both sequencer proofs (Formal proofs, What is not proved).
    * - Layout of every unit, tracking probe on the netlist
      - make pnr lays out 28 units one after another, with the synchronized
-       reset timed like a data input. 16 pass on this tree with every check,
-       recovery and removal included (doc/synthesis.rst): mnr_tx,
-       mnr_sequencer, mnr_rx_payload, mnr_rx_notch, mnr_rx_notch_search,
-       mnr_rx_label, mnr_rx_sts_place, mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump,
-       mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_reset_sync, mnr_rx_acq and
-       mnr_rx_track. Not laid out with the timed reset: mnr_dma, mnr_regs,
-       mnr_sts_keystream, mnr_rx_corr, mnr_rx_engine, mnr_rx_cond,
-       mnr_rx_derot, mnr_rx_sts, mnr_rx_sts_check, mnr_rx_header, mnr_rx_delim
-       and mnr_rx_fp. Of these, mnr_dma, mnr_sts_keystream and mnr_rx_sts_check
-       passed earlier layouts with the reset untimed, mnr_regs, mnr_rx_engine
-       and mnr_rx_derot were ended for memory beside other jobs (mnr_rx_derot
-       also missed hold by 5.1 ps at BC once), and mnr_rx_cond at NOTCHES = 1
-       has grown to 59,733 cells with the notch search engine inside, past
-       40,000, so it needs a run alone. The glue
-       of mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
-       design, which is not laid out. The port clock delay is a fixed 250 ps
-       (50 ps for the smallest units), which need not match each unit's
-       tree. Both gate-level checks pass on the netlist of commit 7f4f6a5,
-       whose RTL is that of 097999d (verification, Gate-level simulation).
-       make synth and make gls were not run on this tree. The gate-level
-       testbench leaves out the tracking probe and the abort probe, because
-       their references into the tracking, acquisition, Viterbi and sequence
-       check units cannot reach inside a hierarchical block. Only the tests
-       that read nothing from the probes (sts_loopback among them) can
-       therefore run on the netlist.
+       reset timed like a data input. 21 pass on this tree with every check,
+       recovery and removal included (Synthesis and layout, Layout unit by
+       unit). Not laid out with the timed reset: mnr_rx_corr and
+       mnr_rx_sts_check were still routing when the session ended,
+       mnr_rx_derot was ended by the out-of-memory killer in detailed routing
+       beside other jobs, as in its earlier run, and mnr_rx_header,
+       mnr_rx_fp, mnr_dma and mnr_regs were not started. The glue of
+       mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
+       design, which is not laid out. Both gate-level checks pass on the
+       netlist of commit cb3789a. The gate-level testbench leaves out the
+       tracking probe and the abort probe, so only the tests that read
+       nothing from the probes (sts_loopback among them) can run on the
+       netlist.
+   * - CI run of this tree
+     - The run of .ci/run on a clean clone of commit 4b0c1e5 shared the
+       machine with two layouts and failed. Eight unit and top_smoke builds
+       never finished for memory, the mutant step counted rows 38, 43 and 47
+       as timeouts, and rxctrl_policy failed in its coverage build (listed
+       under Failing tests). A run without other load was not made.
    * - Figures on the receive changes of this tree
      - The figures of the requirements were run at their full counts on the
        RTL of commit ded62ab (the acquisition, multipath, interference and
@@ -197,6 +191,12 @@ gives its reason there.
        1,058 per sample one of 16. The interface guide states that the reset
        settings do not meet the false-acquisition figure on noise inside the
        AGC band, and the figures use CFAR_ENABLE with ACQ_ALPHA 128.
+   * - Unit test rxctrl_policy in the coverage build
+     - The case return_after_timeout_lead_2 labels its window_closed event
+       one frame later than the model (frame 44 against 43). The testbench
+       records events and frame starts in two always blocks on the same
+       clock edge, and their order decides the label. The build without
+       coverage passes.
    * - fp_fit +seed=5 (not in make test, which runs seed 1)
      - 8 of 60 pairs of paths closer than one sample are missed against the
        test's limit of 10%. Over seeds 1 to 5, 24 of 300 are missed.

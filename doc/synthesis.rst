@@ -900,17 +900,17 @@ this tree as on the commit of its row.
      -
    * - mnr_rx_engine
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - cb3789a
+     - 94,008
+     - 16,592.5
+     - +1,090.3
+     - +1,458.5
+     - +60.1
+     - +9.2
+     - +1,350.9
+     - +212.4
+     - 0
+     - 0
    * - mnr_rx_notch
      - full
      - f0dc437
@@ -1134,17 +1134,17 @@ this tree as on the commit of its row.
      -
    * - mnr_rx_delim
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - cb3789a
+     - 43,632
+     - 5,602.1
+     - +68.0
+     - +1,011.6
+     - +67.1
+     - +18.8
+     - +1,511.2
+     - +283.6
+     - 0
+     - 0
    * - mnr_rx_track
      - full
      - e31f6de

@@ -140,7 +140,7 @@ Each figure names the make target that measured it, and the figures of
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` (in .ci/run) | 234 passed, 0 failed, and the 4 listed known issues (acc_file on acc_figure_1195, pull_n24_p20 and pull_n24_m20, sts_loopback +seed=81 with a 16-symbol preamble) ran and failed as listed, in the run of .ci/run on a clean clone of commit ded62ab |
+| Unit and top-level tests | `make test` (in .ci/run) | In the run of .ci/run on a clean clone of commit 4b0c1e5, beside two layouts, 226 passed and 9 failed. Eight of the nine were unit and top_smoke builds that never finished, while the layouts held most of the memory, and rxctrl_policy failed in its coverage build (now a listed known issue). The run took 96 minutes and 182 minutes of CPU time, and its mutant step counted rows 38, 43 and 47 as timeouts. A run on an unloaded machine was not made for this tree. The last clean run, on commit ded62ab, gave 234 passed and 0 failed |
 | RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines (7,057 of 7,170), 97.3% of branches (3,157 of 3,244), 61 of 61 cover points, commit ded62ab, with the correlator delay line left out by a coverage_off and coverage_on pair in its source |
 | One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (Mutants), commit ded62ab |
 | Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 187 s within CI, commit ded62ab |
@@ -149,7 +149,7 @@ Each figure names the make target that measured it, and the figures of
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
 | Full design, slow corner before placement | `make synth` | 864,627 cells, 121,898.2 um2, 100,753 flops, +855.0 ps worst setup slack, no failing endpoint, at commit cb3789a, whose RTL differs from this tree only by one AND gate per antenna in the notch pair. 25 minutes on the loaded machine with NUM_CORES=2, at most 4.9 GB in one process |
-| Layout unit by unit, no negative slack at WC and BC, recovery and removal of the synchronized reset included, every net routed, no DRC | `make pnr` | 16 of the 28 units of the list pass on this tree (mnr_tx, mnr_sequencer, mnr_rx_payload, mnr_rx_notch, mnr_rx_notch_search, mnr_rx_label, mnr_rx_sts_place, mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_reset_sync, mnr_rx_acq and mnr_rx_track), each with its commit in doc/synthesis.rst. The other 12 were not laid out with the timed reset, among them mnr_rx_cond, now 59,733 cells at NOTCHES = 1, and mnr_regs, mnr_rx_engine and mnr_rx_derot, whose earlier runs ended for memory |
+| Layout unit by unit, no negative slack at WC and BC, recovery and removal of the synchronized reset included, every net routed, no DRC | `make pnr` | 21 of the 28 units of the list pass on this tree (mnr_tx, mnr_sequencer, mnr_rx_payload, mnr_rx_notch, mnr_rx_notch_search, mnr_rx_label, mnr_rx_sts_place, mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_reset_sync, mnr_rx_acq, mnr_rx_track, mnr_rx_cond, mnr_rx_sts, mnr_sts_keystream, mnr_rx_engine and mnr_rx_delim), each with its commit in the synthesis and layout guide. mnr_rx_cond at NOTCHES = 1 took 94 minutes with at most 17.8 GB. Not laid out with the timed reset: mnr_rx_corr and mnr_rx_sts_check (still routing when the session ended), mnr_rx_derot (ended by the out-of-memory killer in detailed routing, as in its earlier run), and mnr_rx_header, mnr_rx_fp, mnr_dma and mnr_regs (not started) |
 | Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | both pass on the netlist of commit cb3789a. Every control output known after reset, in 3.6 minutes with at most 8.8 GB in the Icarus compile. sts_loopback passed with receive minus transmit equal to the delay, a clean sequence check and correct payload bytes, built block by block in 1,639 s with at most 1.39 GB in one process and run in 303 s. The tracking and abort probes of the testbench are left out of the netlist build |
 | Acquisition within 32 symbols at -15 dB, +/-40 ppm, with CFAR_ENABLE set and ACQ_ALPHA 128 (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit ded62ab, with the same summary figures as at 097999d |
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
@@ -161,9 +161,8 @@ Each figure names the make target that measured it, and the figures of
 
 The measured figures document gives the method, the settings and every run,
 and the synthesis and layout guide the synthesis and layout of every unit. The tree is not a
-release: the layouts of 12 units, make synth and the gate-level checks of this
-tree, the tamper and lock figures on its RTL and the other items of
-doc/known_issues.rst are open.
+release: the layouts of seven units, a clean CI run of this tree and the other
+items of the known issues are open.
 
 ## Known issues
 

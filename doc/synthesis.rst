@@ -1173,17 +1173,13 @@ this tree as on the commit of its row.
      -
 
 
-The runs of this table went one after another in one queue with
-NUM_CORES=4, and for part of the time in a second queue with NUM_CORES=3,
-beside test builds and figure runs. The units marked not run were still
-queued or not started when the session ended. Earlier layouts with the
-untimed reset are not listed, because their recovery and removal were never
-checked. Of those, mnr_dma (commit 7d20f26), mnr_sts_keystream and
-mnr_rx_sts_check (commit 40eff1d) passed every other check. mnr_regs and
-mnr_rx_engine were ended by the out-of-memory killer in detailed routing
-while other jobs ran (8.4 and 11.8 GB), and mnr_rx_derot failed with -5.1 ps
-of hold slack at BC and was then ended the same way. Each of them runs alone
-next time.
+The runs of this table went in two to three queues with NUM_CORES=2 to 4,
+beside test builds, figure runs and a CI run. The units marked not run were
+still routing, not started, or, for mnr_rx_derot, ended by the out-of-memory
+killer in detailed routing when the session ended. mnr_rx_cond at NOTCHES = 1
+took 94 minutes with at most 17.8 GB in detailed routing. Earlier layouts
+with the untimed reset are not listed, because their recovery and removal
+were never checked.
 
 The first layout of mnr_dma (commit 65fbdb8, before the port clock) stopped in
 clock tree synthesis, because hold repair reached its buffer limit with

@@ -920,18 +920,33 @@ counter is re-phased so that t_max becomes tap P_REF. This is done by adding
 number, and the frame that contains the jump counts as invalid for every
 accumulation.
 
-Once a detection has loaded the rates, acquisition refuses every later
-detection of the same receive enable whose jump (P_REF - t_max) mod 8L is 0, 1
-or 7 modulo 8. Every pulse of a frame (preamble, delimiter, sequence, header
-and payload) sits on chips 4k, so the acquired frame's later pulses keep the
-8-sample grid that the first detection put through P_REF, and a return to
-acquisition after a delimiter timeout can never lock onto that frame's
-delimiter or data. A refused detection neither arms nor loads, and acquisition
-goes on as after a block without detection. A frame from another transmitter falls on
-the refused taps with a probability of 3/8, and it is then missed for the
-rest of the enable. A loss of lock before the delimiter confirmation (see
-Tracking loops) clears the refusal, so that the next detection of the same
-frame can load again.
+Once a detection has loaded the rates, acquisition refuses later detections
+of the same receive enable whose jump (P_REF - t_max) mod 8L is 0, 1 or 7
+modulo 8, until the refusal ends. Every pulse of a frame (preamble, delimiter,
+sequence, header and payload) sits on chips 4k, so the acquired frame's later
+pulses keep the 8-sample grid that the first detection put through P_REF, and
+its peaks fall on the refused taps, the taps t whose (t - P_REF) mod 8 is 0, 1
+or 7. Each decision also sums the magnitude over the refused taps of its frame
+into Z_R, as it sums every tap into Z. A refused detection neither arms nor
+loads, and acquisition goes on as after a block without detection.
+
+The refusal ends at the first decision after the load with 2 Z_R < Z, and
+that decision is not refused. Noise alone puts about 3/8 of Z on the refused
+taps. A header or payload on the grid puts a pulse under every refused tap and
+almost nothing between them, because the pulse shape is zero two samples from
+its peak, so while the abandoned frame is on the air well above the noise its
+data keeps the refusal standing, and a return to acquisition cannot lock onto
+it. Once that frame has ended, or when the acquisition was made on noise, the
+first decision on noise ends the refusal, and a later frame on the same grid is
+acquired. A loss of lock before the delimiter confirmation (see Tracking loops)
+also ends the refusal, so that the next detection of the same frame can load
+again.
+
+A preamble or delimiter on the refused taps that holds half of Z by itself
+keeps the refusal too. A frame from another transmitter that falls on the
+refused taps with a probability of 3/8 is therefore missed when its preamble
+is already that strong at the first decision after a return, before any
+decision has seen the grid empty.
 
 P_REF must lie from 1 to 8L - 62, because the estimator must stop at the end
 of the candidate's frame. Let t be the clock in which the correlator output
@@ -2317,10 +2332,12 @@ After a header error it also
 On seq_rx_reacquire the receive path
 
 - starts acquisition again with a store-only frame and clears the armed
-  state, while the refusal of the acquired frame's grid (Acquisition) stays.
-  A loss of lock after the confirmation leaves the refusal standing, so
-  acquisition cannot go back to the header and payload of a frame that lost
-  lock after its delimiter,
+  state, while the refusal of the acquired frame's grid (Acquisition) stays
+  until a decision finds the refused taps holding less than half of Z. A loss
+  of lock after the confirmation does not end it, so acquisition cannot go
+  back to the header and payload of a frame that lost lock after its
+  delimiter while they are on the air, and a frame that follows a false
+  acquisition on noise is acquired,
 - releases the AGC freeze and the notch freeze,
 - puts the tracking loops in Off and drops every update in flight (Tracking
   loops, Update timing),

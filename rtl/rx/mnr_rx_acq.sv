@@ -76,14 +76,14 @@ module mnr_rx_acq
   // Farthest confirming peak, in taps, that is paired with the armed tap
   localparam int PAIR_TAPS = 4;
 
-  // Pulse grid of the acquired frame, one code element wide
-  localparam int GRID_WIDTH = $clog2(SAMPLES_PER_ELEMENT);
+  localparam int GRID_WIDTH = ACQ_GRID_WIDTH;
 
   typedef acq_magnitude_t magnitude_t;
   typedef acq_sum_iq_t sum_iq_t;
 
   typedef struct packed {
     logic detect;
+    logic grid_empty;
     logic [TAP_WIDTH-1:0] tap;
     magnitude_t magnitude;
   } cordic_tag_t;
@@ -94,6 +94,7 @@ module mnr_rx_acq
   logic [TAP_WIDTH-1:0] final_tap_p6;
   sum_iq_t final_sum_p6;
   logic [TOTAL_WIDTH-1:0] final_total_p6;
+  logic [TOTAL_WIDTH-1:0] final_grid_total_p6;
   magnitude_t final_armed_magnitude_p6;
   sum_iq_t final_armed_sum_p6;
 
@@ -115,6 +116,7 @@ module mnr_rx_acq
   logic [ALPHA_WIDTH+TOTAL_HIGH_WIDTH-1:0] alpha_high_p7;
   logic [ALPHA_WIDTH+TOTAL_LOW_WIDTH-1:0] alpha_low_p7;
   logic threshold_ok_p7;
+  logic grid_empty_p7;
   magnitude_t max_p7;
   logic [TAP_WIDTH-1:0] tap_p7;
   sum_iq_t sum_p7;
@@ -122,6 +124,7 @@ module mnr_rx_acq
   logic [COMPARE_WIDTH-1:0] left_p8;
   logic [COMPARE_WIDTH-1:0] right_p8;
   logic threshold_ok_p8;
+  logic grid_empty_p8;
   magnitude_t max_p8;
   logic [TAP_WIDTH-1:0] tap_p8;
   sum_iq_t sum_p8;
@@ -210,11 +213,13 @@ module mnr_rx_acq
       .acq_peak_last_tap          (last_tap),
       .acq_peak_penultimate_tap   (penultimate_tap),
       .acq_peak_armed_tap         (armed_tap_q),
+      .acq_peak_grid_phase        (cfg.p_ref[GRID_WIDTH-1:0]),
       .peak_acq_valid_p6          (final_valid_p6),
       .peak_acq_max_p6            (final_max_p6),
       .peak_acq_tap_p6            (final_tap_p6),
       .peak_acq_sum_p6            (final_sum_p6),
       .peak_acq_total_p6          (final_total_p6),
+      .peak_acq_grid_total_p6     (final_grid_total_p6),
       .peak_acq_armed_magnitude_p6(final_armed_magnitude_p6),
       .peak_acq_armed_sum_p6      (final_armed_sum_p6)
   );
@@ -269,6 +274,7 @@ module mnr_rx_acq
     if (final_valid_p6) begin
       code_product_p7 <= length * final_max_p6;
       threshold_ok_p7 <= final_max_p6 >= cfg.acq_threshold;
+      grid_empty_p7 <= {final_grid_total_p6, 1'b0} < {1'b0, final_total_p6};
       max_p7 <= final_max_p6;
       tap_p7 <= final_tap_p6;
       sum_p7 <= final_sum_p6;
@@ -291,6 +297,7 @@ module mnr_rx_acq
       left_p8 <= COMPARE_WIDTH'(code_product_p7) << (TAPS_SHIFT + ALPHA_FRACTION_BITS);
       right_p8 <= (COMPARE_WIDTH'(alpha_high_p7) << TOTAL_LOW_WIDTH) + COMPARE_WIDTH'(alpha_low_p7);
       threshold_ok_p8 <= threshold_ok_p7;
+      grid_empty_p8 <= grid_empty_p7;
       max_p8 <= max_p7;
       tap_p8 <= tap_p7;
       sum_p8 <= sum_p7;
@@ -332,6 +339,7 @@ module mnr_rx_acq
   always_ff @(posedge clk) begin
     if (compare_valid_p8) begin
       tag_p9.detect <= threshold_ok_p8 && (!cfg.cfar_enable || left_p8 >= right_p8);
+      tag_p9.grid_empty <= grid_empty_p8;
       tag_p9.tap <= tap_p8;
       tag_p9.magnitude <= max_p8;
       if (near_armed_p8 || other_path_p8) begin
@@ -434,7 +442,9 @@ module mnr_rx_acq
   // Refuse the acquired frame's own later pulses after a return to acquisition
   // Preamble, delimiter, sequence and data pulses all sit on chips 4k, so a
   // later peak of that frame falls within a tap of the grid that the first
-  // detection put through P_REF.
+  // detection put through P_REF. The refusal ends at a decision whose grid
+  // taps hold less than half of Z, because the frame's data would fill them
+  // while it is still on the air.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded_q <= 1'b0;
@@ -442,10 +452,12 @@ module mnr_rx_acq
       loaded_q <= 1'b0;
     end else if (rate_load) begin
       loaded_q <= 1'b1;
+    end else if (decision && tag_r3.grid_empty) begin
+      loaded_q <= 1'b0;
     end
   end
 
-  assign refused = loaded_q && same_signal_r3;
+  assign refused = loaded_q && same_signal_r3 && !tag_r3.grid_empty;
   assign clock_rate_r3 = RATE_WIDTH'(clock_product >>> RATIO_SHIFT);
 
   // Arm on a detection and load on the next decision

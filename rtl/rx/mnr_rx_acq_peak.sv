@@ -8,20 +8,22 @@ module mnr_rx_acq_peak
     input logic rst_n,
 
     // Stream of antenna 0 for valid and tap, both antennas for D
-    input logic                                                      ctl_acq_enable,
-    input logic [   NUM_LANES-1:0]                                   eng_acq_valid,
-    input logic [   NUM_LANES-1:0][TAP_WIDTH-1:0]                    eng_acq_tap,
-    input logic [NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] eng_acq_d,
-    input logic [   TAP_WIDTH-1:0]                                   acq_peak_last_tap,
-    input logic [   TAP_WIDTH-1:0]                                   acq_peak_penultimate_tap,
-    input logic [   TAP_WIDTH-1:0]                                   acq_peak_armed_tap,
+    input logic                                                        ctl_acq_enable,
+    input logic [     NUM_LANES-1:0]                                   eng_acq_valid,
+    input logic [     NUM_LANES-1:0][TAP_WIDTH-1:0]                    eng_acq_tap,
+    input logic [  NUM_ANTENNAS-1:0][NUM_LANES-1:0][2*ACQ_D_WIDTH-1:0] eng_acq_d,
+    input logic [     TAP_WIDTH-1:0]                                   acq_peak_last_tap,
+    input logic [     TAP_WIDTH-1:0]                                   acq_peak_penultimate_tap,
+    input logic [     TAP_WIDTH-1:0]                                   acq_peak_armed_tap,
+    input logic [ACQ_GRID_WIDTH-1:0]                                   acq_peak_grid_phase,
 
-    // Maximum M, its tap and D, and the sum Z of the closed frame
+    // Maximum M, its tap and D, and the sums Z and Z_R of the closed frame
     output logic                                 peak_acq_valid_p6,
     output acq_magnitude_t                       peak_acq_max_p6,
     output logic           [      TAP_WIDTH-1:0] peak_acq_tap_p6,
     output acq_sum_iq_t                          peak_acq_sum_p6,
     output logic           [ACQ_TOTAL_WIDTH-1:0] peak_acq_total_p6,
+    output logic           [ACQ_TOTAL_WIDTH-1:0] peak_acq_grid_total_p6,
 
     // D and its magnitude at the armed tap, zero when the frame has no such tap
     output acq_magnitude_t peak_acq_armed_magnitude_p6,
@@ -31,6 +33,7 @@ module mnr_rx_acq_peak
   localparam int SUM_WIDTH = ACQ_SUM_WIDTH;
   localparam int MAG_WIDTH = ACQ_MAG_WIDTH;
   localparam int TOTAL_WIDTH = ACQ_TOTAL_WIDTH;
+  localparam int GRID_WIDTH = ACQ_GRID_WIDTH;
 
   typedef logic signed [ACQ_D_WIDTH-1:0] d_component_t;
   typedef acq_magnitude_t magnitude_t;
@@ -52,6 +55,7 @@ module mnr_rx_acq_peak
     logic [NUM_LANES-1:0][TAP_WIDTH-1:0] tap;
     sum_iq_t [NUM_LANES-1:0] combined;
     magnitude_t [NUM_LANES-1:0] magnitude;
+    logic [NUM_LANES-1:0] on_grid;
   } mag_stage_t;
 
   typedef struct packed {
@@ -59,6 +63,7 @@ module mnr_rx_acq_peak
     logic [TAP_WIDTH-1:0] tap;
     sum_iq_t combined;
     logic [MAG_WIDTH+1:0] clock_total;
+    logic [MAG_WIDTH+1:0] clock_grid_total;
     logic opens_frame;
     logic armed_found;
     magnitude_t armed_magnitude;
@@ -96,12 +101,14 @@ module mnr_rx_acq_peak
   logic [TAP_WIDTH-1:0] max_tap_q;
   sum_iq_t max_sum_q;
   logic [TOTAL_WIDTH-1:0] total_q;
+  logic [TOTAL_WIDTH-1:0] grid_total_q;
   logic take_clock;
   logic counted;
   magnitude_t next_max;
   logic [TAP_WIDTH-1:0] next_max_tap;
   sum_iq_t next_max_sum;
   logic [TOTAL_WIDTH-1:0] next_total;
+  logic [TOTAL_WIDTH-1:0] next_grid_total;
   magnitude_t armed_magnitude_q;
   sum_iq_t armed_sum_q;
   magnitude_t next_armed_magnitude;
@@ -200,6 +207,14 @@ module mnr_rx_acq_peak
     end
   end
 
+  // Mark the taps within one tap of the grid through P_REF
+  function automatic logic grid_tap(input logic [GRID_WIDTH-1:0] tap_low,
+                                    input logic [GRID_WIDTH-1:0] phase);
+    logic [GRID_WIDTH-1:0] offset;
+    offset = tap_low - phase;
+    return offset == '0 || offset == GRID_WIDTH'(1) || offset == '1;
+  endfunction
+
   // Approximate the magnitude as max + min / 2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,6 +236,7 @@ module mnr_rx_acq_peak
         end else begin
           mag_p4.magnitude[lane] <= MAG_WIDTH'(abs_p3.abs_q[lane]) + MAG_WIDTH'(abs_p3.abs_i[lane] >> 1);
         end
+        mag_p4.on_grid[lane] <= grid_tap(abs_p3.tap[lane][GRID_WIDTH-1:0], acq_peak_grid_phase);
       end
     end
   end
@@ -233,6 +249,7 @@ module mnr_rx_acq_peak
     best_clock.tap = mag_p4.tap[0];
     best_clock.combined = mag_p4.combined[0];
     best_clock.clock_total = '0;
+    best_clock.clock_grid_total = '0;
     best_clock.opens_frame = 1'b0;
     best_clock.armed_found = 1'b0;
     best_clock.armed_magnitude = '0;
@@ -244,6 +261,10 @@ module mnr_rx_acq_peak
           best_clock.opens_frame = mag_p4.tap[lane] <= TAP_WIDTH'(1);
         end
         best_clock.clock_total = best_clock.clock_total + (MAG_WIDTH + 2)'(mag_p4.magnitude[lane]);
+        if (mag_p4.on_grid[lane]) begin
+          best_clock.clock_grid_total = best_clock.clock_grid_total +
+              (MAG_WIDTH + 2)'(mag_p4.magnitude[lane]);
+        end
         if (!best_found || mag_p4.magnitude[lane] > best_clock.magnitude) begin
           best_clock.magnitude = mag_p4.magnitude[lane];
           best_clock.tap = mag_p4.tap[lane];
@@ -271,18 +292,19 @@ module mnr_rx_acq_peak
 
   always_ff @(posedge clk) begin
     if (best_clock_valid) begin
-      best_p5.magnitude       <= best_clock.magnitude;
-      best_p5.tap             <= best_clock.tap;
-      best_p5.combined        <= best_clock.combined;
-      best_p5.clock_total     <= best_clock.clock_total;
-      best_p5.opens_frame     <= best_clock.opens_frame;
-      best_p5.armed_found     <= best_clock.armed_found;
-      best_p5.armed_magnitude <= best_clock.armed_magnitude;
-      best_p5.armed_combined  <= best_clock.armed_combined;
+      best_p5.magnitude        <= best_clock.magnitude;
+      best_p5.tap              <= best_clock.tap;
+      best_p5.combined         <= best_clock.combined;
+      best_p5.clock_total      <= best_clock.clock_total;
+      best_p5.clock_grid_total <= best_clock.clock_grid_total;
+      best_p5.opens_frame      <= best_clock.opens_frame;
+      best_p5.armed_found      <= best_clock.armed_found;
+      best_p5.armed_magnitude  <= best_clock.armed_magnitude;
+      best_p5.armed_combined   <= best_clock.armed_combined;
     end
   end
 
-  // Update the running maximum and total
+  // Update the running maximum and totals
   // A stream joined after its first taps is dropped whole, so an enable in mid-frame gives no decision.
   assign counted = best_valid_p5 && (active_q || best_p5.opens_frame);
   assign take_clock = counted && (!active_q || best_p5.magnitude > max_q);
@@ -290,6 +312,8 @@ module mnr_rx_acq_peak
   assign next_max_tap = take_clock ? best_p5.tap : max_tap_q;
   assign next_max_sum = take_clock ? best_p5.combined : max_sum_q;
   assign next_total = (active_q ? total_q : '0) + (counted ? TOTAL_WIDTH'(best_p5.clock_total) : '0);
+  assign next_grid_total = (active_q ? grid_total_q : '0) +
+      (counted ? TOTAL_WIDTH'(best_p5.clock_grid_total) : '0);
 
   // Keep D at the armed tap
   always_comb begin
@@ -321,6 +345,7 @@ module mnr_rx_acq_peak
       max_tap_q         <= next_max_tap;
       max_sum_q         <= next_max_sum;
       total_q           <= next_total;
+      grid_total_q      <= next_grid_total;
       armed_magnitude_q <= next_armed_magnitude;
       armed_sum_q       <= next_armed_sum;
     end
@@ -341,6 +366,7 @@ module mnr_rx_acq_peak
       peak_acq_tap_p6 <= next_max_tap;
       peak_acq_sum_p6 <= next_max_sum;
       peak_acq_total_p6 <= next_total;
+      peak_acq_grid_total_p6 <= next_grid_total;
       peak_acq_armed_magnitude_p6 <= next_armed_magnitude;
       peak_acq_armed_sum_p6 <= next_armed_sum;
     end

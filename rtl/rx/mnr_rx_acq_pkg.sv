@@ -8,6 +8,9 @@ package mnr_rx_acq_pkg;
   localparam int ACQ_MAG_WIDTH = ACQ_SUM_WIDTH + 1;
   localparam int ACQ_TOTAL_WIDTH = ACQ_MAG_WIDTH + TAP_WIDTH;
 
+  // Pulse grid of an acquired frame, one code element wide
+  localparam int ACQ_GRID_WIDTH = $clog2(SAMPLES_PER_ELEMENT);
+
   typedef logic signed [ACQ_SUM_WIDTH-1:0] acq_sum_component_t;
   typedef logic [ACQ_MAG_WIDTH-1:0] acq_magnitude_t;
 

@@ -320,11 +320,28 @@ module mnr_acq_detect_tb;
   int fallback_loads = 0;
   int directed_arms = 0;
   int refusals_seen = 0;
+  int refusals_ended = 0;
   int directed_refusals = 0;
   int directed_loads = 0;
 
   localparam int GridTaps = 8;
   localparam int NoOffset = 1 << 20;
+
+  // Content of the refused taps: as drawn, strong with weak taps between them as data would give,
+  // or weak with strong taps between them
+  typedef enum int {
+    GridDrawn,
+    GridDense,
+    GridEmpty
+  } grid_mode_t;
+
+  // Grid sums of the last decision, for the directed checks
+  longint last_total = 0;
+  longint last_grid_total = 0;
+  bit last_grid_empty = 0;
+  bit last_refused = 0;
+  bit last_armed = 0;
+  bit last_load = 0;
   localparam int ReacquireOffsets[10] = '{0, 1, -1, 8, -8, 16, 25, 2, -2, 4};
 
   function automatic longint wrap32(longint value);
@@ -414,16 +431,43 @@ module mnr_acq_detect_tb;
     eng_acq_valid = '0;
   endtask
 
+  // Refused taps lie within one tap of the grid through P_REF
+  function automatic bit grid_tap_model(int tap, int p_ref);
+    int offset = ((tap - p_ref) % GridTaps + GridTaps) % GridTaps;
+    return offset == 0 || offset == 1 || offset == GridTaps - 1;
+  endfunction
+
+  // Put half the peak on every strong tap and a sixteenth of its own value on every weak one
+  function automatic void shape_grid(int taps, int p_ref, int peak_tap, bit dense);
+    for (int tap = 0; tap < taps; tap++) begin
+      if (tap == peak_tap) continue;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        if (grid_tap_model(tap, p_ref) == dense) begin
+          words[tap].d_i[antenna] = words[peak_tap].d_i[antenna] >>> 1;
+          words[tap].d_q[antenna] = words[peak_tap].d_q[antenna] >>> 1;
+        end else begin
+          words[tap].d_i[antenna] = words[tap].d_i[antenna] >>> 4;
+          words[tap].d_q[antenna] = words[tap].d_q[antenna] >>> 4;
+        end
+      end
+    end
+  endfunction
+
   // A forced offset puts P_REF that many taps after the peak and makes the frame detect
-  // A forced miss raises the threshold above the peak, and same_words streams the last frame again
+  // A forced miss raises the threshold above the peak, and same_words streams the last frame again.
+  // given_words streams the words that the caller wrote, at the code length in cfg.
   task automatic run_frame(int frame_index, int forced_offset = NoOffset, bit force_miss = 0,
-                           bit same_words = 0, int move_peak = 0, int armed_divisor = 1);
+                           bit same_words = 0, int move_peak = 0, int armed_divisor = 1,
+                           grid_mode_t grid_mode = GridDrawn, bit given_words = 0);
     int code_len;
     int taps;
     int magnitude_bits;
     int peak_count;
     bit skip_last;
     longint best, best_tap, total, magnitude, sum_i, sum_q, peak_i, peak_q;
+    longint grid_total;
+    bit grid_empty;
+    bit was_loaded;
     longint left, right;
     bit expect_detect;
     bit expect_accept;
@@ -451,10 +495,10 @@ module mnr_acq_detect_tb;
     endcase
 
     // Keep the code length of an armed detection, as a receive does
-    if (model_armed || same_words) code_len = int'(cfg.code_len);
+    if (model_armed || same_words || given_words) code_len = int'(cfg.code_len);
     taps = 8 * code_len;
     magnitude_bits = (frame_index % 5 == 0) ? ACQ_D_WIDTH - 1 : $urandom_range(4, 18);
-    skip_last = (frame_index % 7 == 3);
+    skip_last = (frame_index % 7 == 3) && !given_words;
     if (skip_last) skips_at_end++;
 
     // Conjugate the last frame, which keeps its peak tap and mirrors its angle
@@ -479,13 +523,14 @@ module mnr_acq_detect_tb;
     end
 
     // Fill noise and plant peaks, sometimes two of equal size
-    for (int tap = 0; tap < taps && !same_words; tap++) begin
+    for (int tap = 0; tap < taps && !same_words && !given_words; tap++) begin
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         words[tap].d_i[antenna] = random_component(magnitude_bits);
         words[tap].d_q[antenna] = random_component(magnitude_bits);
       end
     end
-    if (!same_words) peak_count = $urandom_range(0, 2);
+    if (given_words) peak_count = 0;
+    else if (!same_words) peak_count = $urandom_range(0, 2);
     for (int peak = 0; peak < peak_count; peak++) begin
       int tap = $urandom_range(0, taps - 2);
       longint peak_size = (64'sd1 << (ACQ_D_WIDTH - 2)) - 1 - longint'($urandom_range(0, 1000));
@@ -499,7 +544,7 @@ module mnr_acq_detect_tb;
       end
     end
 
-    build_slots(taps, $urandom_range(0, 2), skip_last && !same_words, same_words);
+    build_slots(taps, $urandom_range(0, 2), skip_last && !same_words, same_words || given_words);
 
     // Model of the detector
     best = -1;
@@ -513,7 +558,7 @@ module mnr_acq_detect_tb;
       sum_q = words[tap].d_q[0] + words[tap].d_q[1];
       magnitude = magnitude_model(sum_i, sum_q);
       total += magnitude;
-      if (magnitude == best) ties_seen++;
+      if (magnitude == best && !given_words) ties_seen++;
       if (magnitude > best) begin
         best = magnitude;
         best_tap = tap;
@@ -521,6 +566,32 @@ module mnr_acq_detect_tb;
         peak_q = sum_q;
       end
     end
+
+    // Place P_REF, then shape the grid around it
+    cfg.p_ref = TAP_WIDTH'($urandom_range(0, taps - 1));
+    if (forced_offset != NoOffset) begin
+      cfg.p_ref = TAP_WIDTH'((best_tap + forced_offset + taps) % taps);
+    end
+    if (grid_mode != GridDrawn) begin
+      shape_grid(taps, int'(cfg.p_ref), int'(best_tap), grid_mode == GridDense);
+    end
+
+    // Sum Z and Z_R over the streamed taps
+    total = 0;
+    grid_total = 0;
+    for (int tap = 0; tap < taps; tap++) begin
+      if (!tap_streamed[tap]) continue;
+      sum_i = words[tap].d_i[0] + words[tap].d_i[1];
+      sum_q = words[tap].d_q[0] + words[tap].d_q[1];
+      magnitude = magnitude_model(sum_i, sum_q);
+      total += magnitude;
+      if (grid_tap_model(tap, int'(cfg.p_ref))) grid_total += magnitude;
+      if (magnitude > best || (magnitude == best && tap < best_tap)) begin
+        errors++;
+        failure = "tb shaped the grid over the peak";
+      end
+    end
+    grid_empty = 2 * grid_total < total;
 
     // Configure thresholds around the CFAR boundary
     cfg.code_len = CODE_LEN_WIDTH'(code_len);
@@ -537,11 +608,9 @@ module mnr_acq_detect_tb;
       cfg.acq_alpha = 16'($urandom_range(0, 65535));
     end
     cfg.acq_threshold = (frame_index % 9 == 4) ? 25'(best + 1) : 25'($urandom_range(0, 4096));
-    cfg.p_ref = TAP_WIDTH'($urandom_range(0, taps - 1));
     cfg.clock_ratio = 16'($urandom);
     expect_accept = (frame_index % 8 != 7);
     if (forced_offset != NoOffset) begin
-      cfg.p_ref = TAP_WIDTH'((best_tap + forced_offset + taps) % taps);
       cfg.acq_threshold = '0;
       cfg.cfar_enable = 1'b0;
       expect_accept = 1'b1;
@@ -585,9 +654,15 @@ module mnr_acq_detect_tb;
     expected_clock_rate = (expected_rate * longint'(cfg.clock_ratio)) >>> 16;
     expected_jump = (longint'(cfg.p_ref) - best_tap + taps) % taps;
 
-    // A later detection on the pulse grid through P_REF is the frame already acquired
+    // A later detection on the pulse grid through P_REF is the frame already acquired, until a
+    // decision finds less than half of Z on the refused taps
     near = expected_jump % GridTaps <= 1 || expected_jump % GridTaps == GridTaps - 1;
-    expect_own = expect_detect && expect_accept && !(model_loaded && near);
+    expect_own = expect_detect && expect_accept && !(model_loaded && near && !grid_empty);
+    was_loaded = model_loaded;
+    last_total = total;
+    last_grid_total = grid_total;
+    last_grid_empty = grid_empty;
+    last_refused = expect_detect && expect_accept && model_loaded && near && !grid_empty;
 
     // Arm on an own detection, load on the next decision
     own.magnitude = best;
@@ -655,6 +730,8 @@ module mnr_acq_detect_tb;
           $signed(acq_front_clock_rate), acq_front_jump_offset, expected.angle, expected.rate,
           expected.clock_rate, expected.jump);
     end
+    last_armed = acq_ctl_armed;
+    last_load = acq_front_rate_load;
     if (acq_ctl_armed !== model_armed) begin
       errors++;
       failure = "armed state differs from the model";
@@ -675,6 +752,9 @@ module mnr_acq_detect_tb;
       model_rate_in_use = expected.rate;
       rate_loads_seen++;
       if (expected.rate_wrapped) rate_wraps_seen++;
+    end else if (grid_empty) begin
+      model_loaded = 0;
+      if (was_loaded) refusals_ended++;
     end
     if (was_armed && !expect_load) begin
       errors++;
@@ -686,6 +766,57 @@ module mnr_acq_detect_tb;
       errors++;
       failure = "decision repeated";
     end
+  endtask
+
+  // Directed refusal frames, each checked against the outcome that the rule gives
+  localparam int DontCare = -1;
+  localparam int BoundaryTap = 100;
+  localparam int BoundaryPeak = 1000;
+
+  int grid_frames = 0;
+
+  task automatic check_grid_case(string name, int want_empty, bit want_armed, bit want_load);
+    grid_frames++;
+    $display("[acq_detect] %s: Z %0d, Z_R %0d, armed %0b, loaded %0b", name, last_total,
+             last_grid_total, last_armed, last_load);
+    if ((want_empty != DontCare && last_grid_empty != 1'(want_empty)) ||
+        last_armed !== want_armed || last_load !== want_load) begin
+      errors++;
+      failure = $sformatf("refusal of the acquired grid: %s", name);
+      $display("[acq_detect] %s: rule gives empty %0d, armed %0b, loaded %0b", name, want_empty,
+               want_armed, want_load);
+    end
+  endtask
+
+  task automatic grid_case(string name, int frame_index, int offset, grid_mode_t mode,
+                           bit force_miss, int want_empty, bit want_armed, bit want_load);
+    run_frame(frame_index, offset, force_miss, 1'b0, 0, 1, mode);
+    check_grid_case(name, want_empty, want_armed, want_load);
+  endtask
+
+  // Peak P on the grid through P_REF and two taps off it that hold P + extra together
+  task automatic boundary_case(string name, int frame_index, int extra, int want_empty,
+                               bit want_armed);
+    cfg.code_len = CODE_LEN_WIDTH'(CODE_LEN_MIN);
+    for (int tap = 0; tap < TAPS_MAX; tap++) begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        words[tap].d_i[antenna] = 0;
+        words[tap].d_q[antenna] = 0;
+      end
+    end
+    words[BoundaryTap].d_i[0] = BoundaryPeak;
+    words[BoundaryTap+2].d_i[0] = BoundaryPeak / 2;
+    words[BoundaryTap+3].d_i[0] = BoundaryPeak / 2 + extra;
+    run_frame(frame_index, 0, 1'b0, 1'b0, 0, 1, GridDrawn, 1'b1);
+    check_grid_case(name, want_empty, want_armed, 1'b0);
+  endtask
+
+  task automatic lose_lock();
+    @(negedge clk);
+    trk_acq_lock_lost = 1'b1;
+    @(negedge clk);
+    trk_acq_lock_lost = 1'b0;
+    model_loaded = 0;
   endtask
 
   // Preamble entering a block in its last frames
@@ -915,12 +1046,12 @@ module mnr_acq_detect_tb;
     run_frame(FRAME_CASES, 37);
     run_frame(FRAME_CASES + 1, 37);
     foreach (ReacquireOffsets[index]) begin
-      run_frame(FRAME_CASES + 2 + index, ReacquireOffsets[index]);
+      run_frame(FRAME_CASES + 2 + index, ReacquireOffsets[index], 1'b0, 1'b0, 0, 1, GridDense);
     end
 
     // Confirm a detection with a refused one and then with a miss
     $display("[acq_detect] armed detections confirmed by a refused decision and by a miss");
-    run_frame(FRAME_CASES + 15, 1);
+    run_frame(FRAME_CASES + 15, 1, 1'b0, 1'b0, 0, 1, GridDense);
     start_receive(0);
     run_frame(FRAME_CASES + 20, 0);
     run_frame(FRAME_CASES + 21, NoOffset, 1'b1);
@@ -944,19 +1075,54 @@ module mnr_acq_detect_tb;
 
     // A loss of lock lets the acquired grid load again
     $display("[acq_detect] loss of lock, then a peak on the acquired grid");
-    @(negedge clk);
-    trk_acq_lock_lost = 1'b1;
-    @(negedge clk);
-    trk_acq_lock_lost = 1'b0;
-    model_loaded = 0;
-    run_frame(FRAME_CASES + 26, 0);
-    run_frame(FRAME_CASES + 27, 8);
+    lose_lock();
+    run_frame(FRAME_CASES + 26, 0, 1'b0, 1'b0, 0, 1, GridDense);
+    run_frame(FRAME_CASES + 27, 8, 1'b0, 1'b0, 0, 1, GridDense);
     $display("[acq_detect] directed: %0d refused, %0d armed, %0d loaded, %0d refused at random",
              directed_refusals, directed_arms, directed_loads, refusals_seen - directed_refusals);
     if (directed_refusals != 7 || directed_arms != 7 || directed_loads != 6) begin
       errors++;
       failure = "a later detection on the grid was not refused, or one off the grid was";
     end
+
+    // End the refusal at the first decision with less than half of Z on the refused taps
+    $display("[acq_detect] refusal of the acquired grid ends on an empty grid");
+    start_receive(0);
+    grid_case("arm off the grid", FRAME_CASES + 40, 37, GridDrawn, 1'b0, DontCare, 1'b1, 1'b0);
+    grid_case("load off the grid", FRAME_CASES + 41, 37, GridDrawn, 1'b0, DontCare, 1'b0, 1'b1);
+    grid_case("dense grid refused", FRAME_CASES + 42, 0, GridDense, 1'b0, 0, 1'b0, 1'b0);
+    grid_case("empty grid, no detection", FRAME_CASES + 43, NoOffset, GridEmpty, 1'b1, 1, 1'b0,
+              1'b0);
+    grid_case("dense grid after the empty one arms", FRAME_CASES + 44, 0, GridDense, 1'b0, 0, 1'b1,
+              1'b0);
+    grid_case("dense grid confirms", FRAME_CASES + 45, 8, GridDense, 1'b0, 0, 1'b0, 1'b1);
+    grid_case("dense grid refused after the load", FRAME_CASES + 46, -1, GridDense, 1'b0, 0, 1'b0,
+              1'b0);
+    grid_case("empty grid detection on the grid arms", FRAME_CASES + 47, 1, GridEmpty, 1'b0, 1,
+              1'b1, 1'b0);
+    grid_case("dense grid confirms", FRAME_CASES + 48, 0, GridDense, 1'b0, 0, 1'b0, 1'b1);
+
+    // Boundary of the compare
+    $display("[acq_detect] refused taps holding exactly half of Z, and one less");
+    boundary_case("2 Z_R = Z keeps the refusal", FRAME_CASES + 49, 0, 0, 1'b0);
+    boundary_case("2 Z_R = Z - 1 ends the refusal", FRAME_CASES + 50, 1, 1, 1'b1);
+    grid_case("dense grid confirms", FRAME_CASES + 51, 0, GridDense, 1'b0, 0, 1'b0, 1'b1);
+
+    // Data of the acquired frame on every refused tap
+    $display("[acq_detect] data-like frames on the acquired grid");
+    grid_case("data-like frame refused", FRAME_CASES + 52, 0, GridDense, 1'b0, 0, 1'b0, 1'b0);
+    grid_case("data-like frame refused", FRAME_CASES + 53, 7, GridDense, 1'b0, 0, 1'b0, 1'b0);
+    grid_case("data-like frame refused", FRAME_CASES + 54, 17, GridDense, 1'b0, 0, 1'b0, 1'b0);
+
+    // A loss of lock still ends the refusal, and the next load sets it again
+    $display("[acq_detect] loss of lock, then data-like frames on the acquired grid");
+    lose_lock();
+    grid_case("data-like frame after a loss of lock arms", FRAME_CASES + 55, 0, GridDense, 1'b0, 0,
+              1'b1, 1'b0);
+    grid_case("data-like frame confirms", FRAME_CASES + 56, 16, GridDense, 1'b0, 0, 1'b0, 1'b1);
+    grid_case("data-like frame refused after the load", FRAME_CASES + 57, 0, GridDense, 1'b0, 0,
+              1'b0, 1'b0);
+    $display("[acq_detect] %0d refusals ended by an empty grid", refusals_ended);
 
     // Confirm three taps from the armed tap, which holds half and then an eighth of the peak, then
     // five taps from it with half
@@ -1016,7 +1182,7 @@ module mnr_acq_detect_tb;
       errors++;
       failure = "rate loads did not cover a wrap and a chain within one receive";
     end
-    if (decisions - late_decisions != FRAME_CASES + 17 + $size(ReacquireOffsets)) begin
+    if (decisions - late_decisions != FRAME_CASES + 17 + $size(ReacquireOffsets) + grid_frames) begin
       errors++;
       failure = "decision count differs from the frame count";
     end

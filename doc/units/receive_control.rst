@@ -152,8 +152,9 @@ or with tap 8L - 2 when the next clock has no tap 8L - 1 (a skip over the last
 tap). A stream joined in its middle is dropped without a decision. The peak
 is the first tap in arrival order with the largest magnitude.
 
-The detector computes, with M the peak magnitude, t_max its tap, Z the sum and
-D the sum of both antennas at t_max:
+The detector computes, with M the peak magnitude, t_max its tap, Z the sum, Z_R
+the sum over the refused taps (the taps t whose (t - P_REF) mod 8 is 0, 1 or 7)
+and D the sum of both antennas at t_max:
 
 .. list-table::
    :header-rows: 1
@@ -170,21 +171,29 @@ D the sum of both antennas at t_max:
      - rho = (R' CLOCK_RATIO) >>> 16, with R' signed and CLOCK_RATIO unsigned
    * - Jump
      - P_REF - t_max, plus 8L when negative
+   * - Empty grid
+     - 2 Z_R < Z
 
 R is the carrier rate of the derotator. The controller pulses ctl_acq_start
 one clock after receive enable, which loads R from CARRIER_RATE. After that R
 follows every load on the front end's carrier rate port (trk_acq_carrier_load
 and trk_acq_carrier_rate), which carries the detector's own loads and those of
 the carrier loop. A detection after a reacquisition therefore adds to the
-carrier loop's last rate. Once a detection has loaded the rates, the detector
-refuses every later detection of the same enable whose jump is 0, 1 or 7
-modulo 8, because that peak lies on the pulse grid of the acquired frame and
-is most likely its own remaining preamble, delimiter or data. A refused
-detection neither arms nor loads. A pulse on trk_acq_lock_lost clears the
-refusal. mnr_rx passes the tracking loops' loss there only while the
-controller has not confirmed a delimiter, so a frame that loses lock after its
-delimiter and fails its header cannot be acquired again on its own header and
-payload after the return.
+carrier loop's last rate.
+
+Once a detection has loaded the rates, the detector refuses later detections
+of the same enable whose jump is 0, 1 or 7 modulo 8, because that peak lies on
+the pulse grid of the acquired frame and is most likely its own remaining
+preamble, delimiter or data. A refused detection neither arms nor loads. The
+refusal ends at the first decision with an empty grid, and that decision is
+not refused. A pulse on trk_acq_lock_lost also ends it, and every load sets it
+again, even a load whose own grid is empty. mnr_rx passes the tracking loops'
+loss there only while the controller has not confirmed a delimiter. The header
+and payload of a frame that loses lock after its delimiter put a pulse on every
+refused tap, so they keep the refusal standing while they are on the air, and
+acquisition cannot lock onto them after the return. Noise puts about 3/8 of Z
+on the refused taps, so the first decision after that frame ends the refusal,
+and a later frame on the same grid is acquired.
 
 RECIP[L] = round(2^24 / (8L)) for L = 31 to 127 and 0 for other L. The table
 is written by scripts/gen_acq_recip.py.
@@ -210,15 +219,23 @@ than zero.
 
 The detector is built from two modules and the CORDIC. mnr_rx_acq_peak takes
 the stream, sums the antennas, forms the magnitudes and closes the frame with
-M, t_max, D at t_max, D at the armed tap and Z. mnr_rx_acq forms the CFAR
-compare, the joint angle, the rates, the arming and the loads. Two multipliers
+M, t_max, D at t_max, D at the armed tap, Z and Z_R. It marks the refused taps
+from the low three bits of the tap and of P_REF. mnr_rx_acq forms the CFAR
+compare, the empty grid, the joint angle, the rates, the arming and the loads.
+The empty grid takes one shift and one compare per decision and travels to
+the refusal in the CORDIC tag, so the detector latency is unchanged. Two multipliers
 in mnr_rx_acq serve the ACQ_ALPHA product of the CFAR compare, the scaling of
 the angle by RECIP[L] and the clock-rate product in turn. A decision passes
 these stages at different clocks, and decisions are at least a frame apart, so
 the loads never meet. The angle comes from mnr_cordic (see Shared CORDIC
 below) set to a latency of 20 clocks, which the fixed detector latency counts
 on. The CORDIC takes a new input only after the previous angle is out. The
-bound checker asserts both (a_shared_single and a_cordic_free).
+bound checker asserts both (a_shared_single and a_cordic_free). It also
+follows the refusal from the loads, the receive start, the loss of lock and the
+frame's Z and Z_R, and asserts that a refused decision neither arms nor loads
+its own peak (a_refused_never_arms, a_refused_loads_armed), that every other
+accepted detection arms or loads its own peak (a_accepted_detection_counts) and
+that Z_R never exceeds Z (a_grid_total_in_total).
 
 Shared CORDIC
 -------------
@@ -546,14 +563,20 @@ the specification and this guide.
        rule above and within 2^-12 turn (worst error 0.064 of the bound).
        80 streamed frames with random D, L = 31, 127 and random, skips,
        repeats, a skipped last tap, ties and CFAR thresholds on both sides
-       of the boundary, against a model of M, t_max, detection, arming,
-       the joint angle, both rates and the jump. Eight receive starts with
-       CARRIER_RATE near zero, near +2^31 and near -2^31, and chains of
-       detections within one receive (22 rate loads, 2 of them wrapping,
-       15 taking the arming decision's values). Directed confirmations by a
-       refused decision, by a miss and on the armed tap, a carrier loop
-       rate as the base after a return to acquisition, and a loss of lock
-       that lifts the refusal. Six noisy L = 31 preambles entering in the
+       of the boundary, against a model of M, t_max, Z, Z_R, detection,
+       refusal, arming, the joint angle, both rates and the jump. Eight
+       receive starts with CARRIER_RATE near zero, near +2^31 and near
+       -2^31, and chains of detections within one receive (29 rate loads, 3
+       of them wrapping, 11 taking the arming decision's values, 16
+       refusals ended by an empty grid). Directed confirmations by a
+       refused decision, by a miss and on the armed tap, and a carrier loop
+       rate as the base after a return to acquisition. Directed frames on
+       the acquired grid, with the refused taps strong and the others weak
+       (dense) or the reverse (empty): dense frames refused, an empty
+       decision without a detection after which a dense detection arms and
+       loads, an empty detection on the grid that arms, 2 Z_R = Z (refused)
+       and 2 Z_R = Z - 1 (arms), and dense frames that arm and load after a
+       loss of lock and are refused after that load. Six noisy L = 31 preambles entering in the
        last frame of a block or just after it, correlated and accumulated
        in the testbench, which must load the true tap and a rotation within
        0.01 turn (3 of them arm off the peak). A disable in the middle of a

@@ -8,6 +8,8 @@ class mnr_model_detector;
   longint peak;
   int peak_tap;
   longint total;
+  longint refused_total;
+  longint grid_total[SAMPLES_PER_ELEMENT];
   int entries;
   mnr_model_complex_t sum;
   int angle;
@@ -35,6 +37,8 @@ class mnr_model_detector;
     peak = -1;
     peak_tap = 0;
     total = 0;
+    refused_total = 0;
+    foreach (grid_total[g]) grid_total[g] = 0;
     entries = 0;
     sum = '0;
   endfunction
@@ -43,6 +47,7 @@ class mnr_model_detector;
   function void add(int tap, mnr_model_complex_t d);
     longint magnitude = mnr_model_math::magnitude(d.i, d.q);
     total += magnitude;
+    grid_total[tap%SAMPLES_PER_ELEMENT] += magnitude;
     entries++;
     if (magnitude > peak) begin
       peak = magnitude;
@@ -54,6 +59,7 @@ class mnr_model_detector;
   function void decide(mnr_cfg_t cfg, logic signed [31:0] rate);
     int code_len = int'(cfg.code_len);
     int taps = SAMPLES_PER_ELEMENT * code_len;
+    int grid = int'(cfg.p_ref) % SAMPLES_PER_ELEMENT;
 
     // Compare against both thresholds
     detect = (entries > 0) && (peak >= longint'(cfg.acq_threshold));
@@ -64,6 +70,10 @@ class mnr_model_detector;
     angle = mnr_model_math::cordic_angle(sum.i, sum.q, MODEL_ACQ_CORDIC_WIDTH);
     rates(code_len, rate, angle, cfg.clock_ratio, carrier_rate, clock_rate);
     jump_offset = ((int'(cfg.p_ref) - peak_tap) % taps + taps) % taps;
+
+    // Sum the taps on the grid through P_REF and on either side of it
+    refused_total = grid_total[grid] + grid_total[(grid + 1) % SAMPLES_PER_ELEMENT] +
+        grid_total[(grid + SAMPLES_PER_ELEMENT - 1) % SAMPLES_PER_ELEMENT];
   endfunction
 
 endclass

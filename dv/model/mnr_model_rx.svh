@@ -91,7 +91,8 @@ class mnr_model_rx;
   bit stream_open;
   int close_clock;
 
-  // Refusal of the acquired pulse grid, from a load until a loss of lock
+  // Refusal of the acquired pulse grid, from a load until a decision finds the grid empty or a
+  // loss of lock before the confirmation
   bit refusing;
 
   // Frame in progress when a header error returned to acquisition, which acquisition leaves out
@@ -458,6 +459,12 @@ class mnr_model_rx;
     // Decide against the rate the derotator runs at, which the loops may have set
     detector.decide(cfg, derotator.rate);
     result.decisions_made++;
+
+    // End the refusal once the refused taps hold less than half of Z, and judge this decision free
+    if (refusing && 2 * detector.refused_total < detector.total) begin
+      refusing = 0;
+      result.refusal_ends++;
+    end
     accepted = detector.detect && !current_dead && !refused(detector.jump_offset);
 
     // Arm on a first detection and load nothing yet

@@ -162,6 +162,87 @@ module mnr_model_rules_tb;
     $display("[model_rules] CFAR boundary checked");
   endtask
 
+  // Stream one acquisition decision: a peak, then magnitude on and off the grid through P_REF
+  function automatic void refusal_decision(mnr_model_rx rx, int peak_tap, longint on_grid,
+                                           longint off_grid);
+    mnr_model_complex_t d;
+    int reference = int'(rx.cfg.p_ref);
+    rx.phase = RX_ACQUIRE;
+    rx.streamed = 1;
+    rx.stream_open = 1;
+    rx.current_dead = 0;
+    rx.detector.open();
+    d.q = 0;
+    d.i = 10000;
+    rx.detector.add(peak_tap, d);
+    d.i = on_grid / 2;
+    rx.detector.add(reference + 8, d);
+    rx.detector.add(reference + 16, d);
+    d.i = off_grid;
+    rx.detector.add(reference + 4, d);
+    rx.end_acquisition_frame(20);
+  endfunction
+
+  // Refused taps, and the end of the refusal at 2 Z_R < Z
+  task automatic test_refusal();
+    mnr_model_detector detector = new();
+    mnr_model_frame frame = new();
+    mnr_model_rx rx;
+    mnr_model_complex_t d;
+    int tap_list[6] = '{1015, 0, 1, 2, 6, 16};
+
+    // Sum the taps t with (t - P_REF) mod 8 of 0, 1 or 7, across the wrap of 8L
+    frame.cfg.p_ref = 10'd8;
+    detector.open();
+    d.q = 0;
+    for (int n = 0; n < 6; n++) begin
+      d.i = 1 << n;
+      detector.add(tap_list[n], d);
+    end
+    detector.decide(frame.cfg, 0);
+    check(detector.total == 63 && detector.refused_total == 1 + 2 + 4 + 32, $sformatf(
+          "Z_R of taps 1015, 0, 1 and 16 at P_REF = 8 is %0d", detector.refused_total));
+    frame.cfg.p_ref = 10'd7;
+    detector.decide(frame.cfg, 0);
+    check(detector.refused_total == 1 + 2 + 16 + 32, $sformatf(
+          "Z_R of taps 1015, 0, 6 and 16 at P_REF = 7 is %0d", detector.refused_total));
+
+    // A peak on the grid stays refused while the grid holds half of Z
+    frame.cfg.p_ref = 10'd64;
+    frame.cfg.cfar_enable = 0;
+    rx = new(frame);
+    rx.refusing = 1;
+    refusal_decision(rx, 64, 0, 9999);
+    check(rx.refusing && !rx.armed, "peak on the grid with 2 Z_R > Z refused");
+    refusal_decision(rx, 65, 0, 10000);
+    check(rx.refusing && !rx.armed, "peak on the grid with 2 Z_R = Z refused");
+
+    // A peak off the grid arms and leaves the refusal standing
+    refusal_decision(rx, 66, 15000, 0);
+    check(rx.refusing && rx.armed && rx.result.refusal_ends == 0,
+          "peak two taps off the grid arms while the refusal stands");
+
+    // The first decision with 2 Z_R < Z ends the refusal and is itself free
+    rx.armed = 0;
+    refusal_decision(rx, 63, 0, 10001);
+    check(!rx.refusing && rx.armed && rx.result.refusal_ends == 1,
+          "decision with 2 Z_R < Z ends the refusal and arms on the grid");
+
+    // A load sets the refusal again
+    refusal_decision(rx, 64, 0, 0);
+    check(rx.refusing && rx.phase == RX_SETTLE && rx.result.detections == 1,
+          "confirming decision loads and refuses the grid again");
+
+    // A loss of lock before the confirmation ends it, and one after leaves it
+    rx.lose_lock(1000);
+    check(!rx.refusing, "loss of lock before the confirmation ends the refusal");
+    rx.refusing = 1;
+    rx.result.confirmed = 1;
+    rx.lose_lock(2000);
+    check(rx.refusing, "loss of lock after the confirmation keeps the refusal");
+    $display("[model_rules] refusal checked");
+  endtask
+
   // Parabola fraction against the Python table
   task automatic test_fraction();
     int mismatches = 0;
@@ -575,6 +656,8 @@ module mnr_model_rules_tb;
     test_rates();
     @(posedge clk);
     test_cfar();
+    @(posedge clk);
+    test_refusal();
     @(posedge clk);
     test_fraction();
     @(posedge clk);

@@ -180,11 +180,11 @@ stops after the header, so it forms no payload records.
 
 Each used preamble record whose update stands keeps its c_I < 0 flag. When
 six of the last eight are set after an update, the model drops the update,
-turns the loops off, lifts the refusal of the acquired grid and counts a
-delimiter timeout, and the first frame that starts at least 68 clocks after
-the record is the store-only frame of the new acquisition. The window test of
-that return uses the clock of the loss report. A decision at the delimiter
-limit drops the update of its own record and turns the loops off.
+turns the loops off and counts a delimiter timeout, and the first frame that
+starts at least 68 clocks after the record is the store-only frame of the new
+acquisition. The window test of that return uses the clock of the loss report.
+A decision at the delimiter limit drops the update of its own record and turns
+the loops off.
 
 The confirmation clears a second window of eight flags, which the used
 sequence records fill. A sequence record is flagged when c_I < 0 or
@@ -211,10 +211,16 @@ sign correction (sequence_turns). The plusargs +acq_carrier_offset=N and
 +acq_clock_offset=N add N to every acquisition rate load, as the testbench
 does on the design.
 
-After a load, and until a loss of lock before the delimiter confirmation, a
-detection whose jump is 0, 1 or 7 modulo 8 is refused. Every decision adds
-its angle to the rate that the derotator runs at when the decision is made,
-which after a return to acquisition is the carrier loop's last rate.
+After a load, a detection whose jump is 0, 1 or 7 modulo 8 is refused.
+mnr_model_detector sums the magnitude of every stream entry into Z, and of the
+entries on the refused taps (those whose (t - P_REF) mod 8 is 0, 1 or 7) into
+Z_R. The first decision with 2 Z_R < Z ends the refusal before it is judged,
+so that decision can arm or load on the grid. A decision on a dead frame can
+end the refusal as well, and result.refusal_ends counts the ends. A loss of
+lock before the delimiter confirmation also ends the refusal, and the next
+load sets it again. Every decision adds its angle to the rate that the
+derotator runs at when the decision is made, which after a return to
+acquisition is the carrier loop's last rate.
 
 Receive model setting
 ~~~~~~~~~~~~~~~~~~~~~

@@ -183,12 +183,14 @@ gives its reason there.
    * - acc_file on reset_noise_340.adc
      - At the reset acquisition settings (CFAR_ENABLE clear, ACQ_THRESHOLD
        0x400), noise of 2,048 per sample, in the middle of the band that the
-       AGC holds, is detected at nearly every decision. Three false
-       acquisitions, each with a false delimiter and a header error, come
-       before the frame at symbol 400, the third covers its preamble, and
-       the frame is lost as Return to acquisition allows. The model agrees.
-       In 16 such receives (seeds 340 to 355) no frame was received, and at
-       1,058 per sample one of 16. The interface guide states that the reset
+       AGC holds, is detected at nearly every decision. Four false
+       acquisitions, each with a false delimiter and a header error, two of
+       them with LOCK_LOST, fill the window, one of them covers the preamble
+       of the frame at symbol 400, and the frame is lost as Return to
+       acquisition allows. The model agrees in every rate load and both
+       losses of lock. Before the refusal ended on an empty grid, 16 such
+       receives (seeds 340 to 355) received no frame, and at 1,058 per
+       sample one of 16. They were not run again. The interface guide states that the reset
        settings do not meet the false-acquisition figure on noise inside the
        AGC band, and the figures use CFAR_ENABLE with ACQ_ALPHA 128.
    * - Unit test rxctrl_policy in the coverage build
@@ -223,12 +225,15 @@ Weaknesses
        flagged only at some sub-sample positions, and a copy 2 samples ahead
        is not flagged, as the specification states.
      - Specification, Consistency check
-   * - After a detection, acquisition refuses every later detection on the
-       acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) for the
-       rest of the enable, unless the loops lose lock, so another
-       transmitter's frame that lands on those taps (about 3 in 8) is missed
-       until the window closes.
-     - Specification, Acquisition, and unit test acq_detect
+   * - After a detection, acquisition refuses later detections on the
+       acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) until a
+       decision finds less than half of Z on those taps. A preamble from
+       another transmitter that lands on those taps (about 3 in 8) and
+       already holds half of Z at the first decision after a return is
+       missed until the window closes, and so is a frame on the same grid
+       that starts less than one block after the abandoned frame ends.
+     - Specification, Acquisition, unit test acq_detect and the top-level
+       acc_file lines on noise_burst stimuli
    * - Every acquisition loads about two symbols after its detecting block,
        because a detection only arms and frame 2 of the next block confirms.
        A short preamble needs E + N >= S + 9 frames (E frames of lead before
@@ -256,10 +261,12 @@ Weaknesses
        lines on stray_preamble stimuli
    * - After a header error the abandoned frame's header and payload can
        still be on the air. Acquisition refuses them only within one sample
-       of the acquired grid (jump 0, 1 or 7 modulo 8), so a frame whose
-       pulses have drifted further since its acquisition can be acquired
-       again on its own data and fail its header once more. This follows
-       from the rules and was not seen in a test.
+       of the acquired grid (jump 0, 1 or 7 modulo 8), and only while those
+       taps hold half of Z. A frame whose pulses have drifted further since
+       its acquisition, or whose payload a dense channel spreads over every
+       phase of the grid, can be acquired again on its own data and fail
+       its header once more. This follows from the rules and was not seen
+       in a test.
      - Specification, Return to acquisition
    * - The eight delimiter frames add noise but no signal to H, a loss of
        N/(N + 8): 1 dB at N = 30 and 4 dB for a 16-symbol preamble.

@@ -759,7 +759,9 @@ count equal but changes the dump under a clock offset.
        that rule, in the design as in the model. On the three +slip=1 lines
        the header error falls inside the window and returns the receive to
        acquisition. The refusal of the acquired grid stands after a loss
-       past the confirmation, so nothing more is acquired, and each receive
+       past the confirmation, the frame's own data keeps its taps above half
+       of Z, and the noiseless stimulus gives no later decision that ends
+       it, so nothing more is acquired, and each receive
        ends with RX_TIMEOUT when the window closes, about 347,000 clocks
        after the start, with RX_STATUS zero, HEADER_ERROR and LOCK_LOST
        counted and all 78, 81 and 117 rate loads equal to the model's.

@@ -43,6 +43,8 @@ class Channel:
         self.noise_sigma = None
         self.angle_deg = 0.0
         self.phase_b = 0.0
+        self.amplitude_b = 1.0
+        self.noise_steps = []
         self.cw_db = None
         self.cw_offset_hz = 50e6
         self.cw_start = 0
@@ -147,14 +149,16 @@ def simulate(frame, channel, launches, length, strays=()):
         for stray, launch in strays:
             samples = samples + waveform(stray, [launch], length, channel, extra)
         if antenna == 1:
-            samples = samples * np.exp(2j * np.pi * channel.phase_b)
+            samples = samples * channel.amplitude_b * np.exp(2j * np.pi * channel.phase_b)
 
         # Noise is set against the preamble power, or in ADC steps at the output
         sigma = None
         if channel.snr_db is not None:
             sigma = math.sqrt(power / 10.0 ** (channel.snr_db / 10.0) / 2.0)
         elif channel.noise_sigma is not None:
-            sigma = channel.noise_sigma / channel.gain
+            sigma = np.full(length, channel.noise_sigma / channel.gain)
+            for sample, level in channel.noise_steps:
+                sigma[sample:] = level / channel.gain
         if sigma is not None:
             samples = samples + sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
         if channel.cw_db is not None:
@@ -210,6 +214,34 @@ def parse_strays(items, code):
         launch, _, symbols = item.partition(":")
         strays.append((PreambleFrame(code, int(symbols)), float(launch)))
     return strays
+
+
+class BadCrcFrame(mnr_air.Frame):
+    """A whole frame whose header carries the inverse of its CRC, so the header always fails."""
+
+    def header_bits(self):
+        bits = super().header_bits()
+        return bits[:16] + [1 - bit for bit in bits[16:]]
+
+
+def parse_bad_frames(items, frame):
+    """LAUNCH:BYTES pairs of --bad-crc-frame, with the main frame's code and preamble."""
+    strays = []
+    for item in items or []:
+        launch, _, count = item.partition(":")
+        payload = bytes((17 * n + 3) & 0xFF for n in range(int(count)))
+        strays.append((BadCrcFrame(frame.code, frame.pre_symbols, header=int(count), payload=payload),
+                       float(launch)))
+    return strays
+
+
+def parse_noise_steps(items):
+    """SAMPLE:SIGMA pairs of --noise-step, in sample order."""
+    steps = []
+    for item in items or []:
+        sample, _, level = item.partition(":")
+        steps.append((int(sample), float(level)))
+    return sorted(steps)
 
 
 class EarlyCopyFrame:
@@ -402,12 +434,18 @@ def main():
     parser.add_argument("--angle-deg", type=float, default=0.0)
     parser.add_argument("--phase-b", type=float, default=0.0,
                         help="carrier phase of antenna B over antenna A in turns, without a delay")
+    parser.add_argument("--amplitude-b", type=float, default=1.0, help="amplitude of antenna B over antenna A")
+    parser.add_argument("--noise-step", action="append", metavar="SAMPLE:SIGMA",
+                        help="noise per component in ADC steps from a sample on, with --noise-sigma")
     parser.add_argument("--cw-db", type=float)
     parser.add_argument("--cw-offset-hz", type=float, default=50e6)
     parser.add_argument("--cw-start", type=int, default=0)
     parser.add_argument("--gain", type=float, default=1.0)
     parser.add_argument("--stray-preamble", action="append", metavar="LAUNCH:SYMBOLS",
                         help="preamble alone of the same code, with no delimiter, from a receive sample")
+    parser.add_argument("--bad-crc-frame", action="append", metavar="LAUNCH:BYTES",
+                        help="whole frame of the same code and preamble with a payload of BYTES and a wrong "
+                             "header CRC, from a receive sample")
     parser.add_argument("--step-ppm", type=float, help="offset after a step of the transmitter clock")
     parser.add_argument("--step-sample", type=float, default=0.0, help="receive sample of the clock step")
     parser.add_argument("--phase-step", action="append", metavar="WHERE:TURNS",
@@ -429,6 +467,10 @@ def main():
     channel.noise_sigma = args.noise_sigma
     channel.angle_deg = args.angle_deg
     channel.phase_b = args.phase_b
+    channel.amplitude_b = args.amplitude_b
+    channel.noise_steps = parse_noise_steps(args.noise_step)
+    if channel.noise_steps and args.noise_sigma is None:
+        parser.error("--noise-step needs --noise-sigma")
     channel.cw_db = args.cw_db
     channel.cw_offset_hz = args.cw_offset_hz
     channel.cw_start = args.cw_start
@@ -447,6 +489,13 @@ def main():
     strays = parse_strays(args.stray_preamble, frame.code)
     for stray, launch in strays:
         print(f"[channel] preamble alone of {stray.pre_symbols} symbols from receive sample {launch}")
+    bad_frames = parse_bad_frames(args.bad_crc_frame, frame)
+    for bad, launch in bad_frames:
+        print(f"[channel] frame with a wrong header CRC and {len(bad.payload)} payload bytes from receive "
+              f"sample {launch}, ending at {launch + bad.length:.0f}")
+    strays += bad_frames
+    for sample, level in channel.noise_steps:
+        print(f"[channel] noise of {level} per component from receive sample {sample}")
     length = args.samples or int(math.ceil(launches[-1] + frame.length * 1.001 + 64))
     print(f"[channel] L={len(frame.code)} N={frame.pre_symbols} P={len(frame.sts)} "
           f"frames={args.frames} samples={length} seed={args.seed}")
@@ -469,6 +518,8 @@ def main():
         "snr_db": "none" if args.snr_db is None else args.snr_db,
         "noise_sigma": "none" if args.noise_sigma is None else args.noise_sigma,
         "strays": ",".join(args.stray_preamble or []) or "none",
+        "bad_crc_frames": ",".join(args.bad_crc_frame or []) or "none",
+        "noise_steps": ",".join(f"{a}:{b}" for a, b in channel.noise_steps) or "none",
         "payload_data": frame.payload.hex() or "none",
         "ppm": args.ppm,
         "carrier_hz": args.carrier_hz,
@@ -476,6 +527,7 @@ def main():
         "angle_deg": args.angle_deg,
         "angle_turns": f"{0.5 * math.sin(math.radians(args.angle_deg)):.6f}",
         "phase_b": args.phase_b,
+        "amplitude_b": args.amplitude_b,
         "cw_db": "none" if args.cw_db is None else args.cw_db,
         "gain": args.gain,
         "key": args.key,

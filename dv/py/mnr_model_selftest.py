@@ -168,6 +168,29 @@ def test_early_copy():
           "true sequence path left intact")
 
 
+# Check the noise step, the level of antenna B and the frame with a wrong header CRC
+def test_stimulus_options():
+    frame = small_frame()
+    channel = mnr_channel.Channel(seed=14)
+    channel.noise_sigma = 32.0
+    channel.noise_steps = [(20000, 4.0)]
+    sim = mnr_channel.simulate(frame, channel, [30000.0], 60000)
+    before = np.std(sim["analog"][0][:20000].real)
+    after = np.std(sim["analog"][0][20000:30000].real)
+    check(abs(before - 32.0) < 1.0 and abs(after - 4.0) < 0.2, f"noise step ({before:.2f} then {after:.2f})")
+
+    channel = mnr_channel.Channel()
+    channel.amplitude_b = 0.9
+    sim = mnr_channel.simulate(frame, channel, [100.0], 2000)
+    check(np.allclose(sim["analog"][1], 0.9 * sim["analog"][0]), "antenna B at 0.9 of antenna A")
+
+    bad = mnr_channel.BadCrcFrame(frame.code, 16, header=3, payload=b"\x01\x02\x03")
+    good = mnr_air.Frame(frame.code, 16, header=3, payload=b"\x01\x02\x03")
+    crc = sum(bit << (15 - n) for n, bit in enumerate(bad.header_bits()[16:]))
+    check(bad.header_bits()[:16] == good.header_bits()[:16] and crc == mnr_air.header_crc(3) ^ 0xFFFF
+          and bad.payload_bits() == good.payload_bits(), "wrong header CRC, fields and payload intact")
+
+
 # Round trip through the stimulus file
 def test_file():
     frame = small_frame()
@@ -189,7 +212,7 @@ def test_file():
 
 def main():
     print("[selftest] start")
-    for test in (test_air, test_keystream, test_channel, test_early_copy, test_file):
+    for test in (test_air, test_keystream, test_channel, test_early_copy, test_stimulus_options, test_file):
         print(f"[selftest] {test.__name__}")
         try:
             test()

@@ -230,6 +230,38 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     env.expect_counters(start_counts, increments, "stimulus");
   endtask
 
+  // Check the outcome that the line states, apart from the model: the final RX_STATUS and the
+  // increments of HEADER_ERROR and DELIM_TIMEOUT
+  task automatic check_stated(logic [31:0] status, logic [31:0] start_counts[NUM_COUNTERS]);
+    logic [31:0] end_counts[NUM_COUNTERS];
+    logic [31:0] stated_status;
+    int stated;
+    if ($value$plusargs("status=%h", stated_status)) begin
+      if (status[7:0] != stated_status[7:0])
+        error($sformatf("RX_STATUS 0x%02h, the line expects 0x%02h", status[7:0], stated_status[7:0]));
+      else info($sformatf("RX_STATUS 0x%02h as the line expects", status[7:0]));
+    end
+    env.read_counters(end_counts);
+    if ($value$plusargs("header_errors=%d", stated)) begin
+      if (end_counts[CNT_HEADER_ERROR] - start_counts[CNT_HEADER_ERROR] != 32'(stated))
+        error($sformatf(
+              "HEADER_ERROR moved by %0d, the line expects %0d",
+              end_counts[CNT_HEADER_ERROR] - start_counts[CNT_HEADER_ERROR],
+              stated
+              ));
+      else info($sformatf("HEADER_ERROR moved by %0d as the line expects", stated));
+    end
+    if ($value$plusargs("delim_timeouts=%d", stated)) begin
+      if (end_counts[CNT_DELIM_TIMEOUT] - start_counts[CNT_DELIM_TIMEOUT] != 32'(stated))
+        error($sformatf(
+              "DELIM_TIMEOUT moved by %0d, the line expects %0d",
+              end_counts[CNT_DELIM_TIMEOUT] - start_counts[CNT_DELIM_TIMEOUT],
+              stated
+              ));
+      else info($sformatf("DELIM_TIMEOUT moved by %0d as the line expects", stated));
+    end
+  endtask
+
   // Compare the clocks of every loss of lock with the model's, counted as the loads are
   function void compare_losses(mnr_model_pkg::mnr_model_rx_result expected);
     longint offset;
@@ -509,6 +541,7 @@ class mnr_test_acc_file extends mnr_test_rx_base;
     // the design kept its carrier phase through the delimiter and guard.
     env.read(REG_RX_STATUS, status);
     info($sformatf("RX_STATUS 0x%02h, counted:%s", status, moved));
+    check_stated(status, start_counts);
 
     // A slipping channel is checked for its losses of lock and rate loads alone, because what the
     // frame reports after a loss is checked elsewhere

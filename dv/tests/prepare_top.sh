@@ -95,6 +95,38 @@ done
 stimulus reset_noise_340.adc --code-len 31 --pre-symbols 64 --payload 4 --launch 99204 \
   --noise-sigma 32 --seed 340
 
+# Noise of 32 per component for 40 symbols, on which acquisition takes a false lock, then 4 per
+# component to the latest end of the receive, and a whole frame from symbol 300 plus k samples
+# through one path 2 samples late, at 0.9 on antenna B. The file starts one clock ahead of the
+# first received sample, so the noise steps down at sample 9,923 and the frame starts at
+# 74,403 + k.
+burst() {
+  local seed=$1 k=$2
+  stimulus "noise_burst_$seed.adc" --code-len 31 --pre-symbols 64 --payload 4 --launch $((74403 + k)) \
+    --paths 2:0:0 --amplitude-b 0.9 --noise-sigma 32 --noise-step 9923:4 --samples 192451 --seed "$seed"
+}
+burst 477472 0
+burst 957867 1
+burst 249979 2
+burst 869156 3
+burst 581992 4
+burst 522728 5
+burst 877149 6
+burst 117821 7
+
+# A frame with a wrong header CRC and 24 payload bytes from symbol 20 to symbol 449, then a whole
+# frame from the same transmitter 30 symbols later, on the first one's 8-sample grid plus 0.25
+# sample or 4.25 samples off it, and 20 symbols later on the grid less 0.375 sample, in noise of
+# 4 per component
+after_bad_header() {
+  local name=$1 launch=$2 seed=$3
+  stimulus "$name" --code-len 31 --pre-symbols 64 --payload 4 --launch "$launch" --paths 2:0:0 \
+    --amplitude-b 0.9 --noise-sigma 4 --bad-crc-frame 4963:24 --samples 192451 --seed "$seed"
+}
+after_bad_header bad_header_grid_610.adc 118803.25 610
+after_bad_header bad_header_off4_611.adc 118807.25 611
+after_bad_header bad_header_grid_612.adc 116322.625 612
+
 # Offsets for the tracking loops, noiseless, with and without a sequence
 accuracy() {
   stimulus "$@" --code-len 127 --pre-symbols 64 --carrier-phase 0.2

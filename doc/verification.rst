@@ -103,6 +103,10 @@ the port reads zero past the end of a stimulus.
      - acc_file compares every rate load at the front with the model, value
        and clock counted from the acquisition load, up to the header (1) or
        to the model's last load (2). Without it the loads are only counted
+   * - +status=HEX, +header_errors=N, +delim_timeouts=N
+     - acc_file also requires RX_STATUS bits 7:0 to equal HEX and HEADER_ERROR
+       and DELIM_TIMEOUT to move by exactly N, as the line states from the
+       specification, apart from the comparison with the model
    * - +slip=1
      - acc_file expects a loss of lock after the delimiter and checks only
        the loss clocks and, with +compare_loads, the rate loads
@@ -615,6 +619,53 @@ count equal but changes the dump under a clock offset.
        first (DELIM_TIMEOUT). Every line then acquires the frame in symbol
        402 to 408, receives it with RX_STATUS 0x47 and the four payload
        bytes, and gives RX_TS on the truth, equal to the model's
+   * - acc_file on noise_burst (eight lines)
+     - A frame after a false acquisition on noise. Every acquisition and
+       tracking register is at its reset value, so CFAR_ENABLE is clear,
+       ACQ_THRESHOLD is 0x400 and the AGC is off, with L = 31 and the channel
+       model's code, RX_WINDOW 600 and RX_DELIM_LIMIT 96. Noise of 32 per component on both antennas fills
+       the first 40 symbol periods and is acquired, and noise of 4 per
+       component follows. From symbol 300 plus k samples (k = 0 to 7, one
+       line each, with its own noise seed) a frame with N = 64, P = 0 and 4
+       payload bytes arrives through one path 2 samples late, at amplitude
+       1.0 on antenna A and 0.9 on antenna B. The frame must be received with
+       RX_STATUS 0x47 (+status=47), its payload bytes and RX_TS within 10 cm
+       of the first path, and the results, dump and counters must equal the
+       model's
+     - Specification, Acquisition and Return to acquisition
+     - Passes on all eight lines. The acquisition on the burst fails its
+       header (HEADER_ERROR, with LOCK_LOST on three lines), the frame is
+       detected in frame 302 to 309, and RX_TS lies on the first path. Under
+       the former rule, which refused the first acquisition's grid for the
+       rest of the enable, five lines failed (k = 0, 1, 3, 5 and 6). Four
+       ended with RX_TIMEOUT and RX_STATUS 0, and k = 0 detected late on the
+       frame's data and ended with RX_STATUS 0x41 and a second HEADER_ERROR.
+       Over 96 receives with k and the seed drawn, the design received every
+       frame, where the former rule lost 14. Four of the 96 differ from the
+       model in the dump and RX_FRAMES (acquisition four or five frames
+       apart), each after a loss of lock in the burst's header, as the known
+       issue of acc_file on stray_preamble_304, 311 and 326 describes. All 48
+       receives without the burst pass under both rules
+   * - acc_file on bad_header_grid_610, bad_header_off4_611 and
+       bad_header_grid_612
+     - The protection that the refusal keeps. The settings are those of the
+       noise_burst lines, with noise of 4 per component throughout. A frame
+       whose header carries a wrong CRC and 24 payload bytes runs from symbol
+       20 to symbol 449. A second frame of the same transmitter (N = 64, 4
+       payload bytes) starts 30 symbol periods later on the first frame's
+       8-sample grid plus 0.25 sample (610) or 4.25 samples off it (611), or
+       20 symbol periods later on the grid less 0.375 sample (612). The
+       first frame must fail its header once and return the receive, and
+       acquisition must stay off its payload (+header_errors=1
+       +delim_timeouts=0). The second frame must be received with RX_STATUS
+       0x47 and RX_TS within 10 cm, as in the model
+     - Specification, Acquisition and Return to acquisition
+     - Passes on all three lines, with the second frame detected in frame
+       478 to 486. Under the former rule the two lines on the grid ended
+       with RX_TIMEOUT and RX_STATUS 0. A model whose refusal ended at the
+       first decision after the return was run on the three files once. It
+       locked onto the payload and counted three or four header errors, so
+       the lines show the protection
    * - rx_loopback
      - Noiseless loopback, receive minus transmit timestamp equal to 64D
        within one unit, for L = 31 and L = 127, N = 16 and 64, and with

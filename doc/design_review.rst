@@ -167,10 +167,16 @@ and says so in the last column.
      - A delimiter timeout or a header error inside the window is counted,
        releases the estimator and returns to acquisition, so a false
        delimiter confirmed on noise costs only the time it takes to fail. The
-       operation ends only when the window closes.
+       operation ends only when the window closes. The refusal of the
+       falsely acquired grid ends at the first decision whose refused taps
+       hold less than half of Z, so a later frame on that grid is acquired,
+       while a payload abandoned on the grid keeps it standing.
      - Top-level acc_file lines on stray_preamble_190 to 195 (a lone
-       preamble, then a whole frame at symbol 400 in noise), unit tests
-       seq_sequencer, seq_round, rx_result and rxctrl_policy.
+       preamble, then a whole frame at symbol 400 in noise), on noise_burst
+       (noise acquired at the reset settings, then a frame at symbol 300)
+       and on bad_header_grid and bad_header_off4 (a frame with a wrong
+       header CRC, then a second frame), unit tests seq_sequencer,
+       seq_round, rx_result, rxctrl_policy and acq_detect.
    * - After a gain step the restarted acquisition block multiplies the new
        symbol by a previous symbol taken at the old gain, so the first product
        dominates D and noise crosses a normal CFAR threshold in well over 10%

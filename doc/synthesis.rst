@@ -835,30 +835,30 @@ this tree as on the commit of its row.
      - 0
    * - mnr_dma
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27a0ca6
+     - 71,906
+     - 9,863.5
+     - +538.9
+     - +1,189.1
+     - +66.5
+     - +18.7
+     - +1,372.4
+     - +257.5
+     - 0
+     - 0
    * - mnr_regs
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27a0ca6
+     - 67,865
+     - 7,895.7
+     - +455.3
+     - +1,134.7
+     - +67.9
+     - +17.5
+     - +1,231.4
+     - +296.0
+     - 0
+     - 0
    * - mnr_sts_keystream
      - full
      - cb3789a
@@ -952,17 +952,17 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_derot
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27a0ca6
+     - 45,166
+     - 5,526.9
+     - +965.6
+     - +1,429.9
+     - +116.2
+     - +27.5
+     - +1,631.9
+     - +294.2
+     - 0
+     - 0
    * - mnr_rx_label
      - full
      - e31f6de
@@ -991,17 +991,17 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_sts_check
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27a0ca6
+     - 44,769
+     - 5,791.1
+     - +972.1
+     - +1,050.7
+     - +66.1
+     - +18.3
+     - +1,689.9
+     - +295.3
+     - 0
+     - 0
    * - mnr_rx_sts_place
      - full
      - ded62ab
@@ -1121,17 +1121,17 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_header
      - full
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27a0ca6
+     - 93,146
+     - 12,631.3
+     - +718.0
+     - +1,595.5
+     - +69.2
+     - +16.9
+     - +1,803.7
+     - +243.9
+     - 0
+     - 0
    * - mnr_rx_delim
      - full
      - cb3789a

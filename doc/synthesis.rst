@@ -1108,15 +1108,15 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_acq
      - full
-     - e31f6de
-     - 58,441
-     - 8,061.5
-     - +126.8
-     - +1,030.4
-     - +68.7
-     - +19.9
-     - +1,701.4
-     - +283.4
+     - b7becf1
+     - 61,229
+     - 8,462.2
+     - +167.3
+     - +1,059.6
+     - +69.7
+     - +20.6
+     - +1,810.9
+     - +270.6
      - 0
      - 0
    * - mnr_rx_header

@@ -931,22 +931,32 @@ into Z_R, as it sums every tap into Z. A refused detection neither arms nor
 loads, and acquisition goes on as after a block without detection.
 
 The refusal ends at the first decision after the load with 2 Z_R < Z, and
-that decision is not refused. Noise alone puts about 3/8 of Z on the refused
-taps. A header or payload on the grid puts a pulse under every refused tap and
-almost nothing between them, because the pulse shape is zero two samples from
-its peak, so while the abandoned frame is on the air well above the noise its
-data keeps the refusal standing, and a return to acquisition cannot lock onto
-it. Once that frame has ended, or when the acquisition was made on noise, the
-first decision on noise ends the refusal, and a later frame on the same grid is
-acquired. A loss of lock before the delimiter confirmation (see Tracking loops)
-also ends the refusal, so that the next detection of the same frame can load
-again.
+that decision is not refused. Every decision counts, also one that detects
+nothing and one on a dead frame, and a decision with Z = 0 does not end the
+refusal. The loading decision sets the refusal whatever its own Z_R, and so
+does every later load. A loss of lock before the delimiter confirmation (see
+Tracking loops) also ends the refusal, so that the next detection of the same
+frame can load again. A loss after the confirmation (Loss of lock after the
+delimiter) does not end it.
 
-A preamble or delimiter on the refused taps that holds half of Z by itself
-keeps the refusal too. A frame from another transmitter that falls on the
-refused taps with a probability of 3/8 is therefore missed when its preamble
-is already that strong at the first decision after a return, before any
-decision has seen the grid empty.
+Noise alone puts about 3/8 of Z on the refused taps. A header or payload on
+the grid puts a pulse under every refused tap and almost nothing between them,
+because the pulse shape is zero two samples from its peak, so while the
+abandoned frame is on the air well above the noise its data keeps the refusal
+standing, and a return to acquisition cannot lock onto it. A strong remaining
+preamble or delimiter does the same through its peak. Once that frame has
+ended, or when the acquisition was made on noise, the first decision on noise
+ends the refusal, and a later frame on the same grid is acquired. On a
+noiseless input Z is 0 once the frame has ended, so no decision on the empty
+air ends the refusal.
+
+A frame other than the acquired one has its peak on the refused taps with a
+probability of 3/8, for example a frame from another transmitter or the real
+frame after an acquisition on noise. Once its preamble puts half of Z on the
+refused taps, it keeps the refusal standing in the same way, and the frame is
+missed. This happens when its preamble is already that strong at the first
+decision after the return, or when it follows the abandoned frame so closely
+that no decision sees noise alone between the two.
 
 P_REF must lie from 1 to 8L - 62, because the estimator must stop at the end
 of the candidate's frame. Let t be the clock in which the correlator output
@@ -2292,7 +2302,8 @@ Return to acquisition
 A receive whose detection leads to no frame goes back to acquisition for the
 rest of its window. A false acquisition, or a false delimiter on noise, then
 costs the time it takes to fail, and a frame whose preamble outlasts that time
-is still received. Two failures return:
+is still received unless the refusal of the acquired grid keeps it out
+(Acquisition). Two failures return:
 
 - a delimiter timeout in SEQ_RX_DELIMITER (delim_timeout, or the state's
   bound), and
@@ -2332,12 +2343,10 @@ After a header error it also
 On seq_rx_reacquire the receive path
 
 - starts acquisition again with a store-only frame and clears the armed
-  state, while the refusal of the acquired frame's grid (Acquisition) stays
-  until a decision finds the refused taps holding less than half of Z. A loss
-  of lock after the confirmation does not end it, so acquisition cannot go
-  back to the header and payload of a frame that lost lock after its
-  delimiter while they are on the air, and a frame that follows a false
-  acquisition on noise is acquired,
+  state. The refusal of the acquired frame's grid stays until it ends as
+  section Acquisition states, so acquisition does not go back to the
+  abandoned frame while that frame puts half of Z on the refused taps, also
+  after a loss of lock after its delimiter,
 - releases the AGC freeze and the notch freeze,
 - puts the tracking loops in Off and drops every update in flight (Tracking
   loops, Update timing),
@@ -2369,7 +2378,8 @@ A return never moves the window end or the preamble bound. A detection inside
 the window can still take its delimiter search and header past the window end,
 as for the first detection. Acquisition resumes only after the failure, so a
 frame that arrives while a false header is demodulated is received only when
-enough of its preamble is left after the return (Acquisition).
+enough of its preamble is left after the return and the refusal does not keep
+it out (Acquisition).
 
 Counting
 ~~~~~~~~

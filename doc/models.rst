@@ -211,16 +211,15 @@ sign correction (sequence_turns). The plusargs +acq_carrier_offset=N and
 +acq_clock_offset=N add N to every acquisition rate load, as the testbench
 does on the design.
 
-After a load, a detection whose jump is 0, 1 or 7 modulo 8 is refused.
-mnr_model_detector sums the magnitude of every stream entry into Z, and of the
-entries on the refused taps (those whose (t - P_REF) mod 8 is 0, 1 or 7) into
-Z_R. The first decision with 2 Z_R < Z ends the refusal before it is judged,
-so that decision can arm or load on the grid. A decision on a dead frame can
-end the refusal as well, and result.refusal_ends counts the ends. A loss of
-lock before the delimiter confirmation also ends the refusal, and the next
-load sets it again. Every decision adds its angle to the rate that the
-derotator runs at when the decision is made, which after a return to
-acquisition is the carrier loop's last rate.
+The model refuses detections on the acquired grid and ends the refusal as
+the specification's section Acquisition states. mnr_model_detector sums the
+magnitude of every stream entry into Z, and of the entries on the refused taps
+into Z_R. end_acquisition_frame ends the refusal before it judges the
+decision, so that decision can arm or load on the grid, and it does so on a
+dead frame as well. result.refusal_ends counts the ends. lose_lock ends the
+refusal on a loss before the delimiter confirmation. Every decision adds its
+angle to the rate that the derotator runs at when the decision is made, which
+after a return to acquisition is the carrier loop's last rate.
 
 Receive model setting
 ~~~~~~~~~~~~~~~~~~~~~

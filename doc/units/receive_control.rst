@@ -181,19 +181,16 @@ and trk_acq_carrier_rate), which carries the detector's own loads and those of
 the carrier loop. A detection after a reacquisition therefore adds to the
 carrier loop's last rate.
 
-Once a detection has loaded the rates, the detector refuses later detections
-of the same enable whose jump is 0, 1 or 7 modulo 8, because that peak lies on
-the pulse grid of the acquired frame and is most likely its own remaining
-preamble, delimiter or data. A refused detection neither arms nor loads. The
-refusal ends at the first decision with an empty grid, and that decision is
-not refused. A pulse on trk_acq_lock_lost also ends it, and every load sets it
-again, even a load whose own grid is empty. mnr_rx passes the tracking loops'
-loss there only while the controller has not confirmed a delimiter. The header
-and payload of a frame that loses lock after its delimiter put a pulse on every
-refused tap, so they keep the refusal standing while they are on the air, and
-acquisition cannot lock onto them after the return. Noise puts about 3/8 of Z
-on the refused taps, so the first decision after that frame ends the refusal,
-and a later frame on the same grid is acquired.
+The detector refuses a detection on the acquired frame's pulse grid, and ends
+that refusal, as the specification's section Acquisition states. A refused
+detection neither arms nor loads. ctl_acq_start and a pulse on
+trk_acq_lock_lost end the refusal, a load sets it, and otherwise a decision
+with an empty grid ends it, in that order of priority. A load therefore sets
+it also when its own grid is empty. The empty grid is judged at every
+decision, also one without a detection and one with ctl_acq_accept low, and it
+lifts the refusal for its own decision, so that decision can arm or load on
+the grid. mnr_rx passes the tracking loops' loss to trk_acq_lock_lost only
+while the controller has not confirmed a delimiter.
 
 RECIP[L] = round(2^24 / (8L)) for L = 31 to 127 and 0 for other L. The table
 is written by scripts/gen_acq_recip.py.

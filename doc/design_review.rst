@@ -168,9 +168,11 @@ and says so in the last column.
        releases the estimator and returns to acquisition, so a false
        delimiter confirmed on noise costs only the time it takes to fail. The
        operation ends only when the window closes. The refusal of the
-       falsely acquired grid ends at the first decision whose refused taps
-       hold less than half of Z, so a later frame on that grid is acquired,
-       while a payload abandoned on the grid keeps it standing.
+       falsely acquired grid ends at the first decision after the return
+       that sees noise alone (specification, Acquisition). A real frame
+       whose peak falls on that grid (3 in 8) is still lost when its
+       preamble already holds half of Z there at that decision, a weakness
+       listed in Known issues.
      - Top-level acc_file lines on stray_preamble_190 to 195 (a lone
        preamble, then a whole frame at symbol 400 in noise), on noise_burst
        (noise acquired at the reset settings, then a frame at symbol 300)

@@ -226,14 +226,14 @@ Weaknesses
        is not flagged, as the specification states.
      - Specification, Consistency check
    * - After a detection, acquisition refuses later detections on the
-       acquired frame's 8-sample pulse grid (jump 0, 1 or 7 modulo 8) until a
-       decision finds less than half of Z on those taps. A preamble from
-       another transmitter that lands on those taps (about 3 in 8) and
-       already holds half of Z at the first decision after a return is
-       missed until the window closes, and so is a frame on the same grid
-       that starts less than one block after the abandoned frame ends.
-     - Specification, Acquisition, unit test acq_detect and the top-level
-       acc_file lines on noise_burst stimuli
+       acquired frame's 8-sample pulse grid until a decision finds the grid
+       empty. A frame from another transmitter, or the real frame after an
+       acquisition on noise, whose peak lands on those taps (about 3 in 8)
+       is missed when its preamble already holds half of Z there at the
+       first decision after a return. So is such a frame that follows the
+       abandoned frame so closely that no decision sees noise alone between
+       the two. This follows from the rule, and no top-level test runs it.
+     - Specification, Acquisition
    * - Every acquisition loads about two symbols after its detecting block,
        because a detection only arms and frame 2 of the next block confirms.
        A short preamble needs E + N >= S + 9 frames (E frames of lead before

@@ -1423,10 +1423,13 @@ Design review cases
      - Passes. The stored counters stay in step after a loss in every
        position, and the clean round after it verifies
    * - False acquisition on noise before the real frame
-     - rx_delim_limit covers a delimiter timeout followed by reacquisition
-       in one receive. Planned: noise that acquires falsely early in a long
-       window, then the real frame
-     - Passes as far as it goes
+     - acc_file on stray_preamble_190 to 195 and on noise_burst (noise
+       acquired falsely at the reset settings, then the real frame), and
+       rx_delim_limit
+     - Passes. A real frame whose preamble already holds half of Z on the
+       refused taps at the first decision after the return is lost, as the
+       specification's section Acquisition states, and no top-level test
+       runs that case
    * - Restarted acquisition block using a symbol from the old gain
      - Unit tests rxctrl_policy and engine_accum, top_smoke AGC cases.
        Planned: noise-only false-alarm statistics across gain steps

@@ -492,7 +492,11 @@ through its prepare.sh, and it fails when they are missing.
      - 204 CORDIC known answers for 24-bit and 33-bit inputs and 20,000
        random inputs within 2^-12 turn (worst 1 unit), RECIP[L], R' and rho
        for 20 cases including wraps and L outside 31 to 127, the detector's
-       peak, tie, sum and jump offset, the CFAR boundary, 42 fraction cases,
+       peak, tie, sum and jump offset, the CFAR boundary, the refused taps
+       and Z_R across the wrap of 8L, the end of the grid refusal at
+       2 Z_R < Z (also on a dead frame, and not at 2 Z_R = Z or Z = 0), a
+       load on an empty grid that sets it, a loss of lock before and after
+       the confirmation, 42 fraction cases,
        the delimiter's eighth-decision rule, threshold boundary, confirmation,
        replacement, rejection, held weights, limit and sat16, the first-path
        peak tie, wrapped noise span and window, power limit, the RAKE weight

@@ -563,8 +563,8 @@ the specification and this guide.
        of the boundary, against a model of M, t_max, Z, Z_R, detection,
        refusal, arming, the joint angle, both rates and the jump. Eight
        receive starts with CARRIER_RATE near zero, near +2^31 and near
-       -2^31, and chains of detections within one receive (29 rate loads, 3
-       of them wrapping, 11 taking the arming decision's values, 16
+       -2^31, and chains of detections within one receive (30 rate loads, 3
+       of them wrapping, 11 taking the arming decision's values, 17
        refusals ended by an empty grid). Directed confirmations by a
        refused decision, by a miss and on the armed tap, and a carrier loop
        rate as the base after a return to acquisition. Directed frames on
@@ -572,8 +572,11 @@ the specification and this guide.
        (dense) or the reverse (empty): dense frames refused, an empty
        decision without a detection after which a dense detection arms and
        loads, an empty detection on the grid that arms, 2 Z_R = Z (refused)
-       and 2 Z_R = Z - 1 (arms), and dense frames that arm and load after a
-       loss of lock and are refused after that load. Six noisy L = 31 preambles entering in the
+       and 2 Z_R = Z - 1 (arms), dense frames that arm and load after a
+       loss of lock and are refused after that load, an empty grid on a
+       dead frame (ctl_acq_accept low) after which a dense detection arms,
+       and a frame with Z = 0 whose peak on the grid is refused. Six noisy
+       L = 31 preambles entering in the
        last frame of a block or just after it, correlated and accumulated
        in the testbench, which must load the true tap and a rotation within
        0.01 turn (3 of them arm off the peak). A disable in the middle of a

@@ -794,21 +794,34 @@ module mnr_acq_detect_tb;
     check_grid_case(name, want_empty, want_armed, want_load);
   endtask
 
-  // Peak P on the grid through P_REF and two taps off it that hold P + extra together
-  task automatic boundary_case(string name, int frame_index, int extra, int want_empty,
-                               bit want_armed);
-    cfg.code_len = CODE_LEN_WIDTH'(CODE_LEN_MIN);
+  // Zero every tap of both antennas
+  function automatic void clear_words();
     for (int tap = 0; tap < TAPS_MAX; tap++) begin
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         words[tap].d_i[antenna] = 0;
         words[tap].d_q[antenna] = 0;
       end
     end
+  endfunction
+
+  // Peak P on the grid through P_REF and two taps off it that hold P + extra together
+  task automatic boundary_case(string name, int frame_index, int extra, int want_empty,
+                               bit want_armed);
+    cfg.code_len = CODE_LEN_WIDTH'(CODE_LEN_MIN);
+    clear_words();
     words[BoundaryTap].d_i[0] = BoundaryPeak;
     words[BoundaryTap+2].d_i[0] = BoundaryPeak / 2;
     words[BoundaryTap+3].d_i[0] = BoundaryPeak / 2 + extra;
     run_frame(frame_index, 0, 1'b0, 1'b0, 0, 1, GridDrawn, 1'b1);
     check_grid_case(name, want_empty, want_armed, 1'b0);
+  endtask
+
+  // Stream every tap zero, so Z = 0 and the peak is tap 0 with P_REF on it
+  task automatic zero_case(string name, int frame_index);
+    cfg.code_len = CODE_LEN_WIDTH'(CODE_LEN_MIN);
+    clear_words();
+    run_frame(frame_index, 0, 1'b0, 1'b0, 0, 1, GridDrawn, 1'b1);
+    check_grid_case(name, 0, 1'b0, 1'b0);
   endtask
 
   task automatic lose_lock();
@@ -1122,6 +1135,20 @@ module mnr_acq_detect_tb;
     grid_case("data-like frame confirms", FRAME_CASES + 56, 16, GridDense, 1'b0, 0, 1'b0, 1'b1);
     grid_case("data-like frame refused after the load", FRAME_CASES + 57, 0, GridDense, 1'b0, 0,
               1'b0, 1'b0);
+
+    // A decision on a dead frame ends the refusal too, and one with Z = 0 does not. Frame indices
+    // of 7 modulo 8 without a forced offset stream with ctl_acq_accept low.
+    $display("[acq_detect] empty grid on a dead frame, then a frame with Z = 0");
+    grid_case("empty grid on a dead frame", FRAME_CASES + 63, NoOffset, GridEmpty, 1'b0, 1, 1'b0,
+              1'b0);
+    if (ctl_acq_accept) begin
+      errors++;
+      failure = "the dead frame case streamed with ctl_acq_accept high";
+    end
+    grid_case("dense grid after the dead frame arms", FRAME_CASES + 58, 0, GridDense, 1'b0, 0, 1'b1,
+              1'b0);
+    grid_case("dense grid confirms", FRAME_CASES + 59, 8, GridDense, 1'b0, 0, 1'b0, 1'b1);
+    zero_case("Z = 0 keeps the refusal", FRAME_CASES + 60);
     $display("[acq_detect] %0d refusals ended by an empty grid", refusals_ended);
 
     // Confirm three taps from the armed tap, which holds half and then an eighth of the peak, then

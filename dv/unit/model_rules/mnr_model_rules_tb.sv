@@ -164,13 +164,13 @@ module mnr_model_rules_tb;
 
   // Stream one acquisition decision: a peak, then magnitude on and off the grid through P_REF
   function automatic void refusal_decision(mnr_model_rx rx, int peak_tap, longint on_grid,
-                                           longint off_grid);
+                                           longint off_grid, bit dead = 0);
     mnr_model_complex_t d;
     int reference = int'(rx.cfg.p_ref);
     rx.phase = RX_ACQUIRE;
     rx.streamed = 1;
     rx.stream_open = 1;
-    rx.current_dead = 0;
+    rx.current_dead = dead;
     rx.detector.open();
     d.q = 0;
     d.i = 10000;
@@ -240,6 +240,33 @@ module mnr_model_rules_tb;
     rx.result.confirmed = 1;
     rx.lose_lock(2000);
     check(rx.refusing, "loss of lock after the confirmation keeps the refusal");
+
+    // A dead frame's decision ends the refusal as well
+    rx.result.confirmed = 0;
+    refusal_decision(rx, 64, 0, 10001, 1);
+    check(!rx.refusing && !rx.armed && rx.result.refusal_ends == 2,
+          "decision on a dead frame with 2 Z_R < Z ends the refusal");
+
+    // A load sets the refusal also when its own grid is empty
+    refusal_decision(rx, 64, 0, 10001);
+    check(!rx.refusing && rx.armed, "empty grid arms on the grid");
+    refusal_decision(rx, 64, 0, 10001);
+    check(rx.refusing && rx.phase == RX_SETTLE && rx.result.detections == 2,
+          "confirming decision on an empty grid loads and refuses the grid again");
+
+    // A decision with Z = 0 leaves the refusal standing, so its zero peak on the grid is refused
+    rx.cfg.acq_threshold = '0;
+    rx.phase = RX_ACQUIRE;
+    rx.streamed = 1;
+    rx.stream_open = 1;
+    rx.current_dead = 0;
+    rx.detector.open();
+    d = '0;
+    rx.detector.add(64, d);
+    rx.detector.add(68, d);
+    rx.end_acquisition_frame(21);
+    check(rx.refusing && !rx.armed && rx.result.refusal_ends == 2,
+          "decision with Z = 0 keeps the refusal and refuses its peak on the grid");
     $display("[model_rules] refusal checked");
   endtask
 

@@ -211,16 +211,15 @@ sign correction (sequence_turns). The plusargs +acq_carrier_offset=N and
 +acq_clock_offset=N add N to every acquisition rate load, as the testbench
 does on the design.
 
-After a load, a detection whose jump is 0, 1 or 7 modulo 8 is refused.
-mnr_model_detector sums the magnitude of every stream entry into Z, and of the
-entries on the refused taps (those whose (t - P_REF) mod 8 is 0, 1 or 7) into
-Z_R. The first decision with 2 Z_R < Z ends the refusal before it is judged,
-so that decision can arm or load on the grid. A decision on a dead frame can
-end the refusal as well, and result.refusal_ends counts the ends. A loss of
-lock before the delimiter confirmation also ends the refusal, and the next
-load sets it again. Every decision adds its angle to the rate that the
-derotator runs at when the decision is made, which after a return to
-acquisition is the carrier loop's last rate.
+The model refuses detections on the acquired grid and ends the refusal as
+the specification's section Acquisition states. mnr_model_detector sums the
+magnitude of every stream entry into Z, and of the entries on the refused taps
+into Z_R. end_acquisition_frame ends the refusal before it judges the
+decision, so that decision can arm or load on the grid, and it does so on a
+dead frame as well. result.refusal_ends counts the ends. lose_lock ends the
+refusal on a loss before the delimiter confirmation. Every decision adds its
+angle to the rate that the derotator runs at when the decision is made, which
+after a return to acquisition is the carrier loop's last rate.
 
 Receive model setting
 ~~~~~~~~~~~~~~~~~~~~~
@@ -493,7 +492,11 @@ through its prepare.sh, and it fails when they are missing.
      - 204 CORDIC known answers for 24-bit and 33-bit inputs and 20,000
        random inputs within 2^-12 turn (worst 1 unit), RECIP[L], R' and rho
        for 20 cases including wraps and L outside 31 to 127, the detector's
-       peak, tie, sum and jump offset, the CFAR boundary, 42 fraction cases,
+       peak, tie, sum and jump offset, the CFAR boundary, the refused taps
+       and Z_R across the wrap of 8L, the end of the grid refusal at
+       2 Z_R < Z (also on a dead frame, and not at 2 Z_R = Z or Z = 0), a
+       load on an empty grid that sets it, a loss of lock before and after
+       the confirmation, 42 fraction cases,
        the delimiter's eighth-decision rule, threshold boundary, confirmation,
        replacement, rejection, held weights, limit and sat16, the first-path
        peak tie, wrapped noise span and window, power limit, the RAKE weight

@@ -168,7 +168,12 @@ gives its reason there.
        return then restarts acquisition 312 to 996 clocks apart, the block
        grids differ by four frames, and the frame at symbol 400, which the
        design receives exactly, is acquired four frames later than in the
-       model.
+       model. Four of 96 noise_burst receives drawn with other seeds and
+       offsets (not in the test list) showed the same difference, a frame
+       received exactly by the design and acquired four or five frames
+       later in the model, each after a loss of lock in the header of the
+       acquisition on the burst. Their timing against the timestamp group
+       was not traced.
    * - acc_file on stray_preamble_320
      - The return leaves the clock NCO running, and its phase stands at
        0.495 sample (32,416 in 2^-16 sample) when the estimate of the frame

@@ -355,8 +355,8 @@ check are listed below.
      - Verdict
    * - Acquisition within 32 symbols
      - At least 99 % of 500 trials
-     - make figures FIGURES=acquisition TRIALS=500 (ded62ab, 097999d,
-       02abfb7, and the RTL of 65fbdb8 with harness a107cd1)
+     - make figures FIGURES=acquisition TRIALS=500 (29908e8, ded62ab,
+       097999d, 02abfb7, and the RTL of 65fbdb8 with harness a107cd1)
      - 500 of 500 (95 % interval 99.3 % to 100 %), loads 11.7 to 25.0
        symbol periods after the first preamble sample
      - Met
@@ -374,25 +374,24 @@ check are listed below.
      - Reported only
    * - Multipath errors within 10 cm
      - At least 90 % of 500
-     - make figures FIGURES=multipath TRIALS=500 (ded62ab, 097999d,
-       b657944, and 65fbdb8)
+     - make figures FIGURES=multipath TRIALS=500 (29908e8, ded62ab,
+       097999d, b657944, and 65fbdb8)
      - 484 of 500 on each, 16 misses, all late but one (-14.2 cm), the worst
        +204.5 cm (seed 21145)
      - Met
    * - Acquisition at -12 dB with a tone 25 dB above the signal
      - At least 99 % of 500
-     - make figures FIGURES=interference TRIALS=500 (ded62ab, 645cd30,
-       b657944, and 65fbdb8)
+     - make figures FIGURES=interference TRIALS=500 (29908e8, ded62ab,
+       645cd30, b657944, and 65fbdb8)
      - 500 of 500 on each, and a notch reported FOUND in all 500. On
-       ded62ab no frame ended with LOCK_LOST, and the timestamps were
-       published 5,714 to 5,716 clocks after the guard
+       29908e8 and ded62ab no frame ended with LOCK_LOST
      - Met
    * - False acquisitions on noise alone
      - At most 1 in 10,000 symbol windows
-     - make figures FIGURES=noise NOISE_SYMBOLS=10000 on ded62ab, 40eff1d
-       (the RTL of 097999d), b657944, and the RTL of 65fbdb8 with harness
-       a107cd1
-     - 0 in 10,299 whole windows on ded62ab, 0 in 10,198 on 40eff1d and on
+     - make figures FIGURES=noise NOISE_SYMBOLS=10000 on 29908e8, ded62ab,
+       40eff1d (the RTL of 097999d), b657944, and the RTL of 65fbdb8 with
+       harness a107cd1
+     - 0 in 10,299 whole windows on 29908e8 and ded62ab, 0 in 10,198 on 40eff1d and on
        b657944 (0 in 10,299 on the earliest RTL), 95 % upper bound 2.9 in
        10,000
      - Met as counted, but about 10,000 windows cannot show the rate at 95 %

@@ -288,25 +288,22 @@ bound at 95 %.
 Results
 -------
 
-Each run below names the commit it ran on. Commit ded62ab holds the RTL of
-the current tree: the notch search by the spectrum of 64-point FFT blocks and
-the return to acquisition after a header error inside the window. The
-acquisition, multipath, interference and noise figures were run on it at
-their full counts. The acquisition and multipath runs gave the same counts,
-RMS and worst errors and angle figures as on 097999d (frames were not
-compared one by one), and the interference run found a tone in
-every frame. Commit cb3789a holds the same RTL, and the tamper and lock
-figures were run on it at their full counts. The RTL of this tree differs
-from both commits in two places. The first notch drops a find that the search
-engine made before it saw the last low enable, and the receive control keeps
-the store-only restart for a frame that starts in the second clock after a
-return to acquisition. The lock figure was run again on commit e412d07,
-which holds both, and gave the same result on every frame. The other figures
-were not run again after them.
+Each run below names the commit it ran on. Commit 29908e8 holds the RTL of
+this tree, in which the refusal of the acquired grid ends at a decision that
+finds the grid empty. Every figure was run on it at its full count, on three
+jobs beside layouts and a CI run: acquisition and noise in 625 s, multipath
+and interference in 844 s, and tamper and lock in 3,702 s. Each count, RMS
+and worst error and angle figure equals that of the run on ded62ab (the
+acquisition, multipath, interference and noise figures) or cb3789a (the
+tamper and lock figures), by figure and by lock pair. Frames were not
+compared one by one. Commit ded62ab holds the notch search by the spectrum
+of 64-point FFT blocks and the return to acquisition after a header error
+inside the window, and cb3789a the same RTL.
 
-Commit 097999d holds the RTL before those changes (the joint angle of acquisition
-over up to four taps, the sequence loop and the loss of lock after the
-delimiter, and the UNVERIFIED marking of late gain steps). The acquisition
+Commit 097999d holds the RTL before the notch search and the return of
+ded62ab, with the joint angle of acquisition over up to four taps, the
+sequence loop and the loss of lock after the delimiter, and the UNVERIFIED
+marking of late gain steps. The acquisition
 figure was run again on it and gave the same result on every frame as on
 02abfb7. The multipath figure was run again and gave 484 of 500 as on
 b657944, with a different error on 29 frames. The joint angle of
@@ -403,9 +400,10 @@ check are listed below.
    * - Early copies flagged, false flags on clean one-path and multipath
        frames
      - At least 99 % of at least 500, at most 1 % of at least 500 of each
-     - make figures FIGURES=tamper TRIALS=500 JOBS=2 (cb3789a, 40eff1d with
-       the RTL of 097999d, and 044f5c0 before the joint angle of acquisition)
-     - On cb3789a 500 of 500 copies flagged, 0 of 500 clean one-path and 0
+     - make figures FIGURES=tamper TRIALS=500 JOBS=2 (29908e8 with JOBS=3,
+       cb3789a, 40eff1d with the RTL of 097999d, and 044f5c0 before the
+       joint angle of acquisition)
+     - On 29908e8 and on cb3789a 500 of 500 copies flagged, 0 of 500 clean one-path and 0
        of 500 clean multipath frames flagged, no frame with LOCK_LOST,
        latency 317 to 328 clocks over 1,499 frames. With the lock figure
        the run took 85.6 minutes on two jobs. On 40eff1d the same counts, and one clean multipath frame (seed
@@ -423,9 +421,11 @@ check are listed below.
    * - Lock figure, clean frames with N = 24 or 16 and P = 0 or 128
      - None in the requirements. The project's target is zero frames with
        LOCK_LOST
-     - make figures FIGURES=lock TRIALS=500 JOBS=2 (e412d07 and cb3789a,
-       and 01d0c81 with the wrap rule of the data records)
-     - On e412d07 and cb3789a, with the same result on every frame: 468 of
+     - make figures FIGURES=lock TRIALS=500 JOBS=2 (29908e8 with JOBS=3,
+       e412d07 and cb3789a, and 01d0c81 with the wrap rule of the data
+       records)
+     - On 29908e8 the counts below, by pair as well. On e412d07 and
+       cb3789a, with the same result on every frame: 468 of
        500 headers decoded, 5 frames with LOCK_LOST, 32 with HEADER_ERROR,
        every failed frame without a timestamp at its end, and four frames at
        N = 16 with a good header and RX_TS 13.5 to 134.8 m off. By pair:

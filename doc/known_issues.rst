@@ -27,46 +27,25 @@ Features not built or not complete
        steeply with depth. The DMA proof leaves out the receive-payload
        client and the transmit byte stream. The configuration is held
        constant in both sequencer proofs (Formal proofs, What is not proved).
-   * - Layout of every unit, tracking probe on the netlist
+   * - Glue layout, netlist of this tree, tracking probe on the netlist
      - make pnr lays out 28 units one after another, with the synchronized
-       reset timed like a data input. 21 pass on this tree with every check,
+       reset timed like a data input, and every unit passes every check,
        recovery and removal included (Synthesis and layout, Layout unit by
-       unit). Not laid out with the timed reset: mnr_rx_corr and
-       mnr_rx_sts_check were still routing when the session ended,
-       mnr_rx_derot was ended by the out-of-memory killer in detailed routing
-       beside other jobs, as in its earlier run, and mnr_rx_header,
-       mnr_rx_fp, mnr_dma and mnr_regs were not started. The glue of
-       mnr_rx_front, mnr_rx and mnr_top is laid out only within the whole
-       design, which is not laid out. Both gate-level checks pass on the
-       netlist of commit cb3789a. The gate-level testbench leaves out the
-       tracking probe and the abort probe, so only the tests that read
+       unit). The glue of mnr_rx_front, mnr_rx and mnr_top is laid out only
+       within the whole design, which is not laid out. make synth and both
+       gate-level checks ran on the netlist of commit cb3789a, whose RTL
+       lacks three receive changes of this tree (Synthesis and layout, Full
+       design), and were not run again. The gate-level testbench leaves out
+       the tracking probe and the abort probe, so only the tests that read
        nothing from the probes (sts_loopback among them) can run on the
        netlist.
-   * - CI run of this tree
-     - The run of .ci/run on a clean clone of commit 4b0c1e5 shared the
-       machine with two layouts and failed. Eight unit and top_smoke builds
-       never finished for memory, the mutant step counted rows 38, 43 and 47
-       as timeouts, and rxctrl_policy failed in its coverage build (listed
-       under Failing tests). A run without other load was not made.
-   * - Figures on the receive changes of this tree
-     - The figures of the requirements were run at their full counts on the
-       RTL of commit ded62ab (the acquisition, multipath, interference and
-       noise figures) or of cb3789a, which holds the same RTL (the tamper
-       figure), and every one met its target. Two later changes were not
-       followed by a run of those figures: the first notch drops a find made
-       before the engine saw the last low enable, and the receive control
-       keeps the store-only restart for a frame that starts in the second
-       clock after a return. The lock figure, whose target is the project's
-       own, ran on the RTL of this tree (commit e412d07) and gave the counts
-       listed under Weaknesses.
 
 Targets not met or not measured
 -------------------------------
 
-Every figure of the requirements was measured at its count and met on the
-tree before the receive changes of this tree (Menorca-UWB measured
-figures). Which figures were run again on them is stated under Features
-above.
+Every figure that make figures measures was run at its full count on the RTL
+of this tree and met its target (Menorca-UWB measured figures). The targets
+below were not met or not measured.
 
 .. list-table::
    :header-rows: 1
@@ -94,12 +73,13 @@ above.
        latency that the P_REF limit relies on needs four multipliers.
    * - CI run time
      - Half an hour once every unit runs at the top level
-     - Met on 8 cores: 1,714 s for commit ded62ab on a clean clone with an
-       empty HOME, while a layout and a figure run shared the machine. A run
-       on 2 cores was not measured. The run of commit 02a40df used 192
-       minutes of CPU time with 208 tests, and this tree runs 234, so on 2
-       cores a run would take well over 96 minutes, past the half hour and
-       close to the two-hour limit of CI.
+     - Not met on four cores: 2,779 s for commit 54fdeb8 on a clean clone
+       with an empty HOME, held to four cores by taskset while a layout and
+       a figure run shared the machine. The CI service ran commit 27a0ca6 in
+       1,053 s. A run on 2 cores was not measured. The run of commit 02a40df
+       used 192 minutes of CPU time with 208 tests, and this tree runs 245,
+       so on 2 cores a run would take well over 96 minutes, past the half
+       hour and close to the two-hour limit of CI.
 
 Failing tests
 -------------

@@ -252,9 +252,13 @@ Full design
 The two tables below were printed by scripts/synth_table.py from the reports,
 the netlist and the Yosys log of ``make synth`` at commit cb3789a, run with
 NUM_CORES=2 on the shared machine beside two layouts, test builds and a figure
-run. The RTL of this tree differs from that commit only in the notch pair,
-where one AND gate per antenna keeps a find of the engine from the first notch
-for NOTCH_LATENCY clocks after a low enable. To print the tables for your own
+run. The RTL of this tree differs from that commit in three places. In the
+notch pair one AND gate per antenna keeps a find of the engine from the first
+notch for NOTCH_LATENCY clocks after a low enable. The receive control keeps
+the store-only restart for a frame that starts in the second clock after a
+return to acquisition. Acquisition sums the refused taps into Z_R and ends
+the refusal of the acquired grid on an empty grid, which adds about 100 flops,
+three adders and one compare to mnr_rx_acq. To print the tables for your own
 run, you call ``python3 scripts/synth_table.py build/flow``. The script stops
 with an error if a report, a section that it reads or the netlist is missing.
 
@@ -887,17 +891,17 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_corr
      - MAX_CODE_LENGTH = 31
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27a0ca6
+     - 91,679
+     - 13,490.4
+     - +596.9
+     - +1,258.8
+     - +66.0
+     - +17.1
+     - +1,610.5
+     - +239.4
+     - 0
+     - 0
    * - mnr_rx_engine
      - full
      - cb3789a
@@ -1160,26 +1164,30 @@ this tree as on the commit of its row.
      - 0
    * - mnr_rx_fp
      - ESTIMATE_WIDTH = 12, OPERAND_WIDTH = 8
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 27a0ca6
+     - 90,113
+     - 12,874.1
+     - +839.6
+     - +1,095.4
+     - +68.1
+     - +9.4
+     - +1,655.8
+     - +228.5
+     - 0
+     - 0
 
 
-The runs of this table went in two to three queues with NUM_CORES=2 to 4,
-beside test builds, figure runs and a CI run. The units marked not run were
-still routing, not started, or, for mnr_rx_derot, ended by the out-of-memory
-killer in detailed routing when the session ended. mnr_rx_cond at NOTCHES = 1
-took 94 minutes with at most 17.8 GB in detailed routing. Earlier layouts
-with the untimed reset are not listed, because their recovery and removal
-were never checked.
+Every unit of the list passes. The rows of commits 27a0ca6 and b7becf1 ran
+with NUM_CORES=3, at most three units at once, beside test builds, figure
+runs and a CI run. Each unit was first taken to global routing
+(``make grt`` of the flow), and its detailed routing started only while the
+expected peaks of the detailed routes in flight, about 0.8 GB for every
+1,000 um\ :sup:`2` of die area plus 1 GB, summed to less than 20 GB. Run
+this way, each of them took 18 to 70 minutes of its own from synthesis to the checks,
+and none was ended for memory. The largest detailed route, mnr_rx_header,
+held about 11 GB. mnr_rx_cond at NOTCHES = 1 took 94 minutes with at most
+17.8 GB in detailed routing. Earlier layouts with the untimed reset are not
+listed, because their recovery and removal were never checked.
 
 The first layout of mnr_dma (commit 65fbdb8, before the port clock) stopped in
 clock tree synthesis, because hold repair reached its buffer limit with
@@ -1213,6 +1221,5 @@ Not run
 
 - Layout of the full design. At 864,627 cells it is far past the 40,000 cells
   above which the block is laid out unit by unit.
-- Layout of the units marked not run in the table above and of the parts
-  listed under `Not laid out`_.
+- Layout of the parts listed under `Not laid out`_.
 - Hold timing and the fast corner before layout.

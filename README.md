@@ -140,29 +140,28 @@ Each figure names the make target that measured it, and the figures of
 
 | Figure | Target | Result |
 | --- | --- | --- |
-| Unit and top-level tests | `make test` (in .ci/run) | In the run of .ci/run on a clean clone of commit 4b0c1e5, beside two layouts, 226 passed and 9 failed. Eight of the nine were unit and top_smoke builds that never finished, while the layouts held most of the memory, and rxctrl_policy failed in its coverage build (now a listed known issue). The run took 96 minutes and 182 minutes of CPU time, and its mutant step counted rows 38, 43 and 47 as timeouts. A run on an unloaded machine was not made for this tree. The last clean run, on commit ded62ab, gave 234 passed and 0 failed |
-| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.4% of lines (7,057 of 7,170), 97.3% of branches (3,157 of 3,244), 61 of 61 cover points, commit ded62ab, with the correlator delay line left out by a coverage_off and coverage_on pair in its source |
-| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (Mutants), commit ded62ab |
-| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 187 s within CI, commit ded62ab |
-| CI run time (aim half an hour) | `.ci/run` | 1,714 s (29 minutes) on 8 cores for commit ded62ab with an empty HOME, while a layout and a figure run shared the machine. A run on 2 cores was not measured |
+| Unit and top-level tests | `make test` (in .ci/run) | 245 passed and 0 failed, with 11 listed known issues that ran and failed, in the run of .ci/run on a clean clone of commit 54fdeb8 with an empty HOME |
+| RTL coverage (target 90% of lines and branches, every cover point) | `make test COVERAGE=1`, `make coverage` | 98.5% of lines (7,082 of 7,188), 97.4% of branches (3,164 of 3,247), 62 of 62 cover points, commit 54fdeb8, with the correlator delay line left out by a coverage_off and coverage_on pair in its source |
+| One-line faults caught | `make mutants` | 39 rows: 35 killed, rows 9, 36 and 46 proved equivalent by eqy, row 45 waived (Mutants), commit 54fdeb8 |
+| Lint, formal and elaboration | `make lint`, `make formal`, `make elab` | clean, 19 proof tasks pass (two of them bounded, at 10 and 12 clocks), `make formal` in 242 s within CI, commit 54fdeb8 |
+| CI run time (aim half an hour) | `.ci/run` | 2,779 s (46 minutes) for commit 54fdeb8 on a clean clone with an empty HOME, held to four cores by taskset while a layout and a figure run shared the machine. The CI service ran commit 27a0ca6 in 1,053 s. A run on 2 cores was not measured |
 | Noiseless loopback, receive minus transmit timestamp | `make test` (top_smoke, rx_loopback, sts_loopback) | exactly 64 D units, with and without the ranging sequence |
 | Timestamp in the registers after the last sequence sample (target 6,656 clocks) | `make test` (sts_latency) | 281 clocks at P = 4,096 with a 1,023-byte payload, 5,715 clocks after the guard at P = 0 |
 | First-path, tracking and delimiter units, slow corner before placement (targets 35,000, 20,000 and 15,000 cells) | `make -C syn synth DESIGN_NAME=<unit>` | 75,754 with the weight scaler (at commit 5fb2321), 26,343 and 16,119 cells, no negative slack, all three short of their targets |
-| Full design, slow corner before placement | `make synth` | 864,627 cells, 121,898.2 um2, 100,753 flops, +855.0 ps worst setup slack, no failing endpoint, at commit cb3789a, whose RTL differs from this tree only by one AND gate per antenna in the notch pair. 25 minutes on the loaded machine with NUM_CORES=2, at most 4.9 GB in one process |
-| Layout unit by unit, no negative slack at WC and BC, recovery and removal of the synchronized reset included, every net routed, no DRC | `make pnr` | 21 of the 28 units of the list pass on this tree (mnr_tx, mnr_sequencer, mnr_rx_payload, mnr_rx_notch, mnr_rx_notch_search, mnr_rx_label, mnr_rx_sts_place, mnr_rx_agc, mnr_rx_ctrl, mnr_rx_dump, mnr_rf_ctrl, mnr_timebase, mnr_sts_owner, mnr_reset_sync, mnr_rx_acq, mnr_rx_track, mnr_rx_cond, mnr_rx_sts, mnr_sts_keystream, mnr_rx_engine and mnr_rx_delim), each with its commit in the synthesis and layout guide. mnr_rx_cond at NOTCHES = 1 took 94 minutes with at most 17.8 GB. Not laid out with the timed reset: mnr_rx_corr and mnr_rx_sts_check (still routing when the session ended), mnr_rx_derot (ended by the out-of-memory killer in detailed routing, as in its earlier run), and mnr_rx_header, mnr_rx_fp, mnr_dma and mnr_regs (not started) |
+| Full design, slow corner before placement | `make synth` | 864,627 cells, 121,898.2 um2, 100,753 flops, +855.0 ps worst setup slack, no failing endpoint, at commit cb3789a, whose RTL differs from this tree in the notch pair, the receive control's restart after a return and the acquisition's grid refusal (synthesis and layout guide, Full design). 25 minutes on the loaded machine with NUM_CORES=2, at most 4.9 GB in one process |
+| Layout unit by unit, no negative slack at WC and BC, recovery and removal of the synchronized reset included, every net routed, no DRC | `make pnr` | all 28 units of the list pass, three of them at a reduced size (mnr_rx_corr, mnr_rx_cond and mnr_rx_fp), each with its commit in the synthesis and layout guide. mnr_rx_cond at NOTCHES = 1 took 94 minutes with at most 17.8 GB. The glue of mnr_rx_front, mnr_rx and mnr_top is not laid out |
 | Gate-level netlist of mnr_top, from X in Icarus and in a loopback test in Verilator | `make gls` | both pass on the netlist of commit cb3789a. Every control output known after reset, in 3.6 minutes with at most 8.8 GB in the Icarus compile. sts_loopback passed with receive minus transmit equal to the delay, a clean sequence check and correct payload bytes, built block by block in 1,639 s with at most 1.39 GB in one process and run in 303 s. The tracking and abort probes of the testbench are left out of the netlist build |
-| Acquisition within 32 symbols at -15 dB, +/-40 ppm, with CFAR_ENABLE set and ACQ_ALPHA 128 (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit ded62ab, with the same summary figures as at 097999d |
+| Acquisition within 32 symbols at -15 dB, +/-40 ppm, with CFAR_ENABLE set and ACQ_ALPHA 128 (target 99% of 500) | `make figures FIGURES=acquisition TRIALS=500` | 500 of 500, loaded 11.7 to 25.0 symbols after the preamble starts, at commit 29908e8 (the RTL of this tree), with the same summary figures as at ded62ab |
 | Timestamp RMS error at -15 dB (target 3 cm) | the same run | 1.86 cm over 500 frames, worst -20.4 cm, every header good |
 | Angle of arrival, RX_ANGLE against the channel's phase difference (no target) | the same run, angles within +/-60 degrees | RMS 2.29 degrees of phase, worst 6.93 degrees |
-| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit ded62ab, as at 097999d |
-| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, no LOCK_LOST, at commit ded62ab (the spectral notch search and the return after a header error) |
-| Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit cb3789a (the RTL of ded62ab) |
-| False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,299 whole windows, at commit ded62ab, as at 40eff1d and b657944 |
+| Multipath, 90% within 10 cm (target on 500) | `make figures FIGURES=multipath TRIALS=500` | 484 of 500 (96.8%), at commit 29908e8, as at ded62ab |
+| Tone 25 dB above the signal, acquisition at -12 dB (target 99% of 500) | `make figures FIGURES=interference TRIALS=500` | 500 of 500, a notch found in all 500, no LOCK_LOST, at commit 29908e8 |
+| Early copy flagged (target 99% of 500), false flags on clean one-path and multipath frames (target at most 1% of 500 each) | `make figures FIGURES=tamper TRIALS=500` | 500 of 500 copies 4 to 48 samples ahead flagged, 0 of 500 clean one-path and 0 of 500 clean multipath frames flagged, at commit 29908e8, as at cb3789a |
+| False acquisitions on noise, with CFAR_ENABLE set and ACQ_ALPHA 128 (target at most 1 in 10,000 windows) | `make figures FIGURES=noise` | 0 in 10,299 whole windows, at commit 29908e8, as at ded62ab |
 
 The measured figures document gives the method, the settings and every run,
 and the synthesis and layout guide the synthesis and layout of every unit. The tree is not a
-release: the layouts of seven units, a clean CI run of this tree and the other
-items of the known issues are open.
+release: the items of the known issues are open.
 
 ## Known issues
 

@@ -1682,12 +1682,13 @@ to shorten the compile, at the cost of a slower run.
 Results
 ~~~~~~~
 
-Both steps passed on the netlist of ``make synth`` at commit cb3789a. The RTL of this tree differs from that commit in three places. In the
-notch pair one AND gate per antenna keeps a find of the engine from the first
-notch for NOTCH_LATENCY clocks after a low enable. The receive control keeps
-the store-only restart for a frame that starts in the second clock after a
-return to acquisition. Acquisition sums the refused taps into Z_R and ends
-the refusal of the acquired grid on an empty grid, which adds about 100 flops,
+Both steps passed on the netlist of ``make synth`` at commit cb3789a. The RTL
+of this tree differs from that commit in three places. In the notch pair one
+AND gate per antenna keeps a find of the engine from the first notch for
+NOTCH_LATENCY clocks after a low enable. The receive control keeps the
+store-only restart for a frame that starts in the second clock after a return
+to acquisition. Acquisition sums the refused taps into Z_R and ends the
+refusal of the acquired grid on an empty grid, which adds about 100 flops,
 three adders and one compare to mnr_rx_acq. The netlist has 505,876 cell instances in its module bodies.
 Each step ran on its own (GLS_STEPS), the loopback with GLS_JOBS=2, beside two
 layouts, test builds and a figure run, and the times and peaks come from GNU
@@ -2043,6 +2044,117 @@ figure run shared the machine with it. Its tests gave 245 passed and 0
 failed, and the 11 listed known issues failed as listed. The CI service ran
 commit 27a0ca6 in 1,053 s. The clean run of commit 02a40df with no other job
 took 1,757 s for 208 tests on 8 cores.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+The top-level testbench simulates about 6,300 clocks a second on one core,
+where it managed 2,500 before the correlator was changed (rx_loopback
++seed=18 built at -O1, 203,000 clocks). A perf record profile of rx_dump
++seed=20 +ppm=0 still puts about half of a run in the two correlators. Much
+of that is spent scheduling the run flags of the delay line, because each
+slot has its own flop with an asynchronous reset, which Verilator runs as a
+process of its own. The rest goes to the other receive units, the checkers
+and the testbench processes.
+
+The correlator used to take about four fifths of a run, for two reasons.
+Verilator evaluates a call to a function that holds a loop on every clock,
+even when every argument is a constant, so the shape decode and the step
+selection of the label delay ran tens of thousands of loop iterations, each
+with a division, per correlator and clock. The label delay line was an unpacked
+array shifted one element at a time, which Verilator queues element by
+element. The correlator now reads the insertion group of each code length
+from the constant table INSERTION_GROUP in mnr_rx_corr_pkg, keeps the other
+shape constants in localparams of its generate blocks, shifts the label line
+as one packed array, and holds the delay line and the windows as unpacked
+arrays of samples. Its flops, adder trees and pipeline are unchanged. The
+change was checked as follows:
+
+- corr_random and the four front_* unit tests pass.
+- The logs of rx_loopback +seed=18, sts_loopback +seed=42 +pulses=1024,
+  rx_dump +seed=20 +ppm=0 and round_pair +seed=70 +peer are identical
+  before and after, apart from Verilator's closing report.
+- A Yosys equivalence check (read_slang, then equiv_make and equiv_induct)
+  proves the old and new mnr_rx_corr_label equal at every output and flop.
+  The old label line is flattened in the opposite element order, so the
+  check names the new line's elements to match it.
+- On the whole mnr_rx_corr, an earlier step of the change (the same apart
+  from the leaves of the adder tree, then still a procedural loop) was
+  proved equal at every delay-line flop, window and adder-tree sum with
+  equiv_simple. A check of the final version on the whole correlator ran for
+  over 40 minutes without finishing.
+
+scripts/sim.sh passes --output-split-cfuncs 2000 to every build, because gcc
+optimizes the largest generated functions poorly. With it the unit test
+engine_accum runs ten times faster, and rx_loopback +seed=18 on a top-level
+build at -O2 takes 23.5 CPU s instead of 34.3, with identical logs in both
+cases. That top-level build took 459 CPU s. --x-assign fast and --x-initial
+fast would give up the random initial state that every test starts from, and
+--threads gains nothing while every core runs a test of its own, so neither
+is used.
+
+top_smoke runs on the shared harness (dv/tb/mnr_tb_harness.sv) with the
+register master and the memory model of the top-level testbench, and the
+memory is kept always ready. It keeps every case and check it had, and its
+run fell from 445 s to 63 s of wall time.
+
+Measured cost
+~~~~~~~~~~~~~
+
+Every build and run below was timed with /usr/bin/time (user plus system CPU
+seconds) on the shared 8-core machine, which ran 11 to 23 other jobs at the
+time. The earlier column repeats the earlier measurement with the settings
+above and the old correlator. The four top-level lines named above took 234
+CPU s before the change and 96 CPU s after it, both built at -O1, so the
+other top-level lines are scaled by 0.41, and by a further 0.69 for the split
+functions (rx_loopback +seed=18 at -O2). The unit tests and the mutant rows
+are counted without the gain of the split functions. The inputs, lint,
+elaboration, the other unit tests and the mutant rows were not timed again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of `make ci`
+     - Earlier (CPU s)
+     - Now (CPU s)
+     - Source of the figures
+   * - Lint
+     - 20
+     - 20
+     - Earlier
+   * - Elaboration
+     - 37
+     - 37
+     - Earlier
+   * - 36 unit tests, build and run
+     - 2,270
+     - 2,000
+     - top_smoke timed (570 s build at -O2 and 59 s run), the other
+       35 earlier
+   * - Top-level build
+     - 532
+     - 459
+     - Timed at -O2 with split functions
+   * - Top-level inputs
+     - 105
+     - 105
+     - Earlier
+   * - 100 top-level lines
+     - 4,160
+     - 1,160
+     - Earlier figure scaled by 0.41 and 0.69
+   * - Python model self-test
+     - 6
+     - 6
+     - Earlier
+   * - 38 mutant rows
+     - 1,840
+     - 1,840
+     - Each row taken as the build and run of its unit test
+   * - Total
+     - 8,970
+     - 5,630
+     -
 
 CI time
 ~~~~~~~

@@ -549,7 +549,6 @@ module mnr_acq_detect_tb;
     // Model of the detector
     best = -1;
     best_tap = 0;
-    total = 0;
     peak_i = 0;
     peak_q = 0;
     for (int tap = 0; tap < taps; tap++) begin
@@ -557,7 +556,6 @@ module mnr_acq_detect_tb;
       sum_i = words[tap].d_i[0] + words[tap].d_i[1];
       sum_q = words[tap].d_q[0] + words[tap].d_q[1];
       magnitude = magnitude_model(sum_i, sum_q);
-      total += magnitude;
       if (magnitude == best && !given_words) ties_seen++;
       if (magnitude > best) begin
         best = magnitude;
